@@ -290,7 +290,8 @@ package tmw_pkg;
     logic [7:0]   ue_threshold;
     logic [7:0]   hb_timeout;
     logic [7:0]   age_threshold;
-    logic [NumDirs-1:0] kill_port;  // software kill of a link, one bit per direction
+    logic [NumDirs-1:0] kill_port;        // software kill of a link, one bit per direction
+    logic [NumDirs-1:0] neighbor_killed;  // the router that way was killed
     logic         kill_router;
     logic         restore;          // one-cycle pulse, all routers in the same cycle
   } router_ctrl_t;
@@ -304,6 +305,21 @@ package tmw_pkg;
     logic                               router_dead;
   } router_status_t;
 
+  // Front of one input VC, as the allocators see it
+  typedef struct packed {
+    logic            valid;
+    logic            head;
+    logic            tail;
+    port_e           out_port;
+    logic [VcW-1:0]  out_vc;
+    logic [QosW-1:0] qos;
+  } vc_front_t;
+
+  typedef struct packed {
+    logic      valid;
+    cfg_flit_t cfg;
+  } cfg_msg_t;
+
   // Event pulses, one cycle each, counted by the error manager
   typedef struct packed {
     logic [NumDirs-1:0] corrected;     // single-bit error fixed on a word
@@ -314,6 +330,52 @@ package tmw_pkg;
     logic [NumPorts-1:0] drained;      // flit discarded toward a dead port
     logic               unreachable;   // verdict taken at this router
   } router_events_t;
+
+  // NETWORK INTERFACE CONTROL AND EVENTS
+  localparam int unsigned AxQosLevels = 16;
+
+  typedef struct packed {
+    logic [TimeoutW-1:0]                  timeout;         // per attempt, also the packet lifetime
+    logic                                 force_critical;
+    logic [AxQosLevels-1:0][QosW-1:0]     qos_map;         // AxQOS to fabric level
+    logic [7:0]                           bucket_rate;     // flits per 256 cycles
+    logic [7:0]                           bucket_depth;
+    logic [5:0]                           rd_limit;
+    logic [5:0]                           wr_limit;
+  } ni_ctrl_t;
+
+  typedef struct packed {
+    logic              timeout;        // an attempt timed out
+    logic              resend;
+    logic              slverr;         // a transaction ended in SLVERR made by the fabric
+    logic              decerr;
+    logic              nack;           // NACK received or sent
+    logic              crc_drop;
+    logic              stale_drop;     // older than the lifetime or the window
+    logic              dup_drop;       // second copy dropped
+    logic              unreachable;    // unreachable verdict seen
+    logic              non_idempotent; // resent read refused at a non-idempotent target
+    logic [SeqW-1:0]   seq;            // of the first event this cycle
+    logic [AddrW-1:0]  addr;
+  } ni_events_t;
+
+  // PORT GROUPS
+  function automatic int unsigned count_width(width_e [NumTiles-1:0] widths, width_e w);
+    int unsigned n = 0;
+    for (int t = 0; t < NumTiles; t++) if (widths[t] == w) n++;
+    return n;
+  endfunction
+
+  // Position of a tile's port inside the array of its width class
+  function automatic int unsigned group_index(width_e [NumTiles-1:0] widths, int unsigned tile);
+    int unsigned n = 0;
+    for (int t = 0; t < NumTiles; t++) if (t < tile && widths[t] == widths[tile]) n++;
+    return n;
+  endfunction
+
+  function automatic int unsigned at_least_one(int unsigned n);
+    return (n == 0) ? 1 : n;
+  endfunction
 
   // HELPERS
   function automatic coord_t tile_coord(tile_t tile);
