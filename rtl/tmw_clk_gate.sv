@@ -1,0 +1,19 @@
+// Latch-based clock gate, replaced by the library's gating cell at synthesis.
+module tmw_clk_gate (
+  input  logic clk_i,
+  input  logic enable_i,
+  input  logic test_enable_i,
+  output logic clk_o
+);
+
+  logic enable_latched;
+
+  always_latch begin
+    if (!clk_i) begin
+      enable_latched = enable_i | test_enable_i;
+    end
+  end
+
+  assign clk_o = clk_i & enable_latched;
+
+endmodule

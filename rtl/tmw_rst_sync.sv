@@ -1,0 +1,17 @@
+// Asynchronous assert, synchronous release of an active-low reset.
+module tmw_rst_sync (
+  input  logic clk_i,
+  input  logic rst_ni,
+  output logic rst_no
+);
+
+  tmw_sync #(
+    .ResetValue(1'b0)
+  ) u_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (1'b1),
+    .q_o   (rst_no)
+  );
+
+endmodule
