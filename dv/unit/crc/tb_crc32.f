@@ -1,0 +1,2 @@
+rtl/tmw_crc32.sv
+dv/unit/crc/tb_crc32.sv
