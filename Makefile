@@ -1,0 +1,138 @@
+include tools/tools.mk
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+BUILD := build
+TEST_LIST ?= dv/tests.txt
+TESTS ?=
+SIM ?= $(SIM_DEFAULT)
+TOP ?= tmw_noc
+
+CLOCK_GATE_MODULE := tmw_clk_gate
+VLT_WAIVERS := $(wildcard rtl/lint_waivers.vlt)
+SLANG_WAIVERS := $(wildcard rtl/lint_waivers.slang)
+
+# SHIPPED BUILDS
+# An rtl/*.f file whose first line is "// top: <module>" is a shipped build.
+# Other lists are parts that shipped builds include.
+SHIPPED := $(shell shopt -s nullglob; for list in rtl/*.f; do \
+  top=$$(sed -n '1s|^//[[:space:]]*top:[[:space:]]*\([A-Za-z_][A-Za-z0-9_]*\)[[:space:]]*$$|\1|p' $$list); \
+  [ -n "$$top" ] && echo "$$list:$$top"; done)
+
+# VERILATOR TEMPLATES
+# Fields in braces are filled by the test runner.
+VLT_BUILD = verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
+  --x-assign unique --x-initial unique -j $(JOBS) \
+  -f {filelist} --top-module {top} -Mdir {image}/obj -o sim
+VLT_RUN = {image}/obj/sim +verilator+seed+{seed} +verilator+rand+reset+2 {plusargs}
+TEST_BUILD_verilator = $(VLT_BUILD)
+TEST_RUN_verilator = $(VLT_RUN)
+COVERAGE_BUILD = $(VLT_BUILD) --coverage-line
+COVERAGE_RUN = $(VLT_RUN) +verilator+coverage+file+{image}/{name}.dat
+
+RUN_TESTS = $(PYTHON) dv/run_tests.py --list $(TEST_LIST) --jobs $(JOBS) \
+  $(if $(TESTS),--only "$(TESTS)")
+
+# SYNTHESIS
+# ASAP7 RVT cells at the slow corner. The sequential library comes first
+# because the first library sets the units.
+ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/, \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_SDC = syn/tmw_noc.sdc
+SYNTH_DIR = $(BUILD)/synth/$(TOP)
+
+.PHONY: ci check-tools lint elab test coverage synth model mutants tool-versions clean
+
+ci: lint elab test
+
+lint:
+	@mkdir -p $(BUILD)/lint
+	@if [ -z "$(SHIPPED)" ]; then echo "lint: no shipped build in rtl/*.f"; exit 1; fi
+	@failed=0; \
+	for build in $(SHIPPED); do \
+	  list=$${build%%:*}; top=$${build##*:}; \
+	  log=$(BUILD)/lint/$$top.verilator.log; \
+	  if verilator --lint-only -Wall --top-module $$top $(VLT_WAIVERS) -f $$list > $$log 2>&1; \
+	  then echo "lint verilator $$top: clean"; \
+	  else echo "lint verilator $$top: FAILED ($$log)"; sed -n '1,40p' $$log; failed=1; fi; \
+	  log=$(BUILD)/lint/$$top.slang.log; \
+	  if slang --top $$top -Werror $(if $(SLANG_WAIVERS),-f $(SLANG_WAIVERS)) -f $$list > $$log 2>&1; \
+	  then echo "lint slang $$top: clean"; \
+	  else echo "lint slang $$top: FAILED ($$log)"; sed -n '1,40p' $$log; failed=1; fi; \
+	done; \
+	exit $$failed
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@if [ -z "$(SHIPPED)" ]; then echo "elab: no shipped build in rtl/*.f"; exit 1; fi
+	@failed=0; \
+	for build in $(SHIPPED); do \
+	  list=$${build%%:*}; top=$${build##*:}; \
+	  log=$(BUILD)/elab/$$top.log; \
+	  if $(call ELAB_CHECK,$$top,$$list) > $$log 2>&1; \
+	  then echo "elab $$top: clean"; \
+	  else echo "elab $$top: FAILED ($$log)"; grep -E '^(ERROR|Warning)' $$log | head -40 || true; failed=1; fi; \
+	done; \
+	exit $$failed
+
+test:
+	@$(RUN_TESTS) --out $(BUILD)/test/$(SIM) --results $(BUILD)/test/$(SIM)/results.json \
+	  --build '$(TEST_BUILD_$(SIM))' --run '$(TEST_RUN_$(SIM))'
+
+# Line and branch figures of the RTL alone: points outside rtl/ are dropped
+# before the summary.
+coverage:
+	@rm -rf $(BUILD)/coverage
+	@status=0; \
+	$(RUN_TESTS) --out $(BUILD)/coverage --results $(BUILD)/coverage/results.json \
+	  --build '$(COVERAGE_BUILD)' --run '$(COVERAGE_RUN)' || status=$$?; \
+	shopt -s nullglob; data=($(BUILD)/coverage/*/*.dat); \
+	if [ $${#data[@]} -eq 0 ]; then echo "coverage: no coverage data written"; exit 1; fi; \
+	verilator_coverage --write $(BUILD)/coverage/all.dat "$${data[@]}"; \
+	grep -aP '^#|\x01f\x02rtl/' $(BUILD)/coverage/all.dat > $(BUILD)/coverage/rtl.dat; \
+	verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/rtl.dat \
+	  | tee $(BUILD)/coverage/summary.txt; \
+	grep -Eq '^ *line *:' $(BUILD)/coverage/summary.txt || { echo "coverage: no line figure"; exit 1; }; \
+	grep -Eq '^ *branch *:' $(BUILD)/coverage/summary.txt || { echo "coverage: no branch figure"; exit 1; }; \
+	exit $$status
+
+synth:
+	@test -f rtl/$(TOP).f || { echo "synth: rtl/$(TOP).f missing"; exit 1; }
+	@test -d $(ASAP7_LIB_DIR) || { echo "synth: ASAP7 libraries not found under FLOW_HOME"; exit 1; }
+	@mkdir -p $(SYNTH_DIR)
+	SYNTH_TOP=$(TOP) SYNTH_FILELIST=rtl/$(TOP).f SYNTH_SDC=$(SYNTH_SDC) \
+	SYNTH_OUT=$(SYNTH_DIR) SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
+	SYNTH_CLOCK_GATE=$(CLOCK_GATE_MODULE) SYNTH_RESETS="rst_ni ep_rst_ni" \
+	SYNTH_THREADS=$(SYNTH_THREADS) TMPDIR=/tmp \
+	$(SYNTH_RUN) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/synth.log; exit 1; }
+	@$(SYNTH_REPORT) $(SYNTH_DIR)/synth.log $(SYNTH_DIR)/timing.rpt
+
+model:
+	@test -f dv/model/Makefile || { echo "model: dv/model/Makefile missing"; exit 1; }
+	$(MAKE) -C dv/model
+
+mutants:
+	$(PYTHON) scripts/mutants/run.py --jobs $(JOBS) --sim-build '$(TEST_BUILD_$(SIM))' --sim-run '$(TEST_RUN_$(SIM))'
+
+check-tools:
+	@missing=0; \
+	for program in $(CI_TOOL_PROGRAMS) verilator verilator_coverage slang; do \
+	  command -v $$program > /dev/null || { echo "missing on PATH: $$program"; missing=1; }; \
+	done; \
+	exit $$missing
+
+tool-versions:
+	@$(TOOL_VERSIONS); verilator --version; slang --version; verilator_coverage --version
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,100 @@
+# CLOCKS
+# Times are in picoseconds, the unit of the ASAP7 libraries.
+set fabric_period 2604.0    ;# 384 MHz
+set endpoint_period 1876.0  ;# 533 MHz
+
+create_clock -name clk -period $fabric_period [get_ports clk_i]
+
+# The router has no endpoint clock, the tile has one ep_clk_i and the top
+# one ep_clk_i[t] a tile.
+set endpoint_clocks {}
+foreach port [get_ports -quiet {ep_clk_i ep_clk_i[*]}] {
+  set port_name [get_full_name $port]
+  if {[regexp {\[(\d+)\]} $port_name -> tile]} {
+    set clock_name ep_clk_$tile
+  } else {
+    set clock_name ep_clk
+  }
+  create_clock -name $clock_name -period $endpoint_period $port
+  lappend endpoint_clocks $clock_name
+}
+
+if {[llength $endpoint_clocks] > 0} {
+  set groups [list -group [get_clocks clk]]
+  foreach clock_name $endpoint_clocks {
+    lappend groups -group [get_clocks $clock_name]
+  }
+  set_clock_groups -asynchronous {*}$groups
+}
+
+# PORT DELAYS
+# Share of the period used outside the block
+set input_max_share 0.40
+set input_min_share 0.05
+set output_max_share 0.40
+set output_min_share 0.05
+
+# Endpoint-side ports (AXI ports and endpoint resets) match these names. With
+# one clock a tile, the first index of such a port is its tile.
+if {![info exists endpoint_port_patterns]} {
+  set endpoint_port_patterns {ep_rst_ni* *axi*}
+}
+
+set clock_port_names [list]
+foreach port [get_ports -quiet {clk_i ep_clk_i ep_clk_i[*]}] {
+  lappend clock_port_names [get_full_name $port]
+}
+
+set ports_by_clock [dict create]
+foreach port [concat [all_inputs] [all_outputs]] {
+  set port_name [get_full_name $port]
+  if {[lsearch -exact $clock_port_names $port_name] >= 0} {
+    continue
+  }
+  set clock_name clk
+  foreach pattern $endpoint_port_patterns {
+    if {[llength $endpoint_clocks] == 0 || ![string match $pattern $port_name]} {
+      continue
+    }
+    if {[llength $endpoint_clocks] == 1} {
+      set clock_name [lindex $endpoint_clocks 0]
+    } elseif {[regexp {^[^\[]+\[(\d+)\]} $port_name -> tile]} {
+      set clock_name ep_clk_$tile
+    }
+    break
+  }
+  dict lappend ports_by_clock $clock_name $port
+}
+
+dict for {clock_name ports} $ports_by_clock {
+  if {[llength [get_clocks -quiet $clock_name]] == 0} {
+    puts "Warning: no clock $clock_name for [llength $ports] ports such as [get_full_name [lindex $ports 0]]"
+    continue
+  }
+  set period [get_property [get_clocks $clock_name] period]
+  set inputs [list]
+  set outputs [list]
+  foreach port $ports {
+    if {[get_property $port direction] eq "input"} {
+      lappend inputs $port
+    } else {
+      lappend outputs $port
+    }
+  }
+  if {[llength $inputs] > 0} {
+    set_input_delay -clock $clock_name -max [expr {$input_max_share * $period}] $inputs
+    set_input_delay -clock $clock_name -min [expr {$input_min_share * $period}] $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -clock $clock_name -max [expr {$output_max_share * $period}] $outputs
+    set_output_delay -clock $clock_name -min [expr {$output_min_share * $period}] $outputs
+  }
+}
+
+# EXCEPTIONS
+# Resets are asserted asynchronously and released through the reset
+# synchronizers, so the raw reset ports carry no timed path.
+set reset_ports [get_ports -quiet {rst_ni ep_rst_ni ep_rst_ni[*]}]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
