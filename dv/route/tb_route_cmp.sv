@@ -105,11 +105,12 @@ module tb_route_cmp;
       if (!match) begin
         errors++;
         if (errors <= MaxPrinted) begin
-          $display({"MISMATCH map %s | src %s dst %s alg %s | hop %0d router %s in %s",
-                    " | expected %s seen %s"}, map_name(map), tile_name(source), tile_name(destination), alg_name(algorithm),
-                   hop, tile_name(at), port_name(ref_port_e'(path.in_port[hop])),
-                   expect_unreachable ? "unreachable" : port_name(expect_port),
-                   seen_name(out_port, unreachable));
+          $display("MISMATCH map %s | src %s dst %s alg %s | %s", map_name(map), tile_name(source),
+                   tile_name(destination), alg_name(algorithm),
+                   $sformatf("hop %0d router %s in %s | expected %s seen %s", hop, tile_name(at),
+                             port_name(ref_port_e'(path.in_port[hop])),
+                             expect_unreachable ? "unreachable" : port_name(expect_port),
+                             seen_name(out_port, unreachable)));
         end
         break;
       end
