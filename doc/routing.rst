@@ -418,3 +418,47 @@ alone. Two testbenches use it:
   for every source, destination and algorithm over the same maps, with the
   route state that the route unit itself produced at the hop before, and
   compares the output port and the unreachable verdict.
+
+Delivered fractions
+~~~~~~~~~~~~~~~~~~~
+
+The CDG test prints the fraction of live pairs (both routers alive, source
+and destination different) that each algorithm delivers. The figures below
+are those of the routing model, from ``tb_route_cdg`` run by ``make test``.
+The worst map column gives the lowest fraction delivered by either algorithm
+over the maps of that row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - maps
+     - count
+     - live pairs
+     - XY
+     - YX
+     - either
+     - worst map, either
+   * - fault-free
+     - 1
+     - 240
+     - 1.0000
+     - 1.0000
+     - 1.0000
+     - 1.000
+   * - single fault
+     - 40
+     - 9120
+     - 0.9167
+     - 0.9167
+     - 1.0000
+     - 1.000
+   * - two faults
+     - 780
+     - 168720
+     - 0.8332
+     - 0.8332
+     - 0.9727
+     - 0.857
+
+Every live pair of every single fault map is delivered by at least one of the
+two algorithms.
