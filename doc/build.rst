@@ -147,21 +147,25 @@ Mutants
 The mutants are deliberate test bugs, each applied to a copy of the RTL and
 never to the design itself. ``scripts/mutants/draw.py`` draws them once, and
 later draws only add rows. It draws lines of ``rtl/*.sv`` with ``shuf``
-from a fixed random stream, leaving out packages, the RAM, synchronizer and
-clock gate wrappers, and assertion code. Half of the lines come from control
-logic, which we define as a line inside an ``always_ff`` or ``always_comb``
-block that holds an ``if`` or ``case``, or a name containing ``state``,
-``valid``, ``ready`` or ``grant``. Each line gets the first operator of the
-fixed list in ``scripts/mutants/operators.txt`` that applies to it, counted
-from a place set by the row number, so the operators spread over the table.
-The rows go into ``dv/mutants/table.rst`` with the catching test left blank.
+from a fixed random stream that it makes from a seed. It leaves out
+packages, the RAM, synchronizer, reset synchronizer and clock gate wrappers,
+declarations, loop headers, assertion code, reset tests and the reset branch
+below them. Half of the lines come from control logic, which we define as a
+line inside an ``always_ff`` or ``always_comb`` block that holds an ``if``
+or ``case``, or a name containing ``state``, ``valid``, ``ready`` or
+``grant``. Each line gets the first operator of the fixed list in
+``scripts/mutants/operators.txt`` that applies to it, counted from a place
+set by the row number, so the operators spread over the table. The rows go
+into ``dv/mutants/table.rst`` with the catching test left blank.
 
 ``make mutants`` copies ``rtl/`` and ``dv/`` into ``build/mutants/<id>/``,
 applies the mutant there, and runs its catching test on the simulator. The
 test must first pass on the unchanged RTL. A mutant is killed when the test
 fails by a check, an assertion or its cycle watchdog, which the log shows as
 error text. A build error, a crash without error text or a wall-clock time
-out is no kill.
+out is no kill. A catching test cell that begins with ``waived`` holds the
+reason for a waiver, and the target fails while any other row is not
+killed.
 
 Continuous integration
 ----------------------
