@@ -1,0 +1,619 @@
+// Router input port: link decode, liveness check, four VC buffers and the lookahead route.
+module tmw_input_unit
+  import tmw_pkg::*;
+#(
+  parameter tmw_cfg_t Cfg = TmwCfgDefault,
+  parameter bit LinkPort = 1'b1,
+  parameter port_e Port = PortN,
+  parameter tile_t Tile = 0
+) (
+  input  logic                    clk_i,
+  input  logic                    rst_ni,
+  input  link_fwd_t               fwd_i,
+  output link_bwd_t               bwd_o,
+  input  flit_bus_t               local_i,
+  output logic      [ NumVcs-1:0] local_credit_o,
+  input  dr_set_t   [NumDirs-1:0] neighbor_dr_i,
+  output vc_front_t [ NumVcs-1:0] front_o,
+  input  logic                    grant_i,
+  input  logic      [    VcW-1:0] grant_vc_i,
+  output flit_bus_t               xbar_o,
+  output cfg_msg_t                cfg_o,
+  input  logic                    dead_i,
+  output logic                    word_ok_o,
+  output logic                    corrected_o,
+  output logic                    uncorrectable_o,
+  output logic                    hb_missed_o,
+  output logic                    fatal_o,
+  output logic                    head_swallowed_o,
+  output logic                    vcs_empty_o
+);
+
+  localparam int unsigned BufDepth = NumVcs * VcDepth;
+  localparam int unsigned BufAddrW = $clog2(BufDepth);
+  localparam int unsigned PtrW = $clog2(VcDepth);
+  localparam int unsigned CtrlBusW = $bits(ctrl_t);
+  localparam link_bwd_t IdleCredit = {{(CreditCodeW - CreditWordW) {1'b1}}, {CreditWordW{1'b0}}};
+
+  typedef logic [PtrW-1:0] ptr_t;
+  typedef logic [CreditW-1:0] count_t;
+  typedef logic [BufAddrW-1:0] buf_addr_t;
+
+  function automatic ptr_t ptr_next(ptr_t ptr);
+    return (ptr == ptr_t'(VcDepth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  function automatic logic is_data_type(flit_type_e ftype);
+    return ftype == FlitBody || ftype == FlitHead || ftype == FlitTail || ftype == FlitHeadTail;
+  endfunction
+
+  // RECEIVED WORD
+  // The link variant decodes its input register, the local variant takes the
+  // tile's flit as it is. Both yield one stage-1 word below.
+  ctrl_t in_ctrl;
+  flit_t in_flit;
+  logic  in_take;          // word is taken as a flit or a config flit
+  logic  in_flit_error;    // double error in the flit
+  logic  link_fatal;       // control word lost or heartbeat missed
+
+  if (LinkPort) begin : g_link_rx
+    logic       [CtrlCodeW-1:0] ctrl_code_q;
+    logic       [FlitCodeW-1:0] flit_code_q;
+    link_ctrl_t                 link_ctrl;
+    logic                       ctrl_corrected;
+    logic                       ctrl_uncorrectable;
+    logic                       flit_corrected;
+    logic                       flit_uncorrectable;
+    logic                       synced_q;
+    logic                       hb_q;
+    logic                       halted_q;
+    logic                       watching;
+    logic                       hb_fresh;
+    logic                       word_ok;
+
+    // INPUT REGISTER
+    // The control code resets to all zero, an uncorrectable word, which the
+    // receiver ignores until it has seen its first good word.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ctrl_code_q <= '0;
+      end else begin
+        ctrl_code_q <= fwd_i.ctrl;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      flit_code_q <= fwd_i.flit;
+    end
+
+    // DECODE
+    tmw_secded_dec #(
+      .DataW(CtrlW)
+    ) u_ctrl_dec (
+      .code_i         (ctrl_code_q),
+      .data_o         (link_ctrl),
+      .corrected_o    (ctrl_corrected),
+      .uncorrectable_o(ctrl_uncorrectable)
+    );
+
+    tmw_secded_dec #(
+      .DataW(FlitW)
+    ) u_flit_dec (
+      .code_i         (flit_code_q),
+      .data_o         (in_flit),
+      .corrected_o    (flit_corrected),
+      .uncorrectable_o(flit_uncorrectable)
+    );
+
+    // HEARTBEAT
+    assign watching = !dead_i && !halted_q;
+    assign hb_fresh = !synced_q || (link_ctrl.heartbeat != hb_q);
+    assign word_ok = watching && !ctrl_uncorrectable && hb_fresh;
+    assign hb_missed_o = watching && synced_q && !ctrl_uncorrectable && !hb_fresh;
+    assign link_fatal = watching && synced_q && (ctrl_uncorrectable || !hb_fresh);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        synced_q <= 1'b0;
+        hb_q     <= 1'b0;
+      end else if (dead_i) begin
+        synced_q <= 1'b0;
+      end else if (word_ok) begin
+        synced_q <= 1'b1;
+        hb_q     <= link_ctrl.heartbeat;
+      end
+    end
+
+    // HALT
+    // After a fatal error nothing more is taken from the link until the fault
+    // manager has declared the port dead.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        halted_q <= 1'b0;
+      end else if (dead_i) begin
+        halted_q <= 1'b0;
+      end else if (fatal_o) begin
+        halted_q <= 1'b1;
+      end
+    end
+
+    logic unused_local;
+    assign unused_local = ^local_i;
+
+    assign in_ctrl = link_ctrl.ctrl;
+    assign in_take = word_ok && in_ctrl.valid;
+    assign in_flit_error = flit_uncorrectable;
+    assign word_ok_o = word_ok;
+    assign corrected_o = (watching && !ctrl_uncorrectable && ctrl_corrected)
+        || (in_take && flit_corrected);
+  end else begin : g_local_rx
+    assign in_ctrl = local_i.ctrl;
+    assign in_flit = local_i.flit;
+    assign in_take = in_ctrl.valid && !dead_i;
+    assign in_flit_error = 1'b0;
+    assign link_fatal = 1'b0;
+    assign word_ok_o = 1'b0;
+    assign hb_missed_o = 1'b0;
+    assign corrected_o = 1'b0;
+
+    logic unused_link;
+    assign unused_link = ^fwd_i;
+  end
+
+  // CLASSIFY
+  logic           in_data;
+  logic           in_config;
+  logic           in_head;
+  logic           in_tail;
+  logic [VcW-1:0] in_vc;
+  // Only the destination and the QoS level of a header are read at a hop
+  /* verilator lint_off UNUSEDSIGNAL */
+  head_t          in_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign in_data = in_take && is_data_type(in_ctrl.ftype);
+  assign in_config = LinkPort && in_take && in_ctrl.ftype == FlitConfig;
+  assign in_head = is_head(in_ctrl.ftype);
+  assign in_tail = is_tail(in_ctrl.ftype);
+  assign in_vc = in_ctrl.vc;
+  assign in_header = head_t'(in_flit.payload);
+
+  assign cfg_o.valid = in_config && !in_flit_error;
+  assign cfg_o.cfg = cfg_flit_t'(in_flit.payload[$bits(cfg_flit_t)-1:0]);
+
+  // VC STATE
+  count_t    [NumVcs-1:0]              count_q;
+  count_t    [NumVcs-1:0]              owed_q;         // credits still due for swallowed or deferred flits
+  ptr_t      [NumVcs-1:0]              read_ptr_q;
+  ptr_t      [NumVcs-1:0]              write_ptr_q;
+  logic      [NumVcs-1:0]              open_q;         // last flit written was not a tail
+  logic      [NumVcs-1:0]              swallow_q;      // dropping a packet whose head was lost
+  port_e     [NumVcs-1:0]              packet_port_q;  // route of the packet being written
+  logic      [NumVcs-1:0][VcW-1:0]     packet_vc_q;
+  logic      [NumVcs-1:0][QosW-1:0]    packet_qos_q;
+
+  // Per-entry fields the allocators need at the front
+  logic      [NumVcs-1:0][VcDepth-1:0] entry_head_q;
+  logic      [NumVcs-1:0][VcDepth-1:0] entry_tail_q;
+  logic      [NumVcs-1:0][VcDepth-1:0] entry_synth_q;  // synthesized tail, no credit owed
+  port_e     [NumVcs-1:0][VcDepth-1:0] entry_port_q;
+  logic      [NumVcs-1:0][VcDepth-1:0][VcW-1:0] entry_vc_q;
+  logic      [NumVcs-1:0][VcDepth-1:0][QosW-1:0] entry_qos_q;
+
+  // ARRIVAL CHECKS
+  // A flit into a full VC, out of packet order or with an impossible port is
+  // refused. On a link it is fatal, the tile port only asserts.
+  logic in_full;
+  logic in_order_error;
+  logic in_port_error;
+  logic in_refused;
+  logic in_fatal;
+
+  assign in_full = (count_q[in_vc] + owed_q[in_vc]) >= count_t'(VcDepth);
+  assign in_order_error = in_head ? (open_q[in_vc] || swallow_q[in_vc])
+                                  : !(open_q[in_vc] || swallow_q[in_vc]);
+  assign in_port_error = in_head && !in_ctrl.unreachable && in_ctrl.out_port > PortL;
+  assign in_refused = in_take && (!(in_data || in_config)
+      || (in_data && (in_full || in_order_error || in_port_error)));
+  assign in_fatal = LinkPort && in_refused;
+
+  // SWALLOW OR KEEP
+  logic in_accept;
+  logic in_swallow;
+  logic in_swallow_start;
+
+  assign in_swallow_start = in_data && !in_refused && !swallow_q[in_vc] && in_head && in_flit_error;
+  assign in_swallow = in_data && !in_refused && (swallow_q[in_vc] || in_swallow_start);
+  assign in_accept = in_data && !in_refused && !in_swallow;
+
+  // LOOKAHEAD
+  // The head leaves this router by in_port_here, so the route unit works for
+  // the neighbour that way, with that neighbour's mirrored domain registers.
+  port_e        here_port;
+  port_e        next_port;
+  route_state_t next_state;
+  logic         next_unreachable;
+  coord_t       next_router;
+  dr_set_t      next_dr;
+  logic         out_class;
+  logic [VcW-1:0] out_vc;
+
+  assign here_port = in_ctrl.unreachable ? PortL : in_ctrl.out_port;
+  assign next_router = neighbor(tile_coord(Tile), here_port);
+  assign next_dr = (here_port == PortL) ? '0 : neighbor_dr_i[here_port[1:0]];
+  assign out_class = class_after(in_vc[0], Port, here_port);
+  assign out_vc = {in_vc[1], out_class};
+
+  tmw_route_unit #(
+    .Cfg(Cfg)
+  ) u_route (
+    .router_i     (next_router),
+    .dr_i         (next_dr),
+    .in_port_i    (opposite(here_port)),
+    .dst_i        (tile_coord(in_header.dst)),
+    .alg_i        (in_ctrl.alg),
+    .state_i      (in_ctrl.route_state),
+    .out_port_o   (next_port),
+    .state_o      (next_state),
+    .unreachable_o(next_unreachable)
+  );
+
+  // OUTGOING CONTROL
+  // A head keeps its algorithm and gets the next router's routing fields, the
+  // other flits carry only type, VC and poison.
+  ctrl_t in_out_ctrl;
+
+  always_comb begin
+    in_out_ctrl = '0;
+    in_out_ctrl.valid = 1'b1;
+    in_out_ctrl.ftype = in_ctrl.ftype;
+    in_out_ctrl.poison = in_ctrl.poison || in_flit_error;
+    in_out_ctrl.alg = in_ctrl.alg;
+    if (in_head) begin
+      if (in_ctrl.unreachable) begin
+        in_out_ctrl.out_port = PortL;
+        in_out_ctrl.unreachable = 1'b1;
+      end else if (here_port == PortL) begin
+        in_out_ctrl.out_port = PortL;
+      end else begin
+        in_out_ctrl.out_port = next_port;
+        in_out_ctrl.unreachable = next_unreachable;
+        in_out_ctrl.route_state = next_state;
+      end
+    end
+  end
+
+  // TAIL SYNTHESIS
+  // On a dead port the write side is free, so one VC a cycle whose packet is
+  // still open gets a poisoned tail as soon as it has a free slot.
+  logic [NumVcs-1:0] synth_want;
+  logic              synth_valid;
+  logic [VcW-1:0]    synth_vc;
+
+  always_comb begin
+    synth_want = '0;
+    for (int v = 0; v < NumVcs; v++) begin
+      synth_want[v] = dead_i && open_q[v] && count_q[v] < count_t'(VcDepth);
+    end
+    synth_valid = |synth_want;
+    synth_vc = '0;
+    for (int v = NumVcs - 1; v >= 0; v--) begin
+      if (synth_want[v]) synth_vc = VcW'(v);
+    end
+  end
+
+  // BUFFER WRITE
+  logic           write_valid;
+  logic [VcW-1:0] write_vc;
+  logic           write_head;
+  logic           write_tail;
+  logic           write_synth;
+  port_e          write_port;
+  logic [VcW-1:0] write_out_vc;
+  logic [QosW-1:0] write_qos;
+  ctrl_t          write_ctrl;
+  flit_t          write_flit;
+  buf_addr_t      write_addr;
+
+  always_comb begin
+    write_valid = in_accept || synth_valid;
+    write_vc = in_accept ? in_vc : synth_vc;
+    write_synth = !in_accept;
+    if (in_accept) begin
+      write_head = in_head;
+      write_tail = in_tail;
+      write_ctrl = in_out_ctrl;
+      write_flit = in_flit;
+    end else begin
+      write_head = 1'b0;
+      write_tail = 1'b1;
+      write_ctrl = '0;
+      write_ctrl.valid = 1'b1;
+      write_ctrl.ftype = FlitTail;
+      write_ctrl.poison = 1'b1;
+      write_flit = '0;
+    end
+    if (in_accept && in_head) begin
+      write_port = here_port;
+      write_out_vc = out_vc;
+      write_qos = in_header.qos;
+    end else begin
+      write_port = packet_port_q[write_vc];
+      write_out_vc = packet_vc_q[write_vc];
+      write_qos = packet_qos_q[write_vc];
+    end
+    write_ctrl.vc = write_out_vc;
+    write_addr = buf_addr_t'(int'(write_vc) * VcDepth) + buf_addr_t'(write_ptr_q[write_vc]);
+  end
+
+  // BUFFER READ
+  // The allocators pop the front of the granted VC; the RAMs answer in stage 3.
+  buf_addr_t read_addr;
+  logic      read_synth;
+  flit_t     read_flit;
+  ctrl_t     read_ctrl;
+  logic      pop_q;
+
+  assign read_addr = buf_addr_t'(int'(grant_vc_i) * VcDepth) + buf_addr_t'(read_ptr_q[grant_vc_i]);
+  assign read_synth = entry_synth_q[grant_vc_i][read_ptr_q[grant_vc_i]];
+
+  tmw_ram_1r1w #(
+    .Depth(BufDepth),
+    .Width(FlitW)
+  ) u_flit_ram (
+    .clk_i       (clk_i),
+    .write_i     (write_valid),
+    .write_addr_i(write_addr),
+    .write_data_i(write_flit),
+    .read_i      (grant_i),
+    .read_addr_i (read_addr),
+    .read_data_o (read_flit)
+  );
+
+  tmw_ram_1r1w #(
+    .Depth(BufDepth),
+    .Width(CtrlBusW)
+  ) u_ctrl_ram (
+    .clk_i       (clk_i),
+    .write_i     (write_valid),
+    .write_addr_i(write_addr),
+    .write_data_i(write_ctrl),
+    .read_i      (grant_i),
+    .read_addr_i (read_addr),
+    .read_data_o (read_ctrl)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_q <= 1'b0;
+    end else begin
+      pop_q <= grant_i;
+    end
+  end
+
+  always_comb begin
+    xbar_o.ctrl = read_ctrl;
+    xbar_o.ctrl.valid = pop_q;
+    xbar_o.flit = read_flit;
+  end
+
+  // CREDIT RETURN
+  // A popped flit returns its credit at once. Credits of swallowed flits wait
+  // in owed_q for a free credit slot; when both compete, the turn alternates
+  // and the loser's credit is owed, so neither can starve.
+  logic              grant_credit;
+  logic [NumVcs-1:0] owed_nonzero;
+  logic              owed_any;
+  logic [VcW-1:0]    owed_vc;
+  logic              use_owed;
+  logic              turn_q;
+  logic              credit_valid;
+  logic [VcW-1:0]    credit_vc;
+
+  assign grant_credit = LinkPort && grant_i && !read_synth && !dead_i;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) owed_nonzero[v] = owed_q[v] != '0;
+    owed_any = |owed_nonzero;
+    owed_vc = '0;
+    for (int v = NumVcs - 1; v >= 0; v--) begin
+      if (owed_nonzero[v]) owed_vc = VcW'(v);
+    end
+  end
+
+  assign use_owed = owed_any && (!grant_credit || turn_q);
+  assign credit_valid = use_owed || grant_credit;
+  assign credit_vc = use_owed ? owed_vc : grant_vc_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q <= 1'b0;
+    end else if (owed_any && grant_credit) begin
+      turn_q <= !turn_q;
+    end
+  end
+
+  if (LinkPort) begin : g_link_tx
+    link_credit_t credit_word;
+    link_bwd_t    credit_code;
+    link_bwd_t    credit_code_q;
+    logic         hb_tx_q;
+
+    assign credit_word.valid = credit_valid;
+    assign credit_word.vc = credit_vc;
+    assign credit_word.heartbeat = !hb_tx_q;
+
+    tmw_secded_enc #(
+      .DataW(CreditWordW)
+    ) u_credit_enc (
+      .data_i(credit_word),
+      .code_o(credit_code)
+    );
+
+    // The reset value is the idle word with heartbeat 0
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        credit_code_q <= IdleCredit;
+        hb_tx_q       <= 1'b0;
+      end else begin
+        credit_code_q <= dead_i ? '0 : credit_code;
+        hb_tx_q       <= !hb_tx_q;
+      end
+    end
+
+    assign bwd_o = credit_code_q;
+    assign local_credit_o = '0;
+  end else begin : g_local_tx
+    logic [NumVcs-1:0] local_credit_q;
+
+    // Credits go back to the tile even on a dead port, so its counters
+    // stay true across a kill and revival of the router.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        local_credit_q <= '0;
+      end else begin
+        local_credit_q <= '0;
+        if (grant_i && !read_synth) local_credit_q[grant_vc_i] <= 1'b1;
+      end
+    end
+
+    assign local_credit_o = local_credit_q;
+    assign bwd_o = '0;
+
+    logic unused_credit;
+    assign unused_credit = ^{credit_valid, credit_vc};
+  end
+
+  // VC UPDATE
+  logic [NumVcs-1:0] push;
+  logic [NumVcs-1:0] pop;
+  logic [NumVcs-1:0] swallowed;
+  logic [NumVcs-1:0] deferred;
+  logic [NumVcs-1:0] repaid;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      push[v] = write_valid && write_vc == VcW'(v);
+      pop[v] = grant_i && grant_vc_i == VcW'(v);
+      swallowed[v] = in_swallow && in_vc == VcW'(v);
+      deferred[v] = grant_credit && use_owed && grant_vc_i == VcW'(v);
+      repaid[v] = use_owed && owed_vc == VcW'(v);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q       <= '0;
+      owed_q        <= '0;
+      read_ptr_q    <= '0;
+      write_ptr_q   <= '0;
+      open_q        <= '0;
+      swallow_q     <= '0;
+      packet_port_q <= {NumVcs{PortL}};
+      packet_vc_q   <= '0;
+      packet_qos_q  <= '0;
+    end else begin
+      for (int v = 0; v < NumVcs; v++) begin
+        count_q[v] <= count_q[v] + count_t'(push[v]) - count_t'(pop[v]);
+        if (dead_i) begin
+          owed_q[v] <= '0;
+        end else begin
+          owed_q[v] <= owed_q[v] + count_t'(swallowed[v]) + count_t'(deferred[v])
+              - count_t'(repaid[v]);
+        end
+
+        if (push[v]) write_ptr_q[v] <= ptr_next(write_ptr_q[v]);
+        if (pop[v]) read_ptr_q[v] <= ptr_next(read_ptr_q[v]);
+        if (push[v]) open_q[v] <= !write_tail;
+
+        if (dead_i) begin
+          swallow_q[v] <= 1'b0;
+        end else if (swallowed[v]) begin
+          swallow_q[v] <= !in_tail;
+        end
+
+        if (push[v] && write_head) begin
+          packet_port_q[v] <= write_port;
+          packet_vc_q[v]   <= write_out_vc;
+          packet_qos_q[v]  <= write_qos;
+        end
+      end
+    end
+  end
+
+  // Entry fields are only read where count_q says an entry is valid
+  always_ff @(posedge clk_i) begin
+    if (write_valid) begin
+      entry_head_q[write_vc][write_ptr_q[write_vc]]  <= write_head;
+      entry_tail_q[write_vc][write_ptr_q[write_vc]]  <= write_tail;
+      entry_synth_q[write_vc][write_ptr_q[write_vc]] <= write_synth;
+      entry_port_q[write_vc][write_ptr_q[write_vc]]  <= write_port;
+      entry_vc_q[write_vc][write_ptr_q[write_vc]]    <= write_out_vc;
+      entry_qos_q[write_vc][write_ptr_q[write_vc]]   <= write_qos;
+    end
+  end
+
+  // FRONTS
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      front_o[v].valid = count_q[v] != '0;
+      front_o[v].head = entry_head_q[v][read_ptr_q[v]];
+      front_o[v].tail = entry_tail_q[v][read_ptr_q[v]];
+      front_o[v].out_port = entry_port_q[v][read_ptr_q[v]];
+      front_o[v].out_vc = entry_vc_q[v][read_ptr_q[v]];
+      front_o[v].qos = entry_qos_q[v][read_ptr_q[v]];
+    end
+  end
+
+  // FLAGS
+  assign fatal_o = link_fatal || in_fatal;
+  assign uncorrectable_o = LinkPort && in_take && !in_fatal && in_flit_error;
+  assign head_swallowed_o = in_swallow_start;
+
+  always_comb begin
+    vcs_empty_o = 1'b1;
+    for (int v = 0; v < NumVcs; v++) begin
+      if (count_q[v] != '0 || owed_q[v] != '0 || open_q[v] || swallow_q[v]) vcs_empty_o = 1'b0;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Lint takes the reset in disable iff for a synchronous use of it
+  /* verilator lint_off SYNCASYNCNET */
+  a_grant_front_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i |-> front_o[grant_vc_i].valid);
+
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_valid |-> count_q[write_vc] + owed_q[write_vc] < count_t'(VcDepth));
+
+  a_slots_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    count_q[in_vc] + owed_q[in_vc] <= count_t'(VcDepth));
+
+  a_synth_only_dead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (write_valid && write_synth) |-> dead_i);
+
+  a_nothing_taken_dead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dead_i |-> !in_accept && !cfg_o.valid);
+
+  a_xbar_follows_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i |=> xbar_o.ctrl.valid);
+
+  a_credit_one_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(local_credit_o));
+
+  if (!LinkPort) begin : g_local_checks
+    a_local_no_config :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) local_i.ctrl.valid |-> is_data_type(
+        local_i.ctrl.ftype
+    ));
+
+    a_local_accepted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !in_refused);
+  end
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
