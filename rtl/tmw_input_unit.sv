@@ -160,6 +160,10 @@ module tmw_input_unit
     assign unused_link = ^fwd_i;
   end
 
+  if (LinkPort == (Port == PortL)) begin : g_bad_port
+    $error("input unit: the local port has no link and every other port has one");
+  end
+
   // CLASSIFY
   logic           in_data;
   logic           in_config;
