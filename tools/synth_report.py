@@ -3,7 +3,7 @@
 import re
 import sys
 
-SLACK = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((met|VIOLATED)\)")
+SLACK = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((met|violated)\)", re.IGNORECASE)
 SUMMARY = re.compile(r"^SUMMARY worst_slack (\S+)$")
 NO_PATH = "no path is named"
 
@@ -41,14 +41,20 @@ def main():
         errors.append("no worst slack line in " + log_path)
     if not clocks:
         errors.append("no clock report in " + log_path)
-    for name, slack, text in clocks:
+    for entry in clocks:
+        name, slack, text = entry
         if slack is None and not any(NO_PATH in line for line in text):
             errors.append("no slack line for clock " + name)
+            entry[1] = "missing"
 
     with open(report_path, "w", encoding="utf-8") as out:
         out.write("clock  worst slack (ps)\n")
         for name, slack, _ in clocks:
-            out.write(f"{name}  {'no timed path' if slack is None else f'{slack:.1f}'}\n")
+            if slack is None:
+                slack = "no timed path"
+            elif not isinstance(slack, str):
+                slack = f"{slack:.1f}"
+            out.write(f"{name}  {slack}\n")
         out.write(f"all  {'missing' if worst is None else f'{worst:.1f}'}\n\n")
         for name, _, text in clocks:
             out.write(f"Worst path of {name}\n")
