@@ -13,13 +13,14 @@ SIM ?= $(SIM_DEFAULT)
 TOP ?= tmw_noc
 
 CLOCK_GATE_MODULE := tmw_clk_gate
-VLT_WAIVERS := $(wildcard rtl/lint_waivers.vlt)
-SLANG_WAIVERS := $(wildcard rtl/lint_waivers.slang)
+VLT_WAIVERS ?= $(wildcard rtl/lint_waivers.vlt)
+SLANG_WAIVERS ?= $(wildcard rtl/lint_waivers.slang)
 
 # SHIPPED BUILDS
 # An rtl/*.f file whose first line is "// top: <module>" is a shipped build.
 # Other lists are parts that shipped builds include.
-SHIPPED := $(shell shopt -s nullglob; for list in rtl/*.f; do \
+RTL_LISTS ?= $(wildcard rtl/*.f)
+SHIPPED := $(shell for list in $(RTL_LISTS); do \
   top=$$(sed -n '1s|^//[[:space:]]*top:[[:space:]]*\([A-Za-z_][A-Za-z0-9_]*\)[[:space:]]*$$|\1|p' $$list); \
   [ -n "$$top" ] && echo "$$list:$$top"; done)
 
@@ -49,6 +50,7 @@ SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/, \
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SDC = syn/tmw_noc.sdc
+SYNTH_FILELIST ?= rtl/$(TOP).f
 SYNTH_DIR = $(BUILD)/synth/$(TOP)
 
 .PHONY: ci check-tools lint elab test coverage synth model mutants tool-versions clean
@@ -107,10 +109,11 @@ coverage:
 	exit $$status
 
 synth:
-	@test -f rtl/$(TOP).f || { echo "synth: rtl/$(TOP).f missing"; exit 1; }
+	@test -f $(SYNTH_FILELIST) || { echo "synth: $(SYNTH_FILELIST) missing"; exit 1; }
 	@test -d $(ASAP7_LIB_DIR) || { echo "synth: ASAP7 libraries not found under FLOW_HOME"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
-	SYNTH_TOP=$(TOP) SYNTH_FILELIST=rtl/$(TOP).f SYNTH_SDC=$(SYNTH_SDC) \
+	@echo "synth $(TOP): log in $(SYNTH_DIR)/synth.log"
+	@SYNTH_TOP=$(TOP) SYNTH_FILELIST=$(SYNTH_FILELIST) SYNTH_SDC=$(SYNTH_SDC) \
 	SYNTH_OUT=$(SYNTH_DIR) SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
 	SYNTH_CLOCK_GATE=$(CLOCK_GATE_MODULE) SYNTH_RESETS="rst_ni ep_rst_ni" \
 	SYNTH_THREADS=$(SYNTH_THREADS) TMPDIR=/tmp \

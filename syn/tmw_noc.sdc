@@ -3,12 +3,25 @@
 set fabric_period 2604.0    ;# 384 MHz
 set endpoint_period 1876.0  ;# 533 MHz
 
+# Ports named base or base[i]. A pattern such as base[*] is avoided because
+# some readers fail on it when the port is a single bit.
+proc ports_of {base} {
+  set found [list]
+  foreach port [get_ports -quiet ${base}*] {
+    set name [get_full_name $port]
+    if {$name eq $base || ([regexp {^(.*)\[\d+\]$} $name -> stem] && $stem eq $base)} {
+      lappend found $port
+    }
+  }
+  return $found
+}
+
 create_clock -name clk -period $fabric_period [get_ports clk_i]
 
 # The router has no endpoint clock, the tile has one ep_clk_i and the top
 # one ep_clk_i[t] a tile.
 set endpoint_clocks {}
-foreach port [get_ports -quiet {ep_clk_i ep_clk_i[*]}] {
+foreach port [ports_of ep_clk_i] {
   set port_name [get_full_name $port]
   if {[regexp {\[(\d+)\]} $port_name -> tile]} {
     set clock_name ep_clk_$tile
@@ -41,7 +54,7 @@ if {![info exists endpoint_port_patterns]} {
 }
 
 set clock_port_names [list]
-foreach port [get_ports -quiet {clk_i ep_clk_i ep_clk_i[*]}] {
+foreach port [concat [ports_of clk_i] [ports_of ep_clk_i]] {
   lappend clock_port_names [get_full_name $port]
 }
 
@@ -94,7 +107,7 @@ dict for {clock_name ports} $ports_by_clock {
 # EXCEPTIONS
 # Resets are asserted asynchronously and released through the reset
 # synchronizers, so the raw reset ports carry no timed path.
-set reset_ports [get_ports -quiet {rst_ni ep_rst_ni ep_rst_ni[*]}]
+set reset_ports [concat [ports_of rst_ni] [ports_of ep_rst_ni]]
 if {[llength $reset_ports] > 0} {
   set_false_path -from $reset_ports
 }
