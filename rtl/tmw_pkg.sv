@@ -168,13 +168,14 @@ package tmw_pkg;
     NackEarly       = 2'd2
   } nack_e;
 
-  localparam int unsigned HeadUsedW = 2 * TileW + InstW + 3 + 2 + QosW + SlotW + SeqW + BaseW
+  localparam int unsigned HeadUsedW = 1 + 2 * TileW + InstW + 3 + 2 + QosW + SlotW + SeqW + BaseW
       + 1 + 1 + TickW + IdW + AddrW + 8 + 3 + 2 + 1 + 4 + 3;
   localparam int unsigned HeadSpareW = PayloadW - HeadUsedW;
 
   // Every field is covered by the CRC; the per-hop fields ride in ctrl_t
   typedef struct packed {
     logic [HeadSpareW-1:0] spare;
+    alg_e                  copy_alg;     // response and NACK: algorithm of the request copy answered
     tile_t                 dst;
     tile_t                 src;
     logic [InstW-1:0]      instance_id;
