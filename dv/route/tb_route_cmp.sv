@@ -4,7 +4,7 @@ module tb_route_cmp;
   import tmw_ref_route_pkg::*;
 
   localparam int MaxPrinted = 20;
-  localparam int WatchdogTime = 20_000_000;  // one time unit per route evaluation
+  localparam int WatchdogTime = 100_000_000;  // one time unit per route evaluation
 
   // DUT
   coord_t       router;
@@ -70,30 +70,33 @@ module tb_route_cmp;
   int sites_a[$];
   int sites_b[$];
 
-  // Follows the model's path and stops at the first hop where the route unit differs
-  task automatic compare_path(ref_fault_map_t map, ref_dr_table_t dr_table, int source,
-                              int destination, ref_alg_e algorithm);
-    ref_path_t path = walk(dr_table, source, destination, algorithm);
+  // Steps the model and the route unit side by side from the source. The routers use the
+  // registers of the first map for hops before change_hop and those of the second map from
+  // then on, as when a fault is announced or restored in flight. The route unit gets the
+  // state it produced itself at the hop before, and the walk stops at the first difference.
+  task automatic compare_route(ref_fault_map_t map_first, ref_dr_table_t dr_first,
+                               ref_fault_map_t map_then, ref_dr_table_t dr_then, int change_hop,
+                               int source, int destination, ref_alg_e algorithm);
+    ref_state_t model_state = RefStateInit;
+    ref_port_e model_in = RefL;
     route_state_t carried = RouteStateInit;
+    int at = source;
+    string map_text;
     paths++;
-    for (int hop = 0; hop <= int'(path.hops); hop++) begin
-      int at = int'(path.router[hop]);
-      bit expect_unreachable;
-      ref_port_e expect_port;
+    for (int hop = 0; hop <= MaxHops; hop++) begin
+      ref_dr_t dr_now = (hop < change_hop) ? dr_first[at] : dr_then[at];
+      ref_step_t expected;
       bit match;
 
-      if (hop < int'(path.hops)) begin
-        expect_unreachable = 1'b0;
-        expect_port = ref_port_e'(path.port[hop]);
-      end else begin
-        expect_unreachable = (path.outcome != OutDelivered);
-        expect_port = RefL;
-      end
+      // A packet sitting in a router that has just died goes no further
+      if (hop >= change_hop && map_then.dead_router[at]) break;
 
+      expected = route_step(x_of(at), y_of(at), dr_now, model_in, x_of(destination),
+                            y_of(destination), algorithm, model_state);
       router.x = CoordW'(x_of(at));
       router.y = CoordW'(y_of(at));
-      for (int dir = 0; dir < NumDirs; dir++) dr[dir] = dr_table[at][dir];
-      in_port = to_port(ref_port_e'(path.in_port[hop]));
+      for (int dir = 0; dir < NumDirs; dir++) dr[dir] = dr_now[dir];
+      in_port = to_port(model_in);
       dst.x = CoordW'(x_of(destination));
       dst.y = CoordW'(y_of(destination));
       alg = (algorithm == RefXy) ? AlgXy : AlgYx;
@@ -101,54 +104,103 @@ module tb_route_cmp;
       #1;
       evaluations++;
 
-      match = (unreachable === expect_unreachable) && (out_port === to_port(expect_port));
+      match = (unreachable === expected.unreachable) && (out_port === to_port(expected.port));
       if (!match) begin
         errors++;
         if (errors <= MaxPrinted) begin
-          $display("MISMATCH map %s | src %s dst %s alg %s | %s", map_name(map), tile_name(source),
+          map_text = (change_hop == 0) ? map_name(map_then) :
+              $sformatf("%s, from hop %0d %s", map_name(map_first), change_hop, map_name(map_then));
+          $display("MISMATCH map %s | src %s dst %s alg %s | %s", map_text, tile_name(source),
                    tile_name(destination), alg_name(algorithm),
                    $sformatf("hop %0d router %s in %s | expected %s seen %s", hop, tile_name(at),
-                             port_name(ref_port_e'(path.in_port[hop])),
-                             expect_unreachable ? "unreachable" : port_name(expect_port),
+                             port_name(model_in),
+                             expected.unreachable ? "unreachable" : port_name(expected.port),
                              seen_name(out_port, unreachable)));
         end
         break;
       end
+      if (expected.unreachable || expected.port == RefL) break;
+
+      if (neighbour(at, expected.port) < 0) begin
+        $error("model leaves the mesh at %s", tile_name(at));
+        break;
+      end
+      at = neighbour(at, expected.port);
+      model_in = tmw_ref_route_pkg::opposite(expected.port);
+      model_state = expected.state;
       carried = state_out;
     end
   endtask
 
+  // Every source, destination and algorithm of one fixed map
   task automatic compare_map(ref_fault_map_t map);
     ref_dr_table_t dr_table = compute_dr(map);
     for (int source = 0; source < NumRouters; source++) begin
       if (map.dead_router[source]) continue;
       for (int destination = 0; destination < NumRouters; destination++) begin
         if (map.dead_router[destination]) continue;
-        compare_path(map, dr_table, source, destination, RefXy);
-        compare_path(map, dr_table, source, destination, RefYx);
+        for (int algorithm = 0; algorithm < 2; algorithm++) begin
+          compare_route(map, dr_table, map, dr_table, 0, source, destination,
+                        ref_alg_e'(algorithm));
+        end
+      end
+    end
+  endtask
+
+  // The map changes after every hop of each path in turn
+  task automatic compare_change(ref_fault_map_t map_first, ref_fault_map_t map_then);
+    ref_dr_table_t dr_first = compute_dr(map_first);
+    ref_dr_table_t dr_then = compute_dr(map_then);
+    ref_path_t path;
+    for (int source = 0; source < NumRouters; source++) begin
+      if (map_first.dead_router[source] || map_then.dead_router[source]) continue;
+      for (int destination = 0; destination < NumRouters; destination++) begin
+        if (map_first.dead_router[destination] || map_then.dead_router[destination]) continue;
+        for (int algorithm = 0; algorithm < 2; algorithm++) begin
+          path = walk(dr_first, source, destination, ref_alg_e'(algorithm));
+          for (int change_hop = 1; change_hop <= int'(path.hops); change_hop++) begin
+            compare_route(map_first, dr_first, map_then, dr_then, change_hop, source, destination,
+                          ref_alg_e'(algorithm));
+          end
+        end
       end
     end
   endtask
 
   // MAIN
   initial begin
-    // Fault-free map, then every single fault, then every pair of faults
-    sites_a.push_back(-1);
-    sites_b.push_back(-1);
-    for (int site_a = 0; site_a < NumFaults; site_a++) begin
-      sites_a.push_back(site_a);
-      sites_b.push_back(-1);
-    end
-    for (int site_a = 0; site_a < NumFaults; site_a++) begin
-      for (int site_b = site_a + 1; site_b < NumFaults; site_b++) begin
-        sites_a.push_back(site_a);
-        sites_b.push_back(site_b);
+    if ($test$plusargs("change")) begin
+      // A fault appears, or is cleared, under packets of the fault-free and single fault maps
+      for (int site_a = -1; site_a < NumFaults; site_a++) begin
+        for (int site_b = 0; site_b < NumFaults; site_b++) begin
+          if (site_b == site_a) continue;
+          sites_a.push_back(site_a);
+          sites_b.push_back(site_b);
+          compare_change(map_of(site_a, -1), map_of(site_a, site_b));
+          compare_change(map_of(site_a, site_b), map_of(site_a, -1));
+        end
       end
+      $display("%0d map changes each way, %0d paths, %0d route evaluations, %0d mismatching paths",
+               sites_a.size(), paths, evaluations, errors);
+    end else begin
+      // Fault-free map, then every single fault, then every pair of faults
+      sites_a.push_back(-1);
+      sites_b.push_back(-1);
+      for (int site_a = 0; site_a < NumFaults; site_a++) begin
+        sites_a.push_back(site_a);
+        sites_b.push_back(-1);
+      end
+      for (int site_a = 0; site_a < NumFaults; site_a++) begin
+        for (int site_b = site_a + 1; site_b < NumFaults; site_b++) begin
+          sites_a.push_back(site_a);
+          sites_b.push_back(site_b);
+        end
+      end
+      foreach (sites_a[k]) compare_map(map_of(sites_a[k], sites_b[k]));
+      $display("%0d maps, %0d paths, %0d route evaluations, %0d mismatching paths",
+               sites_a.size(), paths, evaluations, errors);
     end
-    foreach (sites_a[k]) compare_map(map_of(sites_a[k], sites_b[k]));
 
-    $display("%0d maps, %0d paths, %0d route evaluations, %0d mismatching paths", sites_a.size(),
-             paths, evaluations, errors);
     if (errors != 0) $error("route unit differs from the routing model on %0d paths", errors);
     else $display("PASS tb_route_cmp");
     $finish;
