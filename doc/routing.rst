@@ -418,6 +418,12 @@ alone. Two testbenches use it:
   for every source, destination and algorithm over the same maps, with the
   route state that the route unit itself produced at the hop before, and
   compares the output port and the unreachable verdict.
+- With ``+change`` the comparison test changes the map in flight instead. For
+  the fault-free map and every single fault map, a further fault appears (or
+  is cleared) after each hop of every path in turn, and the routers from that
+  hop on use the registers of the new map. This sweep is the one that checks
+  the whole-distance rule of every straight leg, which a fixed map can't tell
+  apart from a next-hop check.
 
 Delivered fractions
 ~~~~~~~~~~~~~~~~~~~
