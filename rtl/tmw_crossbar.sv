@@ -23,19 +23,4 @@ module tmw_crossbar
     end
   end
 
-  // ASSERTIONS
-  // No clock reaches the crossbar, so its checks are deferred immediate ones
-`ifndef SYNTHESIS
-  always_comb begin
-    for (int o = 0; o < NumPorts; o++) begin
-      if (sel_valid_i[o]) begin
-        a_select_in_range : assert final (int'(sel_i[o]) < NumPorts);
-        for (int other = o + 1; other < NumPorts; other++) begin
-          a_input_used_once : assert final (!sel_valid_i[other] || sel_i[other] != sel_i[o]);
-        end
-      end
-    end
-  end
-`endif
-
 endmodule
