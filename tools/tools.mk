@@ -9,11 +9,18 @@ CI_TOOL_PROGRAMS := poppy gatesyn
 
 # SIMULATOR
 # Templates for the test runner. Fields in braces are filled per image or per
-# test: filelist, top, image (the image folder), seed and plusargs. The build
-# step checks the sources; every run reuses the compiled image in the cache.
+# test: filelist, top, image (the image folder), name and plusargs. The build
+# compiles the image into the cache and stops at time 0, which exits 1, so an
+# image in the cache tells that the sources compiled. The cache keys an image
+# by the options and their order, so every run repeats them exactly and only
+# the value of -timeout and the plusargs differ. The time limit is in ticks
+# of 1 ps and lies far beyond any test, whose own watchdog counts cycles.
 SIM_DEFAULT := poppy
-TEST_BUILD_poppy = poppy elab --timescale 1ns/1ps -f {filelist} --top {top}
-TEST_RUN_poppy = poppy sim --timescale 1ns/1ps -f {filelist} --top {top} --cache {image}/cache --seed {seed} {plusargs}
+SIM_OPTIONS = --timescale 1ns/1ps -f {filelist} --top {top} --cache {image}/cache
+SIM_TIME_LIMIT = 1000000000000000
+TEST_BUILD_poppy = rm -rf {image}/cache; poppy sim $(SIM_OPTIONS) -timeout 0; \
+  ls {image}/cache/*.image > /dev/null
+TEST_RUN_poppy = poppy sim $(SIM_OPTIONS) -timeout $(SIM_TIME_LIMIT) {plusargs}
 
 # ELABORATION CHECK
 # Refuses latches, combinational loops and undriven or multiply driven nets.
