@@ -60,9 +60,11 @@ comment. Test names are unique and use letters, digits, ``_``, ``.`` and
 * Tests with the same file list and top share one compiled image. The image
   is built once and its tests then run as parallel jobs, each with its own
   plusargs and log in ``build/test/<simulator>/<image>/``.
-* The seed is given as ``+seed=N`` with N above zero. The runner hands the
-  same N to the simulator as its seed for ``$urandom``. On Verilator it also
-  starts every register from a random value drawn from that seed.
+* The seed is given as ``+seed=N`` with N above zero, and the testbench
+  seeds its own generator from it (for example ``void'($urandom(seed))``).
+  The runner gives the simulator no seed option, because the simulator keeps
+  one compiled image for each seed. On Verilator the same N also seeds the
+  random start values of every register.
 * ``timeout=`` raises the wall-clock limit of one test above the default of
   900 s. The limit is a guard against a hung simulator. Every testbench still
   has a cycle watchdog of its own that fails the test.
