@@ -223,9 +223,17 @@ above:
 - the final leg is blocked.
 
 No rule ever sends a packet out of its input port, and no path passes the
-destination's row (column) on the detour line. Route states that no path
-produces (for example the detour phase on the destination line) are outside
-this specification.
+destination's row (column) on the detour line.
+
+The output for a route state that no path produces (for example the detour
+phase on the destination line, or a corrupted state) is free, within these
+rules that hold for every input whose registers do not exceed the distance to
+the mesh edge:
+
+- with the unreachable verdict the output port is L,
+- L without the verdict is returned only at the destination,
+- any other output port differs from the input port and has a register of at
+  least 1.
 
 Routing class
 -------------

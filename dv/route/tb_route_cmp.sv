@@ -4,6 +4,7 @@ module tb_route_cmp;
   import tmw_ref_route_pkg::*;
 
   localparam int MaxPrinted = 20;
+  localparam int AnyInputs = 200_000;
   localparam int WatchdogTime = 100_000_000;  // one time unit per route evaluation
 
   // DUT
@@ -167,8 +168,43 @@ module tb_route_cmp;
     end
   endtask
 
+  // Any input at all, route state included, must stay within the rules that hold for every input
+  task automatic check_any_input(int count);
+    int violations = 0;
+    for (int n = 0; n < count; n++) begin
+      router = coord_t'($urandom);
+      dst = coord_t'($urandom);
+      in_port = port_e'($urandom_range(int'(PortN), int'(PortL)));
+      alg = alg_e'($urandom_range(0, 1));
+      state_in = route_state_t'($urandom);
+      dr[PortN] = DrW'($urandom_range(0, tmw_pkg::MeshY - 1 - int'(router.y)));
+      dr[PortE] = DrW'($urandom_range(0, tmw_pkg::MeshX - 1 - int'(router.x)));
+      dr[PortS] = DrW'($urandom_range(0, int'(router.y)));
+      dr[PortW] = DrW'($urandom_range(0, int'(router.x)));
+      #1;
+      evaluations++;
+      if ($isunknown({unreachable, out_port}) || out_port > PortL ||
+          (unreachable && out_port != PortL) ||
+          (!unreachable && out_port == PortL && router != dst) ||
+          (out_port != PortL && (out_port == in_port || dr[out_port] == '0))) begin
+        violations++;
+        if (violations <= MaxPrinted) begin
+          $display("MISMATCH any input | router (%0d,%0d) dr N%0d E%0d S%0d W%0d in %s",
+                   router.x, router.y, dr[PortN], dr[PortE], dr[PortS], dr[PortW],
+                   $sformatf("%s dst (%0d,%0d) alg %s state %h | seen %s", in_port.name(), dst.x,
+                             dst.y, alg.name(), state_in, seen_name(out_port, unreachable)));
+        end
+      end
+    end
+    errors += violations;
+  endtask
+
   // MAIN
+  int seed = 1;
+
   initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
     if ($test$plusargs("change")) begin
       // A fault appears, or is cleared, under packets of the fault-free and single fault maps
       for (int site_a = -1; site_a < NumFaults; site_a++) begin
@@ -199,6 +235,8 @@ module tb_route_cmp;
       foreach (sites_a[k]) compare_map(map_of(sites_a[k], sites_b[k]));
       $display("%0d maps, %0d paths, %0d route evaluations, %0d mismatching paths",
                sites_a.size(), paths, evaluations, errors);
+      check_any_input(AnyInputs);
+      $display("%0d random inputs, %0d mismatches in all", AnyInputs, errors);
     end
 
     if (errors != 0) $error("route unit differs from the routing model on %0d paths", errors);
