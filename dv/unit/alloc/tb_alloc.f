@@ -1,0 +1,5 @@
+rtl/tmw_pkg.sv
+rtl/tmw_arbiter.sv
+rtl/tmw_vc_alloc.sv
+rtl/tmw_sw_alloc.sv
+dv/unit/alloc/tb_alloc.sv

@@ -1,0 +1,634 @@
+// Cycle-based test of the VC and switch allocators against a model of fronts, credits and arbitration.
+module tb_alloc;
+  import tmw_pkg::*;
+
+  localparam int MaxFlits = 5;
+  localparam int CreditDelay = 6;
+  localparam int TopQos = NumQos - 1;
+  localparam int PhaseCycles = 2000;
+  localparam int DrainCycles = 20000;
+  localparam int WatchdogCycles = 1000000;
+  localparam int MaxErrors = 10;
+  // Longest wait of a front that is eligible and at the top level; a waiting
+  // front reaches the top level after threshold + 1 cycles
+  localparam int ProgressSlack = NumPorts * NumVcs;
+
+  typedef struct {
+    bit head;
+    bit tail;
+    int out_port;
+    int out_vc;
+    int qos;
+    int packet;
+  } flit_m_t;
+
+  // DUT
+  logic                                 clk = 1'b0;
+  logic                                 rst_n;
+  vc_front_t [NumPorts-1:0][NumVcs-1:0] front;
+  logic      [NumPorts-1:0][NumVcs-1:0] has_credit;
+  logic      [NumPorts-1:0]             out_dead;
+  logic      [NumPorts-1:0]             cfg_pending;
+  logic      [         7:0]             age_threshold;
+  logic      [NumPorts-1:0][NumVcs-1:0] vc_ready;
+  logic      [NumPorts-1:0][NumVcs-1:0] vc_grant;
+  logic      [NumPorts-1:0]             in_grant;
+  logic      [NumPorts-1:0][   VcW-1:0] in_grant_vc;
+  logic      [NumPorts-1:0]             out_grant;
+  logic      [NumPorts-1:0][   VcW-1:0] out_grant_vc;
+  logic      [NumPorts-1:0]             xbar_sel_valid;
+  port_e     [NumPorts-1:0]             xbar_sel;
+
+  always #5 clk = ~clk;
+
+  tmw_vc_alloc u_vc_alloc (
+    .clk_i     (clk),
+    .rst_ni    (rst_n),
+    .front_i   (front),
+    .vc_grant_i(vc_grant),
+    .vc_ready_o(vc_ready)
+  );
+
+  tmw_sw_alloc u_sw_alloc (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .front_i         (front),
+    .has_credit_i    (has_credit),
+    .out_dead_i      (out_dead),
+    .cfg_pending_i   (cfg_pending),
+    .age_threshold_i (age_threshold),
+    .vc_ready_i      (vc_ready),
+    .vc_grant_o      (vc_grant),
+    .in_grant_o      (in_grant),
+    .in_grant_vc_o   (in_grant_vc),
+    .out_grant_o     (out_grant),
+    .out_grant_vc_o  (out_grant_vc),
+    .xbar_sel_valid_o(xbar_sel_valid),
+    .xbar_sel_o      (xbar_sel)
+  );
+
+  // MODEL STATE
+  flit_m_t buffer[NumPorts][NumVcs][$];
+  int gen_left[NumPorts][NumVcs];  // flits still to arrive of the current packet
+  int gen_len[NumPorts][NumVcs];
+  int gen_port[NumPorts][NumVcs];
+  int gen_vc[NumPorts][NumVcs];
+  int gen_qos[NumPorts][NumVcs];
+  int gen_packet[NumPorts][NumVcs];
+  int owner[NumPorts][NumVcs];  // [output][out vc]: input VC id or -1
+  int credits[NumPorts][NumVcs];
+  int credit_due[$];  // cycle * 64 + output * 8 + out vc
+  bit dead[NumPorts];
+  bit cfg[NumPorts];
+  int age_m[NumPorts][NumVcs];  // cycles valid and not granted
+  int eligible_wait[NumPorts][NumVcs];  // cycles eligible at the top level
+  int last_in[NumPorts][NumQos];  // last winner per input and level
+  int last_out[NumPorts][NumQos];
+  int threshold_prev;
+  int next_packet;
+  int cyc;
+
+  // Stimulus knobs, set per phase
+  int arrive_pct;
+  int new_packet_pct;
+  int credit_extra;
+  int cfg_pct;
+  int top_qos_pct;
+  bit generate_on;
+
+  // Results
+  int errors;
+  longint grants;
+  longint head_grants;
+  longint dead_grants;
+  longint cfg_blocks;
+  longint aged_grants;
+  longint packets_done;
+  int max_eligible_wait;
+  int max_wait;
+  bit last_out_grant[NumPorts];
+  int last_out_input[NumPorts];
+  string test_name;
+
+  task automatic fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cyc, msg);
+    if (errors >= MaxErrors) $fatal(1, "FAIL %s: too many errors", test_name);
+  endtask
+
+  function automatic int vc_id(int p, int v);
+    return p * NumVcs + v;
+  endfunction
+
+  // RESET
+  task automatic reset_all();
+    rst_n = 1'b0;
+    front = '0;
+    has_credit = '0;
+    out_dead = '0;
+    cfg_pending = '0;
+    age_threshold = 8'd8;
+    threshold_prev = 8;
+    for (int p = 0; p < NumPorts; p++) begin
+      dead[p] = 1'b0;
+      cfg[p] = 1'b0;
+      last_out_grant[p] = 1'b0;
+      last_out_input[p] = 0;
+      for (int l = 0; l < NumQos; l++) begin
+        last_in[p][l]  = -1;
+        last_out[p][l] = -1;
+      end
+      for (int v = 0; v < NumVcs; v++) begin
+        buffer[p][v].delete();
+        gen_left[p][v] = 0;
+        owner[p][v] = -1;
+        credits[p][v] = VcDepth;
+        age_m[p][v] = 0;
+        eligible_wait[p][v] = 0;
+      end
+    end
+    credit_due.delete();
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+  endtask
+
+  // FRONT GENERATION
+  task automatic start_packet(int p, int v, int out_port, int out_vc, int qos, int len);
+    gen_left[p][v] = len;
+    gen_len[p][v] = len;
+    gen_port[p][v] = out_port;
+    gen_vc[p][v] = out_vc;
+    gen_qos[p][v] = qos;
+    gen_packet[p][v] = next_packet++;
+  endtask
+
+  task automatic arrive(int p, int v);
+    flit_m_t f;
+    f.head = gen_left[p][v] == gen_len[p][v];
+    f.tail = gen_left[p][v] == 1;
+    f.out_port = gen_port[p][v];
+    f.out_vc = gen_vc[p][v];
+    f.qos = gen_qos[p][v];
+    f.packet = gen_packet[p][v];
+    buffer[p][v].push_back(f);
+    gen_left[p][v]--;
+  endtask
+
+  task automatic random_arrivals();
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (gen_left[p][v] == 0 && generate_on && $urandom_range(99) < new_packet_pct) begin
+          start_packet(p, v, $urandom_range(NumPorts - 1), $urandom_range(NumVcs - 1),
+                       ($urandom_range(99) < top_qos_pct) ? TopQos : $urandom_range(TopQos),
+                       $urandom_range(MaxFlits, 1));
+        end
+        if (gen_left[p][v] > 0 && buffer[p][v].size() < VcDepth && $urandom_range(
+                99
+            ) < arrive_pct) begin
+          arrive(p, v);
+        end
+      end
+    end
+  endtask
+
+  // DRIVE
+  task automatic drive();
+    for (int i = credit_due.size() - 1; i >= 0; i--) begin
+      if (credit_due[i] / 64 <= cyc) begin
+        credits[(credit_due[i]/8)%8][credit_due[i]%8]++;
+        credit_due.delete(i);
+      end
+    end
+    for (int o = 0; o < NumPorts; o++) begin
+      out_dead[o] = dead[o];
+      cfg_pending[o] = cfg[o];
+      for (int w = 0; w < NumVcs; w++) begin
+        if (credits[o][w] > VcDepth || credits[o][w] < 0) fail($sformatf("credit model broken"));
+        // A dead output's counters are stale, the allocator must not look at them
+        has_credit[o][w] = dead[o] ? 1'($urandom()) : credits[o][w] > 0;
+      end
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        front[p][v] = '0;
+        if (buffer[p][v].size() > 0) begin
+          front[p][v].valid = 1'b1;
+          front[p][v].head = buffer[p][v][0].head;
+          front[p][v].tail = buffer[p][v][0].tail;
+          front[p][v].out_port = port_e'(buffer[p][v][0].out_port);
+          front[p][v].out_vc = VcW'(buffer[p][v][0].out_vc);
+          front[p][v].qos = QosW'(buffer[p][v][0].qos);
+        end else begin
+          // Idle fronts carry noise in every field but valid
+          front[p][v].head = 1'($urandom());
+          front[p][v].tail = 1'($urandom());
+          front[p][v].out_port = port_e'($urandom_range(NumPorts - 1));
+          front[p][v].out_vc = VcW'($urandom());
+          front[p][v].qos = QosW'($urandom());
+        end
+      end
+    end
+  endtask
+
+  // REFERENCE ALLOCATION
+  function automatic bit model_eligible(int p, int v);
+    flit_m_t f;
+    if (buffer[p][v].size() == 0) return 1'b0;
+    f = buffer[p][v][0];
+    if (cfg[f.out_port]) return 1'b0;
+    if (!dead[f.out_port] && credits[f.out_port][f.out_vc] == 0) return 1'b0;
+    if (f.head) return owner[f.out_port][f.out_vc] < 0;
+    return owner[f.out_port][f.out_vc] == vc_id(p, v);
+  endfunction
+
+  function automatic int model_level(int p, int v);
+    if (age_m[p][v] > threshold_prev) return TopQos;
+    return buffer[p][v][0].qos;
+  endfunction
+
+  // Highest level among requesters, then the first requester after the
+  // last winner of that level, in circular order.
+  function automatic int round_robin(int n, bit req[NumPorts], int lvl[NumPorts], int last[NumQos],
+                                     output int top);
+    top = -1;
+    for (int i = 0; i < n; i++) if (req[i] && lvl[i] > top) top = lvl[i];
+    if (top < 0) return -1;
+    for (int k = 1; k <= n; k++) begin
+      int i = (last[top] + k) % n;
+      if (req[i] && lvl[i] == top) return i;
+    end
+    return -1;
+  endfunction
+
+  // CHECK AND UPDATE
+  task automatic check_cycle();
+    bit elig    [NumPorts] [NumVcs];
+    int lvl     [NumPorts] [NumVcs];
+    int pick    [NumPorts];
+    int pick_top[NumPorts];
+    int win     [NumPorts];
+    int win_top [NumPorts];
+    bit granted [NumPorts] [NumVcs];
+    int taker   [NumPorts];
+
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        elig[p][v] = model_eligible(p, v);
+        lvl[p][v] = elig[p][v] ? model_level(p, v) : 0;
+        granted[p][v] = 1'b0;
+      end
+    end
+
+    // reference input stage
+    for (int p = 0; p < NumPorts; p++) begin
+      bit req[NumPorts];
+      int l  [NumPorts];
+      for (int v = 0; v < NumPorts; v++) begin
+        req[v] = (v < NumVcs) ? elig[p][v] : 1'b0;
+        l[v]   = (v < NumVcs) ? lvl[p][v] : 0;
+      end
+      pick[p] = round_robin(NumVcs, req, l, last_in[p], pick_top[p]);
+    end
+
+    // reference output stage
+    for (int o = 0; o < NumPorts; o++) begin
+      bit req[NumPorts];
+      int l  [NumPorts];
+      for (int p = 0; p < NumPorts; p++) begin
+        req[p] = pick[p] >= 0 && buffer[p][pick[p]][0].out_port == o;
+        l[p]   = (pick[p] >= 0) ? lvl[p][pick[p]] : 0;
+      end
+      win[o] = round_robin(NumPorts, req, l, last_out[o], win_top[o]);
+    end
+
+    // crossbar select is the previous cycle's grant
+    for (int o = 0; o < NumPorts; o++) begin
+      if (xbar_sel_valid[o] !== last_out_grant[o]) begin
+        fail($sformatf(
+             "output %0d: xbar_sel_valid %0b, expected %0b", o, xbar_sel_valid[o], last_out_grant[o]
+             ));
+      end else if (last_out_grant[o] && int'(xbar_sel[o]) != last_out_input[o]) begin
+        fail($sformatf("output %0d: xbar_sel %0d, expected %0d", o, xbar_sel[o], last_out_input[o]
+             ));
+      end
+    end
+
+    // grant legality, independent of the reference arbitration
+    for (int o = 0; o < NumPorts; o++) taker[o] = -1;
+    for (int p = 0; p < NumPorts; p++) begin
+      int v;
+      flit_m_t f;
+      if (in_grant[p] !== 1'b1) begin
+        if (in_grant[p] !== 1'b0) fail($sformatf("input %0d: grant is %b", p, in_grant[p]));
+        if (vc_grant[p] != '0) fail($sformatf("input %0d: vc_grant without in_grant", p));
+        continue;
+      end
+      v = int'(in_grant_vc[p]);
+      if (buffer[p][v].size() == 0) begin
+        fail($sformatf("input %0d vc %0d: granted with no front", p, v));
+        continue;
+      end
+      if (vc_grant[p] != (NumVcs'(1) << v)) fail($sformatf("input %0d: vc_grant mismatch", p));
+      f = buffer[p][v][0];
+      granted[p][v] = 1'b1;
+      if (taker[f.out_port] >= 0) begin
+        fail($sformatf("output %0d: granted to inputs %0d and %0d", f.out_port, taker[f.out_port], p
+             ));
+      end
+      taker[f.out_port] = p;
+      if (out_grant[f.out_port] !== 1'b1) begin
+        fail($sformatf("input %0d granted toward output %0d without an output grant", p, f.out_port
+             ));
+      end else if (int'(out_grant_vc[f.out_port]) != f.out_vc) begin
+        fail($sformatf(
+             "output %0d: out vc %0d, front wants %0d",
+             f.out_port,
+             out_grant_vc[f.out_port],
+             f.out_vc
+             ));
+      end
+      if (cfg[f.out_port])
+        fail($sformatf("output %0d: data grant with a config flit pending", f.out_port));
+      if (!dead[f.out_port] && credits[f.out_port][f.out_vc] <= 0) begin
+        fail($sformatf("output %0d vc %0d: grant without credit", f.out_port, f.out_vc));
+      end
+      if (f.head && owner[f.out_port][f.out_vc] >= 0) begin
+        fail($sformatf(
+             "output %0d vc %0d: head of input %0d vc %0d while owned by %0d",
+             f.out_port,
+             f.out_vc,
+             p,
+             v,
+             owner[f.out_port][f.out_vc]
+             ));
+      end
+      if (!f.head && owner[f.out_port][f.out_vc] != vc_id(p, v)) begin
+        fail($sformatf(
+             "output %0d vc %0d: body of input %0d vc %0d interleaved, owner %0d",
+             f.out_port,
+             f.out_vc,
+             p,
+             v,
+             owner[f.out_port][f.out_vc]
+             ));
+      end
+    end
+    for (int o = 0; o < NumPorts; o++) begin
+      if (out_grant[o] === 1'b1 && taker[o] < 0) begin
+        fail($sformatf("output %0d: grant with no input granted toward it", o));
+      end else if (out_grant[o] !== 1'b1 && out_grant[o] !== 1'b0) begin
+        fail($sformatf("output %0d: grant is %b", o, out_grant[o]));
+      end
+    end
+
+    // exact match with the reference arbitration
+    for (int o = 0; o < NumPorts; o++) begin
+      if ((win[o] >= 0) != (out_grant[o] === 1'b1)) begin
+        fail($sformatf("output %0d: grant %0b, reference %0b", o, out_grant[o], win[o] >= 0));
+      end else if (win[o] >= 0 && taker[o] != win[o]) begin
+        fail($sformatf("output %0d: granted input %0d, reference input %0d", o, taker[o], win[o]));
+      end else if (win[o] >= 0 && int'(in_grant_vc[win[o]]) != pick[win[o]]) begin
+        fail(
+            $sformatf(
+            "input %0d: granted vc %0d, reference vc %0d", win[o], in_grant_vc[win[o]], pick[win[o]]
+            ));
+      end
+    end
+
+    // update from the design's grants, which are legal if no error was raised
+    for (int o = 0; o < NumPorts; o++) begin
+      last_out_grant[o] = out_grant[o];
+      last_out_input[o] = taker[o];
+      if (win[o] >= 0) begin
+        last_out[o][win_top[o]] = win[o];
+        last_in[win[o]][pick_top[win[o]]] = pick[win[o]];
+      end
+      if (cfg[o]) cfg_blocks++;
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (granted[p][v]) begin
+          flit_m_t f = buffer[p][v].pop_front();
+          grants++;
+          if (f.head) head_grants++;
+          if (dead[f.out_port]) dead_grants++;
+          if (age_m[p][v] > threshold_prev) aged_grants++;
+          if (f.tail) packets_done++;
+          if (f.head && !f.tail) owner[f.out_port][f.out_vc] = vc_id(p, v);
+          if (f.tail && !f.head) owner[f.out_port][f.out_vc] = -1;
+          if (!dead[f.out_port]) begin
+            credits[f.out_port][f.out_vc]--;
+            credit_due.push_back((cyc + CreditDelay + $urandom_range(credit_extra
+                                 )) * 64 + f.out_port * 8 + f.out_vc);
+          end
+          age_m[p][v] = 0;
+          eligible_wait[p][v] = 0;
+        end else if (buffer[p][v].size() > 0) begin
+          age_m[p][v]++;
+          if (age_m[p][v] > max_wait) max_wait = age_m[p][v];
+          if (elig[p][v] && lvl[p][v] == TopQos) eligible_wait[p][v]++;
+          else eligible_wait[p][v] = 0;
+          if (eligible_wait[p][v] > max_eligible_wait) max_eligible_wait = eligible_wait[p][v];
+          if (eligible_wait[p][v] > ProgressSlack) begin
+            fail($sformatf(
+                 "input %0d vc %0d: eligible at the top level for %0d cycles",
+                 p,
+                 v,
+                 eligible_wait[p][v]
+                 ));
+          end
+        end else begin
+          age_m[p][v] = 0;
+          eligible_wait[p][v] = 0;
+        end
+      end
+    end
+    threshold_prev = int'(age_threshold);
+  endtask
+
+  // One clock cycle: drive after the edge, check before the next one
+  task automatic step();
+    drive();
+    @(negedge clk);
+    check_cycle();
+    @(posedge clk);
+    #1;
+    cyc++;
+    if (cyc > WatchdogCycles) $fatal(1, "FAIL %s: watchdog at cycle %0d", test_name, cyc);
+  endtask
+
+  function automatic bit model_idle();
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (buffer[p][v].size() > 0 || gen_left[p][v] > 0) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // RANDOM TEST
+  task automatic random_phase();
+    int thresholds[6] = '{0, 1, 3, 8, 64, 255};
+    bit congested = $urandom_range(3) == 0;
+    arrive_pct = $urandom_range(100, 30);
+    new_packet_pct = $urandom_range(100, 5);
+    credit_extra = congested ? $urandom_range(40, 4) : 0;
+    cfg_pct = ($urandom_range(3) == 0) ? 0 : $urandom_range(15);
+    top_qos_pct = $urandom_range(60);
+    age_threshold = 8'(thresholds[$urandom_range(5)]);
+    for (int o = 0; o < NumPorts; o++) begin
+      bit now_dead = $urandom_range(7) == 0;
+      if (dead[o] && !now_dead) begin
+        // Revived output: fresh counters, credits of drained flits never return
+        for (int w = 0; w < NumVcs; w++) credits[o][w] = VcDepth;
+        for (int i = credit_due.size() - 1; i >= 0; i--) begin
+          if ((credit_due[i] / 8) % 8 == o) credit_due.delete(i);
+        end
+      end
+      dead[o] = now_dead;
+    end
+    $display(
+        "phase at cycle %0d: arrive %0d%% new %0d%% credit delay +%0d cfg %0d%% top %0d%% threshold %0d dead %b",
+        cyc, arrive_pct, new_packet_pct, credit_extra, cfg_pct, top_qos_pct, age_threshold, {
+        dead[4], dead[3], dead[2], dead[1], dead[0]});
+    repeat (PhaseCycles) begin
+      random_arrivals();
+      for (int o = 0; o < NumPorts; o++) begin
+        // A pending config flit leaves in the cycle after the one it blocked
+        cfg[o] = !cfg[o] && $urandom_range(99) < cfg_pct;
+      end
+      step();
+    end
+  endtask
+
+  task automatic drain();
+    int start = cyc;
+    generate_on  = 1'b0;
+    credit_extra = 0;
+    arrive_pct   = 100;
+    for (int o = 0; o < NumPorts; o++) cfg[o] = 1'b0;
+    while (!model_idle()) begin
+      random_arrivals();
+      step();
+      if (cyc - start > DrainCycles) begin
+        fail("drain did not finish");
+        break;
+      end
+    end
+    for (int o = 0; o < NumPorts; o++) begin
+      for (int w = 0; w < NumVcs; w++) begin
+        if (owner[o][w] >= 0) fail($sformatf("output %0d vc %0d still owned after drain", o, w));
+      end
+    end
+    $display("drained in %0d cycles", cyc - start);
+  endtask
+
+  task automatic run_random(int phases);
+    generate_on = 1'b1;
+    for (int i = 0; i < phases; i++) random_phase();
+    drain();
+    $display("grants %0d heads %0d packets %0d to dead outputs %0d aged %0d config cycles %0d",
+             grants, head_grants, packets_done, dead_grants, aged_grants, cfg_blocks);
+    $display(
+        "longest wait %0d cycles, longest eligible wait at the top level %0d cycles (limit %0d)",
+        max_wait, max_eligible_wait, ProgressSlack);
+    if (head_grants < 1000 || dead_grants == 0 || aged_grants == 0 || cfg_blocks == 0) begin
+      fail("random test missed a case it is meant to reach");
+    end
+  endtask
+
+  // DR-9
+  // A QoS-0 packet holds output W, VC 0, from input E. Its body flits then meet a
+  // saturating QoS-3 stream from the same input to the same output, and a
+  // second one from input N. The tail must leave within the age bound.
+  task automatic run_dr9(int threshold, int len);
+    localparam int LowIn = int'(PortE);
+    localparam int LowVc = 0;
+    localparam int Out = int'(PortW);
+    int head_cycle;
+    int tail_cycle;
+    int low_packet;
+    int bound;
+    int per_flit;
+
+    reset_all();
+    age_threshold = 8'(threshold);
+    threshold_prev = threshold;
+    arrive_pct = 100;
+    generate_on = 1'b0;
+    credit_extra = 0;
+    start_packet(LowIn, LowVc, Out, 0, 0, len);
+    low_packet = gen_packet[LowIn][LowVc];
+    arrive(LowIn, LowVc);
+    head_cycle = -1;
+    tail_cycle = -1;
+    for (int n = 0; n < 100000 && tail_cycle < 0; n++) begin
+      // The head goes alone, then the streams start and refill at once.
+      if (n > 0) begin
+        while (gen_left[LowIn][LowVc] > 0) arrive(LowIn, LowVc);
+        for (int i = 0; i < 2; i++) begin
+          if (gen_left[LowIn][1] == 0) start_packet(LowIn, 1, Out, 1, TopQos, MaxFlits);
+          if (gen_left[int'(PortN)][3] == 0) begin
+            start_packet(int'(PortN), 3, Out, 2, TopQos, MaxFlits);
+          end
+          if (buffer[LowIn][1].size() < VcDepth) arrive(LowIn, 1);
+          if (buffer[int'(PortN)][3].size() < VcDepth) arrive(int'(PortN), 3);
+        end
+      end
+      drive();
+      @(negedge clk);
+      if (buffer[LowIn][LowVc].size() > 0 && in_grant[LowIn] === 1'b1
+          && int'(in_grant_vc[LowIn]) == LowVc) begin
+        if (buffer[LowIn][LowVc][0].head) head_cycle = cyc;
+        if (buffer[LowIn][LowVc][0].tail) tail_cycle = cyc;
+      end
+      check_cycle();
+      @(posedge clk);
+      #1;
+      cyc++;
+    end
+    // Every body flit waits at most threshold + 1 cycles to be raised and then
+    // one round at the top level against the two streams at input and output.
+    per_flit = threshold + 1 + (NumPorts - 1);
+    bound = (len - 1) * per_flit;
+    if (head_cycle < 0 || tail_cycle < 0) begin
+      fail($sformatf("DR-9: low packet %0d never finished", low_packet));
+    end else begin
+      $display(
+          "DR-9: threshold %0d, %0d-flit QoS-0 packet: tail left %0d cycles after its head (bound %0d)",
+          threshold, len, tail_cycle - head_cycle, bound);
+      if (tail_cycle - head_cycle > bound) fail("DR-9: tail left after the age bound");
+      if (tail_cycle - head_cycle < (len - 1) * (threshold + 1)) begin
+        fail("DR-9: low packet was not held back by the stream, the test lost its point");
+      end
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    int seed;
+    int phases;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "alloc_random";
+    if (!$value$plusargs("phases=%d", phases)) phases = 40;
+    void'($urandom(seed));
+    errors = 0;
+    cyc = 0;
+    next_packet = 0;
+    max_eligible_wait = 0;
+    max_wait = 0;
+    reset_all();
+    if (test_name == "alloc_dr9") begin
+      run_dr9(64, MaxFlits);
+      run_dr9(16, MaxFlits);
+      run_dr9(0, MaxFlits);
+    end else begin
+      run_random(phases);
+    end
+    if (errors == 0) $display("PASS tb_alloc %s", test_name);
+    else $error("FAIL tb_alloc %s: %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,119 @@
+// Output VC ownership: a head takes its output VC when it wins the switch, its tail gives it back.
+module tmw_vc_alloc
+  import tmw_pkg::*;
+(
+  input  logic                                 clk_i,
+  input  logic                                 rst_ni,
+  input  vc_front_t [NumPorts-1:0][NumVcs-1:0] front_i,
+  input  logic      [NumPorts-1:0][NumVcs-1:0] vc_grant_i,  // [input][vc], from tmw_sw_alloc
+  output logic      [NumPorts-1:0][NumVcs-1:0] vc_ready_o   // [input][vc], to tmw_sw_alloc
+);
+
+  // OWNERSHIP STATE
+  logic [NumPorts-1:0][NumVcs-1:0] busy_q;  // [output][out vc] owned by a packet
+  logic [NumPorts-1:0][NumVcs-1:0] held_q;  // [input][vc] its packet owns an output VC
+
+  // DESTINATION DECODE
+  logic [NumPorts-1:0][NumVcs-1:0][NumPorts-1:0][NumVcs-1:0] dest;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        for (int o = 0; o < NumPorts; o++) begin
+          for (int w = 0; w < NumVcs; w++) begin
+            dest[p][v][o][w] = front_i[p][v].out_port == port_e'(o)
+                && front_i[p][v].out_vc == VcW'(w);
+          end
+        end
+      end
+    end
+  end
+
+  // READY
+  // A head needs a free output VC, a body or tail flit needs the one its packet holds.
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (front_i[p][v].head) begin
+          vc_ready_o[p][v] = (dest[p][v] & busy_q) == '0;
+        end else begin
+          vc_ready_o[p][v] = held_q[p][v];
+        end
+      end
+    end
+  end
+
+  // OPEN AND CLOSE
+  // A head-tail flit owns its output VC for its own cycle only and leaves no state.
+  logic [NumPorts-1:0][NumVcs-1:0] opens;
+  logic [NumPorts-1:0][NumVcs-1:0] closes;
+  logic [NumPorts-1:0][NumVcs-1:0] busy_set;
+  logic [NumPorts-1:0][NumVcs-1:0] busy_clear;
+
+  always_comb begin
+    busy_set   = '0;
+    busy_clear = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        opens[p][v]  = vc_grant_i[p][v] && front_i[p][v].head && !front_i[p][v].tail;
+        closes[p][v] = vc_grant_i[p][v] && front_i[p][v].tail && !front_i[p][v].head;
+        if (opens[p][v]) busy_set |= dest[p][v];
+        if (closes[p][v]) busy_clear |= dest[p][v];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+      held_q <= '0;
+    end else begin
+      busy_q <= busy_set | (busy_q & ~busy_clear);
+      held_q <= opens | (held_q & ~closes);
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Lint takes the reset in disable iff for a synchronous use of it.
+  /* verilator lint_off SYNCASYNCNET */
+  // verilog_format: off
+  for (genvar p = 0; p < NumPorts; p++) begin : g_assert_input
+    a_grant_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(vc_grant_i[p]));
+
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      a_grant_ready :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        vc_grant_i[p][v] |-> front_i[p][v].valid && vc_ready_o[p][v]);
+      a_port_legal :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        front_i[p][v].valid |-> front_i[p][v].out_port inside {PortN, PortE, PortS, PortW, PortL});
+      a_front_stable :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        front_i[p][v].valid && !vc_grant_i[p][v] |=> front_i[p][v].valid && $stable(front_i[p][v]));
+      a_head_not_held :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        front_i[p][v].valid && front_i[p][v].head |-> !held_q[p][v]);
+      a_body_held :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        front_i[p][v].valid && !front_i[p][v].head |-> held_q[p][v]);
+      a_held_owns :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        front_i[p][v].valid && held_q[p][v] |-> (dest[p][v] & busy_q) != '0);
+    end
+  end
+
+  a_open_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(busy_set) == $countones(opens));
+  a_set_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (busy_set & busy_q) == '0);
+  a_clear_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (busy_clear & ~busy_q) == '0);
+  a_one_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(busy_q) == $countones(held_q));
+  // verilog_format: on
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
