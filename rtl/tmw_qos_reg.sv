@@ -1,0 +1,122 @@
+// Per-initiator QoS regulator: AxQOS to level map, token bucket and outstanding limits.
+module tmw_qos_reg
+  import tmw_pkg::*;
+#(
+  // Every NI unit takes the configuration; this one reads its limits from ctrl_i
+  /* verilator lint_off UNUSEDPARAM */
+  parameter tmw_cfg_t Cfg = TmwCfgDefault
+  /* verilator lint_on UNUSEDPARAM */
+) (
+  input  logic                clk_i,
+  input  logic                rst_ni,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  ni_ctrl_t            ctrl_i,           // timeout fields belong to the NI
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic     [     3:0] axqos_i,
+  output logic     [QosW-1:0] level_o,
+  input  logic                req_valid_i,
+  input  logic                req_write_i,
+  input  logic     [     2:0] req_flits_i,
+  output logic                allow_o,
+  input  logic                inject_i,
+  input  logic                complete_i,
+  input  logic                complete_write_i
+);
+
+  localparam int unsigned TokenW = 8;
+  localparam int unsigned FracW = 8;  // bucket_rate counts flits per 256 cycles
+  localparam int unsigned LevelW = TokenW + FracW + 1;
+  localparam int unsigned CountW = 6;
+  localparam logic [TokenW-1:0] MaxPacketFlits = TokenW'(1 + MaxDataFlits);
+
+  // LEVEL MAP
+  assign level_o = ctrl_i.qos_map[axqos_i];
+
+  // TOKEN BUCKET
+  // The bucket holds tokens in 1/256 flit. Each cycle adds bucket_rate, the sum
+  // is capped at the depth, and an injection then spends whole flits. A depth
+  // below the largest packet would block that packet forever, so the cap is
+  // never below it.
+  logic [TokenW-1:0] tokens_q;
+  logic [ FracW-1:0] frac_q;
+  logic [TokenW-1:0] depth;
+  logic [LevelW-1:0] refill;
+  logic [LevelW-2:0] cap;
+  logic [LevelW-2:0] capped;
+  logic [TokenW-1:0] spend;
+
+  assign depth = (ctrl_i.bucket_depth < MaxPacketFlits) ? MaxPacketFlits : ctrl_i.bucket_depth;
+  assign refill = {1'b0, tokens_q, frac_q} + LevelW'(ctrl_i.bucket_rate);
+  assign cap = {depth, FracW'(0)};
+  assign capped = (refill > {1'b0, cap}) ? cap : refill[LevelW-2:0];
+  assign spend = inject_i ? TokenW'(req_flits_i) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tokens_q <= '0;
+      frac_q   <= '0;
+    end else begin
+      tokens_q <= capped[FracW+:TokenW] - spend;
+      frac_q   <= capped[FracW-1:0];
+    end
+  end
+
+  // OUTSTANDING
+  logic [CountW-1:0] reads_q;
+  logic [CountW-1:0] writes_q;
+  logic              read_in;
+  logic              read_out;
+  logic              write_in;
+  logic              write_out;
+
+  assign read_in   = inject_i && !req_write_i;
+  assign write_in  = inject_i && req_write_i;
+  assign read_out  = complete_i && !complete_write_i;
+  assign write_out = complete_i && complete_write_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_q  <= '0;
+      writes_q <= '0;
+    end else begin
+      if (read_in && !read_out) reads_q <= reads_q + 1'b1;
+      else if (read_out && !read_in) reads_q <= reads_q - 1'b1;
+      if (write_in && !write_out) writes_q <= writes_q + 1'b1;
+      else if (write_out && !write_in) writes_q <= writes_q - 1'b1;
+    end
+  end
+
+  // ALLOW
+  logic tokens_ok;
+  logic limit_ok;
+
+  assign tokens_ok = tokens_q >= TokenW'(req_flits_i);
+  assign limit_ok  = req_write_i ? writes_q < ctrl_i.wr_limit : reads_q < ctrl_i.rd_limit;
+  assign allow_o   = req_valid_i && tokens_ok && limit_ok;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Lint takes the reset in disable iff for a synchronous use of it.
+  /* verilator lint_off SYNCASYNCNET */
+  // verilog_format: off
+  a_flits_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_i |-> req_flits_i >= 3'd1 && TokenW'(req_flits_i) <= MaxPacketFlits);
+  a_inject_allowed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inject_i |-> allow_o);
+  a_tokens_capped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) {tokens_q, frac_q} <= {depth, FracW'(0)}
+      || $changed(ctrl_i.bucket_depth));
+  a_read_complete_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_out |-> reads_q != '0);
+  a_write_complete_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_out |-> writes_q != '0);
+  a_reads_no_wrap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_in |-> reads_q != '1);
+  a_writes_no_wrap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_in |-> writes_q != '1);
+  // verilog_format: on
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
