@@ -412,24 +412,29 @@ Verification
 ------------
 
 The routing reference model is a SystemVerilog package written from this note
-alone. Two testbenches use it:
+alone. Two testbenches use it, and both are listed for ``make test``:
 
-- The CDG test walks both algorithms for every live source and destination
+- The CDG test (``tb_route_cdg``) walks both algorithms for every live source and destination
   pair over the fault-free map, the 40 single fault maps (16 dead routers and
   24 dead links) and the 780 double fault maps. It checks that no path uses a
   dead link or router or makes a U-turn, that no packet returns from class 1
   to class 0, that class 1 never moves east, and that the channel dependency
   graph of each map has no cycle. A channel is a directed link with a routing
-  class and a message class. It also checks the 2x2 square of four packets in
-  the fault-free map and the worked examples above.
-- The comparison test drives the route unit hop by hop along the model's path
-  for every source, destination and algorithm over the same maps, with the
-  route state that the route unit itself produced at the hop before, and
-  compares the output port and the unreachable verdict.
-- With ``+change`` the comparison test changes the map in flight instead. For
-  the fault-free map and every single fault map, a further fault appears (or
-  is cleared) after each hop of every path in turn, and the routers from that
-  hop on use the registers of the new map. This sweep is the one that checks
+  class and a message class. It also checks the worked examples above, the
+  reset registers, that every fault-free path is the minimal dimension-order
+  path, and the four packets around every 2x2 square in both directions.
+  The same four paths must close a cycle once they are all put in one class,
+  which shows that the cycle search itself works.
+- The comparison test (``tb_route_cmp``) drives the route unit hop by hop
+  along the model's path for every source, destination and algorithm over
+  the same maps, with the route state that the route unit itself produced at
+  the hop before, and compares the output port and the unreachable verdict.
+  It then drives 200,000 random inputs, route state included, and checks the
+  rules that hold for every input.
+- With ``+change`` (``tb_route_cmp_change``) the comparison test changes the
+  map in flight instead. For the fault-free map and every single fault map, a
+  further fault appears (or is cleared) after each hop of every path in turn,
+  and the routers from that hop on use the registers of the new map. This sweep is the one that checks
   the whole-distance rule of every straight leg, which a fixed map can't tell
   apart from a next-hop check.
 
