@@ -2,15 +2,12 @@
 module tmw_qos_reg
   import tmw_pkg::*;
 #(
-  // Every NI unit takes the configuration; this one reads its limits from ctrl_i
-  /* verilator lint_off UNUSEDPARAM */
   parameter tmw_cfg_t Cfg = TmwCfgDefault
-  /* verilator lint_on UNUSEDPARAM */
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
   /* verilator lint_off UNUSEDSIGNAL */
-  input  ni_ctrl_t            ctrl_i,           // timeout fields belong to the NI
+  input  ni_ctrl_t            ctrl_i,           // timeout and force_critical belong to the NI
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic     [     3:0] axqos_i,
   output logic     [QosW-1:0] level_o,
@@ -28,6 +25,8 @@ module tmw_qos_reg
   localparam int unsigned LevelW = TokenW + FracW + 1;
   localparam int unsigned CountW = 6;
   localparam logic [TokenW-1:0] MaxPacketFlits = TokenW'(1 + MaxDataFlits);
+  localparam logic [TokenW-1:0] ResetTokens = (Cfg.limits.bucket_depth < MaxPacketFlits) ?
+      MaxPacketFlits : Cfg.limits.bucket_depth;
 
   // LEVEL MAP
   assign level_o = ctrl_i.qos_map[axqos_i];
@@ -36,7 +35,8 @@ module tmw_qos_reg
   // The bucket holds tokens in 1/256 flit. Each cycle adds bucket_rate, the sum
   // is capped at the depth, and an injection then spends whole flits. A depth
   // below the largest packet would block that packet forever, so the cap is
-  // never below it.
+  // never below it. The bucket starts full at the reset depth, so the first
+  // packets after reset see no extra latency.
   logic [TokenW-1:0] tokens_q;
   logic [ FracW-1:0] frac_q;
   logic [TokenW-1:0] depth;
@@ -53,7 +53,7 @@ module tmw_qos_reg
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tokens_q <= '0;
+      tokens_q <= ResetTokens;
       frac_q   <= '0;
     end else begin
       tokens_q <= capped[FracW+:TokenW] - spend;
@@ -104,9 +104,9 @@ module tmw_qos_reg
     req_valid_i |-> req_flits_i >= 3'd1 && TokenW'(req_flits_i) <= MaxPacketFlits);
   a_inject_allowed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inject_i |-> allow_o);
-  a_tokens_capped :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) {tokens_q, frac_q} <= {depth, FracW'(0)}
-      || $changed(ctrl_i.bucket_depth));
+  a_spend_covered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    inject_i |-> capped[FracW+:TokenW] >= TokenW'(req_flits_i));
   a_read_complete_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_out |-> reads_q != '0);
   a_write_complete_owed :

@@ -3,6 +3,7 @@ module tb_qos;
   import tmw_pkg::*;
 
   localparam int MaxPacketFlits = 1 + MaxDataFlits;
+  localparam int ResetDepth = int'(TmwCfgDefault.limits.bucket_depth);
   localparam int RateWindow = 256 * 100;
   localparam int RandomCycles = 200000;
   localparam int WatchdogCycles = 2000000;
@@ -138,8 +139,9 @@ module tb_qos;
     inject = 1'b0;
     complete = 1'b0;
     complete_write = 1'b0;
-    set_limits(0, 0, 0, 0);
-    bucket = 0;
+    set_limits(0, ResetDepth, 0, 0);
+    // the bucket starts full at the reset depth of the configuration
+    bucket = ((ResetDepth < MaxPacketFlits) ? MaxPacketFlits : ResetDepth) * 256;
     reads  = 0;
     writes = 0;
     repeat (3) @(posedge clk);
@@ -168,6 +170,24 @@ module tb_qos;
     // back in step with the clock, one time unit after an edge
     @(posedge clk);
     #1;
+  endtask
+
+  // RESET FILL
+  // With no refill, a full bucket out of reset lets depth / 5 largest packets go.
+  task automatic test_reset_fill();
+    int got = 0;
+    bit injected;
+    bit done = 1'b0;
+    set_limits(0, ResetDepth, 63, 63);
+    for (int n = 0; n < 100; n++) begin
+      step(1'b1, 1'b1, MaxPacketFlits, 1'b1, done, 1'b1, injected);
+      done = injected;
+      got += int'(injected);
+    end
+    if (done) step(1'b0, 1'b0, 1, 1'b0, 1'b1, 1'b1, injected);
+    $display("reset fill: %0d packets of %0d flits went from the bucket of reset depth %0d", got,
+             MaxPacketFlits, ResetDepth);
+    if (got != ResetDepth / MaxPacketFlits) fail("bucket did not start full at the reset depth");
   endtask
 
   // BUCKET RATE
@@ -327,6 +347,7 @@ module tb_qos;
     reset_all();
     if (allow !== 1'b0) fail("allow set out of reset");
     test_map();
+    test_reset_fill();
     foreach (RatesToMeasure[i]) test_rate(RatesToMeasure[i]);
     test_depth(50, 20);
     test_depth(3, 64);
