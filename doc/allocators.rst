@@ -1,0 +1,213 @@
+Allocators and QoS regulator
+============================
+
+The second router stage holds two modules side by side. ``tmw_vc_alloc`` keeps
+the ownership of the output VCs. ``tmw_sw_alloc`` arbitrates the crossbar over
+the five ports, raises waiting VCs to the top QoS level, keeps data off an
+output that has a config flit to send, and registers the crossbar select for
+stage 3. Both arbitration stages use one arbiter, ``tmw_arbiter``. Each
+initiator NI also has a ``tmw_qos_reg`` that maps AxQOS to a fabric level and
+decides when a new packet may enter the fabric.
+
+Allocation scheme
+-----------------
+
+The route unit fixes the output VC of every packet (``out_vc`` of the front),
+so VC allocation has no choice to make. It only has to tell whether that
+output VC is free. We therefore use a combined scheme instead of speculative
+switch allocation. A head requests the switch only when its output VC is free,
+and the switch grant of a head is also its VC grant, in the same cycle.
+
+The combined scheme gives the same outcomes as a VC allocator followed by a
+switch allocator that only takes the VC winners. Two heads that want the same
+output VC also want the same output port, and the output stage grants at most
+one flit per output per cycle, so at most one of them takes the VC. A
+speculative scheme would sometimes spend a switch slot on a head that then
+loses VC allocation. The combined scheme never does.
+
+An input VC requests the switch when all of these hold:
+
+* its front is valid,
+* the VC side is settled: a head needs a free output VC, and a body or tail
+  flit needs the output VC that its packet already owns,
+* its output VC has a credit, or its output port is dead,
+* its output port has no pending config flit.
+
+Allocation is separable and input first. Each input port picks one of its
+requesting VCs. Each output port then picks one of the inputs whose pick
+targets it. An input's arbiter pointer moves only when its pick is granted at
+the output, so a pick that loses is offered again in the next cycle.
+
+Both stages arbitrate by level first and round robin within a level. An
+arbiter keeps one pointer per level, resolves all four levels in parallel and
+takes the result of the highest level that has a request. The round robin of
+one level is therefore not disturbed by grants at other levels.
+
+Ownership is two sets of flops: one bit per output VC (owned) and one bit per
+input VC (its packet owns an output VC). A granted head sets both and a
+granted tail clears both. A head-tail flit needs a free output VC but leaves
+no state behind. A tail frees its VC at the end of its cycle, so a new head
+can take the VC in the next cycle.
+
+Dead outputs always count as having a credit. Heads toward a dead output still
+need a free output VC, so a packet drained at a dead port stays whole and its
+tail releases the VC as usual.
+
+A pending config flit (``cfg_pending_i[o]``) removes every request toward
+output ``o`` before the input stage, so the input ports pick other VCs in that
+cycle. The output gets no data grant, ``xbar_sel_valid_o[o]`` is low in the
+next cycle, and the output unit sends the config flit in that slot.
+
+``xbar_sel_valid_o`` and ``xbar_sel_o`` are flops that hold ``out_grant_o``
+and the index of the winning input port, for the crossbar in stage 3.
+
+Wires between the two modules
+-----------------------------
+
+Both buses are indexed ``[input port][input VC]``.
+
+===============  ==================  ==========================================
+Signal           Direction           Meaning
+===============  ==================  ==========================================
+``vc_ready``     VC to switch        the VC side of the front is settled, from
+                                     the fronts and the ownership flops only
+``vc_grant``     switch to VC        one-hot per input port, the front popped
+                                     in this cycle (``in_grant_o`` and
+                                     ``in_grant_vc_o`` decoded)
+===============  ==================  ==========================================
+
+Input unit contract
+-------------------
+
+The allocators rely on these rules of the fronts, and assertions in
+``tmw_vc_alloc`` check them:
+
+* a valid front stays valid and unchanged until it is granted,
+* a body or tail flit is at the front only in a VC whose packet owns its
+  output VC, and a head only in a VC whose packet does not,
+* ``out_port`` is one of the five ports.
+
+Age escalation
+--------------
+
+Every input VC has an 8-bit saturating age counter. It counts the cycles in
+which the front is valid and not granted, whether the front is a head or a
+body flit, and it clears when the VC is granted or empty. The level of a front
+is its ``qos`` field, raised to level 3 when the front has waited more than
+``age_threshold_i`` cycles. This is the fix of DR-9 in the design review.
+
+The comparison with the threshold is made on the count of the previous cycle
+and registered, which keeps it off the arbitration path. A new threshold
+therefore takes effect one cycle after it is written. With the counter
+saturating at 255, a threshold of 255 raises a front after 256 cycles.
+
+A raised front competes at the top level in round robin. A packet whose body
+flits lose every cycle to a top-level stream thus advances by one flit every
+``age_threshold_i + 1`` cycles plus its wait in the top-level round robin.
+
+QoS regulator
+-------------
+
+``level_o`` is ``qos_map[axqos_i]``, without a register.
+
+The token bucket is kept in units of 1/256 flit, with 8 integer bits and 8
+fraction bits. In every cycle:
+
+#. ``bucket_rate`` is added,
+#. the sum is capped at the depth,
+#. an injection (``inject_i``) spends ``req_flits_i`` whole flits.
+
+The refill of a cycle in which the bucket is full is lost, so a burst from a
+full bucket carries the depth plus the refill that arrives during the burst.
+The depth used is ``bucket_depth``, but never less than 5 flits, because a
+smaller bucket would hold a 5-flit packet back forever. The bucket starts full
+out of reset, at the reset depth of the configuration (``Cfg``), so the first
+packets after a reset see no extra latency.
+
+``allow_o`` is set when a request is present (``req_valid_i``), the bucket
+holds at least ``req_flits_i`` whole flits, and the outstanding count of the
+request's kind is below its limit (``rd_limit`` or ``wr_limit``).
+``inject_i`` adds one outstanding packet of the kind given by ``req_write_i``,
+and ``complete_i`` removes one of the kind given by ``complete_write_i``. A
+packet that completes frees its place from the next cycle. Resends must not
+assert ``inject_i``, since they are neither gated nor charged.
+
+A bucket rate of 0 stops every new packet of the initiator once the bucket is
+empty, and a limit of 0 stops every new packet of that kind. The regulator
+holds such packets without an error, so software must not program these
+values on an initiator in use.
+
+Verification
+------------
+
+Both tests run in ``make test`` and also build and pass on Verilator.
+
+``tb_alloc`` drives both allocators as the router connects them. It models the
+input VC buffers (random packets of 1 to 5 flits on every port and VC, random
+output ports, output VCs and levels), the credit counters with a return after
+6 cycles or more, dead outputs and config flits. It holds its own reference of
+the allocation (eligibility, ages, per-level round robin of both stages) and
+checks every cycle that:
+
+* each input and each output has at most one grant, and the grants agree
+  with each other and with the reference exactly,
+* every granted flit had a credit or a dead output,
+* a head takes only a free output VC and a body or tail flit only the VC its
+  packet owns, and tails release,
+* no data grant goes to an output with a pending config flit,
+* ``xbar_sel_o`` and ``xbar_sel_valid_o`` are the previous cycle's grant,
+* a front that is eligible at the top level is granted within 20 cycles,
+* a final drain empties every VC and frees every output VC.
+
+The DR-9 case (``alloc_dr9``) lets a 5-flit QoS-0 packet from input E take
+output W, VC 0, and then offers a saturating QoS-3 stream from the same input
+to the same output and a second one from input N. The bound allows
+``threshold + 1 + 4`` cycles per body flit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``make test``)
+     - Figure
+   * - ``alloc_dr9``, threshold 64
+     - tail 264 cycles after the head (bound 276)
+   * - ``alloc_dr9``, threshold 16
+     - tail 72 cycles after the head (bound 84)
+   * - ``alloc_dr9``, threshold 0
+     - tail 14 cycles after the head (bound 20)
+   * - ``alloc_random``, seeds 1 to 3
+     - 243,000 to 248,000 grants each, longest wait of an eligible top-level front
+       10 cycles (limit 20)
+
+``tb_qos`` checks the level map for all 16 AxQOS values under eight tables,
+the full bucket out of reset, the rate over a window of 25,600 cycles, bursts
+after an idle period against a closed form of the bucket rule, the minimum
+depth, and the read and write limits separately. A random run of 200,000
+cycles compares ``allow_o`` with a model of the bucket and the counters every
+cycle. The measured rates (``qos_reg`` in ``make test``) are:
+
+============================  ===========================
+Programmed flits/256 cycles   Measured flits/256 cycles
+============================  ===========================
+1                             0.98
+7                             6.98
+64                            64.02
+100                           100.02
+128                           128.00
+200                           200.00
+255                           255.00
+============================  ===========================
+
+The test allows the rate to be off by the 5 flits that a bucket can hold at
+either end of the window.
+
+Limits
+------
+
+* The 20-cycle progress limit in ``tb_alloc`` is a check of the test, not a
+  proved bound. A round-robin arbiter whose other requesters come and go has
+  no bound in cycles, only in grants, and no formal proof of progress has
+  been run.
+* The allocator test draws output VCs at random and does not restrict them
+  to the message class of the input VC, so it covers more pairs than the
+  router produces but no class-specific case.
