@@ -1,0 +1,4 @@
+rtl/tmw_sync.sv
+rtl/tmw_rst_sync.sv
+rtl/tmw_cdc_fifo.sv
+dv/unit/cdc/tb_cdc_fifo.sv

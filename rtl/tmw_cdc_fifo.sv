@@ -1,0 +1,311 @@
+// Asynchronous FIFO with gray pointers and a reset handshake between its two sides.
+module tmw_cdc_fifo #(
+  parameter type data_t = logic,
+  parameter int unsigned Depth = 8,
+  localparam int unsigned IdxW = $clog2(Depth),
+  localparam int unsigned PtrW = IdxW + 1
+) (
+  // SOURCE
+  input  logic            src_clk_i,
+  input  logic            src_rst_ni,
+  input  logic            src_valid_i,
+  output logic            src_ready_o,
+  input  data_t           src_data_i,
+  output logic            src_up_o,
+  // DESTINATION
+  input  logic            dst_clk_i,
+  input  logic            dst_rst_ni,
+  output logic            dst_valid_o,
+  input  logic            dst_ready_i,
+  output data_t           dst_data_o,
+  input  logic            dst_hold_i,   // keep popping before a peer reset clears the FIFO
+  output logic            dst_up_o,
+  output logic [PtrW-1:0] dst_level_o
+);
+
+  typedef logic [PtrW-1:0] ptr_t;
+
+  function automatic ptr_t bin_to_gray(ptr_t bin);
+    return bin ^ (bin >> 1);
+  endfunction
+
+  function automatic ptr_t gray_to_bin(ptr_t gray);
+    ptr_t bin;
+    bin[PtrW-1] = gray[PtrW-1];
+    for (int i = PtrW - 2; i >= 0; i--) begin
+      bin[i] = bin[i+1] ^ gray[i];
+    end
+    return bin;
+  endfunction
+
+  data_t storage[Depth];
+
+  // Pointers have no asynchronous reset. Each side clears its own pointers only while
+  // the other side is known to be isolated, so the far synchronizers never see a jump
+  // they still act on. A reset of either side always runs the handshake to its clear.
+  ptr_t src_wptr_bin_q;
+  ptr_t src_wptr_gray_q;
+  ptr_t dst_rptr_bin_q;
+  ptr_t dst_rptr_gray_q;
+
+  ptr_t src_rptr_gray;  // synchronized into the source domain
+  ptr_t dst_wptr_gray;  // synchronized into the destination domain
+
+  // The handshake lines of a side are reset only when both sides are in reset. A reset of
+  // one side alone leaves them running and only asks for another round, because a request
+  // line that dropped and rose again could meet an acknowledge of the earlier round.
+  logic src_both_rst_n;
+  logic dst_both_rst_n;
+
+  logic src_live_q;      // handshake out of reset
+  logic src_again_q;     // own reset seen, a clearing round is still owed
+  logic src_req_q;       // asking the peer to isolate
+  logic src_wait_q;      // own pointers cleared, waiting for the peer to release
+  logic src_ack_q;       // peer asked, own side isolated and cleared
+  logic src_peer_req_q;
+  logic dst_live_q;      // handshake out of reset
+  logic dst_again_q;
+  logic dst_req_q;
+  logic dst_wait_q;
+  logic dst_ack_q;
+  logic dst_peer_req_q;
+
+  logic src_peer_req;
+  logic src_peer_ack;
+  logic dst_peer_req;
+  logic dst_peer_ack;
+
+  logic src_start;
+  logic src_clear;
+  logic src_full;
+  logic src_push;
+  logic dst_start;
+  logic dst_clear;
+  logic dst_empty;
+  logic dst_pop;
+  logic dst_hold;
+
+  // RESETS OF THE HANDSHAKE
+  tmw_rst_sync u_src_both_rst_sync (
+    .clk_i (src_clk_i),
+    .rst_ni(src_rst_ni || dst_rst_ni),
+    .rst_no(src_both_rst_n)
+  );
+
+  tmw_rst_sync u_dst_both_rst_sync (
+    .clk_i (dst_clk_i),
+    .rst_ni(src_rst_ni || dst_rst_ni),
+    .rst_no(dst_both_rst_n)
+  );
+
+  // SYNCHRONIZERS
+  for (genvar i = 0; i < PtrW; i++) begin : g_ptr_sync
+    tmw_sync #(
+      .ResetValue(1'b0)
+    ) u_rptr_sync (
+      .clk_i (src_clk_i),
+      .rst_ni(src_both_rst_n),
+      .d_i   (dst_rptr_gray_q[i]),
+      .q_o   (src_rptr_gray[i])
+    );
+
+    tmw_sync #(
+      .ResetValue(1'b0)
+    ) u_wptr_sync (
+      .clk_i (dst_clk_i),
+      .rst_ni(dst_both_rst_n),
+      .d_i   (src_wptr_gray_q[i]),
+      .q_o   (dst_wptr_gray[i])
+    );
+  end
+
+  tmw_sync #(
+    .ResetValue(1'b0)
+  ) u_src_req_sync (
+    .clk_i (src_clk_i),
+    .rst_ni(src_both_rst_n),
+    .d_i   (dst_req_q),
+    .q_o   (src_peer_req)
+  );
+
+  tmw_sync #(
+    .ResetValue(1'b0)
+  ) u_src_ack_sync (
+    .clk_i (src_clk_i),
+    .rst_ni(src_both_rst_n),
+    .d_i   (dst_ack_q),
+    .q_o   (src_peer_ack)
+  );
+
+  tmw_sync #(
+    .ResetValue(1'b0)
+  ) u_dst_req_sync (
+    .clk_i (dst_clk_i),
+    .rst_ni(dst_both_rst_n),
+    .d_i   (src_req_q),
+    .q_o   (dst_peer_req)
+  );
+
+  tmw_sync #(
+    .ResetValue(1'b0)
+  ) u_dst_ack_sync (
+    .clk_i (dst_clk_i),
+    .rst_ni(dst_both_rst_n),
+    .d_i   (src_ack_q),
+    .q_o   (dst_peer_ack)
+  );
+
+  // SOURCE HANDSHAKE
+  assign src_start = src_live_q && src_again_q && !src_req_q && !src_wait_q;
+
+  always_ff @(posedge src_clk_i or negedge src_rst_ni) begin
+    if (!src_rst_ni) begin
+      src_again_q <= 1'b1;
+    end else if (src_start) begin
+      src_again_q <= 1'b0;
+    end
+  end
+
+  // The acknowledge drops only after the peer request was seen low twice, because the
+  // peer pointers change in the same cycle as its request and may settle one cycle later.
+  always_ff @(posedge src_clk_i or negedge src_both_rst_n) begin
+    if (!src_both_rst_n) begin
+      src_live_q     <= 1'b0;
+      src_req_q      <= 1'b0;
+      src_wait_q     <= 1'b0;
+      src_ack_q      <= 1'b0;
+      src_peer_req_q <= 1'b0;
+    end else begin
+      src_live_q <= 1'b1;
+      if (src_start) begin
+        src_req_q <= 1'b1;
+      end else if (src_req_q && src_peer_ack) begin
+        src_req_q  <= 1'b0;
+        src_wait_q <= 1'b1;
+      end else if (src_wait_q && !src_peer_ack) begin
+        src_wait_q <= 1'b0;
+      end
+      src_peer_req_q <= src_peer_req;
+      src_ack_q      <= src_peer_req || (src_ack_q && src_peer_req_q);
+    end
+  end
+
+  assign src_up_o  = !src_again_q && !src_req_q && !src_wait_q && !src_ack_q;
+  assign src_clear = (src_req_q && src_peer_ack) || src_ack_q;
+
+  // SOURCE POINTER AND STORAGE
+  assign src_full    = (src_wptr_bin_q ^ gray_to_bin(src_rptr_gray)) == {1'b1, {IdxW{1'b0}}};
+  assign src_ready_o = src_up_o && !src_full;
+  assign src_push    = src_valid_i && src_ready_o;
+
+  always_ff @(posedge src_clk_i) begin
+    if (src_clear) begin
+      src_wptr_bin_q  <= '0;
+      src_wptr_gray_q <= '0;
+    end else if (src_push) begin
+      src_wptr_bin_q  <= src_wptr_bin_q + 1'b1;
+      src_wptr_gray_q <= bin_to_gray(src_wptr_bin_q + 1'b1);
+    end
+  end
+
+  always_ff @(posedge src_clk_i) begin
+    if (src_push) begin
+      storage[src_wptr_bin_q[IdxW-1:0]] <= src_data_i;
+    end
+  end
+
+  // DESTINATION HANDSHAKE
+  // An entry already offered stays offered until it is taken, so the clear waits for it.
+  assign dst_hold  = dst_hold_i || (dst_valid_o && !dst_ready_i);
+  assign dst_start = dst_live_q && dst_again_q && !dst_req_q && !dst_wait_q;
+
+  always_ff @(posedge dst_clk_i or negedge dst_rst_ni) begin
+    if (!dst_rst_ni) begin
+      dst_again_q <= 1'b1;
+    end else if (dst_start) begin
+      dst_again_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge dst_clk_i or negedge dst_both_rst_n) begin
+    if (!dst_both_rst_n) begin
+      dst_live_q     <= 1'b0;
+      dst_req_q      <= 1'b0;
+      dst_wait_q     <= 1'b0;
+      dst_ack_q      <= 1'b0;
+      dst_peer_req_q <= 1'b0;
+    end else begin
+      dst_live_q <= 1'b1;
+      if (dst_start) begin
+        dst_req_q <= 1'b1;
+      end else if (dst_req_q && dst_peer_ack) begin
+        dst_req_q  <= 1'b0;
+        dst_wait_q <= 1'b1;
+      end else if (dst_wait_q && !dst_peer_ack) begin
+        dst_wait_q <= 1'b0;
+      end
+      dst_peer_req_q <= dst_peer_req;
+      dst_ack_q      <= (dst_peer_req && !(dst_up_o && dst_hold))
+          || (dst_ack_q && (dst_peer_req || dst_peer_req_q));
+    end
+  end
+
+  assign dst_up_o  = !dst_again_q && !dst_req_q && !dst_wait_q && !dst_ack_q;
+  assign dst_clear = (dst_req_q && dst_peer_ack) || dst_ack_q;
+
+  // DESTINATION POINTER
+  assign dst_empty   = dst_rptr_gray_q == dst_wptr_gray;
+  assign dst_valid_o = dst_up_o && !dst_empty;
+  assign dst_pop     = dst_valid_o && dst_ready_i;
+  assign dst_data_o  = storage[dst_rptr_bin_q[IdxW-1:0]];
+  assign dst_level_o = dst_up_o ? gray_to_bin(dst_wptr_gray) - dst_rptr_bin_q : '0;
+
+  always_ff @(posedge dst_clk_i) begin
+    if (dst_clear) begin
+      dst_rptr_bin_q  <= '0;
+      dst_rptr_gray_q <= '0;
+    end else if (dst_pop) begin
+      dst_rptr_bin_q  <= dst_rptr_bin_q + 1'b1;
+      dst_rptr_gray_q <= bin_to_gray(dst_rptr_bin_q + 1'b1);
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Lint takes the reset in disable iff for a synchronous use of it
+  /* verilator lint_off SYNCASYNCNET */
+  initial begin
+    assert (Depth >= 2 && (1 << IdxW) == Depth)
+    else $fatal(1, "tmw_cdc_fifo: depth must be a power of two");
+  end
+
+  a_no_push_when_full :
+  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni) src_push |-> !src_full);
+  a_no_pop_when_empty :
+  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni) dst_pop |-> !dst_empty);
+  a_src_gray_one_bit :
+  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni)
+      src_up_o |=> $countones(src_wptr_gray_q ^ $past(src_wptr_gray_q)) <= 1);
+  a_dst_gray_one_bit :
+  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni)
+      dst_up_o |=> $countones(dst_rptr_gray_q ^ $past(dst_rptr_gray_q)) <= 1);
+  a_src_within_depth :
+  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni)
+      src_up_o |-> PtrW'(src_wptr_bin_q - gray_to_bin(src_rptr_gray)) <= PtrW'(Depth));
+  a_dst_within_depth :
+  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni)
+      dst_up_o |-> dst_level_o <= PtrW'(Depth));
+  a_src_down_quiet :
+  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni) !src_up_o |-> !src_ready_o);
+  a_dst_down_quiet :
+  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni) !dst_up_o |-> !dst_valid_o);
+  a_dst_valid_stable :
+  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni)
+      dst_valid_o && !dst_ready_i |=> dst_valid_o && $stable(dst_data_o));
+  a_src_no_clear_when_up :
+  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni) src_up_o |-> !src_clear);
+  a_dst_no_clear_when_up :
+  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni) dst_up_o |-> !dst_clear);
+`endif
+
+endmodule
