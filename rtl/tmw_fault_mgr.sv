@@ -33,24 +33,16 @@ module tmw_fault_mgr
   typedef logic [MissCountW-1:0] miss_count_t;
 
   // TILE CONSTANTS
-  function automatic dr_set_t edge_distances(tile_t tile);
-    dr_set_t distances;
-    for (int d = 0; d < NumDirs; d++) begin
-      distances[d] = edge_distance(tile_coord(tile), port_e'(d));
-    end
-    return distances;
-  endfunction
-
-  function automatic logic [NumDirs-1:0] edge_ports(tile_t tile);
-    logic [NumDirs-1:0] edges;
-    for (int d = 0; d < NumDirs; d++) begin
-      edges[d] = edge_distance(tile_coord(tile), port_e'(d)) == '0;
-    end
-    return edges;
-  endfunction
-
-  localparam dr_set_t EdgeDist = edge_distances(Tile);
-  localparam logic [NumDirs-1:0] IsEdge = edge_ports(Tile);
+  localparam coord_t Here = tile_coord(Tile);
+  localparam dr_set_t EdgeDist = {
+    edge_distance(Here, PortW),
+    edge_distance(Here, PortS),
+    edge_distance(Here, PortE),
+    edge_distance(Here, PortN)
+  };
+  localparam logic [NumDirs-1:0] IsEdge = {
+    EdgeDist[PortW] == '0, EdgeDist[PortS] == '0, EdgeDist[PortE] == '0, EdgeDist[PortN] == '0
+  };
 
   // The allocators read the age threshold of the same control word
   logic unused_ctrl;
@@ -257,12 +249,10 @@ module tmw_fault_mgr
   assign epoch_o = epoch_q;
   assign port_died_o = died_q;
 
-  always_comb begin
-    for (int o = 0; o < NumDirs; o++) begin
-      cfg_o[o].valid = pending_q[o];
-      cfg_o[o].cfg.count = pending_count_q[o];
-      cfg_o[o].cfg.epoch = epoch_q;
-    end
+  for (genvar o = 0; o < NumDirs; o++) begin : g_cfg_out
+    assign cfg_o[o].valid = pending_q[o];
+    assign cfg_o[o].cfg.count = pending_count_q[o];
+    assign cfg_o[o].cfg.epoch = epoch_q;
   end
 
 `ifndef SYNTHESIS
