@@ -39,6 +39,15 @@ module tmw_input_unit
   typedef logic [CreditW-1:0] count_t;
   typedef logic [BufAddrW-1:0] buf_addr_t;
 
+  typedef struct packed {
+    logic            head;
+    logic            tail;
+    logic            synth;
+    port_e           out_port;
+    logic [VcW-1:0]  out_vc;
+    logic [QosW-1:0] qos;
+  } front_fields_t;
+
   function automatic ptr_t ptr_next(ptr_t ptr);
     return (ptr == ptr_t'(VcDepth - 1)) ? '0 : ptr + 1'b1;
   endfunction
@@ -196,13 +205,10 @@ module tmw_input_unit
   logic      [NumVcs-1:0][VcW-1:0]     packet_vc_q;
   logic      [NumVcs-1:0][QosW-1:0]    packet_qos_q;
 
+  front_fields_t [NumVcs-1:0] front_q;  // fields of the front entry
+
   // Per-entry fields the allocators need at the front
-  logic      [NumVcs-1:0][VcDepth-1:0] entry_head_q;
-  logic      [NumVcs-1:0][VcDepth-1:0] entry_tail_q;
-  logic      [NumVcs-1:0][VcDepth-1:0] entry_synth_q;  // synthesized tail, no credit owed
-  port_e     [NumVcs-1:0][VcDepth-1:0] entry_port_q;
-  logic      [NumVcs-1:0][VcDepth-1:0][VcW-1:0] entry_vc_q;
-  logic      [NumVcs-1:0][VcDepth-1:0][QosW-1:0] entry_qos_q;
+  front_fields_t [NumVcs-1:0][VcDepth-1:0] entry_q;
 
   // ARRIVAL CHECKS
   // A flit into a full VC, out of packet order or with an impossible port is
@@ -359,7 +365,7 @@ module tmw_input_unit
   logic      pop_q;
 
   assign read_addr = buf_addr_t'(int'(grant_vc_i) * VcDepth) + buf_addr_t'(read_ptr_q[grant_vc_i]);
-  assign read_synth = entry_synth_q[grant_vc_i][read_ptr_q[grant_vc_i]];
+  assign read_synth = front_q[grant_vc_i].synth;
 
   tmw_ram_1r1w #(
     .Depth(BufDepth),
@@ -545,27 +551,56 @@ module tmw_input_unit
     end
   end
 
+  // FRONTS
+  // The fields of each VC's front entry sit in their own register, so the
+  // allocators start from flops and not from a mux behind the read pointer.
+  // A pop loads the entry behind the front, or the flit written in the same
+  // cycle when the VC held one flit.
+  front_fields_t [NumVcs-1:0] behind;
+  front_fields_t              written;
+
+  assign written = '{
+          head: write_head,
+          tail: write_tail,
+          synth: write_synth,
+          out_port: write_port,
+          out_vc: write_out_vc,
+          qos: write_qos
+      };
+
   // Entry fields are only read where count_q says an entry is valid
   always_ff @(posedge clk_i) begin
-    if (write_valid) begin
-      entry_head_q[write_vc][write_ptr_q[write_vc]]  <= write_head;
-      entry_tail_q[write_vc][write_ptr_q[write_vc]]  <= write_tail;
-      entry_synth_q[write_vc][write_ptr_q[write_vc]] <= write_synth;
-      entry_port_q[write_vc][write_ptr_q[write_vc]]  <= write_port;
-      entry_vc_q[write_vc][write_ptr_q[write_vc]]    <= write_out_vc;
-      entry_qos_q[write_vc][write_ptr_q[write_vc]]   <= write_qos;
+    if (write_valid) entry_q[write_vc][write_ptr_q[write_vc]] <= written;
+  end
+
+  // A compare per entry keeps the pointer from indexing past the VC
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      behind[v] = entry_q[v][0];
+      for (int e = 1; e < VcDepth; e++) begin
+        if (ptr_next(read_ptr_q[v]) == ptr_t'(e)) behind[v] = entry_q[v][e];
+      end
     end
   end
 
-  // FRONTS
+  always_ff @(posedge clk_i) begin
+    for (int v = 0; v < NumVcs; v++) begin
+      if (pop[v] && count_q[v] > count_t'(1)) begin
+        front_q[v] <= behind[v];
+      end else if (push[v] && (count_q[v] == '0 || pop[v])) begin
+        front_q[v] <= written;
+      end
+    end
+  end
+
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
       front_o[v].valid = count_q[v] != '0;
-      front_o[v].head = entry_head_q[v][read_ptr_q[v]];
-      front_o[v].tail = entry_tail_q[v][read_ptr_q[v]];
-      front_o[v].out_port = entry_port_q[v][read_ptr_q[v]];
-      front_o[v].out_vc = entry_vc_q[v][read_ptr_q[v]];
-      front_o[v].qos = entry_qos_q[v][read_ptr_q[v]];
+      front_o[v].head = front_q[v].head;
+      front_o[v].tail = front_q[v].tail;
+      front_o[v].out_port = front_q[v].out_port;
+      front_o[v].out_vc = front_q[v].out_vc;
+      front_o[v].qos = front_q[v].qos;
     end
   end
 
@@ -601,6 +636,12 @@ module tmw_input_unit
 
   a_nothing_taken_dead :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dead_i |-> !in_accept && !cfg_o.valid);
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_front_checks
+    a_front_matches_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      count_q[v] != '0 |-> front_q[v] == entry_q[v][read_ptr_q[v]]);
+  end
 
   a_xbar_follows_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i |=> xbar_o.ctrl.valid);
