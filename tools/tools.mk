@@ -24,9 +24,11 @@ TEST_RUN_poppy = poppy sim $(SIM_OPTIONS) -timeout $(SIM_TIME_LIMIT) {plusargs}
 
 # ELABORATION CHECK
 # Refuses latches, combinational loops and undriven or multiply driven nets.
-# The clock gate wrapper holds a latch by design and stays a black box.
+# Without --portable the check covers only logic that reaches an output, so
+# a loop in logic that nothing reads would pass. The clock gate wrapper holds
+# a latch by design and stays a black box.
 # $(call ELAB_CHECK,top,filelist)
-ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches --blackbox $(CLOCK_GATE_MODULE) -f $(2)
+ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches --portable --blackbox $(CLOCK_GATE_MODULE) -f $(2)
 
 # SYNTHESIS
 # The script reads SYNTH_* from the environment and prints the lines that
