@@ -42,7 +42,8 @@ from the repository root, and a list may hold ``-f``, ``+incdir+`` and
   carries its reason in a comment above it, and a waiver names the rule and
   the file, never a whole rule for the whole design.
 * ``elab`` reads each shipped build for synthesis and fails on any latch,
-  combinational loop, undriven net or net with several drivers. The clock
+  combinational loop, undriven net or net with several drivers, also in
+  logic that reaches no output. The clock
   gate wrapper ``tmw_clk_gate`` is kept as a black box because it holds a
   latch by design.
 
