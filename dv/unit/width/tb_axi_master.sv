@@ -1,0 +1,270 @@
+// AXI4 master with a byte-level reference memory: random bursts, checked responses.
+module tb_axi_master #(
+  parameter type req_t = logic,
+  parameter type rsp_t = logic,
+  parameter int unsigned DataW = 64,
+  parameter int unsigned IdW = 4,
+  parameter int unsigned NumIds = 6,
+  parameter int unsigned NumTxns = 2000,
+  parameter int unsigned MaxOutstanding = 24,
+  parameter longint unsigned Base = 64'h1_0000,
+  parameter longint unsigned Span = 64'h4000,
+  parameter string Name = "master"
+) (
+  input  logic clk_i,
+  input  logic rst_ni,
+  output req_t req_o,
+  input  rsp_t rsp_i,
+  output logic done_o,
+  output int   errors_o
+);
+
+  import tb_axi_util_pkg::*;
+
+  localparam int unsigned Bytes = DataW / 8;
+  localparam int unsigned MaxSize = $clog2(Bytes);
+
+  class txn_t;
+    bit                   write;
+    logic [IdW-1:0]       id;
+    longint unsigned      addr;
+    int                   len;
+    int                   size;
+    int                   burst;
+    logic [DataW-1:0]     data[$];   // write data, or expected read data
+    logic [Bytes-1:0]     strb[$];   // write strobes, or lanes to check
+    int                   beat;
+    longint unsigned      touched[$];
+  endclass
+
+  // REFERENCE MEMORY AND CONFLICTS
+  byte unsigned ref_mem[longint unsigned];
+  int           busy_write[longint unsigned];
+  int           busy_read[longint unsigned];
+
+  function automatic byte unsigned ref_byte(longint unsigned addr);
+    return ref_mem.exists(addr) ? ref_mem[addr] : initial_byte(addr);
+  endfunction
+
+  int errors = 0;
+  int completed = 0;
+  int outstanding = 0;
+  assign errors_o = errors;
+  assign done_o = completed == NumTxns;
+
+  task automatic fail(string msg);
+    errors++;
+    if (errors <= 10) $error("%s: %s", Name, msg);
+  endtask
+
+  // GENERATOR
+  function automatic txn_t make_txn();
+    txn_t t = new();
+    int choice;
+    t.write = $urandom_range(1);
+    t.id = IdW'($urandom_range(NumIds - 1) * 3 + 1);
+    t.size = $urandom_range(MaxSize);
+    choice = $urandom_range(9);
+    t.burst = (choice < 2) ? BurstFixed : (choice < 5) ? BurstWrap : BurstIncr;
+    case (t.burst)
+      BurstWrap: t.len = (2 << $urandom_range(3)) - 1;
+      BurstFixed: t.len = $urandom_range(7);
+      default: t.len = ($urandom_range(9) == 0) ? $urandom_range(255) : $urandom_range(15);
+    endcase
+    t.addr = Base + $urandom_range(int'(Span) - 1);
+    // Wrapping bursts start aligned to their size
+    if (t.burst == BurstWrap) t.addr = (t.addr >> t.size) << t.size;
+    else if ($urandom_range(3) == 0) t.addr = (t.addr >> t.size) << t.size;
+    while (crosses_page(t.addr, t.size, t.len, t.burst)) t.len = t.len / 2;
+    t.beat = 0;
+    for (int n = 0; n <= t.len; n++) begin
+      longint unsigned first;
+      longint unsigned last;
+      beat_bytes(t.addr, t.size, t.len, t.burst, n, first, last);
+      for (longint unsigned a = first; a <= last; a++) t.touched.push_back(a);
+    end
+    return t;
+  endfunction
+
+  function automatic bit conflicts(txn_t t);
+    foreach (t.touched[i]) begin
+      longint unsigned a = t.touched[i];
+      if (busy_write.exists(a) && busy_write[a] > 0) return 1;
+      if (t.write && busy_read.exists(a) && busy_read[a] > 0) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Fills write data and applies it to the reference, or computes the expected read data
+  function automatic void prepare(txn_t t);
+    for (int n = 0; n <= t.len; n++) begin
+      longint unsigned first;
+      longint unsigned last;
+      logic [DataW-1:0] data;
+      logic [Bytes-1:0] strb;
+      bit silent;
+      beat_bytes(t.addr, t.size, t.len, t.burst, n, first, last);
+      for (int k = 0; k < DataW / 32; k++) data[32*k+:32] = $urandom();
+      strb = '0;
+      // Some write beats carry no strobe at all
+      silent = t.write && $urandom_range(15) == 0;
+      for (longint unsigned a = first; a <= last; a++) begin
+        int lane = int'(a % Bytes);
+        if (t.write) begin
+          strb[lane] = !silent && $urandom_range(4) != 0;
+          if (strb[lane]) ref_mem[a] = data[8*lane+:8];
+        end else begin
+          strb[lane] = 1'b1;
+          data[8*lane+:8] = ref_byte(a);
+        end
+      end
+      t.data.push_back(data);
+      t.strb.push_back(strb);
+    end
+    foreach (t.touched[i]) begin
+      if (t.write) busy_write[t.touched[i]] = busy_write.exists(t.touched[i]) ? busy_write[t.touched[i]] + 1 : 1;
+      else busy_read[t.touched[i]] = busy_read.exists(t.touched[i]) ? busy_read[t.touched[i]] + 1 : 1;
+    end
+  endfunction
+
+  function automatic void release_txn(txn_t t);
+    foreach (t.touched[i]) begin
+      if (t.write) busy_write[t.touched[i]]--;
+      else busy_read[t.touched[i]]--;
+    end
+    completed++;
+    outstanding--;
+  endfunction
+
+  txn_t aw_queue[$];
+  txn_t w_queue[$];
+  txn_t ar_queue[$];
+  txn_t b_expect[int][$];
+  txn_t r_expect[int][$];
+  int   issued = 0;
+
+  initial begin
+    txn_t t;
+    wait (rst_ni);
+    while (issued < NumTxns) begin
+      @(posedge clk_i);
+      if (outstanding >= MaxOutstanding || $urandom_range(3) == 0) continue;
+      t = make_txn();
+      if (conflicts(t)) continue;
+      prepare(t);
+      outstanding++;
+      issued++;
+      if (t.write) aw_queue.push_back(t);
+      else ar_queue.push_back(t);
+    end
+  end
+
+  // DRIVERS
+  txn_t aw_current;
+  txn_t ar_current;
+
+  initial begin
+    req_o = '0;
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      // Write address
+      if (req_o.aw_valid && rsp_i.aw_ready) begin
+        w_queue.push_back(aw_current);
+        b_expect[int'(aw_current.id)].push_back(aw_current);
+        req_o.aw_valid <= 1'b0;
+      end
+      if ((!req_o.aw_valid || rsp_i.aw_ready) && aw_queue.size() > 0 && $urandom_range(3) != 0) begin
+        aw_current = aw_queue.pop_front();
+        req_o.aw_valid <= 1'b1;
+        req_o.aw.id <= aw_current.id;
+        req_o.aw.addr <= aw_current.addr;
+        req_o.aw.len <= 8'(aw_current.len);
+        req_o.aw.size <= 3'(aw_current.size);
+        req_o.aw.burst <= 2'(aw_current.burst);
+        req_o.aw.lock <= 1'b0;
+        req_o.aw.cache <= 4'($urandom());
+        req_o.aw.prot <= 3'($urandom());
+        req_o.aw.qos <= 4'($urandom());
+        req_o.aw.user <= 1'($urandom());
+      end
+
+      // Write data, bursts in address order
+      if (req_o.w_valid && rsp_i.w_ready) begin
+        w_queue[0].beat++;
+        if (req_o.w.last) void'(w_queue.pop_front());
+      end
+      if (!req_o.w_valid || rsp_i.w_ready) begin
+        if (w_queue.size() > 0 && $urandom_range(4) != 0) begin
+          automatic txn_t head = w_queue[0];
+          req_o.w_valid <= 1'b1;
+          req_o.w.data <= head.data[head.beat];
+          req_o.w.strb <= head.strb[head.beat];
+          req_o.w.last <= head.beat == head.len;
+        end else begin
+          req_o.w_valid <= 1'b0;
+        end
+      end
+
+      // Read address
+      if (req_o.ar_valid && rsp_i.ar_ready) begin
+        r_expect[int'(ar_current.id)].push_back(ar_current);
+        req_o.ar_valid <= 1'b0;
+      end
+      if ((!req_o.ar_valid || rsp_i.ar_ready) && ar_queue.size() > 0 && $urandom_range(3) != 0) begin
+        ar_current = ar_queue.pop_front();
+        req_o.ar_valid <= 1'b1;
+        req_o.ar.id <= ar_current.id;
+        req_o.ar.addr <= ar_current.addr;
+        req_o.ar.len <= 8'(ar_current.len);
+        req_o.ar.size <= 3'(ar_current.size);
+        req_o.ar.burst <= 2'(ar_current.burst);
+        req_o.ar.lock <= 1'b0;
+        req_o.ar.cache <= 4'($urandom());
+        req_o.ar.prot <= 3'($urandom());
+        req_o.ar.qos <= 4'($urandom());
+        req_o.ar.user <= 1'($urandom());
+      end
+
+      // Responses
+      if (rsp_i.b_valid && req_o.b_ready) begin
+        automatic int id = int'(rsp_i.b.id);
+        if (!b_expect.exists(id) || b_expect[id].size() == 0) begin
+          fail($sformatf("write response for ID %0d with no write outstanding", id));
+        end else begin
+          automatic txn_t t = b_expect[id].pop_front();
+          if (t.beat != t.len + 1) fail($sformatf("write response for ID %0d before its data", id));
+          if (rsp_i.b.resp != 2'b00) fail($sformatf("write response %0d for ID %0d", rsp_i.b.resp, id));
+          release_txn(t);
+        end
+      end
+      if (rsp_i.r_valid && req_o.r_ready) begin
+        automatic int id = int'(rsp_i.r.id);
+        if (!r_expect.exists(id) || r_expect[id].size() == 0) begin
+          fail($sformatf("read data for ID %0d with no read outstanding", id));
+        end else begin
+          automatic txn_t t = r_expect[id][0];
+          for (int lane = 0; lane < Bytes; lane++) begin
+            if (t.strb[t.beat][lane] && rsp_i.r.data[8*lane+:8] !== t.data[t.beat][8*lane+:8]) begin
+              fail($sformatf("read ID %0d at %0h size %0d len %0d burst %0d beat %0d lane %0d: %02h, expected %02h",
+                             id, t.addr, t.size, t.len, t.burst, t.beat, lane,
+                             rsp_i.r.data[8*lane+:8], t.data[t.beat][8*lane+:8]));
+              break;
+            end
+          end
+          if (rsp_i.r.resp != 2'b00) fail($sformatf("read response %0d for ID %0d", rsp_i.r.resp, id));
+          if (rsp_i.r.last != (t.beat == t.len)) fail($sformatf("RLAST wrong on beat %0d of ID %0d", t.beat, id));
+          t.beat++;
+          if (rsp_i.r.last) begin
+            void'(r_expect[id].pop_front());
+            release_txn(t);
+          end
+        end
+      end
+      req_o.b_ready <= $urandom_range(3) != 0;
+      req_o.r_ready <= $urandom_range(3) != 0;
+    end
+  end
+
+endmodule

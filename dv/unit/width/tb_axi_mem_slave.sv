@@ -1,0 +1,180 @@
+// AXI4 memory slave with random stalls, out-of-order responses across IDs and interleaved reads.
+module tb_axi_mem_slave #(
+  parameter type req_t = logic,
+  parameter type rsp_t = logic,
+  parameter int unsigned DataW = 64,
+  parameter int unsigned IdW = 4,
+  parameter string Name = "slave"
+) (
+  input  logic clk_i,
+  input  logic rst_ni,
+  input  req_t req_i,
+  output rsp_t rsp_o,
+  output int   errors_o
+);
+
+  import tb_axi_util_pkg::*;
+
+  localparam int unsigned Bytes = DataW / 8;
+  localparam int unsigned MaxSize = $clog2(Bytes);
+
+  typedef struct {
+    logic [IdW-1:0]  id;
+    longint unsigned addr;
+    int              len;
+    int              size;
+    int              burst;
+    int              beat;
+  } burst_t;
+
+  byte unsigned mem[longint unsigned];
+
+  function automatic byte unsigned mem_byte(longint unsigned addr);
+    return mem.exists(addr) ? mem[addr] : initial_byte(addr);
+  endfunction
+
+  int errors = 0;
+  assign errors_o = errors;
+
+  task automatic fail(string msg);
+    errors++;
+    if (errors <= 10) $error("%s: %s", Name, msg);
+  endtask
+
+  task automatic check_burst(string kind, burst_t b);
+    if (b.size > MaxSize) fail($sformatf("%s size %0d wider than the port", kind, b.size));
+    if (b.burst == BurstWrap) begin
+      if (!(b.len inside {1, 3, 7, 15})) fail($sformatf("%s wrap of %0d beats", kind, b.len + 1));
+      if (b.addr % (64'd1 << b.size) != 0) fail($sformatf("%s wrap start %0h unaligned", kind, b.addr));
+    end
+    if (b.burst == 3) fail($sformatf("%s reserved burst type", kind));
+    if (crosses_page(b.addr, b.size, b.len, b.burst)) fail($sformatf("%s at %0h crosses 4 KB", kind, b.addr));
+  endtask
+
+  burst_t aw_queue[$];
+  burst_t reads[$];
+  logic [IdW-1:0] b_pending[$];
+  int   read_pick;
+  int   b_pick;
+
+  initial begin
+    rsp_o = '0;
+  end
+
+  // Oldest entry of a random ID, so that each ID keeps its order
+  function automatic int pick_oldest_of_id(int count, logic [IdW-1:0] ids[$]);
+    int start = $urandom_range(count - 1);
+    for (int k = 0; k < count; k++) begin
+      int i = (start + k) % count;
+      bit older = 0;
+      for (int j = 0; j < i; j++) if (ids[j] == ids[i]) older = 1;
+      if (!older) return i;
+    end
+    return 0;
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      // Write address
+      if (req_i.aw_valid && rsp_o.aw_ready) begin
+        burst_t b;
+        b.id = req_i.aw.id;
+        b.addr = req_i.aw.addr;
+        b.len = req_i.aw.len;
+        b.size = req_i.aw.size;
+        b.burst = req_i.aw.burst;
+        b.beat = 0;
+        check_burst("write", b);
+        aw_queue.push_back(b);
+      end
+
+      // Write data
+      if (req_i.w_valid && rsp_o.w_ready) begin
+        if (aw_queue.size() == 0) begin
+          fail("write data before its address");
+        end else begin
+          longint unsigned first;
+          longint unsigned last;
+          automatic logic [Bytes-1:0] lanes = '0;
+          automatic burst_t b = aw_queue[0];
+          beat_bytes(b.addr, b.size, b.len, b.burst, b.beat, first, last);
+          for (longint unsigned a = first; a <= last; a++) begin
+            lanes[a%Bytes] = 1'b1;
+            if (req_i.w.strb[a%Bytes]) mem[a] = req_i.w.data[8*(a%Bytes)+:8];
+          end
+          if ((req_i.w.strb & ~lanes) != '0) fail($sformatf("strobes %h outside lanes %h", req_i.w.strb, lanes));
+          if (req_i.w.last != (b.beat == b.len)) fail($sformatf("WLAST wrong on beat %0d of %0d", b.beat, b.len + 1));
+          aw_queue[0].beat++;
+          if (req_i.w.last) begin
+            b_pending.push_back(b.id);
+            void'(aw_queue.pop_front());
+          end
+        end
+      end
+
+      // Write response
+      if (rsp_o.b_valid && req_i.b_ready) begin
+        b_pending.delete(b_pick);
+        rsp_o.b_valid <= 1'b0;
+      end
+      if ((!rsp_o.b_valid || req_i.b_ready)) begin
+        automatic int count = b_pending.size() - ((rsp_o.b_valid && req_i.b_ready) ? 0 : 0);
+        if (count > 0 && $urandom_range(2) == 0) begin
+          b_pick = pick_oldest_of_id(count, b_pending);
+          rsp_o.b_valid <= 1'b1;
+          rsp_o.b.id <= b_pending[b_pick];
+          rsp_o.b.resp <= 2'b00;
+        end else begin
+          rsp_o.b_valid <= 1'b0;
+        end
+      end
+
+      // Read address
+      if (req_i.ar_valid && rsp_o.ar_ready) begin
+        burst_t b;
+        b.id = req_i.ar.id;
+        b.addr = req_i.ar.addr;
+        b.len = req_i.ar.len;
+        b.size = req_i.ar.size;
+        b.burst = req_i.ar.burst;
+        b.beat = 0;
+        check_burst("read", b);
+        reads.push_back(b);
+      end
+
+      // Read data, one beat of a random ID at a time
+      if (rsp_o.r_valid && req_i.r_ready) begin
+        reads[read_pick].beat++;
+        if (rsp_o.r.last) reads.delete(read_pick);
+      end
+      if (!rsp_o.r_valid || req_i.r_ready) begin
+        if (reads.size() > 0 && $urandom_range(3) != 0) begin
+          logic [IdW-1:0] ids[$];
+          longint unsigned first;
+          longint unsigned last;
+          logic [DataW-1:0] data;
+          burst_t b;
+          ids.delete();
+          foreach (reads[i]) ids.push_back(reads[i].id);
+          read_pick = pick_oldest_of_id(reads.size(), ids);
+          b = reads[read_pick];
+          for (int k = 0; k < DataW / 32; k++) data[32*k+:32] = $urandom();
+          beat_bytes(b.addr, b.size, b.len, b.burst, b.beat, first, last);
+          for (longint unsigned a = first; a <= last; a++) data[8*(a%Bytes)+:8] = mem_byte(a);
+          rsp_o.r_valid <= 1'b1;
+          rsp_o.r.id <= b.id;
+          rsp_o.r.data <= data;
+          rsp_o.r.resp <= 2'b00;
+          rsp_o.r.last <= b.beat == b.len;
+        end else begin
+          rsp_o.r_valid <= 1'b0;
+        end
+      end
+
+      rsp_o.aw_ready <= $urandom_range(3) != 0;
+      rsp_o.w_ready  <= $urandom_range(4) != 0;
+      rsp_o.ar_ready <= $urandom_range(3) != 0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,180 @@
+// Splits one wide burst into the narrow bursts that carry the same bytes in the same order.
+module tmw_axi_burst_split #(
+  parameter int unsigned AddrW = tmw_pkg::AddrW,
+  parameter int unsigned NarrowSize = 3  // log2 of the narrow port's bytes
+) (
+  input  logic             clk_i,
+  input  logic             rst_ni,
+  // WIDE BURST
+  input  logic             in_valid_i,
+  output logic             in_ready_o,
+  input  logic [AddrW-1:0] in_addr_i,
+  input  logic [7:0]       in_len_i,
+  input  logic [2:0]       in_size_i,
+  input  logic [1:0]       in_burst_i,
+  input  logic             in_lock_i,
+  // NARROW PIECES
+  output logic             out_valid_o,
+  input  logic             out_ready_i,
+  output logic [AddrW-1:0] out_addr_o,
+  output logic [7:0]       out_len_o,
+  output logic [2:0]       out_size_o,
+  output logic [1:0]       out_burst_o,
+  output logic             out_lock_o,
+  output logic             out_first_o,      // first piece of its burst
+  output logic             out_last_o,       // last piece of its burst
+  output logic [7:0]       out_pieces_m1_o   // pieces of the burst minus one, valid on the first
+);
+
+  import tmw_conv_pkg::*;
+
+  localparam int unsigned BeatsW = 9;  // up to 256 beats
+
+  typedef logic [BeatsW-1:0] beats_t;
+
+  // STATE OF A BURST IN PIECES
+  // The burst is taken with its first piece and held here, so the master sees the address
+  // accepted before the later pieces and can send the data they wait for.
+  logic       busy_q;
+  page_addr_t addr_q;
+  beats_t     left_q;
+  logic [AddrW-1:0] start_q;
+  logic [7:0] len_q;
+  logic [2:0] size_q;
+  logic [1:0] burst_q;
+  logic       lock_q;
+
+  logic [AddrW-1:0] start;
+  logic [7:0] len;
+  logic [2:0] size;
+  logic [1:0] burst;
+  logic       lock;
+
+  assign start = busy_q ? start_q : in_addr_i;
+  assign len   = busy_q ? len_q : in_len_i;
+  assign size  = busy_q ? size_q : in_size_i;
+  assign burst = busy_q ? burst_q : in_burst_i;
+  assign lock  = busy_q ? lock_q : in_lock_i;
+
+  // PIECE
+  page_addr_t cur;
+  beats_t     left;
+  beats_t     total;
+  logic [2:0] ratio_log;  // size minus the narrow size
+  logic       split;
+  page_addr_t container;
+  page_addr_t mask;
+  page_addr_t wide_step;
+  beats_t     first_beats;
+  beats_t     piece_beats;
+  beats_t     to_top;
+  beats_t     narrow_beats;
+  logic       wrap_whole;
+  page_addr_t next;
+  beats_t     pieces;
+
+  always_comb begin
+    cur = busy_q ? addr_q : start[PageW-1:0];
+    total = beats_t'(len) + beats_t'(1);
+    left = busy_q ? left_q : total;
+    split = int'(size) > NarrowSize;
+    ratio_log = split ? size - 3'(NarrowSize) : 3'd0;
+    wide_step = page_addr_t'(1) << size;
+    container = wide_step - page_addr_t'(1);
+    mask = wrap_mask(len, size);
+
+    // Narrow beats in the first wide beat of the piece, fewer when its address is unaligned
+    first_beats = beats_t'((wide_step - (cur & container & ~page_addr_t'((1 << NarrowSize) - 1)))
+        >> NarrowSize);
+    to_top = beats_t'((((cur | mask) - cur) >> size) + page_addr_t'(1));
+    wrap_whole = (total << ratio_log) <= beats_t'(16);
+
+    piece_beats = left;
+    next = cur;
+    pieces = beats_t'(1);
+    case (burst)
+      BurstFixed: begin
+        piece_beats = beats_t'(1);
+        pieces = total;
+      end
+      BurstWrap: begin
+        if (!wrap_whole) begin
+          piece_beats = (left < to_top) ? left : to_top;
+          next = (piece_beats == to_top) ? (cur & ~mask) : cur + (page_addr_t'(piece_beats) << size);
+          pieces = ((start[PageW-1:0] & mask) == '0) ? beats_t'(1) : beats_t'(2);
+        end
+      end
+      default: begin
+        piece_beats = (left < (beats_t'(256) >> ratio_log)) ? left : (beats_t'(256) >> ratio_log);
+        next = (cur & ~container) + (page_addr_t'(piece_beats) << size);
+        pieces = (total + (beats_t'(256) >> ratio_log) - beats_t'(1)) >> (8 - ratio_log);
+      end
+    endcase
+    narrow_beats = first_beats + ((piece_beats - beats_t'(1)) << ratio_log);
+  end
+
+  // OUTPUT
+  always_comb begin
+    out_valid_o = busy_q || in_valid_i;
+    out_addr_o  = {start[AddrW-1:PageW], cur};
+    out_first_o = !busy_q;
+    if (!split) begin
+      out_len_o       = len;
+      out_size_o      = size;
+      out_burst_o     = burst;
+      out_lock_o      = lock;
+      out_last_o      = 1'b1;
+      out_pieces_m1_o = '0;
+    end else begin
+      out_len_o       = 8'(narrow_beats - beats_t'(1));
+      out_size_o      = 3'(NarrowSize);
+      out_burst_o     = (burst == BurstWrap && wrap_whole) ? BurstWrap : BurstIncr;
+      // A burst cut in several pieces can no longer be exclusive
+      out_lock_o      = lock && pieces == beats_t'(1);
+      out_last_o      = (burst == BurstWrap && wrap_whole) || piece_beats == left;
+      out_pieces_m1_o = 8'(pieces - beats_t'(1));
+    end
+  end
+
+  assign in_ready_o = !busy_q && out_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q  <= 1'b0;
+      addr_q  <= '0;
+      left_q  <= '0;
+      start_q <= '0;
+      len_q   <= '0;
+      size_q  <= '0;
+      burst_q <= '0;
+      lock_q  <= 1'b0;
+    end else if (out_valid_o && out_ready_i) begin
+      busy_q <= !out_last_o;
+      addr_q <= (burst == BurstFixed) ? start[PageW-1:0] : next;
+      left_q <= left - piece_beats;
+      if (!busy_q) begin
+        start_q <= in_addr_i;
+        len_q   <= in_len_i;
+        size_q  <= in_size_i;
+        burst_q <= in_burst_i;
+        lock_q  <= in_lock_i;
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Lint takes the reset in disable iff for a synchronous use of it
+  /* verilator lint_off SYNCASYNCNET */
+  // verilog_format: off
+  a_narrow_len_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && split |-> narrow_beats <= beats_t'(256) && narrow_beats != '0);
+  a_out_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && !out_ready_i |=> out_valid_o && $stable({out_addr_o, out_len_o, out_size_o, out_burst_o}));
+  // verilog_format: on
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

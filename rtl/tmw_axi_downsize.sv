@@ -1,0 +1,518 @@
+// AXI4 width converter from a wide master port to a narrow slave port.
+module tmw_axi_downsize #(
+  parameter int unsigned WideW = 256,
+  parameter int unsigned NarrowW = 128,
+  parameter int unsigned IdW = tmw_pkg::IdW,
+  parameter int unsigned AddrW = tmw_pkg::AddrW,
+  parameter int unsigned NumIdLanes = 8,  // IDs with reads or writes in flight at once
+  parameter int unsigned MaxReads = 48,
+  parameter int unsigned MaxWrites = 48,
+  parameter int unsigned MaxPieces = 4,   // write pieces accepted ahead of their data
+  parameter type wide_req_t = tmw_axi_pkg::ini256_req_t,
+  parameter type wide_rsp_t = tmw_axi_pkg::ini256_rsp_t,
+  parameter type narrow_req_t = tmw_axi_pkg::ini128_req_t,
+  parameter type narrow_rsp_t = tmw_axi_pkg::ini128_rsp_t
+) (
+  input  logic        clk_i,
+  input  logic        rst_ni,
+  input  wide_req_t   wide_req_i,
+  output wide_rsp_t   wide_rsp_o,
+  output narrow_req_t narrow_req_o,
+  input  narrow_rsp_t narrow_rsp_i
+);
+
+  import tmw_conv_pkg::*;
+
+  localparam int unsigned NarrowBytes = NarrowW / 8;
+  localparam int unsigned Ratio = WideW / NarrowW;
+  localparam int unsigned NarrowSize = $clog2(NarrowBytes);
+  localparam int unsigned WideOffW = $clog2(WideW / 8);
+  localparam int unsigned GroupW = $clog2(Ratio);
+  localparam int unsigned LaneW = (NumIdLanes > 1) ? $clog2(NumIdLanes) : 1;
+
+  // One narrow piece of a write, for its data beats
+  typedef struct packed {
+    page_addr_t addr;
+    logic [7:0] len;
+    logic [2:0] size;        // narrow size of the piece
+    logic [1:0] burst;
+    page_addr_t mask;
+    logic [2:0] wide_size;   // size of the wide burst
+    logic       last_piece;
+  } wpiece_t;
+
+  // One wide read, walked at the narrow size
+  typedef struct packed {
+    page_addr_t addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    page_addr_t mask;
+  } rwalk_t;
+
+  typedef logic [GroupW-1:0] group_t;
+
+  // Wide beat ends when the next narrow address leaves its container
+  function automatic logic ends_container(page_addr_t addr, logic [2:0] wide_size);
+    page_addr_t narrow_step;
+    page_addr_t container;
+    narrow_step = page_addr_t'(NarrowBytes);
+    container = (page_addr_t'(1) << wide_size) - page_addr_t'(1);
+    return (int'(wide_size) <= NarrowSize)
+        || ((((addr & ~(narrow_step - page_addr_t'(1))) + narrow_step) & container) == '0);
+  endfunction
+
+  // WRITE ADDRESS
+  logic [7:0] aw_len;
+  logic [2:0] aw_size;
+  logic [1:0] aw_burst;
+  logic       aw_lock;
+  logic [AddrW-1:0] aw_addr;
+  logic       aw_valid;
+  logic       aw_ready;
+  logic       aw_first;
+  logic       aw_last;
+  logic [7:0] aw_pieces_m1;
+  logic       bq_full;
+  logic       wq_full;
+  logic       wq_empty;
+  logic       wq_pop;
+  wpiece_t    wq_head;
+  logic       aw_fire;
+  // The piece count is not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(MaxPieces+1)-1:0] wq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tmw_axi_burst_split #(
+    .AddrW     (AddrW),
+    .NarrowSize(NarrowSize)
+  ) u_aw_split (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .in_valid_i     (wide_req_i.aw_valid),
+    .in_ready_o     (wide_rsp_o.aw_ready),
+    .in_addr_i      (wide_req_i.aw.addr),
+    .in_len_i       (wide_req_i.aw.len),
+    .in_size_i      (wide_req_i.aw.size),
+    .in_burst_i     (wide_req_i.aw.burst),
+    .in_lock_i      (wide_req_i.aw.lock),
+    .out_valid_o    (aw_valid),
+    .out_ready_i    (aw_ready),
+    .out_addr_o     (aw_addr),
+    .out_len_o      (aw_len),
+    .out_size_o     (aw_size),
+    .out_burst_o    (aw_burst),
+    .out_lock_o     (aw_lock),
+    .out_first_o    (aw_first),
+    .out_last_o     (aw_last),
+    .out_pieces_m1_o(aw_pieces_m1)
+  );
+
+  // Fields that pass unchanged come from the held burst after its first piece
+  logic [$bits(wide_req_i.aw)-1:0] aw_hold_q;
+  logic [2:0] aw_wide_size_q;
+  logic [2:0] aw_wide_size;
+
+  always_ff @(posedge clk_i) begin
+    if (aw_fire && aw_first) begin
+      aw_hold_q      <= wide_req_i.aw;
+      aw_wide_size_q <= wide_req_i.aw.size;
+    end
+  end
+
+  assign aw_wide_size = aw_first ? wide_req_i.aw.size : aw_wide_size_q;
+
+  always_comb begin
+    narrow_req_o.aw       = aw_first ? wide_req_i.aw : aw_hold_q;
+    narrow_req_o.aw.addr  = aw_addr;
+    narrow_req_o.aw.len   = aw_len;
+    narrow_req_o.aw.size  = aw_size;
+    narrow_req_o.aw.burst = aw_burst;
+    narrow_req_o.aw.lock  = aw_lock;
+  end
+
+  assign narrow_req_o.aw_valid = aw_valid && !wq_full && !(aw_first && bq_full);
+  assign aw_ready = narrow_rsp_i.aw_ready && !wq_full && !(aw_first && bq_full);
+  assign aw_fire  = narrow_req_o.aw_valid && narrow_rsp_i.aw_ready;
+
+  tmw_sync_fifo #(
+    .data_t(wpiece_t),
+    .Depth (MaxPieces)
+  ) u_wpiece (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (aw_fire),
+    .push_data_i('{
+        addr: aw_addr[PageW-1:0],
+        len: aw_len,
+        size: aw_size,
+        burst: aw_burst,
+        mask: wrap_mask(aw_len, aw_size),
+        wide_size: aw_wide_size,
+        last_piece: aw_last
+    }),
+    .full_o     (wq_full),
+    .pop_i      (wq_pop),
+    .head_o     (wq_head),
+    .empty_o    (wq_empty),
+    .count_o    (wq_count)
+  );
+
+  // WRITE DATA
+  logic       w_first_q;
+  page_addr_t w_addr_q;
+  logic [7:0] w_beat_q;
+  page_addr_t w_addr;
+  group_t     w_group;
+  logic       w_piece_end;
+  logic       w_wide_end;
+  logic       w_fire;
+
+  assign w_addr      = w_first_q ? wq_head.addr : w_addr_q;
+  assign w_group     = w_addr[WideOffW-1:NarrowSize];
+  assign w_piece_end = w_beat_q == wq_head.len;
+  assign w_wide_end  = w_piece_end || ends_container(w_addr, wq_head.wide_size);
+
+  assign narrow_req_o.w.data  = wide_req_i.w.data[w_group*NarrowW+:NarrowW];
+  assign narrow_req_o.w.strb  = wide_req_i.w.strb[w_group*NarrowBytes+:NarrowBytes];
+  assign narrow_req_o.w.last  = w_piece_end;
+  assign narrow_req_o.w_valid = wide_req_i.w_valid && !wq_empty;
+  assign wide_rsp_o.w_ready   = narrow_rsp_i.w_ready && !wq_empty && w_wide_end;
+  assign w_fire = narrow_req_o.w_valid && narrow_rsp_i.w_ready;
+  assign wq_pop = w_fire && w_piece_end;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_first_q <= 1'b1;
+      w_addr_q  <= '0;
+      w_beat_q  <= '0;
+    end else if (w_fire) begin
+      w_first_q <= w_piece_end;
+      w_addr_q  <= next_addr(w_addr, wq_head.size, wq_head.burst, wq_head.mask);
+      w_beat_q  <= w_piece_end ? '0 : w_beat_q + 1'b1;
+    end
+  end
+
+  // WRITE RESPONSE
+  // Responses of the pieces of one write are merged into one, in the order of their ID.
+  typedef struct packed {
+    logic [IdW-1:0] id;
+    logic [1:0]     resp;
+  } b_t;
+
+  b_t         b_in;
+  b_t         b_slice;
+  logic       b_slice_valid;
+  logic       b_slice_ready;
+  logic       bq_head_valid;
+  logic [LaneW-1:0] bq_lane;
+  logic [7:0] bq_head;
+  logic       b_final;
+  logic       b_fire;
+  logic [1:0] b_resp;
+  logic [NumIdLanes-1:0][7:0] b_count_q;
+  logic [NumIdLanes-1:0][1:0] b_resp_q;
+  // Status outputs of the queues that this converter does not need
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumIdLanes-1:0] bq_lane_valid;
+  logic [NumIdLanes-1:0][IdW-1:0] bq_lane_id;
+  logic bq_empty;
+  logic [NumIdLanes-1:0] rq_lane_valid;
+  logic [NumIdLanes-1:0][IdW-1:0] rq_lane_id;
+  logic rq_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign b_in.id   = narrow_rsp_i.b.id;
+  assign b_in.resp = narrow_rsp_i.b.resp;
+
+  tmw_skid_buffer #(
+    .data_t(b_t)
+  ) u_b_slice (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (narrow_rsp_i.b_valid),
+    .in_ready_o (narrow_req_o.b_ready),
+    .in_data_i  (b_in),
+    .out_valid_o(b_slice_valid),
+    .out_ready_i(b_slice_ready),
+    .out_data_o (b_slice)
+  );
+
+  tmw_id_queue #(
+    .IdW     (IdW),
+    .NumLanes(NumIdLanes),
+    .Depth   (MaxWrites),
+    .data_t  (logic [7:0])
+  ) u_write_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (aw_fire && aw_first),
+    .push_id_i   (wide_req_i.aw.id),
+    .push_data_i (aw_pieces_m1),
+    .full_o      (bq_full),
+    .head_id_i   (b_slice.id),
+    .head_valid_o(bq_head_valid),
+    .head_lane_o (bq_lane),
+    .head_data_o (bq_head),
+    .pop_i       (b_fire && b_final),
+    .lane_valid_o(bq_lane_valid),
+    .lane_id_o   (bq_lane_id),
+    .empty_o     (bq_empty)
+  );
+
+  assign b_final = b_count_q[bq_lane] == bq_head;
+  assign b_resp  = merge_resp(b_resp_q[bq_lane], b_slice.resp);
+  assign wide_rsp_o.b.id    = b_slice.id;
+  assign wide_rsp_o.b.resp  = b_resp;
+  assign wide_rsp_o.b_valid = b_slice_valid && b_final;
+  assign b_slice_ready = b_final ? wide_req_i.b_ready : 1'b1;
+  assign b_fire = b_slice_valid && b_slice_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_count_q <= '0;
+      b_resp_q  <= '0;
+    end else if (b_fire) begin
+      b_count_q[bq_lane] <= b_final ? '0 : b_count_q[bq_lane] + 1'b1;
+      b_resp_q[bq_lane]  <= b_final ? RespOkay : b_resp;
+    end
+  end
+
+  // READ ADDRESS
+  logic [7:0] ar_len;
+  logic [2:0] ar_size;
+  logic [1:0] ar_burst;
+  logic       ar_lock;
+  logic [AddrW-1:0] ar_addr;
+  logic       ar_valid;
+  logic       ar_ready;
+  logic       ar_first;
+  logic       rq_full;
+  logic       ar_fire;
+  // Read pieces need no count, their data beats are counted by address
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       ar_last;
+  logic [7:0] ar_pieces_m1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tmw_axi_burst_split #(
+    .AddrW     (AddrW),
+    .NarrowSize(NarrowSize)
+  ) u_ar_split (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .in_valid_i     (wide_req_i.ar_valid),
+    .in_ready_o     (wide_rsp_o.ar_ready),
+    .in_addr_i      (wide_req_i.ar.addr),
+    .in_len_i       (wide_req_i.ar.len),
+    .in_size_i      (wide_req_i.ar.size),
+    .in_burst_i     (wide_req_i.ar.burst),
+    .in_lock_i      (wide_req_i.ar.lock),
+    .out_valid_o    (ar_valid),
+    .out_ready_i    (ar_ready),
+    .out_addr_o     (ar_addr),
+    .out_len_o      (ar_len),
+    .out_size_o     (ar_size),
+    .out_burst_o    (ar_burst),
+    .out_lock_o     (ar_lock),
+    .out_first_o    (ar_first),
+    .out_last_o     (ar_last),
+    .out_pieces_m1_o(ar_pieces_m1)
+  );
+
+  logic [$bits(wide_req_i.ar)-1:0] ar_hold_q;
+
+  always_ff @(posedge clk_i) begin
+    if (ar_fire && ar_first) begin
+      ar_hold_q <= wide_req_i.ar;
+    end
+  end
+
+  always_comb begin
+    narrow_req_o.ar       = ar_first ? wide_req_i.ar : ar_hold_q;
+    narrow_req_o.ar.addr  = ar_addr;
+    narrow_req_o.ar.len   = ar_len;
+    narrow_req_o.ar.size  = ar_size;
+    narrow_req_o.ar.burst = ar_burst;
+    narrow_req_o.ar.lock  = ar_lock;
+  end
+
+  assign narrow_req_o.ar_valid = ar_valid && !(ar_first && rq_full);
+  assign ar_ready = narrow_rsp_i.ar_ready && !(ar_first && rq_full);
+  assign ar_fire  = narrow_req_o.ar_valid && narrow_rsp_i.ar_ready;
+
+  // READ DATA
+  // Narrow beats of one wide beat gather in a buffer of their ID's lane, so the slave
+  // may interleave reads of different IDs.
+  typedef struct packed {
+    logic [IdW-1:0]     id;
+    logic [NarrowW-1:0] data;
+    logic [1:0]         resp;
+    logic               last;
+  } narrow_r_t;
+
+  narrow_r_t  r_in;
+  narrow_r_t  r_slice;
+  logic       r_slice_valid;
+  logic       r_slice_ready;
+  logic       rq_head_valid;
+  logic [LaneW-1:0] rq_lane;
+  rwalk_t     rq_head;
+  logic       r_split;
+  page_addr_t r_addr;
+  group_t     r_group;
+  logic       r_wide_end;
+  logic       r_final;
+  logic       r_fire;
+  logic [1:0] r_resp;
+  page_addr_t r_next;
+  logic [NumIdLanes-1:0]              r_first_q;
+  page_addr_t [NumIdLanes-1:0]        r_addr_q;
+  logic [NumIdLanes-1:0][7:0]         r_beat_q;
+  logic [NumIdLanes-1:0][1:0]         r_resp_q;
+  logic [NumIdLanes-1:0][WideW-1:0]   r_buffer_q;
+  logic [WideW-1:0]                   r_data;
+
+  assign r_in.id   = narrow_rsp_i.r.id;
+  assign r_in.data = narrow_rsp_i.r.data;
+  assign r_in.resp = narrow_rsp_i.r.resp;
+  assign r_in.last = narrow_rsp_i.r.last;
+
+  tmw_skid_buffer #(
+    .data_t(narrow_r_t)
+  ) u_r_slice (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (narrow_rsp_i.r_valid),
+    .in_ready_o (narrow_req_o.r_ready),
+    .in_data_i  (r_in),
+    .out_valid_o(r_slice_valid),
+    .out_ready_i(r_slice_ready),
+    .out_data_o (r_slice)
+  );
+
+  tmw_id_queue #(
+    .IdW     (IdW),
+    .NumLanes(NumIdLanes),
+    .Depth   (MaxReads),
+    .data_t  (rwalk_t)
+  ) u_read_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (ar_fire && ar_first),
+    .push_id_i   (wide_req_i.ar.id),
+    .push_data_i ('{
+        addr: wide_req_i.ar.addr[PageW-1:0],
+        len: wide_req_i.ar.len,
+        size: wide_req_i.ar.size,
+        burst: wide_req_i.ar.burst,
+        mask: wrap_mask(wide_req_i.ar.len, wide_req_i.ar.size)
+    }),
+    .full_o      (rq_full),
+    .head_id_i   (r_slice.id),
+    .head_valid_o(rq_head_valid),
+    .head_lane_o (rq_lane),
+    .head_data_o (rq_head),
+    .pop_i       (r_fire && r_final),
+    .lane_valid_o(rq_lane_valid),
+    .lane_id_o   (rq_lane_id),
+    .empty_o     (rq_empty)
+  );
+
+  always_comb begin
+    r_split    = int'(rq_head.size) > NarrowSize;
+    r_addr     = r_first_q[rq_lane] ? rq_head.addr : r_addr_q[rq_lane];
+    r_group    = r_addr[WideOffW-1:NarrowSize];
+    r_wide_end = !r_split || ends_container(r_addr, rq_head.size);
+    r_final    = r_wide_end && r_beat_q[rq_lane] == rq_head.len;
+    r_resp     = merge_resp(r_resp_q[rq_lane], r_slice.resp);
+
+    // A fixed burst restarts every wide beat at its own address
+    if (!r_split) begin
+      r_next = next_addr(r_addr, rq_head.size, rq_head.burst, rq_head.mask);
+    end else if (rq_head.burst == BurstFixed) begin
+      r_next = r_wide_end ? rq_head.addr : next_addr(r_addr, 3'(NarrowSize), BurstIncr, '0);
+    end else begin
+      r_next = next_addr(r_addr, 3'(NarrowSize), rq_head.burst, rq_head.mask);
+    end
+
+    r_data = r_buffer_q[rq_lane];
+    if (r_split) begin
+      r_data[r_group*NarrowW+:NarrowW] = r_slice.data;
+    end else begin
+      r_data = {Ratio{r_slice.data}};
+    end
+  end
+
+  assign wide_rsp_o.r.id    = r_slice.id;
+  assign wide_rsp_o.r.data  = r_data;
+  assign wide_rsp_o.r.resp  = r_resp;
+  assign wide_rsp_o.r.last  = r_final;
+  assign wide_rsp_o.r_valid = r_slice_valid && r_wide_end;
+  assign r_slice_ready = r_wide_end ? wide_req_i.r_ready : 1'b1;
+  assign r_fire = r_slice_valid && r_slice_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_first_q <= '1;
+      r_addr_q  <= '0;
+      r_beat_q  <= '0;
+      r_resp_q  <= '0;
+    end else if (r_fire) begin
+      r_first_q[rq_lane] <= r_final;
+      r_addr_q[rq_lane]  <= r_next;
+      if (r_wide_end) begin
+        r_beat_q[rq_lane] <= r_final ? '0 : r_beat_q[rq_lane] + 1'b1;
+        r_resp_q[rq_lane] <= RespOkay;
+      end else begin
+        r_resp_q[rq_lane] <= r_resp;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_fire && !r_wide_end) begin
+      r_buffer_q[rq_lane][r_group*NarrowW+:NarrowW] <= r_slice.data;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Lint takes the reset in disable iff for a synchronous use of it
+  /* verilator lint_off SYNCASYNCNET */
+  // verilog_format: off
+  initial begin
+    assert (Ratio >= 2 && (1 << GroupW) == Ratio)
+    else $fatal(1, "tmw_axi_downsize: widths must differ by a power of two");
+  end
+
+  a_b_known_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_slice_valid |-> bq_head_valid);
+  a_r_known_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid |-> rq_head_valid);
+  a_r_last_on_wide_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && r_slice.last |-> r_wide_end);
+  a_wide_w_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wide_req_i.w_valid && wide_rsp_o.w_ready |-> wide_req_i.w.last == (w_piece_end && wq_head.last_piece));
+  a_aw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      narrow_req_o.aw_valid && !narrow_rsp_i.aw_ready |=> narrow_req_o.aw_valid && $stable(narrow_req_o.aw));
+  a_ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      narrow_req_o.ar_valid && !narrow_rsp_i.ar_ready |=> narrow_req_o.ar_valid && $stable(narrow_req_o.ar));
+  a_w_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      narrow_req_o.w_valid && !narrow_rsp_i.w_ready |=> narrow_req_o.w_valid && $stable(narrow_req_o.w));
+  a_r_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wide_rsp_o.r_valid && !wide_req_i.r_ready |=> wide_rsp_o.r_valid && $stable(wide_rsp_o.r));
+  a_b_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wide_rsp_o.b_valid && !wide_req_i.b_ready |=> wide_rsp_o.b_valid && $stable(wide_rsp_o.b));
+  // verilog_format: on
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,204 @@
+// In-order queues per AXI ID in one shared pool, with the oldest entry of each ID in a register.
+module tmw_id_queue #(
+  parameter int unsigned IdW = 4,
+  parameter int unsigned NumLanes = 16,  // IDs held at once; 2**IdW maps each ID to its own lane
+  parameter int unsigned Depth = 32,     // entries over all lanes
+  parameter type data_t = logic,
+  localparam int unsigned LaneW = (NumLanes > 1) ? $clog2(NumLanes) : 1,
+  localparam int unsigned EntryW = (Depth > 1) ? $clog2(Depth) : 1
+) (
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  // PUSH
+  input  logic                          push_i,
+  input  logic [IdW-1:0]                push_id_i,
+  input  data_t                         push_data_i,
+  output logic                          full_o,
+  // OLDEST ENTRY OF ONE ID
+  input  logic [IdW-1:0]                head_id_i,
+  output logic                          head_valid_o,
+  output logic [LaneW-1:0]              head_lane_o,
+  output data_t                         head_data_o,
+  input  logic                          pop_i,
+  // LANES
+  output logic [NumLanes-1:0]           lane_valid_o,
+  output logic [NumLanes-1:0][IdW-1:0]  lane_id_o,
+  output logic                          empty_o
+);
+
+  localparam bit DirectMap = (NumLanes == (1 << IdW));
+
+  typedef logic [EntryW-1:0] entry_t;
+  typedef logic [LaneW-1:0] lane_t;
+
+  // STATE
+  logic   [NumLanes-1:0]          lane_valid_q;
+  logic   [NumLanes-1:0][IdW-1:0] lane_id_q;
+  entry_t [NumLanes-1:0]          lane_head_q;
+  entry_t [NumLanes-1:0]          lane_tail_q;
+  data_t  [NumLanes-1:0]          lane_data_q;   // copy of the head entry
+  logic   [Depth-1:0]             entry_free_q;
+
+  data_t  pool_data[Depth];
+  entry_t pool_next[Depth];
+
+  // PUSH LANE AND ENTRY
+  lane_t  push_lane;
+  logic   push_hit;
+  logic   entry_free_any;
+  entry_t entry_new;
+
+  always_comb begin
+    entry_free_any = 1'b0;
+    entry_new = '0;
+    for (int e = Depth - 1; e >= 0; e--) begin
+      if (entry_free_q[e]) begin
+        entry_free_any = 1'b1;
+        entry_new = entry_t'(e);
+      end
+    end
+  end
+
+  if (DirectMap) begin : g_direct
+    assign push_lane = lane_t'(push_id_i);
+    assign push_hit = lane_valid_q[push_lane];
+    assign head_lane_o = lane_t'(head_id_i);
+    assign head_valid_o = lane_valid_q[head_lane_o];
+    assign full_o = !entry_free_any;
+  end else begin : g_cam
+    logic  lane_free_any;
+    lane_t lane_free;
+    logic  push_match;
+    lane_t push_match_lane;
+    logic  head_match;
+    lane_t head_match_lane;
+
+    always_comb begin
+      lane_free_any = 1'b0;
+      lane_free = '0;
+      for (int l = NumLanes - 1; l >= 0; l--) begin
+        if (!lane_valid_q[l]) begin
+          lane_free_any = 1'b1;
+          lane_free = lane_t'(l);
+        end
+      end
+    end
+
+    always_comb begin
+      push_match = 1'b0;
+      push_match_lane = '0;
+      head_match = 1'b0;
+      head_match_lane = '0;
+      for (int l = 0; l < NumLanes; l++) begin
+        if (lane_valid_q[l] && lane_id_q[l] == push_id_i) begin
+          push_match = 1'b1;
+          push_match_lane = lane_t'(l);
+        end
+        if (lane_valid_q[l] && lane_id_q[l] == head_id_i) begin
+          head_match = 1'b1;
+          head_match_lane = lane_t'(l);
+        end
+      end
+    end
+
+    assign push_lane = push_match ? push_match_lane : lane_free;
+    assign push_hit = push_match;
+    assign head_lane_o = head_match_lane;
+    assign head_valid_o = head_match;
+    // Full does not look at the pushed ID, so no path runs from an AXI ID to a ready
+    assign full_o = !entry_free_any || !lane_free_any;
+  end
+
+  assign head_data_o  = lane_data_q[head_lane_o];
+  assign lane_valid_o = lane_valid_q;
+  assign lane_id_o    = lane_id_q;
+  assign empty_o      = !(|lane_valid_q);
+
+  // POP
+  logic   pop_last;     // popped entry was the only one of its lane
+  logic   push_same;    // push goes to the lane being popped
+  entry_t pop_next;
+
+  assign pop_last  = lane_head_q[head_lane_o] == lane_tail_q[head_lane_o];
+  assign push_same = push_i && push_hit && push_lane == head_lane_o;
+  assign pop_next  = pool_next[lane_head_q[head_lane_o]];
+
+  // LANE STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_valid_q <= '0;
+      lane_id_q    <= '0;
+      lane_head_q  <= '0;
+      lane_tail_q  <= '0;
+      entry_free_q <= '1;
+    end else begin
+      if (push_i) begin
+        entry_free_q[entry_new] <= 1'b0;
+        lane_tail_q[push_lane]  <= entry_new;
+        if (!push_hit) begin
+          lane_valid_q[push_lane] <= 1'b1;
+          lane_id_q[push_lane]    <= push_id_i;
+          lane_head_q[push_lane]  <= entry_new;
+        end
+      end
+      if (pop_i) begin
+        entry_free_q[lane_head_q[head_lane_o]] <= 1'b1;
+        if (pop_last && push_same) begin
+          lane_head_q[head_lane_o] <= entry_new;
+        end else if (pop_last) begin
+          lane_valid_q[head_lane_o] <= 1'b0;
+        end else begin
+          lane_head_q[head_lane_o] <= pop_next;
+        end
+      end
+    end
+  end
+
+  // HEAD COPIES AND POOL
+  always_ff @(posedge clk_i) begin
+    if (push_i && !push_hit) begin
+      lane_data_q[push_lane] <= push_data_i;
+    end
+    if (pop_i && !pop_last) begin
+      lane_data_q[head_lane_o] <= pool_data[pop_next];
+    end else if (pop_i && push_same) begin
+      lane_data_q[head_lane_o] <= push_data_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_i) begin
+      pool_data[entry_new] <= push_data_i;
+      if (push_hit) begin
+        pool_next[lane_tail_q[push_lane]] <= entry_new;
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Lint takes the reset in disable iff for a synchronous use of it
+  /* verilator lint_off SYNCASYNCNET */
+  // verilog_format: off
+  a_no_push_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !full_o);
+  a_no_pop_when_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_o);
+  a_new_lane_is_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i && !push_hit |-> !lane_valid_q[push_lane]);
+  a_entry_is_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> entry_free_q[entry_new]);
+  if (!DirectMap) begin : g_unique
+    for (genvar a = 0; a < NumLanes; a++) begin : g_a
+      for (genvar b = a + 1; b < NumLanes; b++) begin : g_b
+        a_one_lane_per_id :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            !(lane_valid_q[a] && lane_valid_q[b] && lane_id_q[a] == lane_id_q[b]));
+      end
+    end
+  end
+  // verilog_format: on
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
