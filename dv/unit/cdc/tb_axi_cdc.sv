@@ -1,0 +1,337 @@
+// AXI clock crossing of an initiator port and a target port, with resets of either side in mid-traffic.
+module tb_axi_cdc;
+  timeunit 1ps; timeprecision 1ps;
+
+  import tmw_axi_pkg::*;
+
+  localparam int unsigned EpPeriod = 1876;
+  localparam int unsigned FabricPeriod = 2604;
+  localparam int unsigned TrafficTime = 300_000_000;
+  localparam int unsigned WatchdogTime = 800_000_000;
+  localparam int unsigned GraceCycles = 8;  // endpoint cycles for a fabric reset to be seen
+
+  // CLOCKS AND RESETS
+  logic ep_clk = 1'b0;
+  logic fab_clk = 1'b0;
+  logic ep_rst_raw_n = 1'b1;
+  logic fab_rst_raw_n = 1'b1;
+  logic ep_rst_n;
+  logic fab_rst_n;
+
+  function automatic int half_period(int period);
+    return period / 2 + $urandom_range(period / 32) - period / 64;
+  endfunction
+
+  initial forever #(half_period(EpPeriod)) ep_clk = ~ep_clk;
+
+  initial begin
+    #($urandom_range(FabricPeriod) + 1);
+    forever #(half_period(FabricPeriod)) fab_clk = ~fab_clk;
+  end
+
+  tmw_rst_sync u_ep_rst_sync (
+    .clk_i (ep_clk),
+    .rst_ni(ep_rst_raw_n),
+    .rst_no(ep_rst_n)
+  );
+
+  tmw_rst_sync u_fab_rst_sync (
+    .clk_i (fab_clk),
+    .rst_ni(fab_rst_raw_n),
+    .rst_no(fab_rst_n)
+  );
+
+  // A fabric reset and the cycles after it, when open transactions may end in SLVERR
+  logic far_fabric;
+  logic any_reset;
+  int   since_fabric_reset = 1000;
+
+  always @(posedge ep_clk or negedge fab_rst_raw_n) begin
+    if (!fab_rst_raw_n) since_fabric_reset <= 0;
+    else if (since_fabric_reset < 1000) since_fabric_reset <= since_fabric_reset + 1;
+  end
+
+  assign far_fabric = !fab_rst_raw_n || since_fabric_reset < GraceCycles || u_ini_cdc.slv_down_o;
+  assign any_reset = !fab_rst_raw_n || !ep_rst_raw_n;
+
+  int errors = 0;
+
+  // Reset count when each tagged request was offered, per port pair and channel
+  int reset_count = 0;
+  int tag_epoch[2][2][2048];
+
+  always @(posedge any_reset) reset_count++;
+
+  task automatic fail(string msg);
+    errors++;
+    if (errors <= 10) $error("tb_axi_cdc: %s", msg);
+  endtask
+
+  // INITIATOR PORT
+  ini128_req_t ini_ep_req;
+  ini128_rsp_t ini_ep_rsp;
+  ini128_req_t ini_fab_req;
+  ini128_rsp_t ini_fab_rsp;
+  int          ini_completed;
+  int          ini_master_errors;
+  int          ini_slave_errors;
+  int          ini_slave_open;
+
+  tb_cdc_master #(
+    .req_t    (ini128_req_t),
+    .rsp_t    (ini128_rsp_t),
+    .DataW    (128),
+    .IdW      (4),
+    .MaxLen   (15),
+    .DataFirst(1'b0),
+    .Channel  (0),
+    .Name     ("initiator master")
+  ) u_ini_master (
+    .clk_i      (ep_clk),
+    .rst_ni     (ep_rst_n),
+    .pause_i    (1'b0),
+    .far_reset_i(far_fabric),
+    .req_o      (ini_ep_req),
+    .rsp_i      (ini_ep_rsp),
+    .completed_o(ini_completed),
+    .errors_o   (ini_master_errors)
+  );
+
+  tmw_axi_cdc #(
+    .Target(1'b0),
+    .IdW   (4),
+    .req_t (ini128_req_t),
+    .rsp_t (ini128_rsp_t)
+  ) u_ini_cdc (
+    .slv_clk_i (ep_clk),
+    .slv_rst_ni(ep_rst_n),
+    .slv_req_i (ini_ep_req),
+    .slv_rsp_o (ini_ep_rsp),
+    .slv_down_o(),
+    .mst_clk_i (fab_clk),
+    .mst_rst_ni(fab_rst_n),
+    .mst_req_o (ini_fab_req),
+    .mst_rsp_i (ini_fab_rsp),
+    .mst_down_o()
+  );
+
+  // The fabric model drops whatever is open while the endpoint side is in reset, as the
+  // initiator network interface does.
+  tb_cdc_slave #(
+    .req_t    (ini128_req_t),
+    .rsp_t    (ini128_rsp_t),
+    .DataW    (128),
+    .IdW      (4),
+    .CheckTags(1'b1),
+    .Channel  (0),
+    .Name     ("initiator fabric")
+  ) u_ini_fabric (
+    .clk_i      (fab_clk),
+    .rst_ni     (fab_rst_n),
+    .drop_i     (u_ini_cdc.mst_down_o),
+    .open_o     (ini_slave_open),
+    .req_i      (ini_fab_req),
+    .rsp_o      (ini_fab_rsp),
+    .errors_o   (ini_slave_errors)
+  );
+
+  // TARGET PORT
+  tgt128_req_t tgt_fab_req;
+  tgt128_rsp_t tgt_fab_rsp;
+  tgt128_req_t tgt_ep_req;
+  tgt128_rsp_t tgt_ep_rsp;
+  int          tgt_completed;
+  int          tgt_master_errors;
+  int          tgt_slave_errors;
+  int          tgt_slave_open;
+
+  // The network interface model gives up its open requests while the slave is in reset
+  tb_cdc_master #(
+    .req_t    (tgt128_req_t),
+    .rsp_t    (tgt128_rsp_t),
+    .DataW    (128),
+    .IdW      (8),
+    .MaxLen   (3),
+    .DataFirst(1'b1),
+    .Channel  (1),
+    .Name     ("target interface")
+  ) u_tgt_master (
+    .clk_i      (fab_clk),
+    .rst_ni     (fab_rst_n),
+    .pause_i    (u_tgt_cdc.slv_down_o),
+    .far_reset_i(1'b0),
+    .req_o      (tgt_fab_req),
+    .rsp_i      (tgt_fab_rsp),
+    .completed_o(tgt_completed),
+    .errors_o   (tgt_master_errors)
+  );
+
+  tmw_axi_cdc #(
+    .Target(1'b1),
+    .IdW   (8),
+    .req_t (tgt128_req_t),
+    .rsp_t (tgt128_rsp_t)
+  ) u_tgt_cdc (
+    .slv_clk_i (fab_clk),
+    .slv_rst_ni(fab_rst_n),
+    .slv_req_i (tgt_fab_req),
+    .slv_rsp_o (tgt_fab_rsp),
+    .slv_down_o(),
+    .mst_clk_i (ep_clk),
+    .mst_rst_ni(ep_rst_n),
+    .mst_req_o (tgt_ep_req),
+    .mst_rsp_i (tgt_ep_rsp),
+    .mst_down_o()
+  );
+
+  tb_cdc_slave #(
+    .req_t          (tgt128_req_t),
+    .rsp_t          (tgt128_rsp_t),
+    .DataW          (128),
+    .IdW            (8),
+    .CheckTags      (1'b1),
+    .CheckDataAtHand(1'b1),
+    .Channel        (1),
+    .Name           ("target slave")
+  ) u_tgt_slave (
+    .clk_i      (ep_clk),
+    .rst_ni     (ep_rst_n),
+    .drop_i     (1'b0),
+    .open_o     (tgt_slave_open),
+    .req_i      (tgt_ep_req),
+    .rsp_o      (tgt_ep_rsp),
+    .errors_o   (tgt_slave_errors)
+  );
+
+  // After a fabric reset the slave sees no new request while any older one is open
+  bit drain_check = 1'b0;
+  int drain_checks = 0;
+
+  always @(posedge ep_clk) begin
+    if (ep_rst_n) begin
+      if (since_fabric_reset == GraceCycles) drain_check = 1'b1;
+      if (drain_check && ((tgt_ep_req.aw_valid && tgt_ep_rsp.aw_ready)
+                          || (tgt_ep_req.ar_valid && tgt_ep_rsp.ar_ready))) begin
+        if (tgt_slave_open != 0) fail($sformatf("new request at the slave with %0d older ones open", tgt_slave_open));
+        drain_check = 1'b0;
+        drain_checks++;
+      end
+    end else begin
+      drain_check = 1'b0;
+    end
+  end
+
+  // Requests taken in the first cycle a port is ready again
+  int   first_accepts = 0;
+  logic ini_ready_seen = 1'b0;
+  logic tgt_ready_seen = 1'b0;
+
+  always @(posedge ep_clk) begin
+    if (!ini_ready_seen && ini_ep_rsp.ar_ready && ini_ep_req.ar_valid) first_accepts++;
+    ini_ready_seen <= ini_ep_rsp.ar_ready || (ini_ready_seen && ep_rst_n && !u_ini_cdc.slv_down_o);
+  end
+
+  always @(posedge fab_clk) begin
+    if ($time > 30_000 && !fab_rst_n && (tgt_fab_rsp.aw_ready || tgt_fab_rsp.ar_ready || tgt_fab_rsp.w_ready))
+      fail("target port ready in the fabric reset");
+    if ($time > 30_000 && !fab_rst_n && (ini_fab_req.aw_valid || ini_fab_req.ar_valid || ini_fab_req.w_valid))
+      fail("initiator fabric side valid in the fabric reset");
+    if (!tgt_ready_seen && tgt_fab_rsp.ar_ready && tgt_fab_req.ar_valid) first_accepts++;
+    tgt_ready_seen <= tgt_fab_rsp.ar_ready || (tgt_ready_seen && fab_rst_n && !u_tgt_cdc.slv_down_o);
+  end
+
+  // No port takes a transfer while the logic behind it is in reset
+  always @(posedge ep_clk) begin
+    if ($time > 30_000 && !ep_rst_n && (ini_ep_rsp.aw_ready || ini_ep_rsp.ar_ready || ini_ep_rsp.w_ready))
+      fail("initiator port ready in its own reset");
+    if ($time > 30_000 && !ep_rst_n && (tgt_ep_req.aw_valid || tgt_ep_req.ar_valid || tgt_ep_req.w_valid))
+      fail("target port valid in its own reset");
+  end
+
+  // RESET GENERATORS
+  bit resets_on = 1'b0;
+  int ep_resets = 0;
+  int fabric_resets = 0;
+
+  task automatic pulse(bit endpoint);
+    int period = endpoint ? EpPeriod : FabricPeriod;
+    int length;
+    case ($urandom_range(2))
+      0: length = 1 + $urandom_range(period - 1);
+      1: length = period * (1 + $urandom_range(6));
+      default: length = period * (10 + $urandom_range(200));
+    endcase
+    if (endpoint) begin
+      ep_rst_raw_n = 1'b0;
+      ep_resets++;
+      #(length);
+      ep_rst_raw_n = 1'b1;
+    end else begin
+      fab_rst_raw_n = 1'b0;
+      fabric_resets++;
+      #(length);
+      fab_rst_raw_n = 1'b1;
+    end
+  endtask
+
+  initial begin
+    wait (resets_on);
+    while (resets_on) begin
+      #($urandom_range(3000 * EpPeriod) + 17);
+      if (resets_on) pulse(1'b1);
+    end
+  end
+
+  initial begin
+    wait (resets_on);
+    while (resets_on) begin
+      #($urandom_range(3000 * FabricPeriod) + 23);
+      if (resets_on) pulse(1'b0);
+    end
+  end
+
+  // SEQUENCE
+  initial begin
+    #(1);
+    ep_rst_raw_n  = 1'b0;
+    fab_rst_raw_n = 1'b0;
+    #(20_000);
+    ep_rst_raw_n = 1'b1;
+    #($urandom_range(5000));
+    fab_rst_raw_n = 1'b1;
+
+    #(2_000_000);
+    resets_on = 1'b1;
+    #(TrafficTime);
+    resets_on = 1'b0;
+    wait (ep_rst_raw_n && fab_rst_raw_n);
+
+    // Quiet end: the last transactions must all complete
+    #(5_000_000);
+    u_ini_master.generate_on = 1'b0;
+    u_tgt_master.generate_on = 1'b0;
+    wait (u_ini_master.open_txns.size() == 0 && u_tgt_master.open_txns.size() == 0);
+    #(200 * FabricPeriod);
+    if (ini_slave_open != 0 || tgt_slave_open != 0) fail("slaves still hold open requests");
+
+    errors += ini_master_errors + ini_slave_errors + tgt_master_errors + tgt_slave_errors;
+    $display("tb_axi_cdc: %0d endpoint and %0d fabric resets", ep_resets, fabric_resets);
+    $display("tb_axi_cdc: initiator %0d completed, %0d with SLVERR, %0d given up by a reset",
+             ini_completed, u_ini_master.slverr, u_ini_master.abandoned);
+    $display("tb_axi_cdc: target %0d completed, %0d given up, %0d drain checks, %0d first-cycle accepts",
+             tgt_completed, u_tgt_master.abandoned, drain_checks, first_accepts);
+    if (ep_resets < 20 || fabric_resets < 20) fail("too few resets");
+    if (ini_completed < 5000 || tgt_completed < 5000) fail("too few transactions");
+    if (u_ini_master.slverr == 0) fail("no transaction was completed with SLVERR by a fabric reset");
+    if (drain_checks < 5) fail("too few requests after a fabric reset");
+    if (first_accepts < 10) fail("too few requests in the first cycle after a reset");
+    if (errors == 0) $display("PASS tb_axi_cdc");
+    $finish;
+  end
+
+  initial begin
+    #(WatchdogTime);
+    $fatal(1, "tb_axi_cdc: watchdog expired at %0t", $time);
+  end
+
+endmodule

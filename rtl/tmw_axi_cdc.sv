@@ -1,0 +1,518 @@
+// AXI4 clock crossing of five asynchronous FIFOs, with the reset rules of an initiator or a target port.
+module tmw_axi_cdc #(
+  parameter bit Target = 1'b0,            // 0: master on the endpoint side, 1: slave on the endpoint side
+  parameter int unsigned IdW = tmw_pkg::IdW,
+  parameter int unsigned AxDepth = 8,
+  parameter int unsigned WDepth = 8,
+  parameter int unsigned BDepth = 8,
+  parameter int unsigned RDepth = 8,
+  parameter int unsigned MaxReads = 48,   // transactions tracked on the endpoint side
+  parameter int unsigned MaxWrites = 48,
+  parameter type req_t = tmw_axi_pkg::ini128_req_t,
+  parameter type rsp_t = tmw_axi_pkg::ini128_rsp_t
+) (
+  // PORT SIDE, where the master is
+  input  logic slv_clk_i,
+  input  logic slv_rst_ni,
+  input  req_t slv_req_i,
+  output rsp_t slv_rsp_o,
+  output logic slv_down_o,   // a FIFO of this side is in reset or recovering
+  // FAR SIDE, toward the slave
+  input  logic mst_clk_i,
+  input  logic mst_rst_ni,
+  output req_t mst_req_o,
+  input  rsp_t mst_rsp_i,
+  output logic mst_down_o
+);
+
+  localparam int unsigned AxW = $bits(slv_req_i.aw);
+  localparam int unsigned WW = $bits(slv_req_i.w);
+  localparam int unsigned BW = $bits(slv_rsp_o.b);
+  localparam int unsigned RW = $bits(slv_rsp_o.r);
+
+  typedef logic [AxW-1:0] ax_bits_t;
+  typedef logic [WW-1:0] w_bits_t;
+  typedef logic [BW-1:0] b_bits_t;
+  typedef logic [RW-1:0] r_bits_t;
+
+  // FIFO PORTS
+  logic aw_src_valid;
+  logic aw_src_ready;
+  logic aw_dst_valid;
+  logic aw_dst_ready;
+  logic w_src_valid;
+  logic w_src_ready;
+  logic w_dst_valid;
+  logic w_dst_ready;
+  logic w_dst_hold;
+  logic ar_src_valid;
+  logic ar_src_ready;
+  logic ar_dst_valid;
+  logic ar_dst_ready;
+  logic b_src_valid;
+  logic b_src_ready;
+  logic b_dst_valid;
+  logic b_dst_ready;
+  logic r_src_valid;
+  logic r_src_ready;
+  logic r_dst_valid;
+  logic r_dst_ready;
+
+  ax_bits_t aw_dst_data;
+  w_bits_t  w_dst_data;
+  ax_bits_t ar_dst_data;
+  b_bits_t  b_src_data;
+  b_bits_t  b_dst_data;
+  r_bits_t  r_src_data;
+  r_bits_t  r_dst_data;
+
+  logic [4:0] slv_up;  // AW, W, AR, B, R
+  logic [4:0] mst_up;
+  // Levels are used by the target flavour only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(WDepth):0] w_dst_level;
+  logic [$clog2(AxDepth):0] aw_dst_level;
+  logic [$clog2(AxDepth):0] ar_dst_level;
+  logic [$clog2(BDepth):0] b_dst_level;
+  logic [$clog2(RDepth):0] r_dst_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign slv_down_o = !(&slv_up);
+  assign mst_down_o = !(&mst_up);
+
+  // FIFOS
+  tmw_cdc_fifo #(
+    .data_t(ax_bits_t),
+    .Depth (AxDepth)
+  ) u_aw_fifo (
+    .src_clk_i  (slv_clk_i),
+    .src_rst_ni (slv_rst_ni),
+    .src_valid_i(aw_src_valid),
+    .src_ready_o(aw_src_ready),
+    .src_data_i (slv_req_i.aw),
+    .src_up_o   (slv_up[0]),
+    .dst_clk_i  (mst_clk_i),
+    .dst_rst_ni (mst_rst_ni),
+    .dst_valid_o(aw_dst_valid),
+    .dst_ready_i(aw_dst_ready),
+    .dst_data_o (aw_dst_data),
+    .dst_hold_i (1'b0),
+    .dst_up_o   (mst_up[0]),
+    .dst_level_o(aw_dst_level)
+  );
+
+  tmw_cdc_fifo #(
+    .data_t(w_bits_t),
+    .Depth (WDepth)
+  ) u_w_fifo (
+    .src_clk_i  (slv_clk_i),
+    .src_rst_ni (slv_rst_ni),
+    .src_valid_i(w_src_valid),
+    .src_ready_o(w_src_ready),
+    .src_data_i (slv_req_i.w),
+    .src_up_o   (slv_up[1]),
+    .dst_clk_i  (mst_clk_i),
+    .dst_rst_ni (mst_rst_ni),
+    .dst_valid_o(w_dst_valid),
+    .dst_ready_i(w_dst_ready),
+    .dst_data_o (w_dst_data),
+    .dst_hold_i (w_dst_hold),
+    .dst_up_o   (mst_up[1]),
+    .dst_level_o(w_dst_level)
+  );
+
+  tmw_cdc_fifo #(
+    .data_t(ax_bits_t),
+    .Depth (AxDepth)
+  ) u_ar_fifo (
+    .src_clk_i  (slv_clk_i),
+    .src_rst_ni (slv_rst_ni),
+    .src_valid_i(ar_src_valid),
+    .src_ready_o(ar_src_ready),
+    .src_data_i (slv_req_i.ar),
+    .src_up_o   (slv_up[2]),
+    .dst_clk_i  (mst_clk_i),
+    .dst_rst_ni (mst_rst_ni),
+    .dst_valid_o(ar_dst_valid),
+    .dst_ready_i(ar_dst_ready),
+    .dst_data_o (ar_dst_data),
+    .dst_hold_i (1'b0),
+    .dst_up_o   (mst_up[2]),
+    .dst_level_o(ar_dst_level)
+  );
+
+  tmw_cdc_fifo #(
+    .data_t(b_bits_t),
+    .Depth (BDepth)
+  ) u_b_fifo (
+    .src_clk_i  (mst_clk_i),
+    .src_rst_ni (mst_rst_ni),
+    .src_valid_i(b_src_valid),
+    .src_ready_o(b_src_ready),
+    .src_data_i (b_src_data),
+    .src_up_o   (mst_up[3]),
+    .dst_clk_i  (slv_clk_i),
+    .dst_rst_ni (slv_rst_ni),
+    .dst_valid_o(b_dst_valid),
+    .dst_ready_i(b_dst_ready),
+    .dst_data_o (b_dst_data),
+    .dst_hold_i (1'b0),
+    .dst_up_o   (slv_up[3]),
+    .dst_level_o(b_dst_level)
+  );
+
+  tmw_cdc_fifo #(
+    .data_t(r_bits_t),
+    .Depth (RDepth)
+  ) u_r_fifo (
+    .src_clk_i  (mst_clk_i),
+    .src_rst_ni (mst_rst_ni),
+    .src_valid_i(r_src_valid),
+    .src_ready_o(r_src_ready),
+    .src_data_i (r_src_data),
+    .src_up_o   (mst_up[4]),
+    .dst_clk_i  (slv_clk_i),
+    .dst_rst_ni (slv_rst_ni),
+    .dst_valid_o(r_dst_valid),
+    .dst_ready_i(r_dst_ready),
+    .dst_data_o (r_dst_data),
+    .dst_hold_i (1'b0),
+    .dst_up_o   (slv_up[4]),
+    .dst_level_o(r_dst_level)
+  );
+
+  assign b_src_data = mst_rsp_i.b;
+  assign r_src_data = mst_rsp_i.r;
+
+  if (!Target) begin : g_initiator
+    // INITIATOR: THE ENDPOINT SIDE ANSWERS FOR A FABRIC IN RESET
+    // Every accepted transaction is counted until its response leaves. When a fabric reset
+    // clears the FIFOs, each one still open is completed here with SLVERR.
+    localparam int unsigned NumIds = 1 << IdW;
+    localparam int unsigned WriteCountW = $clog2(MaxWrites + 1);
+
+    typedef logic [WriteCountW-1:0] write_count_t;
+
+    logic                               flush_q;    // answering for the fabric
+    logic                               b_flush_q;  // response FIFO seen down in this flush
+    logic                               r_flush_q;
+    write_count_t [NumIds-1:0]          write_count_q;
+    write_count_t                       write_total_q;
+    write_count_t                       w_owed_q;   // accepted writes still short of WLAST
+    logic [NumIds-1:0][7:0]             r_beat_q;
+
+    logic           aw_ok;
+    logic           ar_ok;
+    logic           aw_fire;
+    logic           w_fire;
+    logic           b_fire;
+    logic           r_fire;
+    logic           rq_full;
+    logic           rq_empty;
+    logic           rq_head_valid;
+    logic [7:0]     rq_head;
+    logic [IdW-1:0] rq_head_lane;
+    logic [NumIds-1:0]          rq_lane_valid;
+    logic [NumIds-1:0][IdW-1:0] rq_lane_id;
+
+    logic           b_gen_valid;
+    logic [IdW-1:0] b_gen_id;
+    logic           r_gen_valid;
+    logic [IdW-1:0] r_gen_id;
+
+    // Requests
+    assign aw_ok = !flush_q && write_total_q != write_count_t'(MaxWrites);
+    assign ar_ok = !flush_q && !rq_full;
+
+    assign aw_src_valid = slv_req_i.aw_valid && aw_ok;
+    assign ar_src_valid = slv_req_i.ar_valid && ar_ok;
+    // Data is taken only for an accepted write, so a flush always knows which beats it owes
+    assign w_src_valid  = slv_req_i.w_valid && w_owed_q != '0 && !flush_q;
+
+    assign slv_rsp_o.aw_ready = aw_src_ready && aw_ok;
+    assign slv_rsp_o.ar_ready = ar_src_ready && ar_ok;
+    assign slv_rsp_o.w_ready  = (w_owed_q != '0) && (flush_q || w_src_ready);
+
+    assign aw_fire = slv_req_i.aw_valid && slv_rsp_o.aw_ready;
+    assign w_fire  = slv_req_i.w_valid && slv_rsp_o.w_ready;
+
+    // Completions made here
+    always_comb begin
+      b_gen_id = '0;
+      for (int i = NumIds - 1; i >= 0; i--) begin
+        if (write_count_q[i] != '0) b_gen_id = IdW'(i);
+      end
+      r_gen_id = '0;
+      for (int i = NumIds - 1; i >= 0; i--) begin
+        if (rq_lane_valid[i]) r_gen_id = rq_lane_id[i];
+      end
+    end
+
+    assign b_gen_valid = b_flush_q && w_owed_q == '0 && write_total_q != '0;
+    assign r_gen_valid = r_flush_q && !rq_empty;
+
+    // Responses
+    always_comb begin
+      slv_rsp_o.b       = b_dst_data;
+      slv_rsp_o.b_valid = b_dst_valid;
+      if (b_gen_valid) begin
+        slv_rsp_o.b.id    = b_gen_id;
+        slv_rsp_o.b.resp  = tmw_pkg::RespSlvErr;
+        slv_rsp_o.b_valid = 1'b1;
+      end
+      slv_rsp_o.r       = r_dst_data;
+      slv_rsp_o.r_valid = r_dst_valid;
+      if (r_gen_valid) begin
+        slv_rsp_o.r.id    = r_gen_id;
+        slv_rsp_o.r.data  = '0;
+        slv_rsp_o.r.resp  = tmw_pkg::RespSlvErr;
+        slv_rsp_o.r.last  = r_beat_q[rq_head_lane] == rq_head;
+        slv_rsp_o.r_valid = 1'b1;
+      end
+    end
+
+    assign b_dst_ready = slv_req_i.b_ready;
+    assign r_dst_ready = slv_req_i.r_ready;
+    assign b_fire = slv_rsp_o.b_valid && slv_req_i.b_ready;
+    assign r_fire = slv_rsp_o.r_valid && slv_req_i.r_ready;
+
+    // Read table: the burst length of every open read, per ID in order
+    tmw_id_queue #(
+      .IdW     (IdW),
+      .NumLanes(NumIds),
+      .Depth   (MaxReads),
+      .data_t  (logic [7:0])
+    ) u_read_table (
+      .clk_i       (slv_clk_i),
+      .rst_ni      (slv_rst_ni),
+      .push_i      (slv_req_i.ar_valid && slv_rsp_o.ar_ready),
+      .push_id_i   (slv_req_i.ar.id),
+      .push_data_i (slv_req_i.ar.len),
+      .full_o      (rq_full),
+      .head_id_i   (slv_rsp_o.r.id),
+      .head_valid_o(rq_head_valid),
+      .head_lane_o (rq_head_lane),
+      .head_data_o (rq_head),
+      .pop_i       (r_fire && slv_rsp_o.r.last),
+      .lane_valid_o(rq_lane_valid),
+      .lane_id_o   (rq_lane_id),
+      .empty_o     (rq_empty)
+    );
+
+    always_ff @(posedge slv_clk_i or negedge slv_rst_ni) begin
+      if (!slv_rst_ni) begin
+        flush_q       <= 1'b1;
+        b_flush_q     <= 1'b0;
+        r_flush_q     <= 1'b0;
+        write_count_q <= '0;
+        write_total_q <= '0;
+        w_owed_q      <= '0;
+        r_beat_q      <= '0;
+      end else begin
+        // Flush from the first FIFO that goes down until all are up and nothing is open
+        if (slv_down_o) begin
+          flush_q <= 1'b1;
+        end else if (write_total_q == '0 && rq_empty && w_owed_q == '0) begin
+          flush_q <= 1'b0;
+        end
+        b_flush_q <= flush_q && (b_flush_q || !slv_up[3]);
+        r_flush_q <= flush_q && (r_flush_q || !slv_up[4]);
+
+        if (aw_fire) begin
+          write_count_q[slv_req_i.aw.id] <= write_count_q[slv_req_i.aw.id] + 1'b1;
+        end
+        if (b_fire) begin
+          write_count_q[slv_rsp_o.b.id] <= write_count_q[slv_rsp_o.b.id] - 1'b1;
+        end
+        if (aw_fire && slv_req_i.aw.id == slv_rsp_o.b.id && b_fire) begin
+          write_count_q[slv_req_i.aw.id] <= write_count_q[slv_req_i.aw.id];
+        end
+        write_total_q <= write_total_q + write_count_t'(aw_fire) - write_count_t'(b_fire);
+        w_owed_q <= w_owed_q + write_count_t'(aw_fire) - write_count_t'(w_fire && slv_req_i.w.last);
+
+        if (r_fire) begin
+          r_beat_q[rq_head_lane] <= slv_rsp_o.r.last ? '0 : r_beat_q[rq_head_lane] + 1'b1;
+        end
+      end
+    end
+
+    // Fabric side
+    assign mst_req_o.aw       = aw_dst_data;
+    assign mst_req_o.aw_valid = aw_dst_valid;
+    assign aw_dst_ready       = mst_rsp_i.aw_ready;
+    assign mst_req_o.w        = w_dst_data;
+    assign mst_req_o.w_valid  = w_dst_valid;
+    assign w_dst_ready        = mst_rsp_i.w_ready;
+    assign w_dst_hold         = 1'b0;
+    assign mst_req_o.ar       = ar_dst_data;
+    assign mst_req_o.ar_valid = ar_dst_valid;
+    assign ar_dst_ready       = mst_rsp_i.ar_ready;
+    assign b_src_valid        = mst_rsp_i.b_valid;
+    assign mst_req_o.b_ready  = b_src_ready;
+    assign r_src_valid        = mst_rsp_i.r_valid;
+    assign mst_req_o.r_ready  = r_src_ready;
+
+    // Assertions of this flavour
+`ifndef SYNTHESIS
+    // Lint takes the reset in disable iff for a synchronous use of it
+    /* verilator lint_off SYNCASYNCNET */
+    // verilog_format: off
+    a_b_open :
+    assert property (@(posedge slv_clk_i) disable iff (!slv_rst_ni)
+        slv_rsp_o.b_valid |-> write_count_q[slv_rsp_o.b.id] != '0);
+    a_r_open :
+    assert property (@(posedge slv_clk_i) disable iff (!slv_rst_ni) slv_rsp_o.r_valid |-> rq_head_valid);
+    a_r_last_on_length :
+    assert property (@(posedge slv_clk_i) disable iff (!slv_rst_ni)
+        slv_rsp_o.r_valid |-> slv_rsp_o.r.last == (r_beat_q[rq_head_lane] == rq_head));
+    a_one_response_source :
+    assert property (@(posedge slv_clk_i) disable iff (!slv_rst_ni)
+        !(b_gen_valid && b_dst_valid) && !(r_gen_valid && r_dst_valid));
+    a_no_accept_in_flush :
+    assert property (@(posedge slv_clk_i) disable iff (!slv_rst_ni)
+        flush_q |-> !slv_rsp_o.aw_ready && !slv_rsp_o.ar_ready);
+    // verilog_format: on
+    /* verilator lint_on SYNCASYNCNET */
+`endif
+
+  end else begin : g_target
+    // TARGET: THE ENDPOINT SIDE DRAINS THE SLAVE AFTER A FABRIC RESET
+    // A write leaves only with all its data in the W FIFO. After a fabric reset the
+    // bursts already started are finished, every response still owed by the slave is taken
+    // and dropped, and no new request leaves until then.
+    localparam int unsigned OpenW = $clog2(MaxReads > MaxWrites ? MaxReads + 1 : MaxWrites + 1);
+    localparam int unsigned LevelW = $clog2(WDepth) + 1;
+
+    typedef logic [OpenW-1:0] open_t;
+    typedef logic [LevelW:0] beats_t;
+
+    logic  live_q;           // out of reset, so responses may be taken
+    logic  drain_q;
+    open_t reads_open_q;
+    open_t writes_open_q;
+    beats_t w_owed_q;        // data beats of issued writes still to send
+    logic  aw_shown_q;       // write address offered and not yet taken
+    logic  ar_shown_q;
+    logic  aw_room;
+    logic  aw_allowed;
+    logic  ar_allowed;
+    logic  aw_fire;
+    logic  w_fire;
+    logic  ar_fire;
+    logic  b_fire;
+    logic  r_fire;
+
+    assign aw_room = beats_t'(w_dst_level) >= w_owed_q + beats_t'(mst_req_o.aw.len) + beats_t'(1);
+    assign aw_allowed = aw_shown_q || (!drain_q && aw_room && writes_open_q != open_t'(MaxWrites));
+    assign ar_allowed = ar_shown_q || (!drain_q && reads_open_q != open_t'(MaxReads));
+
+    assign mst_req_o.aw       = aw_dst_data;
+    assign mst_req_o.aw_valid = aw_dst_valid && aw_allowed;
+    assign aw_dst_ready       = mst_rsp_i.aw_ready && aw_allowed;
+    assign mst_req_o.w        = w_dst_data;
+    assign mst_req_o.w_valid  = w_dst_valid && w_owed_q != '0;
+    assign w_dst_ready        = mst_rsp_i.w_ready && w_owed_q != '0;
+    assign mst_req_o.ar       = ar_dst_data;
+    assign mst_req_o.ar_valid = ar_dst_valid && ar_allowed;
+    assign ar_dst_ready       = mst_rsp_i.ar_ready && ar_allowed;
+    // The W FIFO may clear only when no issued write still needs its data
+    assign w_dst_hold         = w_owed_q != '0 || mst_req_o.aw_valid;
+
+    assign b_src_valid       = mst_rsp_i.b_valid && !drain_q;
+    assign mst_req_o.b_ready = live_q && (drain_q || b_src_ready);
+    assign r_src_valid       = mst_rsp_i.r_valid && !drain_q;
+    assign mst_req_o.r_ready = live_q && (drain_q || r_src_ready);
+
+    assign aw_fire = mst_req_o.aw_valid && mst_rsp_i.aw_ready;
+    assign w_fire  = mst_req_o.w_valid && mst_rsp_i.w_ready;
+    assign ar_fire = mst_req_o.ar_valid && mst_rsp_i.ar_ready;
+    assign b_fire  = mst_rsp_i.b_valid && mst_req_o.b_ready;
+    assign r_fire  = mst_rsp_i.r_valid && mst_req_o.r_ready && mst_rsp_i.r.last;
+
+    always_ff @(posedge mst_clk_i or negedge mst_rst_ni) begin
+      if (!mst_rst_ni) begin
+        live_q        <= 1'b0;
+        drain_q       <= 1'b1;
+        reads_open_q  <= '0;
+        writes_open_q <= '0;
+        w_owed_q      <= '0;
+        aw_shown_q    <= 1'b0;
+        ar_shown_q    <= 1'b0;
+      end else begin
+        live_q <= 1'b1;
+        if (mst_down_o) begin
+          drain_q <= 1'b1;
+        end else if (reads_open_q == '0 && writes_open_q == '0 && w_owed_q == '0
+                     && !aw_shown_q && !ar_shown_q) begin
+          drain_q <= 1'b0;
+        end
+        reads_open_q  <= reads_open_q + open_t'(ar_fire) - open_t'(r_fire);
+        writes_open_q <= writes_open_q + open_t'(aw_fire) - open_t'(b_fire);
+        w_owed_q <= w_owed_q + (aw_fire ? beats_t'(mst_req_o.aw.len) + beats_t'(1) : '0)
+            - beats_t'(w_fire);
+        aw_shown_q <= mst_req_o.aw_valid && !mst_rsp_i.aw_ready;
+        ar_shown_q <= mst_req_o.ar_valid && !mst_rsp_i.ar_ready;
+      end
+    end
+
+    // Port side toward the target NI
+    assign aw_src_valid       = slv_req_i.aw_valid;
+    assign slv_rsp_o.aw_ready = aw_src_ready;
+    assign w_src_valid        = slv_req_i.w_valid;
+    assign slv_rsp_o.w_ready  = w_src_ready;
+    assign ar_src_valid       = slv_req_i.ar_valid;
+    assign slv_rsp_o.ar_ready = ar_src_ready;
+    assign slv_rsp_o.b        = b_dst_data;
+    assign slv_rsp_o.b_valid  = b_dst_valid;
+    assign b_dst_ready        = slv_req_i.b_ready;
+    assign slv_rsp_o.r        = r_dst_data;
+    assign slv_rsp_o.r_valid  = r_dst_valid;
+    assign r_dst_ready        = slv_req_i.r_ready;
+
+    // Assertions of this flavour
+`ifndef SYNTHESIS
+    // Lint takes the reset in disable iff for a synchronous use of it
+    /* verilator lint_off SYNCASYNCNET */
+    // verilog_format: off
+    a_burst_fits_w_fifo :
+    assert property (@(posedge mst_clk_i) disable iff (!mst_rst_ni)
+        aw_dst_valid |-> int'(mst_req_o.aw.len) < WDepth);
+    a_data_at_hand :
+    assert property (@(posedge mst_clk_i) disable iff (!mst_rst_ni)
+        w_owed_q != '0 |-> w_dst_valid);
+    a_no_new_request_in_drain :
+    assert property (@(posedge mst_clk_i) disable iff (!mst_rst_ni)
+        drain_q && !aw_shown_q |-> !mst_req_o.aw_valid);
+    a_no_new_read_in_drain :
+    assert property (@(posedge mst_clk_i) disable iff (!mst_rst_ni)
+        drain_q && !ar_shown_q |-> !mst_req_o.ar_valid);
+    // verilog_format: on
+    /* verilator lint_on SYNCASYNCNET */
+`endif
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Lint takes the reset in disable iff for a synchronous use of it
+  /* verilator lint_off SYNCASYNCNET */
+  // verilog_format: off
+  a_slv_b_stable :
+  assert property (@(posedge slv_clk_i) disable iff (!slv_rst_ni)
+      slv_rsp_o.b_valid && !slv_req_i.b_ready |=> slv_rsp_o.b_valid && $stable(slv_rsp_o.b));
+  a_slv_r_stable :
+  assert property (@(posedge slv_clk_i) disable iff (!slv_rst_ni)
+      slv_rsp_o.r_valid && !slv_req_i.r_ready |=> slv_rsp_o.r_valid && $stable(slv_rsp_o.r));
+  a_mst_aw_stable :
+  assert property (@(posedge mst_clk_i) disable iff (!mst_rst_ni)
+      mst_req_o.aw_valid && !mst_rsp_i.aw_ready |=> mst_req_o.aw_valid && $stable(mst_req_o.aw));
+  a_mst_w_stable :
+  assert property (@(posedge mst_clk_i) disable iff (!mst_rst_ni)
+      mst_req_o.w_valid && !mst_rsp_i.w_ready |=> mst_req_o.w_valid && $stable(mst_req_o.w));
+  a_mst_ar_stable :
+  assert property (@(posedge mst_clk_i) disable iff (!mst_rst_ni)
+      mst_req_o.ar_valid && !mst_rsp_i.ar_ready |=> mst_req_o.ar_valid && $stable(mst_req_o.ar));
+  // verilog_format: on
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
