@@ -1,0 +1,314 @@
+Clock and width conversion
+==========================
+
+Every tile converts its two AXI4 ports between the endpoint clock and the fabric
+clock, and between the port width and the internal 128-bit AXI. Both chains sit
+in ``tmw_tile``. The routers are not part of the tile: ``tmw_noc`` instantiates
+``tmw_mesh``, which holds every link as a plain named net in one place, and the
+tiles around it hold only the network interfaces and the conversion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - side
+     - chain
+   * - initiator
+     - master, width converter (endpoint clock), ``tmw_axi_cdc`` initiator flavour,
+       ``tmw_ini_ni`` (fabric clock)
+   * - target
+     - ``tmw_tgt_ni`` (fabric clock), ``tmw_axi_cdc`` target flavour, width
+       converter (endpoint clock), slave
+
+A 64-bit port uses ``tmw_axi_upsize`` on the initiator side and
+``tmw_axi_downsize`` on the target side. A 256-bit port uses the downsizer on
+the initiator side and the upsizer on the target side. A 128-bit port has no
+converter.
+
+Asynchronous FIFO
+-----------------
+
+``tmw_cdc_fifo`` carries one channel. The write pointer and the read pointer
+are gray coded and cross through ``tmw_sync``. The storage is a flop array
+written in the source clock and read by the destination. Every FIFO of the
+crossing is 8 entries deep.
+
+The depth covers the pointer round trip at full rate. A push is seen by the
+reader after at most three of its edges, and the freed entry is seen by the
+writer after at most three of its edges, so one entry returns after
+3 x 1.876 ns + 3 x 2.604 ns = 13.4 ns. The slower side moves 5.2 entries in
+that time at 384 MHz, so 8 entries keep both directions at one entry per cycle
+of the slower clock. The unit test measures this rate.
+
+Crossing latency
+~~~~~~~~~~~~~~~~
+
+A request taken on the endpoint edge E0 is offered to the fabric after the
+second fabric edge that follows, and the network interface takes it on the
+third. The AR crossing into the fabric therefore takes between 2 and 3 fabric
+cycles, within the 3 cycles of the zero-load budget of the architecture note
+(section Router pipeline).
+
+A request pushed by the target interface on fabric edge F0 is offered to the
+slave after the second endpoint edge that follows, between 1 and 2 endpoint
+cycles (0.72 to 1.44 fabric cycles) after F0. The slave takes it one endpoint
+cycle later, between 1.44 and 2.16 fabric cycles after F0. The budget allows 2
+fabric cycles, so the request reaches the port within budget, and the
+handshake exceeds it by up to 0.16 fabric cycles when the two clocks line up
+badly. These figures are worked out from the synchronizer depth. No test
+measures them.
+
+Reset handshake
+~~~~~~~~~~~~~~~
+
+The FIFO is reset as a whole. A reset of either side reaches the other through
+a request and an acknowledge, both pointers are cleared, and each side holds
+valid and ready low until the round is over.
+
+* The pointers have no asynchronous reset. A side clears its own pointers only
+  while the other side is isolated, so a synchronizer never sees a pointer
+  jump that its side still acts on.
+* The request, acknowledge and wait flags of a side are reset only when both
+  sides are in reset (power-up). A reset of one side alone leaves them running
+  and only marks that one more round is owed. A request line that dropped and
+  rose again in the middle of a round would otherwise meet the acknowledge of
+  the earlier round, and one side would clear alone while the other runs.
+* The acknowledge drops only after the request was seen low in two
+  consecutive cycles, because the requester clears its pointers in the cycle
+  its request falls and their synchronized copy may settle one cycle later.
+* The destination never withdraws an entry it offers. While an offered entry
+  has not been taken, or while ``dst_hold_i`` is high, it does not
+  acknowledge a request.
+
+One round after a reset of the source side:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - source
+     - destination
+   * - 1
+     - reset asserted, a round is owed, side down
+     - running, may still pop entries written before the reset
+   * - 2
+     - reset released, request raised
+     -
+   * - 3
+     -
+     - request seen after two edges, acknowledge raised, side down, read pointer cleared
+   * - 4
+     - acknowledge seen after two edges, write pointer cleared, request dropped
+     -
+   * - 5
+     -
+     - request seen low twice, acknowledge dropped, side up
+   * - 6
+     - acknowledge seen low after two edges, side up
+     -
+
+A reset of the destination side runs the same round with the roles swapped. A
+reset of both sides runs two rounds, one for each.
+
+Crossing of one AXI port
+------------------------
+
+``tmw_axi_cdc`` holds five FIFOs (AW, W, AR, B, R). Its port side is where the
+master is and its far side leads to the slave. The initiator flavour has the
+port side on the endpoint clock and the target flavour has it on the fabric
+clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``slv_req_i``, ``slv_rsp_o``
+     - slave port
+     - AXI from the master
+   * - ``mst_req_o``, ``mst_rsp_i``
+     - master port
+     - AXI toward the slave
+   * - ``slv_down_o``
+     - output, port clock
+     - a FIFO of the port side is in reset or in a reset round
+   * - ``mst_down_o``
+     - output, far clock
+     - a FIFO of the far side is in reset or in a reset round
+
+In a tile, ``mst_down_o`` of the initiator crossing is ``ep_reset_i`` of
+``tmw_ini_ni``, and ``slv_down_o`` of the target crossing is
+``slave_reset_i`` of ``tmw_tgt_ni``. Both are registered in the fabric domain.
+
+Initiator flavour
+~~~~~~~~~~~~~~~~~
+
+The endpoint side counts every accepted transaction until its response leaves.
+Writes are counted per ID. Reads are kept per ID in order with their burst
+length, because a completion must end each burst with RLAST on its last beat.
+At most 48 reads and 48 writes are open, which covers the 32 slots of the
+initiator interface and the entries of the FIFOs. Write data is taken only for
+a write whose address was accepted, so the side always knows which beats are
+still owed.
+
+When any FIFO of the endpoint side goes down, the side enters flush:
+
+* no new address is taken,
+* write data still owed is taken and dropped,
+* responses offered by the B and R FIFOs before they went down are still
+  delivered,
+* once the B FIFO is down and no data is owed, every open write ends with one
+  B of SLVERR,
+* once the R FIFO is down, every open read ends with SLVERR beats up to and
+  including RLAST.
+
+Flush ends when all five FIFOs are up and nothing is open. Exactly one response
+leaves for every accepted transaction.
+
+Target flavour
+~~~~~~~~~~~~~~
+
+A write address leaves toward the slave only when the W FIFO holds all beats of
+that burst beside those still owed to earlier bursts. A burst must therefore fit
+the W FIFO (len below 8), which the target interface keeps with its 64-byte
+pieces. The endpoint side counts the reads and writes open at the slave.
+
+When any FIFO of the endpoint side goes down, the side enters drain:
+
+* an address already offered stays offered until it is taken,
+* the bursts already issued are finished, because the W FIFO keeps its entries
+  while data is owed,
+* responses of the slave are taken and dropped,
+* no new request leaves.
+
+Drain ends when all five FIFOs are up and the slave has answered every request.
+
+Rules for the network interfaces
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An entry offered before a FIFO goes down stays offered until it is taken, as
+AXI requires. The interface on the fabric side must therefore keep taking what
+is offered while ``ep_reset_i`` or ``slave_reset_i`` is high, and drop it where
+it has already answered the transaction. An interface that holds ready low in
+that state stops the reset round.
+
+Width converters
+----------------
+
+Both converters keep the AXI ID and pass AxCACHE, AxPROT, AxQOS and AxUSER
+unchanged. Same-ID order holds because every queue inside is kept per ID in
+order.
+
+Upsizer
+~~~~~~~
+
+``tmw_axi_upsize`` takes a narrow master to a wide slave. Every burst passes
+with the same address, length, size and burst type, so each narrow beat is one
+beat of the wide side. A full-width beat of the narrow side becomes a narrow
+beat of the wide side. Write data is copied into every lane group of the wide
+bus, and the strobes are moved to the group of the beat address. Read data is
+taken from the group of the beat address. The beat addresses follow the AXI
+rules for FIXED, INCR and WRAP, and the first beat of an unaligned burst keeps
+its own lanes.
+
+Write beat addresses come from a queue of the accepted write bursts in order.
+Read beat addresses come from a per-ID queue of open reads, so the slave may
+answer reads of different IDs out of order and interleave their beats. A
+register slice sits in front of the read lookup.
+
+Downsizer
+~~~~~~~~~
+
+``tmw_axi_downsize`` takes a wide master to a narrow slave. A burst whose size
+fits the narrow bus passes unchanged and each beat keeps its lanes. A wider
+burst is carried at the narrow size, and every wide beat becomes the narrow
+beats from its address to the end of its size container.
+
+.. list-table::
+   :header-rows: 1
+
+   * - wide burst
+     - narrow pieces
+   * - INCR
+     - INCR bursts of at most 256 narrow beats, cut at wide beat boundaries
+   * - WRAP, up to 16 narrow beats
+     - one WRAP burst with the same wrap boundary
+   * - WRAP, more than 16 narrow beats
+     - two INCR bursts, from the start to the wrap top and from the wrap base
+   * - FIXED
+     - one INCR burst per wide beat, over the bytes of that beat
+
+The first piece is issued and the wide address accepted in the same cycle, so a
+master that drives its write data only after the address is accepted cannot
+stall the later pieces. The responses of the pieces of a write merge into one B
+with the worst response. Read beats gather per ID into a wide beat with the
+worst response, and RLAST comes with the last wide beat. The slave may reorder
+and interleave responses of different IDs. A burst cut in several pieces loses
+AxLOCK, so an exclusive access of that shape is answered OKAY and fails as an
+exclusive.
+
+The downsizer tracks reads and writes per ID in 8 lanes. When all lanes are in
+use, a new address waits even when its ID has a lane, because the full flag
+does not look at the incoming ID and so no path runs from an AXI ID to a ready.
+
+What each reset does at the ports
+---------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - reset
+     - initiator port (endpoint)
+     - target port (endpoint)
+     - fabric side
+   * - endpoint reset alone
+     - ready low during the reset and its round, nothing open survives
+     - valid and ready low during the reset and its round
+     - ``ep_reset_i`` and ``slave_reset_i`` high, requests and responses in
+       the FIFOs are cleared
+   * - fabric reset alone
+     - no new address, owed write data dropped, every open transaction ends
+       with exactly one SLVERR response
+     - issued bursts finish, responses are taken and dropped, no new request
+       until the slave has answered all
+     - the FIFOs are cleared, nothing taken before the reset comes back
+
+An access in the first cycle after either reset ends is accepted normally.
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``tb_cdc_fifo_*``
+     - three clock pairs (533/384 MHz both ways, random periods) with jitter;
+       resets of either side and of both, from glitches to long pulses, in
+       mid-traffic; no phantom, stale, duplicated or lost entry; an access in
+       the first cycle after each reset; one entry per cycle of the slower
+       clock without resets
+   * - ``tb_axi_cdc_*``
+     - initiator and target crossing at 533/384 MHz with endpoint and fabric
+       resets in mid-traffic; exactly one response per transaction, data
+       against a byte-level reference, SLVERR only after a fabric reset, no
+       request replayed or lost across the crossing, write data at hand after
+       every address at the slave, no new request at the slave while older
+       ones are open after a fabric reset
+   * - ``tb_width_*``
+     - 64 to 128 and 128 to 256 bits up, 256 to 128 and 128 to 64 bits down,
+       10,000 bursts each against a byte-level reference of the master and a
+       memory slave at the other width; every burst type, size, length,
+       alignment and strobe pattern, reordered and interleaved responses
+
+Known gaps:
+
+* The synchronizers of the simulation models have no metastability, so the
+  one-cycle skew between pointer bits and handshake lines is never exercised.
+  The two-sample rule for the acknowledge and the W FIFO level check of the
+  target flavour are argued above, and a test that removes the level check
+  fails only because some writes of the test leave their address before their
+  data.
+* The crossing latency figures are derived, not measured.
+* Exclusive accesses are not exercised by the width test.
