@@ -1,0 +1,1110 @@
+// Initiator NI against an AXI master, a fabric model and target models that decode its packets.
+module tb_ini_ni;
+  import tmw_pkg::*;
+  import tmw_axi_pkg::*;
+  import tmw_ref_route_pkg::*;
+  import tb_ini_pkg::*;
+
+  localparam tile_t    Tile = 5;
+  localparam tmw_cfg_t Cfg = TmwCfgDefault;
+  localparam int       NumIds = 1 << IdW;
+  localparam longint   WatchdogCycles = 400_000;
+  localparam int       ReadArea = 32'h0010_0000;
+  localparam int       ReadAreaSize = 32'h0010_0000;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // DUT
+  ini128_req_t axi_req;
+  ini128_rsp_t axi_rsp;
+  logic        ep_reset;
+  flit_bus_t   inj;
+  logic        inj_ready;
+  logic [1:0]  inj_credit;
+  flit_bus_t   ej;
+  logic [1:0]  ej_credit;
+  dr_set_t     dr;
+  logic        local_dead;
+  logic        restore;
+  ni_ctrl_t    ctrl;
+  ni_events_t  events;
+
+  tmw_ini_ni #(
+    .Cfg (Cfg),
+    .Tile(Tile)
+  ) dut (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .instance_id_i(2'd2),
+    .axi_req_i    (axi_req),
+    .axi_rsp_o    (axi_rsp),
+    .ep_reset_i   (ep_reset),
+    .inj_o        (inj),
+    .inj_ready_i  (inj_ready),
+    .inj_credit_i (inj_credit),
+    .ej_i         (ej),
+    .ej_credit_o  (ej_credit),
+    .dr_i         (dr),
+    .local_dead_i (local_dead),
+    .restore_i    (restore),
+    .ctrl_i       (ctrl),
+    .events_o     (events)
+  );
+
+  // KNOBS
+  string  test_name;
+  int     seed;
+  int     p_ready = 90;         // percent of cycles with inj_ready
+  int     p_r_ready = 80;
+  int     p_b_ready = 80;
+  int     p_ax_valid = 70;
+  int     p_w_valid = 80;
+  int     p_noise = 5;          // request-VC flits on the local output
+  int     lat_min = 8;
+  int     lat_max = 40;
+  int     svc_max = 12;
+  int     p_drop_req = 0;       // per mille, first attempt only
+  int     p_drop_rsp = 0;
+  int     p_corrupt_rsp = 0;
+  int     p_poison_req = 0;
+  int     p_unreach = 0;
+  int     blackhole_dst = -1;   // every copy to this tile is lost
+  int     hold_rsp_dst = -1;    // responses from this tile wait hold_rsp_cycles
+  int     hold_rsp_cycles = 0;
+  int     hold_rsp_count = 0;
+  bit     force_reexec = 1'b0;  // targets treat the first resent read as executed before
+  bit     exec_trace = 1'b0;
+
+  // MODEL STATE
+  longint cycle = 0;
+  logic [TickW-1:0] tick;
+  int     errors = 0;
+  int     serial = 0;
+  txn_c   ar_queue[$];
+  txn_c   aw_queue[$];
+  txn_c   w_queue[$];
+  int     w_beat = 0;
+  txn_c   rd_expect[NumIds][$];
+  txn_c   wr_expect[NumIds][$];
+  txn_c   active[$];
+  txn_c   all_txns[$];
+  logic [7:0] ref_mem[logic [AddrW-1:0]];
+  logic [7:0] tgt_mem[logic [AddrW-1:0]];
+  bit         tgt_written[logic [AddrW-1:0]];
+  logic [AddrW-1:0] write_ptr[NumTiles];
+  logic [AddrW-1:0] read_ptr[NumTiles];
+  int     ev_timeout, ev_resend, ev_slverr, ev_decerr, ev_nack, ev_crc, ev_stale, ev_dup, ev_unreach;
+  int     nacks_sent[3];
+  int     resends_seen, copies_seen, executions, reexecutions, parked, cache_answers, drops_done;
+  int     requests_taken;
+  longint first_head_cycle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tick <= '0;
+    else tick <= tick + 1'b1;
+  end
+
+  function automatic void fail(string text);
+    errors++;
+    $error("%0d: %s", cycle, text);
+  endfunction
+
+  // REFERENCE MEMORY
+  function automatic logic [7:0] ref_byte(logic [AddrW-1:0] a);
+    return ref_mem.exists(a) ? ref_mem[a] : init_byte(a);
+  endfunction
+
+  function automatic logic [7:0] tgt_byte(logic [AddrW-1:0] a);
+    return tgt_mem.exists(a) ? tgt_mem[a] : init_byte(a);
+  endfunction
+
+  // TRANSACTION GENERATOR
+  typedef struct {
+    int p_write;
+    int p_unmapped;
+    int p_critical;
+    int p_exclusive;
+    int max_len;
+    int id_count;
+    int dst_mask;
+    int strobe_mode;  // 0 random, 1 full
+  } mix_t;
+
+  mix_t mix;
+
+  function automatic tile_t pick_dst();
+    int choices[$];
+    for (int t = 0; t < NumTiles; t++) if (mix.dst_mask[t]) choices.push_back(t);
+    return tile_t'(choices[$urandom_range(choices.size() - 1)]);
+  endfunction
+
+  // Bytes taken from an allocation pointer, without crossing a 4 KB page
+  function automatic logic [AddrW-1:0] take_range(ref logic [AddrW-1:0] ptr, input int bytes, input int align,
+                                                  input logic [AddrW-1:0] base, input int size);
+    logic [AddrW-1:0] a;
+    a = ptr + AddrW'($urandom_range(3) * 16 + $urandom_range(15));
+    a = (a + AddrW'(align - 1)) & ~AddrW'(align - 1);
+    if ((a & 40'hFFF) + AddrW'(bytes) > 40'h1000) a = ((a >> 12) + 1) << 12;
+    if (a + AddrW'(bytes) > base + AddrW'(size)) a = base;
+    ptr = a + AddrW'(bytes);
+    return a;
+  endfunction
+
+  function automatic txn_c make_txn(bit write, int forced_burst = -1);
+    txn_c t = new();
+    int kind;
+    int step;
+    int total;
+    int span;
+    logic [AddrW-1:0] start;
+    tile_t d;
+
+    t.serial = serial++;
+    t.write = write;
+    t.id = IdW'($urandom_range(mix.id_count - 1));
+    t.size = 3'($urandom_range(4));
+    kind = (forced_burst >= 0) ? forced_burst : $urandom_range(9);
+    if (forced_burst < 0) kind = (kind < 6) ? 1 : (kind < 8) ? 2 : 0;
+    t.burst = 2'(kind);
+    step = 1 << t.size;
+    case (t.burst)
+      2'b00: t.len = 8'($urandom_range(mix.max_len > 15 ? 15 : mix.max_len));
+      2'b10: t.len = 8'((2 << $urandom_range(3)) - 1);
+      default: begin
+        t.len = 8'($urandom_range(mix.max_len));
+        if ($urandom_range(9) == 0) t.len = 8'($urandom_range(mix.max_len > 63 ? 63 : mix.max_len));
+      end
+    endcase
+    t.lock = 1'b0;
+    t.cache = 4'($urandom);
+    t.prot = 3'($urandom);
+    t.qos = 4'($urandom);
+    t.user = $urandom_range(99) < mix.p_critical;
+    t.mapped = $urandom_range(99) >= mix.p_unmapped;
+    d = pick_dst();
+    t.dst = d;
+    total = step * (int'(t.len) + 1);
+
+    // Exclusive accesses are aligned to their size, within the AXI limit of 128 bytes
+    if ($urandom_range(99) < mix.p_exclusive && t.burst == 2'b01 && total <= 128
+        && (total & (total - 1)) == 0) begin
+      t.lock = 1'b1;
+    end
+
+    span = (t.burst == 2'b00) ? step : total;
+    if (t.burst == 2'b10 || t.lock) begin
+      if (write) start = take_range(write_ptr[d], span, span, 40'h0, ReadArea);
+      else start = take_range(read_ptr[d], span, span, 40'(ReadArea), ReadAreaSize);
+      if (t.burst == 2'b10) start += AddrW'($urandom_range(int'(t.len)) * step);
+    end else begin
+      if (write) start = take_range(write_ptr[d], span + step, step, 40'h0, ReadArea);
+      else start = take_range(read_ptr[d], span + step, step, 40'(ReadArea), ReadAreaSize);
+      // Unaligned start inside the first beat
+      if (t.burst == 2'b01 && $urandom_range(3) == 0) start += AddrW'($urandom_range(step - 1));
+    end
+    t.addr = (AddrW'(d) << 32) | (start & 40'hFFFF_FFFF);
+    if (!t.mapped) t.addr = 40'hA0_0000_0000 | AddrW'($urandom_range(32'hFFFF) << 4);
+
+    if (!t.mapped) t.exp_resp = RespDecErr;
+    else if (t.lock && total <= 64) t.exp_resp = RespExOkay;
+    else t.exp_resp = RespOkay;
+
+    if (write) begin
+      for (int i = 0; i < int'(t.len) + 1; i++) begin
+        int lo;
+        int hi;
+        logic [15:0] strb;
+        logic [127:0] data;
+        t.lanes(i, lo, hi);
+        strb = '0;
+        for (int b = lo; b <= hi; b++) begin
+          if (mix.strobe_mode == 1 || $urandom_range(3) != 0) strb[b] = 1'b1;
+        end
+        for (int w = 0; w < 4; w++) data[32*w+:32] = $urandom;
+        t.wdata.push_back(data);
+        t.wstrb.push_back(strb);
+      end
+    end
+    return t;
+  endfunction
+
+  function automatic void issue(txn_c t);
+    all_txns.push_back(t);
+    if (t.write) begin
+      aw_queue.push_back(t);
+      w_queue.push_back(t);
+    end else begin
+      ar_queue.push_back(t);
+    end
+  endfunction
+
+  // The reference memory takes a write when it is issued: write ranges never overlap
+  function automatic void apply_ref_write(txn_c t);
+    if (!t.mapped) return;
+    for (int i = 0; i < int'(t.len) + 1; i++) begin
+      logic [AddrW-1:0] a;
+      int lo;
+      int hi;
+      t.lanes(i, lo, hi);
+      a = t.beat_addr(i) & ~40'hF;
+      for (int b = lo; b <= hi; b++) if (t.wstrb[i][b]) ref_mem[a+AddrW'(b)] = t.wdata[i][8*b+:8];
+    end
+  endfunction
+
+  // A request counts as outstanding from the cycle it is presented, because the
+  // slave may act on a valid request before its handshake
+  function automatic void present(txn_c t);
+    foreach (active[i]) if (active[i] == t) return;
+    active.push_back(t);
+    if (t.write) apply_ref_write(t);
+  endfunction
+
+  // AXI MASTER
+  // A channel keeps VALID with the next transfer right after a handshake, so
+  // back-to-back transfers are possible.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      axi_req <= '0;
+    end else begin
+      bit ar_taken;
+      bit aw_taken;
+      bit w_taken;
+      ar_taken = axi_req.ar_valid && axi_rsp.ar_ready;
+      aw_taken = axi_req.aw_valid && axi_rsp.aw_ready;
+      w_taken = axi_req.w_valid && axi_rsp.w_ready;
+
+      // AR
+      if (ar_taken) begin
+        txn_c t;
+        t = ar_queue.pop_front();
+        t.issued = cycle;
+        rd_expect[t.id].push_back(t);
+      end
+      if (!axi_req.ar_valid || ar_taken) begin
+        if (ar_queue.size() != 0 && !ep_reset && $urandom_range(99) < p_ax_valid) begin
+          txn_c t;
+          t = ar_queue[0];
+          present(t);
+          axi_req.ar_valid <= 1'b1;
+          axi_req.ar <= '{id: t.id, addr: t.addr, len: t.len, size: t.size, burst: t.burst,
+                          lock: t.lock, cache: t.cache, prot: t.prot, qos: t.qos, user: t.user};
+        end else begin
+          axi_req.ar_valid <= 1'b0;
+        end
+      end
+
+      // AW
+      if (aw_taken) begin
+        txn_c t;
+        t = aw_queue.pop_front();
+        t.issued = cycle;
+        wr_expect[t.id].push_back(t);
+      end
+      if (!axi_req.aw_valid || aw_taken) begin
+        if (aw_queue.size() != 0 && !ep_reset && $urandom_range(99) < p_ax_valid) begin
+          txn_c t;
+          t = aw_queue[0];
+          present(t);
+          axi_req.aw_valid <= 1'b1;
+          axi_req.aw <= '{id: t.id, addr: t.addr, len: t.len, size: t.size, burst: t.burst,
+                          lock: t.lock, cache: t.cache, prot: t.prot, qos: t.qos, user: t.user};
+        end else begin
+          axi_req.aw_valid <= 1'b0;
+        end
+      end
+
+      // W, in AW order
+      if (w_taken) begin
+        w_beat++;
+        if (w_beat == int'(w_queue[0].len) + 1) begin
+          void'(w_queue.pop_front());
+          w_beat = 0;
+        end
+      end
+      if (!axi_req.w_valid || w_taken) begin
+        if (w_queue.size() != 0 && !ep_reset && cycle >= w_queue[0].w_hold_until
+            && $urandom_range(99) < p_w_valid) begin
+          axi_req.w_valid <= 1'b1;
+          axi_req.w.data <= w_queue[0].wdata[w_beat];
+          axi_req.w.strb <= w_queue[0].wstrb[w_beat];
+          axi_req.w.last <= w_beat == int'(w_queue[0].len);
+        end else begin
+          axi_req.w_valid <= 1'b0;
+        end
+      end
+      axi_req.r_ready <= $urandom_range(99) < p_r_ready;
+      axi_req.b_ready <= $urandom_range(99) < p_b_ready;
+    end
+  end
+
+  // RESPONSE CHECKS
+  always @(posedge clk) begin
+    if (rst_n && !ep_reset) begin
+      if (axi_rsp.r_valid && axi_req.r_ready) check_r(axi_rsp.r);
+      if (axi_rsp.b_valid && axi_req.b_ready) check_b(axi_rsp.b);
+    end
+  end
+
+  function automatic void finish_txn(txn_c t);
+    t.completed = 1'b1;
+    t.done_at = cycle;
+    foreach (active[i]) begin
+      if (active[i] == t) begin
+        active.delete(i);
+        break;
+      end
+    end
+  endfunction
+
+  function automatic bit resp_ok(txn_c t, logic [1:0] resp);
+    if (resp == t.exp_resp) return 1'b1;
+    return t.slverr_ok && resp == RespSlvErr;
+  endfunction
+
+  function automatic void check_r(ini128_r_t r);
+    txn_c t;
+    int lo;
+    int hi;
+    logic [AddrW-1:0] a;
+    if (rd_expect[r.id].size() == 0) begin
+      fail($sformatf("R beat for id %0d with no read outstanding", r.id));
+      return;
+    end
+    t = rd_expect[r.id][0];
+    if (!resp_ok(t, r.resp)) fail($sformatf("%s beat %0d resp %0d, expected %0d", t.text(), t.beats_seen,
+                                          r.resp, t.exp_resp));
+    if (t.beats_seen == 0) t.got_resp = r.resp;
+    else if (r.resp == RespSlvErr) t.got_resp = RespSlvErr;
+    if (r.resp == RespOkay || r.resp == RespExOkay) begin
+      t.lanes(t.beats_seen, lo, hi);
+      a = t.beat_addr(t.beats_seen) & ~40'hF;
+      for (int b = lo; b <= hi; b++) begin
+        if (r.data[8*b+:8] !== ref_byte(a + AddrW'(b))) begin
+          fail($sformatf("%s beat %0d byte %0d: %h, expected %h", t.text(), t.beats_seen, b,
+                         r.data[8*b+:8], ref_byte(a + AddrW'(b))));
+          break;
+        end
+      end
+    end
+    if (r.last != (t.beats_seen == int'(t.len))) begin
+      fail($sformatf("%s beat %0d RLAST %0d", t.text(), t.beats_seen, r.last));
+    end
+    t.beats_seen++;
+    if (r.last || t.beats_seen > int'(t.len)) begin
+      void'(rd_expect[r.id].pop_front());
+      finish_txn(t);
+    end
+  endfunction
+
+  function automatic void check_b(ini128_b_t b);
+    txn_c t;
+    if (wr_expect[b.id].size() == 0) begin
+      fail($sformatf("B for id %0d with no write outstanding", b.id));
+      return;
+    end
+    t = wr_expect[b.id].pop_front();
+    if (!resp_ok(t, b.resp)) fail($sformatf("%s B resp %0d, expected %0d", t.text(), b.resp, t.exp_resp));
+    t.got_resp = b.resp;
+    finish_txn(t);
+  endfunction
+
+  // FABRIC: REQUEST SIDE
+  packet_c req_pkt;
+  packet_c req_path[NumTiles][2][$];
+  longint  req_last_due[NumTiles][2];
+  longint  credit_due[$];
+  int      req_vc_used = 0;
+  bit      req_dropped[logic [SeqW+TileW-1:0]];
+
+  function automatic int latency();
+    return $urandom_range(lat_max, lat_min);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inj_ready <= 1'b0;
+      inj_credit <= '0;
+      req_vc_used = 0;
+      credit_due.delete();
+    end else begin
+      logic [1:0] credit;
+      credit = '0;
+      if (inj.ctrl.valid && inj_ready) take_flit(inj);
+      if (credit_due.size() != 0 && credit_due[0] <= cycle && !local_dead) begin
+        void'(credit_due.pop_front());
+        credit[0] = 1'b1;
+        req_vc_used--;
+      end
+      if (local_dead) begin
+        credit_due.delete();
+        req_vc_used = 0;
+      end
+      inj_credit <= credit;
+      inj_ready <= !local_dead && $urandom_range(99) < p_ready;
+    end
+  end
+
+  function automatic void take_flit(flit_bus_t f);
+    if (f.ctrl.vc != VcReq0) fail($sformatf("request flit on VC %0d", f.ctrl.vc));
+    if (f.ctrl.poison || f.ctrl.unreachable) fail("request flit marked poisoned or unreachable");
+    req_vc_used++;
+    if (req_vc_used > VcDepth) fail("request VC overrun, credits not respected");
+    credit_due.push_back(cycle + longint'($urandom_range(4, 1)));
+    if (is_head(f.ctrl.ftype)) begin
+      if (req_pkt != null) fail("head inside a packet");
+      req_pkt = new();
+      req_pkt.head = f.flit.payload;
+      req_pkt.check = f.flit.check;
+      req_pkt.alg = f.ctrl.alg;
+      req_pkt.made = cycle;
+      req_pkt.made_tick = tick;
+      check_source_route(f);
+      if (first_head_cycle < 0) first_head_cycle = cycle;
+    end else begin
+      if (req_pkt == null) begin
+        fail("data flit without a head");
+        return;
+      end
+      if (f.ctrl.alg != req_pkt.alg) fail("data flit changes algorithm");
+      req_pkt.data.push_back(f.flit.payload);
+      req_pkt.strb.push_back(f.flit.check[15:0]);
+      req_pkt.poison.push_back(1'b0);
+      if (f.flit.check[31:16] != '0) fail("write data check field bits 31:16 set");
+    end
+    if (is_tail(f.ctrl.ftype)) begin
+      request_copy(req_pkt);
+      req_pkt = null;
+    end
+  endfunction
+
+  // The head's routing fields against the routing model with the same registers
+  function automatic void check_source_route(flit_bus_t f);
+    ref_step_t step;
+    ref_dr_t   regs;
+    head_t     h;
+    h = f.flit.payload;
+    for (int d = 0; d < 4; d++) regs[d] = dr[d];
+    step = route_step(x_of(int'(Tile)), y_of(int'(Tile)), regs, RefL, x_of(int'(h.dst)), y_of(int'(h.dst)),
+                      ref_alg_e'(f.ctrl.alg), RefStateInit);
+    if (step.unreachable) fail($sformatf("packet to %0d injected on an unreachable algorithm", h.dst));
+    if (int'(step.port) != int'(f.ctrl.out_port)) begin
+      fail($sformatf("source port %0d, routing model says %0d", f.ctrl.out_port, step.port));
+    end
+  endfunction
+
+  // Header, layout and CRC of one request copy as injected
+  function automatic void request_copy(packet_c p);
+    head_t h;
+    txn_c t;
+    int rows;
+    int step;
+    logic [AddrW-1:0] first;
+    logic [AddrW-1:0] last;
+    bit found;
+    h = p.head;
+    copies_seen++;
+    requests_taken++;
+    if (p.crc_value() != p.check) fail($sformatf("request seq %0d to %0d: CRC %h, model %h", h.seq, h.dst,
+                                                 p.check, p.crc_value()));
+    if (h.src != Tile || h.instance_id != 2'd2) fail("request source or instance wrong");
+    if (h.opcode != OpRead && h.opcode != OpWrite) fail($sformatf("request opcode %0d", h.opcode));
+    if (h.status != '0 || h.spare != '0 || h.copy_alg != AlgXy) fail("request status or spare bits set");
+    if (h.size > 3'd4 || (h.burst != 2'b00 && h.burst != 2'b01)) fail("piece burst or size not legal");
+    if (p.made_tick - h.send_tick > 16'd64) begin
+      fail($sformatf("send tick %0d, head reached the router at tick %0d", h.send_tick, p.made_tick));
+    end
+    step = 1 << h.size;
+    first = h.addr;
+    if (h.burst == 2'b00) begin
+      last = (h.addr & ~AddrW'(step - 1)) + AddrW'(step - 1);
+      rows = int'(h.len) + 1;
+      if (h.len > 8'd3) fail("FIXED piece over four beats");
+    end else begin
+      last = (h.addr & ~AddrW'(step - 1)) + AddrW'(step) * (AddrW'(h.len) + 1) - 1;
+      rows = int'(last[5:4]) - int'(first[5:4]) + 1;
+      if ((first >> 6) != (last >> 6)) fail($sformatf("piece %h..%h crosses a 64-byte window", first, last));
+    end
+    if (h.opcode == OpWrite && p.data.size() != rows) begin
+      fail($sformatf("write piece with %0d data flits, %0d expected", p.data.size(), rows));
+    end
+    if (h.opcode == OpRead && p.data.size() != 0) fail("read request with data flits");
+
+    // The piece belongs to one outstanding transaction of its ID
+    found = 1'b0;
+    foreach (active[i]) begin
+      t = active[i];
+      if (t.write == (h.opcode == OpWrite) && t.id == h.axi_id && t.mapped && first >= t.low_addr()
+          && last <= t.high_addr()) begin
+        found = 1'b1;
+        if (h.critical != (t.user || ctrl.force_critical)) fail("critical bit wrong");
+        if (h.qos != ctrl.qos_map[t.qos]) fail("QoS level wrong");
+        if (h.lock && !t.lock) fail("lock set on a normal access");
+        if (h.cache != t.cache || h.prot != t.prot) fail("cache or prot wrong");
+        if (h.dst != t.dst) fail("destination wrong");
+        break;
+      end
+    end
+    if (!found) begin
+      foreach (active[i]) $display("  active: %s low %h high %h", active[i].text(), active[i].low_addr(),
+                                   active[i].high_addr());
+      fail($sformatf("piece %s addr %h len %0d id %0d seq %0d matches no transaction",
+                     (h.opcode == OpWrite) ? "W" : "R", h.addr, h.len, h.axi_id, h.seq));
+      return;
+    end
+    if (h.attempt) resends_seen++;
+    route_request(p);
+  endfunction
+
+  // Fate of a request copy in the fabric
+  function automatic void route_request(packet_c p);
+    head_t h;
+    logic [SeqW+TileW-1:0] key;
+    h = p.head;
+    key = {h.dst, h.seq};
+    if (int'(h.dst) == blackhole_dst) return;
+    if (!h.attempt && !req_dropped.exists(key) && $urandom_range(999) < p_drop_req) begin
+      req_dropped[key] = 1'b1;
+      drops_done++;
+      return;
+    end
+    if (!h.attempt && !req_dropped.exists(key) && $urandom_range(999) < p_unreach) begin
+      packet_c n;
+      req_dropped[key] = 1'b1;
+      n = nack_for(p, NackUnreachable);
+      send_response(n, p.alg, h.dst, cycle + latency());
+      return;
+    end
+    if (p.data.size() != 0 && !h.attempt && !req_dropped.exists(key) && $urandom_range(999) < p_poison_req) begin
+      req_dropped[key] = 1'b1;
+      p.poison[$urandom_range(p.data.size() - 1)] = 1'b1;
+    end
+    p.due = cycle + latency();
+    if (p.due < req_last_due[h.dst][p.alg]) p.due = req_last_due[h.dst][p.alg];
+    req_last_due[h.dst][p.alg] = p.due;
+    req_path[h.dst][p.alg].push_back(p);
+  endfunction
+
+  // TARGETS
+  class exec_c;
+    packet_c request;
+    longint  finish;
+    logic [1:0] status;
+    bit      reexec;
+    bit      parked;
+    logic [TickW-1:0] parked_tick;
+    logic [127:0] rows[$];
+  endclass
+
+  class entry_c;
+    logic [SeqW-1:0]  seq;
+    bit               write;
+    exec_c            pending;  // execution whose slave response is still owed
+    logic [1:0]       cached;
+  endclass
+
+  logic [SeqW-1:0] expected[NumTiles];
+  entry_c          window[NumTiles][WindowDepth];
+  exec_c           execs[$];
+  int              exec_count[logic [SeqW+TileW-1:0]];
+  bit              reexec_forced;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int d = 0; d < NumTiles; d++) begin
+        expected[d] = '0;
+        for (int i = 0; i < WindowDepth; i++) window[d][i] = null;
+      end
+    end else begin
+      for (int d = 0; d < NumTiles; d++) begin
+        for (int a = 0; a < 2; a++) begin
+          while (req_path[d][a].size() != 0 && req_path[d][a][0].due <= cycle) begin
+            target_receive(d, req_path[d][a].pop_front());
+          end
+        end
+      end
+      for (int i = 0; i < execs.size(); i++) begin
+        if (execs[i].finish <= cycle) begin
+          complete_exec(execs[i]);
+          execs.delete(i);
+          i--;
+        end
+      end
+    end
+  end
+
+  function automatic packet_c nack_for(packet_c p, nack_e reason);
+    packet_c n = new();
+    n.head = p.head;
+    n.head.src = p.head.dst;
+    n.head.dst = p.head.src;
+    n.head.opcode = OpNack;
+    n.head.status = reason;
+    n.head.attempt = 1'b0;
+    n.head.base_offset = '0;
+    n.head.copy_alg = p.alg;
+    nacks_sent[reason]++;
+    return n;
+  endfunction
+
+  function automatic void target_receive(int d, packet_c p);
+    head_t h;
+    logic [SeqW-1:0] diff;
+    logic [SeqW-1:0] base;
+    int idx;
+    h = p.head;
+    if (p.crc_value() != p.check) return;
+    if (tick - h.send_tick >= TickW'(ctrl.timeout)) return;
+
+    // Apply the base, then classify
+    base = h.seq - SeqW'(h.base_offset);
+    diff = base - expected[d];
+    if (!diff[SeqW-1] && diff != 0) expected[d] = base;
+    diff = h.seq - expected[d];
+    idx = int'(h.seq[BaseW-1:0]);
+    if (exec_trace) $display("%0d: target %0d seq %0d alg %0d att %0d expected %0d", cycle, d, h.seq, p.alg,
+                             h.attempt, expected[d]);
+
+    if (diff == 0) begin
+      if (p.any_poison()) begin
+        send_response(nack_for(p, NackLost), p.alg, d, cycle + latency());
+        return;
+      end
+      expected[d] = expected[d] + 1'b1;
+      execute(d, p, 1'b0);
+      return;
+    end
+    if (!diff[SeqW-1]) begin
+      send_response(nack_for(p, NackEarly), p.alg, d, cycle + latency());
+      return;
+    end
+    if (int'(-diff) > WindowDepth) return;
+    if (window[d][idx] == null || window[d][idx].seq != h.seq) begin
+      fail($sformatf("copy of seq %0d to %0d hits a window entry that never ran", h.seq, d));
+      return;
+    end
+    if (!h.attempt) return;
+    if (window[d][idx].pending != null) begin
+      window[d][idx].pending.parked = 1'b1;
+      window[d][idx].pending.parked_tick = h.send_tick;
+      parked++;
+      return;
+    end
+    if (window[d][idx].write) begin
+      packet_c r = response_for(p, window[d][idx].cached, 1'b0);
+      cache_answers++;
+      send_both(r, d, cycle + latency());
+      return;
+    end
+    if (Cfg.tgt_non_idempotent[d]) begin
+      send_response(response_for(p, RespSlvErr, 1'b0), p.alg, d, cycle + latency());
+      return;
+    end
+    reexecutions++;
+    execute(d, p, 1'b1);
+  endfunction
+
+  function automatic void execute(int d, packet_c p, bit reexec);
+    head_t h;
+    exec_c e;
+    logic [SeqW+TileW-1:0] key;
+    int step;
+    int idx;
+    txn_c owner;
+    h = p.head;
+    key = {tile_t'(d), h.seq};
+    exec_count[key] = exec_count.exists(key) ? exec_count[key] + 1 : 1;
+    if (h.opcode == OpWrite && exec_count[key] > 1) fail($sformatf("write seq %0d to %0d ran twice", h.seq, d));
+    executions++;
+    step = 1 << h.size;
+
+    // Account the beats to the transaction once per sequence number
+    if (exec_count[key] == 1) begin
+      foreach (active[i]) begin
+        if (active[i].write == (h.opcode == OpWrite) && active[i].id == h.axi_id
+            && h.addr >= active[i].low_addr() && h.addr <= active[i].high_addr()) begin
+          owner = active[i];
+          break;
+        end
+      end
+      if (owner != null) owner.exec_beats += int'(h.len) + 1;
+    end
+
+    e = new();
+    e.request = p;
+    e.finish = cycle + longint'($urandom_range(svc_max));
+    e.status = h.lock ? RespExOkay : RespOkay;
+    e.reexec = reexec;
+    if (force_reexec && !reexec_forced && h.opcode == OpRead && h.attempt) begin
+      reexec_forced = 1'b1;
+      e.reexec = 1'b1;
+    end
+    if (h.opcode == OpWrite) begin
+      foreach (p.data[j]) begin
+        logic [AddrW-1:0] a;
+        int row;
+        row = (h.burst == 2'b00) ? 0 : int'(h.addr[5:4]) + j;
+        a = (h.burst == 2'b00) ? (h.addr & ~40'hF) : ((h.addr & ~40'h3F) + AddrW'(16 * row));
+        for (int b = 0; b < 16; b++) begin
+          if (p.strb[j][b]) begin
+            tgt_mem[a+AddrW'(b)] = p.data[j][8*b+:8];
+            tgt_written[a+AddrW'(b)] = 1'b1;
+          end
+        end
+      end
+    end else begin
+      int rows;
+      int first_row;
+      logic [AddrW-1:0] last;
+      if (h.burst == 2'b00) begin
+        first_row = 0;
+        rows = int'(h.len) + 1;
+      end else begin
+        last = (h.addr & ~AddrW'(step - 1)) + AddrW'(step) * (AddrW'(h.len) + 1) - 1;
+        first_row = int'(h.addr[5:4]);
+        rows = int'(last[5:4]) - first_row + 1;
+      end
+      for (int j = 0; j < rows; j++) begin
+        logic [127:0] row_data;
+        logic [AddrW-1:0] a;
+        a = (h.burst == 2'b00) ? (h.addr & ~40'hF) : ((h.addr & ~40'h3F) + AddrW'(16 * (first_row + j)));
+        for (int b = 0; b < 16; b++) row_data[8*b+:8] = tgt_byte(a + AddrW'(b));
+        e.rows.push_back(row_data);
+      end
+    end
+    idx = int'(h.seq[BaseW-1:0]);
+    window[d][idx] = new();
+    window[d][idx].seq = h.seq;
+    window[d][idx].write = h.opcode == OpWrite;
+    window[d][idx].pending = e;
+    execs.push_back(e);
+  endfunction
+
+  function automatic packet_c response_for(packet_c p, logic [1:0] status, bit reexec);
+    packet_c r = new();
+    r.head = p.head;
+    r.head.src = p.head.dst;
+    r.head.dst = p.head.src;
+    r.head.opcode = (p.head.opcode == OpWrite) ? OpWriteRsp : OpReadRsp;
+    r.head.status = status;
+    r.head.attempt = reexec;
+    r.head.base_offset = '0;
+    r.head.copy_alg = p.alg;
+    return r;
+  endfunction
+
+  function automatic void complete_exec(exec_c e);
+    packet_c r;
+    head_t h;
+    int d;
+    int idx;
+    h = e.request.head;
+    d = int'(h.dst);
+    idx = int'(h.seq[BaseW-1:0]);
+    r = response_for(e.request, e.status, e.reexec);
+    if (h.opcode == OpRead) r.data = e.rows;
+    if (h.critical) send_both(r, d, cycle + latency());
+    else send_response(r, e.request.alg, d, cycle + latency());
+    if (e.parked) begin
+      packet_c q = r.copy();
+      q.head.send_tick = e.parked_tick;
+      send_both(q, d, cycle + latency());
+    end
+    if (window[d][idx] != null && window[d][idx].pending == e) begin
+      window[d][idx].pending = null;
+      window[d][idx].cached = e.status;
+    end
+  endfunction
+
+  // FABRIC: RESPONSE SIDE
+  packet_c rsp_path[NumTiles][2][$];
+  longint  rsp_last_due[NumTiles][2];
+  bit      rsp_dropped[logic [SeqW+TileW-1:0]];
+  int      rsp_held = 0;
+
+  // Non-critical answers go back on the other algorithm, through the request's corner
+  function automatic void send_response(packet_c r, alg_e request_alg, int d, longint due);
+    alg_e alg;
+    alg = (request_alg == AlgXy) ? AlgYx : AlgXy;
+    queue_response(r, alg, d, due);
+  endfunction
+
+  function automatic void send_both(packet_c r, int d, longint due);
+    queue_response(r.copy(), AlgXy, d, due);
+    queue_response(r.copy(), AlgYx, d, due);
+  endfunction
+
+  function automatic void queue_response(packet_c r, alg_e alg, int d, longint due);
+    logic [SeqW+TileW-1:0] key;
+    r.alg = alg;
+    key = {tile_t'(d), r.head.seq};
+    if (d == blackhole_dst) return;
+    if (d == hold_rsp_dst && rsp_held < hold_rsp_count && r.head.opcode != OpNack) begin
+      rsp_held++;
+      due += hold_rsp_cycles;
+    end
+    if (r.head.opcode != OpNack && !rsp_dropped.exists(key) && $urandom_range(999) < p_drop_rsp) begin
+      rsp_dropped[key] = 1'b1;
+      drops_done++;
+      return;
+    end
+    r.seal();
+    if (r.head.opcode != OpNack && !rsp_dropped.exists(key) && $urandom_range(999) < p_corrupt_rsp) begin
+      rsp_dropped[key] = 1'b1;
+      if (r.data.size() != 0) r.data[$urandom_range(r.data.size() - 1)][$urandom_range(127)] ^= 1'b1;
+      else r.head.addr[0] ^= 1'b1;
+    end
+    r.due = due;
+    if (r.due < rsp_last_due[d][alg]) r.due = rsp_last_due[d][alg];
+    rsp_last_due[d][alg] = r.due;
+    rsp_path[d][alg].push_back(r);
+  endfunction
+
+  // Ejection: responses of one path stay on one VC, the two VCs interleave flit by flit
+  packet_c lane_pkt[2];
+  int      lane_pos[2];
+  int      ej_credits[2];
+  int      rr_path = 0;
+  int      ready[$];
+  flit_bus_t f;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ej <= '0;
+      ej_credits[0] = VcDepth;
+      ej_credits[1] = VcDepth;
+      lane_pkt[0] = null;
+      lane_pkt[1] = null;
+    end else begin
+      ready.delete();
+      for (int v = 0; v < 2; v++) begin
+        if (ej_credit[v]) ej_credits[v]++;
+        if (ej_credits[v] > VcDepth) fail("NI returned more response credits than it had");
+      end
+      for (int v = 0; v < 2; v++) begin
+        if (lane_pkt[v] == null) begin
+          for (int k = 0; k < NumTiles; k++) begin
+            int d;
+            d = (rr_path + k) % NumTiles;
+            if (rsp_path[d][v].size() != 0 && rsp_path[d][v][0].due <= cycle) begin
+              lane_pkt[v] = rsp_path[d][v].pop_front();
+              lane_pos[v] = 0;
+              rr_path = d + 1;
+              break;
+            end
+          end
+        end
+        if (lane_pkt[v] != null && ej_credits[v] > 0) ready.push_back(v);
+      end
+      f = '0;
+      if (!local_dead && $urandom_range(99) < p_noise) begin
+        f.ctrl.valid = 1'b1;
+        f.ctrl.vc = VcReq0;
+        f.ctrl.ftype = FlitHeadTail;
+        f.flit.payload = {$urandom, $urandom, $urandom, $urandom};
+      end else if (!local_dead && ready.size() != 0) begin
+        int v;
+        packet_c p;
+        v = ready[$urandom_range(ready.size() - 1)];
+        p = lane_pkt[v];
+        f.ctrl.valid = 1'b1;
+        f.ctrl.vc = (v == 0) ? VcRsp0 : VcRsp1;
+        f.ctrl.alg = p.alg;
+        if (lane_pos[v] == 0) begin
+          f.flit.payload = p.head;
+          f.flit.check = p.check;
+          f.ctrl.ftype = (p.data.size() == 0) ? FlitHeadTail : FlitHead;
+        end else begin
+          f.flit.payload = p.data[lane_pos[v]-1];
+          f.ctrl.ftype = (lane_pos[v] == p.data.size()) ? FlitTail : FlitBody;
+        end
+        ej_credits[v]--;
+        lane_pos[v]++;
+        if (lane_pos[v] > p.data.size()) lane_pkt[v] = null;
+      end
+      ej <= f;
+    end
+  end
+
+  always @(posedge clk) begin
+    if ($test$plusargs("trace_release") && rst_n) begin
+      if (dut.u_reorder.u_release.rd_load) $display("%0d load id %0d slot %0d cont %0d info last %0d beats %0d", cycle,
+          dut.u_reorder.u_release.rd_load_id, dut.u_reorder.u_release.rd_load_slot, dut.u_reorder.u_release.rd_cont,
+          dut.u_reorder.u_release.info_q[dut.u_reorder.u_release.rd_load_slot].last,
+          dut.u_reorder.u_release.info_q[dut.u_reorder.u_release.rd_load_slot].beats_m1);
+      if (dut.u_reorder.u_release.rd_piece_end) $display("%0d end id %0d slot %0d", cycle, dut.u_reorder.u_release.rd_id_q, dut.u_reorder.u_release.rd_slot_q);
+      if (dut.u_reorder.rd_append_i) $display("%0d append id %0d slot %0d last %0d", cycle, dut.u_reorder.rd_append_info_i.axi_id, dut.u_reorder.rd_append_slot_i, dut.u_reorder.rd_append_info_i.last);
+    end
+  end
+
+  // EVENTS
+  always @(posedge clk) begin
+    if (rst_n) begin
+      ev_timeout += int'(events.timeout);
+      ev_resend += int'(events.resend);
+      ev_slverr += int'(events.slverr);
+      ev_decerr += int'(events.decerr);
+      ev_nack += int'(events.nack);
+      ev_crc += int'(events.crc_drop);
+      ev_stale += int'(events.stale_drop);
+      ev_dup += int'(events.dup_drop);
+      ev_unreach += int'(events.unreachable);
+    end
+  end
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $fatal(1, "FAIL %s: watchdog at cycle %0d, %0d reads and %0d writes queued", test_name, cycle,
+             ar_queue.size(), aw_queue.size());
+    end
+  end
+
+  // SEQUENCES
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  function automatic int outstanding();
+    int n = ar_queue.size() + aw_queue.size() + active.size();
+    return n;
+  endfunction
+
+  task automatic drain(int limit = 200_000);
+    longint start = cycle;
+    while (outstanding() != 0 && cycle - start < limit) @(posedge clk);
+    if (outstanding() != 0) begin
+      foreach (active[i]) $display("still outstanding: %s", active[i].text());
+      $display("release state %0d id %0d slot %0d beat %0d busy %b done %b", dut.u_reorder.u_release.rd_state_q,
+               dut.u_reorder.u_release.rd_id_q, dut.u_reorder.u_release.rd_slot_q, dut.u_reorder.u_release.rd_beat_q,
+               dut.u_reorder.u_release.rd_busy_q, dut.done);
+      $display("free %b ar busy %0d rd_valid %0d rd_ready %0d span %b plan %b qos %0d start_ok %0d rs %0d wr %0d",
+               dut.u_slots.free, dut.u_split.ar_busy_q, dut.rd_valid, dut.u_inject.rd_ready, dut.span_ok,
+               dut.u_inject.rd_plan, dut.qos_allow, dut.u_inject.start_ok, dut.rs_cand_valid, dut.wr_cand_valid);
+      for (int s = 0; s < 32; s++) $display("slot %0d state %0d dst %0d seq %0d write %0d id %0d", s, dut.u_slots.slot_q[s].state,
+               dut.u_slots.piece_q[s].dst, dut.u_slots.slot_q[s].seq, dut.u_slots.piece_q[s].write, dut.u_slots.piece_q[s].axi_id);
+      fail($sformatf("%0d transactions never completed", outstanding()));
+    end
+  endtask
+
+  task automatic random_traffic(int count, int window_size);
+    for (int i = 0; i < count; i++) begin
+      while (outstanding() >= window_size) @(posedge clk);
+      issue(make_txn($urandom_range(99) < mix.p_write));
+      if ($urandom_range(3) == 0) @(posedge clk);
+    end
+  endtask
+
+  // Reads back every completed write range with a new burst of its own
+  task automatic read_back();
+    txn_c writes[$];
+    foreach (all_txns[i]) if (all_txns[i].write && all_txns[i].mapped && all_txns[i].got_resp != RespSlvErr) writes.push_back(all_txns[i]);
+    foreach (writes[i]) begin
+      txn_c w = writes[i];
+      txn_c t = new();
+      t.serial = serial++;
+      t.write = 1'b0;
+      t.id = IdW'($urandom_range(mix.id_count - 1));
+      t.addr = w.addr;
+      t.len = w.len;
+      t.size = w.size;
+      t.burst = w.burst;
+      t.lock = 1'b0;
+      t.cache = w.cache;
+      t.prot = w.prot;
+      t.qos = w.qos;
+      t.user = w.user;
+      t.mapped = 1'b1;
+      t.dst = w.dst;
+      t.exp_resp = RespOkay;
+      while (outstanding() >= 24) @(posedge clk);
+      issue(t);
+    end
+    drain();
+  endtask
+
+  function automatic void final_checks();
+    // Every byte the targets wrote is the byte the master wrote there
+    foreach (tgt_written[a]) begin
+      if (!ref_mem.exists(a)) fail($sformatf("target wrote %h, which no strobe enabled", a));
+      else if (ref_mem[a] != tgt_mem[a]) fail($sformatf("target byte %h is %h, expected %h", a, tgt_mem[a], ref_mem[a]));
+    end
+    foreach (ref_mem[a]) begin
+      bit ended_bad = 1'b0;
+      if (!tgt_written.exists(a)) begin
+        foreach (all_txns[i]) begin
+          if (all_txns[i].write && a >= all_txns[i].low_addr() && a <= all_txns[i].high_addr()
+              && all_txns[i].got_resp == RespSlvErr) ended_bad = 1'b1;
+        end
+        if (!ended_bad) fail($sformatf("byte %h was never written", a));
+      end
+    end
+    // Every transaction that ended well ran exactly its beats
+    foreach (all_txns[i]) begin
+      txn_c t = all_txns[i];
+      if (!t.completed) fail($sformatf("%s never completed", t.text()));
+      else if (t.mapped && t.got_resp != RespSlvErr && t.exec_beats != int'(t.len) + 1) begin
+        fail($sformatf("%s ran %0d beats at its target", t.text(), t.exec_beats));
+      end
+    end
+    for (int i = 0; i < NumIds; i++) begin
+      if (rd_expect[i].size() != 0 || wr_expect[i].size() != 0) fail("responses missing at the end");
+    end
+  endfunction
+
+  function automatic void report();
+    $display("%s: %0d transactions, %0d request copies, %0d executions, %0d re-executions, %0d resends seen",
+             test_name, all_txns.size(), copies_seen, executions, reexecutions, resends_seen);
+    $display("  events: timeout %0d resend %0d slverr %0d decerr %0d nack %0d crc %0d stale %0d dup %0d unreach %0d",
+             ev_timeout, ev_resend, ev_slverr, ev_decerr, ev_nack, ev_crc, ev_stale, ev_dup, ev_unreach);
+    $display("  NACKs sent: lost %0d unreachable %0d early %0d, parked %0d, cache answers %0d, drops %0d",
+             nacks_sent[NackLost], nacks_sent[NackUnreachable], nacks_sent[NackEarly], parked, cache_answers,
+             drops_done);
+  endfunction
+
+  function automatic void expect_clean();
+    if (ev_timeout + ev_resend + ev_slverr + ev_nack + ev_crc + ev_stale + ev_dup + ev_unreach != 0) begin
+      fail("recovery events in a fault-free run");
+    end
+    if (nacks_sent[NackEarly] + nacks_sent[NackLost] != 0) fail("NACKs in a fault-free run");
+  endfunction
+
+  `include "tb_ini_tests.svh"
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "ini_smoke";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    first_head_cycle = -1;
+    ep_reset = 1'b0;
+    local_dead = 1'b0;
+    restore = 1'b0;
+    for (int t = 0; t < NumTiles; t++) begin
+      write_ptr[t] = '0;
+      read_ptr[t] = 40'(ReadArea);
+    end
+    for (int d = 0; d < 4; d++) dr[d] = edge_distance(tile_coord(Tile), port_e'(d));
+    ctrl = '0;
+    ctrl.timeout = TimeoutW'(600);
+    for (int q = 0; q < AxQosLevels; q++) ctrl.qos_map[q] = QosW'(q / 4);
+    ctrl.bucket_rate = 8'd255;
+    ctrl.bucket_depth = 8'd255;
+    ctrl.rd_limit = 6'd63;
+    ctrl.wr_limit = 6'd63;
+    mix = '{p_write: 50, p_unmapped: 3, p_critical: 0, p_exclusive: 5, max_len: 15, id_count: 4,
+            dst_mask: 16'hFFFF, strobe_mode: 0};
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    run_test();
+    final_checks();
+    report();
+    if (errors == 0) $display("PASS tb_ini_ni %s", test_name);
+    else $display("FAIL %s: %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule

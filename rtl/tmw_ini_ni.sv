@@ -1,0 +1,472 @@
+// Initiator network interface: AXI4 slave port of one tile toward the fabric.
+module tmw_ini_ni
+  import tmw_pkg::*;
+  import tmw_ini_pkg::*;
+#(
+  parameter tmw_cfg_t Cfg  = TmwCfgDefault,
+  parameter tile_t    Tile = 0
+) (
+  input  logic                      clk_i,
+  // The reset also disables the assertions, which lint sees as a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic                      rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  input  logic [InstW-1:0]          instance_id_i,
+
+  // Fabric-side AXI, after the clock crossing
+  input  tmw_axi_pkg::ini128_req_t  axi_req_i,
+  output tmw_axi_pkg::ini128_rsp_t  axi_rsp_o,
+  input  logic                      ep_reset_i,
+
+  // Router local port
+  output flit_bus_t                 inj_o,
+  input  logic                      inj_ready_i,
+  input  logic [1:0]                inj_credit_i,
+  input  flit_bus_t                 ej_i,
+  output logic [1:0]                ej_credit_o,
+
+  input  dr_set_t                   dr_i,
+  input  logic                      local_dead_i,
+  input  logic                      restore_i,       // clears the path health bits
+  input  ni_ctrl_t                  ctrl_i,
+  output ni_events_t                events_o
+);
+
+  // Live sequence numbers must never alias within one lifetime
+  if ((1 << (SeqW - 1)) < WindowDepth + (1 << TimeoutW) - 1) begin : g_seq_width_check
+    $error("SeqW too small for the largest timeout");
+  end
+
+  // TICK
+  logic [TickW-1:0] tick_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tick_q <= '0;
+    else tick_q <= tick_q + 1'b1;
+  end
+
+  // ENDPOINT RESET
+  // Results of an endpoint in reset are dropped, and new requests wait until
+  // every slot is free again.
+  logic flush_q;
+  logic flush;
+  logic all_free;
+
+  assign flush = ep_reset_i || flush_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_q <= 1'b0;
+    else if (ep_reset_i) flush_q <= 1'b1;
+    else if (all_free) flush_q <= 1'b0;
+  end
+
+  // SIGNALS BETWEEN THE PARTS
+  logic                          rd_pick_valid;
+  logic [SlotW-1:0]              rd_pick;
+  logic                          wr_pick_valid;
+  logic [SlotW-1:0]              wr_pick;
+  logic                          rd_wants;
+  logic                          rd_valid;
+  piece_t                        rd_piece;
+  release_info_t                 rd_info;
+  logic                          rd_take;
+  logic                          rd_send;
+  logic                          rd_fail;
+  logic                          split_rd_error;
+  logic [1:0]                    split_rd_error_resp;
+  release_info_t                 split_rd_error_info;
+  logic                          wr_alloc;
+  piece_t                        wr_piece;
+  release_info_t                 wr_info;
+  logic                          wr_error;
+  logic [1:0]                    wr_error_resp;
+  wdata_order_t                  wr_order;
+  logic                          wr_order_ready;
+  logic                          split_decerr;
+  logic [AddrW-1:0]              split_decerr_addr;
+  logic                          filled;
+  logic [SlotW-1:0]              filled_slot;
+  logic [31:0]                   filled_crc;
+  logic                          filled_discard;
+  logic                          retain_write;
+  logic [RamAddrW-1:0]           retain_write_addr;
+  logic [RetainW-1:0]            retain_write_data;
+  logic                          retain_read;
+  logic [RamAddrW-1:0]           retain_read_addr;
+  logic [RetainW-1:0]            retain_read_data;
+  logic                          wr_cand_valid;
+  send_cand_t                    wr_cand;
+  logic                          wr_take;
+  logic                          rs_cand_valid;
+  send_cand_t                    rs_cand;
+  logic                          rs_take;
+  logic                          send_valid;
+  send_event_t                   send;
+  logic                          fail_valid;
+  logic [SlotW-1:0]              fail_slot;
+  logic                          noroute_valid;
+  logic [SlotW-1:0]              noroute_slot;
+  logic [1:0]                    noroute_plan;
+  logic                          fresh;
+  tile_t                         fresh_dst;
+  logic                          switch_alg;
+  alg_e                          switch_to;
+  logic                          reopen;
+  tile_t                         reopen_dst;
+  logic [SeqW-1:0]               reopen_seq;
+  logic [NumTiles-1:0][SeqW-1:0] next_seq;
+  logic [NumTiles-1:0][SeqW-1:0] oldest_live;
+  logic [NumTiles-1:0][SeqW-1:0] oldest_open;
+  logic [NumTiles-1:0]           span_ok;
+  alg_e [NumTiles-1:0]           cur_alg;
+  logic [NumTiles-1:0][1:0]      health;
+  logic [NumTiles-1:0][1:0]      health_set;
+  logic [NumTiles-1:0]           live_at;
+  logic [NumTiles-1:0]           open_at;
+  logic [NumTiles-1:0][1:0]      out_any;
+  logic                          rsp_valid;
+  rsp_offer_t                    rsp;
+  logic                          rsp_accept;
+  logic [RowW-1:0]               rsp_first_row;
+  logic [NumSlots-1:0]           done;
+  logic [NumSlots-1:0][1:0]      resp;
+  logic [NumSlots-1:0]           has_seq;
+  logic                          rd_release;
+  logic [SlotW-1:0]              rd_release_slot;
+  logic                          wr_release;
+  logic [SlotW-1:0]              wr_release_slot;
+  logic                          sender_busy;
+  logic [SlotW-1:0]              sender_slot;
+  logic                          qos_valid;
+  logic                          qos_write;
+  logic [2:0]                    qos_flits;
+  logic                          qos_allow;
+  logic                          qos_inject;
+  // The splitter maps AxQOS itself, because the AR and AW paths need it at once
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [QosW-1:0]               qos_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                          resend_event;
+  logic                          inject_slverr;
+  logic                          slots_timeout;
+  logic                          slots_slverr;
+  logic                          slots_nack;
+  logic                          slots_unreachable;
+  logic                          slots_stale;
+  logic                          slots_dup;
+  logic [SeqW-1:0]               slots_seq;
+  logic [AddrW-1:0]              slots_addr;
+  logic                          crc_drop;
+  logic                          ejected_drop;
+  logic                          rd_error;
+  logic [1:0]                    rd_error_resp;
+
+  // SPLIT
+  tmw_ini_split #(
+    .Cfg(Cfg)
+  ) u_split (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .accept_i        (!flush),
+    .flush_i         (flush),
+    .local_dead_i    (local_dead_i),
+    .ctrl_i          (ctrl_i),
+    .ar_i            (axi_req_i.ar),
+    .ar_valid_i      (axi_req_i.ar_valid),
+    .ar_ready_o      (axi_rsp_o.ar_ready),
+    .aw_i            (axi_req_i.aw),
+    .aw_valid_i      (axi_req_i.aw_valid),
+    .aw_ready_o      (axi_rsp_o.aw_ready),
+    .rd_pick_valid_i (rd_pick_valid),
+    .rd_pick_i       (rd_pick),
+    .wr_pick_valid_i (wr_pick_valid),
+    .wr_pick_i       (wr_pick),
+    .rd_wants_o      (rd_wants),
+    .rd_valid_o      (rd_valid),
+    .rd_piece_o      (rd_piece),
+    .rd_info_o       (rd_info),
+    .rd_take_i       (rd_take),
+    .rd_error_o      (split_rd_error),
+    .rd_error_resp_o (split_rd_error_resp),
+    .rd_error_info_o (split_rd_error_info),
+    .wr_alloc_o      (wr_alloc),
+    .wr_piece_o      (wr_piece),
+    .wr_info_o       (wr_info),
+    .wr_error_o      (wr_error),
+    .wr_error_resp_o (wr_error_resp),
+    .wr_order_o      (wr_order),
+    .wr_order_ready_i(wr_order_ready),
+    .decerr_o        (split_decerr),
+    .decerr_addr_o   (split_decerr_addr)
+  );
+
+  assign rd_error = split_rd_error || rd_fail;
+  assign rd_error_resp = split_rd_error ? split_rd_error_resp : RespSlvErr;
+
+  // WRITE DATA
+  tmw_ini_wdata u_wdata (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .flush_i         (flush),
+    .order_valid_i   (wr_alloc),
+    .order_i         (wr_order),
+    .order_ready_o   (wr_order_ready),
+    .w_i             (axi_req_i.w),
+    .w_valid_i       (axi_req_i.w_valid),
+    .w_ready_o       (axi_rsp_o.w_ready),
+    .ram_write_o     (retain_write),
+    .ram_addr_o      (retain_write_addr),
+    .ram_data_o      (retain_write_data),
+    .filled_o        (filled),
+    .filled_slot_o   (filled_slot),
+    .filled_crc_o    (filled_crc),
+    .filled_discard_o(filled_discard)
+  );
+
+  tmw_ram_1r1w #(
+    .Depth(RamDepth),
+    .Width(RetainW)
+  ) u_retain_ram (
+    .clk_i       (clk_i),
+    .write_i     (retain_write),
+    .write_addr_i(retain_write_addr),
+    .write_data_i(retain_write_data),
+    .read_i      (retain_read),
+    .read_addr_i (retain_read_addr),
+    .read_data_o (retain_read_data)
+  );
+
+  // SLOTS
+  tmw_ini_slots u_slots (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .tick_i           (tick_q),
+    .timeout_i        (ctrl_i.timeout),
+    .local_dead_i     (local_dead_i),
+    .flush_i          (flush),
+    .rd_wants_i       (rd_wants),
+    .rd_pick_valid_o  (rd_pick_valid),
+    .rd_pick_o        (rd_pick),
+    .wr_pick_valid_o  (wr_pick_valid),
+    .wr_pick_o        (wr_pick),
+    .all_free_o       (all_free),
+    .rd_alloc_i       (rd_send),
+    .rd_error_i       (rd_error),
+    .rd_error_resp_i  (rd_error_resp),
+    .rd_piece_i       (rd_piece),
+    .wr_alloc_i       (wr_alloc),
+    .wr_error_i       (wr_error),
+    .wr_error_resp_i  (wr_error_resp),
+    .wr_piece_i       (wr_piece),
+    .filled_i         (filled),
+    .filled_slot_i    (filled_slot),
+    .filled_crc_i     (filled_crc),
+    .filled_discard_i (filled_discard),
+    .wr_cand_valid_o  (wr_cand_valid),
+    .wr_cand_o        (wr_cand),
+    .wr_take_i        (wr_take),
+    .rs_cand_valid_o  (rs_cand_valid),
+    .rs_cand_o        (rs_cand),
+    .rs_take_i        (rs_take),
+    .send_valid_i     (send_valid),
+    .send_i           (send),
+    .fail_valid_i     (fail_valid),
+    .fail_slot_i      (fail_slot),
+    .noroute_valid_i  (noroute_valid),
+    .noroute_slot_i   (noroute_slot),
+    .noroute_plan_i   (noroute_plan),
+    .oldest_live_i    (oldest_live),
+    .oldest_open_i    (oldest_open),
+    .live_at_o        (live_at),
+    .open_at_o        (open_at),
+    .out_any_o        (out_any),
+    .health_set_o     (health_set),
+    .rsp_valid_i      (rsp_valid),
+    .rsp_i            (rsp),
+    .rsp_accept_o     (rsp_accept),
+    .rsp_first_row_o  (rsp_first_row),
+    .rd_release_i     (rd_release),
+    .rd_release_slot_i(rd_release_slot),
+    .wr_release_i     (wr_release),
+    .wr_release_slot_i(wr_release_slot),
+    .done_o           (done),
+    .resp_o           (resp),
+    .has_seq_o        (has_seq),
+    .timeout_o        (slots_timeout),
+    .slverr_o         (slots_slverr),
+    .nack_o           (slots_nack),
+    .unreachable_o    (slots_unreachable),
+    .stale_drop_o     (slots_stale),
+    .dup_drop_o       (slots_dup),
+    .event_seq_o      (slots_seq),
+    .event_addr_o     (slots_addr)
+  );
+
+  // DESTINATIONS
+  tmw_ini_dest u_dest (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .restore_i    (restore_i),
+    .fresh_i      (fresh),
+    .fresh_dst_i  (fresh_dst),
+    .switch_i     (switch_alg),
+    .switch_alg_i (switch_to),
+    .reopen_i     (reopen),
+    .reopen_dst_i (reopen_dst),
+    .reopen_seq_i (reopen_seq),
+    .live_at_i    (live_at),
+    .open_at_i    (open_at),
+    .health_set_i (health_set),
+    .next_seq_o   (next_seq),
+    .oldest_live_o(oldest_live),
+    .oldest_open_o(oldest_open),
+    .span_ok_o    (span_ok),
+    .cur_alg_o    (cur_alg),
+    .health_o     (health)
+  );
+
+  // QOS GATE
+  tmw_qos_reg u_qos (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .ctrl_i          (ctrl_i),
+    .axqos_i         (axi_req_i.ar.qos),
+    .level_o         (qos_level),
+    .req_valid_i     (qos_valid),
+    .req_write_i     (qos_write),
+    .req_flits_i     (qos_flits),
+    .allow_o         (qos_allow),
+    .inject_i        (qos_inject),
+    .complete_i      ((rd_release && has_seq[rd_release_slot]) || (wr_release && has_seq[wr_release_slot])),
+    .complete_write_i(wr_release)
+  );
+
+  // INJECTION
+  tmw_ini_inject #(
+    .Cfg (Cfg),
+    .Tile(Tile)
+  ) u_inject (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .tick_i         (tick_q),
+    .instance_id_i  (instance_id_i),
+    .dr_i           (dr_i),
+    .local_dead_i   (local_dead_i),
+    .rd_valid_i     (rd_valid),
+    .rd_piece_i     (rd_piece),
+    .rd_pick_valid_i(rd_pick_valid),
+    .rd_pick_i      (rd_pick),
+    .rd_take_o      (rd_take),
+    .rd_send_o      (rd_send),
+    .rd_fail_o      (rd_fail),
+    .wr_cand_valid_i(wr_cand_valid),
+    .wr_cand_i      (wr_cand),
+    .wr_take_o      (wr_take),
+    .rs_cand_valid_i(rs_cand_valid),
+    .rs_cand_i      (rs_cand),
+    .rs_take_o      (rs_take),
+    .next_seq_i     (next_seq),
+    .oldest_open_i  (oldest_open),
+    .span_ok_i      (span_ok),
+    .cur_alg_i      (cur_alg),
+    .health_i       (health),
+    .out_any_i      (out_any),
+    .qos_valid_o    (qos_valid),
+    .qos_write_o    (qos_write),
+    .qos_flits_o    (qos_flits),
+    .qos_allow_i    (qos_allow),
+    .qos_inject_o   (qos_inject),
+    .send_valid_o   (send_valid),
+    .send_o         (send),
+    .fail_valid_o   (fail_valid),
+    .fail_slot_o    (fail_slot),
+    .noroute_valid_o(noroute_valid),
+    .noroute_slot_o (noroute_slot),
+    .noroute_plan_o (noroute_plan),
+    .fresh_o        (fresh),
+    .fresh_dst_o    (fresh_dst),
+    .switch_o       (switch_alg),
+    .switch_alg_o   (switch_to),
+    .reopen_o       (reopen),
+    .reopen_dst_o   (reopen_dst),
+    .reopen_seq_o   (reopen_seq),
+    .resend_event_o (resend_event),
+    .slverr_event_o (inject_slverr),
+    .inj_o          (inj_o),
+    .inj_ready_i    (inj_ready_i),
+    .inj_credit_i   (inj_credit_i),
+    .ram_read_o     (retain_read),
+    .ram_addr_o     (retain_read_addr),
+    .ram_data_i     (retain_read_data),
+    .sender_busy_o  (sender_busy),
+    .sender_slot_o  (sender_slot)
+  );
+
+  // REORDER AND RELEASE
+  tmw_reorder #(
+    .Tile(Tile)
+  ) u_reorder (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .instance_id_i    (instance_id_i),
+    .flush_i          (flush),
+    .ej_i             (ej_i),
+    .ej_credit_o      (ej_credit_o),
+    .rsp_valid_o      (rsp_valid),
+    .rsp_o            (rsp),
+    .rsp_accept_i     (rsp_accept),
+    .rsp_first_row_i  (rsp_first_row),
+    .done_i           (done),
+    .resp_i           (resp),
+    .rd_append_i      (rd_send || rd_error),
+    .rd_append_slot_i (rd_pick),
+    .rd_append_info_i (split_rd_error ? split_rd_error_info : rd_info),
+    .wr_append_i      (wr_alloc),
+    .wr_append_slot_i (wr_pick),
+    .wr_append_info_i (wr_info),
+    .sender_busy_i    (sender_busy),
+    .sender_slot_i    (sender_slot),
+    .rd_release_o     (rd_release),
+    .rd_release_slot_o(rd_release_slot),
+    .wr_release_o     (wr_release),
+    .wr_release_slot_o(wr_release_slot),
+    .r_o              (axi_rsp_o.r),
+    .r_valid_o        (axi_rsp_o.r_valid),
+    .r_ready_i        (axi_req_i.r_ready),
+    .b_o              (axi_rsp_o.b),
+    .b_valid_o        (axi_rsp_o.b_valid),
+    .b_ready_i        (axi_req_i.b_ready),
+    .crc_drop_o       (crc_drop),
+    .ejected_drop_o   (ejected_drop)
+  );
+
+  // EVENTS
+  always_comb begin
+    events_o = '0;
+    events_o.timeout = slots_timeout;
+    events_o.resend = resend_event;
+    events_o.slverr = slots_slverr || inject_slverr
+        || (split_rd_error && split_rd_error_resp == RespSlvErr)
+        || (wr_alloc && wr_error && wr_error_resp == RespSlvErr);
+    events_o.decerr = split_decerr;
+    events_o.nack = slots_nack;
+    events_o.crc_drop = crc_drop;
+    events_o.stale_drop = slots_stale;
+    events_o.dup_drop = slots_dup;
+    events_o.unreachable = slots_unreachable || ejected_drop;
+    events_o.seq = slots_seq;
+    events_o.addr = split_decerr ? split_decerr_addr : slots_addr;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_no_accept_in_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    flush |-> !(axi_req_i.ar_valid && axi_rsp_o.ar_ready) && !(axi_req_i.aw_valid && axi_rsp_o.aw_ready));
+  a_no_response_in_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush |-> !axi_rsp_o.r_valid && !axi_rsp_o.b_valid);
+  a_read_slot_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_send && rd_error));
+`endif
+
+endmodule

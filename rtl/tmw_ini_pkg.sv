@@ -1,0 +1,121 @@
+// Types shared by the parts of the initiator network interface and the reorder unit.
+package tmw_ini_pkg;
+  import tmw_pkg::*;
+
+  // SIZES
+  localparam int unsigned RowW = $clog2(MaxDataFlits);  // data flit row inside a 64-byte window
+  localparam int unsigned RowCountW = $clog2(MaxDataFlits + 1);
+  localparam int unsigned RamDepth = NumSlots * MaxDataFlits;
+  localparam int unsigned RamAddrW = $clog2(RamDepth);
+  localparam int unsigned OffsetW = $clog2(PieceBytes);
+  localparam int unsigned BeatsW = 9;  // up to 256 beats of one AXI burst
+  localparam int unsigned RetainW = PayloadW + StrbW;
+
+  // AXI ENCODINGS
+  localparam logic [1:0] BurstFixed = 2'b00;
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam logic [1:0] BurstWrap = 2'b10;
+
+  // One request piece: the attributes a packet carries and the layout of its data flits
+  typedef struct packed {
+    tile_t           dst;
+    logic [IdW-1:0]  axi_id;
+    logic [AddrW-1:0] addr;
+    logic [7:0]      len;
+    logic [2:0]      size;
+    logic [1:0]      burst;      // BurstFixed or BurstIncr only
+    logic            lock;
+    logic [3:0]      cache;
+    logic [2:0]      prot;
+    logic [QosW-1:0] qos;
+    logic            critical;
+    logic            write;
+    logic [RowW-1:0] first_row;
+    logic [RowCountW-1:0] rows;  // data flits of the write request or of the read response
+  } piece_t;
+
+  // What the release needs to put one slot back on the AXI port
+  typedef struct packed {
+    logic [IdW-1:0]   axi_id;
+    logic [7:0]       beats_m1;
+    logic [OffsetW-1:0] offset;
+    logic [2:0]       size;
+    logic             fixed;
+    logic             last;      // last slot of its AXI burst
+  } release_info_t;
+
+  // Work order of the write data path, one per slot in AW order
+  typedef struct packed {
+    logic [SlotW-1:0]   slot;
+    logic [BeatsW-1:0]  beats;
+    logic [OffsetW-1:0] offset;
+    logic [2:0]         size;
+    logic               fixed;
+    logic               discard;    // error burst, beats are taken and dropped
+    logic               burst_last; // the burst's last beat belongs to this order
+  } wdata_order_t;
+
+  // Re-send kinds offered by the slot table
+  typedef struct packed {
+    logic              resend;   // after the first failure
+    logic              repeat_rd;  // younger read repeated after a re-executed one
+    logic [1:0]        early;    // early copies, index alg_e
+  } resend_kind_t;
+
+  // Candidate for a send out of the slot table: a held write or a re-send
+  typedef struct packed {
+    logic [SlotW-1:0] slot;
+    piece_t           piece;
+    logic [31:0]      data_crc;  // CRC register over the data flits from a zero start
+    logic [SeqW-1:0]  seq;
+    resend_kind_t     kind;
+    logic             attempt;
+    alg_e             last_alg;
+  } send_cand_t;
+
+  // Send event from the injection point to the slot table
+  typedef struct packed {
+    logic [SlotW-1:0] slot;
+    logic             fresh;
+    logic             early;     // re-send of early copies, the other copy keeps its state
+    logic [1:0]       plan;      // copies put out, index alg_e
+    logic             attempt;
+    logic             floor;     // move the acceptance floor to this send
+    logic [TickW-1:0] tick;
+    logic [SeqW-1:0]  seq;
+  } send_event_t;
+
+  // Response or NACK head offered by the reorder unit to the slot table
+  typedef struct packed {
+    head_t               head;
+    alg_e                copy_alg;  // algorithm of the request copy answered
+    logic [RowCountW-1:0] data_flits;
+  } rsp_offer_t;
+
+  // HELPERS
+  function automatic logic [StrbW-1:0] lane_mask(logic [3:0] offset, logic [2:0] size);
+    logic [StrbW-1:0] ones;
+    logic [3:0] aligned;
+    ones = StrbW'((32'd1 << (32'd1 << size)) - 32'd1);
+    aligned = offset & ~4'((32'd1 << size) - 32'd1);
+    return ones << aligned;
+  endfunction
+
+  function automatic logic [PayloadW-1:0] byte_mask(logic [StrbW-1:0] strb);
+    logic [PayloadW-1:0] mask;
+    for (int i = 0; i < StrbW; i++) mask[8*i+:8] = {8{strb[i]}};
+    return mask;
+  endfunction
+
+  function automatic logic [RamAddrW-1:0] ram_row(logic [SlotW-1:0] slot, logic [RowW-1:0] row);
+    return {slot, row};
+  endfunction
+
+  // Signed distance of two sequence numbers of one destination, both live
+  function automatic logic seq_before(logic [SeqW-1:0] a, logic [SeqW-1:0] b);
+    logic [SeqW-1:0] diff;
+    diff = a - b;
+    return diff[SeqW-1];
+  endfunction
+
+endpackage

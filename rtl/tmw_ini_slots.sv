@@ -1,0 +1,694 @@
+// Slot table of the initiator: life cycle of every piece, timers, failures, re-sends and response acceptance.
+module tmw_ini_slots
+  import tmw_pkg::*;
+  import tmw_ini_pkg::*;
+#(
+  parameter int unsigned WriteQueueDepth = NumSlots
+) (
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  logic [TickW-1:0]                  tick_i,
+  input  logic [TimeoutW-1:0]               timeout_i,
+  input  logic                              local_dead_i,
+  input  logic                              flush_i,
+
+  // Free slots
+  input  logic                              rd_wants_i,
+  output logic                              rd_pick_valid_o,
+  output logic [SlotW-1:0]                  rd_pick_o,
+  output logic                              wr_pick_valid_o,
+  output logic [SlotW-1:0]                  wr_pick_o,
+  output logic                              all_free_o,
+
+  // Allocation
+  input  logic                              rd_alloc_i,       // fresh read sent from rd_pick
+  input  logic                              rd_error_i,       // read ended at once on rd_pick
+  input  logic [1:0]                        rd_error_resp_i,
+  input  piece_t                            rd_piece_i,
+  input  logic                              wr_alloc_i,
+  input  logic                              wr_error_i,
+  input  logic [1:0]                        wr_error_resp_i,
+  input  piece_t                            wr_piece_i,
+  input  logic                              filled_i,
+  input  logic [SlotW-1:0]                  filled_slot_i,
+  input  logic [31:0]                       filled_crc_i,
+  input  logic                              filled_discard_i,
+
+  // Send candidates
+  output logic                              wr_cand_valid_o,
+  output send_cand_t                        wr_cand_o,
+  input  logic                              wr_take_i,
+  output logic                              rs_cand_valid_o,
+  output send_cand_t                        rs_cand_o,
+  input  logic                              rs_take_i,
+
+  // Outcomes at the injection point
+  input  logic                              send_valid_i,
+  input  send_event_t                       send_i,
+  input  logic                              fail_valid_i,     // held write without any route
+  input  logic [SlotW-1:0]                  fail_slot_i,
+  input  logic                              noroute_valid_i,  // re-send without a route
+  input  logic [SlotW-1:0]                  noroute_slot_i,
+  input  logic [1:0]                        noroute_plan_i,
+
+  // Destination bookkeeping
+  input  logic [NumTiles-1:0][SeqW-1:0]     oldest_live_i,
+  input  logic [NumTiles-1:0][SeqW-1:0]     oldest_open_i,
+  output logic [NumTiles-1:0]               live_at_o,
+  output logic [NumTiles-1:0]               open_at_o,
+  output logic [NumTiles-1:0][1:0]          out_any_o,
+  output logic [NumTiles-1:0][1:0]          health_set_o,
+
+  // Responses and NACKs from the reorder unit
+  input  logic                              rsp_valid_i,
+  input  rsp_offer_t                        rsp_i,
+  output logic                              rsp_accept_o,
+  output logic [RowW-1:0]                   rsp_first_row_o,
+
+  // Release in AXI ID order
+  input  logic                              rd_release_i,
+  input  logic [SlotW-1:0]                  rd_release_slot_i,
+  input  logic                              wr_release_i,
+  input  logic [SlotW-1:0]                  wr_release_slot_i,
+  output logic [NumSlots-1:0]               done_o,
+  output logic [NumSlots-1:0][1:0]          resp_o,
+  output logic [NumSlots-1:0]               has_seq_o,
+
+  // Events
+  output logic                              timeout_o,
+  output logic                              slverr_o,
+  output logic                              nack_o,
+  output logic                              unreachable_o,
+  output logic                              stale_drop_o,
+  output logic                              dup_drop_o,
+  output logic [SeqW-1:0]                   event_seq_o,
+  output logic [AddrW-1:0]                  event_addr_o
+);
+
+  localparam int unsigned QueuePtrW = $clog2(WriteQueueDepth);
+  localparam int unsigned NearW = BaseW + 1;  // live sequence numbers of one destination differ by less than 32
+
+  typedef enum logic [2:0] {
+    SlotFree = 3'd0,
+    SlotFill = 3'd1,  // write data arriving
+    SlotHeld = 3'd2,  // complete, waiting at the injection point
+    SlotWait = 3'd3,
+    SlotDone = 3'd4
+  } slot_state_e;
+
+  typedef enum logic [1:0] {
+    CopyIdle  = 2'd0,
+    CopyOut   = 2'd1,
+    CopyEarly = 2'd2
+  } copy_e;
+
+  typedef struct packed {
+    slot_state_e      state;
+    copy_e [1:0]      copy;       // index alg_e
+    logic             failed;
+    logic             attempt;
+    alg_e             last_alg;
+    logic             resend;
+    logic             repeat_rd;
+    logic             has_seq;
+    logic             data;       // the result is an accepted response
+    logic             error;      // a filling write ends in an error result
+    logic [1:0]       resp;
+    logic [TickW-1:0] tick;       // latest send
+    logic [TickW-1:0] floor;      // oldest send whose response is accepted
+    logic [SeqW-1:0]  seq;
+  } slot_t;
+
+  // STATE
+  slot_t  [NumSlots-1:0] slot_q;
+  slot_t  [NumSlots-1:0] slot_d;
+  piece_t [NumSlots-1:0] piece_q;
+  logic   [NumSlots-1:0][31:0] crc_q;
+
+  function automatic logic copies_live(copy_e [1:0] copy);
+    return copy[0] != CopyIdle || copy[1] != CopyIdle;
+  endfunction
+
+  function automatic logic copies_out(copy_e [1:0] copy);
+    return copy[0] == CopyOut || copy[1] == CopyOut;
+  endfunction
+
+  // First failure asks for a resend, the second one ends the slot
+  function automatic slot_t fail(slot_t s);
+    slot_t n = s;
+    n.copy = {CopyIdle, CopyIdle};
+    if (!s.failed) begin
+      n.failed = 1'b1;
+      n.resend = 1'b1;
+    end else begin
+      n.state = SlotDone;
+      n.resp = RespSlvErr;
+      n.data = 1'b0;
+      n.resend = 1'b0;
+      n.repeat_rd = 1'b0;
+    end
+    return n;
+  endfunction
+
+  // The event's slot field has already selected the slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic slot_t apply_send(slot_t s, send_event_t e);
+  /* verilator lint_on UNUSEDSIGNAL */
+    slot_t n = s;
+    n.state = SlotWait;
+    n.tick = e.tick;
+    n.attempt = e.attempt;
+    if (e.fresh) begin
+      n.seq = e.seq;
+      n.has_seq = 1'b1;
+      n.failed = 1'b0;
+      n.data = 1'b0;
+      n.floor = e.tick;
+    end
+    if (e.floor) n.floor = e.tick;
+    for (int a = 0; a < 2; a++) begin
+      if (e.plan[a]) n.copy[a] = CopyOut;
+      else if (!e.early) n.copy[a] = CopyIdle;
+    end
+    if (!e.early) begin
+      n.resend = 1'b0;
+      n.repeat_rd = 1'b0;
+    end
+    if (e.plan == 2'b01) n.last_alg = AlgXy;
+    if (e.plan == 2'b10) n.last_alg = AlgYx;
+    return n;
+  endfunction
+
+  function automatic slot_t mark_repeat(slot_t s, logic [TickW-1:0] now);
+    slot_t n = s;
+    n.state = SlotWait;
+    n.repeat_rd = 1'b1;
+    n.copy = {CopyIdle, CopyIdle};
+    n.floor = now;
+    n.data = 1'b0;
+    return n;
+  endfunction
+
+  // FREE SLOTS
+  logic [NumSlots-1:0] free;
+  logic [SlotW-1:0]    low_free;
+  logic [SlotW-1:0]    high_free;
+
+  always_comb begin
+    low_free = '0;
+    high_free = '0;
+    for (int s = NumSlots - 1; s >= 0; s--) begin
+      free[s] = slot_q[s].state == SlotFree;
+      if (free[s]) low_free = SlotW'(s);
+    end
+    for (int s = 0; s < NumSlots; s++) begin
+      if (free[s]) high_free = SlotW'(s);
+    end
+  end
+
+  // Writes take the highest free slot, reads the lowest. With one slot left a
+  // waiting read has it, so reads never starve behind write data.
+  assign rd_pick_valid_o = |free;
+  assign rd_pick_o = low_free;
+  assign wr_pick_valid_o = |free && (low_free != high_free || !rd_wants_i);
+  assign wr_pick_o = high_free;
+  assign all_free_o = &free;
+
+  // RESPONSE ACCEPTANCE
+  // Only some fields of the addressed slot take part in the check
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_t           rsp_slot;
+  piece_t          rsp_piece;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SlotW-1:0] rsp_tag;
+  logic            rsp_match;
+  logic            rsp_young;
+  logic            rsp_above_floor;
+  logic            rsp_is_nack;
+  logic            rsp_kind_ok;
+  logic            rsp_flits_ok;
+  logic            nack_take;
+  logic [TickW-1:0] rsp_age;
+  logic [TickW-1:0] floor_diff;
+
+  assign rsp_tag = rsp_i.head.tag;
+  assign rsp_slot = slot_q[rsp_tag];
+  assign rsp_piece = piece_q[rsp_tag];
+  assign rsp_match = rsp_slot.state == SlotWait && rsp_slot.has_seq && rsp_i.head.seq == rsp_slot.seq
+      && rsp_i.head.src == rsp_piece.dst;
+  assign rsp_age = tick_i - rsp_i.head.send_tick;
+  assign rsp_young = rsp_age < TickW'(timeout_i);
+  assign floor_diff = rsp_i.head.send_tick - rsp_slot.floor;
+  assign rsp_above_floor = !floor_diff[TickW-1];
+  assign rsp_is_nack = rsp_i.head.opcode == OpNack;
+  assign rsp_kind_ok = rsp_i.head.opcode == (rsp_piece.write ? OpWriteRsp : OpReadRsp);
+  assign rsp_flits_ok = rsp_piece.write ? rsp_i.data_flits == '0
+      : rsp_i.data_flits == rsp_piece.rows || (rsp_i.data_flits == '0 && rsp_i.head.status[1]);
+  assign rsp_accept_o = rsp_valid_i && !rsp_is_nack && rsp_kind_ok && rsp_match && rsp_young
+      && rsp_above_floor && rsp_flits_ok;
+  assign nack_take = rsp_valid_i && rsp_is_nack && rsp_match && rsp_young
+      && rsp_slot.copy[rsp_i.copy_alg] == CopyOut && rsp_i.head.send_tick == rsp_slot.tick;
+  assign rsp_first_row_o = rsp_piece.first_row;
+
+  // A re-executed read sends every younger read of its ID to its target round again
+  logic                reexec;
+  logic [NumSlots-1:0] repeat_mark;
+  logic [NearW-1:0]    near_diff[NumSlots];
+
+  assign reexec = rsp_accept_o && !rsp_piece.write && rsp_i.head.attempt;
+
+  always_comb begin
+    for (int t = 0; t < NumSlots; t++) begin
+      near_diff[t] = NearW'(rsp_slot.seq) - NearW'(slot_q[t].seq);
+      repeat_mark[t] = reexec && SlotW'(t) != rsp_tag && !piece_q[t].write && slot_q[t].has_seq
+          && piece_q[t].axi_id == rsp_piece.axi_id && piece_q[t].dst == rsp_piece.dst
+          && near_diff[t][NearW-1]
+          && (slot_q[t].state == SlotWait || (slot_q[t].state == SlotDone && slot_q[t].data));
+    end
+  end
+
+  // TIMEOUT SWEEP
+  // One slot is checked a cycle. A timeout is seen up to NumSlots cycles late,
+  // which is on the safe side of the lifetime.
+  logic [SlotW-1:0] sweep_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_t            sweep_slot;  // state, copies, tick, algorithm and seq are read
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [TickW-1:0] sweep_age;
+  logic             timeout_fire;
+
+  assign sweep_slot = slot_q[sweep_q];
+  assign sweep_age = tick_i - sweep_slot.tick;
+  assign timeout_fire = sweep_slot.state == SlotWait && copies_out(sweep_slot.copy)
+      && sweep_age >= TickW'(timeout_i) && !local_dead_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) sweep_q <= '0;
+    else sweep_q <= sweep_q + 1'b1;
+  end
+
+  // NEXT STATE
+  logic [NumSlots-1:0] slverr_set;
+  logic                fill_held;
+
+  always_comb begin
+    slverr_set = '0;
+    fill_held = 1'b0;
+    for (int s = 0; s < NumSlots; s++) begin
+      logic e_rd_alloc;
+      logic e_rd_error;
+      logic e_wr_alloc;
+      logic e_fill;
+      logic e_send;
+      logic e_fail;
+      logic e_noroute;
+      logic e_accept;
+      logic e_nack;
+      logic e_timeout;
+      logic e_release;
+      slot_t n;
+
+      e_rd_alloc = rd_alloc_i && rd_pick_o == SlotW'(s);
+      e_rd_error = rd_error_i && rd_pick_o == SlotW'(s);
+      e_wr_alloc = wr_alloc_i && wr_pick_o == SlotW'(s);
+      e_fill = filled_i && filled_slot_i == SlotW'(s);
+      e_send = send_valid_i && send_i.slot == SlotW'(s);
+      e_fail = fail_valid_i && fail_slot_i == SlotW'(s);
+      e_noroute = noroute_valid_i && noroute_slot_i == SlotW'(s);
+      e_accept = rsp_accept_o && rsp_tag == SlotW'(s);
+      e_nack = nack_take && rsp_tag == SlotW'(s);
+      e_timeout = timeout_fire && sweep_q == SlotW'(s);
+      e_release = (rd_release_i && rd_release_slot_i == SlotW'(s))
+          || (wr_release_i && wr_release_slot_i == SlotW'(s));
+      n = slot_q[s];
+
+      unique case (slot_q[s].state)
+        SlotFree: begin
+          n.has_seq = 1'b0;
+          n.data = 1'b0;
+          n.failed = 1'b0;
+          n.resend = 1'b0;
+          n.repeat_rd = 1'b0;
+          n.copy = {CopyIdle, CopyIdle};
+          if (e_rd_alloc && e_send) begin
+            n = apply_send(n, send_i);
+          end else if (e_rd_error) begin
+            n.state = SlotDone;
+            n.resp = rd_error_resp_i;
+          end else if (e_wr_alloc) begin
+            n.state = SlotFill;
+            n.error = wr_error_i;
+            n.resp = wr_error_i ? wr_error_resp_i : RespOkay;
+          end
+        end
+
+        SlotFill: begin
+          if (local_dead_i && !n.error) begin
+            n.error = 1'b1;
+            n.resp = RespSlvErr;
+            slverr_set[s] = 1'b1;
+          end
+          if (flush_i) begin
+            n.state = SlotDone;
+            n.resp = RespSlvErr;
+          end else if (e_fill) begin
+            if (n.error || filled_discard_i) begin
+              n.state = SlotDone;
+            end else begin
+              n.state = SlotHeld;
+              fill_held = 1'b1;
+            end
+          end
+        end
+
+        SlotHeld: begin
+          if (flush_i || local_dead_i || e_fail) begin
+            n.state = SlotDone;
+            n.resp = RespSlvErr;
+            slverr_set[s] = !flush_i;
+          end else if (e_send) begin
+            n = apply_send(n, send_i);
+          end
+        end
+
+        SlotWait: begin
+          if (local_dead_i) begin
+            n.state = SlotDone;
+            n.resp = RespSlvErr;
+            n.data = 1'b0;
+            n.copy = {CopyIdle, CopyIdle};
+            n.resend = 1'b0;
+            n.repeat_rd = 1'b0;
+            slverr_set[s] = 1'b1;
+          end else if (e_accept) begin
+            n.state = SlotDone;
+            n.resp = rsp_i.head.status;
+            n.data = 1'b1;
+            n.copy = {CopyIdle, CopyIdle};
+            n.resend = 1'b0;
+            n.repeat_rd = 1'b0;
+          end else begin
+            if (e_send) begin
+              n = apply_send(n, send_i);
+            end else if (e_nack) begin
+              n.copy[rsp_i.copy_alg] = (rsp_i.head.status == NackEarly) ? CopyEarly : CopyIdle;
+              if (rsp_i.head.status != NackEarly && !copies_live(n.copy)) n = fail(n);
+            end else if (e_timeout) begin
+              n = fail(n);
+            end else if (e_noroute) begin
+              for (int a = 0; a < 2; a++) begin
+                if (noroute_plan_i[a]) n.copy[a] = CopyIdle;
+              end
+              if (!copies_out(n.copy) && n.copy[0] != CopyEarly && n.copy[1] != CopyEarly) n = fail(n);
+            end
+            if (repeat_mark[s]) n = mark_repeat(n, tick_i);
+            slverr_set[s] = n.state == SlotDone;
+          end
+        end
+
+        SlotDone: begin
+          if (e_release) begin
+            n.state = SlotFree;
+            n.has_seq = 1'b0;
+          end else if (repeat_mark[s]) begin
+            n = mark_repeat(n, tick_i);
+          end
+        end
+
+        default: n.state = SlotFree;
+      endcase
+      slot_d[s] = n;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NumSlots; s++) slot_q[s] <= '0;
+    end else begin
+      slot_q <= slot_d;
+    end
+  end
+
+  // Attributes and data CRC are written once per piece and need no reset
+  always_ff @(posedge clk_i) begin
+    if ((rd_alloc_i || rd_error_i) && rd_pick_valid_o) piece_q[rd_pick_o] <= rd_piece_i;
+    if (wr_alloc_i) piece_q[wr_pick_o] <= wr_piece_i;
+    if (filled_i) crc_q[filled_slot_i] <= filled_crc_i;
+  end
+
+  // DESTINATION VIEWS
+  always_comb begin
+    live_at_o = '0;
+    open_at_o = '0;
+    out_any_o = '0;
+    health_set_o = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      for (int d = 0; d < NumTiles; d++) begin
+        if (piece_q[s].dst == tile_t'(d) && slot_q[s].has_seq) begin
+          if ((slot_q[s].state == SlotWait || slot_q[s].state == SlotDone)
+              && slot_q[s].seq[BaseW-1:0] == oldest_live_i[d][BaseW-1:0]) begin
+            live_at_o[d] = 1'b1;
+          end
+          if (slot_q[s].state == SlotWait && !slot_q[s].repeat_rd
+              && slot_q[s].seq[BaseW-1:0] == oldest_open_i[d][BaseW-1:0]) begin
+            open_at_o[d] = 1'b1;
+          end
+          if (slot_q[s].state == SlotWait) begin
+            out_any_o[d][0] |= slot_q[s].copy[0] == CopyOut;
+            out_any_o[d][1] |= slot_q[s].copy[1] == CopyOut;
+          end
+        end
+      end
+    end
+    if (timeout_fire && !piece_q[sweep_q].critical) begin
+      health_set_o[piece_q[sweep_q].dst][sweep_slot.last_alg] = 1'b1;
+    end
+    if (nack_take && rsp_i.head.status == NackUnreachable) begin
+      health_set_o[rsp_piece.dst][rsp_i.copy_alg] = 1'b1;
+    end
+  end
+
+  // WRITE QUEUE
+  // Writes leave in AW order. Slots that were ended while held stay in the
+  // queue and are skipped when they reach its head.
+  logic [WriteQueueDepth-1:0][SlotW-1:0] queue_q;
+  logic [QueuePtrW-1:0]                  queue_head_q;
+  logic [QueuePtrW-1:0]                  queue_tail_q;
+  logic [QueuePtrW:0]                    queue_count_q;
+  logic                                  queue_pop;
+  logic                                  wr_cand_q;
+  logic [SlotW-1:0]                      wr_cand_slot_q;
+  logic                                  wr_cand_load;
+  logic                                  queue_clear;
+
+  assign queue_clear = flush_i || local_dead_i;
+  assign wr_cand_load = queue_count_q != '0 && (!wr_cand_q || wr_take_i || !wr_cand_valid_o);
+  assign queue_pop = wr_cand_load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_head_q <= '0;
+      queue_tail_q <= '0;
+      queue_count_q <= '0;
+      wr_cand_q <= 1'b0;
+      wr_cand_slot_q <= '0;
+    end else if (queue_clear) begin
+      queue_head_q <= '0;
+      queue_tail_q <= '0;
+      queue_count_q <= '0;
+      wr_cand_q <= 1'b0;
+    end else begin
+      if (fill_held) queue_tail_q <= queue_tail_q + 1'b1;
+      if (queue_pop) queue_head_q <= queue_head_q + 1'b1;
+      queue_count_q <= queue_count_q + (QueuePtrW + 1)'(fill_held) - (QueuePtrW + 1)'(queue_pop);
+      if (wr_cand_load) begin
+        wr_cand_q <= 1'b1;
+        wr_cand_slot_q <= queue_q[queue_head_q];
+      end else if (wr_take_i || !wr_cand_valid_o) begin
+        wr_cand_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_held) queue_q[queue_tail_q] <= filled_slot_i;
+  end
+
+  assign wr_cand_valid_o = wr_cand_q && slot_q[wr_cand_slot_q].state == SlotHeld;
+  always_comb begin
+    wr_cand_o = '0;
+    wr_cand_o.slot = wr_cand_slot_q;
+    wr_cand_o.piece = piece_q[wr_cand_slot_q];
+    wr_cand_o.data_crc = crc_q[wr_cand_slot_q];
+    wr_cand_o.last_alg = AlgXy;
+  end
+
+  // RE-SEND SCHEDULER
+  // Stage one picks a destination with work, stage two its oldest slot by
+  // sequence number, so re-sends to one destination leave in sequence order.
+  logic [NumSlots-1:0]     need;
+  resend_kind_t [NumSlots-1:0] kind_now;
+  logic [NumTiles-1:0]     need_dst;
+  tile_t                   dst_pick;
+  logic                    dst_pick_valid;
+  tile_t                   dst_sel_q;
+  logic                    dst_sel_valid_q;
+  tile_t                   dst_last_q;
+
+  always_comb begin
+    need_dst = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      kind_now[s].resend = slot_q[s].resend;
+      kind_now[s].repeat_rd = slot_q[s].repeat_rd;
+      kind_now[s].early[0] = slot_q[s].copy[0] == CopyEarly;
+      kind_now[s].early[1] = slot_q[s].copy[1] == CopyEarly;
+      need[s] = slot_q[s].state == SlotWait && kind_now[s] != '0;
+      if (need[s]) need_dst[piece_q[s].dst] = 1'b1;
+    end
+  end
+
+  // Round robin over destinations, starting after the last one served
+  always_comb begin
+    dst_pick = '0;
+    dst_pick_valid = 1'b0;
+    for (int i = NumTiles; i >= 1; i--) begin
+      tile_t d;
+      d = dst_last_q + tile_t'(i);
+      if (need_dst[d]) begin
+        dst_pick = d;
+        dst_pick_valid = 1'b1;
+      end
+    end
+  end
+
+  logic [NumSlots-1:0]            cand_in_dst;
+  logic [NumSlots-1:0][BaseW-1:0] cand_rel;
+  logic [WindowDepth-1:0]         rel_used;
+  logic [BaseW-1:0]               rel_first;
+  logic [SlotW-1:0]               cand_pick;
+  logic                           cand_found;
+  logic                           cand_eligible;
+  logic                           rs_cand_q;
+  logic                           rs_cand_live;
+  logic                           rs_cand_load;
+  logic [BaseW-1:0]               dst_live;
+  logic [SeqW-1:0]                dst_open;
+
+  assign dst_live = oldest_live_i[dst_sel_q][BaseW-1:0];
+  assign dst_open = oldest_open_i[dst_sel_q];
+
+  always_comb begin
+    rel_used = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      cand_in_dst[s] = dst_sel_valid_q && need[s] && piece_q[s].dst == dst_sel_q;
+      cand_rel[s] = slot_q[s].seq[BaseW-1:0] - dst_live;
+      if (cand_in_dst[s]) rel_used[cand_rel[s]] = 1'b1;
+    end
+    rel_first = '0;
+    for (int i = WindowDepth - 1; i >= 0; i--) begin
+      if (rel_used[i]) rel_first = BaseW'(i);
+    end
+    cand_pick = '0;
+    cand_found = 1'b0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (cand_in_dst[s] && cand_rel[s] == rel_first) begin
+        cand_pick = SlotW'(s);
+        cand_found = 1'b1;
+      end
+    end
+  end
+
+  // An early copy goes again only once its sequence number is the oldest open one
+  assign cand_eligible = cand_found && (slot_q[cand_pick].resend || slot_q[cand_pick].repeat_rd
+      || slot_q[cand_pick].seq == dst_open);
+  assign rs_cand_live = rs_cand_q && need[rs_cand_o.slot] && kind_now[rs_cand_o.slot] == rs_cand_o.kind;
+  assign rs_cand_valid_o = rs_cand_live;
+  assign rs_cand_load = cand_eligible && !rs_take_i && !rs_cand_live;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dst_sel_q <= '0;
+      dst_sel_valid_q <= 1'b0;
+      dst_last_q <= '0;
+      rs_cand_q <= 1'b0;
+      rs_cand_o <= '0;
+    end else if (flush_i || local_dead_i) begin
+      dst_sel_valid_q <= 1'b0;
+      rs_cand_q <= 1'b0;
+    end else begin
+      dst_sel_valid_q <= dst_pick_valid && !rs_cand_load;
+      if (dst_pick_valid && !rs_cand_load) dst_sel_q <= dst_pick;
+      if (rs_cand_load) begin
+        dst_last_q <= dst_sel_q;
+        rs_cand_q <= 1'b1;
+        rs_cand_o.slot <= cand_pick;
+        rs_cand_o.piece <= piece_q[cand_pick];
+        rs_cand_o.data_crc <= crc_q[cand_pick];
+        rs_cand_o.seq <= slot_q[cand_pick].seq;
+        rs_cand_o.kind <= kind_now[cand_pick];
+        rs_cand_o.attempt <= slot_q[cand_pick].attempt;
+        rs_cand_o.last_alg <= slot_q[cand_pick].last_alg;
+      end else if (rs_take_i || !rs_cand_live) begin
+        rs_cand_q <= 1'b0;
+      end
+    end
+  end
+
+  // RESULTS
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      done_o[s] = slot_q[s].state == SlotDone;
+      resp_o[s] = slot_q[s].resp;
+      has_seq_o[s] = slot_q[s].has_seq;
+    end
+  end
+
+  // EVENTS
+  assign timeout_o = timeout_fire;
+  assign slverr_o = |slverr_set;
+  assign nack_o = nack_take;
+  assign unreachable_o = nack_take && rsp_i.head.status == NackUnreachable;
+  assign stale_drop_o = rsp_valid_i && !rsp_accept_o && !nack_take && (!rsp_young || !rsp_above_floor);
+  assign dup_drop_o = rsp_valid_i && !rsp_accept_o && !nack_take && rsp_young && rsp_above_floor;
+  assign event_seq_o = timeout_fire ? sweep_slot.seq : rsp_i.head.seq;
+  assign event_addr_o = timeout_fire ? piece_q[sweep_q].addr : rsp_piece.addr;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot_checks
+    // A slot is owned by one piece at a time
+    a_alloc_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (rd_alloc_i || rd_error_i) && rd_pick_o == SlotW'(s) |-> slot_q[s].state == SlotFree);
+    a_wr_alloc_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_alloc_i && wr_pick_o == SlotW'(s) |-> slot_q[s].state == SlotFree);
+    a_release_done :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (rd_release_i && rd_release_slot_i == SlotW'(s)) || (wr_release_i && wr_release_slot_i == SlotW'(s))
+      |-> slot_q[s].state == SlotDone);
+    a_fill_owner :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      filled_i && filled_slot_i == SlotW'(s) |-> slot_q[s].state == SlotFill);
+    a_send_owner :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      send_valid_i && send_i.slot == SlotW'(s) && !send_i.fresh |-> slot_q[s].state inside {SlotWait});
+    a_copies_only_waiting :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_q[s].state != SlotWait |-> !copies_live(slot_q[s].copy));
+  end
+  a_one_release_each :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_release_i && wr_release_i |-> rd_release_slot_i != wr_release_slot_i);
+  a_queue_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    queue_count_q <= (QueuePtrW + 1)'(WriteQueueDepth));
+  a_take_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (wr_take_i |-> wr_cand_valid_o) and (rs_take_i |-> rs_cand_valid_o));
+  a_rd_alloc_sends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_alloc_i |-> send_valid_i && send_i.fresh && send_i.slot == rd_pick_o && rd_pick_valid_o);
+`endif
+
+endmodule

@@ -1,0 +1,423 @@
+// Per-ID slot lists and the release of finished slots onto the AXI R and B channels in ID order.
+module tmw_reorder_release
+  import tmw_pkg::*;
+  import tmw_ini_pkg::*;
+#(
+  parameter int unsigned RFifoDepth = 3,
+  parameter int unsigned BFifoDepth = 2
+) (
+  input  logic                       clk_i,
+  input  logic                       rst_ni,
+  input  logic                       flush_i,        // endpoint in reset: results are dropped
+
+  // Appends in allocation order
+  input  logic                       rd_append_i,
+  input  logic [SlotW-1:0]           rd_append_slot_i,
+  input  release_info_t              rd_append_info_i,
+  input  logic                       wr_append_i,
+  input  logic [SlotW-1:0]           wr_append_slot_i,
+  input  release_info_t              wr_append_info_i,
+
+  // Slot results
+  input  logic [NumSlots-1:0]        done_i,
+  input  logic [NumSlots-1:0][1:0]   resp_i,
+  input  logic [NumSlots-1:0]        filling_i,
+  input  logic [NumSlots-1:0]        data_valid_i,
+  input  logic                       sender_busy_i,
+  input  logic [SlotW-1:0]           sender_slot_i,
+
+  output logic                       rd_release_o,
+  output logic [SlotW-1:0]           rd_release_slot_o,
+  output logic                       wr_release_o,
+  output logic [SlotW-1:0]           wr_release_slot_o,
+
+  // Response RAM read port
+  output logic                       ram_read_o,
+  output logic [RamAddrW-1:0]        ram_addr_o,
+  input  logic [PayloadW-1:0]        ram_data_i,
+
+  // AXI
+  output tmw_axi_pkg::ini128_r_t     r_o,
+  output logic                       r_valid_o,
+  input  logic                       r_ready_i,
+  output tmw_axi_pkg::ini128_b_t     b_o,
+  output logic                       b_valid_o,
+  input  logic                       b_ready_i
+);
+
+  localparam int unsigned NumIds = 1 << IdW;
+  localparam int unsigned RPtrW = $clog2(RFifoDepth);
+  localparam int unsigned BPtrW = $clog2(BFifoDepth);
+
+  // SLOT LISTS
+  release_info_t [NumSlots-1:0]          info_q;
+  logic          [NumSlots-1:0][SlotW-1:0] next_q;
+  logic          [NumIds-1:0][SlotW-1:0] rd_head_q;
+  logic          [NumIds-1:0][SlotW-1:0] rd_tail_q;
+  logic          [NumIds-1:0]            rd_busy_q;     // list not empty
+  logic          [NumIds-1:0][SlotW-1:0] wr_head_q;
+  logic          [NumIds-1:0][SlotW-1:0] wr_tail_q;
+  logic          [NumIds-1:0]            wr_busy_q;
+  logic                                  rd_pop;
+  logic          [IdW-1:0]               rd_pop_id;
+  logic                                  wr_pop;
+  logic          [IdW-1:0]               wr_pop_id;
+  logic          [IdW-1:0]               rd_append_id;
+  logic          [IdW-1:0]               wr_append_id;
+
+  assign rd_append_id = rd_append_info_i.axi_id;
+  assign wr_append_id = wr_append_info_i.axi_id;
+
+  always_ff @(posedge clk_i) begin
+    if (rd_append_i) begin
+      info_q[rd_append_slot_i] <= rd_append_info_i;
+      if (rd_busy_q[rd_append_id]) next_q[rd_tail_q[rd_append_id]] <= rd_append_slot_i;
+    end
+    if (wr_append_i) begin
+      info_q[wr_append_slot_i] <= wr_append_info_i;
+      if (wr_busy_q[wr_append_id]) next_q[wr_tail_q[wr_append_id]] <= wr_append_slot_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_head_q <= '0;
+      rd_tail_q <= '0;
+      rd_busy_q <= '0;
+      wr_head_q <= '0;
+      wr_tail_q <= '0;
+      wr_busy_q <= '0;
+    end else begin
+      for (int i = 0; i < NumIds; i++) begin
+        logic rd_single;
+        logic wr_single;
+        rd_single = rd_head_q[i] == rd_tail_q[i];
+        wr_single = wr_head_q[i] == wr_tail_q[i];
+
+        // Read lists
+        if (rd_pop && rd_pop_id == IdW'(i)) begin
+          if (rd_single) begin
+            rd_busy_q[i] <= rd_append_i && rd_append_id == IdW'(i);
+            rd_head_q[i] <= rd_append_slot_i;
+          end else begin
+            rd_head_q[i] <= next_q[rd_head_q[i]];
+          end
+        end else if (rd_append_i && rd_append_id == IdW'(i) && !rd_busy_q[i]) begin
+          rd_busy_q[i] <= 1'b1;
+          rd_head_q[i] <= rd_append_slot_i;
+        end
+        if (rd_append_i && rd_append_id == IdW'(i)) rd_tail_q[i] <= rd_append_slot_i;
+
+        // Write lists
+        if (wr_pop && wr_pop_id == IdW'(i)) begin
+          if (wr_single) begin
+            wr_busy_q[i] <= wr_append_i && wr_append_id == IdW'(i);
+            wr_head_q[i] <= wr_append_slot_i;
+          end else begin
+            wr_head_q[i] <= next_q[wr_head_q[i]];
+          end
+        end else if (wr_append_i && wr_append_id == IdW'(i) && !wr_busy_q[i]) begin
+          wr_busy_q[i] <= 1'b1;
+          wr_head_q[i] <= wr_append_slot_i;
+        end
+        if (wr_append_i && wr_append_id == IdW'(i)) wr_tail_q[i] <= wr_append_slot_i;
+      end
+    end
+  end
+
+  // READ RELEASE
+  // A burst keeps the R channel while its next piece is ready. When that piece
+  // is still outstanding, another ID takes R at the piece boundary. Holding R
+  // instead would deadlock: the missing piece may wait for a slot or for span
+  // room that only a finished read of another ID can free.
+  typedef enum logic {
+    RdIdle   = 1'b0,
+    RdStream = 1'b1
+  } rd_state_e;
+
+  typedef struct packed {
+    logic [IdW-1:0] id;
+    logic [1:0]     resp;
+    logic           last;
+    logic           zero;
+  } beat_meta_t;
+
+  rd_state_e          rd_state_q;
+  logic [IdW-1:0]     rd_id_q;
+  logic [SlotW-1:0]   rd_slot_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  release_info_t      rd_info_q;  // the ID is kept in rd_id_q
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [7:0]         rd_beat_q;
+  logic [OffsetW-1:0] rd_offset_q;
+  logic [1:0]         rd_resp_q;
+  logic               rd_data_q;
+  logic [IdW-1:0]     rd_last_id_q;
+  logic [NumIds-1:0]  rd_ready;
+  logic [IdW-1:0]     rd_pick;
+  logic               rd_pick_valid;
+  logic               rd_more;
+  logic [SlotW-1:0]   rd_next_slot;
+  logic               rd_next_ready;
+  logic               rd_cont;
+  logic               rd_new;
+  logic               rd_load;
+  logic [IdW-1:0]     rd_load_id;
+  logic [SlotW-1:0]   rd_load_slot;
+  logic               rd_emit;
+  logic               rd_space;
+  logic [OffsetW-1:0] rd_step;
+  logic [OffsetW-1:0] rd_aligned;
+  logic [RowW-1:0]    rd_row;
+  logic               rd_piece_end;
+
+  always_comb begin
+    for (int i = 0; i < NumIds; i++) begin
+      rd_ready[i] = rd_busy_q[i] && done_i[rd_head_q[i]] && !filling_i[rd_head_q[i]];
+    end
+    rd_pick = '0;
+    rd_pick_valid = 1'b0;
+    for (int i = NumIds; i >= 1; i--) begin
+      logic [IdW-1:0] id;
+      id = rd_last_id_q + IdW'(i);
+      if (rd_ready[id] && !(rd_state_q == RdStream && id == rd_id_q)) begin
+        rd_pick = id;
+        rd_pick_valid = 1'b1;
+      end
+    end
+  end
+
+  // The next piece loads in the cycle the last beat of the current one leaves
+  assign rd_more = rd_tail_q[rd_id_q] != rd_slot_q;
+  assign rd_next_slot = next_q[rd_slot_q];
+  assign rd_next_ready = rd_more && done_i[rd_next_slot] && !filling_i[rd_next_slot];
+  assign rd_cont = rd_piece_end && !rd_info_q.last && rd_next_ready;
+  assign rd_new = (rd_state_q == RdIdle || rd_piece_end) && !rd_cont && rd_pick_valid;
+  assign rd_load = rd_cont || rd_new;
+  assign rd_load_id = rd_cont ? rd_id_q : rd_pick;
+  assign rd_load_slot = rd_cont ? rd_next_slot : rd_head_q[rd_pick];
+  assign rd_step = OffsetW'(1) << rd_info_q.size;
+  assign rd_aligned = rd_offset_q & ~(rd_step - 1'b1);
+  assign rd_row = rd_info_q.fixed ? RowW'(rd_beat_q) : rd_offset_q[OffsetW-1:OffsetW-RowW];
+  // A read and a write slot are never freed in the same cycle, so every free
+  // is seen alone. The two take turns when both are due.
+  logic rd_end_due;
+  logic wr_due;
+  logic turn_write_q;
+
+  assign rd_end_due = rd_state_q == RdStream && rd_space && rd_beat_q == rd_info_q.beats_m1;
+  assign rd_emit = rd_state_q == RdStream && rd_space && !(rd_end_due && wr_due && turn_write_q);
+  assign rd_piece_end = rd_emit && rd_beat_q == rd_info_q.beats_m1;
+  assign rd_pop = rd_piece_end;
+  assign rd_pop_id = rd_id_q;
+  assign rd_release_o = rd_piece_end;
+  assign rd_release_slot_o = rd_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_state_q <= RdIdle;
+      rd_id_q <= '0;
+      rd_slot_q <= '0;
+      rd_info_q <= '0;
+      rd_beat_q <= '0;
+      rd_offset_q <= '0;
+      rd_resp_q <= '0;
+      rd_data_q <= 1'b0;
+      rd_last_id_q <= '0;
+    end else begin
+      if (rd_load) begin
+        rd_state_q <= RdStream;
+        rd_id_q <= rd_load_id;
+        rd_slot_q <= rd_load_slot;
+        rd_info_q <= info_q[rd_load_slot];
+        rd_beat_q <= '0;
+        rd_offset_q <= info_q[rd_load_slot].offset;
+        rd_resp_q <= resp_i[rd_load_slot];
+        rd_data_q <= data_valid_i[rd_load_slot];
+        if (rd_new) rd_last_id_q <= rd_pick;
+      end else if (rd_piece_end) begin
+        rd_state_q <= RdIdle;
+      end
+      if (rd_emit) begin
+        if (!rd_load) rd_beat_q <= rd_beat_q + 1'b1;
+        if (!rd_load) rd_offset_q <= rd_info_q.fixed ? rd_offset_q : rd_aligned + rd_step;
+      end
+    end
+  end
+
+  // R PIPELINE
+  // The RAM read takes one cycle, the beat enters the output queue in the next.
+  tmw_axi_pkg::ini128_r_t [RFifoDepth-1:0] r_fifo_q;
+  logic [RPtrW-1:0]  r_head_q;
+  logic [RPtrW-1:0]  r_tail_q;
+  logic [RPtrW:0]    r_count_q;
+  logic              meta_valid_q;
+  beat_meta_t        meta_q;
+  logic              r_pop;
+  tmw_axi_pkg::ini128_r_t r_push_beat;
+
+  function automatic logic [RPtrW-1:0] r_advance(logic [RPtrW-1:0] ptr);
+    return (ptr == RPtrW'(RFifoDepth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign rd_space = r_count_q + (RPtrW + 1)'(meta_valid_q) < (RPtrW + 1)'(RFifoDepth);
+  assign ram_read_o = rd_emit && rd_data_q;
+  assign ram_addr_o = ram_row(rd_slot_q, rd_row);
+
+  assign r_push_beat.id = meta_q.id;
+  assign r_push_beat.data = meta_q.zero ? '0 : ram_data_i;
+  assign r_push_beat.resp = meta_q.resp;
+  assign r_push_beat.last = meta_q.last;
+
+  // Results of an endpoint in reset are taken and dropped
+  assign r_valid_o = r_count_q != '0 && !flush_i;
+  always_comb begin
+    r_o = '0;
+    for (int i = 0; i < RFifoDepth; i++) begin
+      if (r_head_q == RPtrW'(i)) r_o = r_fifo_q[i];
+    end
+  end
+  assign r_pop = r_count_q != '0 && (r_ready_i || flush_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_valid_q <= 1'b0;
+      meta_q <= '0;
+      r_head_q <= '0;
+      r_tail_q <= '0;
+      r_count_q <= '0;
+    end else begin
+      meta_valid_q <= rd_emit;
+      if (rd_emit) begin
+        meta_q.id <= rd_id_q;
+        meta_q.resp <= rd_resp_q;
+        meta_q.last <= rd_info_q.last && rd_beat_q == rd_info_q.beats_m1;
+        meta_q.zero <= !rd_data_q;
+      end
+      if (meta_valid_q) r_tail_q <= r_advance(r_tail_q);
+      if (r_pop) r_head_q <= r_advance(r_head_q);
+      r_count_q <= r_count_q + (RPtrW + 1)'(meta_valid_q) - (RPtrW + 1)'(r_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (meta_valid_q) r_fifo_q[r_tail_q] <= r_push_beat;
+  end
+
+  // WRITE RELEASE
+  // One slot a cycle. A burst's response is the worst of its pieces, and B
+  // leaves with its last piece.
+  logic [NumIds-1:0]      wr_ready;
+  logic [NumIds-1:0][1:0] wr_worst_q;
+  logic [IdW-1:0]         wr_pick;
+  logic                   wr_pick_valid;
+  logic [IdW-1:0]         wr_last_id_q;
+  logic [SlotW-1:0]       wr_slot;
+  logic [1:0]             wr_resp;
+  logic [1:0]             wr_worst;
+  logic                   wr_space;
+  logic                   b_push;
+
+  tmw_axi_pkg::ini128_b_t [BFifoDepth-1:0] b_fifo_q;
+  logic [BPtrW-1:0]       b_head_q;
+  logic [BPtrW-1:0]       b_tail_q;
+  logic [BPtrW:0]         b_count_q;
+  logic                   b_pop;
+
+  function automatic logic [BPtrW-1:0] b_advance(logic [BPtrW-1:0] ptr);
+    return (ptr == BPtrW'(BFifoDepth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // The sender may still read a write's data, so its slot waits for it
+  always_comb begin
+    for (int i = 0; i < NumIds; i++) begin
+      wr_ready[i] = wr_busy_q[i] && done_i[wr_head_q[i]]
+          && !(sender_busy_i && sender_slot_i == wr_head_q[i]);
+    end
+    wr_pick = '0;
+    wr_pick_valid = 1'b0;
+    for (int i = NumIds; i >= 1; i--) begin
+      logic [IdW-1:0] id;
+      id = wr_last_id_q + IdW'(i);
+      if (wr_ready[id]) begin
+        wr_pick = id;
+        wr_pick_valid = 1'b1;
+      end
+    end
+  end
+
+  assign wr_space = b_count_q != (BPtrW + 1)'(BFifoDepth);
+  assign wr_due = wr_pick_valid && wr_space;
+  assign wr_pop = wr_due && !rd_piece_end;
+  assign wr_pop_id = wr_pick;
+  assign wr_slot = wr_head_q[wr_pick];
+  assign wr_resp = resp_i[wr_slot];
+  assign wr_worst = (wr_resp > wr_worst_q[wr_pick]) ? wr_resp : wr_worst_q[wr_pick];
+  assign b_push = wr_pop && info_q[wr_slot].last;
+  assign wr_release_o = wr_pop;
+  assign wr_release_slot_o = wr_slot;
+
+  assign b_valid_o = b_count_q != '0 && !flush_i;
+  assign b_o = b_fifo_q[b_head_q];
+  assign b_pop = b_count_q != '0 && (b_ready_i || flush_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_worst_q <= '0;
+      wr_last_id_q <= '0;
+      turn_write_q <= 1'b0;
+      b_head_q <= '0;
+      b_tail_q <= '0;
+      b_count_q <= '0;
+    end else begin
+      if (flush_i) begin
+        wr_worst_q <= '0;
+      end else if (wr_pop) begin
+        wr_worst_q[wr_pick] <= b_push ? 2'b00 : wr_worst;
+      end
+      if (wr_pop) wr_last_id_q <= wr_pick;
+      if (rd_end_due && wr_due) turn_write_q <= !turn_write_q;
+      if (b_push) b_tail_q <= b_advance(b_tail_q);
+      if (b_pop) b_head_q <= b_advance(b_head_q);
+      b_count_q <= b_count_q + (BPtrW + 1)'(b_push) - (BPtrW + 1)'(b_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_push) begin
+      b_fifo_q[b_tail_q].id <= wr_pick;
+      b_fifo_q[b_tail_q].resp <= wr_worst;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_r_pointers_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(r_head_q) < RFifoDepth && 32'(r_tail_q) < RFifoDepth);
+  a_r_fifo_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_count_q <= (RPtrW + 1)'(RFifoDepth));
+  a_r_fifo_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    meta_valid_q |-> r_count_q != (RPtrW + 1)'(RFifoDepth) || r_pop);
+  a_b_fifo_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_count_q <= (BPtrW + 1)'(BFifoDepth));
+  a_r_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    r_valid_o && !r_ready_i |=> r_valid_o && $stable(r_o));
+  a_b_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    b_valid_o && !b_ready_i |=> b_valid_o && $stable(b_o));
+  a_release_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_release_o |-> done_i[rd_release_slot_o]);
+  a_stream_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_state_q == RdStream |-> rd_busy_q[rd_id_q] && rd_head_q[rd_id_q] == rd_slot_q);
+  a_one_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_release_o && wr_release_o));
+  a_append_new_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_append_i && wr_append_i |-> rd_append_slot_i != wr_append_slot_i);
+`endif
+
+endmodule
