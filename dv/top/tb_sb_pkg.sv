@@ -1,0 +1,443 @@
+// Scoreboard of the top-level testbench: responses, data, executions at the slaves, hangs.
+package tb_sb_pkg;
+  import tb_axi_pkg::*;
+  import tmw_ref_noc_pkg::*;
+  import tmw_pkg::NumTiles;
+  import tmw_pkg::PieceBytes;
+  import tmw_pkg::RespOkay;
+  import tmw_pkg::RespExOkay;
+  import tmw_pkg::RespSlvErr;
+  import tmw_pkg::RespDecErr;
+
+  class sb_entry;
+    axi_txn       t;
+    int           target;
+    logic [3:0]   allowed;
+    bit           excl_holds;
+    byte unsigned bytes[$];   // strobed write bytes in beat order
+    addr_t        where[$];
+    int unsigned  consumed;   // of those, executed at the slave so far
+    int unsigned  executions; // read executions matched
+    int unsigned  read_need[addr_t];  // beats of the read that cover each byte
+    int unsigned  read_seen[addr_t];  // of those, read at the slave so far
+    addr_t        span_lo;
+    addr_t        span_hi;
+    longint       first_exec_valid;  // fabric cycle of the first AW or AR seen at the slave
+    longint       last_exec_cycle;
+    longint       cut_cycle;         // fabric reset asserted while outstanding
+    bit           retired;
+  endclass
+
+  class tb_scoreboard;
+    ref_fabric    fabric;
+    ref_exclusive excl;
+    ref_memory    mem[NumTiles];
+    sb_entry      outstanding[$];
+    sb_entry      streams[int][$];   // key {target, slave ID, write}
+    byte unsigned shared_values[addr_t][$];
+    int unsigned  next_serial = 1;
+    int           errors = 0;
+    int unsigned  started = 0;
+    int unsigned  completed = 0;
+    int unsigned  abandoned = 0;
+    int unsigned  reads_checked = 0;
+    int unsigned  bytes_checked = 0;
+    int unsigned  bytes_unknown = 0;
+    int unsigned  executions_seen = 0;
+    int unsigned  resp_count[4];
+    longint       hang_limit = 20000;   // fabric cycles without a response
+    bit           reset_allow = 1'b0;   // a fabric reset is in progress
+    bit [NumTiles-1:0] ep_reset_allow = '0;
+    longint       fabric_cut = -1;      // fabric cycle at which the last fabric reset began
+    longint       cut_margin = 4;
+
+    function new();
+      fabric = new();
+      excl = new();
+      foreach (mem[i]) mem[i] = new();
+      foreach (resp_count[i]) resp_count[i] = 0;
+    endfunction
+
+    function void error(string msg);
+      errors++;
+      if (errors <= 30) $error("scoreboard: %s", msg);
+    endfunction
+
+    function int stream_key(int target, int src, int id, bit write);
+      return (target << 10) | (src << (tmw_pkg::IdW + 1)) | (id << 1) | int'(write);
+    endfunction
+
+    // START
+    // Called by a test before it hands the transaction to its master.
+    function sb_entry start(axi_txn t);
+      sb_entry e = new();
+      t.serial = next_serial++;
+      t.start_cycle = fabric_cycle;
+      e.t = t;
+      e.target = target_of(t.addr);
+      e.first_exec_valid = -1;
+      e.last_exec_cycle = -1;
+      e.cut_cycle = -1;
+      byte_span(t, e.span_lo, e.span_hi);
+      if (t.write) write_bytes(t, e.bytes, e.where);
+      if (!t.write) begin
+        for (int unsigned i = 0; i < t.data.size(); i++) begin
+          if (txn_byte_used(t, i)) e.read_need[byte_addr(t, i)]++;
+        end
+      end
+      if (t.lock && t.write && e.target >= 0) begin
+        e.excl_holds = excl.holds(e.target, t.tile, int'(t.id), e.span_lo, e.span_hi);
+      end
+      e.allowed = expected_resp(fabric, t, e.excl_holds);
+      if (reset_allow) e.allowed |= AllowSlvErr;
+      if (e.target >= 0 && ep_reset_allow[e.target]) e.allowed |= AllowSlvErr;
+      if (e.target >= 0) streams[stream_key(e.target, t.tile, int'(t.id), t.write)].push_back(e);
+      if (t.shared && t.write) begin
+        foreach (e.bytes[i]) shared_values[e.where[i]].push_back(e.bytes[i]);
+      end
+      outstanding.push_back(e);
+      started++;
+      return e;
+    endfunction
+
+    // RESETS
+    // Every transaction in flight when a fabric reset begins may end in SLVERR, and none of
+    // them may reach a slave after the reset has reached the target ports.
+    function void fabric_reset_begin();
+      reset_allow = 1'b1;
+      fabric_cut = fabric_cycle;
+      foreach (outstanding[i]) begin
+        outstanding[i].allowed |= AllowSlvErr;
+        if (outstanding[i].cut_cycle < 0) outstanding[i].cut_cycle = fabric_cycle;
+      end
+    endfunction
+
+    function void fabric_reset_end();
+      reset_allow = 1'b0;
+    endfunction
+
+    // Requests of a reset master are abandoned by the model; those to a reset slave may fail
+    function void ep_reset_begin(int tile);
+      ep_reset_allow[tile] = 1'b1;
+      foreach (outstanding[i]) begin
+        if (outstanding[i].target == tile) outstanding[i].allowed |= AllowSlvErr;
+      end
+    endfunction
+
+    function void ep_reset_end(int tile);
+      ep_reset_allow[tile] = 1'b0;
+    endfunction
+
+    // SLAVE EXECUTIONS
+    function bit match_at(sb_entry e, int unsigned pos, const ref exec_t x);
+      if (pos + x.bytes.size() > e.bytes.size()) return 1'b0;
+      foreach (x.bytes[i]) begin
+        if (e.bytes[pos+i] != x.bytes[i] || e.where[pos+i] != x.where[i]) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function void take_write(const ref exec_t x, int src, int id);
+      int key = stream_key(x.tile, src, id, 1'b1);
+      int hit = -1;
+      if (!streams.exists(key) || streams[key].size() == 0) begin
+        error($sformatf("phantom write at target %0d, slave id %h, addr %h: no master write",
+                        x.tile, x.slave_id, x.addr));
+        return;
+      end
+      if (x.bytes.size() == 0) return;
+      for (int i = 0; i < streams[key].size(); i++) begin
+        if (streams[key][i].consumed < streams[key][i].bytes.size()) begin
+          hit = i;
+          break;
+        end
+      end
+      if (hit >= 0 && match_at(streams[key][hit], streams[key][hit].consumed, x)) begin
+        sb_entry e = streams[key][hit];
+        check_cut(e, x);
+        if (e.first_exec_valid < 0) e.first_exec_valid = x.valid_cycle;
+        e.last_exec_cycle = x.exec_cycle;
+        e.consumed += x.bytes.size();
+        return;
+      end
+      for (int i = 0; i < streams[key].size(); i++) begin
+        sb_entry e = streams[key][i];
+        if (i > hit && e.consumed < e.bytes.size() && match_at(e, e.consumed, x)) begin
+          error($sformatf("same-ID writes executed out of order at target %0d: %s ran first",
+                          x.tile, e.t.describe()));
+          e.consumed += x.bytes.size();
+          return;
+        end
+        for (int unsigned pos = 0; pos < e.consumed; pos++) begin
+          if (match_at(e, pos, x)) begin
+            error($sformatf("write executed twice at target %0d: %s", x.tile, e.t.describe()));
+            return;
+          end
+        end
+      end
+      error($sformatf("write at target %0d addr %h (%0d bytes) matches no master write of %0d/%0d",
+                      x.tile, x.addr, x.bytes.size(), src, id));
+    endfunction
+
+    function void take_read(const ref exec_t x, int src, int id);
+      int key = stream_key(x.tile, src, id, 1'b0);
+      addr_t lo = '1;
+      addr_t hi = '0;
+      foreach (x.where[i]) begin
+        if (x.where[i] < lo) lo = x.where[i];
+        if (x.where[i] + 1 > hi) hi = x.where[i] + 1;
+      end
+      // The oldest read that covers the bytes and still needs them takes the execution; with
+      // none left, the oldest that covers them read them again.
+      if (streams.exists(key)) begin
+        int hit = -1;
+        for (int pass = 0; pass < 2 && hit < 0; pass++) begin
+          for (int i = 0; i < streams[key].size(); i++) begin
+            sb_entry e = streams[key][i];
+            addr_t piece_lo = e.span_lo & ~addr_t'(PieceBytes - 1);
+            addr_t piece_hi = (e.span_hi + addr_t'(PieceBytes - 1)) & ~addr_t'(PieceBytes - 1);
+            if (x.where.size() > 0 && (lo < piece_lo || hi > piece_hi)) continue;
+            if (e.t.done && !e.t.abandoned && x.exec_cycle > e.t.done_cycle) continue;
+            if (pass == 0 && !still_needed(e, x) || pass == 1 && !touches(e, x)) continue;
+            hit = i;
+            break;
+          end
+        end
+        if (hit >= 0) begin
+          sb_entry e = streams[key][hit];
+          bit again = !still_needed(e, x);
+          check_cut(e, x);
+          e.executions++;
+          foreach (x.where[i]) if (e.read_need.exists(x.where[i])) e.read_seen[x.where[i]]++;
+          if (e.first_exec_valid < 0) e.first_exec_valid = x.valid_cycle;
+          e.last_exec_cycle = x.exec_cycle;
+          if (non_idempotent(x.tile) && again) begin
+            error($sformatf("read executed twice at non-idempotent target %0d: %s", x.tile,
+                            e.t.describe()));
+          end
+          return;
+        end
+      end
+      error($sformatf("phantom read at target %0d, slave id %h, addr %h: no master read",
+                      x.tile, x.slave_id, x.addr));
+    endfunction
+
+    // Bytes outside the read itself (the rest of a wider container) are not counted
+    function bit still_needed(sb_entry e, const ref exec_t x);
+      bit wanted = 1'b0;
+      foreach (x.where[i]) begin
+        addr_t a = x.where[i];
+        if (!e.read_need.exists(a)) continue;
+        if (e.read_seen.exists(a) && e.read_seen[a] >= e.read_need[a]) return 1'b0;
+        wanted = 1'b1;
+      end
+      return wanted;
+    endfunction
+
+    function bit touches(sb_entry e, const ref exec_t x);
+      foreach (x.where[i]) if (e.read_need.exists(x.where[i])) return 1'b1;
+      return x.where.size() == 0;
+    endfunction
+
+    function void check_cut(sb_entry e, const ref exec_t x);
+      if (e.cut_cycle >= 0 && x.valid_cycle > e.cut_cycle + cut_margin) begin
+        error($sformatf("%s reached target %0d at cycle %0d, after the fabric reset at %0d",
+                        e.t.describe(), x.tile, x.valid_cycle, e.cut_cycle));
+      end
+    endfunction
+
+    function void take_exec(const ref exec_t x);
+      int src = int'(x.slave_id >> tmw_pkg::IdW);
+      int id = int'(x.slave_id & ((1 << tmw_pkg::IdW) - 1));
+      executions_seen++;
+      if (x.write) take_write(x, src, id);
+      else take_read(x, src, id);
+    endfunction
+
+    // COMPLETIONS
+    function void check_read_data(sb_entry e);
+      axi_txn t = e.t;
+      bit known;
+      byte unsigned want;
+      int mismatches = 0;
+      for (int unsigned i = 0; i < t.data.size(); i++) begin
+        addr_t a;
+        if (!txn_byte_used(t, i)) continue;
+        a = byte_addr(t, i);
+        if (t.shared) begin
+          bit ok = (t.data[i] == init_byte(a));
+          if (shared_values.exists(a)) for (int k = 0; k < shared_values[a].size(); k++) ok |= shared_values[a][k] == t.data[i];
+          if (!ok) mismatches++;
+          bytes_checked++;
+          continue;
+        end
+        want = mem[e.target].get(a, known);
+        if (!known) begin
+          bytes_unknown++;
+          continue;
+        end
+        bytes_checked++;
+        if (t.data[i] != want) begin
+          mismatches++;
+          if (mismatches <= 3) begin
+            error($sformatf("%s byte at %h: read %h, expected %h", t.describe(), a, t.data[i],
+                            want));
+          end
+        end
+      end
+      if (mismatches > 0) error($sformatf("%s: %0d bytes wrong", t.describe(), mismatches));
+      reads_checked++;
+    endfunction
+
+    function void complete(sb_entry e);
+      axi_txn t = e.t;
+      if (t.abandoned) begin
+        abandoned++;
+        if (t.write && e.target >= 0) mem[e.target].forget_txn(t);
+        return;
+      end
+      completed++;
+      resp_count[t.resp]++;
+      if (!e.allowed[t.resp]) begin
+        error($sformatf("%s: response %s, expected %s", t.describe(), resp_name(t.resp),
+                        allowed_text(e.allowed)));
+      end
+      if (!t.write) begin
+        for (int unsigned b = 0; b <= t.len; b++) begin
+          if (!e.allowed[t.beat_resp[b]]) begin
+            error($sformatf("%s beat %0d: response %s, expected %s", t.describe(), b,
+                            resp_name(t.beat_resp[b]), allowed_text(e.allowed)));
+            break;
+          end
+        end
+      end
+      if (e.target < 0) return;
+      if (t.write) begin
+        if ((t.resp == RespOkay || t.resp == RespExOkay) && e.consumed != e.bytes.size()) begin
+          error($sformatf("%s: %s after %0d of %0d bytes executed at the slave", t.describe(),
+                          resp_name(t.resp), e.consumed, e.bytes.size()));
+        end
+        if (t.shared) return;
+        case (t.resp)
+          RespOkay: begin
+            if (!(t.lock && ((t.len + 1) << t.size) <= PieceBytes)) mem[e.target].write_txn(t);
+          end
+          RespExOkay: mem[e.target].write_txn(t);
+          RespSlvErr: if (!slave_error(t.addr)) mem[e.target].forget_txn(t);
+          default: ;
+        endcase
+        if (t.resp == RespExOkay || t.resp == RespOkay && !(t.lock && ((t.len + 1) << t.size) <= PieceBytes))
+        begin
+          excl.clear_overlap(e.target, e.span_lo, e.span_hi);
+        end
+      end else begin
+        if (t.resp == RespOkay || t.resp == RespExOkay) begin
+          if (e.executions == 0) error($sformatf("%s: data returned but never read at the slave",
+                                                 t.describe()));
+          check_read_data(e);
+        end
+        if (t.lock && t.resp == RespExOkay) begin
+          excl.reserve(e.target, t.tile, int'(t.id), e.span_lo, e.span_hi);
+        end
+      end
+    endfunction
+
+    // POLL
+    // Called once a fabric cycle: slave executions first, then completions, then hangs.
+    function void poll();
+      while (exec_log.size() > 0) begin
+        exec_t x = exec_log.pop_front();
+        take_exec(x);
+      end
+      for (int i = 0; i < outstanding.size(); i++) begin
+        if (outstanding[i].t.done) begin
+          complete(outstanding[i]);
+          outstanding.delete(i);
+          i--;
+        end
+      end
+      if (fabric_cycle % 256 == 0) retire();
+    endfunction
+
+    // Stream entries stay a while after their response, so a late execution is still named
+    function void retire();
+      foreach (streams[key]) begin
+        while (streams[key].size() > 0 && streams[key][0].t.done
+               && fabric_cycle - streams[key][0].t.done_cycle > 4000) begin
+          void'(streams[key].pop_front());
+        end
+      end
+    endfunction
+
+    function int hung();
+      int count = 0;
+      foreach (outstanding[i]) begin
+        if (!outstanding[i].t.done && fabric_cycle - outstanding[i].t.start_cycle > hang_limit)
+        begin
+          count++;
+          if (count <= 5) error($sformatf("%s: no response after %0d fabric cycles",
+                                          outstanding[i].t.describe(), hang_limit));
+        end
+      end
+      return count;
+    endfunction
+
+    // FINAL CHECKS
+    function void compare_memory(int target);
+      int mismatches = 0;
+      bit known;
+      byte unsigned want;
+      byte unsigned seen;
+      ref_memory model = mem[target];
+      byte unsigned image[addr_t] = slave_mem[target];
+      foreach (model.value[a]) begin
+        want = model.get(a, known);
+        if (!known) continue;
+        seen = image.exists(a) ? image[a] : init_byte(a);
+        if (seen != want) begin
+          mismatches++;
+          if (mismatches <= 3) begin
+            error($sformatf("target %0d memory at %h holds %h, expected %h", target, a, seen,
+                            want));
+          end
+        end
+      end
+      foreach (image[a]) begin
+        if (model.value.exists(a) || model.unknown.exists(a)) continue;
+        if (shared_values.exists(a)) begin
+          bit ok = image[a] == init_byte(a);
+          for (int k = 0; k < shared_values[a].size(); k++) ok |= shared_values[a][k] == image[a];
+          if (!ok) error($sformatf("target %0d shared byte %h holds %h, never written", target,
+                                   a, image[a]));
+          continue;
+        end
+        if (image[a] != init_byte(a)) begin
+          mismatches++;
+          if (mismatches <= 3) begin
+            error($sformatf("target %0d memory at %h holds %h, written by no completed write",
+                            target, a, image[a]));
+          end
+        end
+      end
+      if (mismatches > 0) error($sformatf("target %0d image: %0d bytes differ", target, mismatches));
+    endfunction
+
+    function void finish();
+      poll();
+      foreach (outstanding[i]) begin
+        if (i < 5) error($sformatf("%s still has no response at the end", outstanding[i].t.describe()));
+      end
+      for (int target = 0; target < NumTiles; target++) compare_memory(target);
+    endfunction
+
+    function string summary();
+      return $sformatf({"%0d started, %0d completed (OKAY %0d, EXOKAY %0d, SLVERR %0d, DECERR %0d), ",
+                        "%0d abandoned, %0d reads checked, %0d bytes compared, %0d unknown, ",
+                        "%0d slave executions"},
+                       started, completed, resp_count[0], resp_count[1], resp_count[2],
+                       resp_count[3], abandoned, reads_checked, bytes_checked, bytes_unknown,
+                       executions_seen);
+    endfunction
+  endclass
+
+endpackage

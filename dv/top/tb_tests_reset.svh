@@ -1,0 +1,158 @@
+// FABRIC RESET ALONE
+// The fabric clock domain goes into reset under random traffic while every endpoint stays up.
+// Transactions in flight may end in SLVERR, none may reach a slave after the reset has reached
+// the target ports, and a read presented in the first cycle after the reset must be served.
+task automatic fabric_reset_pulse(int cycles);
+  @(posedge clk);
+  #(FabricPeriod / 5);
+  rst_n = 1'b0;
+  sb.fabric_reset_begin();
+  wait_fabric(cycles);
+  #(FabricPeriod / 3);
+  rst_n = 1'b1;
+  sb.fabric_reset_end();
+endtask
+
+// Reads handed to their masters one fabric cycle before the reset ends, so they wait at the
+// port through its last cycle and are presented in the first cycle after it. They must be
+// served normally, because no port accepts a transfer while the logic behind it is in reset.
+task automatic fabric_reset_pulse_first(int cycles, int pulse, ref axi_txn first[4]);
+  @(posedge clk);
+  #(FabricPeriod / 5);
+  rst_n = 1'b0;
+  sb.fabric_reset_begin();
+  wait_fabric(cycles - 1);
+  sb.reset_allow = 1'b0;
+  foreach (first[i]) begin
+    int tile = 4 * i + pulse;
+    int unsigned bus = ini_bytes(tile);
+    first[i] = make_txn(tile, 1'b0, private_base(tile, (5 * i + 3) % NumTiles) + addr_t'('h4000),
+                        PieceBytes / bus - 1, log2_bytes(bus), BurstIncr, 5);
+    issue(first[i]);
+  end
+  sb.reset_allow = 1'b1;
+  wait_fabric(1);
+  #(FabricPeriod / 3);
+  rst_n = 1'b1;
+  sb.fabric_reset_end();
+endtask
+
+task automatic test_reset_fabric();
+  traffic_t c = traffic_default();
+  axi_txn first[4];
+  int unsigned count;
+  c.count = 150;
+  c.error_pct = 0;
+  if ($value$plusargs("count=%d", count)) c.count = count;
+  watchdog_limit = fabric_cycle + 300_000;
+  random_knobs();
+  traffic_stop = 1'b0;
+  fork
+    random_all(c, '1);
+  join_none
+  for (int pulse = 0; pulse < 2; pulse++) begin
+    wait_fabric(2000 + $urandom_range(2000));
+    $display("reset_fabric: fabric reset %0d at cycle %0d with %0d transactions open", pulse,
+             fabric_cycle, sb.outstanding.size());
+    fabric_reset_pulse_first(10 + $urandom_range(20), pulse, first);
+    foreach (first[i]) begin
+      wait_txn(first[i]);
+      if (first[i].resp != RespOkay) begin
+        test_error($sformatf("%s presented as the reset ended: %s", first[i].describe(),
+                             resp_name(first[i].resp)));
+      end
+    end
+  end
+  wait fork;
+  drain(30_000);
+endtask
+
+// ENDPOINT RESET ALONE
+// One tile's endpoint domain, its master and its slave with it, goes into reset under traffic.
+task automatic ep_reset_pulse(int tile, int cycles);
+  @(posedge ep_clk[tile]);
+  #(EndpointPeriod / 4);
+  ep_rst_n[tile] = 1'b0;
+  sb.ep_reset_begin(tile);
+  wait_ep(tile, cycles);
+  #(EndpointPeriod / 3);
+  ep_rst_n[tile] = 1'b1;
+  wait_ep(tile, 4);
+  sb.ep_reset_end(tile);
+endtask
+
+task automatic test_reset_ep();
+  traffic_t c = traffic_default();
+  int victims[2] = '{5, 12};
+  int unsigned count;
+  c.count = 150;
+  c.error_pct = 0;
+  if ($value$plusargs("count=%d", count)) c.count = count;
+  watchdog_limit = fabric_cycle + 300_000;
+  random_knobs();
+  traffic_stop = 1'b0;
+  fork
+    random_all(c, '1);
+  join_none
+  foreach (victims[i]) begin
+    wait_fabric(2000 + $urandom_range(2000));
+    $display("reset_ep: endpoint reset of tile %0d at cycle %0d with %0d transactions open",
+             victims[i], fabric_cycle, sb.outstanding.size());
+    ep_reset_pulse(victims[i], 20 + $urandom_range(20));
+  end
+  wait fork;
+  drain(30_000);
+endtask
+
+// SLOW SLAVE ACROSS A FABRIC RESET
+// The slave holds an old read for longer than the fabric reset lasts. After the reset the
+// master reads another address with the same ID. The old data must be dropped at the target
+// port, and the new read must reach the slave only after the old response was taken.
+task automatic test_reset_slow_slave();
+  int src = 6;
+  int dst = 9;
+  int unsigned bus = ini_bytes(src);
+  addr_t old_addr = private_base(src, dst) + addr_t'('h0400);
+  addr_t new_addr = private_base(src, dst) + addr_t'('h0800);
+  axi_txn setup[2];
+  axi_txn old_read;
+  axi_txn new_read;
+  sb_entry old_entry;
+  sb_entry new_entry;
+  watchdog_limit = fabric_cycle + 40_000;
+
+  setup[0] = make_txn(src, 1'b1, old_addr, PieceBytes / bus - 1, log2_bytes(bus), BurstIncr, 3);
+  setup[1] = make_txn(src, 1'b1, new_addr, PieceBytes / bus - 1, log2_bytes(bus), BurstIncr, 3);
+  foreach (setup[i]) begin
+    issue(setup[i]);
+    wait_txn(setup[i]);
+  end
+  wait_fabric(20);
+
+  slave_hold[dst] = 1'b1;
+  old_read = make_txn(src, 1'b0, old_addr, PieceBytes / bus - 1, log2_bytes(bus), BurstIncr, 3);
+  old_entry = sb.start(old_read);
+  ini_queue[src].push_back(old_read);
+  wait_fabric(300);
+  if (old_entry.first_exec_valid >= 0) test_error("the held slave executed the old read");
+  fabric_reset_pulse(40);
+  wait_txn(old_read);
+  $display("reset_slow_slave: old read ended %s at cycle %0d", resp_name(old_read.resp),
+           old_read.done_cycle);
+
+  new_read = make_txn(src, 1'b0, new_addr, PieceBytes / bus - 1, log2_bytes(bus), BurstIncr, 3);
+  new_entry = sb.start(new_read);
+  ini_queue[src].push_back(new_read);
+  wait_fabric(400);
+  slave_hold[dst] = 1'b0;
+  wait_txn(new_read);
+  wait_fabric(10);
+  if (new_read.resp != RespOkay) test_error($sformatf("new read ended %s", resp_name(new_read.resp)));
+  if (old_entry.executions == 0) test_error("the old read never reached the slave");
+  if (new_entry.first_exec_valid >= 0 && new_entry.first_exec_valid <= old_entry.last_exec_cycle)
+  begin
+    test_error($sformatf("new read presented at cycle %0d, before the old response at %0d was drained",
+                         new_entry.first_exec_valid, old_entry.last_exec_cycle));
+  end
+  drain(5000);
+endtask

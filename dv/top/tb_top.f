@@ -1,0 +1,2 @@
+-f rtl/tmw_noc.f
+-f dv/top/tb_top_tb.f
