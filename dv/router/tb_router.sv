@@ -205,6 +205,7 @@ module tb_router;
   int              exp_corrected[NumDirs];
   int              exp_uncorrectable[NumDirs];
   int              exp_swallowed[NumDirs];
+  int              exp_hb_missed[NumDirs];
   int              exp_unreachable;
   int              exp_eject_unreachable;
   int              ev_corrected[NumDirs];
@@ -883,7 +884,7 @@ module tb_router;
     if (!rst_n) begin
       // In reset the neighbours already toggle their heartbeats
       for (int d = 0; d < NumDirs; d++) begin
-        if (!link_exists[d]) begin
+        if (!link_exists[d] || nbr_silent[d]) begin
           fwd_in[d] = '0;
           bwd_in[d] = '0;
           mirror_in[d] = '0;
@@ -957,6 +958,7 @@ module tb_router;
         if (inj_skip_hb[d] && inj_word_fits(d, bus, p)) begin
           word.heartbeat = ~send_hb[d];
           inj_skip_hb[d] = 1'b0;
+          exp_hb_missed[d]++;
           fault_cycle[d] = cycle;
           dead_expect[d] = 1'b1;
           send_hold[d] = 1'b1;
@@ -1008,6 +1010,7 @@ module tb_router;
         // The bus freezes at this body flit from the next cycle on
         if (inj_freeze[d] && p != null && index > 0 && !is_tail(bus.ctrl.ftype)) begin
           inj_freeze[d] = 1'b0;
+          exp_hb_missed[d]++;  // the repeated word carries the same heartbeat
           freeze_active[d] = 1'b1;
           fault_cycle[d] = cycle + 1;
           send_hold[d] = 1'b1;
@@ -1093,7 +1096,7 @@ module tb_router;
     #2;
   endtask
 
-  task automatic reset_router();
+  task automatic reset_router(int silent_port);
     rst_n = 1'b0;
     ctrl = '0;
     ctrl.ue_threshold = TmwCfgDefault.limits.ue_threshold;
@@ -1129,6 +1132,12 @@ module tb_router;
     end
     dr_expect = edge_set(Tile);
     epoch_expect = 1'b0;
+    if (silent_port >= 0 && link_exists[silent_port]) begin
+      nbr_silent[silent_port] = 1'b1;
+      dead_expect[silent_port] = 1'b1;
+      reason_expect[silent_port] = DeadTimeout;
+      fault_cycle[silent_port] = int'(ctrl.hb_timeout) - 1;
+    end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     wait_cycles(4);
@@ -1224,6 +1233,9 @@ module tb_router;
         if (!p.done && !p.swallowed && !p.dropped && !p.settled && !(p.out_port < NumDirs && dead_seen[p.out_port])
             && !(p.out_port == Local && dead_local_seen)) busy++;
       end
+      // Credits still held by the downstream models keep the router's output units busy
+      for (int q = 0; q < NumDirs; q++) if (!nbr_silent[q]) busy += ret_due_cycle[q].size();
+      for (int v = 0; v < NumVcs; v++) busy += local_ret_due[v].size();
     end while (busy > 0 && waited < limit);
     wait_cycles(40);
   endtask
@@ -1288,11 +1300,13 @@ module tb_router;
       if (!link_exists[d]) continue;
       if (ev_corrected[d] != exp_corrected[d]) fail($sformatf("port %s: %0d corrected events, %0d single errors injected",
                                                               dir_name(d), ev_corrected[d], exp_corrected[d]));
-      // Whether a swallowed head also counts as uncorrectable is left open by the architecture note
-      if (ev_uncorrectable[d] < exp_uncorrectable[d] || ev_uncorrectable[d] > exp_uncorrectable[d] + exp_swallowed[d]) fail($sformatf("port %s: %0d uncorrectable events, %0d expected",
+      // A swallowed head counts as uncorrectable too
+      if (ev_uncorrectable[d] != exp_uncorrectable[d] + exp_swallowed[d]) fail($sformatf("port %s: %0d uncorrectable events, %0d expected",
                                                                       dir_name(d), ev_uncorrectable[d], exp_uncorrectable[d]));
       if (ev_swallowed[d] != exp_swallowed[d]) fail($sformatf("port %s: %0d heads swallowed, %0d expected",
                                                               dir_name(d), ev_swallowed[d], exp_swallowed[d]));
+      if (ev_hb_missed[d] != exp_hb_missed[d]) fail($sformatf("port %s: %0d missed heartbeat events, %0d expected",
+                                                              dir_name(d), ev_hb_missed[d], exp_hb_missed[d]));
       if (ev_died[d] != deaths[d]) fail($sformatf("port %s: %0d died pulses for %0d deaths", dir_name(d), ev_died[d], deaths[d]));
     end
     $display("unreachable: %0d events, %0d heads left with the verdict for the next router, %0d ejected here with it",
@@ -1323,11 +1337,17 @@ module tb_router;
 
   // MAIN
   initial begin
+    int silent;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("test=%s", test_name));
     void'($urandom(seed));
     $display("tb_router: tile %0d (%0d,%0d), test %s, seed %0d", Tile, tile_x(Tile), tile_y(Tile), test_name, seed);
-    reset_router();
+    // The timeout test keeps one neighbour silent from reset on
+    silent = -1;
+    if (test_name == "timeout") begin
+      do silent = $urandom_range(NumDirs - 1); while (next_tile(Tile, silent) < 0);
+    end
+    reset_router(silent);
     run_test(test_name);
     final_checks();
     print_counts();

@@ -73,6 +73,8 @@
       if (!sprinkle_on) continue;
       d = random_link();
       if (dead_seen[d] || dead_expect[d] || nbr_silent[d]) continue;
+      // Two corrected words of one port in one cycle count once, so one injection at a time
+      wait_taken(d, "a single-bit error");
       case ($urandom_range(3))
         0: begin
           inj_ctrl_on_flit[d] = 0;
@@ -478,6 +480,22 @@
     $display("config flit hop: worst %0d cycles from the flit in to the flit out (bound %0d)", cfg_worst_hop, HopCycles);
   endtask
 
+  // A neighbour that never drives a good word after reset: only the timeout can find it
+  task automatic test_timeout();
+    int d = 0;
+    while (d < NumDirs - 1 && !nbr_silent[d]) d++;
+    if (!nbr_silent[d]) begin
+      fail("no silent neighbour for the timeout test");
+      return;
+    end
+    traffic(current_world(), 20);
+    drain(20000);
+    if (!dead_seen[d]) fail($sformatf("silent port %s never timed out", dir_name(d)));
+    $display("silent port %s declared dead at cycle %0d after reset, timeout %0d", dir_name(d), dead_seen_cycle[d],
+             ctrl.hb_timeout);
+    if (dead_seen_cycle[d] > int'(ctrl.hb_timeout) + DeadBound) fail("timeout later than its setting");
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "random":           test_random();
@@ -498,6 +516,7 @@
       "neighbor_kill":    test_kill(1'b1);
       "kill_router":      test_kill_router();
       "config":           test_config();
+      "timeout":          test_timeout();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask

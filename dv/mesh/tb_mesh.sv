@@ -1,0 +1,466 @@
+// Mesh tests: all-to-all delivery, DR-1 saturation, fault announcement, restore and rerouting.
+module tb_mesh;
+  timeunit 1ns; timeprecision 1ps;
+
+  import tmw_pkg::*;
+  import tmw_ref_route_pkg::*;
+  import tb_link_pkg::*;
+
+  localparam int MaxFlits = 1 + MaxDataFlits;
+  localparam int WatchdogCycles = 200000;
+  localparam int HopCycles = 4;
+  localparam int Local = 4;
+
+  // CLOCK, RESET, DUT
+  logic  clk = 1'b0;
+  logic  rst_n = 1'b0;
+  int    cycle = 0;
+  int    errors = 0;
+  int    seed = 1;
+  string test_name = "all2all";
+
+  always #5 clk = ~clk;
+
+  flit_bus_t      [NumTiles-1:0]             local_in;
+  logic           [NumTiles-1:0][NumVcs-1:0] local_in_credit;
+  flit_bus_t      [NumTiles-1:0]             local_out;
+  logic           [NumTiles-1:0][NumVcs-1:0] local_out_credit;
+  dr_set_t        [NumTiles-1:0]             dr;
+  logic           [NumTiles-1:0]             local_dead;
+  router_ctrl_t   [NumTiles-1:0]             ctrl;
+  router_status_t [NumTiles-1:0]             status;
+  router_events_t [NumTiles-1:0]             events;
+
+  tmw_mesh #(
+    .Cfg(TmwCfgDefault)
+  ) dut (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .local_in_i        (local_in),
+    .local_in_credit_o (local_in_credit),
+    .local_out_o       (local_out),
+    .local_out_credit_i(local_out_credit),
+    .dr_o              (dr),
+    .local_dead_o      (local_dead),
+    .ctrl_i            (ctrl),
+    .status_o          (status),
+    .events_o          (events)
+  );
+
+  // ROUTE STATE ENCODER
+  coord_t       ru_router;
+  dr_set_t      ru_dr;
+  port_e        ru_in_port;
+  coord_t       ru_dst;
+  alg_e         ru_alg;
+  route_state_t ru_state;
+  port_e        ru_out_port;
+  route_state_t ru_state_out;
+  logic         ru_unreachable;
+
+  tmw_route_unit #(
+    .Cfg(TmwCfgDefault)
+  ) u_route_copy (
+    .router_i     (ru_router),
+    .dr_i         (ru_dr),
+    .in_port_i    (ru_in_port),
+    .dst_i        (ru_dst),
+    .alg_i        (ru_alg),
+    .state_i      (ru_state),
+    .out_port_o   (ru_out_port),
+    .state_o      (ru_state_out),
+    .unreachable_o(ru_unreachable)
+  );
+
+  // PACKETS
+  class packet;
+    int        id;
+    int        src;
+    int        dst;
+    bit        alg;
+    int        vc;
+    int        expect_vc;  // message class and the routing class of the last link
+    flit_bus_t flits[$];
+    int        expect_tile;  // where the model ejects it
+    bit        expect_unreachable;
+    bit        strict;  // made after the map settled: must follow the model exactly
+    bit        may_be_cut;  // its path crosses a fault made while it was in flight
+    int        inject_cycle;
+    int        sent;
+    int        received;
+    int        out_tile;
+    bit        done;
+    bit        poisoned_end;
+  endclass
+
+  packet pkts[int];
+  int    next_id = 1;
+
+  // Network interfaces
+  int send_q[NumTiles][NumVcs][$];
+  int send_credit[NumTiles][NumVcs];
+  int active_vc[NumTiles];
+  int inject_rate = 100;
+  int open_id[NumTiles][NumVcs];
+  int sink_occ[NumTiles][NumVcs];
+  int sink_due[NumTiles][NumVcs][$];
+  int sink_delay_max = 0;
+  int dead_since[NumTiles];
+
+  // Fault map and expected registers
+  ref_fault_map_t map_now;
+  ref_dr_table_t  dr_model;
+  int             ev_drained_total;
+  int             ev_unreachable_total;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 30) $error("cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic string pkt_name(packet p);
+    return $sformatf("packet %0d %s %s->%s", p.id, p.alg ? "YX" : "XY", tile_name(p.src), tile_name(p.dst));
+  endfunction
+
+  function automatic coord_t coord_of(int tile);
+    coord_t c;
+    c.x = CoordW'(tile_x(tile));
+    c.y = CoordW'(tile_y(tile));
+    return c;
+  endfunction
+
+  // WATCHDOG
+  initial begin
+    wait (rst_n);
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog: test %s did not end after %0d cycles", test_name, WatchdogCycles);
+  end
+
+  // PACKET MAKER
+  // The network interface routes the first hop with its own router's registers and takes the
+  // route state from the route unit, as the source router's neighbour would.
+  task automatic make_packet(input int src, input int dst, input bit alg, input int nflits, output int id);
+    ref_step_t    step;
+    ref_path_t    path;
+    packet        p;
+    bit           msg;
+    route_state_t state;
+    id = 0;
+    if (src == dst || map_now.dead_router[src] || map_now.dead_router[dst]) return;
+    step = route_step(tile_x(src), tile_y(src), dr_model[src], RefL, tile_x(dst), tile_y(dst), ref_alg_e'(alg),
+                      RefStateInit);
+    if (step.unreachable) return;
+    ru_router = coord_of(src);
+    ru_dr = dr_set_t'(dr_model[src]);
+    ru_in_port = PortL;
+    ru_dst = coord_of(dst);
+    ru_alg = alg_e'(alg);
+    ru_state = RouteStateInit;
+    #1ps;
+    state = ru_state_out;
+    if (ru_unreachable || int'(ru_out_port) != int'(step.port)) begin
+      fail($sformatf("route unit copy and model differ at the source %s for %s", tile_name(src), tile_name(dst)));
+    end
+    path = walk(dr_model, src, dst, ref_alg_e'(alg));
+
+    p = new();
+    p.id = next_id++;
+    p.src = src;
+    p.dst = dst;
+    p.alg = alg;
+    msg = 1'($urandom_range(1));
+    p.vc = msg ? int'(VcRsp0) : int'(VcReq0);
+    p.expect_unreachable = (path.outcome == OutUnreachable);
+    p.expect_tile = int'(path.router[path.hops]);
+    p.expect_vc = p.vc | ((path.hops > 0 && path.cls[path.hops-1]) ? 1 : 0);
+    if (path.outcome != OutDelivered && path.outcome != OutUnreachable) fail("routing model gave no outcome");
+    p.out_tile = -1;
+    if (nflits == 0) nflits = $urandom_range(1, MaxFlits);
+    for (int f = 0; f < nflits; f++) begin
+      flit_bus_t bus;
+      head_t head;
+      bus = '0;
+      bus.ctrl.valid = 1'b1;
+      bus.ctrl.vc = VcW'(p.vc);
+      bus.ctrl.alg = alg_e'(alg);
+      if (nflits == 1) bus.ctrl.ftype = FlitHeadTail;
+      else if (f == 0) bus.ctrl.ftype = FlitHead;
+      else if (f == nflits - 1) bus.ctrl.ftype = FlitTail;
+      else bus.ctrl.ftype = FlitBody;
+      if (f == 0) begin
+        bus.ctrl.out_port = port_e'(step.port);
+        bus.ctrl.route_state = state;
+        head = head_t'({$urandom, $urandom, $urandom, $urandom});
+        head.src = tile_t'(src);
+        head.dst = tile_t'(dst);
+        head.opcode = msg ? OpReadRsp : OpRead;
+        head.qos = QosW'($urandom_range(3));
+        head.addr[31:0] = 32'(p.id);
+        bus.flit.payload = head;
+      end else begin
+        bus.flit.payload = {$urandom, $urandom, $urandom, 32'(p.id)};
+      end
+      bus.flit.check = $urandom;
+      p.flits.push_back(bus);
+    end
+    pkts[p.id] = p;
+    id = p.id;
+  endtask
+
+  task automatic send(input int src, input int dst, input bit alg, input int nflits = 0);
+    int id;
+    make_packet(src, dst, alg, nflits, id);
+    if (id > 0) send_q[src][pkts[id].vc].push_back(id);
+  endtask
+
+  // SCOREBOARD
+  function automatic void receive(int tile, flit_bus_t bus);
+    packet p;
+    head_t head;
+    int    vc = int'(bus.ctrl.vc);
+    int    id;
+    if (open_id[tile][vc] < 0) begin
+      if (!is_head(bus.ctrl.ftype)) begin
+        fail($sformatf("%s VC %0d: %s flit with no packet open", tile_name(tile), vc, bus.ctrl.ftype.name()));
+        return;
+      end
+      head = head_t'(bus.flit.payload);
+      id = int'(head.addr[31:0]);
+      if (!pkts.exists(id)) begin
+        fail($sformatf("%s: head of unknown packet %0d", tile_name(tile), id));
+        return;
+      end
+      p = pkts[id];
+      if (p.received != 0) fail($sformatf("%s arrived twice (at %s)", pkt_name(p), tile_name(tile)));
+      if (bus.flit != p.flits[0].flit) fail($sformatf("%s: head changed", pkt_name(p)));
+      if (bus.ctrl.poison) fail($sformatf("%s: head poisoned", pkt_name(p)));
+      if (int'(bus.ctrl.vc) / 2 != p.vc / 2) fail($sformatf("%s delivered on VC %0d, sent on %0d", pkt_name(p), bus.ctrl.vc, p.vc));
+      p.out_tile = tile;
+      if (p.strict) begin
+        if (int'(bus.ctrl.vc) != p.expect_vc) fail($sformatf("%s delivered on VC %0d, model says %0d", pkt_name(p),
+                                                             bus.ctrl.vc, p.expect_vc));
+        if (tile != p.expect_tile || bus.ctrl.unreachable != p.expect_unreachable) begin
+          fail($sformatf("%s ejected at %s unreachable %0b, model says %s unreachable %0b", pkt_name(p), tile_name(tile),
+                         bus.ctrl.unreachable, tile_name(p.expect_tile), p.expect_unreachable));
+        end
+      end else if (tile != p.dst && !bus.ctrl.unreachable) begin
+        fail($sformatf("%s ejected at %s without the verdict", pkt_name(p), tile_name(tile)));
+      end else if (tile == p.dst && bus.ctrl.unreachable) begin
+        fail($sformatf("%s reached its destination with the verdict", pkt_name(p)));
+      end
+      p.received = 1;
+      if (is_tail(bus.ctrl.ftype)) p.done = 1'b1;
+      else open_id[tile][vc] = id;
+      return;
+    end
+    p = pkts[open_id[tile][vc]];
+    if (is_head(bus.ctrl.ftype)) begin
+      fail($sformatf("%s VC %0d: head while %s is open", tile_name(tile), vc, pkt_name(p)));
+      return;
+    end
+    if (bus.ctrl.poison) begin
+      // A cut packet is closed by a poisoned tail
+      if (bus.ctrl.ftype != FlitTail) fail($sformatf("%s: poisoned %s flit", pkt_name(p), bus.ctrl.ftype.name()));
+      if (!p.may_be_cut) fail($sformatf("%s closed by a poisoned tail, but no fault lay on its path", pkt_name(p)));
+      p.poisoned_end = 1'b1;
+      p.received++;
+      p.done = 1'b1;
+      open_id[tile][vc] = -1;
+      return;
+    end
+    if (p.received >= p.flits.size()) begin
+      fail($sformatf("%s: extra flit", pkt_name(p)));
+      return;
+    end
+    if (bus.ctrl.ftype != p.flits[p.received].ctrl.ftype || bus.flit != p.flits[p.received].flit) begin
+      fail($sformatf("%s: flit %0d differs", pkt_name(p), p.received));
+    end
+    p.received++;
+    if (is_tail(bus.ctrl.ftype)) begin
+      p.done = 1'b1;
+      open_id[tile][vc] = -1;
+    end
+  endfunction
+
+  // NETWORK INTERFACE MODELS
+  always @(negedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      for (int t = 0; t < NumTiles; t++) begin
+        if (local_dead[t] && dead_since[t] < 0) dead_since[t] = cycle;
+        // A flit already in the output register when the kill lands may still leave
+        if (local_out[t].ctrl.valid && dead_since[t] >= 0 && cycle > dead_since[t]) begin
+          fail($sformatf("killed router %s delivers", tile_name(t)));
+        end else if (local_out[t].ctrl.valid) begin
+          int v = int'(local_out[t].ctrl.vc);
+          sink_occ[t][v]++;
+          if (sink_occ[t][v] > VcDepth) fail($sformatf("%s overran local VC %0d", tile_name(t), v));
+          sink_due[t][v].push_back(cycle + $urandom_range(sink_delay_max));
+          receive(t, local_out[t]);
+        end
+        for (int v = 0; v < NumVcs; v++) if (local_in_credit[t][v]) send_credit[t][v]++;
+        ev_drained_total += $countones(events[t].drained);
+        ev_unreachable_total += events[t].unreachable;
+      end
+    end
+    drive();
+  end
+
+  function automatic void drive();
+    for (int t = 0; t < NumTiles; t++) begin
+      int choices[$];
+      int v;
+      packet p;
+      local_in[t] = '0;
+      local_out_credit[t] = '0;
+      if (!rst_n) continue;
+
+      // One credit a cycle back to the router
+      for (int k = 0; k < NumVcs; k++) begin
+        int u = (k + cycle) % NumVcs;
+        if (sink_due[t][u].size() > 0 && sink_due[t][u][0] <= cycle) begin
+          void'(sink_due[t][u].pop_front());
+          local_out_credit[t][u] = 1'b1;
+          sink_occ[t][u]--;
+          break;
+        end
+      end
+
+      if (local_dead[t] || $urandom_range(99) >= inject_rate) continue;
+      if (active_vc[t] >= 0 && send_credit[t][active_vc[t]] > 0 && $urandom_range(3) != 0) begin
+        v = active_vc[t];
+      end else begin
+        for (int u = 0; u < NumVcs; u++) if (send_q[t][u].size() > 0 && send_credit[t][u] > 0) choices.push_back(u);
+        if (choices.size() == 0) continue;
+        v = choices[$urandom_range(choices.size() - 1)];
+      end
+      p = pkts[send_q[t][v][0]];
+      local_in[t] = p.flits[p.sent];
+      if (p.sent == 0) p.inject_cycle = cycle;
+      p.sent++;
+      send_credit[t][v]--;
+      if (p.sent == p.flits.size()) begin
+        void'(send_q[t][v].pop_front());
+        active_vc[t] = -1;
+      end else begin
+        active_vc[t] = v;
+      end
+    end
+  endfunction
+
+  // CONTROL
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+    #2;
+  endtask
+
+  task automatic reset_mesh();
+    rst_n = 1'b0;
+    for (int t = 0; t < NumTiles; t++) begin
+      ctrl[t] = '0;
+      ctrl[t].ue_threshold = TmwCfgDefault.limits.ue_threshold;
+      ctrl[t].hb_timeout = TmwCfgDefault.limits.hb_timeout;
+      ctrl[t].age_threshold = TmwCfgDefault.limits.age_threshold;
+      active_vc[t] = -1;
+      dead_since[t] = -1;
+      for (int v = 0; v < NumVcs; v++) begin
+        send_credit[t][v] = VcDepth;
+        open_id[t][v] = -1;
+        sink_occ[t][v] = 0;
+      end
+    end
+    map_now = '0;
+    dr_model = compute_dr(map_now);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    wait_cycles(6);
+    check_dr_all("after reset");
+  endtask
+
+  function automatic void check_dr_all(string when);
+    for (int t = 0; t < NumTiles; t++) begin
+      if (dr[t] != dr_set_t'(dr_model[t])) begin
+        fail($sformatf("%s: %s holds N%0d E%0d S%0d W%0d, model N%0d E%0d S%0d W%0d", when, tile_name(t), dr[t][0],
+                       dr[t][1], dr[t][2], dr[t][3], dr_model[t][0], dr_model[t][1], dr_model[t][2], dr_model[t][3]));
+      end
+    end
+  endfunction
+
+  function automatic int queued();
+    int n = 0;
+    for (int t = 0; t < NumTiles; t++) for (int v = 0; v < NumVcs; v++) n += send_q[t][v].size();
+    return n;
+  endfunction
+
+  // Wait until every packet that can still arrive has arrived
+  task automatic drain(int limit);
+    int waited = 0;
+    int open;
+    do begin
+      wait_cycles(10);
+      waited += 10;
+      open = queued();
+      foreach (pkts[id]) if (!pkts[id].done && !pkts[id].may_be_cut) open++;
+    end while (open > 0 && waited < limit);
+    wait_cycles(60);
+  endtask
+
+  function automatic void final_checks();
+    int delivered = 0, ejected = 0, cut_closed = 0, lost = 0;
+    foreach (pkts[id]) begin
+      packet p = pkts[id];
+      if (p.sent == 0 && map_now.dead_router[p.src]) continue;
+      if (p.done) begin
+        if (p.poisoned_end) cut_closed++;
+        else if (p.out_tile == p.dst) delivered++;
+        else ejected++;
+        continue;
+      end
+      if (p.may_be_cut && p.received == 0) begin
+        lost++;
+        continue;
+      end
+      // The network interface of a killed router drops what its router left half delivered
+      if (p.may_be_cut && p.out_tile >= 0 && map_now.dead_router[p.out_tile]) begin
+        lost++;
+        continue;
+      end
+      fail($sformatf("%s never completed (%0d of %0d flits sent, %0d received%s)", pkt_name(p), p.sent, p.flits.size(),
+                     p.received, p.may_be_cut ? ", cut by the fault" : ""));
+    end
+    for (int t = 0; t < NumTiles; t++) begin
+      if (map_now.dead_router[t]) continue;
+      if (local_dead[t]) fail($sformatf("local_dead_o of live router %s is high", tile_name(t)));
+      for (int v = 0; v < NumVcs; v++) begin
+        if (open_id[t][v] >= 0) fail($sformatf("%s local VC %0d left open by packet %0d", tile_name(t), v, open_id[t][v]));
+        if (send_credit[t][v] != VcDepth) fail($sformatf("%s local input VC %0d holds %0d credits", tile_name(t), v,
+                                                         send_credit[t][v]));
+      end
+      if (status[t].vcs_empty != '1) fail($sformatf("%s reports VCs not empty (%b) at the end", tile_name(t),
+                                                    status[t].vcs_empty));
+    end
+    $display("packets: %0d delivered, %0d ejected with the verdict, %0d closed by a poisoned tail, %0d drained by the fault",
+             delivered, ejected, cut_closed, lost);
+    $display("events: %0d flits drained, %0d unreachable verdicts", ev_drained_total, ev_unreachable_total);
+  endfunction
+
+  `include "tb_mesh_tests.svh"
+
+  // MAIN
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("test=%s", test_name));
+    void'($urandom(seed));
+    $display("tb_mesh: test %s, seed %0d", test_name, seed);
+    reset_mesh();
+    run_test(test_name);
+    final_checks();
+    if (errors == 0) begin
+      $display("PASS tb_mesh %s", test_name);
+    end else begin
+      $error("tb_mesh %s: %0d errors", test_name, errors);
+    end
+    $finish;
+  end
+
+endmodule
