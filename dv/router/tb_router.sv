@@ -227,6 +227,7 @@ module tb_router;
   bit              cfg_exp_epoch[$];
   int              cfg_exp_from[$];
   int              cfg_worst_hop = 0;
+  int              cfg_samples = 0;
   int              cfg_unexpected_ok[NumDirs];  // extra copies allowed after a value was seen
 
   // Figures
@@ -790,6 +791,7 @@ module tb_router;
     end
     if (found >= 0 && int'(cfg.count) == cfg_exp_count[found] && cfg.epoch == cfg_exp_epoch[found]) begin
       if (cycle - cfg_exp_from[found] > cfg_worst_hop) cfg_worst_hop = cycle - cfg_exp_from[found];
+      cfg_samples++;
       if (cycle - cfg_exp_from[found] > HopCycles) begin
         fail($sformatf("config flit count %0d left by %s %0d cycles after its cause, bound %0d",
                        cfg.count, dir_name(port), cycle - cfg_exp_from[found], HopCycles));

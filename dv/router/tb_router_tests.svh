@@ -477,7 +477,12 @@
       traffic(current_world(), 10);
     end
     drain(20000);
-    $display("config flit hop: worst %0d cycles from the flit in to the flit out (bound %0d)", cfg_worst_hop, HopCycles);
+    if (cfg_samples > 0) begin
+      $display("config flit hop: worst %0d cycles from the cause to the flit out, over %0d flits (bound %0d)",
+               cfg_worst_hop, cfg_samples, HopCycles);
+    end else begin
+      $display("config flit hop: no flit forwarded, both opposite ports are edges");
+    end
   endtask
 
   // A neighbour that never drives a good word after reset: only the timeout can find it

@@ -1,0 +1,182 @@
+Router and mesh tests
+=====================
+
+The router testbench (``dv/router``) places one ``tmw_router`` in the mesh
+and plays its four neighbours and the two network interfaces of its tile. The
+mesh testbench (``dv/mesh``) drives the sixteen local ports of ``tmw_mesh``.
+Both compute every expected value from the routing reference model and from
+a link code of their own, written from the code rule in the architecture
+note ("Links and flits"). The route state encoding belongs to the route unit,
+so the testbenches take route states from a copy of ``tmw_route_unit`` and
+compare output ports and verdicts with the model.
+
+Router testbench
+----------------
+
+Tile 5, (1,1), is built from ``tb_router.f`` and the corner tile 0, (0,0),
+from ``tb_router_corner.f``. The scenario is chosen with ``+test=<name>``.
+
+Every cycle the neighbour models drive a control and flit codeword, a credit
+word and a mirror word on each link, with a heartbeat that toggles in every
+word from a random phase. A sender uses a credit three cycles after it sees
+it on ``bwd_o``, as an upstream router would, and keeps one packet at a time
+per VC. A receiver checks every word of the router (clean code, toggling
+heartbeats, mirror equal to ``dr_o``), never lets a VC hold more than six
+flits and returns credits either at once (three cycles after the flit) or
+after random delays and stalls. The local sink returns at most one credit a
+cycle, see the known issues.
+
+Packets are made by walking the model's path from a random source to a
+random destination until it enters the router on the wanted port, so every
+head carries the output port, route state and verdict that the upstream
+routers would have written. The scoreboard checks for every packet:
+
+- it leaves by the port the lookahead named, on VC
+  ``{message class, class_after(class, in port, out port)}``,
+- its flits are unchanged, in order and never interleaved with another
+  packet on one output VC, and packets of one input VC keep their order,
+- the head leaves with the next router's output port and verdict from the
+  model, evaluated with the mirrored registers, and with the route state of
+  the route unit copy,
+- a head that arrives with the verdict is ejected locally and keeps it.
+
+At the end every packet must be complete, swallowed, cut by a dead input
+and closed by a poisoned tail, or accounted for at a dead output (flits that
+left plus ``drained`` events equal the flits taken toward it). All credits
+must be back, every port must report its VCs empty, and the event counts
+must equal what was injected.
+
+========================  ===================================================
+Test                      What it checks
+========================  ===================================================
+``random``                Six phases of traffic on all inputs and VCs with
+                          mixed QoS and backpressure, and single-bit errors
+                          on every word kind throughout. Between phases a
+                          restore and config flits set the router's
+                          registers to a random fault map, and the last
+                          phase uses random mirrors and upstream registers
+                          to reach detours and verdicts.
+``perf``                  Zero-load latency of every input to every output,
+                          then 150 five-flit packets on one VC with no
+                          backpressure.
+``single``                Single-bit errors in idle and flit control words,
+                          head and body flits, credit words and mirror words
+                          of every link: data intact, ``corrected`` counted.
+``poison``                Three double errors on body flits: poisoned, slot
+                          and position kept, port alive.
+``ue_limit``              Four double errors reach the threshold: the port
+                          dies with ``DeadUe``.
+``swallow``               Double errors on two heads: the packets vanish,
+                          credits come back, ``head_swallowed`` counted.
+``ctrl_double``           Double error on an idle control word inside an
+                          open packet (``ctrl_double_flit``: on a body flit).
+``credit_double``         Double error on a credit word.
+``freeze``                Forward bundle frozen at a valid body flit (DR-8).
+``hb_ctrl``, ``hb_credit``  One control or credit word without a toggle.
+``credit_over``           A credit for a VC whose counter is full.
+``overrun``               A flit into a VC that a blocked output has filled.
+``kill``                  ``kill_port`` under traffic, a restore with the kill
+                          held (announced again in the new epoch), then a
+                          restore with the kill cleared and traffic through
+                          the revived port. ``neighbor_kill`` does the same
+                          with ``neighbor_killed``.
+``kill_router``           Every output silent, ``local_dead_o`` high.
+``config``                Config flits with equal, higher and old-epoch
+                          counts change nothing. Lower counts update
+                          ``dr_o`` and leave with one more by the opposite
+                          port. Restores bring the edge distances back.
+``timeout``               A neighbour that never drives a good word after
+                          reset is declared dead with ``DeadTimeout``.
+``local_credits``         As ``random``, with both network interfaces
+                          returning local output credits in the same cycle.
+========================  ===================================================
+
+Every fatal fault must kill the port within three cycles with the right
+reason and one ``port_died`` pulse. The dead port must drive all-zero
+forward, credit and mirror words, its register must read 0, a config flit
+with count 1 must leave by the opposite port within four cycles of the
+fault, and open packets of the dead input must end in a poisoned tail. The
+other ports then carry a second round of traffic.
+
+Mesh testbench
+--------------
+
+The network interface models inject packets with the source router's output
+port and route state and sink every flit by its unique id. A packet made on a
+settled map must come out exactly once and intact at the tile where the
+model delivers or ejects it, with the verdict where the model gives one and
+on the VC of its last link's class.
+
+==============  =============================================================
+Test            What it checks
+==============  =============================================================
+``all2all``     Every tile to every tile, both algorithms, twice.
+``dr1``         Four flows around the square (1,1) (2,1) (2,2) (1,2) that
+                close the DR-1 cycle, with four more sources behind them, 640
+                five-flit packets at once. All must finish within the
+                watchdog.
+``kill_link``   A random link is killed on both ends under uniform load. Every
+                router whose registers change must reach the model's values
+                and hold them. Then every pair is sent on both algorithms.
+``two_faults``  Two links of one row killed in the same cycle: registers
+                converge to the minimum.
+``restore``     Two links killed, one kill cleared and a restore: registers
+                back to the edge distances but for the link still killed,
+                epochs flipped everywhere, traffic over the revived link.
+``reroute``     One or two random faults, routers included, then every pair
+                on both algorithms against the model for the new map.
+==============  =============================================================
+
+A packet in flight when a fault is made may end delivered, ejected with the
+verdict, closed by a poisoned tail or drained, but only if its path crossed
+the fault. No packet may arrive twice, and at the end every local VC must be
+closed, every credit back and every router's VCs empty.
+
+The announcement bound counts from the cycle in which the routers beside the
+fault hold their new registers: a router h hops further out must hold its
+own within 4h cycles. The fault manager note counts a hop the same way.
+
+Figures
+-------
+
+All figures are printed by ``make test`` on the simulator.
+
+==============================================  ========  ==================
+Figure                                          Measured  Requirement
+==============================================  ========  ==================
+zero-load hop, link to link                     4         4
+zero-load, local input to link                  3         3 (source router)
+zero-load, link to local output                 4         4
+one VC, accepted flits per cycle                1.000     1.0
+config flit in to config flit out (router)      4         4
+mesh announcement, cycles per hop (worst)       4.00      4
+mesh announcement, kill to the routers beside   1
+==============================================  ========  ==================
+
+Known issues
+------------
+
+``local-credit-one-hot`` (``router_local_credits``,
+``router_corner_local_credits``)
+   Stimulus: the local sink returns credits on two VCs in one cycle on
+   ``local_out_credit_i``, as the initiator and target NIs do when each frees
+   a slot. Expected: both credits count, since the port carries one pulse per
+   VC. Seen: ``a_local_credit_one_hot`` fails in ``tmw_output_unit``, credits
+   are lost and the local output stops, so traffic hangs until the watchdog.
+   Until this is settled the other tests return one local credit a cycle.
+
+Limits of these tests
+---------------------
+
+- The route state of a head is compared with a copy of the route unit, so a
+  wrong state that still gives the model's port is caught only by the route
+  unit comparison test.
+- A double error on a mirror word, a double error on a config flit, a
+  restore while VCs still hold flits and the owed-credit slowdown after a
+  swallow are not exercised.
+- The mesh tests make faults with the kill bits. Forcing the named link nets
+  (frozen or silent bundles) is covered only at the router.
+- Flits lost to a fault in the mesh are counted per packet, and the
+  ``drained`` events only as a total.
+- QoS levels are mixed, but only completion is checked, not the share each
+  level gets.
