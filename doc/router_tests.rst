@@ -125,6 +125,10 @@ Test            What it checks
                 epochs flipped everywhere, traffic over the revived link.
 ``reroute``     One or two random faults, routers included, then every pair
                 on both algorithms against the model for the new map.
+``freeze``      The forward bundle from (1,1) to (2,1) is forced to the word
+                it carries under load (DR-8). (2,1) must declare its west
+                port dead as fatal and (1,1) its east port, the registers
+                follow as for a kill, and every pair is sent afterwards.
 ==============  =============================================================
 
 A packet in flight when a fault is made may end delivered, ejected with the
@@ -132,9 +136,12 @@ verdict, closed by a poisoned tail or drained, but only if its path crossed
 the fault. No packet may arrive twice, and at the end every local VC must be
 closed, every credit back and every router's VCs empty.
 
-The announcement bound counts from the cycle in which the routers beside the
-fault hold their new registers: a router h hops further out must hold its
-own within 4h cycles. The fault manager note counts a hop the same way.
+The announcement bound is checked per register. A register that falls to h
+is fed by the router h hops away in that direction, whose own register that
+way fell to 0 when it saw the fault, and it must hold its new value within
+4h cycles of that router's. The fault manager note counts a hop the same
+way. The time the routers beside the fault take to see it is printed
+separately.
 
 Figures
 -------
@@ -150,7 +157,8 @@ zero-load, link to local output                 4         4
 one VC, accepted flits per cycle                1.000     1.0
 config flit in to config flit out (router)      4         4
 mesh announcement, cycles per hop (worst)       4.00      4
-mesh announcement, kill to the routers beside   1
+mesh, kill bit to the registers beside it       1
+mesh, frozen link to the registers beside it    5
 ==============================================  ========  ==================
 
 Known issues
@@ -174,8 +182,9 @@ Limits of these tests
 - A double error on a mirror word, a double error on a config flit, a
   restore while VCs still hold flits and the owed-credit slowdown after a
   swallow are not exercised.
-- The mesh tests make faults with the kill bits. Forcing the named link nets
-  (frozen or silent bundles) is covered only at the router.
+- The mesh tests make faults with the kill bits, except ``freeze``, which
+  forces one fixed link. Silent (all-zero) bundles are covered only at the
+  router.
 - Flits lost to a fault in the mesh are counted per packet, and the
   ``drained`` events only as a total.
 - QoS levels are mixed, but only completion is checked, not the share each

@@ -45,15 +45,25 @@
 
   // Kill the given sites in one cycle under whatever traffic runs, follow every register to
   // its new value and check the announcement against four cycles a hop
+  // DR-8: the forward bundle from (1,1) to (2,1) stops at the word it carries now
+  localparam int FrozenSite = NumRouters + 1 * (tmw_pkg::MeshX - 1) + 1;
+  link_fwd_t frozen_word;
+  bit        freeze_next = 1'b0;
+
+  task automatic freeze_link();
+    frozen_word = dut.fwd_east[1][1];
+    force dut.fwd_east[1][1] = frozen_word;
+  endtask
+
   task automatic announce(input int sites[$], output real worst_per_hop);
     ref_fault_map_t new_map = map_now;
     ref_dr_table_t  old_dr = dr_model;
     ref_dr_table_t  new_dr;
-    int             first[NumTiles];
-    int             hops[NumTiles];
+    int             first[NumTiles][NumDirs];
     int             kill_cycle;
-    int             start = -1;
+    int             detect_worst = 0;
     int             changed = 0;
+    int             hops, near;
     foreach (sites[i]) new_map = add_fault(new_map, sites[i]);
     new_dr = compute_dr(new_map);
 
@@ -62,55 +72,68 @@
       if (!pkts[id].done && path_hit(pkts[id], old_dr, new_map)) pkts[id].may_be_cut = 1'b1;
       if (!pkts[id].done) pkts[id].strict = 1'b0;
     end
-
     for (int t = 0; t < NumTiles; t++) begin
-      // The farthest change of a router sets its bound
-      first[t] = -1;
-      hops[t] = 0;
-      for (int d = 0; d < NumDirs; d++) begin
-        if (new_dr[t][d] != old_dr[t][d] && int'(new_dr[t][d]) > hops[t]) hops[t] = int'(new_dr[t][d]);
-      end
+      for (int d = 0; d < NumDirs; d++) first[t][d] = -1;
       if (new_dr[t] != old_dr[t]) changed++;
     end
 
-    foreach (sites[i]) apply_kill(sites[i], 1'b1);
+    if (freeze_next) begin
+      freeze_link();
+      freeze_next = 1'b0;
+    end else begin
+      foreach (sites[i]) apply_kill(sites[i], 1'b1);
+    end
     kill_cycle = cycle;  // the kill is taken at the end of this cycle
     map_now = new_map;
     dr_model = new_dr;
     $display("cycle %0d: killed %s, %0d routers change registers", kill_cycle, map_name(new_map), changed);
 
+    // Follow every register that changes to its new value
     for (int k = 0; k < 80; k++) begin
       wait_cycles(1);
       for (int t = 0; t < NumTiles; t++) begin
-        if (new_dr[t] == old_dr[t]) begin
-          if (dr[t] != dr_set_t'(old_dr[t]) && !new_map.dead_router[t]) fail($sformatf("%s changed its registers", tile_name(t)));
-          continue;
+        if (new_map.dead_router[t]) continue;
+        for (int d = 0; d < NumDirs; d++) begin
+          if (new_dr[t][d] == old_dr[t][d]) begin
+            if (dr[t][d] != old_dr[t][d]) fail($sformatf("%s changed its %s register", tile_name(t), dir_name(d)));
+            continue;
+          end
+          if (first[t][d] < 0 && dr[t][d] == new_dr[t][d]) first[t][d] = cycle;
+          if (first[t][d] >= 0 && dr[t][d] != new_dr[t][d]) fail($sformatf("%s left its new %s register", tile_name(t), dir_name(d)));
         end
-        if (first[t] < 0 && dr[t] == dr_set_t'(new_dr[t])) first[t] = cycle;
-        if (first[t] >= 0 && dr[t] != dr_set_t'(new_dr[t])) fail($sformatf("%s left its new registers", tile_name(t)));
       end
     end
 
-    // Hop 0 is the router next to the fault, which learns of it from its own kill bit
-    for (int t = 0; t < NumTiles; t++) begin
-      if (new_dr[t] == old_dr[t] || new_map.dead_router[t]) continue;
-      if (first[t] < 0) begin
-        fail($sformatf("%s never reached its new registers", tile_name(t)));
-        continue;
-      end
-      if (hops[t] == 0 && (start < 0 || first[t] < start)) start = first[t];
-    end
+    // A register that falls to h is fed from the router h hops away, whose own register that
+    // way fell to 0 when it saw the fault
     worst_per_hop = 0.0;
     for (int t = 0; t < NumTiles; t++) begin
-      if (new_dr[t] == old_dr[t] || new_map.dead_router[t] || first[t] < 0 || hops[t] == 0) continue;
-      if (real'(first[t] - start) / real'(hops[t]) > worst_per_hop) worst_per_hop = real'(first[t] - start) / real'(hops[t]);
-      if (first[t] - start > HopCycles * hops[t]) begin
-        fail($sformatf("%s, %0d hops from the fault, updated %0d cycles after the routers beside it (bound %0d)",
-                       tile_name(t), hops[t], first[t] - start, HopCycles * hops[t]));
+      if (new_map.dead_router[t]) continue;
+      for (int d = 0; d < NumDirs; d++) begin
+        if (new_dr[t][d] == old_dr[t][d]) continue;
+        if (first[t][d] < 0) begin
+          fail($sformatf("%s never reached its new %s register", tile_name(t), dir_name(d)));
+          continue;
+        end
+        hops = int'(new_dr[t][d]);
+        if (hops == 0) begin
+          if (first[t][d] - kill_cycle > detect_worst) detect_worst = first[t][d] - kill_cycle;
+          continue;
+        end
+        near = t;
+        for (int k = 0; k < hops; k++) near = next_tile(near, d);
+        if (first[near][d] < 0) continue;
+        if (real'(first[t][d] - first[near][d]) / real'(hops) > worst_per_hop) begin
+          worst_per_hop = real'(first[t][d] - first[near][d]) / real'(hops);
+        end
+        if (first[t][d] - first[near][d] > HopCycles * hops) begin
+          fail($sformatf("%s register %s, %0d hops from the fault, updated %0d cycles after %s (bound %0d)", tile_name(t),
+                         dir_name(d), hops, first[t][d] - first[near][d], tile_name(near), HopCycles * hops));
+        end
       end
     end
-    $display("announcement: routers beside the fault updated %0d cycles after the kill, worst %.2f cycles a hop further out (requirement %0d)",
-             start - kill_cycle, worst_per_hop, HopCycles);
+    $display("announcement: routers beside the fault updated at most %0d cycles after the fault, worst %.2f cycles a hop further out (requirement %0d)",
+             detect_worst, worst_per_hop, HopCycles);
     check_dr_all("after the announcement");
   endtask
 
@@ -275,6 +298,24 @@
     drain(40000);
   endtask
 
+  // A link frozen at a valid word under load: both ends must declare it dead at once
+  task automatic test_freeze();
+    int  sites[$];
+    real worst;
+    uniform(80);
+    wait_cycles(300);
+    sites.push_back(FrozenSite);
+    freeze_next = 1'b1;
+    announce(sites, worst);
+    if (!status[6].dead[3] || status[6].reason[3] != DeadFatal) fail("(2,1) did not declare its frozen west port dead as fatal");
+    if (!status[5].dead[1]) fail("(1,1) did not declare its east port dead");
+    drain(40000);
+    strict_from_now();
+    all_pairs(1);
+    drain(40000);
+    release dut.fwd_east[1][1];
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "all2all":     test_all2all();
@@ -283,6 +324,7 @@
       "two_faults":  test_two_faults();
       "restore":     test_restore();
       "reroute":     test_reroute();
+      "freeze":      test_freeze();
       default:       fail($sformatf("unknown test %s", name));
     endcase
   endtask
