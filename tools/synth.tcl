@@ -41,6 +41,11 @@ proc read_filelist {path} {
 
 # READ
 set_thread_count $env(SYNTH_THREADS)
+
+# Registers keep the polarity of the source, so the equivalence check can
+# pair them with the RTL.
+set_design_rules -same_polarity
+
 foreach lib $env(SYNTH_LIBS) {
   read_liberty -dont_use $env(SYNTH_DONT_USE) $lib
 }
@@ -49,7 +54,13 @@ set_reset_inputs $env(SYNTH_RESETS)
 read_sdc $env(SYNTH_SDC)
 
 # BUILD
-synthesize -effort medium
+# SYNTH_STAGES, when set, names a folder for the inner stages that guide the
+# equivalence check of the layout.
+set stage_options {}
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
+  set stage_options [list -stages $env(SYNTH_STAGES)]
+}
+synthesize -effort medium {*}$stage_options
 file mkdir $out_dir
 write_netlist $out_dir/$top.v
 

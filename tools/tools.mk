@@ -39,3 +39,12 @@ SYNTH_THREADS ?= $(shell nproc)
 
 # VERSIONS
 TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr --version; eqcheck --version
+
+# LAYOUT
+# Place and route runs the stock OpenROAD-flow-scripts with this program in
+# place of openroad.
+PNR_EXE := $(shell command -v laypnr)
+
+# EQUIVALENCE
+# $(EQUIV_RUN) TOP FILELIST NETLIST STAGES_DIR WORK_DIR "CLOCKS" "LIBS" BUDGET_S
+EQUIV_RUN = bash $(TOOLS_DIR)equiv.sh
