@@ -359,13 +359,11 @@ module tmw_input_unit
   // BUFFER READ
   // The allocators pop the front of the granted VC; the RAMs answer in stage 3.
   buf_addr_t read_addr;
-  logic      read_synth;
   flit_t     read_flit;
   ctrl_t     read_ctrl;
   logic      pop_q;
 
   assign read_addr = buf_addr_t'(int'(grant_vc_i) * VcDepth) + buf_addr_t'(read_ptr_q[grant_vc_i]);
-  assign read_synth = front_q[grant_vc_i].synth;
 
   tmw_ram_1r1w #(
     .Depth(BufDepth),
@@ -408,7 +406,9 @@ module tmw_input_unit
   end
 
   // CREDIT RETURN
-  // A popped flit returns its credit at once. Credits of swallowed flits wait
+  // A popped flit returns its credit at once. A synthesized tail is popped only
+  // while the port is dead, because a link port revives with empty VCs, so the
+  // dead flag alone keeps its credit off the link. Credits of swallowed flits wait
   // in owed_q for a free credit slot; when both compete, the turn alternates
   // and the loser's credit is owed, so neither can starve.
   logic              grant_credit;
@@ -420,7 +420,7 @@ module tmw_input_unit
   logic              credit_valid;
   logic [VcW-1:0]    credit_vc;
 
-  assign grant_credit = LinkPort && grant_i && !read_synth && !dead_i;
+  assign grant_credit = LinkPort && grant_i && !dead_i;
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) owed_nonzero[v] = owed_q[v] != '0;
@@ -483,7 +483,7 @@ module tmw_input_unit
         local_credit_q <= '0;
       end else begin
         local_credit_q <= '0;
-        if (grant_i && !read_synth) local_credit_q[grant_vc_i] <= 1'b1;
+        if (grant_i && !front_q[grant_vc_i].synth) local_credit_q[grant_vc_i] <= 1'b1;
       end
     end
 
@@ -501,6 +501,10 @@ module tmw_input_unit
   logic [NumVcs-1:0] deferred;
   logic [NumVcs-1:0] repaid;
 
+  // Sums without the grant terms, which arrive late in stage 2
+  count_t [NumVcs-1:0] count_push;
+  count_t [NumVcs-1:0] owed_swallow;
+
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
       push[v] = write_valid && write_vc == VcW'(v);
@@ -508,6 +512,8 @@ module tmw_input_unit
       swallowed[v] = in_swallow && in_vc == VcW'(v);
       deferred[v] = grant_credit && use_owed && grant_vc_i == VcW'(v);
       repaid[v] = use_owed && owed_vc == VcW'(v);
+      count_push[v] = count_q[v] + count_t'(push[v]);
+      owed_swallow[v] = owed_q[v] + count_t'(swallowed[v]);
     end
   end
 
@@ -524,12 +530,15 @@ module tmw_input_unit
       packet_qos_q  <= '0;
     end else begin
       for (int v = 0; v < NumVcs; v++) begin
-        count_q[v] <= count_q[v] + count_t'(push[v]) - count_t'(pop[v]);
+        count_q[v] <= pop[v] ? count_push[v] - 1'b1 : count_push[v];
         if (dead_i) begin
           owed_q[v] <= '0;
+        end else if (deferred[v] == repaid[v]) begin
+          owed_q[v] <= owed_swallow[v];
+        end else if (deferred[v]) begin
+          owed_q[v] <= owed_swallow[v] + 1'b1;
         end else begin
-          owed_q[v] <= owed_q[v] + count_t'(swallowed[v]) + count_t'(deferred[v])
-              - count_t'(repaid[v]);
+          owed_q[v] <= owed_swallow[v] - 1'b1;
         end
 
         if (push[v]) write_ptr_q[v] <= ptr_next(write_ptr_q[v]);
@@ -583,12 +592,24 @@ module tmw_input_unit
     end
   end
 
+  // Both outcomes are settled before the grant, which arrives late in stage
+  // 2, so only the last select waits for it.
+  front_fields_t [NumVcs-1:0] front_after_pop;
+  logic          [NumVcs-1:0] load_after_pop;
+  logic          [NumVcs-1:0] load_without_pop;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      front_after_pop[v] = (count_q[v] > count_t'(1)) ? behind[v] : written;
+      load_after_pop[v] = count_q[v] > count_t'(1) || push[v];
+      load_without_pop[v] = push[v] && count_q[v] == '0;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int v = 0; v < NumVcs; v++) begin
-      if (pop[v] && count_q[v] > count_t'(1)) begin
-        front_q[v] <= behind[v];
-      end else if (push[v] && (count_q[v] == '0 || pop[v])) begin
-        front_q[v] <= written;
+      if (pop[v] ? load_after_pop[v] : load_without_pop[v]) begin
+        front_q[v] <= pop[v] ? front_after_pop[v] : written;
       end
     end
   end
