@@ -2,21 +2,26 @@
 module tb_link_peer
   import tmw_pkg::*;
 (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
-  output link_fwd_t                 fwd_o,
-  output link_bwd_t                 bwd_o,
-  output link_mirror_t              mirror_o,
-  input  link_fwd_t                 fwd_i,
-  input  link_bwd_t                 bwd_i,
-  input  link_mirror_t              mirror_i,
-  input  dr_set_t                   peer_dr_i,
-  input  dr_set_t                   router_dr_i,
-  input  flit_bus_t                 tx_i,
-  output logic         [NumVcs-1:0] tx_credit_o,
-  output flit_bus_t                 rx_o,
-  input  int unsigned               credit_delay_max_i,
-  output int unsigned               errors_o
+  input logic clk_i,
+  input logic rst_ni,
+  output link_fwd_t fwd_o,
+  output link_bwd_t bwd_o,
+  output link_mirror_t mirror_o,
+  input link_fwd_t fwd_i,
+  input link_bwd_t bwd_i,
+  input link_mirror_t mirror_i,
+  input dr_set_t peer_dr_i,
+  input dr_set_t router_dr_i,
+  input flit_bus_t tx_i,
+  output logic [NumVcs-1:0] tx_credit_o,
+  output flit_bus_t rx_o,
+  input int unsigned credit_delay_max_i,
+  input logic [CtrlCodeW-1:0] ctrl_flip_i,  // bits inverted in the sent control word
+  input logic [FlitCodeW-1:0] flit_flip_i,  // bits inverted in the sent flit word
+  input logic freeze_i,  // hold the forward bundle after this word
+  input logic rx_check_i,  // check the router's words
+  output logic credits_full_o,
+  output int unsigned errors_o
 );
 
   typedef logic [CreditW-1:0] count_t;
@@ -126,7 +131,7 @@ module tb_link_peer
 
   always_comb begin
     rx_o = '0;
-    if (rst_ni && !rx_ctrl_bad && rx_word.ctrl.valid) begin
+    if (rst_ni && rx_check_i && !rx_ctrl_bad && rx_word.ctrl.valid) begin
       rx_o.ctrl = rx_word.ctrl;
       rx_o.flit = rx_flit;
     end
@@ -136,6 +141,13 @@ module tb_link_peer
   count_t [NumVcs-1:0] tx_count;
   int unsigned         due_cycle[$];
   logic [VcW-1:0]      due_vc[$];
+
+  always_comb begin
+    credits_full_o = 1'b1;
+    for (int v = 0; v < NumVcs; v++) begin
+      if (tx_count[v] != count_t'(VcDepth)) credits_full_o = 1'b0;
+    end
+  end
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
@@ -150,6 +162,7 @@ module tb_link_peer
   logic rx_hb;
   logic credit_hb;
   logic seen_word;
+  logic frozen;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -160,23 +173,29 @@ module tb_link_peer
       rx_hb     <= 1'b0;
       credit_hb <= 1'b0;
       seen_word <= 1'b0;
+      frozen    <= 1'b0;
       cycle     <= 0;
       due_cycle.delete();
       due_vc.delete();
     end else begin
       cycle <= cycle + 1;
-      fwd_o.ctrl <= tx_ctrl_code;
-      fwd_o.flit <= tx_flit_code;
+      if (!frozen) begin
+        fwd_o.ctrl <= tx_ctrl_code ^ ctrl_flip_i;
+        fwd_o.flit <= tx_flit_code ^ flit_flip_i;
+      end
+      if (freeze_i) frozen <= 1'b1;
       bwd_o <= credit_code;
       tx_hb <= !tx_hb;
 
       // Words from the router are good and toggle in every cycle
-      if (rx_ctrl_bad) fail("control word from the router is uncorrectable");
-      if (rx_credit_bad) fail("credit word from the router is uncorrectable");
-      if (seen_word && rx_word.heartbeat == rx_hb) fail("control heartbeat did not toggle");
-      if (seen_word && rx_credit.heartbeat == credit_hb) fail("credit heartbeat did not toggle");
-      if (seen_word && (rx_mirror_bad || rx_dr != router_dr_i)) fail("mirror mismatch");
-      if (rx_word.ctrl.valid && rx_flit_bad) fail("flit from the router is uncorrectable");
+      if (rx_check_i) begin
+        if (rx_ctrl_bad) fail("control word from the router is uncorrectable");
+        if (rx_credit_bad) fail("credit word from the router is uncorrectable");
+        if (seen_word && rx_word.heartbeat == rx_hb) fail("control heartbeat did not toggle");
+        if (seen_word && rx_credit.heartbeat == credit_hb) fail("credit heartbeat did not toggle");
+        if (seen_word && (rx_mirror_bad || rx_dr != router_dr_i)) fail("mirror mismatch");
+        if (rx_word.ctrl.valid && rx_flit_bad) fail("flit from the router is uncorrectable");
+      end
       rx_hb <= rx_word.heartbeat;
       credit_hb <= rx_credit.heartbeat;
       seen_word <= 1'b1;
@@ -188,7 +207,7 @@ module tb_link_peer
         if (tx_i.ctrl.valid && tx_i.ctrl.ftype != FlitConfig && tx_i.ctrl.vc == VcW'(v)) begin
           next--;
         end
-        if (!rx_credit_bad && rx_credit.valid && rx_credit.vc == VcW'(v)) next++;
+        if (rx_check_i && !rx_credit_bad && rx_credit.valid && rx_credit.vc == VcW'(v)) next++;
         if (next < 0) fail($sformatf("sent on VC %0d without a credit", v));
         if (next > int'(VcDepth)) fail($sformatf("credit beyond the depth on VC %0d", v));
         tx_count[v] <= count_t'(next);

@@ -1,4 +1,4 @@
-// Router smoke test: packets on every port pair of one router, then a full-rate VC stream over two routers.
+// Router smoke test: every port pair, link errors and a frozen link on one router, and a full-rate VC over two routers.
 module tb_router_smoke;
   import tmw_pkg::*;
 
@@ -131,6 +131,15 @@ module tb_router_smoke;
   flit_bus_t   [NumRouters-1:0][NumDirs-1:0] peer_rx;
   int unsigned peer_errors[NumRouters][NumDirs];
   int unsigned credit_delay_max = 4;
+  logic [CtrlCodeW-1:0] peer_ctrl_flip[NumRouters][NumDirs];
+  logic [FlitCodeW-1:0] peer_flit_flip[NumRouters][NumDirs];
+  logic peer_freeze[NumRouters][NumDirs];
+  logic peer_check[NumRouters][NumDirs];
+  logic peer_credits_full[NumRouters][NumDirs];
+  dr_set_t [NumRouters-1:0] router_dr_past;
+
+  // A mirror word carries the domain registers of the cycle before
+  always @(posedge clk) router_dr_past <= router_dr;
 
   for (genvar r = 0; r < NumRouters; r++) begin : g_links
     for (genvar d = 0; d < NumDirs; d++) begin : g_dir
@@ -141,6 +150,7 @@ module tb_router_smoke;
         assign peer_credit[r][d] = '0;
         assign peer_rx[r][d] = '0;
         assign peer_errors[r][d] = 0;
+        assign peer_credits_full[r][d] = 1'b1;
       end else if (r == 2 && d == PortW) begin : g_chain_west
         assign fwd_in[2][PortW] = fwd_out[1][PortE];
         assign bwd_in[2][PortW] = bwd_out[1][PortE];
@@ -148,6 +158,7 @@ module tb_router_smoke;
         assign peer_credit[r][d] = '0;
         assign peer_rx[r][d] = '0;
         assign peer_errors[r][d] = 0;
+        assign peer_credits_full[r][d] = 1'b1;
       end else begin : g_peer
         tb_link_peer u_peer (
           .clk_i             (clk),
@@ -159,11 +170,16 @@ module tb_router_smoke;
           .bwd_i             (bwd_out[r][d]),
           .mirror_i          (mirror_out[r][d]),
           .peer_dr_i         (edge_drs(coord_tile(step(tile_coord(router_tile(r)), port_e'(d))))),
-          .router_dr_i       (edge_drs(router_tile(r))),
+          .router_dr_i       (router_dr_past[r]),
           .tx_i              (peer_tx[r][d]),
           .tx_credit_o       (peer_credit[r][d]),
           .rx_o              (peer_rx[r][d]),
           .credit_delay_max_i(credit_delay_max),
+          .ctrl_flip_i       (peer_ctrl_flip[r][d]),
+          .flit_flip_i       (peer_flit_flip[r][d]),
+          .freeze_i          (peer_freeze[r][d]),
+          .rx_check_i        (peer_check[r][d]),
+          .credits_full_o    (peer_credits_full[r][d]),
           .errors_o          (peer_errors[r][d])
         );
       end
@@ -174,6 +190,9 @@ module tb_router_smoke;
   // One queue of flits a router input and VC; a flit leaves when its VC has a
   // credit, and the VC is picked at random among the ready ones.
   flit_bus_t   source_q[NumRouters][NumPorts][NumVcs][$];
+  logic [CtrlCodeW-1:0] source_ctrl_flip_q[NumRouters][NumPorts][NumVcs][$];
+  logic [FlitCodeW-1:0] source_flit_flip_q[NumRouters][NumPorts][NumVcs][$];
+  logic freeze_after[NumRouters][NumPorts];  // freeze the link after its queues run dry
   int unsigned local_credit_count[NumRouters][NumVcs];
   int unsigned stream_sent_cycle[$];
 
@@ -181,6 +200,12 @@ module tb_router_smoke;
     if (!rst_n) begin
       peer_tx <= '0;
       local_in <= '0;
+      for (int r = 0; r < NumRouters; r++) begin
+        for (int d = 0; d < NumDirs; d++) begin
+          peer_ctrl_flip[r][d] <= '0;
+          peer_flit_flip[r][d] <= '0;
+        end
+      end
       for (int r = 0; r < NumRouters; r++) begin
         for (int v = 0; v < NumVcs; v++) local_credit_count[r][v] = VcDepth;
       end
@@ -230,8 +255,19 @@ module tb_router_smoke;
               if (r == 1) stream_sent_cycle.push_back(cycle + 1);
             end
           end else begin
+            logic empty;
             peer_tx[r][p] <= '0;
-            if (pick != NumVcs) peer_tx[r][p] <= source_q[r][p][pick].pop_front();
+            peer_ctrl_flip[r][p] <= '0;
+            peer_flit_flip[r][p] <= '0;
+            if (pick != NumVcs) begin
+              peer_tx[r][p] <= source_q[r][p][pick].pop_front();
+              peer_ctrl_flip[r][p] <= source_ctrl_flip_q[r][p][pick].pop_front();
+              peer_flit_flip[r][p] <= source_flit_flip_q[r][p][pick].pop_front();
+            end
+            empty = 1'b1;
+            for (int v = 0; v < NumVcs; v++) if (source_q[r][p][v].size() != 0) empty = 1'b0;
+            // Frozen right behind the last flit, so the bundle holds that flit's codeword
+            if (freeze_after[r][p] && empty && pick != NumVcs) peer_freeze[r][p] <= 1'b1;
           end
         end
       end
@@ -247,6 +283,8 @@ module tb_router_smoke;
   logic    current_open[NumRouters][NumPorts][NumVcs];
   int unsigned current_index[NumRouters][NumPorts][NumVcs];
   int unsigned delivered_flits = 0;
+  int unsigned cfg_expected[NumRouters][NumPorts];
+  logic [DrW:0] cfg_count[NumRouters][NumPorts];
   int unsigned stream_seen_cycle[$];
 
   function automatic int unsigned payload_id(flit_t flit);
@@ -257,10 +295,18 @@ module tb_router_smoke;
     logic [VcW-1:0] w;
     w = bus.ctrl.vc;
     if (bus.ctrl.ftype == FlitConfig) begin
-      fail($sformatf("router %0d port %0d sent a config flit", r, o));
+      cfg_flit_t cfg;
+      cfg = cfg_flit_t'(bus.flit.payload[$bits(cfg_flit_t)-1:0]);
+      if (cfg_expected[r][o] == 0) begin
+        fail($sformatf("router %0d port %0d sent an unexpected config flit", r, o));
+      end else if (cfg.count != cfg_count[r][o] || cfg.epoch != 1'b0) begin
+        fail($sformatf("router %0d port %0d: config count %0d epoch %0d", r, o, cfg.count, cfg.epoch
+             ));
+      end else begin
+        cfg_expected[r][o]--;
+      end
       return;
     end
-    if (bus.ctrl.poison) fail($sformatf("router %0d port %0d sent a poisoned flit", r, o));
     if (is_head(bus.ctrl.ftype)) begin
       int found;
       found = -1;
@@ -303,7 +349,9 @@ module tb_router_smoke;
     begin
       flit_bus_t want;
       want = current[r][o][w].flits[current_index[r][o][w]];
-      if (bus.flit != want.flit || bus.ctrl.ftype != want.ctrl.ftype) begin
+      // A poisoned flit carries whatever the double error left in it
+      if ((!want.ctrl.poison && bus.flit != want.flit) || bus.ctrl.ftype != want.ctrl.ftype
+          || bus.ctrl.poison != want.ctrl.poison) begin
         fail($sformatf("packet %0d flit %0d differs", current[r][o][w].id, current_index[r][o][w]));
       end
     end
@@ -336,14 +384,47 @@ module tb_router_smoke;
     end
   end
 
+  // EVENT COUNTS
+  int unsigned count_corrected[NumRouters][NumDirs];
+  int unsigned count_uncorrectable[NumRouters][NumDirs];
+  int unsigned count_hb_missed[NumRouters][NumDirs];
+  int unsigned count_swallowed[NumRouters][NumDirs];
+  int unsigned count_died[NumRouters][NumDirs];
+  int unsigned count_drained[NumRouters][NumPorts];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int r = 0; r < NumRouters; r++) begin
+        for (int d = 0; d < NumDirs; d++) begin
+          count_corrected[r][d] += events[r].corrected[d];
+          count_uncorrectable[r][d] += events[r].uncorrectable[d];
+          count_hb_missed[r][d] += events[r].hb_missed[d];
+          count_swallowed[r][d] += events[r].head_swallowed[d];
+          count_died[r][d] += events[r].port_died[d];
+        end
+        for (int p = 0; p < NumPorts; p++) count_drained[r][p] += events[r].drained[p];
+      end
+    end
+  end
+
   // PACKET BUILDER
   int unsigned next_id = 1;
 
+  // Error modes of add_packet
+  localparam int unsigned FlipNone = 0;
+  localparam int unsigned FlipSingle = 1;  // one bit in every control and flit word
+  localparam int unsigned FlipDouble = 2;  // two bits in the flit word of flip_index
+
   task automatic add_packet(int unsigned r, port_e in_port, port_e out_port, logic [VcW-1:0] vc,
                             coord_t dst, alg_e alg, int unsigned length, int unsigned deliver_r,
-                            port_e deliver_port, port_e next_port, logic [VcW-1:0] out_vc);
+                            port_e deliver_port, port_e next_port, logic [VcW-1:0] out_vc,
+                            int unsigned flip_mode = FlipNone, int unsigned flip_index = 0,
+                            int unsigned sent_flits = 0, bit expect_delivery = 1'b1);
     packet_t pkt;
+    packet_t want;
     head_t   header;
+    int unsigned sent;
+    sent = (sent_flits == 0) ? length : sent_flits;
     pkt.id = next_id++;
     pkt.router = deliver_r;
     pkt.in_port = in_port;
@@ -374,9 +455,49 @@ module tb_router_smoke;
       f.flit.payload[IdLsb+:24] = 24'(pkt.id);
       pkt.flits.push_back(f);
     end
-    // The expected copy carries the outgoing VC
-    expected[deliver_r][deliver_port].push_back(pkt);
-    foreach (pkt.flits[i]) source_q[r][in_port][vc].push_back(pkt.flits[i]);
+
+    // What the output must show: poison where a flit had a double error, and
+    // a synthesized tail behind the flits sent before the link froze
+    want = pkt;
+    want.flits.delete();
+    for (int i = 0; i < sent; i++) begin
+      flit_bus_t f;
+      f = pkt.flits[i];
+      if (flip_mode == FlipDouble && i == flip_index) f.ctrl.poison = 1'b1;
+      want.flits.push_back(f);
+    end
+    if (sent < length) begin
+      flit_bus_t f;
+      f = '0;
+      f.ctrl.valid = 1'b1;
+      f.ctrl.ftype = FlitTail;
+      f.ctrl.poison = 1'b1;
+      want.flits.push_back(f);
+    end
+    if (expect_delivery) expected[deliver_r][deliver_port].push_back(want);
+
+    for (int i = 0; i < sent; i++) begin
+      logic [CtrlCodeW-1:0] ctrl_flip;
+      logic [FlitCodeW-1:0] flit_flip;
+      int unsigned a;
+      int unsigned b;
+      ctrl_flip = '0;
+      flit_flip = '0;
+      if (flip_mode == FlipSingle) begin
+        ctrl_flip[$urandom_range(CtrlCodeW - 1)] = 1'b1;
+        flit_flip[$urandom_range(FlitCodeW - 1)] = 1'b1;
+      end else if (flip_mode == FlipDouble && i == flip_index) begin
+        a = $urandom_range(FlitCodeW - 1);
+        b = (a + 1 + $urandom_range(FlitCodeW - 2)) % FlitCodeW;
+        flit_flip[a] = 1'b1;
+        flit_flip[b] = 1'b1;
+      end
+      source_q[r][in_port][vc].push_back(pkt.flits[i]);
+      if (in_port != PortL) begin
+        source_ctrl_flip_q[r][in_port][vc].push_back(ctrl_flip);
+        source_flit_flip_q[r][in_port][vc].push_back(flit_flip);
+      end
+    end
   endtask
 
   // Destination behind each output of the lone router, one hop past it
@@ -401,7 +522,9 @@ module tb_router_smoke;
       for (int r = 0; r < NumRouters; r++) begin
         for (int p = 0; p < NumPorts; p++) begin
           if (expected[r][p].size() != 0) busy = 1'b1;
-          for (int v = 0; v < NumVcs; v++) if (source_q[r][p][v].size() != 0) busy = 1'b1;
+          for (int v = 0; v < NumVcs; v++) begin
+            if (source_q[r][p][v].size() != 0 || current_open[r][p][v]) busy = 1'b1;
+          end
         end
       end
     end while (busy && cycle - start < limit);
@@ -437,6 +560,87 @@ module tb_router_smoke;
       if (events[r].uncorrectable != '0) fail("uncorrectable event without a fault");
     end
     $display("port pairs: %0d flits delivered", delivered_flits);
+  endtask
+
+  function automatic int unsigned total(int unsigned counts[NumDirs]);
+    int unsigned sum = 0;
+    for (int d = 0; d < NumDirs; d++) sum += counts[d];
+    return sum;
+  endfunction
+
+  // Link errors on the lone router, then a frozen link in mid-packet
+  task automatic run_errors();
+    coord_t here;
+    int unsigned corrected_before;
+    here = tile_coord(SingleTile);
+    corrected_before = count_corrected[0][PortN];
+
+    // Single errors are corrected on the way, a double error poisons a body flit.
+    // A cycle with corrections in several words of one port counts once.
+    add_packet(0, PortN, PortS, VcReq0, target_for(here, PortS), AlgXy, 5, 0, PortS, PortL, VcReq0,
+               FlipSingle);
+    add_packet(0, PortE, PortW, VcRsp0, target_for(here, PortW), AlgXy, 4, 0, PortW, PortL, VcRsp0,
+               FlipDouble, 2);
+
+    // A head with a double error is swallowed with its packet while two other
+    // VCs of the same port keep the credit word busy; its VC is reused after
+    for (int k = 0; k < 6; k++) begin
+      add_packet(0, PortS, PortN, VcReq0, target_for(here, PortN), AlgXy, 5, 0, PortN, PortN,
+                 VcReq0);
+      add_packet(0, PortS, PortE, VcRsp0, target_for(here, PortE), AlgYx, 5, 0, PortE, PortE,
+                 VcRsp0);
+    end
+    add_packet(0, PortS, PortN, VcReq1, target_for(here, PortN), AlgXy, 5, 0, PortN, PortN, VcReq1,
+               FlipDouble, 0, 0, 1'b0);
+    add_packet(0, PortS, PortN, VcReq1, target_for(here, PortN), AlgXy, 3, 0, PortN, PortN, VcReq1);
+    wait_drained(5000);
+
+    if (count_corrected[0][PortN] - corrected_before != 5) begin
+      fail($sformatf(
+           "%0d corrections counted on port N, 5 expected",
+           count_corrected[0][PortN] - corrected_before
+           ));
+    end
+    if (count_uncorrectable[0][PortE] != 1 || count_uncorrectable[0][PortS] != 1 || total(
+            count_uncorrectable[0]
+        ) != 2) begin
+      fail("uncorrectable events do not match the two double errors");
+    end
+    if (count_swallowed[0][PortS] != 1 || total(count_swallowed[0]) != 1) begin
+      fail("swallowed head not reported once on port S");
+    end
+    if (status[0].dead != '0) fail("a link error killed a port");
+    for (int d = 0; d < NumDirs; d++) begin
+      if (!peer_credits_full[0][d]) fail($sformatf("port %0d did not return every credit", d));
+    end
+
+    // The west link freezes on the codeword of a body flit: the heartbeat
+    // stops, the port dies at once, the open packet gets a poisoned tail, the
+    // opposite port announces the fault and later flits toward west are drained
+    add_packet(0, PortW, PortE, VcRsp0, target_for(here, PortE), AlgXy, 5, 0, PortE, PortE, VcRsp0,
+               FlipNone, 0, 3);
+    cfg_expected[0][PortE] = 1;
+    cfg_count[0][PortE] = 1;
+    freeze_after[0][PortW] = 1'b1;
+    wait (peer_freeze[0][PortW]);
+    peer_check[0][PortW] = 1'b0;
+    repeat (10) @(posedge clk);
+    if (!status[0].dead[PortW] || status[0].reason[PortW] != DeadFatal) begin
+      fail("frozen west link not declared dead with a fatal error");
+    end
+    if (count_hb_missed[0][PortW] != 1) fail("missed heartbeat not reported once");
+    if (count_died[0][PortW] != 1) fail("death of the west port not reported once");
+    if (status[0].dr[PortW] != '0) fail("west domain register not cleared");
+    add_packet(0, PortN, PortW, VcReq0, target_for(here, PortW), AlgXy, 3, 0, PortW, PortL, VcReq1,
+               FlipNone, 0, 0, 1'b0);
+    wait_drained(5000);
+    if (count_drained[0][PortW] != 3) begin
+      fail($sformatf("%0d flits drained toward the dead port, 3 expected", count_drained[0][PortW]
+           ));
+    end
+    if (cfg_expected[0][PortE] != 0) fail("no config flit left the east port");
+    $display("errors: %0d corrections, west port dead, %0d flits drained",
+             count_corrected[0][PortN] - corrected_before, count_drained[0][PortW]);
   endtask
 
   // One request VC from the west router's tile to the east router's tile
@@ -481,6 +685,19 @@ module tb_router_smoke;
     for (int r = 0; r < NumRouters; r++) begin
       for (int p = 0; p < NumPorts; p++) begin
         for (int v = 0; v < NumVcs; v++) current_open[r][p][v] = 1'b0;
+        freeze_after[r][p] = 1'b0;
+        cfg_expected[r][p] = 0;
+        cfg_count[r][p] = '0;
+        count_drained[r][p] = 0;
+      end
+      for (int d = 0; d < NumDirs; d++) begin
+        peer_freeze[r][d] = 1'b0;
+        peer_check[r][d] = 1'b1;
+        count_corrected[r][d] = 0;
+        count_uncorrectable[r][d] = 0;
+        count_hb_missed[r][d] = 0;
+        count_swallowed[r][d] = 0;
+        count_died[r][d] = 0;
       end
     end
     // Reset is asserted before the first clock edge, as the asynchronous reset of the chip
@@ -489,6 +706,7 @@ module tb_router_smoke;
     rst_n = 1'b1;
     repeat (5) @(posedge clk);
     run_port_pairs();
+    run_errors();
     run_stream();
     for (int r = 0; r < NumRouters; r++) begin
       for (int d = 0; d < NumDirs; d++) errors += peer_errors[r][d];
