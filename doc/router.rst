@@ -1,0 +1,367 @@
+Router
+======
+
+``tmw_router`` has five ports (N, E, S, W and local) with four VCs each and a
+three-stage pipeline. A flit is decoded and buffered in stage 1, wins VC and
+switch allocation in stage 2, and crosses the crossbar into the output
+register in stage 3. The link between two routers adds one cycle, so a hop
+costs four cycles at zero load. Routing is one hop ahead: the input unit
+computes, for every head it buffers, the output port that the next router
+will use, and sends it in the outgoing control word.
+
+The router is built from these units:
+
+======================  =====================================================
+Module                  Job
+======================  =====================================================
+``tmw_input_unit``      link decode, heartbeat check, VC buffers, lookahead
+                        route (``tmw_route_unit``), tail synthesis, credits
+``tmw_vc_alloc``        output VC ownership
+``tmw_sw_alloc``        switch allocation and the registered crossbar select
+``tmw_crossbar``        5x5 multiplexer, combinational
+``tmw_output_unit``     credit counters, link encode, heartbeat, config
+                        bypass, drain, domain mirror
+``tmw_fault_mgr``       dead ports, domain registers, config flits
+``tmw_mesh``            sixteen routers and the named link nets
+======================  =====================================================
+
+The allocators and the fault manager have notes of their own. This note
+covers the datapath, the integration and the mesh.
+
+Ports
+-----
+
+===========================  ===  ===============================================
+Port                         Dir  Meaning
+===========================  ===  ===============================================
+``fwd_i[d]``, ``fwd_o[d]``   in,  forward bundle: control codeword (26 bits) and
+                             out  flit codeword (169 bits)
+``bwd_i[d]``, ``bwd_o[d]``   in,  credit codeword (8 bits) of the link whose
+                             out  flits travel the other way
+``mirror_i[d]``,             in,  domain registers of the sender (13-bit
+``mirror_o[d]``              out  codeword)
+``local_in_i``               in   flit from the tile, no code
+``local_in_credit_o``        out  one pulse per freed local input slot, by VC
+``local_out_o``              out  flit to the tile, registered
+``local_out_credit_i``       in   one pulse per slot freed by the tile, by VC
+``dr_o``                     out  the router's domain registers
+``local_dead_o``             out  the router is killed, for both NIs of the tile
+``ctrl_i``                   in   thresholds, kill bits and the restore pulse
+``status_o``                 out  dead ports, reasons, DRs, epoch, VCs empty
+``events_o``                 out  one-cycle event pulses for the counters
+===========================  ===  ===============================================
+
+``Tile`` is a parameter. An edge port (distance 0 to the mesh edge) is built
+like every other link port, and the mesh ties its inputs to zero.
+
+Pipeline
+--------
+
+One hop, counted from the cycle in which the upstream output register drives
+the link:
+
+=====  ========  ==========================================================
+Cycle  Stage     Work
+=====  ========  ==========================================================
+0      link      the input register captures the control and flit
+                 codewords at the end of the cycle
+1      1         SECDED decode of both words, heartbeat check, buffer
+                 write; for a head the lookahead route of the next router
+                 and the output VC, both stored with the flit
+2      2         VC and switch allocation on the registered VC fronts; the
+                 winner's RAM read is issued, its credit word register and
+                 the output credit counter are updated, and the crossbar
+                 select is registered
+3      3         RAM data out, crossbar, SECDED encode, output register
+4      link      next hop
+=====  ========  ==========================================================
+
+The local input has no link register. The tile's flit enters stage 1 in the
+cycle it is valid on ``local_in_i``, so the source router costs three cycles.
+The local output is the stage 3 register itself. A flit valid on
+``local_in_i`` in cycle t is valid on the next router's ``local_out_o`` in
+cycle t + 3 + 4h, where h is the number of hops.
+
+Credit loop
+-----------
+
+Counted from the cycle in which a flit wins switch allocation downstream:
+
+=====  =====================================================================
+Cycle  Step
+=====  =====================================================================
+0      downstream stage 2: the flit is popped and its credit word register
+       is loaded at the end of the cycle
+1      the credit word is on the link; the upstream output unit decodes it
+       and increments its counter at the end of the cycle
+2      upstream stage 2: the allocator sees the credit and a flit of that VC
+       wins, the counter is decremented
+3      upstream stage 3: crossbar, encode, output register
+4      link: the downstream input register captures the flit
+5      downstream stage 1: the flit is written into the freed slot
+6      downstream stage 2: the flit can win allocation
+=====  =====================================================================
+
+A credit therefore comes round in six cycles, the VC depth, and one VC can
+carry one flit every cycle. The smoke test checks this on two routers.
+
+Buffers
+-------
+
+Each input port has one 24-entry flit RAM (160 bits) and one 24-entry control
+RAM (the 19-bit outgoing control word), both ``tmw_ram_1r1w`` and below the
+4,096-bit limit, so they map to flops. VC ``v`` owns entries ``6v`` to
+``6v+5``. Per VC the input unit keeps in flops:
+
+* read and write pointers (modulo 6) and a flit count,
+* a count of credits owed upstream (see below),
+* whether the last flit written left a packet open, and whether a packet is
+  being swallowed,
+* the route of the packet being written (output port, output VC, QoS), which
+  its body flits copy,
+* the front register: head, tail, synthesized-tail flag, output port, output
+  VC and QoS of the oldest entry.
+
+The same fields are kept for every entry. The front register is loaded from
+the entry behind the front when a VC is popped, or from the flit being
+written when the VC held one flit or none. The allocators thus start from
+flops. The RAM read is issued in stage 2 with the granted VC's read address,
+and the data is there in stage 3.
+
+The outgoing control word of a head carries the output VC, the algorithm and
+the lookahead result (output port, route state and unreachable flag). Body
+and tail flits carry type, VC and poison only.
+
+Output VC and class
+~~~~~~~~~~~~~~~~~~~
+
+A head's output VC is ``{message class, class_after(class, in_port,
+out_port)}``. A head that arrives with the unreachable flag set leaves by the
+local port and keeps the flag, so the NI sees the verdict. A head whose own
+output port is local needs no lookahead.
+
+Link words and liveness
+-----------------------
+
+Every link word is a SECDED codeword with inverted check bits. The
+control word and the credit word carry a heartbeat bit that toggles in every
+cycle, idle or not. The output register resets to the idle control word with
+heartbeat 0, and the credit register to the idle credit word with heartbeat
+0, so both ends are in step from the first cycle after reset.
+
+A receiver takes the first decodable word after reset, and after a revival,
+as its heartbeat reference. Until then an uncorrectable word is ignored and
+only the fault manager's timeout runs. From the reference on:
+
+===================================  ========  ============================  ==================
+Condition                            Word      Action                        Flags
+===================================  ========  ============================  ==================
+single error                         any       corrected, used               ``corrected``
+double error in a body or tail       flit      kept, marked poison           ``uncorrectable``
+double error in a head               flit      packet swallowed to its       ``uncorrectable``,
+                                               tail, credits returned        ``head_swallowed``
+double error in a config flit        flit      dropped                       ``uncorrectable``
+double error                         control   not taken, fatal              ``fatal``
+heartbeat did not toggle             control   not taken, fatal              ``hb_missed``,
+                                                                             ``fatal``
+flit into a VC whose flits and owed  control   not taken, fatal              ``fatal``
+credits reach 6
+body or tail without an open         control   not taken, fatal              ``fatal``
+packet, head inside one, undefined
+flit type, output port above L
+double error or missed heartbeat     credit    not taken, fatal              ``credit_fatal``
+credit with the counter at 6         credit    not taken, fatal              ``credit_fatal``
+double error                         mirror    last good value kept          none
+===================================  ========  ============================  ==================
+
+The protocol checks of the fifth row go beyond the architecture note. A flit
+that breaks packet order leaves the VC bookkeeping as unknown as an overrun,
+so we treat it the same way. After a fatal error the input unit takes nothing
+more from the link until the fault manager has declared the port dead.
+
+The router ORs the input unit's and the output unit's fatal flags into the
+fault manager's ``fatal_i``. ``word_ok_i`` is a good forward word with a
+toggled heartbeat, ``credit_ok_i`` the same for the credit word.
+
+The neighbour's mirrored domain registers reset to 3 in every direction. A
+fault-free route never needs more hops in one direction than the mesh has,
+so with these values the route function gives the fault-free result, and a
+head buffered before the first mirror word has arrived is routed as after
+reset.
+
+Swallowed flits and owed credits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A swallowed flit is never written, but its credit is still due. The credit
+word carries one credit a cycle, so such credits are counted per VC and sent
+in a cycle with no grant on that port. When a grant and an owed credit meet,
+they take turns, and the credit that loses becomes owed. The owed count takes
+part in the overrun check. Without errors nothing is ever owed and every
+credit leaves in the cycle its flit wins switch allocation.
+
+Dead ports
+----------
+
+A port is dead when the fault manager says so or the router is killed. The
+local port is dead only when the router is killed. On a dead port:
+
+* the output unit loads zeros into its control, flit and mirror registers,
+  so ``fwd_o``, ``mirror_o`` and (from the input unit) ``bwd_o`` are all
+  zero from the next cycle;
+* flits granted toward the port are discarded in stage 3 and counted
+  (``drained``), whatever the packet: heads routed there before the domain
+  registers changed and the rest of a packet whose head already left;
+* to the allocators the port has a credit on every VC, and its counters are
+  held at 6, so they restart full at a revival;
+* the input unit takes nothing more from the link. Every VC whose last
+  written flit left a packet open gets a tail flit (``FlitTail``, poison set,
+  zero payload) as soon as it has a free slot, one VC a cycle. A synthesized
+  tail returns no credit, also on the local port, so the tile's counters stay
+  true across a kill and revival;
+* the heartbeat references are dropped, and after a revival the first good
+  word is taken as the new reference.
+
+``vcs_empty_i[d]`` of the fault manager is high when the input unit holds no
+flit, owes no credit and has no open or swallowed packet, and the output unit
+has every credit back, no open packet on any output VC and no flit in stage 2
+or 3. The far end of the link decides for itself at the same restore, from
+its own state. A port that revives while the far end stays dead sees no
+heartbeat and is declared dead again after the timeout.
+
+Config bypass
+-------------
+
+Config flits use no VC and no credit. The input unit hands a config flit with
+a good flit code to the fault manager (``cfg_o``) in stage 1. The fault
+manager's pending flag for an output removes data requests toward it in the
+switch allocator, so in the next cycle the crossbar slot of that output is
+empty. The output unit sends the config flit whenever ``cfg_i`` is valid and
+the crossbar has no flit for it, and acknowledges it in the same cycle
+(``cfg_sent_o``). An assertion checks that a granted flit never meets a
+config flit that was pending in the cycle of its grant.
+
+Status and events
+-----------------
+
+``status_o.vcs_empty[p]`` is the AND of the input and output unit flags of
+port ``p``, the same value the fault manager sees for link ports.
+
+========================  ===================================================
+Event                     Pulse
+========================  ===================================================
+``corrected[d]``          a corrected control, flit, credit or mirror word on
+                          port ``d``; several in one cycle count once
+``uncorrectable[d]``      a flit with a double error (also fed to the fault
+                          manager's threshold)
+``hb_missed[d]``          a forward control word without a toggle
+``head_swallowed[d]``     a head with a double error, its packet swallowed
+``port_died[d]``          from the fault manager
+``drained[p]``            a flit discarded toward dead port ``p``
+``unreachable``           a head with the unreachable verdict left on the
+                          local port
+========================  ===================================================
+
+Mesh
+----
+
+``tmw_mesh`` places router ``y*4 + x`` at ``(x, y)`` and joins neighbours.
+Every link bundle is a plain unpacked array in ``tmw_mesh``, so a testbench
+can force and release it by hierarchical name (for example
+``u_mesh.fwd_east[0][1]``, the forward bundle from (1,0) to (2,0)). A link is
+named by the direction its flits travel and indexed ``[y][x]`` by its west or
+south end.
+
+======================  ==========  =======================  =======================
+Net                     Dimensions  Driver                   Receiver
+======================  ==========  =======================  =======================
+``fwd_east[y][x]``      ``[4][3]``  (x,y) ``fwd_o[E]``       (x+1,y) ``fwd_i[W]``
+``mirror_east[y][x]``   ``[4][3]``  (x,y) ``mirror_o[E]``    (x+1,y) ``mirror_i[W]``
+``bwd_east[y][x]``      ``[4][3]``  (x+1,y) ``bwd_o[W]``     (x,y) ``bwd_i[E]``
+``fwd_west[y][x]``      ``[4][3]``  (x+1,y) ``fwd_o[W]``     (x,y) ``fwd_i[E]``
+``mirror_west[y][x]``   ``[4][3]``  (x+1,y) ``mirror_o[W]``  (x,y) ``mirror_i[E]``
+``bwd_west[y][x]``      ``[4][3]``  (x,y) ``bwd_o[E]``       (x+1,y) ``bwd_i[W]``
+``fwd_north[y][x]``     ``[3][4]``  (x,y) ``fwd_o[N]``       (x,y+1) ``fwd_i[S]``
+``mirror_north[y][x]``  ``[3][4]``  (x,y) ``mirror_o[N]``    (x,y+1) ``mirror_i[S]``
+``bwd_north[y][x]``     ``[3][4]``  (x,y+1) ``bwd_o[S]``     (x,y) ``bwd_i[N]``
+``fwd_south[y][x]``     ``[3][4]``  (x,y+1) ``fwd_o[S]``     (x,y) ``fwd_i[N]``
+``mirror_south[y][x]``  ``[3][4]``  (x,y+1) ``mirror_o[S]``  (x,y) ``mirror_i[N]``
+``bwd_south[y][x]``     ``[3][4]``  (x,y) ``bwd_o[N]``       (x,y+1) ``bwd_i[S]``
+======================  ==========  =======================  =======================
+
+``bwd_east`` carries the credits of ``fwd_east`` back to its sender, and so
+on for the other directions. The control codeword is ``fwd_*.ctrl`` and the
+flit codeword ``fwd_*.flit``. Forcing a forward or credit bundle to all zero
+gives an uncorrectable word, which its receiver declares fatal at once. The
+receiver's router then stops driving that link, so the far end follows after
+its heartbeat timeout. Forcing a bundle to a constant valid codeword stops
+the heartbeat, which is fatal at the second word. Edge ports have no net,
+their inputs are tied to zero inside the mesh.
+
+Timing
+------
+
+``make synth TOP=tmw_router`` (ASAP7 RVT, slow corner, 2604 ps clock, port
+delays of 40% of the period) reports a worst slack of +114.3 ps. The worst
+path starts at the fault manager's router-dead flag, runs through the switch
+and VC allocators to a grant, and ends in the front register of an input
+unit. The area is 14,900 square microns, half of it in flops.
+
+The same target run with a copy of the constraints whose port delays are
+zero (``SYNTH_SDC`` pointed at that copy, outside the repository) reports
++56.5 ps, on the loop from a VC front register through both allocators back
+into a front register. Stage 2 is therefore the stage to watch after
+placement. Within it the input unit keeps its own part short:
+
+* the fronts the allocators read are registers, so the read-pointer mux is
+  off this loop (before this change the loop started at the read pointers
+  and was the worst path of the standard run, at +96.5 ps);
+* the next front, count and owed-credit values are prepared without the
+  grant, which only drives the last select.
+
+These figures come from synthesis alone, before placement and routing.
+
+Verification
+------------
+
+``tb_router_smoke`` (``dv/unit/router_smoke``, in ``make test``) is the
+designer's smoke test. Peer models on every link encode and decode every
+word, check the heartbeat of the router's control and credit words and its
+mirror, count credits and return them after a random delay. It runs in three
+parts.
+
+* Port pairs: one router at (1,1) gets four packets of one to five flits on
+  every pair of input and output ports (21 pairs, U-turns left out) on
+  random VCs. The scoreboard checks payload, flit type, poison, output VC
+  (class switch included) and the lookahead port of every head against a
+  dimension-order route written in the testbench.
+* Errors, on the same router: a packet with a single-bit error in every
+  control and flit word arrives intact with one correction counted per word
+  pair, a double error in a body flit arrives poisoned, and a head with a
+  double error is swallowed with its packet while two other VCs of that port
+  keep the credit word busy. Every credit must come back and the swallowed
+  VC must carry a later packet. Then the west link freezes on the codeword of
+  a body flit in mid-packet. The test checks that the port dies with reason
+  ``DeadFatal``, that one missed heartbeat is counted, that the packet leaves
+  with a poisoned synthesized tail, that the east port sends a config flit
+  with count 1 and that a later packet toward west is drained flit by flit.
+* Stream: two routers, (1,1) and (2,1), carry 40 packets of five flits on
+  request VC 0 from the west tile to the east tile. The test checks a
+  zero-load latency of 3 + 4 cycles for the first flit and then one flit in
+  every cycle, which needs the six-cycle credit loop.
+
+Not covered by the smoke test: a credit-word error, a VC overrun or a
+protocol error on the link, a restore and revival, a killed router, the
+local port's dead handling, and contention for a config bypass slot. The
+full router testbench and the mesh tests cover the specification as a whole.
+
+Known limits
+------------
+
+* A missed heartbeat on a credit word raises ``credit_fatal`` but no
+  ``hb_missed`` event, which counts forward words only.
+* A double error on a mirror word is not counted anywhere.
+* While credits are owed after a swallowed packet, the credit of a granted
+  flit can be deferred, which slows that port below one flit a cycle until
+  the owed credits are paid.
+* Corrections in several words of one port in the same cycle raise one
+  ``corrected`` pulse, so the count is a lower bound of corrected words.
