@@ -82,7 +82,8 @@ Test                      What it checks
                           with ``neighbor_killed``.
 ``kill_router``           Every output silent, ``local_dead_o`` high.
 ``config``                Config flits with equal, higher and old-epoch
-                          counts change nothing. Lower counts update
+                          counts, or a lower count with a double error in
+                          its flit code, change nothing. Lower counts update
                           ``dr_o`` and leave with one more by the opposite
                           port. Restores bring the edge distances back.
 ``timeout``               A neighbour that never drives a good word after
@@ -179,9 +180,8 @@ Limits of these tests
 - The route state of a head is compared with a copy of the route unit, so a
   wrong state that still gives the model's port is caught only by the route
   unit comparison test.
-- A double error on a mirror word, a double error on a config flit, a
-  restore while VCs still hold flits and the owed-credit slowdown after a
-  swallow are not exercised.
+- A double error on a mirror word, a restore while VCs still hold flits and
+  the owed-credit slowdown after a swallow are not exercised.
 - The mesh tests make faults with the kill bits, except ``freeze``, which
   forces one fixed link. Silent (all-zero) bundles are covered only at the
   router.

@@ -183,6 +183,7 @@ module tb_router;
   int              inj_mirror_bits[NumDirs];
   bit              inj_overrun[NumDirs];
   bit              inj_ue_last[NumDirs];
+  bit              inj_cfg_double[NumDirs];
   bit              router_killed;
   bit              dead_local_seen;
   int              fault_cycle[NumDirs];
@@ -881,6 +882,7 @@ module tb_router;
     packet        p;
     int           index;
     bit           taken;
+    bit           cfg_corrupt = 1'b0;
     link_fwd_t    fwd;
 
     if (!rst_n) begin
@@ -944,6 +946,8 @@ module tb_router;
           bus.ctrl.valid = 1'b1;
           bus.ctrl.ftype = FlitConfig;
           bus.flit.payload[$bits(cfg_flit_t)-1:0] = {3'(cfg_send_count[d].pop_front()), cfg_send_epoch[d].pop_front()};
+          cfg_corrupt = inj_cfg_double[d];
+          inj_cfg_double[d] = 1'b0;
         end else begin
           bus = next_flit(d, p, index);
           if (p != null && send_credit[d][p.in_vc] == 0) begin
@@ -967,6 +971,12 @@ module tb_router;
           p = null;  // a word whose heartbeat did not toggle is never taken
         end
         fwd = encode_fwd(word, bus.flit);
+        if (cfg_corrupt) begin
+          // A config flit with a double error is dropped and counted
+          fwd.flit = FlitCodeW'(flip_bits(code_t'(fwd.flit), FlitCodeW, 2));
+          exp_uncorrectable[d]++;
+          cfg_corrupt = 1'b0;
+        end
         if (inj_ctrl_bits[d] > 0 && inj_word_fits(d, bus, p)) begin
           fwd.ctrl = CtrlCodeW'(flip_bits(code_t'(fwd.ctrl), CtrlCodeW, inj_ctrl_bits[d]));
           injected_cycle[d] = cycle;

@@ -462,6 +462,16 @@
         wait_cycles(12);
         if (dr != dr_expect) fail($sformatf("registers changed by a count that is not lower on %s", dir_name(d)));
       end
+      // A lower count with a double error in its flit code changes nothing
+      for (int d = 0; d < NumDirs; d++) begin
+        if (!link_exists[d] || dr_expect[d] <= 1 || round != 0) continue;
+        inj_cfg_double[d] = 1'b1;
+        cfg_send_count[d].push_back(1);
+        cfg_send_epoch[d].push_back(epoch_expect);
+        wait_cycles(12);
+        if (dr != dr_expect) fail($sformatf("registers changed by a config flit with a double error on %s", dir_name(d)));
+      end
+
       // Lower counts on a random set of links, then a restore
       world = current_world();
       for (int d = 0; d < NumDirs; d++) begin
