@@ -86,6 +86,10 @@ Test                      What it checks
                           its flit code, change nothing. Lower counts update
                           ``dr_o`` and leave with one more by the opposite
                           port. Restores bring the edge distances back.
+``mirror_double``         Mirror words with double errors for 300 cycles
+                          under traffic: the router keeps the last good
+                          registers, so every lookahead still matches the
+                          model, and nothing is counted.
 ``timeout``               A neighbour that never drives a good word after
                           reset is declared dead with ``DeadTimeout``.
 ``local_credits``         As ``random``, with both network interfaces
@@ -180,8 +184,8 @@ Limits of these tests
 - The route state of a head is compared with a copy of the route unit, so a
   wrong state that still gives the model's port is caught only by the route
   unit comparison test.
-- A double error on a mirror word, a restore while VCs still hold flits and
-  the owed-credit slowdown after a swallow are not exercised.
+- A restore while VCs still hold flits and the owed-credit slowdown after a
+  swallow are not exercised.
 - The mesh tests make faults with the kill bits, except ``freeze``, which
   forces one fixed link. Silent (all-zero) bundles are covered only at the
   router.

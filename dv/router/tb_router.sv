@@ -184,6 +184,7 @@ module tb_router;
   bit              inj_overrun[NumDirs];
   bit              inj_ue_last[NumDirs];
   bit              inj_cfg_double[NumDirs];
+  int              mirror_double_until[NumDirs];
   bit              router_killed;
   bit              dead_local_seen;
   int              fault_cycle[NumDirs];
@@ -1071,7 +1072,9 @@ module tb_router;
 
       // Mirror
       mirror_in[d] = encode_mirror(mirror_dr[d]);
-      if (inj_mirror_bits[d] > 0) begin
+      if (cycle < mirror_double_until[d]) begin
+        mirror_in[d] = MirrorCodeW'(flip_bits(code_t'(mirror_in[d]), MirrorCodeW, 2));
+      end else if (inj_mirror_bits[d] > 0) begin
         mirror_in[d] = MirrorCodeW'(flip_bits(code_t'(mirror_in[d]), MirrorCodeW, inj_mirror_bits[d]));
         injected_cycle[d] = cycle;
         exp_corrected[d]++;

@@ -242,6 +242,20 @@
     drain(30000);
   endtask
 
+  // Mirror words with double errors for a while: the router keeps the last good registers, so
+  // every lookahead toward that port must still match the model
+  task automatic test_mirror_double();
+    ref_dr_table_t world;
+    int            d = random_link();
+    world = current_world();
+    backpressure(1'b1);
+    traffic(world, 60);
+    wait_cycles(20);
+    mirror_double_until[d] = cycle + 300;
+    $display("cycle %0d: mirror words on %s carry double errors for 300 cycles", cycle, dir_name(d));
+    drain(30000);
+  endtask
+
   // Pick a live link that carries flits in, and start traffic toward every output
   task automatic loaded_port(output int d, input int count);
     ref_dr_table_t world = current_world();
@@ -532,6 +546,7 @@
       "kill_router":      test_kill_router();
       "config":           test_config();
       "timeout":          test_timeout();
+      "mirror_double":    test_mirror_double();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask
