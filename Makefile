@@ -54,6 +54,7 @@ SYNTH_FILELIST ?= rtl/$(TOP).f
 SYNTH_DIR = $(BUILD)/synth/$(TOP)
 
 .PHONY: ci check-tools lint elab test coverage synth model mutants tool-versions clean
+.PHONY: pnr pnr-block
 
 ci: lint elab test
 
@@ -119,6 +120,66 @@ synth:
 	SYNTH_THREADS=$(SYNTH_THREADS) TMPDIR=/tmp \
 	$(SYNTH_RUN) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/synth.log; exit 1; }
 	@$(SYNTH_REPORT) $(SYNTH_DIR)/synth.log $(SYNTH_DIR)/timing.rpt
+
+# LAYOUT
+# Each block of PNR_TOPS is synthesized from rtl/<top>.f, laid out by
+# OpenROAD-flow-scripts from syn/config.mk and the one SDC, and its routed
+# netlist is proved equal to the RTL. A block passes with every net routed,
+# no routing DRC violation, no negative setup or hold slack at either corner
+# and a passing equivalence check.
+PNR_TOPS ?= tmw_router
+PNR_DIR = $(BUILD)/pnr
+PNR_CONFIG = syn/config.mk
+PNR_EQUIV_BUDGET ?= 3600
+PNR_CLOCKS_tmw_tile = clk_i ep_clk_i
+
+pnr:
+	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME not set"; exit 1; }
+	@test -n "$(PNR_EXE)" || { echo "pnr: place and route program not found"; exit 1; }
+	@failed=0; \
+	for top in $(PNR_TOPS); do \
+	  $(MAKE) --no-print-directory pnr-block PNR_TOP=$$top || failed=1; \
+	done; \
+	exit $$failed
+
+pnr-block:
+	@rm -rf $(PNR_DIR)/$(PNR_TOP)
+	@mkdir -p $(PNR_DIR)/$(PNR_TOP)
+	@start=$$(date +%s); \
+	SYNTH_STAGES=$(abspath $(PNR_DIR)/$(PNR_TOP)/synth/stages) \
+	  $(MAKE) --no-print-directory synth TOP=$(PNR_TOP) SYNTH_DIR=$(PNR_DIR)/$(PNR_TOP)/synth; \
+	echo "runtime_synthesis_s $$(( $$(date +%s) - start ))" > $(PNR_DIR)/$(PNR_TOP)/runtime.txt
+	@echo "pnr $(PNR_TOP): layout log in $(PNR_DIR)/$(PNR_TOP)/flow.log"
+	@start=$$(date +%s); status=0; \
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+	  DESIGN_NAME=$(PNR_TOP) WORK_HOME=$(abspath $(PNR_DIR)/$(PNR_TOP)) \
+	  SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$(PNR_TOP)/synth/$(PNR_TOP).v) \
+	  OPENROAD_EXE=$(PNR_EXE) > $(PNR_DIR)/$(PNR_TOP)/flow.log 2>&1 || status=$$?; \
+	echo "runtime_layout_s $$(( $$(date +%s) - start ))" >> $(PNR_DIR)/$(PNR_TOP)/runtime.txt; \
+	if [ $$status -ne 0 ]; then tail -30 $(PNR_DIR)/$(PNR_TOP)/flow.log; exit 1; fi
+	@start=$$(date +%s); status=0; \
+	$(EQUIV_RUN) $(PNR_TOP) rtl/$(PNR_TOP).f \
+	  $(PNR_DIR)/$(PNR_TOP)/results/asap7/$(PNR_TOP)/base/6_final.v \
+	  $(PNR_DIR)/$(PNR_TOP)/synth/stages $(PNR_DIR)/$(PNR_TOP)/equiv \
+	  "$(or $(PNR_CLOCKS_$(PNR_TOP)),clk_i)" "$(SYNTH_LIBS)" $(PNR_EQUIV_BUDGET) \
+	  > $(PNR_DIR)/$(PNR_TOP)/equiv.log 2>&1 || status=$$?; \
+	echo "runtime_equivalence_s $$(( $$(date +%s) - start ))" >> $(PNR_DIR)/$(PNR_TOP)/runtime.txt; \
+	echo "equivalence_exit $$status" >> $(PNR_DIR)/$(PNR_TOP)/runtime.txt
+	@report=$(PNR_DIR)/$(PNR_TOP)/reports/asap7/$(PNR_TOP)/base/6_signoff.rpt; \
+	test -f $$report || { echo "pnr $(PNR_TOP): no sign-off report"; exit 1; }; \
+	grep '^SIGNOFF ' $$report | cut -d' ' -f2- | cat - $(PNR_DIR)/$(PNR_TOP)/runtime.txt \
+	  | tee $(PNR_DIR)/$(PNR_TOP)/summary.txt | sed 's/^/pnr $(PNR_TOP): /'; \
+	awk '{ seen[$$1] = 1 } \
+	  $$1 ~ /^(unrouted_nets|route_drc_violations|final_drc_violations|equivalence_exit)$$/ \
+	    && $$2 != 0 { bad = 1 } \
+	  $$1 == "design_is_routed" && $$2 != 1 { bad = 1 } \
+	  $$1 ~ /_slack_/ && $$2 < 0 { bad = 1 } \
+	  END { \
+	    split("unrouted_nets design_is_routed route_drc_violations final_drc_violations " \
+	      "setup_slack_WC hold_slack_WC setup_slack_BC hold_slack_BC equivalence_exit", need); \
+	    for (i in need) if (!(need[i] in seen)) bad = 1; \
+	    exit bad }' $(PNR_DIR)/$(PNR_TOP)/summary.txt \
+	  && echo "pnr $(PNR_TOP): PASS" || { echo "pnr $(PNR_TOP): FAIL"; exit 1; }
 
 model:
 	@test -f dv/model/Makefile || { echo "model: dv/model/Makefile missing"; exit 1; }
