@@ -289,11 +289,13 @@ module tb_axi_master #(
                    rsp_i.r_valid && !req_o.r_ready |=> rsp_i.r_valid && $stable(rsp_i.r))
   else fail("R changed before it was taken");
 
-  assert property (@(posedge clk_i) !rst_sync[0] |-> !rsp_i.aw_ready && !rsp_i.w_ready
-                   && !rsp_i.ar_ready && !rsp_i.b_valid && !rsp_i.r_valid)
-  else begin
-    fail($sformatf("port active while its endpoint is in reset (ready AW %b W %b AR %b, valid B %b R %b)",
-                   rsp_i.aw_ready, rsp_i.w_ready, rsp_i.ar_ready, rsp_i.b_valid, rsp_i.r_valid));
-  end
+  assert property (@(posedge clk_i) !rst_sync[0] |-> !rsp_i.b_valid && !rsp_i.r_valid)
+  else fail($sformatf("response valid while the endpoint is in reset (B %b R %b)",
+                      rsp_i.b_valid, rsp_i.r_valid));
+
+  assert property (@(posedge clk_i) !rst_sync[0] && check_ready_in_reset |-> !rsp_i.aw_ready
+                   && !rsp_i.w_ready && !rsp_i.ar_ready)
+  else fail($sformatf("ready while the endpoint is in reset (AW %b W %b AR %b)",
+                      rsp_i.aw_ready, rsp_i.w_ready, rsp_i.ar_ready));
 
 endmodule

@@ -224,6 +224,9 @@ package tb_axi_pkg;
   // Protocol errors seen by the bus-functional models
   int bfm_errors = 0;
 
+  // Ready signals of the fabric must also stay low while an endpoint is in reset
+  bit check_ready_in_reset = 1'b0;
+
   // Knobs of the models, per tile
   int unsigned master_ready_pct[NumTiles];  // B and R ready
   int unsigned master_valid_pct[NumTiles];  // W beats offered

@@ -68,6 +68,7 @@ module tb_axi_slave #(
   int unsigned  reads_done = 0;
   bit           b_busy;
   bit           r_busy;
+  int           w_owed = 0;  // W beats of accepted AWs not yet taken
 
   function automatic void fail(string msg);
     errors++;
@@ -95,6 +96,7 @@ module tb_axi_slave #(
     foreach (reservation[i]) reservation[i].valid = 1'b0;
     aw_first = -1;
     ar_first = -1;
+    w_owed = 0;
   end
 
   function automatic longint draw_latency();
@@ -240,6 +242,19 @@ module tb_axi_slave #(
     end else begin
       cycle++;
 
+      // A request is one piece, and W follows its AW without a gap
+      if (w_owed > 0 && !req_i.w_valid) fail($sformatf("W gap with %0d beats owed", w_owed));
+      if (req_i.aw_valid && ((int'(req_i.aw.len) + 1) << req_i.aw.size) > tmw_pkg::PieceBytes) begin
+        fail($sformatf("AW of %0d bytes at %h", (int'(req_i.aw.len) + 1) << req_i.aw.size,
+                       req_i.aw.addr));
+      end
+      if (req_i.ar_valid && ((int'(req_i.ar.len) + 1) << req_i.ar.size) > tmw_pkg::PieceBytes) begin
+        fail($sformatf("AR of %0d bytes at %h", (int'(req_i.ar.len) + 1) << req_i.ar.size,
+                       req_i.ar.addr));
+      end
+      if (req_i.aw_valid && rsp_o.aw_ready) w_owed += int'(req_i.aw.len) + 1;
+      if (req_i.w_valid && rsp_o.w_ready) w_owed--;
+
       // AW
       if (req_i.aw_valid && aw_first < 0) aw_first = fabric_cycle;
       if (req_i.aw_valid && rsp_o.aw_ready) begin
@@ -316,12 +331,16 @@ module tb_axi_slave #(
                    req_i.ar_valid && !rsp_o.ar_ready |=> req_i.ar_valid && $stable(req_i.ar))
   else fail("AR changed before it was taken");
 
-  // AXI wants the valids low in reset, and the fabric holds its ready signals low as well
+  // AXI wants the valids low in reset. The fabric also holds its ready signals low, which only
+  // the reset tests check, because AXI itself allows any value there.
   assert property (@(posedge clk_i) !rst_sync[0] |-> !req_i.aw_valid && !req_i.w_valid
-                   && !req_i.ar_valid && !req_i.b_ready && !req_i.r_ready)
-  else begin
-    fail($sformatf("port active while its endpoint is in reset (valid AW %b W %b AR %b, ready B %b R %b)",
-                   req_i.aw_valid, req_i.w_valid, req_i.ar_valid, req_i.b_ready, req_i.r_ready));
-  end
+                   && !req_i.ar_valid)
+  else fail($sformatf("request valid while the endpoint is in reset (AW %b W %b AR %b)",
+                      req_i.aw_valid, req_i.w_valid, req_i.ar_valid));
+
+  assert property (@(posedge clk_i) !rst_sync[0] && check_ready_in_reset |-> !req_i.b_ready
+                   && !req_i.r_ready)
+  else fail($sformatf("ready while the endpoint is in reset (B %b R %b)", req_i.b_ready,
+                      req_i.r_ready));
 
 endmodule

@@ -83,15 +83,13 @@ package tmw_ref_noc_pkg;
     return 10 + 4 * hop_count;
   endfunction
 
-  // Pieces of a burst: INCR and WRAP split at 64-byte boundaries, FIXED every 64 bytes of data
+  // Pieces of a burst: INCR and WRAP split at 64-byte boundaries, FIXED every four beats
+  localparam int unsigned FixedPieceBeats = 4;
+
   function automatic int unsigned num_pieces(axi_txn t);
     int unsigned pieces = 0;
     addr_t last_piece = '1;
-    int unsigned bytes = 0;
-    if (t.burst == BurstFixed) begin
-      bytes = (t.len + 1) << t.size;
-      return (bytes + PieceBytes - 1) / PieceBytes;
-    end
+    if (t.burst == BurstFixed) return (t.len + FixedPieceBeats) / FixedPieceBeats;
     for (int unsigned beat = 0; beat <= t.len; beat++) begin
       addr_t piece = beat_addr(t.addr, t.len, t.size, t.burst, beat) / PieceBytes;
       if (piece != last_piece) pieces++;

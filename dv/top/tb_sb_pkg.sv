@@ -35,6 +35,7 @@ package tb_sb_pkg;
     sb_entry      outstanding[$];
     sb_entry      streams[int][$];   // key {target, slave ID, write}
     byte unsigned shared_values[addr_t][$];
+    int unsigned  last_write[int];    // serial of the latest write executing, per target and source
     int unsigned  next_serial = 1;
     int           errors = 0;
     int unsigned  started = 0;
@@ -137,6 +138,21 @@ package tb_sb_pkg;
       return 1'b1;
     endfunction
 
+    // Writes from one initiator to one target execute in the order the port accepted them,
+    // and the pieces of one write are not interleaved with another write of the same pair
+    function void check_write_order(sb_entry e, const ref exec_t x, int src);
+      int pair = x.tile * NumTiles + src;
+      if (!last_write.exists(pair)) last_write[pair] = 0;
+      if (e.consumed == 0 && e.t.serial < last_write[pair]) begin
+        error($sformatf("%s executed at target %0d after a younger write of the same initiator",
+                        e.t.describe(), x.tile));
+      end else if (e.consumed > 0 && e.t.serial != last_write[pair]) begin
+        error($sformatf("%s: its pieces were interleaved with another write at target %0d",
+                        e.t.describe(), x.tile));
+      end
+      if (e.t.serial > last_write[pair]) last_write[pair] = e.t.serial;
+    endfunction
+
     function void take_write(const ref exec_t x, int src, int id);
       int key = stream_key(x.tile, src, id, 1'b1);
       int hit = -1;
@@ -155,6 +171,7 @@ package tb_sb_pkg;
       if (hit >= 0 && match_at(streams[key][hit], streams[key][hit].consumed, x)) begin
         sb_entry e = streams[key][hit];
         check_cut(e, x);
+        check_write_order(e, x, src);
         if (e.first_exec_valid < 0) e.first_exec_valid = x.valid_cycle;
         e.last_exec_cycle = x.exec_cycle;
         e.consumed += x.bytes.size();

@@ -1,13 +1,128 @@
 // FAULT INJECTION
-// Faults are forced on the link nets of the mesh. A dead router is modelled by silencing
-// every link that leaves it, a dead link by silencing both of its directions.
-bit links_named = 1'b0;
+// A dead link has its forward and credit bundles forced to zero in both directions, an
+// uncorrectable word that both ends declare fatal at once. A dead router has every link
+// around it forced the same way. Link h of the routing model joins (x,y) and (x+1,y) with
+// h = y*3 + x, link v joins (x,y) and (x,y+1) with v = y*4 + x.
+logic [NumHLinks-1:0] kill_h = '0;
+logic [NumVLinks-1:0] kill_v = '0;
+
+for (genvar y = 0; y < tmw_pkg::MeshY; y++) begin : g_kill_row
+  for (genvar x = 0; x < tmw_pkg::MeshX - 1; x++) begin : g_kill_h
+    always @(kill_h[y*(tmw_pkg::MeshX-1)+x]) begin
+      if (kill_h[y*(tmw_pkg::MeshX-1)+x]) begin
+        force u_dut.u_mesh.fwd_east[y][x] = '0;
+        force u_dut.u_mesh.bwd_east[y][x] = '0;
+        force u_dut.u_mesh.fwd_west[y][x] = '0;
+        force u_dut.u_mesh.bwd_west[y][x] = '0;
+      end else begin
+        release u_dut.u_mesh.fwd_east[y][x];
+        release u_dut.u_mesh.bwd_east[y][x];
+        release u_dut.u_mesh.fwd_west[y][x];
+        release u_dut.u_mesh.bwd_west[y][x];
+      end
+    end
+  end
+end
+
+for (genvar y = 0; y < tmw_pkg::MeshY - 1; y++) begin : g_kill_col
+  for (genvar x = 0; x < tmw_pkg::MeshX; x++) begin : g_kill_v
+    always @(kill_v[y*tmw_pkg::MeshX+x]) begin
+      if (kill_v[y*tmw_pkg::MeshX+x]) begin
+        force u_dut.u_mesh.fwd_north[y][x] = '0;
+        force u_dut.u_mesh.bwd_north[y][x] = '0;
+        force u_dut.u_mesh.fwd_south[y][x] = '0;
+        force u_dut.u_mesh.bwd_south[y][x] = '0;
+      end else begin
+        release u_dut.u_mesh.fwd_north[y][x];
+        release u_dut.u_mesh.bwd_north[y][x];
+        release u_dut.u_mesh.fwd_south[y][x];
+        release u_dut.u_mesh.bwd_south[y][x];
+      end
+    end
+  end
+end
+
+// One corrupted flit: two payload bits of the next matching flit on one forward bundle are
+// flipped for one cycle, a double error that poisons the flit and later fails the packet CRC.
+// The request names the bundle by direction (0 east, 1 west, 2 north, 3 south) and [y][x],
+// the message class, and whether only data flits (body or tail) count.
+typedef struct packed {
+  logic       armed;
+  logic [1:0] dir;
+  logic [1:0] y;
+  logic [1:0] x;
+  logic       response;
+  logic       data_only;
+} corrupt_t;
+
+corrupt_t corrupt_request = '0;
+int       corrupt_hits = 0;
+
+function automatic bit flit_matches(link_fwd_t fwd, bit response, bit data_only);
+  link_ctrl_t control = link_ctrl_t'(fwd.ctrl[CtrlW-1:0]);
+  if (!control.ctrl.valid || control.ctrl.vc[1] != response) return 1'b0;
+  if (data_only && !(control.ctrl.ftype inside {FlitBody, FlitTail})) return 1'b0;
+  return control.ctrl.ftype != FlitConfig;
+endfunction
+
+`define TB_CORRUPT_LINK(net, d, yy, xx) \
+  always @(negedge clk) begin \
+    if (corrupt_request.armed && corrupt_request.dir == d && corrupt_request.y == yy \
+        && corrupt_request.x == xx \
+        && flit_matches(u_dut.u_mesh.net[yy][xx], corrupt_request.response, \
+                        corrupt_request.data_only)) begin \
+      automatic link_fwd_t word = u_dut.u_mesh.net[yy][xx]; \
+      corrupt_request.armed = 1'b0; \
+      force u_dut.u_mesh.net[yy][xx].flit = word.flit ^ FlitCodeW'(3); \
+      @(posedge clk); \
+      #(FabricPeriod / 8); \
+      release u_dut.u_mesh.net[yy][xx].flit; \
+      corrupt_hits++; \
+    end \
+  end
+
+for (genvar y = 0; y < tmw_pkg::MeshY; y++) begin : g_corrupt_row
+  for (genvar x = 0; x < tmw_pkg::MeshX - 1; x++) begin : g_corrupt_h
+    `TB_CORRUPT_LINK(fwd_east, 0, y, x)
+    `TB_CORRUPT_LINK(fwd_west, 1, y, x)
+  end
+end
+
+for (genvar y = 0; y < tmw_pkg::MeshY - 1; y++) begin : g_corrupt_col
+  for (genvar x = 0; x < tmw_pkg::MeshX; x++) begin : g_corrupt_v
+    `TB_CORRUPT_LINK(fwd_north, 2, y, x)
+    `TB_CORRUPT_LINK(fwd_south, 3, y, x)
+  end
+end
+
+task automatic corrupt_next(int dir, int y, int x, bit response, bit data_only);
+  corrupt_request = '{armed: 1'b1, dir: 2'(dir), y: 2'(y), x: 2'(x), response: response,
+                      data_only: data_only};
+endtask
 
 task automatic force_fault_map(ref_fault_map_t map);
-  test_error("the link nets of the mesh have no published names yet, so no fault is forced");
+  logic [NumHLinks-1:0] h = map.dead_h;
+  logic [NumVLinks-1:0] v = map.dead_v;
+  for (int r = 0; r < NumRouters; r++) begin
+    int x = x_of(r);
+    int y = y_of(r);
+    if (!map.dead_router[r]) continue;
+    if (x < tmw_pkg::MeshX - 1) h[y*(tmw_pkg::MeshX-1)+x] = 1'b1;
+    if (x > 0) h[y*(tmw_pkg::MeshX-1)+x-1] = 1'b1;
+    if (y < tmw_pkg::MeshY - 1) v[y*tmw_pkg::MeshX+x] = 1'b1;
+    if (y > 0) v[(y-1)*tmw_pkg::MeshX+x] = 1'b1;
+  end
+  @(posedge clk);
+  #(FabricPeriod / 4);
+  kill_h = h;
+  kill_v = v;
 endtask
 
 task automatic release_faults();
+  @(posedge clk);
+  #(FabricPeriod / 4);
+  kill_h = '0;
+  kill_v = '0;
 endtask
 
 // Live pairs have both routers alive and differ in source and destination

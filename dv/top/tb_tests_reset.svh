@@ -89,6 +89,7 @@ task automatic test_reset_ep();
   c.error_pct = 0;
   if ($value$plusargs("count=%d", count)) c.count = count;
   watchdog_limit = fabric_cycle + 300_000;
+  check_ready_in_reset = 1'b1;
   random_knobs();
   traffic_stop = 1'b0;
   fork

@@ -227,6 +227,7 @@ module tb_top;
   `include "tb_tests_traffic.svh"
   `include "tb_tests_reset.svh"
   `include "tb_tests_fault.svh"
+  `include "tb_tests_directed.svh"
   `include "tb_tests_protocol.svh"
 
   initial begin
@@ -247,6 +248,11 @@ module tb_top;
       "reset_fabric": test_reset_fabric();
       "reset_ep": test_reset_ep();
       "reset_slow_slave": test_reset_slow_slave();
+      "hold_response": test_hold_response();
+      "crit_corrupt": test_crit_corrupt();
+      "lost_response": test_lost_response();
+      "strobe_resend": test_strobe_resend();
+      "reread_order": test_reread_order();
       "fault_link_mid": test_fault_link_mid();
       "fault_single": test_fault_single();
       "fault_double": test_fault_double();
