@@ -52,9 +52,7 @@ module tmw_output_unit
   assign cfg_sent_o = send_cfg;
 
   // CREDIT RECEIVE
-  logic              credit_in;
-  logic [VcW-1:0]    credit_in_vc;
-  logic              credit_overrun;
+  logic [NumVcs-1:0] returned;  // credits that come back this cycle, by VC
   count_t [NumVcs-1:0] count_q;
 
   if (LinkPort) begin : g_link
@@ -97,9 +95,17 @@ module tmw_output_unit
     assign watching = !dead_i && !halted_q;
     assign hb_fresh = !synced_q || (credit_word.heartbeat != hb_q);
     assign credit_ok = watching && !credit_uncorrectable && hb_fresh;
+    logic credit_in;
+    logic credit_overrun;
+
     assign credit_in = credit_ok && credit_word.valid;
-    assign credit_in_vc = credit_word.vc;
     assign credit_overrun = credit_in && count_q[credit_word.vc] == count_t'(VcDepth);
+
+    always_comb begin
+      for (int v = 0; v < NumVcs; v++) begin
+        returned[v] = credit_in && !credit_overrun && credit_word.vc == VcW'(v);
+      end
+    end
     assign credit_ok_o = credit_ok;
     assign credit_fatal_o = (watching && synced_q && (credit_uncorrectable || !hb_fresh))
         || credit_overrun;
@@ -228,19 +234,9 @@ module tmw_output_unit
   end else begin : g_local
     ctrl_t          local_ctrl_q;
     flit_t          local_flit_q;
-    logic [VcW-1:0] local_credit_vc;
 
-    // One pulse a cycle at most, so the VC index is an encode of it
-    always_comb begin
-      local_credit_vc = '0;
-      for (int v = 0; v < NumVcs; v++) begin
-        if (local_credit_i[v]) local_credit_vc = VcW'(v);
-      end
-    end
-
-    assign credit_in = |local_credit_i && !dead_i;
-    assign credit_in_vc = local_credit_vc;
-    assign credit_overrun = 1'b0;
+    // Both NIs of the tile can free a slot in the same cycle
+    assign returned = dead_i ? '0 : local_credit_i;
     assign credit_ok_o = 1'b0;
     assign credit_fatal_o = 1'b0;
     assign corrected_o = 1'b0;
@@ -274,12 +270,10 @@ module tmw_output_unit
   // CREDIT COUNTERS
   // Counters of a dead port are held full, so they restart full on revival
   logic [NumVcs-1:0] taken;
-  logic [NumVcs-1:0] returned;
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
       taken[v] = grant_i && grant_vc_i == VcW'(v);
-      returned[v] = credit_in && !credit_overrun && credit_in_vc == VcW'(v);
     end
   end
 
@@ -363,12 +357,11 @@ module tmw_output_unit
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       dead_i |=> fwd_o == '0 && mirror_o == '0);
   end else begin : g_local_checks
-    a_local_credit_one_hot :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(local_credit_i));
-
-    a_local_credit_in_range :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      credit_in |-> count_q[credit_in_vc] != count_t'(VcDepth));
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      a_local_credit_in_range :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        local_credit_i[v] && !dead_i |-> count_q[v] != count_t'(VcDepth));
+    end
 
     a_no_config_local :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !cfg_i.valid);
