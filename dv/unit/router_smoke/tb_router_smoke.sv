@@ -283,6 +283,7 @@ module tb_router_smoke;
   logic    current_open[NumRouters][NumPorts][NumVcs];
   int unsigned current_index[NumRouters][NumPorts][NumVcs];
   int unsigned delivered_flits = 0;
+  int unsigned local_due[NumRouters][NumVcs][$];
   int unsigned cfg_expected[NumRouters][NumPorts];
   logic [DrW:0] cfg_count[NumRouters][NumPorts];
   int unsigned stream_seen_cycle[$];
@@ -374,11 +375,28 @@ module tb_router_smoke;
         for (int d = 0; d < NumDirs; d++) begin
           if (peer_rx[r][d].ctrl.valid) receive(r, d, peer_rx[r][d]);
         end
-        // The tile takes every flit at once and returns its credit in the next cycle
-        local_out_credit[r] <= '0;
+        // The tile takes every flit at once and frees its slot after a random
+        // delay, so credits of several VCs can come back in one cycle
+        begin
+          logic [NumVcs-1:0] due;
+          due = '0;
+          for (int v = 0; v < NumVcs; v++) begin
+            if (local_due[r][v].size() > 0 && local_due[r][v][0] <= cycle) begin
+              void'(local_due[r][v].pop_front());
+              due[v] = 1'b1;
+            end
+          end
+          local_out_credit[r] <= due;
+        end
         if (local_out[r].ctrl.valid) begin
+          int unsigned at;
           receive(r, PortL, local_out[r]);
-          local_out_credit[r][local_out[r].ctrl.vc] <= 1'b1;
+          at = cycle + $urandom_range(credit_delay_max);
+          if (local_due[r][local_out[r].ctrl.vc].size() > 0
+              && at < local_due[r][local_out[r].ctrl.vc][$]) begin
+            at = local_due[r][local_out[r].ctrl.vc][$];
+          end
+          local_due[r][local_out[r].ctrl.vc].push_back(at);
         end
       end
     end
