@@ -240,6 +240,29 @@ the crossbar has no flit for it, and acknowledges it in the same cycle
 (``cfg_sent_o``). An assertion checks that a granted flit never meets a
 config flit that was pending in the cycle of its grant.
 
+Local port
+----------
+
+The local port connects the tile's two NIs without a link register and
+without a code. Its words are ``flit_bus_t`` with the control fields of a
+link word.
+
+* ``local_in_i`` takes at most one flit a cycle, on any VC, in packet order
+  per VC. A head carries the output port of this router, computed by the NI
+  with this router's domain registers, and ``RouteStateInit``. Config flits
+  are not allowed.
+* ``local_in_credit_o[v]`` pulses in the cycle after a local input flit of VC
+  ``v`` wins switch allocation. The tile starts with 6 credits per VC.
+* ``local_out_o`` is the stage 3 register. A head carries the unreachable
+  flag when the packet is ejected with that verdict.
+* ``local_out_credit_i[v]`` returns one credit of local output VC ``v``, and
+  several VCs can return a credit in the same cycle. The router starts with 6
+  credits per VC.
+
+When the router is killed, ``local_dead_o`` is high, the local output drives
+no flit and drops what is granted to it, and the local input takes nothing.
+Flits of the tile already buffered still return their credits.
+
 Status and events
 -----------------
 
