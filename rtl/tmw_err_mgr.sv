@@ -1,0 +1,596 @@
+// Error manager: event counters, first-error capture and the two interrupts.
+module tmw_err_mgr
+  import tmw_pkg::*;
+  import tmw_regs_pkg::*;
+#(
+  parameter tmw_pkg::tmw_cfg_t Cfg = tmw_pkg::TmwCfgDefault
+) (
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  logic           [   InstW-1:0] instance_id_i,
+  input  router_events_t [NumTiles-1:0] router_events_i,
+  input  ni_events_t     [NumTiles-1:0] ini_events_i,
+  input  ni_events_t     [NumTiles-1:0] tgt_events_i,
+  input  offset_t                       rd_offset_i,      // setup phase, decoded at once
+  output logic                          rd_hit_o,
+  output word_t                         rd_data_o,
+  input  logic                          wr_valid_i,       // access phase of a mapped write
+  input  offset_t                       wr_offset_i,
+  input  word_t                         wr_data_i,
+  input  strb_t                         wr_strb_i,
+  output logic                          irq_fault_o,
+  output logic                          irq_corr_o
+);
+
+  localparam int unsigned PopW = 128;
+  localparam int unsigned PopLevels = $clog2(PopW);
+  localparam int unsigned IncW = PopLevels + 1;
+  localparam int unsigned SumSlots = 32;
+  localparam int unsigned SumLevels = $clog2(SumSlots);
+  localparam int unsigned UncorrIncW = IncW + SumLevels;
+  localparam int unsigned ThresholdW = $bits(Cfg.limits.corr_irq_threshold);
+  localparam int unsigned FirstIniCounter = NumRouterEvents;
+  localparam int unsigned FirstTgtCounter = NumRouterEvents + NumNiEvents;
+
+  // Record slots of one tile, lowest first: router events in code order and
+  // port order, then the initiator NI and the target NI in code order
+  localparam int unsigned NiFaultSlots = 6;
+  localparam int unsigned RouterSlots = 4 * NumDirs + NumPorts + 1;
+  localparam int unsigned TileSlots = RouterSlots + 2 * NiFaultSlots;
+  localparam int unsigned FieldsW = $bits(unit_e) + $bits(port_e) + CodeW;
+
+  typedef logic [IncW-1:0] inc_t;
+  typedef logic [CounterW-1:0] counter_t;
+  typedef logic [TotalW-1:0] total_t;
+  typedef logic [NumFaultCauses-1:0] causes_t;
+  typedef logic [NumRouterEvents-1:0][NumPorts-1:0] router_flags_t;
+  typedef logic [NumNiEvents-1:0] ni_flags_t;
+
+  if (NumTiles * NumPorts > PopW || NumCounters > SumSlots
+      || NumRouterEvents > (1 << CounterSlotW) || NumNiEvents > (1 << CounterSlotW)) begin : g_bad_cfg
+    $error("error manager counts at most %0d event bits of one kind", PopW);
+  end
+
+  // EVENT TABLES
+  // Interrupt cause of each event, CauseNone for events that are only counted
+  localparam int unsigned RouterCause[NumRouterEvents] = '{
+      CauseNone,  // corrected
+      CauseUe,  // uncorrectable
+      CauseUe,  // hb_missed
+      CauseUe,  // head_swallowed
+      CauseDead,  // port_died
+      CauseDrop,  // drained
+      CauseUnreachable  // unreachable
+  };
+  localparam int unsigned NiCause[NumNiEvents] = '{
+      CauseTimeout,  // timeout
+      CauseNone,  // resend
+      CauseSlverr,  // slverr
+      CauseNone,  // decerr
+      CauseNone,  // nack
+      CauseDrop,  // crc_drop
+      CauseDrop,  // stale_drop
+      CauseNone,  // dup_drop
+      CauseUnreachable,  // unreachable
+      CauseSlverr  // non_idempotent
+  };
+  localparam ni_event_e NiFaultCode[NiFaultSlots] = '{
+      NiTimeout,
+      NiSlverr,
+      NiCrcDrop,
+      NiStaleDrop,
+      NiUnreachable,
+      NiNonIdempotent
+  };
+
+  function automatic inc_t count_ones(logic [PopW-1:0] bits);
+    inc_t partial[PopW];
+    for (int i = 0; i < PopW; i++) partial[i] = inc_t'(bits[i]);
+    // Pairwise, so the sum is a balanced tree
+    for (int level = 0; level < PopLevels; level++) begin
+      for (int i = 0; i < (PopW >> (level + 1)); i++) begin
+        partial[i] = partial[2*i] + partial[2*i+1];
+      end
+    end
+    return partial[0];
+  endfunction
+
+  function automatic logic [UncorrIncW-1:0] add_all(inc_t [SumSlots-1:0] values);
+    logic [UncorrIncW-1:0] partial[SumSlots];
+    for (int i = 0; i < SumSlots; i++) partial[i] = UncorrIncW'(values[i]);
+    for (int level = 0; level < SumLevels; level++) begin
+      for (int i = 0; i < (SumSlots >> (level + 1)); i++) begin
+        partial[i] = partial[2*i] + partial[2*i+1];
+      end
+    end
+    return partial[0];
+  endfunction
+
+  // INPUT REGISTERS
+  // Event flags in code order, with the sequence number and address of each NI
+  router_flags_t [NumTiles-1:0]            router_flags;
+  ni_flags_t     [NumTiles-1:0]            ini_flags;
+  ni_flags_t     [NumTiles-1:0]            tgt_flags;
+  router_flags_t [NumTiles-1:0]            router_q;
+  ni_flags_t     [NumTiles-1:0]            ini_q;
+  ni_flags_t     [NumTiles-1:0]            tgt_q;
+  logic          [NumTiles-1:0][ SeqW-1:0] ini_seq_q;
+  logic          [NumTiles-1:0][AddrW-1:0] ini_addr_q;
+  logic          [NumTiles-1:0][ SeqW-1:0] tgt_seq_q;
+  logic          [NumTiles-1:0][AddrW-1:0] tgt_addr_q;
+
+  for (genvar t = 0; t < NumTiles; t++) begin : g_flags
+    assign router_flags[t][EvCorrected] = NumPorts'(router_events_i[t].corrected);
+    assign router_flags[t][EvUncorrectable] = NumPorts'(router_events_i[t].uncorrectable);
+    assign router_flags[t][EvHbMissed] = NumPorts'(router_events_i[t].hb_missed);
+    assign router_flags[t][EvHeadSwallowed] = NumPorts'(router_events_i[t].head_swallowed);
+    assign router_flags[t][EvPortDied] = NumPorts'(router_events_i[t].port_died);
+    assign router_flags[t][EvDrained] = router_events_i[t].drained;
+    assign router_flags[t][EvUnreachable] = NumPorts'(router_events_i[t].unreachable);
+
+    assign ini_flags[t] = {
+      ini_events_i[t].non_idempotent,
+      ini_events_i[t].unreachable,
+      ini_events_i[t].dup_drop,
+      ini_events_i[t].stale_drop,
+      ini_events_i[t].crc_drop,
+      ini_events_i[t].nack,
+      ini_events_i[t].decerr,
+      ini_events_i[t].slverr,
+      ini_events_i[t].resend,
+      ini_events_i[t].timeout
+    };
+    assign tgt_flags[t] = {
+      tgt_events_i[t].non_idempotent,
+      tgt_events_i[t].unreachable,
+      tgt_events_i[t].dup_drop,
+      tgt_events_i[t].stale_drop,
+      tgt_events_i[t].crc_drop,
+      tgt_events_i[t].nack,
+      tgt_events_i[t].decerr,
+      tgt_events_i[t].slverr,
+      tgt_events_i[t].resend,
+      tgt_events_i[t].timeout
+    };
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      router_q <= '0;
+      ini_q <= '0;
+      tgt_q <= '0;
+      ini_seq_q <= '0;
+      ini_addr_q <= '0;
+      tgt_seq_q <= '0;
+      tgt_addr_q <= '0;
+    end else begin
+      router_q <= router_flags;
+      ini_q <= ini_flags;
+      tgt_q <= tgt_flags;
+      // Read only with a flag of the same cycle, so loaded only with one
+      for (int t = 0; t < NumTiles; t++) begin
+        if (|ini_flags[t]) begin
+          ini_seq_q[t]  <= ini_events_i[t].seq;
+          ini_addr_q[t] <= ini_events_i[t].addr;
+        end
+        if (|tgt_flags[t]) begin
+          tgt_seq_q[t]  <= tgt_events_i[t].seq;
+          tgt_addr_q[t] <= tgt_events_i[t].addr;
+        end
+      end
+    end
+  end
+
+  // EVENT COUNTS
+  inc_t    [NumCounters-1:0] count_d;
+  inc_t    [NumCounters-1:0] count_q;
+  inc_t    [   SumSlots-1:0] fault_count;
+  causes_t [NumCounters-1:0] counter_causes;
+
+  for (genvar k = 0; k < NumCounters; k++) begin : g_count
+    localparam int unsigned Cause = (k < NumRouterEvents) ? RouterCause[k%NumRouterEvents]
+        : NiCause[(k - NumRouterEvents) % NumNiEvents];
+    logic [PopW-1:0] bits;
+
+    always_comb begin
+      bits = '0;
+      for (int t = 0; t < NumTiles; t++) begin
+        if (k < NumRouterEvents) begin
+          bits[t*NumPorts+:NumPorts] = router_q[t][k%NumRouterEvents];
+        end else if (k < FirstTgtCounter) begin
+          bits[t] = ini_q[t][(k-FirstIniCounter)%NumNiEvents];
+        end else begin
+          bits[t] = tgt_q[t][(k-FirstTgtCounter)%NumNiEvents];
+        end
+      end
+    end
+
+    assign count_d[k] = count_ones(bits);
+
+    if (Cause == CauseNone) begin : g_info
+      assign fault_count[k] = '0;
+      assign counter_causes[k] = '0;
+    end else begin : g_fault
+      assign fault_count[k] = count_q[k];
+      assign counter_causes[k] = causes_t'(count_q[k] != '0) << Cause;
+    end
+  end
+
+  for (genvar k = NumCounters; k < SumSlots; k++) begin : g_spare
+    assign fault_count[k] = '0;
+  end
+
+  // FIRST-ERROR CANDIDATE
+  // Lowest tile first, then router, initiator NI, target NI, then the lowest
+  // code and the lowest port. Each level takes the lowest set bit.
+  logic        [NumTiles-1:0] tile_valid;
+  err_record_t [NumTiles-1:0] tile_record;
+  logic        [NumTiles-1:0] tile_first;
+  logic                       cand_valid_d;
+  err_record_t                cand_d;
+
+  for (genvar t = 0; t < NumTiles; t++) begin : g_tile_pick
+    logic [TileSlots-1:0] slots;
+    logic [TileSlots-1:0] first;
+    logic [TileSlots-1:0][FieldsW-1:0] slot_fields;
+    unit_e unit;
+    port_e port;
+    logic [CodeW-1:0] code;
+
+    for (genvar d = 0; d < NumDirs; d++) begin : g_dir
+      assign slots[d] = router_q[t][EvUncorrectable][d];
+      assign slots[NumDirs+d] = router_q[t][EvHbMissed][d];
+      assign slots[2*NumDirs+d] = router_q[t][EvHeadSwallowed][d];
+      assign slots[3*NumDirs+d] = router_q[t][EvPortDied][d];
+    end
+    assign slots[4*NumDirs+:NumPorts] = router_q[t][EvDrained];
+    assign slots[RouterSlots-1] = router_q[t][EvUnreachable][0];
+
+    for (genvar s = 0; s < NiFaultSlots; s++) begin : g_ni_slot
+      assign slots[RouterSlots+s] = ini_q[t][NiFaultCode[s]];
+      assign slots[RouterSlots+NiFaultSlots+s] = tgt_q[t][NiFaultCode[s]];
+    end
+
+    assign first = slots & (~slots + 1'b1);
+    assign tile_valid[t] = |slots;
+
+    for (genvar s = 0; s < TileSlots; s++) begin : g_slot
+      localparam unit_e SlotUnit = (s < RouterSlots) ? UnitRouter
+          : (s < RouterSlots + NiFaultSlots) ? UnitIni : UnitTgt;
+      localparam int unsigned SlotPort = (s < 4 * NumDirs) ? s % NumDirs
+          : (s < 4 * NumDirs + NumPorts) ? s - 4 * NumDirs : (s < RouterSlots) ? int'(PortL) : 0;
+      localparam int unsigned SlotCode = (s < 4 * NumDirs) ? int'(EvUncorrectable) + s / NumDirs
+          : (s < 4 * NumDirs + NumPorts) ? int'(EvDrained) : (s < RouterSlots) ? int'(EvUnreachable)
+          : int'(NiFaultCode[(s-RouterSlots)%NiFaultSlots]);
+
+      assign slot_fields[s] = first[s] ? {SlotUnit, port_e'(SlotPort), CodeW'(SlotCode)} : '0;
+    end
+
+    always_comb begin
+      logic [FieldsW-1:0] fields;
+      fields = '0;
+      for (int s = 0; s < TileSlots; s++) fields = fields | slot_fields[s];
+      {unit, port, code} = fields;
+    end
+
+    always_comb begin
+      tile_record[t] = '0;
+      tile_record[t].tile = tile_t'(t);
+      tile_record[t].unit = unit;
+      tile_record[t].port = port;
+      tile_record[t].code = code;
+      if (unit == UnitIni) begin
+        tile_record[t].seq  = ini_seq_q[t];
+        tile_record[t].addr = ini_addr_q[t];
+      end else if (unit == UnitTgt) begin
+        tile_record[t].seq  = tgt_seq_q[t];
+        tile_record[t].addr = tgt_addr_q[t];
+      end
+    end
+  end
+
+  assign tile_first   = tile_valid & (~tile_valid + 1'b1);
+  assign cand_valid_d = |tile_valid;
+
+  always_comb begin
+    cand_d = '0;
+    for (int t = 0; t < NumTiles; t++) begin
+      if (tile_first[t]) cand_d = cand_d | tile_record[t];
+    end
+  end
+
+  logic        cand_valid_q;
+  err_record_t cand_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q      <= '0;
+      cand_valid_q <= 1'b0;
+      cand_q       <= '0;
+    end else begin
+      count_q      <= count_d;
+      cand_valid_q <= cand_valid_d;
+      cand_q       <= cand_d;
+    end
+  end
+
+  // WRITE DECODE
+  logic write_first;
+  logic write_corr_total;
+  logic write_uncorr_total;
+  logic write_threshold;
+  logic write_status;
+  logic write_enable;
+  logic [NumCounters-1:0] write_counter;
+
+  // One-hot counter select of an offset, zero when no counter is there
+  function automatic logic [NumCounters-1:0] counter_select(offset_t offset);
+    logic [ NumCounters-1:0] select;
+    logic [CounterSlotW-1:0] slot;
+    slot   = offset[CounterSlotW-1:0];
+    select = '0;
+    for (int k = 0; k < NumRouterEvents; k++) begin
+      select[k] = offset[OffsetW-1:CounterSlotW] == GroupRouterCounters && int'(slot) == k;
+    end
+    for (int e = 0; e < NumNiEvents; e++) begin
+      select[FirstIniCounter+e] = offset[OffsetW-1:CounterSlotW] == GroupIniCounters
+          && int'(slot) == e;
+      select[FirstTgtCounter+e] = offset[OffsetW-1:CounterSlotW] == GroupTgtCounters
+          && int'(slot) == e;
+    end
+    return select;
+  endfunction
+
+  always_comb begin
+    write_first = wr_valid_i && wr_offset_i == OffErrFirst;
+    write_corr_total = wr_valid_i && wr_offset_i == OffCorrTotal;
+    write_uncorr_total = wr_valid_i && wr_offset_i == OffUncorrTotal;
+    write_threshold = wr_valid_i && wr_offset_i == OffCorrIrqThreshold;
+    write_status = wr_valid_i && wr_offset_i == OffIrqStatus;
+    write_enable = wr_valid_i && wr_offset_i == OffIrqEnable;
+    write_counter = wr_valid_i ? counter_select(wr_offset_i) : '0;
+  end
+
+  // PER-SOURCE COUNTERS
+  // A written value replaces the old one and the events of the same cycle are
+  // added to it, so no event is lost to a write.
+  counter_t [NumCounters-1:0] counter_d;
+  counter_t [NumCounters-1:0] counter_q;
+  causes_t                    cause_set;
+  logic     [ UncorrIncW-1:0] uncorr_inc_d;
+
+  always_comb begin
+    cause_set = '0;
+    for (int k = 0; k < NumCounters; k++) begin
+      counter_t              base;
+      logic     [CounterW:0] sum;
+      base = counter_q[k];
+      if (write_counter[k]) begin
+        base = CounterW'(apply_strobe(word_t'(counter_q[k]), wr_data_i, wr_strb_i));
+      end
+      sum = {1'b0, base} + (CounterW + 1)'(count_q[k]);
+      counter_d[k] = sum[CounterW] ? '1 : sum[CounterW-1:0];
+      cause_set = cause_set | counter_causes[k];
+    end
+  end
+
+  assign uncorr_inc_d = add_all(fault_count);
+
+  // TOTALS
+  logic   [UncorrIncW-1:0] uncorr_inc_q;
+  inc_t                    corr_inc_q;
+  total_t                  corr_total_q;
+  total_t                  uncorr_total_q;
+  total_t                  corr_total_d;
+  total_t                  uncorr_total_d;
+
+  function automatic total_t add_saturating(total_t value, logic [UncorrIncW-1:0] inc);
+    logic [TotalW:0] sum;
+    sum = {1'b0, value} + (TotalW + 1)'(inc);
+    return sum[TotalW] ? '1 : sum[TotalW-1:0];
+  endfunction
+
+  always_comb begin
+    total_t corr_base;
+    total_t uncorr_base;
+    corr_base = write_corr_total ? apply_strobe(corr_total_q, wr_data_i, wr_strb_i) : corr_total_q;
+    uncorr_base = write_uncorr_total ? apply_strobe(uncorr_total_q, wr_data_i, wr_strb_i) :
+        uncorr_total_q;
+    corr_total_d = add_saturating(corr_base, UncorrIncW'(corr_inc_q));
+    uncorr_total_d = add_saturating(uncorr_base, uncorr_inc_q);
+  end
+
+  // FIRST-ERROR CAPTURE
+  // A record is held until software clears VALID. A clear and a new error in
+  // the same cycle leave the new error captured.
+  logic        first_valid_q;
+  logic        overflow_q;
+  err_record_t first_q;
+  logic        first_valid_d;
+  logic        overflow_d;
+  err_record_t first_d;
+  logic        clear_valid;
+  logic        clear_overflow;
+  logic        held;
+
+  assign clear_valid = write_first && wr_strb_i[0] && wr_data_i[0];
+  assign clear_overflow = write_first && wr_strb_i[0] && wr_data_i[1];
+  assign held = first_valid_q && !clear_valid;
+  assign first_valid_d = held || cand_valid_q;
+  assign overflow_d = (overflow_q && !clear_overflow)
+      || (cand_valid_q && (held || uncorr_inc_d > UncorrIncW'(1)));
+
+  always_comb begin
+    first_d = '0;
+    if (held) begin
+      first_d = first_q;
+    end else if (cand_valid_q) begin
+      first_d = cand_q;
+      first_d.instance_id = instance_id_i;
+    end
+  end
+
+  // INTERRUPTS
+  // CORR is set when the correctable total becomes greater than the
+  // threshold, by an event or by a write of either register.
+  logic    [ThresholdW-1:0] threshold_q;
+  logic    [ThresholdW-1:0] threshold_d;
+  causes_t                  fault_status_q;
+  causes_t                  fault_status_d;
+  causes_t                  fault_enable_q;
+  causes_t                  fault_enable_d;
+  logic                     corr_status_q;
+  logic                     corr_status_d;
+  logic                     corr_enable_q;
+  logic                     corr_enable_d;
+  logic                     above_q;
+  logic                     above;
+  logic                     irq_fault_q;
+  logic                     irq_corr_q;
+  word_t                    status_clear;
+  word_t                    enable_word;
+
+  assign above = corr_total_q > TotalW'(threshold_q);
+  assign status_clear = write_status ? apply_strobe('0, wr_data_i, wr_strb_i) : '0;
+  assign fault_status_d = (fault_status_q & ~status_clear[NumFaultCauses-1:0]) | cause_set;
+  assign corr_status_d = (corr_status_q && !status_clear[CorrIrqBit]) || (above && !above_q);
+
+  always_comb begin
+    word_t merged;
+    merged = apply_strobe(enable_word, wr_data_i, wr_strb_i);
+    fault_enable_d = write_enable ? merged[NumFaultCauses-1:0] : fault_enable_q;
+    corr_enable_d = write_enable ? merged[CorrIrqBit] : corr_enable_q;
+    merged = apply_strobe(word_t'(threshold_q), wr_data_i, wr_strb_i);
+    threshold_d = write_threshold ? merged[ThresholdW-1:0] : threshold_q;
+  end
+
+  // REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counter_q <= '0;
+      uncorr_inc_q <= '0;
+      corr_inc_q <= '0;
+      corr_total_q <= '0;
+      uncorr_total_q <= '0;
+      first_valid_q <= 1'b0;
+      overflow_q <= 1'b0;
+      first_q <= '0;
+      threshold_q <= Cfg.limits.corr_irq_threshold;
+      fault_status_q <= '0;
+      fault_enable_q <= '1;
+      corr_status_q <= 1'b0;
+      corr_enable_q <= 1'b1;
+      above_q <= 1'b0;
+      irq_fault_q <= 1'b0;
+      irq_corr_q <= 1'b0;
+    end else begin
+      counter_q <= counter_d;
+      uncorr_inc_q <= uncorr_inc_d;
+      corr_inc_q <= count_q[EvCorrected];
+      corr_total_q <= corr_total_d;
+      uncorr_total_q <= uncorr_total_d;
+      first_valid_q <= first_valid_d;
+      overflow_q <= overflow_d;
+      first_q <= first_d;
+      threshold_q <= threshold_d;
+      fault_status_q <= fault_status_d;
+      fault_enable_q <= fault_enable_d;
+      corr_status_q <= corr_status_d;
+      corr_enable_q <= corr_enable_d;
+      above_q <= above;
+      irq_fault_q <= |(fault_status_d & fault_enable_d);
+      irq_corr_q <= corr_status_d && corr_enable_d;
+    end
+  end
+
+  assign irq_fault_o = irq_fault_q;
+  assign irq_corr_o = irq_corr_q;
+
+  // READ
+  assign enable_word = word_t'({
+    corr_enable_q, {(CorrIrqBit - NumFaultCauses) {1'b0}}, fault_enable_q
+  });
+
+  always_comb begin
+    logic [NumCounters-1:0] read_counter;
+    read_counter = counter_select(rd_offset_i);
+    rd_hit_o = 1'b1;
+    rd_data_o = '0;
+    case (rd_offset_i)
+      OffErrFirst: begin
+        rd_data_o[0] = first_valid_q;
+        rd_data_o[1] = overflow_q;
+        rd_data_o[5:4] = first_q.instance_id;
+        rd_data_o[9:8] = first_q.unit;
+        rd_data_o[15:12] = first_q.tile;
+        rd_data_o[18:16] = first_q.port;
+        rd_data_o[27:24] = first_q.code;
+      end
+      OffErrFirstSeq: rd_data_o = word_t'(first_q.seq);
+      OffErrFirstAddrLo: rd_data_o = first_q.addr[31:0];
+      OffErrFirstAddrHi: rd_data_o = word_t'(first_q.addr[AddrW-1:32]);
+      OffCorrTotal: rd_data_o = corr_total_q;
+      OffUncorrTotal: rd_data_o = uncorr_total_q;
+      OffCorrIrqThreshold: rd_data_o = word_t'(threshold_q);
+      OffIrqStatus: begin
+        rd_data_o[NumFaultCauses-1:0] = fault_status_q;
+        rd_data_o[CorrIrqBit] = corr_status_q;
+      end
+      OffIrqEnable: rd_data_o = enable_word;
+      default: begin
+        rd_hit_o = |read_counter;
+        for (int k = 0; k < NumCounters; k++) begin
+          if (read_counter[k]) rd_data_o = rd_data_o | word_t'(counter_q[k]);
+        end
+      end
+    endcase
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Lint takes the reset in disable iff for a synchronous use of it
+  /* verilator lint_off SYNCASYNCNET */
+  // verilog_format: off
+  a_candidate_matches_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_valid_q == (uncorr_inc_d != '0));
+
+  a_record_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    first_valid_q && !clear_valid |=> first_valid_q && $stable(first_q));
+
+  a_empty_record_is_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !first_valid_q |-> first_q == '0);
+
+  a_irq_fault_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    irq_fault_o == |(fault_status_q & fault_enable_q));
+
+  a_irq_corr_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    irq_corr_o == (corr_status_q && corr_enable_q));
+
+  a_corr_total_rises :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !write_corr_total |=> corr_total_q >= $past(corr_total_q));
+
+  a_uncorr_total_rises :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !write_uncorr_total |=> uncorr_total_q >= $past(uncorr_total_q));
+
+  for (genvar k = 0; k < NumCounters; k++) begin : g_counter_assert
+    a_counter_rises :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !write_counter[k] |=> counter_q[k] >= $past(counter_q[k]));
+  end
+
+  a_write_mapped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_valid_i |-> write_first || write_corr_total || write_uncorr_total || write_threshold
+        || write_status || write_enable || write_counter != '0
+        || wr_offset_i inside {OffErrFirstSeq, OffErrFirstAddrLo, OffErrFirstAddrHi});
+  // verilog_format: on
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
