@@ -1,0 +1,13 @@
+// Fails when the register header or the testbench map differs from what the generator writes now.
+module tb_regs_header;
+  initial begin
+    int status;
+    status = $system("python3 scripts/gen_regs_header.py --check");
+    if (status == 0) begin
+      $display("PASS tb_regs_header");
+    end else begin
+      $error("tb_regs_header: generator check exited with %0d", status);
+    end
+    $finish;
+  end
+endmodule
