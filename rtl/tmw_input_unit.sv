@@ -195,20 +195,17 @@ module tmw_input_unit
   assign cfg_o.cfg = cfg_flit_t'(in_flit.payload[$bits(cfg_flit_t)-1:0]);
 
   // VC STATE
-  count_t    [NumVcs-1:0]              count_q;
-  count_t    [NumVcs-1:0]              owed_q;         // credits still due for swallowed or deferred flits
-  ptr_t      [NumVcs-1:0]              read_ptr_q;
-  ptr_t      [NumVcs-1:0]              write_ptr_q;
-  logic      [NumVcs-1:0]              open_q;         // last flit written was not a tail
-  logic      [NumVcs-1:0]              swallow_q;      // dropping a packet whose head was lost
-  port_e     [NumVcs-1:0]              packet_port_q;  // route of the packet being written
-  logic      [NumVcs-1:0][VcW-1:0]     packet_vc_q;
-  logic      [NumVcs-1:0][QosW-1:0]    packet_qos_q;
-
-  front_fields_t [NumVcs-1:0] front_q;  // fields of the front entry
-
-  // Per-entry fields the allocators need at the front
-  front_fields_t [NumVcs-1:0][VcDepth-1:0] entry_q;
+  count_t        [NumVcs-1:0]              count_q;
+  count_t        [NumVcs-1:0]              owed_q;         // credits due for swallowed flits
+  ptr_t          [NumVcs-1:0]              read_ptr_q;
+  ptr_t          [NumVcs-1:0]              write_ptr_q;
+  logic          [NumVcs-1:0]              open_q;         // last flit written was not a tail
+  logic          [NumVcs-1:0]              swallow_q;      // dropping a packet whose head was lost
+  port_e         [NumVcs-1:0]              packet_port_q;  // route of the packet being written
+  logic          [NumVcs-1:0][   VcW-1:0]  packet_vc_q;
+  logic          [NumVcs-1:0][  QosW-1:0]  packet_qos_q;
+  front_fields_t [NumVcs-1:0]              front_q;        // fields of the front entry
+  front_fields_t [NumVcs-1:0][VcDepth-1:0] entry_q;        // the same fields of every entry
 
   // ARRIVAL CHECKS
   // A flit into a full VC, out of packet order or with an impossible port is
@@ -237,8 +234,8 @@ module tmw_input_unit
   assign in_accept = in_data && !in_refused && !in_swallow;
 
   // LOOKAHEAD
-  // The head leaves this router by in_port_here, so the route unit works for
-  // the neighbour that way, with that neighbour's mirrored domain registers.
+  // The head leaves this router by here_port, so the route unit works for the
+  // neighbour that way, with that neighbour's mirrored domain registers.
   port_e        here_port;
   port_e        next_port;
   route_state_t next_state;
@@ -406,11 +403,12 @@ module tmw_input_unit
   end
 
   // CREDIT RETURN
-  // A popped flit returns its credit at once. A synthesized tail is popped only
-  // while the port is dead, because a link port revives with empty VCs, so the
-  // dead flag alone keeps its credit off the link. Credits of swallowed flits wait
-  // in owed_q for a free credit slot; when both compete, the turn alternates
-  // and the loser's credit is owed, so neither can starve.
+  // A popped flit returns its credit at once. A synthesized tail is popped
+  // only while the port is dead, because a link port revives with empty VCs,
+  // so the dead flag alone keeps its credit off the link. Credits of swallowed
+  // flits wait in owed_q for a free credit slot. When a grant and an owed
+  // credit compete, the turn alternates and the loser is owed, so neither
+  // can starve.
   logic              grant_credit;
   logic [NumVcs-1:0] owed_nonzero;
   logic              owed_any;
