@@ -1,0 +1,311 @@
+// Request buffers of the two request VCs, with the packet CRC checked as the flits arrive.
+module tmw_tgt_input
+  import tmw_pkg::*;
+  import tmw_tgt_pkg::*;
+#(
+  parameter int unsigned Depth = VcDepth
+) (
+  input logic clk_i,
+  input logic rst_ni,
+  input logic flush_i, // local router dead
+
+  input  flit_bus_t                 ej_i,
+  output logic      [NumReqVcs-1:0] ej_credit_o,
+
+  output logic     [NumReqVcs-1:0] pkt_valid_o,
+  output req_pkt_t [NumReqVcs-1:0] pkt_o,
+  input  logic     [NumReqVcs-1:0] take_i,
+
+  output logic discard_o  // flit or packet thrown away here
+);
+
+  localparam int unsigned PtrW = $clog2(Depth);
+  localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned FlitsW = $clog2(MaxDataFlits + 2);
+
+  if (Depth < MaxDataFlits + 1) begin : g_bad_depth
+    $error("a request VC buffer must hold a whole write packet");
+  end
+
+  typedef struct packed {
+    logic              complete;
+    pkt_status_e       status;
+    alg_e              alg;
+    logic              unreachable;
+    logic [FlitsW-1:0] flits;        // data flits stored behind the head
+  } meta_t;
+
+  function automatic logic [PtrW-1:0] wrap_add(logic [PtrW-1:0] ptr, int unsigned n);
+    int unsigned sum;
+    sum = int'(ptr) + n;
+    if (sum >= Depth) sum -= Depth;
+    return PtrW'(sum);
+  endfunction
+
+  // ARRIVING FLIT
+  logic                  arrive;
+  logic                  arrive_vc;
+  logic                  arrive_head;
+  logic                  arrive_tail;
+  /* verilator lint_off UNUSEDSIGNAL */
+  head_t                 arrive_hdr;  // the piece fields and the opcode are read here
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [         31:0] crc_head;
+  logic  [         31:0] crc_data;
+  logic  [         31:0] crc_prev;
+  logic                  head_shape_ok;
+  logic  [RowCountW-1:0] head_rows;
+  logic                  single_good;
+
+  assign arrive = ej_i.ctrl.valid && !flush_i && (ej_i.ctrl.vc == VcReq0 || ej_i.ctrl.vc == VcReq1);
+  assign arrive_vc = ej_i.ctrl.vc == VcReq1;
+  assign arrive_head = ej_i.ctrl.ftype == FlitHead || ej_i.ctrl.ftype == FlitHeadTail;
+  assign arrive_tail = ej_i.ctrl.ftype == FlitTail || ej_i.ctrl.ftype == FlitHeadTail;
+  assign arrive_hdr = head_t'(ej_i.flit.payload);
+
+  tmw_tgt_crc #(
+    .Bytes(PayloadW / 8)
+  ) u_crc_head (
+    .crc_i (32'hFFFF_FFFF),
+    .data_i(ej_i.flit.payload),
+    .crc_o (crc_head)
+  );
+
+  tmw_tgt_crc #(
+    .Bytes((PayloadW + StrbW) / 8)
+  ) u_crc_data (
+    .crc_i (crc_prev),
+    .data_i({ej_i.flit.check[StrbW-1:0], ej_i.flit.payload}),
+    .crc_o (crc_data)
+  );
+
+  assign head_shape_ok = piece_legal(
+      arrive_hdr.addr[OffsetW-1:0], arrive_hdr.len, arrive_hdr.size, arrive_hdr.burst
+  );
+  assign head_rows = (arrive_hdr.opcode == OpWrite) ? piece_rows(
+      arrive_hdr.addr[OffsetW-1:0], arrive_hdr.len, arrive_hdr.size, arrive_hdr.burst
+  ) : '0;
+  assign single_good = !ej_i.ctrl.poison && ~crc_head == ej_i.flit.check && head_shape_ok
+      && head_rows == '0;
+
+  // PER VC
+  logic [NumReqVcs-1:0][31:0] crc_vc;
+  logic [NumReqVcs-1:0]       vc_discard;
+
+  assign crc_prev = crc_vc[arrive_vc];
+
+  for (genvar v = 0; v < NumReqVcs; v++) begin : g_vc
+    flit_t       [    Depth-1:0] flit_q;
+    meta_t       [    Depth-1:0] meta_q;
+    logic        [     PtrW-1:0] rd_ptr_q;
+    logic        [     PtrW-1:0] wr_ptr_q;
+    logic        [   CountW-1:0] count_q;
+    logic        [   CountW-1:0] owed_q;  // freed slots not yet returned as credits
+    logic        [         31:0] crc_q;
+
+    // Packet being received
+    logic                        open_q;
+    logic                        drop_rest_q;  // rest of an overlong packet
+    logic        [     PtrW-1:0] head_ptr_q;
+    logic        [   CheckW-1:0] check_q;
+    logic        [RowCountW-1:0] rows_q;
+    logic                        shape_ok_q;
+    logic                        head_poison_q;
+    logic                        data_poison_q;
+    logic        [   FlitsW-1:0] flits_q;
+
+    logic                        here;
+    logic                        bypass;
+    logic                        push;
+    logic                        drop;
+    logic                        close;
+    logic                        close_old;
+    logic                        overlong;
+    logic                        data_poison;
+    logic        [   FlitsW-1:0] flits_now;
+    pkt_status_e                 close_status;
+    logic        [   CountW-1:0] popped;
+    logic                        credit;
+    meta_t                       front;
+
+    assign here = arrive && arrive_vc == 1'(v);
+    assign crc_vc[v] = crc_q;
+
+    // A single-flit packet that finds the buffer empty goes to the filter in
+    // its arrival cycle, which keeps a read at one cycle from head to AR.
+    assign bypass = here && arrive_head && arrive_tail && count_q == '0 && !open_q;
+
+    // Data flits outside a packet, and the rest of an overlong one, are dropped
+    assign drop = here && !arrive_head && (drop_rest_q || !open_q);
+    assign push = here && !drop && !(bypass && take_i[v]);
+
+    assign flits_now = flits_q + 1'b1;
+    assign overlong = here && !arrive_head && open_q && flits_q == FlitsW'(MaxDataFlits);
+    assign data_poison = data_poison_q || ej_i.ctrl.poison;
+    assign close = here && !arrive_head && open_q && (arrive_tail || overlong);
+    assign close_old = here && arrive_head && open_q;
+
+    always_comb begin
+      if (head_poison_q || !shape_ok_q || overlong) begin
+        close_status = PktBad;
+      end else if (data_poison) begin
+        close_status = PktPoisoned;
+      end else if (~crc_data == check_q && flits_now == FlitsW'(rows_q)) begin
+        close_status = PktGood;
+      end else begin
+        close_status = PktBad;
+      end
+    end
+
+    // FRONT PACKET
+    // The read pointer selects with a loop over the slots, so that no read
+    // can leave the six entries.
+    flit_t                         front_head;
+    data_flit_t [MaxDataFlits-1:0] front_data;
+
+    always_comb begin
+      front = '0;
+      front_head = '0;
+      front_data = '0;
+      for (int i = 0; i < Depth; i++) begin
+        if (rd_ptr_q == PtrW'(i)) begin
+          front = meta_q[i];
+          front_head = flit_q[i];
+          for (int k = 0; k < MaxDataFlits; k++) begin
+            front_data[k].strb = flit_q[(i+k+1)%Depth].check[StrbW-1:0];
+            front_data[k].data = flit_q[(i+k+1)%Depth].payload;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      pkt_o[v].head = front_head;
+      pkt_o[v].alg = front.alg;
+      pkt_o[v].unreachable = front.unreachable;
+      pkt_o[v].status = front.status;
+      pkt_o[v].data = front_data;
+      pkt_valid_o[v] = count_q != '0 && front.complete;
+      if (count_q == '0) begin
+        pkt_o[v].head = ej_i.flit;
+        pkt_o[v].alg = ej_i.ctrl.alg;
+        pkt_o[v].unreachable = ej_i.ctrl.unreachable;
+        pkt_o[v].status = single_good ? PktGood : PktBad;
+        pkt_valid_o[v] = bypass;
+      end
+    end
+
+    assign popped = (!take_i[v] || bypass) ? '0 : CountW'(front.flits) + 1'b1;
+
+    // BUFFER
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rd_ptr_q <= '0;
+        wr_ptr_q <= '0;
+        count_q <= '0;
+        open_q <= 1'b0;
+        drop_rest_q <= 1'b0;
+        head_ptr_q <= '0;
+        check_q <= '0;
+        rows_q <= '0;
+        shape_ok_q <= 1'b0;
+        head_poison_q <= 1'b0;
+        data_poison_q <= 1'b0;
+        flits_q <= '0;
+        crc_q <= '0;
+        meta_q <= '0;
+      end else if (flush_i) begin
+        rd_ptr_q <= '0;
+        wr_ptr_q <= '0;
+        count_q <= '0;
+        open_q <= 1'b0;
+        drop_rest_q <= 1'b0;
+        meta_q <= '0;
+      end else begin
+        if (push) wr_ptr_q <= wrap_add(wr_ptr_q, 1);
+        if (take_i[v] && !bypass) rd_ptr_q <= wrap_add(rd_ptr_q, int'(popped));
+        count_q <= count_q + CountW'(push) - popped;
+
+        if (here && arrive_head) begin
+          drop_rest_q <= 1'b0;
+          if (close_old) begin
+            meta_q[head_ptr_q].complete <= 1'b1;
+            meta_q[head_ptr_q].status <= PktBad;
+            meta_q[head_ptr_q].flits <= flits_q;
+          end
+          if (push) begin
+            meta_q[wr_ptr_q].alg <= ej_i.ctrl.alg;
+            meta_q[wr_ptr_q].unreachable <= ej_i.ctrl.unreachable;
+            meta_q[wr_ptr_q].complete <= arrive_tail;
+            meta_q[wr_ptr_q].status <= single_good ? PktGood : PktBad;
+            meta_q[wr_ptr_q].flits <= '0;
+          end
+          open_q <= !arrive_tail;
+          head_ptr_q <= wr_ptr_q;
+          crc_q <= crc_head;
+          check_q <= ej_i.flit.check;
+          rows_q <= head_rows;
+          shape_ok_q <= head_shape_ok;
+          head_poison_q <= ej_i.ctrl.poison;
+          data_poison_q <= 1'b0;
+          flits_q <= '0;
+        end else if (here && !drop) begin
+          crc_q <= crc_data;
+          data_poison_q <= data_poison;
+          flits_q <= flits_now;
+          if (close) begin
+            open_q <= 1'b0;
+            drop_rest_q <= !arrive_tail;
+            meta_q[head_ptr_q].complete <= 1'b1;
+            meta_q[head_ptr_q].status <= close_status;
+            meta_q[head_ptr_q].flits <= flits_now;
+          end
+        end else if (here && drop && arrive_tail) begin
+          drop_rest_q <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (push) flit_q[wr_ptr_q] <= ej_i.flit;
+    end
+
+    // CREDITS
+    // Freed slots are returned one a cycle from a register, so a packet taken
+    // in one piece pays its credits back over the following cycles.
+    assign credit = owed_q != '0;
+    assign ej_credit_o[v] = credit;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        owed_q <= '0;
+      end else if (flush_i) begin
+        owed_q <= '0;
+      end else begin
+        owed_q <= owed_q + popped + CountW'(drop) + CountW'(bypass && take_i[v]) - CountW'(credit);
+      end
+    end
+
+    // Orphan flits and buffers lost to a dead router; bad packets are counted by the filter
+    assign vc_discard[v] = (drop && !drop_rest_q) || (flush_i && (count_q != '0 || open_q));
+
+    // ASSERTIONS
+`ifndef SYNTHESIS
+    // verilog_format: off
+    a_no_overflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      push |-> count_q != CountW'(Depth) || popped != '0);
+    a_take_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) take_i[v] |-> pkt_valid_o[v]);
+    a_pop_within :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) popped <= count_q);
+    a_credit_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      int'(owed_q) + int'(count_q) <= Depth);
+    // verilog_format: on
+`endif
+  end
+
+  assign discard_o = |vc_discard;
+
+endmodule
