@@ -1,0 +1,635 @@
+// Per-source window filter: stage F classifies each operation, stage W decides on its window entry.
+module tmw_tgt_filter
+  import tmw_pkg::*;
+  import tmw_tgt_pkg::*;
+#(
+  parameter tmw_cfg_t Cfg  = TmwCfgDefault,
+  parameter tile_t    Tile = '0
+) (
+  input logic                clk_i,
+  input logic                rst_ni,
+  input logic [   TickW-1:0] tick_i,
+  input logic [   InstW-1:0] instance_id_i,
+  input logic [TimeoutW-1:0] lifetime_i,
+  input logic                slave_reset_i,
+
+  // Request packets
+  input  logic     [NumReqVcs-1:0] pkt_valid_i,
+  input  req_pkt_t [NumReqVcs-1:0] pkt_i,
+  output logic     [NumReqVcs-1:0] take_o,
+
+  // Outstanding table
+  input  logic                     free_valid_i,
+  input  logic        [EntryW-1:0] free_entry_i,
+  output logic                     alloc_o,
+  output logic        [EntryW-1:0] alloc_entry_o,
+  output entry_ctx_t               alloc_ctx_o,
+  output logic                     park_o,
+  output logic        [EntryW-1:0] park_entry_o,
+  output logic        [ TickW-1:0] park_tick_o,
+  output alg_e                     park_alg_o,
+  output logic                     disown_o,
+  output logic        [EntryW-1:0] disown_entry_o,
+  input  logic                     cpl_valid_i,
+  input  logic        [EntryW-1:0] cpl_entry_i,
+  output logic                     cpl_take_o,
+  output logic        [EntryW-1:0] view_entry_o,
+  input  entry_view_t              view_i,
+  output logic                     retire_o,
+  output logic        [EntryW-1:0] retire_entry_o,
+
+  // Endpoint request queues
+  input  logic                    ar_room_i,
+  output logic                    ar_push_o,
+  output tmw_axi_pkg::tgt128_ax_t ar_o,
+  input  logic                    wr_room_i,
+  output logic                    wr_push_o,
+  output write_job_t              wr_o,
+
+  // Response queue
+  input  logic      rsp_room_i,
+  output logic      rsp_push_o,
+  output rsp_desc_t rsp_o,
+
+  output ni_events_t f_events_o,  // drops in F
+  output ni_events_t w_events_o
+);
+
+  localparam logic NonIdempotent = Cfg.tgt_non_idempotent[Tile];
+  localparam logic [SeqW-1:0] WindowFloor = SeqW'((1 << SeqW) - WindowDepth);  // d = -32
+
+  typedef enum logic [2:0] {
+    WorkExec     = 3'd0,  // executed in F: record the entry as pending
+    WorkRefuse   = 3'd1,  // next while the slave is in reset: SLVERR, entry done
+    WorkNack     = 3'd2,
+    WorkWindow   = 3'd3,
+    WorkComplete = 3'd4
+  } work_e;
+
+  typedef struct packed {
+    work_e             kind;
+    head_t             head;
+    alg_e              alg;
+    nack_e             nack;
+    logic [EntryW-1:0] entry;
+  } work_t;
+
+  // Each of these reads or rebuilds part of a header
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic tmw_axi_pkg::tgt128_ax_t slave_ax(head_t h);
+    tmw_axi_pkg::tgt128_ax_t ax;
+    ax.id = {h.src, h.axi_id};
+    ax.addr = h.addr;
+    ax.len = h.len;
+    ax.size = h.size;
+    ax.burst = h.burst;
+    ax.lock = h.lock;
+    ax.cache = h.cache;
+    ax.prot = h.prot;
+    ax.qos = 4'(h.qos);
+    ax.user = h.critical;
+    return ax;
+  endfunction
+
+  function automatic entry_ctx_t context_of(head_t h, alg_e alg, logic reexec);
+    entry_ctx_t c;
+    c.src = h.src;
+    c.tag = h.tag;
+    c.seq = h.seq;
+    c.qos = h.qos;
+    c.axi_id = h.axi_id;
+    c.addr = h.addr;
+    c.len = h.len;
+    c.size = h.size;
+    c.burst = h.burst;
+    c.lock = h.lock;
+    c.cache = h.cache;
+    c.prot = h.prot;
+    c.critical = h.critical;
+    c.write = h.opcode == OpWrite;
+    c.alg = alg;
+    c.tick = h.send_tick;
+    c.reexec = reexec;
+    return c;
+  endfunction
+
+  // Request header as the completion sees it, rebuilt from the entry
+  function automatic head_t head_of(entry_ctx_t c);
+    head_t h;
+    h = '0;
+    h.src = c.src;
+    h.dst = Tile;
+    h.opcode = c.write ? OpWrite : OpRead;
+    h.qos = c.qos;
+    h.tag = c.tag;
+    h.seq = c.seq;
+    h.critical = c.critical;
+    h.send_tick = c.tick;
+    h.axi_id = c.axi_id;
+    h.addr = c.addr;
+    h.len = c.len;
+    h.size = c.size;
+    h.burst = c.burst;
+    h.lock = c.lock;
+    h.cache = c.cache;
+    h.prot = c.prot;
+    return h;
+  endfunction
+
+  // The answer swaps source and destination and keeps the piece fields
+  function automatic head_t answer(head_t req, opcode_e opcode, logic [1:0] status,
+                                   logic [TickW-1:0] tick, alg_e copy_alg, logic attempt,
+                                   logic [InstW-1:0] instance_id);
+    head_t h;
+    h = req;
+    h.spare = '0;
+    h.src = req.dst;
+    h.dst = req.src;
+    h.instance_id = instance_id;
+    h.opcode = opcode;
+    h.status = status;
+    h.base_offset = '0;
+    h.attempt = attempt;
+    h.send_tick = tick;
+    h.copy_alg = copy_alg;
+    return h;
+  endfunction
+
+  function automatic opcode_e answer_opcode(head_t req);
+    return (req.opcode == OpWrite) ? OpWriteRsp : OpReadRsp;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // SEQUENCE STATE
+  logic     [NumTiles-1:0][SeqW-1:0] expected_q;
+
+  // OPERATION CHOICE
+  logic                              rr_q;
+  logic                              sel;
+  logic                              req_valid;
+  req_pkt_t                          pkt;
+  head_t                             hdr;
+
+  assign sel = pkt_valid_i[rr_q] ? rr_q : !rr_q;
+  assign req_valid = |pkt_valid_i;
+  assign pkt = pkt_i[sel];
+  assign hdr = head_t'(pkt.head.payload);
+
+  // STAGE F: VERDICT AND CLASS
+  logic [TickW-1:0] age;
+  logic             expired;
+  logic             bad;
+  logic [ SeqW-1:0] expected;
+  logic [ SeqW-1:0] ahead;
+  logic [ SeqW-1:0] lead;
+  logic             base_moves;
+  logic [ SeqW-1:0] distance;
+  logic [ SeqW-1:0] floor;
+  logic             is_next;
+  logic             is_early;
+  logic             is_window;
+
+  assign age = tick_i - hdr.send_tick;
+  assign expired = age >= TickW'(lifetime_i);
+  assign bad = pkt.status == PktBad || hdr.instance_id != instance_id_i
+      || !(hdr.opcode == OpRead || hdr.opcode == OpWrite) || (!pkt.unreachable && hdr.dst != Tile);
+
+  // The base moves expected up to seq - base_offset when that lies ahead. The
+  // distance to the moved value is then base_offset itself.
+  assign expected = expected_q[hdr.src];
+  assign ahead = hdr.seq - expected;
+  assign lead = ahead - SeqW'(hdr.base_offset);
+  assign base_moves = !lead[SeqW-1] && lead != '0;
+  assign distance = base_moves ? SeqW'(hdr.base_offset) : ahead;
+  assign floor = base_moves ? hdr.seq - SeqW'(hdr.base_offset) : expected;
+  assign is_next = distance == '0;
+  assign is_early = !distance[SeqW-1] && !is_next;
+  assign is_window = distance[SeqW-1] && distance >= WindowFloor;
+
+  // F decision
+  typedef enum logic [3:0] {
+    FateDropBad     = 4'd0,
+    FateDropExpired = 4'd1,
+    FateDropStale   = 4'd2,
+    FateExec        = 4'd3,
+    FateRefuse      = 4'd4,
+    FateNackLost    = 4'd5,
+    FateNackEarly   = 4'd6,
+    FateNackUnreach = 4'd7,
+    FateWindow      = 4'd8
+  } fate_e;
+
+  fate_e fate;
+  logic  fate_drop;
+  logic  fate_drop_bad;  // header not trusted, or expired
+  logic  maybe_reexec;
+  logic  needs_entry;
+  logic  queue_room;
+
+  always_comb begin
+    if (bad) fate = FateDropBad;
+    else if (expired) fate = FateDropExpired;
+    else if (pkt.unreachable) fate = FateNackUnreach;
+    else if (is_next && pkt.status == PktPoisoned) fate = FateNackLost;
+    else if (is_next && slave_reset_i) fate = FateRefuse;
+    else if (is_next) fate = FateExec;
+    else if (is_early) fate = FateNackEarly;
+    else if (is_window) fate = FateWindow;
+    else fate = FateDropStale;
+  end
+
+  assign fate_drop = fate == FateDropBad || fate == FateDropExpired || fate == FateDropStale;
+  assign fate_drop_bad = fate == FateDropBad || fate == FateDropExpired;
+
+  // A resent read at an idempotent target may be executed again in W. F
+  // takes it only when an entry and AR room are free, and nothing else
+  // allocates before W, so W never waits for them.
+  assign maybe_reexec = fate == FateWindow && hdr.opcode == OpRead && hdr.attempt && !NonIdempotent;
+  assign needs_entry = fate == FateExec || maybe_reexec;
+  assign queue_room = (hdr.opcode == OpWrite && fate == FateExec) ? wr_room_i : ar_room_i;
+
+  // STAGE W STATE
+  work_t         w_q;
+  logic          w_valid_q;
+  logic          w_first_q;
+  window_entry_t held_entry_q;
+  logic          w_hold;
+  logic          w_reexec;
+  logic          w_free;
+  logic          w_pass;
+
+  // W is free for a new operation when it is empty or finishes now. F passes
+  // one only when W does not re-execute, which claims the issue and the
+  // allocation for itself in this cycle.
+  assign w_free = !w_valid_q || !w_hold;
+  assign w_pass = w_free && !w_reexec;
+
+  // F OUTCOME
+  logic  pick_cpl;
+  logic  req_go;
+  logic  f_exec;
+  logic  f_work;
+  work_t f_work_q;
+
+  assign pick_cpl = cpl_valid_i && w_pass;
+  assign req_go = req_valid && !pick_cpl
+      && (fate_drop || (w_pass && (!needs_entry || (free_valid_i && queue_room))));
+  assign f_exec = req_go && fate == FateExec;
+  assign f_work = pick_cpl || (req_go && !fate_drop);
+
+  assign cpl_take_o = pick_cpl;
+  assign take_o[0] = req_go && !sel;
+  assign take_o[1] = req_go && sel;
+
+  always_comb begin
+    f_work_q = '0;
+    f_work_q.head = hdr;
+    f_work_q.alg = pkt.alg;
+    f_work_q.entry = free_entry_i;
+    f_work_q.nack = NackLost;
+    unique case (fate)
+      FateExec:     f_work_q.kind = WorkExec;
+      FateRefuse:   f_work_q.kind = WorkRefuse;
+      FateNackLost: f_work_q.kind = WorkNack;
+      FateNackEarly: begin
+        f_work_q.kind = WorkNack;
+        f_work_q.nack = NackEarly;
+      end
+      FateNackUnreach: begin
+        f_work_q.kind = WorkNack;
+        f_work_q.nack = NackUnreachable;
+      end
+      default:      f_work_q.kind = WorkWindow;
+    endcase
+    if (pick_cpl) begin
+      f_work_q.kind  = WorkComplete;
+      f_work_q.entry = cpl_entry_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expected_q <= '0;
+      rr_q <= 1'b0;
+    end else begin
+      // A held request gives way to the other VC in the next cycle, so the
+      // head of each VC has its age checked while F stalls
+      if (req_go || (req_valid && !pick_cpl && &pkt_valid_i)) rr_q <= !sel;
+      if (req_go && (fate == FateExec || fate == FateRefuse)) begin
+        expected_q[hdr.src] <= hdr.seq + 1'b1;
+      end else if (req_go && !fate_drop_bad && fate != FateNackUnreach) begin
+        expected_q[hdr.src] <= floor;
+      end
+    end
+  end
+
+  // WINDOW RAM
+  // Stage F starts the read of every request it looks at, again in each
+  // cycle that it holds.
+  logic                            ram_we;
+  logic          [WindowAddrW-1:0] ram_waddr;
+  window_entry_t                   ram_wdata;
+  window_entry_t                   ram_rdata;
+  logic                            ram_write;
+
+  tmw_ram_1r1w #(
+    .Depth(NumTiles * WindowDepth),
+    .Width($bits(window_entry_t))
+  ) u_window (
+    .clk_i       (clk_i),
+    .write_i     (ram_write),
+    .write_addr_i(ram_waddr),
+    .write_data_i(ram_wdata),
+    .read_i      (req_valid),
+    .read_addr_i ({hdr.src, hdr.seq[WindowIndexW-1:0]}),
+    .read_data_o (ram_rdata)
+  );
+
+  // Entries written since reset; the RAM contents mean nothing without
+  logic          [   NumTiles-1:0][WindowDepth-1:0] written_q;
+
+  // The RAM returns the old contents in the cycle of a write, so the last
+  // write is kept for one cycle and taken in its place.
+  logic                                             bypass_valid_q;
+  logic          [WindowAddrW-1:0]                  bypass_addr_q;
+  window_entry_t                                    bypass_data_q;
+
+  // STAGE W: ENTRY
+  logic          [WindowAddrW-1:0]                  w_addr;
+  window_entry_t                                    entry;
+  logic                                             written;
+  logic                                             owned;
+  entry_view_t                                      view;
+
+  assign w_addr  = {w_q.head.src, w_q.head.seq[WindowIndexW-1:0]};
+  assign written = written_q[w_q.head.src][w_q.head.seq[WindowIndexW-1:0]];
+
+  always_comb begin
+    if (!w_first_q) entry = held_entry_q;
+    else if (bypass_valid_q && bypass_addr_q == w_addr) entry = bypass_data_q;
+    else entry = ram_rdata;
+  end
+
+  assign owned = written && entry.seq == w_q.head.seq;
+  assign view_entry_o = w_q.entry;
+  assign view = view_i;
+
+  // STAGE W: DECISION
+  logic      need_rsp;
+  rsp_desc_t rsp;
+  logic      park;
+  logic      disown;
+  logic      retire;
+  logic      ev_stale;
+  logic      ev_dup;
+  logic      ev_slverr;
+  logic      ev_nonidem;
+  logic      ev_nack;
+  logic      ev_unreach;
+  head_t     cpl_head;
+  logic      cpl_dual;
+
+  assign cpl_head = head_of(view.ctx);
+  assign cpl_dual = view.parked || view.ctx.critical;
+
+  always_comb begin
+    ram_we = 1'b0;
+    ram_waddr = w_addr;
+    ram_wdata = '0;
+    ram_wdata.seq = w_q.head.seq;
+    ram_wdata.write = w_q.head.opcode == OpWrite;
+    need_rsp = 1'b0;
+    rsp = '0;
+    rsp.dual = w_q.head.critical;
+    rsp.entry = w_q.entry;
+    park = 1'b0;
+    disown = 1'b0;
+    retire = 1'b0;
+    w_reexec = 1'b0;
+    ev_stale = 1'b0;
+    ev_dup = 1'b0;
+    ev_slverr = 1'b0;
+    ev_nonidem = 1'b0;
+    ev_nack = 1'b0;
+    ev_unreach = 1'b0;
+
+    if (w_valid_q) begin
+      unique case (w_q.kind)
+        WorkExec: begin
+          ram_we = 1'b1;
+          ram_wdata.pending = 1'b1;
+          ram_wdata.info = InfoW'(w_q.entry);
+          disown = written && entry.pending && entry.seq != w_q.head.seq;
+        end
+
+        WorkRefuse: begin
+          need_rsp = 1'b1;
+          rsp.head = answer(
+            w_q.head,
+            answer_opcode(
+              w_q.head
+            ),
+            RespSlvErr,
+            w_q.head.send_tick,
+            w_q.alg,
+            1'b0,
+            instance_id_i
+          );
+          ram_we = 1'b1;
+          ram_wdata.info = InfoW'(RespSlvErr);
+          disown = written && entry.pending && entry.seq != w_q.head.seq;
+          ev_slverr = 1'b1;
+        end
+
+        WorkNack: begin
+          need_rsp = 1'b1;
+          rsp.dual = 1'b0;
+          rsp.head =
+              answer(w_q.head, OpNack, w_q.nack, w_q.head.send_tick, w_q.alg, 1'b0, instance_id_i);
+          ev_nack = 1'b1;
+          ev_unreach = w_q.nack == NackUnreachable;
+        end
+
+        WorkWindow: begin
+          if (!owned) begin
+            ev_stale = 1'b1;
+          end else if (!w_q.head.attempt) begin
+            ev_dup = 1'b1;
+          end else if (entry.pending) begin
+            park = 1'b1;
+          end else if (entry.write) begin
+            need_rsp = 1'b1;
+            rsp.head = answer(
+              w_q.head,
+              OpWriteRsp,
+              entry.info[1:0],
+              w_q.head.send_tick,
+              w_q.alg,
+              1'b0,
+              instance_id_i
+            );
+          end else if (NonIdempotent || slave_reset_i) begin
+            need_rsp = 1'b1;
+            rsp.head = answer(w_q.head, OpReadRsp, RespSlvErr, w_q.head.send_tick, w_q.alg, 1'b0,
+                              instance_id_i);
+            ev_slverr = 1'b1;
+            ev_nonidem = NonIdempotent;
+          end else begin
+            w_reexec = 1'b1;
+            ram_we = 1'b1;
+            ram_wdata.pending = 1'b1;
+            ram_wdata.info = InfoW'(free_entry_i);
+          end
+        end
+
+        default: begin
+          need_rsp = 1'b1;
+          retire = 1'b1;
+          ram_we = view.owner;
+          ram_waddr = {view.ctx.src, view.ctx.seq[WindowIndexW-1:0]};
+          ram_wdata.seq = view.ctx.seq;
+          ram_wdata.write = view.ctx.write;
+          ram_wdata.info = InfoW'(view.resp);
+          rsp.dual = cpl_dual;
+          rsp.rows = (view.ctx.write || view.nodata) ? '0 :
+              piece_rows(view.ctx.addr[OffsetW-1:0], view.ctx.len, view.ctx.size, view.ctx.burst);
+          rsp.head = answer(
+            cpl_head,
+            view.ctx.write ? OpWriteRsp : OpReadRsp,
+            view.resp,
+            view.parked ? view.parked_tick : view.ctx.tick,
+            view.parked ? view.parked_alg : view.ctx.alg,
+            view.ctx.reexec && !view.ctx.write && !view.nodata,
+            instance_id_i
+          );
+          ev_slverr = view.swept;
+        end
+      endcase
+    end
+  end
+
+  assign w_hold = need_rsp && !rsp_room_i;
+  assign ram_write = ram_we && !w_hold;
+
+  // W OUTCOME
+  assign park_o = park;
+  assign park_entry_o = EntryW'(entry.info);
+  assign park_tick_o = w_q.head.send_tick;
+  assign park_alg_o = w_q.alg;
+  assign disown_o = disown && !w_hold;
+  assign disown_entry_o = EntryW'(entry.info);
+  assign retire_o = retire && !w_hold;
+  assign retire_entry_o = w_q.entry;
+  assign rsp_push_o = need_rsp && rsp_room_i;
+  assign rsp_o = rsp;
+
+  // ISSUE AND ALLOCATION
+  // A re-execution in W and an execution in F never meet, because F holds
+  // while W re-executes.
+  assign alloc_o = f_exec || w_reexec;
+  assign alloc_entry_o = free_entry_i;
+  assign alloc_ctx_o = w_reexec ? context_of(
+      w_q.head, w_q.alg, 1'b1
+  ) : context_of(
+      hdr, pkt.alg, 1'b0
+  );
+  assign ar_push_o = (f_exec && hdr.opcode == OpRead) || w_reexec;
+  assign ar_o = w_reexec ? slave_ax(w_q.head) : slave_ax(hdr);
+  assign wr_push_o = f_exec && hdr.opcode == OpWrite;
+  assign wr_o.ax = slave_ax(hdr);
+  assign wr_o.data = pkt.data;
+
+  // STAGE REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_q <= '0;
+      w_valid_q <= 1'b0;
+      w_first_q <= 1'b0;
+      held_entry_q <= '0;
+      bypass_valid_q <= 1'b0;
+      bypass_addr_q <= '0;
+      bypass_data_q <= '0;
+      written_q <= '0;
+    end else begin
+      if (f_work) begin
+        w_q <= f_work_q;
+        w_valid_q <= 1'b1;
+      end else if (w_free) begin
+        w_valid_q <= 1'b0;
+      end
+      w_first_q <= f_work;
+      if (w_first_q) held_entry_q <= entry;
+
+      bypass_valid_q <= ram_write;
+      bypass_addr_q  <= ram_waddr;
+      bypass_data_q  <= ram_wdata;
+      if (ram_write)
+        written_q[ram_waddr[WindowAddrW-1:WindowIndexW]][ram_waddr[WindowIndexW-1:0]] <= 1'b1;
+    end
+  end
+
+  // EVENTS
+  logic f_crc_drop;
+  logic f_stale_drop;
+
+  assign f_crc_drop   = req_go && fate == FateDropBad;
+  assign f_stale_drop = req_go && (fate == FateDropExpired || fate == FateDropStale);
+
+  always_comb begin
+    f_events_o = '0;
+    f_events_o.crc_drop = f_crc_drop;
+    f_events_o.stale_drop = f_stale_drop;
+    f_events_o.seq = hdr.seq;
+    f_events_o.addr = hdr.addr;
+  end
+
+  always_comb begin
+    w_events_o = '0;
+    if (w_valid_q && !w_hold) begin
+      w_events_o.stale_drop = ev_stale;
+      w_events_o.dup_drop = ev_dup;
+      w_events_o.slverr = ev_slverr;
+      w_events_o.non_idempotent = ev_nonidem;
+      w_events_o.nack = ev_nack;
+      w_events_o.unreachable = ev_unreach;
+    end
+    w_events_o.seq  = (w_q.kind == WorkComplete) ? view.ctx.seq : w_q.head.seq;
+    w_events_o.addr = (w_q.kind == WorkComplete) ? view.ctx.addr : w_q.head.addr;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // verilog_format: off
+  a_one_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(f_exec && w_reexec));
+  a_reexec_resources :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_reexec |-> free_valid_i && ar_room_i);
+  a_exec_resources :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    f_exec |-> free_valid_i && (hdr.opcode == OpWrite ? wr_room_i : ar_room_i));
+  a_take_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({take_o, cpl_take_o}));
+  a_w_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_valid_q && w_hold |=> w_valid_q && $stable(w_q) && !w_first_q);
+  // One execution per source and sequence number: an execution never finds
+  // its own sequence number recorded
+  a_exec_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_valid_q && w_q.kind == WorkExec |-> !owned);
+  a_reexec_done_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_reexec |-> owned && !entry.pending && !entry.write);
+  a_park_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) park_o |-> owned && entry.pending);
+  logic [SeqW-1:0] floor_step;
+  assign floor_step = floor - expected;
+  a_expected_forward :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_go && fate != FateDropBad && fate != FateDropExpired |-> !floor_step[SeqW-1]);
+  a_cpl_not_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_take_o |-> !take_o[0] && !take_o[1]);
+  // verilog_format: on
+`endif
+
+endmodule

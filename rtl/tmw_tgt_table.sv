@@ -1,0 +1,267 @@
+// Outstanding table: one entry per transaction at the slave, with its response context and ID order.
+module tmw_tgt_table
+  import tmw_pkg::*;
+  import tmw_tgt_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+  input logic slave_reset_i,
+
+  // Allocation
+  output logic                    free_valid_o,
+  output logic       [EntryW-1:0] free_entry_o,
+  input  logic                    alloc_i,
+  input  logic       [EntryW-1:0] alloc_entry_i,
+  input  entry_ctx_t              alloc_ctx_i,
+
+  // Filter
+  input  logic                     park_i,
+  input  logic        [EntryW-1:0] park_entry_i,
+  input  logic        [ TickW-1:0] park_tick_i,
+  input  alg_e                     park_alg_i,
+  input  logic                     disown_i,
+  input  logic        [EntryW-1:0] disown_entry_i,
+  output logic                     cpl_valid_o,
+  output logic        [EntryW-1:0] cpl_entry_o,
+  input  logic                     cpl_take_i,
+  input  logic        [EntryW-1:0] view_entry_i,
+  output entry_view_t              view_o,
+  input  logic                     retire_i,        // completion answered
+  input  logic        [EntryW-1:0] retire_entry_i,
+
+  // Response injector
+  input logic              release_i,       // read data copied out
+  input logic [EntryW-1:0] release_entry_i,
+
+  // Slave responses
+  input  logic                      b_valid_i,
+  input  logic       [SlaveIdW-1:0] b_id_i,
+  input  logic       [         1:0] b_resp_i,
+  input  logic                      r_valid_i,
+  input  logic       [SlaveIdW-1:0] r_id_i,
+  input  logic                      r_last_i,
+  output logic                      r_found_o,
+  output logic       [  EntryW-1:0] r_entry_o,
+  output entry_ctx_t                r_ctx_o,
+  input  logic                      r_done_i,
+  input  logic       [  EntryW-1:0] r_done_entry_i,
+  input  logic       [         1:0] r_done_resp_i
+);
+
+  // ENTRY STATE
+  // busy: allocated. done: the slave's answer is complete (or the slave was
+  // reset). taken: the filter has picked the completion. last: the last read
+  // beat has been matched and is on its way into the assembly buffer.
+  logic       [NumEntries-1:0]                 busy_q;
+  logic       [NumEntries-1:0]                 done_q;
+  logic       [NumEntries-1:0]                 taken_q;
+  logic       [NumEntries-1:0]                 last_q;
+  logic       [NumEntries-1:0]                 owner_q;
+  logic       [NumEntries-1:0]                 parked_q;
+  logic       [NumEntries-1:0]                 nodata_q;
+  logic       [NumEntries-1:0]                 swept_q;
+  logic       [NumEntries-1:0]                 write_q;
+  logic       [NumEntries-1:0][           1:0] resp_q;
+  logic       [NumEntries-1:0][     TickW-1:0] parked_tick_q;
+  alg_e       [NumEntries-1:0]                 parked_alg_q;
+  entry_ctx_t [NumEntries-1:0]                 ctx_q;
+  logic       [NumEntries-1:0][  SlaveIdW-1:0] id_q;
+
+  // Row i holds a one for every entry allocated before entry i
+  logic       [NumEntries-1:0][NumEntries-1:0] older_q;
+
+  // FREE ENTRY AND COMPLETION PICK
+  always_comb begin
+    free_valid_o = 1'b0;
+    free_entry_o = '0;
+    for (int i = NumEntries - 1; i >= 0; i--) begin
+      if (!busy_q[i]) begin
+        free_valid_o = 1'b1;
+        free_entry_o = EntryW'(i);
+      end
+    end
+  end
+
+  logic [NumEntries-1:0] cpl_ready;
+
+  assign cpl_ready = busy_q & done_q & ~taken_q;
+
+  always_comb begin
+    cpl_valid_o = 1'b0;
+    cpl_entry_o = '0;
+    for (int i = NumEntries - 1; i >= 0; i--) begin
+      if (cpl_ready[i]) begin
+        cpl_valid_o = 1'b1;
+        cpl_entry_o = EntryW'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    view_o.ctx = ctx_q[view_entry_i];
+    view_o.owner = owner_q[view_entry_i];
+    view_o.parked = parked_q[view_entry_i];
+    view_o.parked_tick = parked_tick_q[view_entry_i];
+    view_o.parked_alg = parked_alg_q[view_entry_i];
+    view_o.resp = resp_q[view_entry_i];
+    view_o.nodata = nodata_q[view_entry_i];
+    view_o.swept = swept_q[view_entry_i];
+  end
+
+  // RESPONSE MATCH
+  // A response belongs to the oldest entry of its ID and channel that still
+  // waits for it, because the slave answers one ID in issue order.
+  logic [NumEntries-1:0] b_match;
+  logic [NumEntries-1:0] b_oldest;
+  logic [NumEntries-1:0] r_match;
+  logic [NumEntries-1:0] r_oldest;
+  logic [NumEntries-1:0] awaiting;
+
+  assign awaiting = busy_q & ~done_q & ~last_q;
+
+  always_comb begin
+    for (int i = 0; i < NumEntries; i++) begin
+      b_match[i] = awaiting[i] && write_q[i] && id_q[i] == b_id_i;
+      r_match[i] = awaiting[i] && !write_q[i] && id_q[i] == r_id_i;
+    end
+    for (int i = 0; i < NumEntries; i++) begin
+      b_oldest[i] = b_match[i] && (b_match & older_q[i]) == '0;
+      r_oldest[i] = r_match[i] && (r_match & older_q[i]) == '0;
+    end
+  end
+
+  assign r_found_o = r_valid_i && r_match != '0;
+
+  always_comb begin
+    r_entry_o = '0;
+    r_ctx_o   = '0;
+    for (int i = 0; i < NumEntries; i++) begin
+      if (r_oldest[i]) begin
+        r_entry_o |= EntryW'(i);
+        r_ctx_o |= ctx_q[i];
+      end
+    end
+  end
+
+  // UPDATE
+  logic [NumEntries-1:0] b_done;
+  logic [NumEntries-1:0] r_last;
+
+  assign b_done = (b_valid_i && !slave_reset_i) ? b_oldest : '0;
+  assign r_last = (r_valid_i && r_last_i && !slave_reset_i) ? r_oldest : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+      done_q <= '0;
+      taken_q <= '0;
+      last_q <= '0;
+      owner_q <= '0;
+      parked_q <= '0;
+      nodata_q <= '0;
+      swept_q <= '0;
+      write_q <= '0;
+      resp_q <= '0;
+      parked_tick_q <= '0;
+      parked_alg_q <= '0;
+      older_q <= '0;
+    end else begin
+      for (int i = 0; i < NumEntries; i++) begin
+        if (slave_reset_i && busy_q[i] && !done_q[i]) begin
+          done_q[i]   <= 1'b1;
+          nodata_q[i] <= 1'b1;
+          swept_q[i]  <= 1'b1;
+          resp_q[i]   <= RespSlvErr;
+        end
+        if (b_done[i]) begin
+          done_q[i] <= 1'b1;
+          resp_q[i] <= b_resp_i;
+        end
+        if (r_last[i]) last_q[i] <= 1'b1;
+      end
+
+      if (r_done_i && !slave_reset_i) begin
+        done_q[r_done_entry_i] <= 1'b1;
+        resp_q[r_done_entry_i] <= r_done_resp_i;
+      end
+      if (cpl_take_i) taken_q[cpl_entry_o] <= 1'b1;
+      if (park_i) begin
+        parked_q[park_entry_i] <= 1'b1;
+        parked_tick_q[park_entry_i] <= park_tick_i;
+        parked_alg_q[park_entry_i] <= park_alg_i;
+      end
+      if (disown_i) owner_q[disown_entry_i] <= 1'b0;
+
+      // Writes and answers without data are over once answered. Read data
+      // stays until the injector has copied it out.
+      if (retire_i && (write_q[retire_entry_i] || nodata_q[retire_entry_i])) begin
+        busy_q[retire_entry_i] <= 1'b0;
+      end
+      if (release_i) busy_q[release_entry_i] <= 1'b0;
+
+      if (alloc_i) begin
+        busy_q[alloc_entry_i]   <= 1'b1;
+        done_q[alloc_entry_i]   <= 1'b0;
+        taken_q[alloc_entry_i]  <= 1'b0;
+        last_q[alloc_entry_i]   <= 1'b0;
+        owner_q[alloc_entry_i]  <= 1'b1;
+        parked_q[alloc_entry_i] <= 1'b0;
+        nodata_q[alloc_entry_i] <= 1'b0;
+        swept_q[alloc_entry_i]  <= 1'b0;
+        write_q[alloc_entry_i]  <= alloc_ctx_i.write;
+        resp_q[alloc_entry_i]   <= RespOkay;
+        older_q[alloc_entry_i]  <= busy_q;
+        for (int i = 0; i < NumEntries; i++) older_q[i][alloc_entry_i] <= 1'b0;
+      end
+    end
+  end
+
+  // Context is written at allocation only, so it needs no reset
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      ctx_q[alloc_entry_i] <= alloc_ctx_i;
+      id_q[alloc_entry_i]  <= {alloc_ctx_i.src, alloc_ctx_i.axi_id};
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // verilog_format: off
+  a_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> !busy_q[alloc_entry_i]);
+  a_park_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    park_i |-> busy_q[park_entry_i] && !taken_q[park_entry_i]);
+  a_disown_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    disown_i |-> busy_q[disown_entry_i] && owner_q[disown_entry_i] && !taken_q[disown_entry_i]);
+  a_take_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_take_i |-> cpl_valid_o);
+  a_retire_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    retire_i |-> busy_q[retire_entry_i] && taken_q[retire_entry_i] && done_q[retire_entry_i]);
+  a_release_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    release_i |-> busy_q[release_entry_i] && taken_q[release_entry_i] && !write_q[release_entry_i]
+                  && !nodata_q[release_entry_i]);
+  a_release_not_retire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    release_i && retire_i |-> release_entry_i != retire_entry_i);
+  a_b_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || slave_reset_i) b_valid_i |-> b_match != '0);
+  a_r_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || slave_reset_i) r_valid_i |-> r_found_o);
+  a_r_done_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || slave_reset_i)
+    r_done_i |-> busy_q[r_done_entry_i] && last_q[r_done_entry_i] && !done_q[r_done_entry_i]);
+  a_one_oldest_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(b_oldest));
+  a_one_oldest_r :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(r_oldest));
+  a_alloc_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_i |=> older_q[$past(alloc_entry_i)] == $past(busy_q));
+  // verilog_format: on
+`endif
+
+endmodule
