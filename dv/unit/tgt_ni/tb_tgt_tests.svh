@@ -1,0 +1,509 @@
+// Scenarios of the target NI unit test, included into tb_tgt_ni.
+
+localparam logic [1:0] TbFixed = 2'b00;
+localparam logic [1:0] TbIncr = 2'b01;
+localparam logic [1:0] TbWrap = 2'b10;
+
+task automatic negedges(int n);
+  repeat (n) @(negedge clk);
+endtask
+
+function automatic int exec_of(int src, int seq);
+  return latest_exec[tb.key_of(src, seq)];
+endfunction
+
+// Flits pushed straight onto a VC with no model behind them
+function automatic void raw_flit(int vc, flit_bus_t f);
+  ej_queue[vc].push_back(f);
+  ej_queued[vc]++;
+endfunction
+
+// BASIC: one of each piece shape at idle, AR one cycle after the request
+task automatic test_basic();
+  int s;
+  s = 3;
+  p_inject_idle = 0;
+  p_slave_ready = 100;
+  tb.define_piece(s, 0, 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
+  void'(tb.send(s, 0, 1'b0, 0, AlgXy));
+  drain(2000);
+  if (ar_latency_last != 1) tb.fail($sformatf("AR %0d cycles after the read request at idle", ar_latency_last));
+
+  tb.define_piece(s, 1, 1'b1, TbIncr, 3'd4, 1, 16, 1'b0);
+  void'(tb.send(s, 1, 1'b0, 0, AlgXy));
+  tb.define_piece(s, 2, 1'b0, TbIncr, 3'd4, 1, 32, 1'b1);       // critical, both paths
+  void'(tb.send(s, 2, 1'b0, 0, AlgYx));
+  tb.define_piece(s, 3, 1'b0, TbIncr, 3'd2, 13, 4, 1'b0);       // narrow beats merged in rows
+  void'(tb.send(s, 3, 1'b0, 0, AlgXy));
+  tb.define_piece(s, 4, 1'b1, TbFixed, 3'd3, 2, 8, 1'b0);
+  void'(tb.send(s, 4, 1'b0, 0, AlgXy));
+  tb.define_piece(s, 5, 1'b0, TbWrap, 3'd4, 3, 32, 1'b0);
+  void'(tb.send(s, 5, 1'b0, 0, AlgXy));
+  tb.define_piece(s, 6, 1'b0, TbWrap, 3'd2, 7, 8, 1'b0);        // comes back to its first row
+  void'(tb.send(s, 6, 1'b0, 0, AlgYx));
+  tb.define_piece(s, 7, 1'b1, TbIncr, 3'd0, 20, 5, 1'b0);
+  void'(tb.send(s, 7, 1'b0, 0, AlgXy));
+  tb.define_piece(s, 8, 1'b1, TbWrap, 3'd3, 7, 16, 1'b1);
+  void'(tb.send(s, 8, 1'b0, 0, AlgXy));
+  tb.define_piece(s, 9, 1'b0, TbFixed, 3'd1, 3, 6, 1'b0);
+  void'(tb.send(s, 9, 1'b0, 0, AlgXy));
+  drain(5000);
+  tb.check_count("executions", execs.size(), 10);
+endtask
+
+// WINDOW: each row of the arriving copy table on one source
+task automatic test_window();
+  int s;
+  int id;
+  int x41;
+  int x73;
+  s = 2;
+  tb.define_piece(s, 0, 1'b1, TbIncr, 3'd4, 3, 0, 1'b1);
+  void'(tb.send(s, 0, 1'b0, 0, AlgXy));
+  drain(3000);
+  void'(tb.send(s, 0, 1'b0, 0, AlgYx));                        // second copy
+  tb.check_count("second copy dropped", m_dup, 1);
+
+  tb.define_piece(s, 1, 1'b0, TbIncr, 3'd4, 0, 0, 1'b0);
+  tb.define_piece(s, 2, 1'b1, TbIncr, 3'd4, 0, 48, 1'b0);
+  void'(tb.send(s, 2, 1'b0, 1, AlgXy));                        // early
+  tb.check_count("early NACK", m_nack, 1);
+  void'(tb.send(s, 1, 1'b0, 0, AlgXy));
+  void'(tb.send(s, 2, 1'b0, 1, AlgXy));                        // sent again, now next
+  drain(3000);
+  tb.check_count("executions", execs.size(), 3);
+
+  tb.define_piece(s, 3, 1'b1, TbIncr, 3'd4, 2, 0, 1'b0);
+  id = tb.make_copy(s, 3, 1'b0, 0, AlgXy, tick);
+  copies[id].poison = 2;                                    // next, poisoned
+  tb.send_copy(id);
+  tb.check_count("NACK lost", m_nack, 2);
+  void'(tb.send(s, 3, 1'b1, 0, AlgYx));                        // clean resend executes
+  drain(3000);
+  tb.check_count("executions", execs.size(), 4);
+
+  id = tb.make_copy(s, 0, 1'b1, 4, AlgXy, tick);
+  copies[id].poison = 3;                                    // poisoned, executed: the cache answers
+  tb.send_copy(id);
+  drain(3000);
+  tb.check_count("no NACK for an executed sequence number", m_nack, 2);
+
+  tb.define_piece(s, 4, 1'b0, TbIncr, 3'd4, 0, 16, 1'b0);
+  id = tb.make_copy(s, 4, 1'b0, 0, AlgXy, tick);
+  copies[id].corrupt = 1'b1;
+  tb.send_copy(id);
+  id = tb.make_copy(s, 4, 1'b0, 0, AlgXy, tick);
+  copies[id].head.instance_id = Instance ^ 2'd1;
+  tb.send_copy(id);
+  id = tb.make_copy(s, 4, 1'b0, 0, AlgXy, tick);
+  copies[id].head.dst = Tile ^ tile_t'(1);
+  tb.send_copy(id);
+  id = tb.make_copy(s, 4, 1'b0, 0, AlgXy, tick);
+  copies[id].poison = 0;
+  tb.send_copy(id);
+  tb.check_count("CRC drops", m_crc, 4);
+  void'(tb.make_copy(s, 4, 1'b0, 0, AlgXy, tick - TickW'(ctrl.timeout) - 16'd7));
+  tb.send_copy(copies.size() - 1);
+  tb.define_piece(s, SeqMod - 36, 1'b0, TbIncr, 3'd4, 0, 0, 1'b0);
+  void'(tb.send(s, SeqMod - 36, 1'b1, 0, AlgXy));              // older than the window
+  tb.check_count("stale drops", m_stale, 2);
+
+  tb.define_piece(s, 10, 1'b0, TbIncr, 3'd4, 0, 0, 1'b0);
+  void'(tb.send(s, 10, 1'b0, 2, AlgXy));                       // base moves expected to 8, early
+  tb.check_count("early after the base", m_nack, 3);
+  tb.define_piece(s, 5, 1'b1, TbIncr, 3'd4, 0, 0, 1'b0);
+  void'(tb.send(s, 5, 1'b1, 0, AlgXy));                        // skipped, never executed
+  tb.check_count("window entry not executed", m_stale, 3);
+  tb.define_piece(s, 8, 1'b1, TbIncr, 3'd4, 1, 0, 1'b0);
+  tb.define_piece(s, 9, 1'b0, TbIncr, 3'd3, 5, 8, 1'b0);
+  void'(tb.send(s, 8, 1'b0, 0, AlgXy));
+  void'(tb.send(s, 9, 1'b0, 1, AlgYx));
+  void'(tb.send(s, 10, 1'b0, 2, AlgXy));
+  drain(3000);
+  tb.check_count("executions", execs.size(), 7);
+
+  // Boundaries of the window and of the lifetime. Expected moves to 40 with
+  // seq 8 still in its entry, so a resend of 8 sits on the oldest window
+  // position. At idle a single-flit copy queued now is checked by F one tick
+  // later.
+  p_inject_idle = 0;
+  tb.define_piece(s, 42, 1'b0, TbIncr, 3'd4, 0, 0, 1'b0);
+  void'(tb.send(s, 42, 1'b0, 2, AlgXy));                    // early, moves expected to 40
+  void'(tb.send(s, 8, 1'b1, 0, AlgXy));                     // d = -32: answered from the cache
+  tb.define_piece(s, 7, 1'b1, TbIncr, 3'd4, 0, 0, 1'b0);
+  void'(tb.send(s, 7, 1'b1, 0, AlgXy));                     // d = -33: stale
+  wait_processed();
+  tb.check_count("window floor", m_stale, 4);
+  tb.define_piece(s, 40, 1'b0, TbIncr, 3'd4, 0, 0, 1'b0);
+  tb.define_piece(s, 41, 1'b0, TbIncr, 3'd4, 0, 0, 1'b0);
+  void'(tb.make_copy(s, 40, 1'b0, 0, AlgXy, tick + 16'd2 - TickW'(ctrl.timeout)));
+  tb.send_copy(copies.size() - 1);                          // one tick short of the lifetime
+  wait_processed();
+  void'(tb.make_copy(s, 41, 1'b0, 0, AlgXy, tick + 16'd1 - TickW'(ctrl.timeout)));
+  copies[copies.size() - 1].expire = 1'b1;                  // exactly the lifetime
+  tb.send_copy(copies.size() - 1);
+  wait_processed();
+  drain(3000);
+  tb.check_count("lifetime edge", m_stale, 5);
+  tb.check_count("executions", execs.size(), 8);
+  p_inject_idle = 10;
+
+  // A data flit outside a packet, and a packet with five data flits
+  begin
+    flit_bus_t f;
+    f = '0;
+    f.ctrl.valid = 1'b1;
+    f.ctrl.vc = VcReq1;
+    f.ctrl.ftype = FlitBody;
+    raw_flit(1, f);
+    f.ctrl.ftype = FlitHead;
+    f.flit.payload = copies[0].head;
+    raw_flit(1, f);
+    f.ctrl.ftype = FlitBody;
+    repeat (5) raw_flit(1, f);
+    f.ctrl.ftype = FlitTail;
+    raw_flit(1, f);
+    m_crc += 2;
+    drain(3000);
+  end
+
+  // A copy ejected on its way for lack of a route gets NACK unreachable
+  tb.define_piece(5, 0, 1'b1, TbIncr, 3'd4, 0, 0, 1'b0);
+  id = tb.make_copy(5, 0, 1'b0, 0, AlgYx, tick);
+  copies[id].head.dst = tile_t'(0);
+  copies[id].unreachable = 1'b1;
+  tb.send_copy(id);
+  drain(3000);
+  tb.check_count("unreachable", m_unreach, 1);
+
+  // A pending entry taken over by a newer sequence number keeps its new owner
+  tb.define_piece(s, 41, 1'b1, TbIncr, 3'd4, 0, 0, 1'b0);
+  tb.define_piece(s, 73, 1'b1, TbIncr, 3'd4, 1, 0, 1'b0);
+  hold_next = 1'b1;
+  void'(tb.send(s, 41, 1'b0, 0, AlgXy));
+  x41 = exec_of(s, 41);
+  void'(tb.send(s, 73, 1'b0, 0, AlgXy));                    // same entry as 41
+  x73 = exec_of(s, 73);
+  hold_next = 1'b0;
+  wait_issued(x73);
+  negedges(50);
+  execs[x41].hold = 1'b0;
+  wait_done(x41);
+  void'(tb.send(s, 73, 1'b1, 0, AlgYx));                    // must find 73 pending
+  wait_processed();
+  negedges(20);
+  if (!execs[x73].parked) tb.fail("resend of 73 not parked");
+  execs[x73].hold = 1'b0;
+  drain(3000);
+endtask
+
+// DR-4: resends while the slave still holds the answer
+task automatic test_dr4();
+  int s;
+  int x;
+  s = 4;
+  ctrl.timeout = TimeoutW'(300);
+  for (int seq = 0; seq < 2; seq++) begin
+    tb.define_piece(s, seq, 1'b1, TbIncr, 3'd4, 3, 0, 1'b0);
+    hold_next = 1'b1;
+    force_resp_next = (seq == 0) ? int'(RespOkay) : int'(RespSlvErr);
+    void'(tb.send(s, seq, 1'b0, 0, AlgXy));
+    hold_next = 1'b0;
+    force_resp_next = -1;
+    x = exec_of(s, seq);
+    wait_issued(x);
+    negedges(400);                                          // past the timeout
+    void'(tb.send(s, seq, 1'b1, 0, AlgYx));
+    wait_processed();
+    negedges(100);
+    if (!execs[x].parked) tb.fail($sformatf("resend of write %0d not parked", seq));
+    execs[x].hold = 1'b0;
+    wait_done(x);
+    negedges(20);
+    void'(tb.send(s, seq, 1'b1, 0, AlgXy));                    // answered from the cache
+    drain(3000);
+    if (aw_count[tb.key_of(s, seq)] != 1) tb.fail($sformatf("write %0d executed %0d times", seq, aw_count[tb.key_of(s, seq)]));
+  end
+
+  tb.define_piece(s, 2, 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
+  hold_next = 1'b1;
+  void'(tb.send(s, 2, 1'b0, 0, AlgXy));
+  hold_next = 1'b0;
+  x = exec_of(s, 2);
+  wait_issued(x);
+  negedges(400);
+  void'(tb.send(s, 2, 1'b1, 0, AlgYx));
+  wait_processed();
+  negedges(100);
+  if (!execs[x].parked) tb.fail("resend of the read not parked");
+  execs[x].hold = 1'b0;
+  wait_done(x);
+  negedges(20);
+  void'(tb.send(s, 2, 1'b1, 0, AlgXy));                        // executed again, or refused
+  drain(3000);
+  tb.check_count("executions", execs.size(), NonIdempotent ? 3 : 4);
+  tb.check_count("non-idempotent refusals", m_nonidem, NonIdempotent ? 1 : 0);
+endtask
+
+// A copy held at the head of F must still expire
+task automatic test_stall_expiry();
+  int lifetime;
+  int seq;
+  lifetime = 400;
+  ctrl.timeout = TimeoutW'(lifetime);
+  sink_block = 1'b1;
+
+  // NACKs fill the response path until W holds one; the DUT is only looked
+  // into to end this loop
+  seq = 1;
+  while (!(u_dut.u_filter.w_valid_q && u_dut.u_filter.w_hold) && seq < 30) begin
+    tb.define_piece(2, seq, 1'b0, TbIncr, 3'd4, 0, 0, 1'b0);
+    void'(tb.send(2, seq, 1'b0, seq, AlgXy));                  // early, each one a NACK
+    wait_processed();
+    negedges(20);
+    seq++;
+  end
+  if (seq == 30) tb.fail("W never held");
+
+  tb.define_piece(3, 0, 1'b0, TbIncr, 3'd4, 0, 0, 1'b0);
+  void'(tb.make_copy(3, 0, 1'b0, 0, AlgXy, tick - TickW'(lifetime - 60)));
+  copies[copies.size() - 1].expire = 1'b1;
+  tb.send_copy(copies.size() - 1);
+  negedges(300);
+  if (d_stale != 1) tb.fail("the copy at the head of F did not expire while F stalled");
+  sink_block = 1'b0;
+  drain(5000);
+endtask
+
+// Slave reset: every request at the slave and every one that arrives is answered SLVERR
+task automatic test_slave_reset();
+  int xs[$];
+  int x;
+  for (int seq = 0; seq < 3; seq++) begin
+    tb.define_piece(6, seq, seq != 1, TbIncr, 3'd4, 2, 0, seq == 2);
+    tb.define_piece(7, seq, seq == 1, TbIncr, 3'd3, 5, 8, 1'b0);
+  end
+  hold_next = 1'b1;
+  for (int seq = 0; seq < 3; seq++) begin
+    void'(tb.send(6, seq, 1'b0, 0, AlgXy));
+    xs.push_back(exec_of(6, seq));
+    void'(tb.send(7, seq, 1'b0, 0, AlgYx));
+    xs.push_back(exec_of(7, seq));
+  end
+  hold_next = 1'b0;
+  foreach (xs[i]) wait_issued(xs[i]);
+  negedges(50);
+
+  // The reset comes while the B of the first write is on the bus
+  execs[xs[0]].hold = 1'b0;
+  while (execs[xs[0]].state != ExecOffered) negedges(1);
+  slave_reset = 1'b1;
+  foreach (xs[i]) begin
+    tb.release_exec(xs[i], RespSlvErr, 1'b1);
+    m_slverr++;
+  end
+  negedges(10);
+  tb.define_piece(6, 3, 1'b1, TbIncr, 3'd4, 0, 0, 1'b0);
+  tb.define_piece(7, 3, 1'b0, TbIncr, 3'd4, 0, 0, 1'b1);
+  void'(tb.send(6, 3, 1'b0, 0, AlgXy));                        // arrives during the reset
+  void'(tb.send(7, 3, 1'b0, 0, AlgXy));
+  wait_processed();
+  foreach (xs[i]) wait_done(xs[i]);
+  negedges(20);
+  void'(tb.send(6, 0, 1'b1, 0, AlgXy));                        // resend of a write answered SLVERR
+  wait_processed();
+  negedges(20);
+  slave_reset = 1'b0;
+  negedges(20);
+
+  tb.define_piece(6, 4, 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
+  tb.define_piece(7, 4, 1'b1, TbIncr, 3'd4, 3, 0, 1'b0);
+  void'(tb.send(6, 4, 1'b0, 0, AlgXy));                        // first cycles after the reset
+  void'(tb.send(7, 4, 1'b0, 0, AlgXy));
+  drain(5000);
+  tb.check_count("executions", execs.size(), 8);
+endtask
+
+// Local router dead: nothing is injected, a cut packet is thrown away
+task automatic test_local_dead();
+  int s;
+  int x;
+  flit_bus_t f;
+  s = 8;
+  p_inject_idle = 0;
+  tb.define_piece(s, 0, 1'b1, TbIncr, 3'd4, 3, 0, 1'b0);
+  hold_next = 1'b1;
+  void'(tb.send(s, 0, 1'b0, 0, AlgXy));
+  hold_next = 1'b0;
+  x = exec_of(s, 0);
+  wait_issued(x);
+  negedges(50);
+
+  // Head and one data flit of a packet, then the router dies
+  f = '0;
+  f.ctrl.valid = 1'b1;
+  f.ctrl.vc = VcReq0;
+  f.ctrl.ftype = FlitHead;
+  f.flit.payload = '1;
+  raw_flit(0, f);
+  f.ctrl.ftype = FlitBody;
+  raw_flit(0, f);
+  negedges(5);
+  local_dead = 1'b1;
+  m_crc++;                                                  // the cut packet
+  negedges(5);
+  execs[x].hold = 1'b0;                                     // its response has no way out
+  negedges(200);
+  local_dead = 1'b0;
+  negedges(5);
+  void'(tb.send(s, 0, 1'b1, 0, AlgYx));                        // resend: answered from the cache
+  tb.define_piece(s, 1, 1'b0, TbIncr, 3'd4, 3, 0, 1'b1);
+  void'(tb.send(s, 1, 1'b0, 0, AlgXy));
+  drain(5000);
+  tb.check_count("responses dropped", m_unreach, 1);
+endtask
+
+// Response paths with dead links around the target
+task automatic test_route();
+  int next_seq[NumTiles];
+  for (int t = 0; t < NumTiles; t++) next_seq[t] = 0;
+  for (int map = 0; map < 4; map++) begin
+    for (int p = 0; p < NumDirs; p++) dr[p] = edge_distance(tile_coord(Tile), port_e'(p));
+    if (map == 1) dr[PortE] = '0;
+    if (map == 2) dr[PortN] = '0;
+    if (map == 3) dr = '0;
+    for (int src = 0; src < NumTiles; src += 3) begin
+      for (int a = 0; a < 2; a++) begin
+        int seq;
+        seq = next_seq[src];
+        next_seq[src]++;
+        tb.define_piece(src, seq, a == 1, TbIncr, 3'd4, 1, 0, src % 2 == 0);
+        void'(tb.send(src, seq, 1'b0, 0, alg_e'(a)));
+        tb.define_piece(src, seq + 2, 1'b0, TbIncr, 3'd4, 0, 0, 1'b0);
+        void'(tb.send(src, seq + 2, 1'b0, 1, alg_e'(a)));    // early: a NACK
+      end
+      drain(3000);
+    end
+  end
+  for (int p = 0; p < NumDirs; p++) dr[p] = edge_distance(tile_coord(Tile), port_e'(p));
+endtask
+
+// RANDOM: traffic of several sources with every kind of copy
+task automatic test_random();
+  int count;
+  int sources[$];
+  int next_seq[NumTiles];
+  int oldest[NumTiles];
+  sources = '{0, 1, 2, 5, 6, 9, 12, 15};
+  if (!$value$plusargs("copies=%d", count)) count = 2500;
+  p_long_latency = 5;
+  max_latency = 40;
+  p_slave_ready = 70;
+  p_sink_ready = 80;
+  for (int s = 0; s < NumTiles; s++) begin
+    next_seq[s] = 0;
+    oldest[s] = 0;
+  end
+
+  for (int n = 0; n < count; n++) begin
+    int src;
+    int seq;
+    int r;
+    int id;
+    int base;
+    alg_e alg;
+    @(negedge clk);
+    while (ej_queue[0].size() + ej_queue[1].size() > 16) @(negedge clk);
+    src = sources[$urandom_range(sources.size() - 1)];
+    r = $urandom_range(99);
+    alg = alg_e'(1'($urandom_range(1)));
+    // New pieces wait while many sent ones are early, as the initiator's
+    // early re-sends would hold it back
+    if (r < 40 && next_seq[src] - expected_seq[src] > 6 && expected_seq[src] >= oldest[src]) r = 50;
+    if (r < 40 || next_seq[src] == oldest[src]) begin
+      // New piece, with its second copy when critical
+      seq = next_seq[src];
+      next_seq[src]++;
+      if (!pieces.exists(tb.key_of(src, seq))) tb.random_piece(src, seq, 1'($urandom_range(1)));
+      base = seq - oldest[src];
+      void'(tb.send(src, seq, 1'b0, base, alg));
+      if (pieces[tb.key_of(src, seq)].critical) void'(tb.send(src, seq, 1'b0, base, flip(alg)));
+      if (next_seq[src] - oldest[src] > 24) oldest[src]++;
+      continue;
+    end
+    if (r < 55) begin
+      // The initiator sends its oldest open piece again, as after an early NACK
+      seq = (expected_seq[src] > oldest[src]) ? expected_seq[src] : oldest[src];
+      if (seq >= next_seq[src] || !tb.may_send(src, seq)) continue;
+      void'(tb.send(src, seq, 1'b0, seq - oldest[src], alg));
+      continue;
+    end
+    seq = oldest[src] + $urandom_range(next_seq[src] - oldest[src] - 1);
+    base = seq - oldest[src];
+    if (r < 84 && !tb.may_send(src, seq)) continue;
+    if (r < 67) begin
+      void'(tb.send(src, seq, 1'b1, base, alg));               // resend
+    end else if (r < 71) begin
+      void'(tb.send(src, seq, 1'b0, base, alg));               // another first-attempt copy
+    end else if (r < 75) begin
+      id = tb.make_copy(src, seq, 1'($urandom_range(1)), base, alg, tick);
+      copies[id].poison = pieces[tb.key_of(src, seq)].write ? 1 + $urandom_range(pieces[tb.key_of(src, seq)].rows - 1) : 0;
+      tb.send_copy(id);
+    end else if (r < 78) begin
+      id = tb.make_copy(src, seq, 1'($urandom_range(1)), base, alg, tick);
+      case ($urandom_range(2))
+        0: copies[id].corrupt = 1'b1;
+        1: copies[id].head.instance_id = Instance ^ 2'd1;
+        default: copies[id].head.dst = Tile ^ tile_t'(1 + $urandom_range(14));
+      endcase
+      tb.send_copy(id);
+    end else if (r < 80) begin
+      id = tb.make_copy(src, seq, 1'($urandom_range(1)), base, alg,
+                     tick - TickW'(ctrl.timeout) - TickW'($urandom_range(500)));
+      tb.send_copy(id);
+    end else if (r < 82) begin
+      id = tb.make_copy(src, seq, 1'($urandom_range(1)), base, alg, tick);
+      copies[id].unreachable = 1'b1;
+      copies[id].head.dst = Tile ^ tile_t'(1 + $urandom_range(14));
+      tb.send_copy(id);
+    end else if (r < 84) begin
+      seq = seq_add(oldest[src], -40 - $urandom_range(200));
+      if (!pieces.exists(tb.key_of(src, seq))) tb.random_piece(src, seq, 1'($urandom_range(1)));
+      if (tb.may_send(src, seq)) void'(tb.send(src, seq, 1'b1, 0, alg));
+    end else if (r < 90) begin
+      // Early copy of a sequence number not drawn yet
+      seq = next_seq[src] + 1 + $urandom_range(2);
+      if (!pieces.exists(tb.key_of(src, seq))) tb.random_piece(src, seq, 1'($urandom_range(1)));
+      if (seq - oldest[src] < 32) void'(tb.send(src, seq, 1'b0, seq - oldest[src], alg));
+    end else if (r < 94) begin
+      // The initiator gives up on its oldest open piece, often one not executed
+      if (expected_seq[src] >= oldest[src] && expected_seq[src] < next_seq[src]) begin
+        oldest[src] = expected_seq[src] + 1;
+      end else if (oldest[src] < next_seq[src]) begin
+        oldest[src]++;
+      end
+    end else if (r < 95) begin
+      // A first send lost on its way, given up on later
+      seq = next_seq[src];
+      next_seq[src]++;
+      if (!pieces.exists(tb.key_of(src, seq))) tb.random_piece(src, seq, 1'($urandom_range(1)));
+    end else begin
+      negedges($urandom_range(20));
+    end
+  end
+  drain(200000);
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "basic":        test_basic();
+    "window":       test_window();
+    "dr4":          test_dr4();
+    "stall_expiry": test_stall_expiry();
+    "slave_reset":  test_slave_reset();
+    "local_dead":   test_local_dead();
+    "route":        test_route();
+    "random":       test_random();
+    default:        tb.fail($sformatf("unknown test %s", name));
+  endcase
+endtask
