@@ -1,0 +1,340 @@
+Target network interface
+========================
+
+The target NI (``tmw_tgt_ni``) takes request packets from the local output of
+its router, checks them, filters them against the per-source window of the
+end-to-end protocol, drives the AXI master port of its tile and sends the
+responses and NACKs back into the router. It runs on the fabric clock. Its
+AXI port is the fabric side of the target crossing, with the slave ID
+``{source tile, master ID}``.
+
+The rules it implements are those of the end-to-end protocol note ("Target
+NI"). This note describes how they are built and the choices the protocol
+note leaves open.
+
+=======================  ===================================================
+Module                   Job
+=======================  ===================================================
+``tmw_tgt_input``        request buffers of the two request VCs, CRC on
+                         arrival, credits to the router
+``tmw_tgt_filter``       stages F and W, ``expected`` per source, window RAM
+``tmw_tgt_table``        outstanding table, response matching by ID
+``tmw_tgt_issue``        AR queue, write queue, W beats, read assembly
+``tmw_tgt_resp``         response queue, staging with CRC, path choice,
+                         flit sender
+``tmw_tgt_crc``          CRC-32 step as one XOR tree per output bit
+``tmw_tgt_pkg``          types and piece arithmetic
+=======================  ===================================================
+
+Ports
+-----
+
+=====================  ===  =====================================================
+Port                   Dir  Meaning
+=====================  ===  =====================================================
+``instance_id_i``      in   strapped fabric instance
+``axi_req_o``          out  AXI requests toward the crossing (``tgt128_req_t``)
+``axi_rsp_i``          in   AXI responses from the crossing (``tgt128_rsp_t``)
+``slave_reset_i``      in   the endpoint side of the crossing is down
+``ej_i``               in   local output of the router; request VCs are taken
+``ej_credit_o[v]``     out  credit pulse for ``VcReq0`` (0) and ``VcReq1`` (1)
+``inj_o``              out  response flits, always on ``VcRsp0``
+``inj_ready_i``        in   ``inj_o`` is taken in this cycle
+``inj_credit_i[v]``    in   credit pulse for ``VcRsp0`` (0) and ``VcRsp1`` (1)
+``dr_i``               in   domain registers of the local router
+``local_dead_i``       in   the local router is killed or dead
+``ctrl_i``             in   NI settings; only ``timeout`` is used here
+``events_o``           out  event pulses, one cycle after the event
+=====================  ===  =====================================================
+
+The NI keeps its own tick counter, reset by ``rst_ni`` and advanced every
+cycle, as every NI of the fabric does. The packet lifetime is
+``ctrl_i.timeout``.
+
+Request path
+------------
+
+Each request VC has a buffer of six flits (``VcDepth``), so a write of five
+flits always fits. The CRC runs over the flits as they arrive: the head's 16
+payload bytes, then for each data flit its 16 payload bytes and its two strobe
+bytes. When the tail arrives, the packet gets its verdict in the entry of its
+head:
+
+* good: the CRC checks, no flit is poisoned, the header describes a legal
+  piece and the number of data flits matches it,
+* poisoned: the head is clean and a data flit is poisoned, so the header is
+  trusted and the CRC is not,
+* bad: everything else, including a poisoned head.
+
+A single-flit packet that finds its buffer empty is offered to the filter in
+the cycle it arrives, with its verdict from the same CRC logic. This keeps a
+read at one cycle from the head on the local output to AR valid at the
+crossing. A data flit that belongs to no packet is dropped. A packet that
+passes four data flits is closed as bad at its fifth, and its remaining flits
+are dropped up to the tail.
+
+The filter takes a whole packet at once. The freed slots are returned as
+credits from a counter, one pulse a cycle per VC, so the credits of a write
+come back over the five cycles after it is taken.
+
+Pieces
+~~~~~~
+
+The data flits of an INCR or WRAP piece carry the rows of the 64-byte window
+that the burst touches, in the order the burst first visits them. Data flit
+``j`` therefore holds window row ``(first_row + j) mod R``, where
+``first_row`` is bits 5:4 of the start address and ``R`` is 4 for INCR and the
+number of rows of the wrap container for WRAP. A FIXED piece carries beat
+``n`` in data flit ``n``. Each W beat takes the 16 bytes of its flit, with the
+flit's strobes masked to the lanes of the beat. The initiator NI sends INCR
+and FIXED pieces only; WRAP is accepted for completeness.
+
+Filter
+------
+
+The filter is the two-stage pipeline of the protocol note ("Filter
+pipeline"). It handles one operation a cycle: a request packet or a
+completion.
+
+Stage F
+~~~~~~~
+
+A completion goes first. Otherwise F looks at the front packet of one VC,
+chosen round robin. When that packet is held, the other VC is looked at in the
+next cycle, so the head of each VC has its age checked while F stalls.
+
+For a request F takes the verdict, checks the instance ID, the opcode and the
+destination (any destination when the router ejected the packet as
+unreachable), and the age. It applies the base and classifies the copy:
+
+==============================================  =======================================
+Copy                                            F outcome
+==============================================  =======================================
+bad verdict, foreign instance, not a request,   dropped (``crc_drop``)
+wrong destination
+expired                                         dropped (``stale_drop``)
+ejected as unreachable                          to W: NACK unreachable
+next, poisoned                                  to W: NACK lost
+next, slave in reset                            to W: SLVERR; ``expected`` advances
+next                                            executed: issued, entry allocated,
+                                                ``expected`` advances
+early                                           to W: NACK early
+window                                          to W
+stale                                           dropped (``stale_drop``)
+==============================================  =======================================
+
+Drops do not need W and go ahead while W holds. Every other outcome waits
+while W holds or re-executes. An execution also waits for a free outstanding
+entry and room in its queue (AR or write). A window copy that may be executed
+again in W (a resent read at an idempotent target) waits for the same entry
+and AR room. Nothing else allocates between F and W, so W never waits for
+them, and a stalled F never blocks the completions that free entries.
+
+Stage W
+~~~~~~~
+
+W takes the window entry from the RAM, or from the bypass register when the
+last write went to the same source and index. A held operation keeps the
+entry it took in its first cycle. The entry belongs to the copy when its
+written bit is set and its ``seq`` is equal.
+
+===================================  ================================================
+Operation                            W outcome
+===================================  ================================================
+execution                            entry written pending with the outstanding index;
+                                     an older pending entry it replaces loses its owner
+SLVERR while the slave is in reset   SLVERR answer, entry written done with SLVERR
+NACK                                 NACK queued
+window, entry not owned              dropped (``stale_drop``)
+window, attempt 0                    dropped (``dup_drop``)
+window, attempt 1, pending           parked in the outstanding entry
+window, attempt 1, write, done       cached response queued
+window, attempt 1, read, done        executed again (idempotent target, slave up), or
+                                     SLVERR (``non_idempotent`` at a non-idempotent
+                                     target)
+completion                           entry written done when the outstanding entry
+                                     owns it; response queued
+===================================  ================================================
+
+W holds only when it must queue a response and the response queue is full.
+
+Completions need no window read, because W writes their entry without reading
+it. F therefore starts the window RAM read for request copies only.
+
+Outstanding table
+-----------------
+
+The table has 32 entries, one for each transaction issued to the slave, reads
+and writes together. The window's info field holds an index, which sets the
+size. An entry keeps the response context (source, tag, sequence number, QoS,
+AXI ID, piece fields, critical bit, algorithm and tick of the executed copy,
+re-executed flag), the owner bit and the parked fields.
+
+An entry is allocated by F or, for a re-execution, by W. It is done when its B
+arrives, when the last beat of its read is in the assembly buffer, or when the
+slave is reset. F then picks it as a completion. A write entry is freed when W
+answers it. A read entry stays until the injector has copied its data out.
+
+The slave answers one ID in issue order, and reads may interleave between IDs.
+A B or R beat therefore belongs to the oldest entry of its ID and channel that
+still waits, found with an age matrix over the entries.
+
+AXI master side
+---------------
+
+=================  ========  =================================================
+Queue              Depth     Holds
+=================  ========  =================================================
+AR                 4         AR of executions and re-executions
+write              2 jobs    AW and all data flits of a piece
+=================  ========  =================================================
+
+A write job holds its whole piece, so AW always leaves with every W beat at
+hand. W beats follow their AW in job order.
+
+B and R are taken in every cycle out of reset, each through one register. R
+beats are placed into the read assembly buffer (``tmw_ram_1r1w``, 128 rows of
+128 bits, four rows per entry). A full-width beat is written into its row. A
+narrow beat is merged into its row: the row is read in one cycle and written
+in the next, with the last row written kept in a bypass register for a beat
+that follows at once. The read port serves the merge first and the injector
+in every other cycle.
+
+The status of a read response is the first SLVERR or DECERR among its beats,
+otherwise EXOKAY when every beat was EXOKAY, otherwise OKAY.
+
+Responses
+---------
+
+Every answer swaps source and destination and copies tag, sequence number,
+QoS, critical bit, AXI ID and piece fields from the request. ``base_offset``
+is zero.
+
+===============  ===============  ===============  ==============  ==================
+Answer           ``send_tick``    copy algorithm   attempt         paths
+===============  ===============  ===============  ==============  ==================
+slave response   executed copy    executed copy    re-executed     both when critical
+parked response  parked resend    parked resend    re-executed     both
+cached write     resend           resend           0               both when critical
+SLVERR           copy answered    copy answered    0               both when critical
+NACK             copy answered    copy answered    0               one
+===============  ===============  ===============  ==============  ==================
+
+A read response carries the data flits of its piece. A read that ended in a
+slave reset, a refused resend and a read refused during a slave reset are
+answered SLVERR without data flits.
+
+A single copy takes the algorithm opposite to the copy answered, or the copy's
+own when this router's domain registers rule the opposite out. A response on
+both paths sends one copy on each algorithm that is reachable. The response of
+an unreachable NACK is sent from this tile with its source field set to the
+request's destination, so the initiator matches it to its slot.
+
+The injector copies a response with data from the assembly buffer into one of
+two staging buffers, one row a cycle, and runs the CRC over the head and the
+rows as they come. The other buffer is sent meanwhile. Routes are taken from
+the route unit at the head of each copy. A response with no path is dropped
+(``unreachable``), and so is a second copy whose path was lost after the
+first was sent.
+
+Resets
+------
+
+* Fabric reset: all state is cleared. The window written bits clear, so the
+  window RAM contents are ignored.
+* Slave reset (``slave_reset_i``): every entry that still waits for the slave
+  is done with SLVERR, the AR and write queues and the R pipeline are cleared,
+  and no request is issued. Copies that arrive are answered as the F and W
+  tables say, with SLVERR in place of an execution. B and R offered by the
+  crossing are taken and dropped. Issue starts again in the first cycle after
+  the reset.
+* Local router dead (``local_dead_i``): the request buffers are emptied and
+  take nothing, the credit counters restart full, and the injector drops every
+  response it would send (``unreachable``). The filter and the AXI side run
+  on, so the results are recorded in the window and a resend after the restore
+  is answered from it.
+
+Events
+------
+
+=====================  =====================================================
+Field                  Raised for
+=====================  =====================================================
+``crc_drop``           bad verdict, foreign instance, wrong destination,
+                       a flit outside a packet, buffers emptied by a dead
+                       router
+``stale_drop``         expired, stale, window entry not owned
+``dup_drop``           second copy (window, attempt 0)
+``nack``               every NACK queued
+``unreachable``        NACK unreachable, response dropped without a path
+``slverr``             SLVERR made here (slave reset, refused resend)
+``non_idempotent``     resent read refused at a non-idempotent target
+=====================  =====================================================
+
+``seq`` and ``addr`` are those of the first event of the cycle. Two sources
+raise ``crc_drop``, ``stale_drop`` and ``unreachable``. A second event of the
+same cycle is held in a count that saturates at 15 and is given out in later
+cycles.
+
+Memories
+--------
+
+=================  ==================  ======================================
+Memory             Size                Kind
+=================  ==================  ======================================
+window             512 x 20 bits       ``tmw_ram_1r1w``
+read assembly      128 x 128 bits      ``tmw_ram_1r1w``
+request buffers    2 x 6 flits         flops
+write queue        2 pieces            flops
+staging            2 packets           flops
+outstanding table  32 entries          flops, with a 32 x 32 age matrix
+=================  ==================  ======================================
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/tgt_ni`` drives request packets built with its
+own CRC and checks the AXI port and the response packets against an
+independent model of the window table, written from the protocol note. The
+model runs when a copy is queued. The stimulus keeps its order valid: the
+slave model offers no answer while a copy of the same sequence number waits
+in the NI, and no copy of a sequence number is queued between the slave's
+answer and the response it causes. The slave model adds random latency,
+backpressure and read interleaving between IDs. Routes are checked against
+the routing reference model.
+
+=========================  ====================================================
+Test                       Checks
+=========================  ====================================================
+``tgt_basic``              piece shapes (INCR, FIXED, WRAP, narrow, critical);
+                           AR one cycle after a read at idle
+``tgt_window``             every row of the copy table on one source; window
+                           floor and lifetime at their exact boundaries; an
+                           entry taken over by a newer sequence number
+``tgt_dr4``                resends while the slave holds the answer: parked,
+                           answered once on both paths with the slave's status;
+                           cached answers after; read re-executed or refused
+``tgt_stall_expiry``       a copy at the head of F expires while F stalls
+``tgt_slave_reset``        SLVERR for requests at the slave and arriving during
+                           the reset; B taken across the reset edge; requests in
+                           the first cycles after it
+``tgt_local_dead``         a cut packet dropped, a response dropped, the resend
+                           answered from the cache after
+``tgt_route``              response paths with dead links and an isolated
+                           router
+``tgt_random*``            several sources, every kind of copy, random slave
+=========================  ====================================================
+
+Each test runs on tile 6 (idempotent) and, with the ``_nonidem`` name, on tile
+5 (non-idempotent). Every check also runs in Verilator.
+
+Open items
+----------
+
+* The standalone synthesis target stops because the flow refuses memories
+  over 4,096 bits, and both RAMs of this unit are larger. The timing of the
+  unit is therefore not measured by a make target yet.
+* Copies behind the head of a request VC are age-checked only when they reach
+  the head. A VC holds at most six flits.
+* Events leave one cycle late, and a saturated event count loses events.
+* No formal proof covers this unit.
