@@ -148,7 +148,8 @@ task automatic test_window();
   tb.check_count("executions", execs.size(), 8);
   p_inject_idle = 10;
 
-  // A data flit outside a packet, and a packet with five data flits
+  // A data flit outside a packet, a packet with five data flits, and a head
+  // that arrives inside a packet
   begin
     flit_bus_t f;
     f = '0;
@@ -163,7 +164,13 @@ task automatic test_window();
     repeat (5) raw_flit(1, f);
     f.ctrl.ftype = FlitTail;
     raw_flit(1, f);
-    m_crc += 2;
+    f.ctrl.ftype = FlitHead;                                // a head that cuts an open packet
+    raw_flit(1, f);
+    f.ctrl.ftype = FlitBody;
+    raw_flit(1, f);
+    f.ctrl.ftype = FlitHeadTail;
+    raw_flit(1, f);
+    m_crc += 4;
     drain(3000);
   end
 
