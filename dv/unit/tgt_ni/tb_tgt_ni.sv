@@ -1123,7 +1123,7 @@ module tb_tgt_ni #(
     end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-    repeat (5) @(negedge clk);
+    @(negedge clk);
 
     run_test(test_name);
     drain(100000);

@@ -320,12 +320,11 @@ task automatic test_slave_reset();
   void'(tb.send(6, 0, 1'b1, 0, AlgXy));                        // resend of a write answered SLVERR
   wait_processed();
   negedges(20);
-  slave_reset = 1'b0;
-  negedges(20);
-
   tb.define_piece(6, 4, 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
   tb.define_piece(7, 4, 1'b1, TbIncr, 3'd4, 3, 0, 1'b0);
-  void'(tb.send(6, 4, 1'b0, 0, AlgXy));                        // first cycles after the reset
+  p_inject_idle = 0;
+  slave_reset = 1'b0;
+  void'(tb.send(6, 4, 1'b0, 0, AlgXy));                        // first cycle after the reset
   void'(tb.send(7, 4, 1'b0, 0, AlgXy));
   drain(5000);
   tb.check_count("executions", execs.size(), 8);
