@@ -337,4 +337,7 @@ Open items
 * Copies behind the head of a request VC are age-checked only when they reach
   the head. A VC holds at most six flits.
 * Events leave one cycle late, and a saturated event count loses events.
+* No test reaches the second copy of a response that loses its path after
+  the first copy left, nor a write whose last data flit is poisoned into a
+  shorter packet than its header describes.
 * No formal proof covers this unit.
