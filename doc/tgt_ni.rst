@@ -22,7 +22,7 @@ Module                   Job
 ``tmw_tgt_issue``        AR queue, write queue, W beats, read assembly
 ``tmw_tgt_resp``         response queue, staging with CRC, path choice,
                          flit sender
-``tmw_tgt_crc``          CRC-32 step as one XOR tree per output bit
+``tmw_crc32``            shared CRC-32 step, one XOR tree per output bit
 ``tmw_tgt_pkg``          types and piece arithmetic
 =======================  ===================================================
 

@@ -63,7 +63,7 @@ module tmw_tgt_input
   assign arrive_tail = ej_i.ctrl.ftype == FlitTail || ej_i.ctrl.ftype == FlitHeadTail;
   assign arrive_hdr = head_t'(ej_i.flit.payload);
 
-  tmw_tgt_crc #(
+  tmw_crc32 #(
     .Bytes(PayloadW / 8)
   ) u_crc_head (
     .crc_i (32'hFFFF_FFFF),
@@ -71,7 +71,7 @@ module tmw_tgt_input
     .crc_o (crc_head)
   );
 
-  tmw_tgt_crc #(
+  tmw_crc32 #(
     .Bytes((PayloadW + StrbW) / 8)
   ) u_crc_data (
     .crc_i (crc_prev),

@@ -3,7 +3,7 @@
 rtl/tmw_pkg.sv
 rtl/tmw_axi_pkg.sv
 rtl/tmw_tgt_pkg.sv
-rtl/tmw_tgt_crc.sv
+rtl/tmw_crc32.sv
 rtl/tmw_ram_1r1w.sv
 rtl/tmw_route_unit.sv
 rtl/tmw_tgt_input.sv

@@ -94,7 +94,7 @@ module tmw_tgt_resp
   stage_t                 filling;  // its CRC and row count
   /* verilator lint_on UNUSEDSIGNAL */
 
-  tmw_tgt_crc #(
+  tmw_crc32 #(
     .Bytes(PayloadW / 8)
   ) u_crc_head (
     .crc_i (32'hFFFF_FFFF),
@@ -104,7 +104,7 @@ module tmw_tgt_resp
 
   assign filling = stage_q[fill_stage_q];
 
-  tmw_tgt_crc #(
+  tmw_crc32 #(
     .Bytes(PayloadW / 8)
   ) u_crc_row (
     .crc_i (filling.crc),
