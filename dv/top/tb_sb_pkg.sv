@@ -101,6 +101,16 @@ package tb_sb_pkg;
       return e;
     endfunction
 
+    // FAULTS
+    // A fault that appears under traffic: open transactions may end as either map allows.
+    function void fault_change(tmw_ref_route_pkg::ref_fault_map_t map);
+      fabric.set_map(map);
+      foreach (outstanding[i]) begin
+        sb_entry e = outstanding[i];
+        e.allowed |= expected_resp(fabric, e.t, e.excl_holds);
+      end
+    endfunction
+
     // RESETS
     // Every transaction in flight when a fabric reset begins may end in SLVERR, and none of
     // them may reach a slave after the reset has reached the target ports.
@@ -109,7 +119,9 @@ package tb_sb_pkg;
       fabric_cut = fabric_cycle;
       foreach (outstanding[i]) begin
         outstanding[i].allowed |= AllowSlvErr;
-        if (outstanding[i].cut_cycle < 0) outstanding[i].cut_cycle = fabric_cycle;
+        if (outstanding[i].cut_cycle < 0 && outstanding[i].t.issued) begin
+          outstanding[i].cut_cycle = fabric_cycle;
+        end
       end
     endfunction
 

@@ -66,14 +66,16 @@ function automatic bit flit_matches(link_fwd_t fwd, bit response, bit data_only)
 endfunction
 
 `define TB_CORRUPT_LINK(net, d, yy, xx) \
+  link_fwd_t word_``net; \
   always @(negedge clk) begin \
     if (corrupt_request.armed && corrupt_request.dir == d && corrupt_request.y == yy \
         && corrupt_request.x == xx \
         && flit_matches(u_dut.u_mesh.net[yy][xx], corrupt_request.response, \
                         corrupt_request.data_only)) begin \
-      automatic link_fwd_t word = u_dut.u_mesh.net[yy][xx]; \
+      word_``net = u_dut.u_mesh.net[yy][xx]; \
+      word_``net.flit = word_``net.flit ^ FlitCodeW'(3); \
       corrupt_request.armed = 1'b0; \
-      force u_dut.u_mesh.net[yy][xx].flit = word.flit ^ FlitCodeW'(3); \
+      force u_dut.u_mesh.net[yy][xx].flit = word_``net.flit; \
       @(posedge clk); \
       #(FabricPeriod / 8); \
       release u_dut.u_mesh.net[yy][xx].flit; \
@@ -192,6 +194,40 @@ task automatic report_fraction(string what, int maps, int live, int delivered, i
                                                  expected - delivered));
 endtask
 
+// A FROZEN LINK
+// The forward bundle from (1,0) to (2,0) is held at the codeword it carries while long
+// writes stream over it. The heartbeat stops, so the receiver must declare the port dead at
+// the second word, and the traffic must go on around the dead link.
+bit        freeze_link = 1'b0;
+link_fwd_t frozen_word;
+
+always @(posedge freeze_link) begin
+  @(negedge clk);
+  frozen_word = u_dut.u_mesh.fwd_east[0][1];
+  force u_dut.u_mesh.fwd_east[0][1] = frozen_word;
+end
+
+always @(negedge freeze_link) release u_dut.u_mesh.fwd_east[0][1];
+
+task automatic test_fault_frozen();
+  traffic_t c = traffic_default();
+  watchdog_limit = fabric_cycle + 100_000;
+  c.count = 60;
+  c.max_len = 63;
+  c.write_pct = 80;
+  c.targets = 16'b0000_0000_0000_1100;
+  traffic_stop = 1'b0;
+  fork
+    random_all(c, 16'b0000_0000_0000_0011);
+  join_none
+  wait_fabric(1500);
+  freeze_link = 1'b1;
+  sb.fault_change(map_of(NumRouters + 1, -1));
+  wait fork;
+  drain(40_000);
+  freeze_link = 1'b0;
+endtask
+
 // A LINK KILLED MID-PACKET
 // Long writes stream over one link, which goes silent while a packet crosses it.
 task automatic test_fault_link_mid();
@@ -208,7 +244,7 @@ task automatic test_fault_link_mid();
   join_none
   wait_fabric(1500);
   force_fault_map(map);
-  sb.fabric.set_map(map);
+  sb.fault_change(map);
   wait fork;
   drain(40_000);
   release_faults();
@@ -248,4 +284,80 @@ task automatic test_fault_double();
   end
   report_fraction("fault_double", count, live, delivered, expected);
   drain(5000);
+endtask
+
+// SOFTWARE KILLS
+localparam logic [15:0] RegLinkKillH = 16'h0020;
+localparam logic [15:0] RegRouterKill = 16'h0028;
+
+task automatic apb_write(logic [15:0] addr, logic [31:0] data);
+  logic error;
+  u_apb.write(addr, data, error);
+  if (error) test_error($sformatf("APB write of %h to %h answered PSLVERR", data, addr));
+endtask
+
+// A router is killed with reads of its own tile outstanding at held slaves. Every one of
+// them, and every read the tile starts afterwards, ends with exactly one SLVERR, and the rest
+// of the mesh goes on around the dead router.
+task automatic test_kill_router();
+  int victim = 5;
+  int unsigned bus = ini_bytes(victim);
+  axi_txn held[$];
+  sb_entry held_entry[$];
+  axi_txn later[$];
+  traffic_t c = traffic_default();
+  watchdog_limit = fabric_cycle + 80_000;
+  for (int i = 0; i < 24; i++) begin
+    int dst = (i % 2 == 0) ? 6 : 9;
+    axi_txn t = make_txn(victim, 1'b0, private_base(victim, dst) + addr_t'(64 * i),
+                         PieceBytes / bus - 1, log2_bytes(bus), BurstIncr, i % 4);
+    held.push_back(t);
+  end
+  slave_hold[6] = 1'b1;
+  slave_hold[9] = 1'b1;
+  foreach (held[i]) begin
+    held_entry.push_back(sb.start(held[i]));
+    ini_queue[victim].push_back(held[i]);
+  end
+  wait_fabric(300);
+  apb_write(RegRouterKill, 32'(1) << victim);
+  sb.fault_change(map_of(victim, -1));
+  foreach (held_entry[i]) held_entry[i].allowed = AllowSlvErr;
+  for (int i = 0; i < 8; i++) begin
+    axi_txn t = make_txn(victim, 1'b0, private_base(victim, 2) + addr_t'(64 * i),
+                         PieceBytes / bus - 1, log2_bytes(bus), BurstIncr, i % 4);
+    issue(t);
+    later.push_back(t);
+  end
+  foreach (held[i]) wait_txn(held[i]);
+  foreach (later[i]) wait_txn(later[i]);
+  slave_hold[6] = 1'b0;
+  slave_hold[9] = 1'b0;
+  foreach (held[i]) if (held[i].resp != RespSlvErr) test_error($sformatf("SR-5 %s ended %s",
+      held[i].describe(), resp_name(held[i].resp)));
+  c.count = 40;
+  c.error_pct = 0;
+  traffic_stop = 1'b0;
+  random_all(c, ~(16'(1) << victim));
+  drain(30_000);
+endtask
+
+// A link is killed by software under traffic that crosses it
+task automatic test_kill_link();
+  traffic_t c = traffic_default();
+  ref_fault_map_t map = map_of(NumRouters + 1, -1);  // link (1,0)-(2,0)
+  watchdog_limit = fabric_cycle + 100_000;
+  c.count = 60;
+  c.max_len = 63;
+  c.write_pct = 70;
+  c.targets = 16'b0000_0000_0000_1100;
+  traffic_stop = 1'b0;
+  fork
+    random_all(c, 16'b0000_0000_0000_0011);
+  join_none
+  wait_fabric(1500);
+  apb_write(RegLinkKillH, 32'(1) << 1);
+  sb.fault_change(map);
+  wait fork;
+  drain(40_000);
 endtask

@@ -226,3 +226,41 @@ task automatic test_throughput();
   wait fork;
   drain(20_000);
 endtask
+
+// ONE TILE'S READ STREAM
+// Tile 5 keeps 64-byte reads to tile 6 in flight with a zero-latency slave. The local output
+// carries the five-flit responses, which limits the stream to one read every five cycles.
+task automatic test_read_stream();
+  int unsigned bus = ini_bytes(5);
+  int unsigned window = 4000;
+  int unsigned count_before;
+  real rate;
+  void'($value$plusargs("window=%d", window));
+  watchdog_limit = fabric_cycle + longint'(window) + 30_000;
+  traffic_stop = 1'b0;
+  fork
+    begin
+      int n = 0;
+      while (!traffic_stop) begin
+        axi_txn t;
+        while (open_count(5) >= 48 && !traffic_stop) @(posedge ep_clk[5]);
+        if (traffic_stop) break;
+        t = make_txn(5, 1'b0, private_base(5, 6) + addr_t'(64 * (n % 256)), PieceBytes / bus - 1,
+                     log2_bytes(bus), BurstIncr, n % 4);
+        issue(t);
+        n++;
+        @(posedge ep_clk[5]);
+      end
+    end
+  join_none
+  wait_fabric(1000);
+  count_before = sb.completed;
+  wait_fabric(window);
+  rate = real'(sb.completed - count_before) / real'(window);
+  $display("read_stream: %0d reads in %0d fabric cycles, one read every %.2f cycles, limit one every 5",
+           sb.completed - count_before, window, rate > 0.0 ? 1.0 / rate : 0.0);
+  if (sb.completed == count_before) test_error("no read completed in the measured window");
+  traffic_stop = 1'b1;
+  wait fork;
+  drain(10_000);
+endtask
