@@ -234,36 +234,63 @@ module tmw_input_unit
   assign in_accept = in_data && !in_refused && !in_swallow;
 
   // LOOKAHEAD
-  // The head leaves this router by here_port, so the route unit works for the
-  // neighbour that way, with that neighbour's mirrored domain registers.
-  port_e        here_port;
-  port_e        next_port;
-  route_state_t next_state;
-  logic         next_unreachable;
-  coord_t       next_router;
-  dr_set_t      next_dr;
-  logic         out_class;
-  logic [VcW-1:0] out_vc;
+  // The route unit works for the neighbour that the head goes to, with that
+  // neighbour's mirrored domain registers. One route unit per possible
+  // direction runs with its neighbour's coordinates as constants, and the
+  // head's own output port only picks the result. This keeps the port mux
+  // off the front of the route function, the longest logic of stage 1.
+  port_e                       here_port;
+  port_e        [NumDirs-1:0]  ahead_port;
+  route_state_t [NumDirs-1:0]  ahead_state;
+  logic         [NumDirs-1:0]  ahead_unreachable;
+  port_e                       next_port;
+  route_state_t                next_state;
+  logic                        next_unreachable;
+  logic                        out_class;
+  logic         [   VcW-1:0]   out_vc;
 
   assign here_port = in_ctrl.unreachable ? PortL : in_ctrl.out_port;
-  assign next_router = neighbor(tile_coord(Tile), here_port);
-  assign next_dr = (here_port == PortL) ? '0 : neighbor_dr_i[here_port[1:0]];
   assign out_class = class_after(in_vc[0], Port, here_port);
   assign out_vc = {in_vc[1], out_class};
 
-  tmw_route_unit #(
-    .Cfg(Cfg)
-  ) u_route (
-    .router_i     (next_router),
-    .dr_i         (next_dr),
-    .in_port_i    (opposite(here_port)),
-    .dst_i        (tile_coord(in_header.dst)),
-    .alg_i        (in_ctrl.alg),
-    .state_i      (in_ctrl.route_state),
-    .out_port_o   (next_port),
-    .state_o      (next_state),
-    .unreachable_o(next_unreachable)
-  );
+  for (genvar d = 0; d < NumDirs; d++) begin : g_ahead
+    // No head leaves by its own input port or toward the mesh edge
+    if (d != int'(Port) && edge_distance(tile_coord(Tile), port_e'(d)) != '0) begin : g_route
+      tmw_route_unit #(
+        .Cfg(Cfg)
+      ) u_route (
+        .router_i     (neighbor(tile_coord(Tile), port_e'(d))),
+        .dr_i         (neighbor_dr_i[d]),
+        .in_port_i    (opposite(port_e'(d))),
+        .dst_i        (tile_coord(in_header.dst)),
+        .alg_i        (in_ctrl.alg),
+        .state_i      (in_ctrl.route_state),
+        .out_port_o   (ahead_port[d]),
+        .state_o      (ahead_state[d]),
+        .unreachable_o(ahead_unreachable[d])
+      );
+    end else begin : g_none
+      assign ahead_port[d] = PortL;
+      assign ahead_state[d] = '0;
+      assign ahead_unreachable[d] = 1'b1;
+
+      logic unused_dr;
+      assign unused_dr = ^neighbor_dr_i[d];
+    end
+  end
+
+  always_comb begin
+    next_port = PortL;
+    next_state = '0;
+    next_unreachable = 1'b1;
+    for (int d = 0; d < NumDirs; d++) begin
+      if (here_port == port_e'(d)) begin
+        next_port = ahead_port[d];
+        next_state = ahead_state[d];
+        next_unreachable = ahead_unreachable[d];
+      end
+    end
+  end
 
   // OUTGOING CONTROL
   // A head keeps its algorithm and gets the next router's routing fields, the
@@ -496,22 +523,31 @@ module tmw_input_unit
   logic [NumVcs-1:0] push;
   logic [NumVcs-1:0] pop;
   logic [NumVcs-1:0] swallowed;
-  logic [NumVcs-1:0] deferred;
-  logic [NumVcs-1:0] repaid;
 
-  // Sums without the grant terms, which arrive late in stage 2
+  // The grant arrives late in stage 2, so the next count and owed values are
+  // prepared for each grant outcome and the grant only picks one of them.
   count_t [NumVcs-1:0] count_push;
   count_t [NumVcs-1:0] owed_swallow;
+  count_t [NumVcs-1:0] owed_no_grant;     // no credit from a grant this cycle
+  count_t [NumVcs-1:0] owed_grant_here;   // the grant's credit is for this VC
+  count_t [NumVcs-1:0] owed_grant_other;  // the grant's credit is for another VC
+  logic                owed_turn;         // an owed credit wins over a grant
+
+  assign owed_turn = owed_any && turn_q;
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
+      logic first_owed;
       push[v] = write_valid && write_vc == VcW'(v);
       pop[v] = grant_i && grant_vc_i == VcW'(v);
       swallowed[v] = in_swallow && in_vc == VcW'(v);
-      deferred[v] = grant_credit && use_owed && grant_vc_i == VcW'(v);
-      repaid[v] = use_owed && owed_vc == VcW'(v);
       count_push[v] = count_q[v] + count_t'(push[v]);
       owed_swallow[v] = owed_q[v] + count_t'(swallowed[v]);
+
+      first_owed = owed_any && owed_vc == VcW'(v);
+      owed_no_grant[v] = owed_swallow[v] - count_t'(first_owed);
+      owed_grant_other[v] = owed_swallow[v] - count_t'(owed_turn && first_owed);
+      owed_grant_here[v] = owed_grant_other[v] + count_t'(owed_turn);
     end
   end
 
@@ -531,12 +567,12 @@ module tmw_input_unit
         count_q[v] <= pop[v] ? count_push[v] - 1'b1 : count_push[v];
         if (dead_i) begin
           owed_q[v] <= '0;
-        end else if (deferred[v] == repaid[v]) begin
-          owed_q[v] <= owed_swallow[v];
-        end else if (deferred[v]) begin
-          owed_q[v] <= owed_swallow[v] + 1'b1;
+        end else if (!grant_credit) begin
+          owed_q[v] <= owed_no_grant[v];
+        end else if (grant_vc_i == VcW'(v)) begin
+          owed_q[v] <= owed_grant_here[v];
         end else begin
-          owed_q[v] <= owed_swallow[v] - 1'b1;
+          owed_q[v] <= owed_grant_other[v];
         end
 
         if (push[v]) write_ptr_q[v] <= ptr_next(write_ptr_q[v]);
