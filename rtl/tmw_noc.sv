@@ -223,50 +223,38 @@ module tmw_noc
     assign tgt256_req_o = '0;
   end
 
-  // REGISTER BLOCK STAND-IN
-  // Fixed settings until the register block is connected: routers and interfaces run on
-  // the reset values of the configured limits, nothing is killed or restored, every APB
-  // access ends with an error and no interrupt is raised.
-  for (genvar t = 0; t < NumTiles; t++) begin : g_ctrl
-    assign router_ctrl[t].ue_threshold    = Cfg.limits.ue_threshold;
-    assign router_ctrl[t].hb_timeout      = Cfg.limits.hb_timeout;
-    assign router_ctrl[t].age_threshold   = Cfg.limits.age_threshold;
-    assign router_ctrl[t].kill_port       = '0;
-    assign router_ctrl[t].neighbor_killed = '0;
-    assign router_ctrl[t].kill_router     = 1'b0;
-    assign router_ctrl[t].restore         = 1'b0;
+  // REGISTERS AND ERRORS
+  ni_ctrl_t [NumTiles-1:0] ni_ctrl;
 
-    for (genvar q = 0; q < AxQosLevels; q++) begin : g_qos
-      assign ini_ctrl[t].qos_map[q] = QosW'(q / (AxQosLevels / NumQos));
-      assign tgt_ctrl[t].qos_map[q] = QosW'(q / (AxQosLevels / NumQos));
-    end
-    assign ini_ctrl[t].timeout        = Cfg.limits.ni_timeout;
-    assign ini_ctrl[t].force_critical = 1'b0;
-    assign ini_ctrl[t].bucket_rate    = Cfg.limits.bucket_rate;
-    assign ini_ctrl[t].bucket_depth   = Cfg.limits.bucket_depth;
-    assign ini_ctrl[t].rd_limit       = Cfg.limits.rd_outstanding;
-    assign ini_ctrl[t].wr_limit       = Cfg.limits.wr_outstanding;
-    assign tgt_ctrl[t].timeout        = Cfg.limits.ni_timeout;
-    assign tgt_ctrl[t].force_critical = 1'b0;
-    assign tgt_ctrl[t].bucket_rate    = Cfg.limits.bucket_rate;
-    assign tgt_ctrl[t].bucket_depth   = Cfg.limits.bucket_depth;
-    assign tgt_ctrl[t].rd_limit       = Cfg.limits.rd_outstanding;
-    assign tgt_ctrl[t].wr_limit       = Cfg.limits.wr_outstanding;
-  end
+  tmw_regs #(
+    .Cfg(Cfg)
+  ) u_regs (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .instance_id_i  (instance_id_i),
+    .psel_i         (psel_i),
+    .penable_i      (penable_i),
+    .pwrite_i       (pwrite_i),
+    .paddr_i        (paddr_i),
+    .pwdata_i       (pwdata_i),
+    .pstrb_i        (pstrb_i),
+    .pprot_i        (pprot_i),
+    .prdata_o       (prdata_o),
+    .pready_o       (pready_o),
+    .pslverr_o      (pslverr_o),
+    .router_ctrl_o  (router_ctrl),
+    .router_status_i(router_status),
+    .router_events_i(router_events),
+    .ni_ctrl_o      (ni_ctrl),
+    .restore_o      (restore),
+    .ini_events_i   (ini_events),
+    .tgt_events_i   (tgt_events),
+    .irq_fault_o    (irq_fault_o),
+    .irq_corr_o     (irq_corr_o)
+  );
 
-  assign restore     = 1'b0;
-  assign prdata_o    = '0;
-  assign pready_o    = 1'b1;
-  assign pslverr_o   = 1'b1;
-  assign irq_fault_o = 1'b0;
-  assign irq_corr_o  = 1'b0;
-
-  // Status, events and APB inputs have no reader until the register block is connected
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_regs;
-  assign unused_regs = ^{router_status, router_events, ini_events, tgt_events, psel_i, penable_i,
-                         pwrite_i, paddr_i, pwdata_i, pstrb_i, pprot_i};
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign ini_ctrl = ni_ctrl;
+  assign tgt_ctrl = ni_ctrl;
 
   // ELABORATION CHECKS
   if ($bits(head_t) != PayloadW) begin : g_head_size
