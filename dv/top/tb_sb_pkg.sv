@@ -183,6 +183,7 @@ package tb_sb_pkg;
       if (hit >= 0 && match_at(streams[key][hit], streams[key][hit].consumed, x)) begin
         sb_entry e = streams[key][hit];
         check_cut(e, x);
+        check_lock(e, x);
         check_write_order(e, x, src);
         if (e.first_exec_valid < 0) e.first_exec_valid = x.valid_cycle;
         e.last_exec_cycle = x.exec_cycle;
@@ -236,6 +237,7 @@ package tb_sb_pkg;
           sb_entry e = streams[key][hit];
           bit again = !still_needed(e, x);
           check_cut(e, x);
+          check_lock(e, x);
           e.executions++;
           foreach (x.where[i]) if (e.read_need.exists(x.where[i])) e.read_seen[x.where[i]]++;
           if (e.first_exec_valid < 0) e.first_exec_valid = x.valid_cycle;
@@ -266,6 +268,19 @@ package tb_sb_pkg;
     function bit touches(sb_entry e, const ref exec_t x);
       foreach (x.where[i]) if (e.read_need.exists(x.where[i])) return 1'b1;
       return x.where.size() == 0;
+    endfunction
+
+    // An exclusive access of at most 64 bytes reaches the slave as an exclusive access
+    function void check_lock(sb_entry e, const ref exec_t x);
+      bit small = ((e.t.len + 1) << e.t.size) <= PieceBytes;
+      if (e.t.lock && small && !x.lock) begin
+        error($sformatf("%s reached target %0d without AxLOCK (%0d-byte %s at %h, size %0d)",
+                        e.t.describe(), x.tile, (x.len + 1) << x.size, x.write ? "write" : "read",
+                        x.addr, x.size));
+      end
+      if (!e.t.lock && x.lock) begin
+        error($sformatf("%s reached target %0d with AxLOCK set", e.t.describe(), x.tile));
+      end
     endfunction
 
     function void check_cut(sb_entry e, const ref exec_t x);

@@ -269,6 +269,7 @@ task automatic finish_test();
   sb_running = 1'b0;
   sb.finish();
   $display("scoreboard: %s", sb.summary());
+  $display("tb_top: %s ran %0d fabric cycles", test_name, fabric_cycle);
   if (sb.errors == 0 && test_errors == 0 && bfm_errors == 0) begin
     $display("PASS tb_top %s seed %0d", test_name, test_seed);
   end else begin
