@@ -272,8 +272,8 @@ package tb_sb_pkg;
 
     // An exclusive access of at most 64 bytes reaches the slave as an exclusive access
     function void check_lock(sb_entry e, const ref exec_t x);
-      bit small = ((e.t.len + 1) << e.t.size) <= PieceBytes;
-      if (e.t.lock && small && !x.lock) begin
+      bit fits_piece = ((e.t.len + 1) << e.t.size) <= PieceBytes;
+      if (e.t.lock && fits_piece && !x.lock) begin
         error($sformatf("%s reached target %0d without AxLOCK (%0d-byte %s at %h, size %0d)",
                         e.t.describe(), x.tile, (x.len + 1) << x.size, x.write ? "write" : "read",
                         x.addr, x.size));
