@@ -13,7 +13,7 @@ module tb_mesh;
 
   // CLOCK, RESET, DUT
   logic  clk = 1'b0;
-  logic  rst_n = 1'b0;
+  logic  rst_n = 1'b1;  // falls at time 0, so the asynchronous reset acts before the first edge
   int    cycle = 0;
   int    errors = 0;
   int    seed = 1;
@@ -295,7 +295,8 @@ module tb_mesh;
           int v = int'(local_out[t].ctrl.vc);
           sink_occ[t][v]++;
           if (sink_occ[t][v] > VcDepth) fail($sformatf("%s overran local VC %0d", tile_name(t), v));
-          sink_due[t][v].push_back(cycle + $urandom_range(sink_delay_max));
+          // The tile takes the flit at the end of this cycle and frees the slot from the next
+          sink_due[t][v].push_back(cycle + 1 + $urandom_range(sink_delay_max));
           receive(t, local_out[t]);
         end
         for (int v = 0; v < NumVcs; v++) if (local_in_credit[t][v]) send_credit[t][v]++;

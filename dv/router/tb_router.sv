@@ -24,7 +24,7 @@ module tb_router;
 
   // CLOCK, RESET, DUT
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;  // falls at time 0, so the asynchronous reset acts before the first edge
   int   cycle = 0;
   int   errors = 0;
   int   seed = 1;
