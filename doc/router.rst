@@ -140,6 +140,12 @@ out_port)}``. A head that arrives with the unreachable flag set leaves by the
 local port and keeps the flag, so the NI sees the verdict. A head whose own
 output port is local needs no lookahead.
 
+Each input unit holds one route unit per direction a head can leave by (not
+its own input port, not toward the mesh edge), each with that neighbour's
+coordinates as constants and its mirrored domain registers. The head's
+output port picks one result. The route function is the longest logic of
+stage 1, and this keeps the port selection off its inputs.
+
 Link words and liveness
 -----------------------
 
@@ -324,24 +330,30 @@ Timing
 ------
 
 ``make synth TOP=tmw_router`` (ASAP7 RVT, slow corner, 2604 ps clock, port
-delays of 40% of the period) reports a worst slack of +114.3 ps. The worst
-path starts at the fault manager's router-dead flag, runs through the switch
-and VC allocators to a grant, and ends in the front register of an input
-unit. The area is 14,900 square microns, half of it in flops.
+delays of 40% of the period) reports a worst slack of +155.9 ps. The worst
+path runs from ``mirror_i`` through the mirror decode to the ``corrected``
+event output. The area is 14,912 square microns, half of it in flops. These
+figures come from synthesis alone, before placement and routing.
 
-The same target run with a copy of the constraints whose port delays are
-zero (``SYNTH_SDC`` pointed at that copy, outside the repository) reports
-+56.5 ps, on the loop from a VC front register through both allocators back
-into a front register. Stage 2 is therefore the stage to watch after
-placement. Within it the input unit keeps its own part short:
+Stage 2 is the stage with the least margin. Its loop runs from the VC front
+registers (or the dead flags) through the switch and VC allocators to the
+grant, and from the grant into the input unit's front, count and owed-credit
+registers and the enables of the RAM read registers. The same target run with
+a copy of the constraints whose port delays are zero (``SYNTH_SDC`` pointed
+at that copy, outside the repository) puts more weight on internal paths and
+misses by 16.6 ps, from the fault manager's router-dead flag through both
+allocators to a flit RAM read register. The synthesis results move by up to
+about 100 ps between small RTL changes, so we treat stage 2 as having no
+margin for placement. Within it the input unit keeps its own part short:
 
 * the fronts the allocators read are registers, so the read-pointer mux is
-  off this loop (before this change the loop started at the read pointers
-  and was the worst path of the standard run, at +96.5 ps);
-* the next front, count and owed-credit values are prepared without the
-  grant, which only drives the last select.
-
-These figures come from synthesis alone, before placement and routing.
+  off the loop (before this change the loop started at the read pointers and
+  was the worst path of the standard run, at +96.5 ps);
+* the next front, count and owed-credit values are prepared for each grant
+  outcome, and the grant only picks one of them;
+* one route unit per direction takes the output-port mux off the front of
+  the lookahead route in stage 1 (before this change the local input path
+  through the route unit was the worst path, at +8.0 ps).
 
 Verification
 ------------
@@ -388,3 +400,7 @@ Known limits
   the owed credits are paid.
 * Corrections in several words of one port in the same cycle raise one
   ``corrected`` pulse, so the count is a lower bound of corrected words.
+* Stage 2 has no timing margin left for placement (see Timing). The grant
+  drives the enables of 179 read data flops per port. Reading into one
+  register per VC would take the grant off those enables at the cost of
+  about 540 flops per port, and a shorter allocator path would help as well.
