@@ -227,7 +227,7 @@ package tb_sb_pkg;
             addr_t piece_lo = e.span_lo & ~addr_t'(PieceBytes - 1);
             addr_t piece_hi = (e.span_hi + addr_t'(PieceBytes - 1)) & ~addr_t'(PieceBytes - 1);
             if (x.where.size() > 0 && (lo < piece_lo || hi > piece_hi)) continue;
-            if (e.t.done && !e.t.abandoned && x.exec_cycle > e.t.done_cycle) continue;
+            if (e.t.done && !e.t.abandoned && x.valid_cycle > e.t.done_cycle) continue;
             if (pass == 0 && !still_needed(e, x) || pass == 1 && !touches(e, x)) continue;
             hit = i;
             break;

@@ -57,10 +57,11 @@ task automatic test_crit_corrupt();
 endtask
 
 // ONE LOST RESPONSE, THEN MORE TRAFFIC TO THE SAME TARGET
-// Non-critical requests from tile 0 to tile 6 go on Extended-XY and their responses come back
-// on Extended-YX over (2,1)-(2,0). One write response and one read response are corrupted
-// there. The write is resent and answered from the response cache, the read is executed
-// again, and sixty more transactions to the same target keep flowing meanwhile.
+// Responses from tile 6 to tile 0 leave router (2,1) south on Extended-YX or west on
+// Extended-XY, depending on the algorithm of the request and on the health bits that an
+// earlier timeout set. One write response and one read response are corrupted on whichever
+// of the two they take. The write is resent and answered from the response cache, the read
+// is executed again, and sixty more transactions to the same target keep flowing meanwhile.
 task automatic lost_response_case(bit write);
   int src = 0;
   int dst = 6;
@@ -68,7 +69,7 @@ task automatic lost_response_case(bit write);
   axi_txn first;
   axi_txn more[$];
   corrupt_hits = 0;
-  corrupt_next(3, 0, 2, 1'b1, write ? 1'b0 : 1'b1);
+  corrupt_next_either(3, 0, 2, 1, 1, 1, 1'b1, write ? 1'b0 : 1'b1);
   first = make_txn(src, write, private_base(src, dst) + addr_t'('h400), PieceBytes / bus - 1,
                    log2_bytes(bus), BurstIncr, 1);
   issue(first);
@@ -81,7 +82,10 @@ task automatic lost_response_case(bit write);
   end
   wait_txn(first);
   foreach (more[i]) wait_txn(more[i]);
-  if (corrupt_hits != 1) test_error("DR-2: no response flit was corrupted on (2,1)-(2,0)");
+  if (corrupt_hits != 1) begin
+    test_error($sformatf("DR-2: no %s response flit was corrupted leaving (2,1)",
+                         write ? "write" : "read"));
+  end
   if (first.resp != RespOkay) test_error($sformatf("DR-2 %s ended %s", first.describe(),
                                                    resp_name(first.resp)));
 endtask
@@ -95,14 +99,14 @@ task automatic lost_response_non_idempotent();
   axi_txn read;
   sb_entry e;
   corrupt_hits = 0;
-  corrupt_next(3, 0, 1, 1'b1, 1'b1);
+  corrupt_next_either(3, 0, 1, 1, 1, 0, 1'b1, 1'b1);
   read = make_txn(src, 1'b0, private_base(src, dst) + addr_t'('h400), PieceBytes / bus - 1,
                   log2_bytes(bus), BurstIncr, 1);
   e = sb.start(read);
   e.allowed = AllowSlvErr;
   ini_queue[src].push_back(read);
   wait_txn(read);
-  if (corrupt_hits != 1) test_error("no response flit was corrupted on (1,1)-(1,0)");
+  if (corrupt_hits != 1) test_error("no response flit was corrupted leaving (1,1)");
 endtask
 
 task automatic test_lost_response();

@@ -51,6 +51,10 @@ typedef struct packed {
   logic [1:0] dir;
   logic [1:0] y;
   logic [1:0] x;
+  logic       other;      // a second bundle may take the hit instead
+  logic [1:0] other_dir;
+  logic [1:0] other_y;
+  logic [1:0] other_x;
   logic       response;
   logic       data_only;
 } corrupt_t;
@@ -68,8 +72,9 @@ endfunction
 `define TB_CORRUPT_LINK(net, d, yy, xx) \
   link_fwd_t word_``net; \
   always @(negedge clk) begin \
-    if (corrupt_request.armed && corrupt_request.dir == d && corrupt_request.y == yy \
-        && corrupt_request.x == xx \
+    if (corrupt_request.armed && (corrupt_request.dir == d && corrupt_request.y == yy \
+        && corrupt_request.x == xx || corrupt_request.other && corrupt_request.other_dir == d \
+        && corrupt_request.other_y == yy && corrupt_request.other_x == xx) \
         && flit_matches(u_dut.u_mesh.net[yy][xx], corrupt_request.response, \
                         corrupt_request.data_only)) begin \
       word_``net = u_dut.u_mesh.net[yy][xx]; \
@@ -80,6 +85,8 @@ endfunction
       #(FabricPeriod / 8); \
       release u_dut.u_mesh.net[yy][xx].flit; \
       corrupt_hits++; \
+      $display("tb_top: flit corrupted on %s[%0d][%0d] at cycle %0d", `"net`", yy, xx, \
+               fabric_cycle); \
     end \
   end
 
@@ -98,8 +105,17 @@ for (genvar y = 0; y < tmw_pkg::MeshY - 1; y++) begin : g_corrupt_col
 end
 
 task automatic corrupt_next(int dir, int y, int x, bit response, bit data_only);
-  corrupt_request = '{armed: 1'b1, dir: 2'(dir), y: 2'(y), x: 2'(x), response: response,
+  corrupt_request = '{armed: 1'b1, dir: 2'(dir), y: 2'(y), x: 2'(x), other: 1'b0,
+                      other_dir: 2'd0, other_y: 2'd0, other_x: 2'd0, response: response,
                       data_only: data_only};
+endtask
+
+// The same on whichever of two bundles carries a matching flit first
+task automatic corrupt_next_either(int dir, int y, int x, int dir2, int y2, int x2, bit response,
+                                   bit data_only);
+  corrupt_request = '{armed: 1'b1, dir: 2'(dir), y: 2'(y), x: 2'(x), other: 1'b1,
+                      other_dir: 2'(dir2), other_y: 2'(y2), other_x: 2'(x2),
+                      response: response, data_only: data_only};
 endtask
 
 task automatic force_fault_map(ref_fault_map_t map);

@@ -137,6 +137,7 @@ task automatic test_reset_slow_slave();
   wait_fabric(300);
   if (old_entry.first_exec_valid >= 0) test_error("the held slave executed the old read");
   fabric_reset_pulse(40);
+  $display("reset_slow_slave: fabric reset from cycle %0d to %0d", sb.fabric_cut, fabric_cycle);
   wait_txn(old_read);
   $display("reset_slow_slave: old read ended %s at cycle %0d", resp_name(old_read.resp),
            old_read.done_cycle);
@@ -148,6 +149,9 @@ task automatic test_reset_slow_slave();
   slave_hold[dst] = 1'b0;
   wait_txn(new_read);
   wait_fabric(10);
+  $display("reset_slow_slave: new read handed over at cycle %0d, taken at %0d, ended %s at %0d",
+           new_read.start_cycle, new_read.request_cycle, resp_name(new_read.resp),
+           new_read.done_cycle);
   if (new_read.resp != RespOkay) test_error($sformatf("new read ended %s", resp_name(new_read.resp)));
   if (old_entry.executions == 0) test_error("the old read never reached the slave");
   if (new_entry.first_exec_valid >= 0 && new_entry.first_exec_valid <= old_entry.last_exec_cycle)
