@@ -343,8 +343,8 @@ a copy of the constraints whose port delays are zero (``SYNTH_SDC`` pointed
 at that copy, outside the repository) puts more weight on internal paths and
 misses by 16.6 ps, from the fault manager's router-dead flag through both
 allocators to a flit RAM read register. The synthesis results move by up to
-about 100 ps between small RTL changes, so we treat stage 2 as having no
-margin for placement. Within it the input unit keeps its own part short:
+about 100 ps between small RTL changes, so we treat stage 2 as the stage to
+watch in layout. Within it the input unit keeps its own part short:
 
 * the fronts the allocators read are registers, so the read-pointer mux is
   off the loop (before this change the loop started at the read pointers and
@@ -400,7 +400,7 @@ Known limits
   the owed credits are paid.
 * Corrections in several words of one port in the same cycle raise one
   ``corrected`` pulse, so the count is a lower bound of corrected words.
-* Stage 2 has no timing margin left for placement (see Timing). The grant
+* Stage 2 has little timing margin (see Timing). The grant
   drives the enables of 179 read data flops per port. Reading into one
   register per VC would take the grant off those enables at the cost of
   about 540 flops per port, and a shorter allocator path would help as well.
