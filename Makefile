@@ -186,7 +186,8 @@ model:
 	$(MAKE) -C dv/model
 
 mutants:
-	$(PYTHON) scripts/mutants/run.py --jobs $(JOBS) --sim-build '$(TEST_BUILD_$(SIM))' --sim-run '$(TEST_RUN_$(SIM))'
+	$(PYTHON) scripts/mutants/run.py --jobs $(JOBS) $(if $(MUTANT_IDS),--ids "$(MUTANT_IDS)") \
+	  --sim-build '$(TEST_BUILD_$(SIM))' --sim-run '$(TEST_RUN_$(SIM))'
 
 check-tools:
 	@missing=0; \
