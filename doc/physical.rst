@@ -68,7 +68,7 @@ delays. There is no timing exception beyond the reset false paths.
 Results
 -------
 
-The figures below were measured on commit ``1214cf3`` of the repository.
+The figures below were measured on commit ``a44b53f`` of the repository.
 Times are in picoseconds and areas in square micrometres.
 
 Router synthesis
@@ -79,18 +79,17 @@ Measured by ``make synth TOP=tmw_router``.
 =====================================  =========================================
 Figure                                 Value
 =====================================  =========================================
-cells                                  100,728
-registers                              25,922
-cell area                              14,900.0
-worst slack, ``clk`` (SS)              114.3
-slack by the layout estimate           0
-run time                               11 s
+cells                                  101,010
+registers                              25,906
+cell area                              14,911.5
+worst slack, ``clk`` (SS)              155.9
+slack by the layout estimate           9
+run time                               18 s
 =====================================  =========================================
 
-The worst register path runs from the router dead flag of the fault manager
-(``u_fault_mgr.router_dead_q``) through the allocators into the VC front
-register of the local input unit (``g_input[4].u_input.front_q``), with
-2479 ps of logic. Registers take about half of the cell area, most of them
+The worst path is the combinational path from the mirror input
+(``mirror_i``) to the event outputs (``events_o``), with 365 ps of logic in
+the 20% of the period that its input and output delays leave. Registers take about half of the cell area, most of them
 in the input buffers, which are flops.
 
 4x4 mesh synthesis
@@ -102,49 +101,50 @@ full 4x4 fabric of sixteen routers and their links, without the tiles.
 =====================================  =========================================
 Figure                                 Value
 =====================================  =========================================
-cells                                  1,292,154
-registers                              332,287
-cell area                              191,021.2
-worst slack, ``clk`` (SS)              -294.0
-slack by the layout estimate           4
-run time                               4 min 28 s (4 threads, 4.0 GB)
+cells                                  1,311,522
+registers                              333,111
+cell area                              192,801.3
+worst slack, ``clk`` (SS)              -130.7
+slack by the layout estimate           14
+run time                               5 min 6 s (4 threads, 3.1 GB)
 =====================================  =========================================
 
-The report misses the clock by 294 ps, while synthesis met it by 4 ps
+The report misses the clock by 131 ps, while synthesis met it by 14 ps
 against its own estimate of the layout. The report times ideal clocks with
 wires estimated by fan-out, while the estimate models the wires, clock tree
-and port buffers of a layout. The worst
-path in the report runs in router (3,3) from the VC front register of the
-local input unit (``g_input[4].u_input.front_q``) through VC and switch
-allocation into the VC front register of the south input unit
-(``g_input[2].u_input.front_q``). It has 43 cells, and about 600 ps of it
-is one select that fans out to 44, 21 and then 165 loads. The worst path of
-the router alone is of the same class and meets the clock at synthesis and
-after layout (below). The mesh has not been laid out, so we count its
-report figure as a miss until a layout or a pipelined path shows otherwise.
+and port buffers of a layout. The worst path in the report runs in router
+(1,2) from the received control code of the south input unit
+(``g_input[2].u_input.g_link_rx.ctrl_code_q``) through its SECDED decode,
+the VC index and the sum that forms the write address (``write_addr``) into
+the flit buffer (``g_input[2].u_input.u_flit_ram.mem``). It has 37 cells,
+and about 530 ps of it is the write select, which fans out to 305, 161, 133
+and 29 loads.
+The router alone meets the clock at synthesis and after layout (below), but
+the mesh has not been laid out, so we count its report figure as a miss
+until a layout or a pipelined path shows otherwise.
 
 Router layout
 ~~~~~~~~~~~~~
 
 Measured by ``make pnr`` (``PNR_TOPS=tmw_router``, the default). The router
-was laid out whole at 100,728 cells. The die is 186 um by 186 um.
+was laid out whole at 101,010 cells. The die is 186 um by 186 um.
 
 =====================================  =========================================
 Figure                                 Value
 =====================================  =========================================
-cells after layout (no fill or taps)   117,700
-cell area after layout                 16,359.3
+cells after layout (no fill or taps)   117,997
+cell area after layout                 16,378.8
 unrouted nets                          0
 detailed router DRC violations         0
 final layout DRC violations            0
-setup slack, WC                        128.3
-hold slack, WC                         51.1
-setup slack, BC                        332.6
-hold slack, BC                         31.0
+setup slack, WC                        125.3
+hold slack, WC                         45.5
+setup slack, BC                        329.9
+hold slack, BC                         32.6
 equivalence with the RTL               equal (exit 0)
-run time, synthesis                    18 s
-run time, layout                       297 s
-run time, equivalence                  191 s
+run time, synthesis                    31 s
+run time, layout                       471 s
+run time, equivalence                  1,883 s
 =====================================  =========================================
 
 The worst setup path at both corners is the combinational path from the
@@ -155,21 +155,22 @@ are a local input into the flit buffer at WC and a buffer read at BC.
 The equivalence check compares the routed netlist with the RTL with free
 registers. The flit and control RAMs of the input unit are 24 entries deep,
 and a read past the end gives x in the RTL, so the check takes such an x as
-any value.
+any value. An earlier run of the check on the router of commit ``1214cf3``
+took 191 s, so its run time depends on the load of the machine.
 
 Not run
 -------
 
-* Tile and full top. The file lists ``rtl/tmw_tile.f`` and ``rtl/tmw_noc.f``
-  are not in the repository at this commit, so neither ``make synth`` nor
-  ``make pnr`` has run on them. They will also need the RAM wrapper to map
-  its large arrays to the platform's register-file macros. The wrapper
-  builds every array from flops, and synthesis refuses an array past 4,096
-  bits. ``make synth TOP=tmw_ini_ni`` stops there on the retention RAM of
-  18,432 bits (128 x 144).
-* The full 4x4 top with its tiles at synthesis (``make synth`` with
-  ``TOP=tmw_noc``), for the same reasons. The 4x4 mesh of routers was
-  synthesized (above).
+* Tile and full top. ``make synth TOP=tmw_tile`` and ``make synth
+  TOP=tmw_noc`` (the full 4x4 with its tiles) stop before building, on
+  commit ``9cc4ba1``, so neither has timing figures and neither has been laid
+  out. The RAM wrapper builds every array from flops, and synthesis refuses
+  an array past 4,096 bits. The tiles hold arrays of 18,432 bits (the
+  retention RAM of the initiator interface), 16,384 bits and 10,240 bits.
+  The wrapper must map these to the platform's register-file macros, which
+  the layout settings then list in ``ADDITIONAL_LEFS`` and
+  ``ADDITIONAL_LIBS``. The top took 21 minutes to reach that stop. The 4x4
+  mesh of routers was synthesized (above).
 * 2x2 mesh layout. ``tmw_mesh`` supports only the 4x4 mesh of the package,
   so a 2x2 layout would need a second mesh, and we lay out the router alone.
 * Gate-level simulation of the synthesized netlist and its start from
