@@ -349,6 +349,16 @@ module tmw_input_unit
   flit_t          write_flit;
   buf_addr_t      write_addr;
 
+  // Buffer addresses per VC come straight from the pointers, so a late VC index only
+  // steers a mux and never an adder
+  buf_addr_t [NumVcs-1:0] vc_write_addr;
+  buf_addr_t [NumVcs-1:0] vc_read_addr;
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_vc_addr
+    assign vc_write_addr[v] = buf_addr_t'(v * VcDepth) + buf_addr_t'(write_ptr_q[v]);
+    assign vc_read_addr[v]  = buf_addr_t'(v * VcDepth) + buf_addr_t'(read_ptr_q[v]);
+  end
+
   always_comb begin
     write_valid = in_accept || synth_valid;
     write_vc = in_accept ? in_vc : synth_vc;
@@ -377,7 +387,7 @@ module tmw_input_unit
       write_qos = packet_qos_q[write_vc];
     end
     write_ctrl.vc = write_out_vc;
-    write_addr = buf_addr_t'(int'(write_vc) * VcDepth) + buf_addr_t'(write_ptr_q[write_vc]);
+    write_addr = vc_write_addr[write_vc];
   end
 
   // BUFFER READ
@@ -387,7 +397,7 @@ module tmw_input_unit
   ctrl_t     read_ctrl;
   logic      pop_q;
 
-  assign read_addr = buf_addr_t'(int'(grant_vc_i) * VcDepth) + buf_addr_t'(read_ptr_q[grant_vc_i]);
+  assign read_addr = vc_read_addr[grant_vc_i];
 
   tmw_ram_1r1w #(
     .Depth(BufDepth),
