@@ -116,6 +116,7 @@ module tmw_ini_slots
     logic [1:0]       resp;
     logic [TickW-1:0] tick;       // latest send
     logic [TickW-1:0] floor;      // oldest send whose response is accepted
+    logic [1:0]       sent;       // paths used since the floor, index alg_e
     logic [SeqW-1:0]  seq;
   } slot_t;
 
@@ -158,14 +159,19 @@ module tmw_ini_slots
     n.state = SlotWait;
     n.tick = e.tick;
     n.attempt = e.attempt;
+    n.sent = s.sent | e.plan;
     if (e.fresh) begin
       n.seq = e.seq;
       n.has_seq = 1'b1;
       n.failed = 1'b0;
       n.data = 1'b0;
       n.floor = e.tick;
+      n.sent = e.plan;
     end
-    if (e.floor) n.floor = e.tick;
+    if (e.floor) begin
+      n.floor = e.tick;
+      n.sent = e.plan;
+    end
     for (int a = 0; a < 2; a++) begin
       if (e.plan[a]) n.copy[a] = CopyOut;
       else if (!e.early) n.copy[a] = CopyIdle;
@@ -179,12 +185,18 @@ module tmw_ini_slots
     return n;
   endfunction
 
+  // A copy still out keeps its state: the repeat waits until it is answered,
+  // refused or timed out, so that the repeat never finds it pending at the
+  // target and gets its old data back
   function automatic slot_t mark_repeat(slot_t s, logic [TickW-1:0] now);
     slot_t n = s;
     n.state = SlotWait;
     n.repeat_rd = 1'b1;
-    n.copy = {CopyIdle, CopyIdle};
+    for (int a = 0; a < 2; a++) begin
+      if (s.copy[a] != CopyOut) n.copy[a] = CopyIdle;
+    end
     n.floor = now;
+    n.sent = '0;
     n.data = 1'b0;
     return n;
   endfunction
@@ -250,19 +262,36 @@ module tmw_ini_slots
       && rsp_slot.copy[rsp_i.copy_alg] == CopyOut && rsp_i.head.send_tick == rsp_slot.tick;
   assign rsp_first_row_o = rsp_piece.first_row;
 
-  // A re-executed read sends every younger read of its ID to its target round again
+  // An answer to a copy that a repeat has overtaken frees the repeat to go
+  logic answered;
+
+  assign answered = rsp_valid_i && !rsp_is_nack && rsp_kind_ok && rsp_match && rsp_slot.repeat_rd
+      && rsp_i.head.send_tick == rsp_slot.tick && rsp_slot.copy[rsp_i.copy_alg] == CopyOut;
+
+  // A re-executed read sends every younger read of its ID to its target round
+  // again, waiting ones included, because an outstanding copy of them may
+  // have run before the re-execution too. A younger read is left alone when
+  // its repeat is still to be sent, or when every copy it may still accept
+  // left after the re-executed copy on that copy's own path, so it ran after
+  // it. Without that exception every re-executed repeat would repeat all
+  // younger reads once more.
   logic                reexec;
   logic [NumSlots-1:0] repeat_mark;
+  logic [NumSlots-1:0] ran_after;
   logic [NearW-1:0]    near_diff[NumSlots];
+  logic [TickW-1:0]    send_diff[NumSlots];
 
   assign reexec = rsp_accept_o && !rsp_piece.write && rsp_i.head.attempt;
 
   always_comb begin
     for (int t = 0; t < NumSlots; t++) begin
       near_diff[t] = NearW'(rsp_slot.seq) - NearW'(slot_q[t].seq);
+      send_diff[t] = slot_q[t].floor - rsp_i.head.send_tick;
+      ran_after[t] = slot_q[t].repeat_rd || (!send_diff[t][TickW-1] && send_diff[t] != '0
+          && slot_q[t].sent == ((rsp_i.copy_alg == AlgXy) ? 2'b01 : 2'b10));
       repeat_mark[t] = reexec && SlotW'(t) != rsp_tag && !piece_q[t].write && slot_q[t].has_seq
           && piece_q[t].axi_id == rsp_piece.axi_id && piece_q[t].dst == rsp_piece.dst
-          && near_diff[t][NearW-1]
+          && near_diff[t][NearW-1] && !ran_after[t]
           && (slot_q[t].state == SlotWait || (slot_q[t].state == SlotDone && slot_q[t].data));
     end
   end
@@ -304,6 +333,7 @@ module tmw_ini_slots
       logic e_noroute;
       logic e_accept;
       logic e_nack;
+      logic e_answered;
       logic e_timeout;
       logic e_release;
       slot_t n;
@@ -317,6 +347,7 @@ module tmw_ini_slots
       e_noroute = noroute_valid_i && noroute_slot_i == SlotW'(s);
       e_accept = rsp_accept_o && rsp_tag == SlotW'(s);
       e_nack = nack_take && rsp_tag == SlotW'(s);
+      e_answered = answered && rsp_tag == SlotW'(s);
       e_timeout = timeout_fire && sweep_q == SlotW'(s);
       e_release = (rd_release_i && rd_release_slot_i == SlotW'(s))
           || (wr_release_i && wr_release_slot_i == SlotW'(s));
@@ -392,9 +423,13 @@ module tmw_ini_slots
               n = apply_send(n, send_i);
             end else if (e_nack) begin
               n.copy[rsp_i.copy_alg] = (rsp_i.head.status == NackEarly) ? CopyEarly : CopyIdle;
-              if (rsp_i.head.status != NackEarly && !copies_live(n.copy)) n = fail(n);
+              if (rsp_i.head.status != NackEarly && !copies_live(n.copy) && !n.repeat_rd) n = fail(n);
+            end else if (e_answered) begin
+              n.copy[rsp_i.copy_alg] = CopyIdle;
             end else if (e_timeout) begin
-              n = fail(n);
+              // With a repeat due, the lost copy is no failure: the repeat replaces it
+              if (n.repeat_rd) n.copy = {CopyIdle, CopyIdle};
+              else n = fail(n);
             end else if (e_noroute) begin
               for (int a = 0; a < 2; a++) begin
                 if (noroute_plan_i[a]) n.copy[a] = CopyIdle;
@@ -542,7 +577,8 @@ module tmw_ini_slots
       kind_now[s].repeat_rd = slot_q[s].repeat_rd;
       kind_now[s].early[0] = slot_q[s].copy[0] == CopyEarly;
       kind_now[s].early[1] = slot_q[s].copy[1] == CopyEarly;
-      need[s] = slot_q[s].state == SlotWait && kind_now[s] != '0;
+      need[s] = slot_q[s].state == SlotWait && kind_now[s] != '0
+          && !(slot_q[s].repeat_rd && copies_out(slot_q[s].copy));
       if (need[s]) need_dst[piece_q[s].dst] = 1'b1;
     end
   end
@@ -612,7 +648,7 @@ module tmw_ini_slots
       dst_last_q <= '0;
       rs_cand_q <= 1'b0;
       rs_cand_o <= '0;
-    end else if (flush_i || local_dead_i) begin
+    end else if (local_dead_i) begin
       dst_sel_valid_q <= 1'b0;
       rs_cand_q <= 1'b0;
     end else begin

@@ -140,7 +140,18 @@ module tmw_reorder_release
     logic [1:0]     resp;
     logic           last;
     logic           zero;
+    logic           drop;   // released while the endpoint was in reset
   } beat_meta_t;
+
+  typedef struct packed {
+    tmw_axi_pkg::ini128_r_t beat;
+    logic                   drop;
+  } r_entry_t;
+
+  typedef struct packed {
+    tmw_axi_pkg::ini128_b_t rsp;
+    logic                   drop;
+  } b_entry_t;
 
   rd_state_e          rd_state_q;
   logic [IdW-1:0]     rd_id_q;
@@ -247,14 +258,15 @@ module tmw_reorder_release
 
   // R PIPELINE
   // The RAM read takes one cycle, the beat enters the output queue in the next.
-  tmw_axi_pkg::ini128_r_t [RFifoDepth-1:0] r_fifo_q;
+  r_entry_t [RFifoDepth-1:0] r_fifo_q;
+  r_entry_t          r_front;
   logic [RPtrW-1:0]  r_head_q;
   logic [RPtrW-1:0]  r_tail_q;
   logic [RPtrW:0]    r_count_q;
   logic              meta_valid_q;
   beat_meta_t        meta_q;
   logic              r_pop;
-  tmw_axi_pkg::ini128_r_t r_push_beat;
+  r_entry_t          r_push;
 
   function automatic logic [RPtrW-1:0] r_advance(logic [RPtrW-1:0] ptr);
     return (ptr == RPtrW'(RFifoDepth - 1)) ? '0 : ptr + 1'b1;
@@ -264,20 +276,23 @@ module tmw_reorder_release
   assign ram_read_o = rd_emit && rd_data_q;
   assign ram_addr_o = ram_row(rd_slot_q, rd_row);
 
-  assign r_push_beat.id = meta_q.id;
-  assign r_push_beat.data = meta_q.zero ? '0 : ram_data_i;
-  assign r_push_beat.resp = meta_q.resp;
-  assign r_push_beat.last = meta_q.last;
+  assign r_push.beat.id = meta_q.id;
+  assign r_push.beat.data = meta_q.zero ? '0 : ram_data_i;
+  assign r_push.beat.resp = meta_q.resp;
+  assign r_push.beat.last = meta_q.last;
+  assign r_push.drop = meta_q.drop;
 
-  // Results of an endpoint in reset are taken and dropped
-  assign r_valid_o = r_count_q != '0 && !flush_i;
+  // Results of an endpoint in reset are taken and dropped, also when they
+  // reach the head of the queue after the reset
   always_comb begin
-    r_o = '0;
+    r_front = '0;
     for (int i = 0; i < RFifoDepth; i++) begin
-      if (r_head_q == RPtrW'(i)) r_o = r_fifo_q[i];
+      if (r_head_q == RPtrW'(i)) r_front = r_fifo_q[i];
     end
   end
-  assign r_pop = r_count_q != '0 && (r_ready_i || flush_i);
+  assign r_o = r_front.beat;
+  assign r_valid_o = r_count_q != '0 && !flush_i && !r_front.drop;
+  assign r_pop = r_count_q != '0 && (r_ready_i || flush_i || r_front.drop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -293,6 +308,7 @@ module tmw_reorder_release
         meta_q.resp <= rd_resp_q;
         meta_q.last <= rd_info_q.last && rd_beat_q == rd_info_q.beats_m1;
         meta_q.zero <= !rd_data_q;
+        meta_q.drop <= flush_i;
       end
       if (meta_valid_q) r_tail_q <= r_advance(r_tail_q);
       if (r_pop) r_head_q <= r_advance(r_head_q);
@@ -301,7 +317,7 @@ module tmw_reorder_release
   end
 
   always_ff @(posedge clk_i) begin
-    if (meta_valid_q) r_fifo_q[r_tail_q] <= r_push_beat;
+    if (meta_valid_q) r_fifo_q[r_tail_q] <= r_push;
   end
 
   // WRITE RELEASE
@@ -318,7 +334,8 @@ module tmw_reorder_release
   logic                   wr_space;
   logic                   b_push;
 
-  tmw_axi_pkg::ini128_b_t [BFifoDepth-1:0] b_fifo_q;
+  b_entry_t [BFifoDepth-1:0] b_fifo_q;
+  b_entry_t               b_front;
   logic [BPtrW-1:0]       b_head_q;
   logic [BPtrW-1:0]       b_tail_q;
   logic [BPtrW:0]         b_count_q;
@@ -357,9 +374,15 @@ module tmw_reorder_release
   assign wr_release_o = wr_pop;
   assign wr_release_slot_o = wr_slot;
 
-  assign b_valid_o = b_count_q != '0 && !flush_i;
-  assign b_o = b_fifo_q[b_head_q];
-  assign b_pop = b_count_q != '0 && (b_ready_i || flush_i);
+  always_comb begin
+    b_front = '0;
+    for (int i = 0; i < BFifoDepth; i++) begin
+      if (b_head_q == BPtrW'(i)) b_front = b_fifo_q[i];
+    end
+  end
+  assign b_o = b_front.rsp;
+  assign b_valid_o = b_count_q != '0 && !flush_i && !b_front.drop;
+  assign b_pop = b_count_q != '0 && (b_ready_i || flush_i || b_front.drop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -385,8 +408,9 @@ module tmw_reorder_release
 
   always_ff @(posedge clk_i) begin
     if (b_push) begin
-      b_fifo_q[b_tail_q].id <= wr_pick;
-      b_fifo_q[b_tail_q].resp <= wr_worst;
+      b_fifo_q[b_tail_q].rsp.id <= wr_pick;
+      b_fifo_q[b_tail_q].rsp.resp <= wr_worst;
+      b_fifo_q[b_tail_q].drop <= flush_i;
     end
   end
 

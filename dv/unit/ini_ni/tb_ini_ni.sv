@@ -75,7 +75,11 @@ module tb_ini_ni;
   int     hold_rsp_dst = -1;    // responses from this tile wait hold_rsp_cycles
   int     hold_rsp_cycles = 0;
   int     hold_rsp_count = 0;
-  bit     force_reexec = 1'b0;  // targets treat the first resent read as executed before
+  int     p_late_req = 0;       // a copy held in the fabric past the lifetime
+  int     p_late_rsp = 0;
+  int     p_slow_svc = 0;       // the slave answers after the timeout
+  int     versioned_dst = -1;   // reads there return the version of the data at execution
+  int     drop_rsp_dst = -1;    // the next response from this tile is lost
   bit     exec_trace = 1'b0;
 
   // MODEL STATE
@@ -100,7 +104,12 @@ module tb_ini_ni;
   int     nacks_sent[3];
   int     resends_seen, copies_seen, executions, reexecutions, parked, cache_answers, drops_done;
   int     requests_taken;
+  int     late_done;
+  int     version_checks;
   longint first_head_cycle;
+  txn_c   abandoned[$];
+  int     last_version[NumIds];
+  bit     version_seen[NumIds];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) tick <= '0;
@@ -268,6 +277,13 @@ module tb_ini_ni;
   always @(posedge clk) begin
     if (!rst_n) begin
       axi_req <= '0;
+    end else if (ep_reset) begin
+      // The clock crossing holds every VALID low while the endpoint is in reset
+      axi_req.ar_valid <= 1'b0;
+      axi_req.aw_valid <= 1'b0;
+      axi_req.w_valid <= 1'b0;
+      axi_req.r_ready <= 1'b0;
+      axi_req.b_ready <= 1'b0;
     end else begin
       bit ar_taken;
       bit aw_taken;
@@ -342,6 +358,10 @@ module tb_ini_ni;
 
   // RESPONSE CHECKS
   always @(posedge clk) begin
+    if (rst_n && ep_reset && (axi_rsp.r_valid || axi_rsp.b_valid)) fail("response while the endpoint is in reset");
+    if (rst_n && ep_reset && (axi_rsp.ar_ready || axi_rsp.aw_ready || axi_rsp.w_ready)) begin
+      fail("request channel ready while the endpoint is in reset");
+    end
     if (rst_n && !ep_reset) begin
       if (axi_rsp.r_valid && axi_req.r_ready) check_r(axi_rsp.r);
       if (axi_rsp.b_valid && axi_req.b_ready) check_b(axi_rsp.b);
@@ -378,7 +398,17 @@ module tb_ini_ni;
                                           r.resp, t.exp_resp));
     if (t.beats_seen == 0) t.got_resp = r.resp;
     else if (r.resp == RespSlvErr) t.got_resp = RespSlvErr;
-    if (r.resp == RespOkay || r.resp == RespExOkay) begin
+    if (t.dst == versioned_dst && (r.resp == RespOkay || r.resp == RespExOkay)) begin
+      logic [15:0] diff;
+      diff = r.data[15:0] - 16'(last_version[r.id]);
+      if (version_seen[r.id] && diff[15]) begin
+        fail($sformatf("%s beat %0d: data version %0d after version %0d on the same ID", t.text(), t.beats_seen,
+                       r.data[15:0], last_version[r.id]));
+      end
+      last_version[r.id] = int'(r.data[15:0]);
+      version_seen[r.id] = 1'b1;
+      version_checks++;
+    end else if (r.resp == RespOkay || r.resp == RespExOkay) begin
       t.lanes(t.beats_seen, lo, hi);
       a = t.beat_addr(t.beats_seen) & ~40'hF;
       for (int b = lo; b <= hi; b++) begin
@@ -413,11 +443,12 @@ module tb_ini_ni;
 
   // FABRIC: REQUEST SIDE
   packet_c req_pkt;
+  packet_c late_requests[$];
   packet_c req_path[NumTiles][2][$];
   longint  req_last_due[NumTiles][2];
   longint  credit_due[$];
   int      req_vc_used = 0;
-  bit      req_dropped[logic [SeqW+TileW-1:0]];
+  bit      faulted[logic [SeqW+TileW-1:0]];  // pieces that met their one fault already
 
   function automatic int latency();
     return $urandom_range(lat_max, lat_min);
@@ -441,6 +472,7 @@ module tb_ini_ni;
       if (local_dead) begin
         credit_due.delete();
         req_vc_used = 0;
+        req_pkt = null;
       end
       inj_credit <= credit;
       inj_ready <= !local_dead && $urandom_range(99) < p_ready;
@@ -533,19 +565,14 @@ module tb_ini_ni;
     if (h.opcode == OpRead && p.data.size() != 0) fail("read request with data flits");
 
     // The piece belongs to one outstanding transaction of its ID
-    found = 1'b0;
-    foreach (active[i]) begin
-      t = active[i];
-      if (t.write == (h.opcode == OpWrite) && t.id == h.axi_id && t.mapped && first >= t.low_addr()
-          && last <= t.high_addr()) begin
-        found = 1'b1;
-        if (h.critical != (t.user || ctrl.force_critical)) fail("critical bit wrong");
-        if (h.qos != ctrl.qos_map[t.qos]) fail("QoS level wrong");
-        if (h.lock && !t.lock) fail("lock set on a normal access");
-        if (h.cache != t.cache || h.prot != t.prot) fail("cache or prot wrong");
-        if (h.dst != t.dst) fail("destination wrong");
-        break;
-      end
+    t = find_txn(h.opcode == OpWrite, h.axi_id, first, last);
+    found = t != null;
+    if (found) begin
+      if (h.critical != (t.user || ctrl.force_critical)) fail("critical bit wrong");
+      if (h.qos != ctrl.qos_map[t.qos]) fail("QoS level wrong");
+      if (h.lock && !t.lock) fail("lock set on a normal access");
+      if (h.cache != t.cache || h.prot != t.prot) fail("cache or prot wrong");
+      if (h.dst != t.dst) fail("destination wrong");
     end
     if (!found) begin
       foreach (active[i]) $display("  active: %s low %h high %h", active[i].text(), active[i].low_addr(),
@@ -558,6 +585,23 @@ module tb_ini_ni;
     route_request(p);
   endfunction
 
+  function automatic txn_c find_txn(bit write, logic [IdW-1:0] id, logic [AddrW-1:0] first,
+                                    logic [AddrW-1:0] last);
+    foreach (active[i]) begin
+      if (active[i].write == write && active[i].id == id && active[i].mapped && first >= active[i].low_addr()
+          && last <= active[i].high_addr()) begin
+        return active[i];
+      end
+    end
+    foreach (abandoned[i]) begin
+      if (abandoned[i].write == write && abandoned[i].id == id && abandoned[i].mapped
+          && first >= abandoned[i].low_addr() && last <= abandoned[i].high_addr()) begin
+        return abandoned[i];
+      end
+    end
+    return null;
+  endfunction
+
   // Fate of a request copy in the fabric
   function automatic void route_request(packet_c p);
     head_t h;
@@ -565,24 +609,32 @@ module tb_ini_ni;
     h = p.head;
     key = {h.dst, h.seq};
     if (int'(h.dst) == blackhole_dst) return;
-    if (!h.attempt && !req_dropped.exists(key) && $urandom_range(999) < p_drop_req) begin
-      req_dropped[key] = 1'b1;
+    if (!h.attempt && !faulted.exists(key) && $urandom_range(999) < p_drop_req) begin
+      faulted[key] = 1'b1;
       drops_done++;
       return;
     end
-    if (!h.attempt && !req_dropped.exists(key) && $urandom_range(999) < p_unreach) begin
+    if (!h.attempt && !faulted.exists(key) && $urandom_range(999) < p_unreach) begin
       packet_c n;
-      req_dropped[key] = 1'b1;
+      faulted[key] = 1'b1;
       n = nack_for(p, NackUnreachable);
       send_response(n, p.alg, h.dst, cycle + latency());
       return;
     end
-    if (p.data.size() != 0 && !h.attempt && !req_dropped.exists(key) && $urandom_range(999) < p_poison_req) begin
-      req_dropped[key] = 1'b1;
+    if (p.data.size() != 0 && !h.attempt && !faulted.exists(key) && $urandom_range(999) < p_poison_req) begin
+      faulted[key] = 1'b1;
       p.poison[$urandom_range(p.data.size() - 1)] = 1'b1;
     end
     p.due = cycle + latency();
     if (p.due < req_last_due[h.dst][p.alg]) p.due = req_last_due[h.dst][p.alg];
+    // A late copy leaves its path, so it does not hold up the ones behind it
+    if (!faulted.exists(key) && $urandom_range(999) < p_late_req) begin
+      faulted[key] = 1'b1;
+      late_done++;
+      p.due = cycle + longint'(ctrl.timeout) + 100;
+      late_requests.push_back(p);
+      return;
+    end
     req_last_due[h.dst][p.alg] = p.due;
     req_path[h.dst][p.alg].push_back(p);
   endfunction
@@ -609,7 +661,8 @@ module tb_ini_ni;
   entry_c          window[NumTiles][WindowDepth];
   exec_c           execs[$];
   int              exec_count[logic [SeqW+TileW-1:0]];
-  bit              reexec_forced;
+  int              expired_at_target;
+  int              refusals;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -623,6 +676,20 @@ module tb_ini_ni;
           while (req_path[d][a].size() != 0 && req_path[d][a][0].due <= cycle) begin
             target_receive(d, req_path[d][a].pop_front());
           end
+        end
+      end
+      for (int i = 0; i < late_requests.size(); i++) begin
+        if (late_requests[i].due <= cycle) begin
+          target_receive(int'(late_requests[i].head.dst), late_requests[i]);
+          late_requests.delete(i);
+          i--;
+        end
+      end
+      for (int i = 0; i < late_responses.size(); i++) begin
+        if (late_responses[i].due <= cycle) begin
+          rsp_path[late_responses[i].head.src][late_responses[i].alg].push_back(late_responses[i]);
+          late_responses.delete(i);
+          i--;
         end
       end
       for (int i = 0; i < execs.size(); i++) begin
@@ -653,10 +720,14 @@ module tb_ini_ni;
     head_t h;
     logic [SeqW-1:0] diff;
     logic [SeqW-1:0] base;
+    logic [SeqW-1:0] back;
     int idx;
     h = p.head;
     if (p.crc_value() != p.check) return;
-    if (tick - h.send_tick >= TickW'(ctrl.timeout)) return;
+    if (tick - h.send_tick >= TickW'(ctrl.timeout)) begin
+      expired_at_target++;
+      return;
+    end
 
     // Apply the base, then classify
     base = h.seq - SeqW'(h.base_offset);
@@ -664,7 +735,7 @@ module tb_ini_ni;
     if (!diff[SeqW-1] && diff != 0) expected[d] = base;
     diff = h.seq - expected[d];
     idx = int'(h.seq[BaseW-1:0]);
-    if (exec_trace) $display("%0d: target %0d seq %0d alg %0d att %0d expected %0d", cycle, d, h.seq, p.alg,
+    if (exec_trace || $test$plusargs("trace_target")) $display("%0d: target %0d seq %0d alg %0d att %0d expected %0d", cycle, d, h.seq, p.alg,
                              h.attempt, expected[d]);
 
     if (diff == 0) begin
@@ -680,7 +751,8 @@ module tb_ini_ni;
       send_response(nack_for(p, NackEarly), p.alg, d, cycle + latency());
       return;
     end
-    if (int'(-diff) > WindowDepth) return;
+    back = expected[d] - h.seq;
+    if (back > SeqW'(WindowDepth)) return;
     if (window[d][idx] == null || window[d][idx].seq != h.seq) begin
       fail($sformatf("copy of seq %0d to %0d hits a window entry that never ran", h.seq, d));
       return;
@@ -690,15 +762,21 @@ module tb_ini_ni;
       window[d][idx].pending.parked = 1'b1;
       window[d][idx].pending.parked_tick = h.send_tick;
       parked++;
+      if ($test$plusargs("trace_target")) $display("%0d: parked seq %0d at %0d", cycle, h.seq, d);
       return;
     end
     if (window[d][idx].write) begin
       packet_c r = response_for(p, window[d][idx].cached, 1'b0);
       cache_answers++;
+      if ($test$plusargs("trace_target")) $display("%0d: cache answer seq %0d to %0d", cycle, h.seq, d);
       send_both(r, d, cycle + latency());
       return;
     end
     if (Cfg.tgt_non_idempotent[d]) begin
+      txn_c owner;
+      owner = find_txn(1'b0, h.axi_id, h.addr, h.addr);
+      if (owner != null) owner.slverr_ok = 1'b1;
+      refusals++;
       send_response(response_for(p, RespSlvErr, 1'b0), p.alg, d, cycle + latency());
       return;
     end
@@ -722,25 +800,18 @@ module tb_ini_ni;
 
     // Account the beats to the transaction once per sequence number
     if (exec_count[key] == 1) begin
-      foreach (active[i]) begin
-        if (active[i].write == (h.opcode == OpWrite) && active[i].id == h.axi_id
-            && h.addr >= active[i].low_addr() && h.addr <= active[i].high_addr()) begin
-          owner = active[i];
-          break;
-        end
-      end
+      owner = find_txn(h.opcode == OpWrite, h.axi_id, h.addr, h.addr);
       if (owner != null) owner.exec_beats += int'(h.len) + 1;
     end
 
     e = new();
     e.request = p;
     e.finish = cycle + longint'($urandom_range(svc_max));
+    if (!exec_count.exists(key) || exec_count[key] == 1) begin
+      if ($urandom_range(999) < p_slow_svc) e.finish = cycle + longint'(ctrl.timeout) + 50;
+    end
     e.status = h.lock ? RespExOkay : RespOkay;
     e.reexec = reexec;
-    if (force_reexec && !reexec_forced && h.opcode == OpRead && h.attempt) begin
-      reexec_forced = 1'b1;
-      e.reexec = 1'b1;
-    end
     if (h.opcode == OpWrite) begin
       foreach (p.data[j]) begin
         logic [AddrW-1:0] a;
@@ -771,6 +842,7 @@ module tb_ini_ni;
         logic [AddrW-1:0] a;
         a = (h.burst == 2'b00) ? (h.addr & ~40'hF) : ((h.addr & ~40'h3F) + AddrW'(16 * (first_row + j)));
         for (int b = 0; b < 16; b++) row_data[8*b+:8] = tgt_byte(a + AddrW'(b));
+        if (d == versioned_dst) row_data = {112'h0, 16'(cycle >> 3)};
         e.rows.push_back(row_data);
       end
     end
@@ -804,6 +876,8 @@ module tb_ini_ni;
     d = int'(h.dst);
     idx = int'(h.seq[BaseW-1:0]);
     r = response_for(e.request, e.status, e.reexec);
+    if ($test$plusargs("trace_target")) $display("%0d: response seq %0d from %0d tick %0d reexec %0d", cycle, h.seq, d,
+                                                 h.send_tick, e.reexec);
     if (h.opcode == OpRead) r.data = e.rows;
     if (h.critical) send_both(r, d, cycle + latency());
     else send_response(r, e.request.alg, d, cycle + latency());
@@ -820,8 +894,8 @@ module tb_ini_ni;
 
   // FABRIC: RESPONSE SIDE
   packet_c rsp_path[NumTiles][2][$];
+  packet_c late_responses[$];
   longint  rsp_last_due[NumTiles][2];
-  bit      rsp_dropped[logic [SeqW+TileW-1:0]];
   int      rsp_held = 0;
 
   // Non-critical answers go back on the other algorithm, through the request's corner
@@ -841,25 +915,40 @@ module tb_ini_ni;
     r.alg = alg;
     key = {tile_t'(d), r.head.seq};
     if (d == blackhole_dst) return;
+    if (d == drop_rsp_dst && r.head.opcode != OpNack) begin
+      drop_rsp_dst = -1;
+      faulted[key] = 1'b1;
+      drops_done++;
+      return;
+    end
     if (d == hold_rsp_dst && rsp_held < hold_rsp_count && r.head.opcode != OpNack) begin
       rsp_held++;
       due += hold_rsp_cycles;
     end
-    if (r.head.opcode != OpNack && !rsp_dropped.exists(key) && $urandom_range(999) < p_drop_rsp) begin
-      rsp_dropped[key] = 1'b1;
+    if (r.head.opcode != OpNack && !faulted.exists(key) && $urandom_range(999) < p_drop_rsp) begin
+      faulted[key] = 1'b1;
       drops_done++;
       return;
     end
     r.seal();
-    if (r.head.opcode != OpNack && !rsp_dropped.exists(key) && $urandom_range(999) < p_corrupt_rsp) begin
-      rsp_dropped[key] = 1'b1;
+    if (r.head.opcode != OpNack && !faulted.exists(key) && $urandom_range(999) < p_corrupt_rsp) begin
+      faulted[key] = 1'b1;
       if (r.data.size() != 0) r.data[$urandom_range(r.data.size() - 1)][$urandom_range(127)] ^= 1'b1;
       else r.head.addr[0] ^= 1'b1;
     end
     r.due = due;
     if (r.due < rsp_last_due[d][alg]) r.due = rsp_last_due[d][alg];
+    if (r.head.opcode != OpNack && !faulted.exists(key) && $urandom_range(999) < p_late_rsp) begin
+      faulted[key] = 1'b1;
+      late_done++;
+      r.due = cycle + longint'(ctrl.timeout) + 100;
+      late_responses.push_back(r);
+      return;
+    end
     rsp_last_due[d][alg] = r.due;
     rsp_path[d][alg].push_back(r);
+    if ($test$plusargs("trace_target")) $display("%0d: queued seq %0d from %0d alg %0d due %0d", cycle, r.head.seq, d,
+                                                 alg, r.due);
   endfunction
 
   // Ejection: responses of one path stay on one VC, the two VCs interleave flit by flit
@@ -939,6 +1028,26 @@ module tb_ini_ni;
     end
   end
 
+  always @(posedge clk) begin
+    if ($test$plusargs("trace_slots") && rst_n) begin
+      if (dut.send_valid) $display("%0d SEND slot %0d seq %0d dst %0d plan %b att %0d fresh %0d early %0d floor %0d",
+          cycle, dut.send.slot, dut.send.seq, dut.u_inject.pkt_piece.dst, dut.send.plan, dut.send.attempt,
+          dut.send.fresh, dut.send.early, dut.send.floor);
+      if (dut.rsp_valid) $display("%0d RSP tag %0d seq %0d src %0d op %0d st %0d att %0d alg %0d tick %0d accept %0d",
+          cycle, dut.rsp.head.tag, dut.rsp.head.seq, dut.rsp.head.src, dut.rsp.head.opcode, dut.rsp.head.status,
+          dut.rsp.head.attempt, dut.rsp.copy_alg, dut.rsp.head.send_tick, dut.rsp_accept);
+      if (dut.u_slots.timeout_fire) $display("%0d TIMEOUT slot %0d", cycle, dut.u_slots.sweep_q);
+      if (dut.noroute_valid) $display("%0d NOROUTE slot %0d", cycle, dut.noroute_slot);
+      for (int k = 0; k < 32; k++) begin
+        if (dut.u_slots.slot_q[k].state != dut.u_slots.slot_d[k].state || dut.u_slots.slot_q[k].copy != dut.u_slots.slot_d[k].copy
+            || dut.u_slots.slot_q[k].resend != dut.u_slots.slot_d[k].resend)
+          $display("%0d   slot %0d state %0d->%0d copy %b->%b failed %0d resend %0d repeat %0d resp %0d", cycle, k,
+            dut.u_slots.slot_q[k].state, dut.u_slots.slot_d[k].state, dut.u_slots.slot_q[k].copy, dut.u_slots.slot_d[k].copy,
+            dut.u_slots.slot_d[k].failed, dut.u_slots.slot_d[k].resend, dut.u_slots.slot_d[k].repeat_rd, dut.u_slots.slot_d[k].resp);
+      end
+    end
+  end
+
   // EVENTS
   always @(posedge clk) begin
     if (rst_n) begin
@@ -984,8 +1093,8 @@ module tb_ini_ni;
       $display("free %b ar busy %0d rd_valid %0d rd_ready %0d span %b plan %b qos %0d start_ok %0d rs %0d wr %0d",
                dut.u_slots.free, dut.u_split.ar_busy_q, dut.rd_valid, dut.u_inject.rd_ready, dut.span_ok,
                dut.u_inject.rd_plan, dut.qos_allow, dut.u_inject.start_ok, dut.rs_cand_valid, dut.wr_cand_valid);
-      for (int s = 0; s < 32; s++) $display("slot %0d state %0d dst %0d seq %0d write %0d id %0d", s, dut.u_slots.slot_q[s].state,
-               dut.u_slots.piece_q[s].dst, dut.u_slots.slot_q[s].seq, dut.u_slots.piece_q[s].write, dut.u_slots.piece_q[s].axi_id);
+      for (int s = 0; s < 32; s++) $display("slot %0d state %0d dst %0d seq %0d write %0d id %0d copy %b resend %0d repeat %0d open %0d live %0d next %0d", s, dut.u_slots.slot_q[s].state,
+               dut.u_slots.piece_q[s].dst, dut.u_slots.slot_q[s].seq, dut.u_slots.piece_q[s].write, dut.u_slots.piece_q[s].axi_id, dut.u_slots.slot_q[s].copy, dut.u_slots.slot_q[s].resend, dut.u_slots.slot_q[s].repeat_rd, dut.oldest_open[dut.u_slots.piece_q[s].dst], dut.oldest_live[dut.u_slots.piece_q[s].dst], dut.next_seq[dut.u_slots.piece_q[s].dst]);
       fail($sformatf("%0d transactions never completed", outstanding()));
     end
   endtask
@@ -1001,7 +1110,12 @@ module tb_ini_ni;
   // Reads back every completed write range with a new burst of its own
   task automatic read_back();
     txn_c writes[$];
-    foreach (all_txns[i]) if (all_txns[i].write && all_txns[i].mapped && all_txns[i].got_resp != RespSlvErr) writes.push_back(all_txns[i]);
+    foreach (all_txns[i]) begin
+      if (all_txns[i].write && all_txns[i].mapped && all_txns[i].completed && all_txns[i].got_resp != RespSlvErr
+          && int'(all_txns[i].dst) != blackhole_dst) begin
+        writes.push_back(all_txns[i]);
+      end
+    end
     foreach (writes[i]) begin
       txn_c w = writes[i];
       txn_c t = new();
@@ -1027,17 +1141,32 @@ module tb_ini_ni;
   endtask
 
   function automatic void final_checks();
-    // Every byte the targets wrote is the byte the master wrote there
+    // Every byte the targets wrote is the byte the master wrote there. A write
+    // that ended badly may have run some of its pieces only, and a FIXED one
+    // then leaves an earlier beat's byte.
     foreach (tgt_written[a]) begin
+      bit partial = 1'b0;
+      foreach (all_txns[i]) begin
+        if (all_txns[i].write && a >= all_txns[i].low_addr() && a <= all_txns[i].high_addr()
+            && (all_txns[i].got_resp == RespSlvErr || all_txns[i].abandoned)) partial = 1'b1;
+      end
       if (!ref_mem.exists(a)) fail($sformatf("target wrote %h, which no strobe enabled", a));
-      else if (ref_mem[a] != tgt_mem[a]) fail($sformatf("target byte %h is %h, expected %h", a, tgt_mem[a], ref_mem[a]));
+      else if (ref_mem[a] != tgt_mem[a] && !partial) begin
+        foreach (all_txns[i]) begin
+          if (all_txns[i].write && a >= all_txns[i].low_addr() && a <= all_txns[i].high_addr()) begin
+            $display("  written by %s abandoned %0d resp %0d", all_txns[i].text(), all_txns[i].abandoned,
+                     all_txns[i].got_resp);
+          end
+        end
+        fail($sformatf("target byte %h is %h, expected %h", a, tgt_mem[a], ref_mem[a]));
+      end
     end
     foreach (ref_mem[a]) begin
       bit ended_bad = 1'b0;
       if (!tgt_written.exists(a)) begin
         foreach (all_txns[i]) begin
           if (all_txns[i].write && a >= all_txns[i].low_addr() && a <= all_txns[i].high_addr()
-              && all_txns[i].got_resp == RespSlvErr) ended_bad = 1'b1;
+              && (all_txns[i].got_resp == RespSlvErr || all_txns[i].abandoned)) ended_bad = 1'b1;
         end
         if (!ended_bad) fail($sformatf("byte %h was never written", a));
       end
@@ -1045,6 +1174,7 @@ module tb_ini_ni;
     // Every transaction that ended well ran exactly its beats
     foreach (all_txns[i]) begin
       txn_c t = all_txns[i];
+      if (t.abandoned) continue;
       if (!t.completed) fail($sformatf("%s never completed", t.text()));
       else if (t.mapped && t.got_resp != RespSlvErr && t.exec_beats != int'(t.len) + 1) begin
         fail($sformatf("%s ran %0d beats at its target", t.text(), t.exec_beats));
@@ -1063,6 +1193,8 @@ module tb_ini_ni;
     $display("  NACKs sent: lost %0d unreachable %0d early %0d, parked %0d, cache answers %0d, drops %0d",
              nacks_sent[NackLost], nacks_sent[NackUnreachable], nacks_sent[NackEarly], parked, cache_answers,
              drops_done);
+    $display("  late copies %0d, expired at targets %0d, version checks %0d", late_done, expired_at_target,
+             version_checks);
   endfunction
 
   function automatic void expect_clean();

@@ -94,6 +94,7 @@ package tb_ini_pkg;
     int             beats_seen;
     int             exec_beats;
     bit             completed;
+    bit             abandoned;   // its master was reset before the response
     logic [1:0]     got_resp;
     longint         issued;
     longint         done_at;

@@ -183,6 +183,253 @@ task automatic test_exclusive();
   expect_clean();
 endtask
 
+// RECOVERY
+
+function automatic void expect_events(string what, int count);
+  if (count == 0) fail($sformatf("the scenario produced no %s", what));
+endfunction
+
+// Request and response copies lost once per piece at most: every transaction
+// completes correctly after its resend and none ends in SLVERR. Writes whose
+// response was lost are answered from the response cache.
+task automatic test_drop();
+  ctrl.timeout = TimeoutW'(400);
+  p_drop_req = 25;
+  p_drop_rsp = 25;
+  random_traffic(500, 40);
+  drain();
+  read_back();
+  expect_events("timeouts", ev_timeout);
+  expect_events("resends", ev_resend);
+  expect_events("answers from the response cache", cache_answers);
+  expect_events("early NACKs", nacks_sent[NackEarly]);
+endtask
+
+// One response lost, then many more pieces to the same target: the span rule
+// holds new pieces until the resend is answered, and nothing ends in SLVERR
+task automatic test_dr2();
+  ctrl.timeout = TimeoutW'(300);
+  mix.dst_mask = 16'h0001 << 3;
+  mix.p_unmapped = 0;
+  drop_rsp_dst = 3;
+  issue(make_txn(1'b1, 1));
+  wait_cycles(100);
+  random_traffic(120, 40);
+  drain();
+  expect_events("resends", ev_resend);
+  expect_events("answers from the response cache", cache_answers);
+endtask
+
+// Poisoned write data (NACK lost), copies ejected on the way (NACK
+// unreachable) and the early copies that follow: no failure ends in SLVERR
+task automatic test_nack();
+  ctrl.timeout = TimeoutW'(400);
+  p_poison_req = 40;
+  p_unreach = 20;
+  mix.p_write = 60;
+  random_traffic(400, 32);
+  drain();
+  read_back();
+  expect_events("lost NACKs", nacks_sent[NackLost]);
+  expect_events("unreachable NACKs", nacks_sent[NackUnreachable]);
+  expect_events("NACK events", ev_nack);
+endtask
+
+// Critical pieces on both paths: a corrupted copy is rejected by its CRC and
+// the other one wins, a lost copy costs nothing, a copy held past the lifetime
+// is dropped by the target, and every later copy is dropped as a duplicate
+task automatic test_critical();
+  ctrl.timeout = TimeoutW'(400);
+  mix.p_critical = 70;
+  p_corrupt_rsp = 60;
+  p_drop_req = 20;
+  p_drop_rsp = 20;
+  p_late_req = 10;
+  random_traffic(250, 32);
+  drain();
+  ctrl.force_critical = 1'b1;
+  mix.p_critical = 0;
+  random_traffic(150, 32);
+  drain();
+  ctrl.force_critical = 1'b0;
+  read_back();
+  expect_events("CRC drops", ev_crc);
+  expect_events("duplicate drops", ev_dup);
+  expect_events("copies expired at a target", expired_at_target);
+endtask
+
+// The slave answers after the timeout: the resend is parked at the target and
+// answered with the slave's own status, the write runs once
+task automatic test_slow();
+  ctrl.timeout = TimeoutW'(300);
+  p_slow_svc = 40;
+  random_traffic(300, 32);
+  drain();
+  read_back();
+  expect_events("parked resends", parked);
+  expect_events("timeouts", ev_timeout);
+endtask
+
+// Responses held past the lifetime are dropped as stale and the slot recovers
+task automatic test_late();
+  ctrl.timeout = TimeoutW'(300);
+  p_late_rsp = 30;
+  random_traffic(300, 32);
+  drain();
+  read_back();
+  expect_events("stale drops", ev_stale);
+endtask
+
+// Every copy to one target is lost: each of its transactions ends with
+// exactly one SLVERR after the second failure, the others are untouched
+task automatic test_blackhole();
+  ctrl.timeout = TimeoutW'(200);
+  blackhole_dst = 6;
+  for (int i = 0; i < 200; i++) begin
+    txn_c t = make_txn($urandom_range(99) < 50);
+    if (t.mapped && int'(t.dst) == blackhole_dst) t.exp_resp = RespSlvErr;
+    while (outstanding() >= 32) @(posedge clk);
+    issue(t);
+  end
+  drain();
+  read_back();
+  expect_events("SLVERR events", ev_slverr);
+  expect_events("resends", ev_resend);
+endtask
+
+// A lost response of a read makes its resend run again after younger reads of
+// the same ID have run. Those are repeated, so the data each ID sees never
+// goes back in time. Reads of the versioned target return the cycle of their
+// execution.
+task automatic test_reexec();
+  ctrl.timeout = TimeoutW'(1500);
+  versioned_dst = 9;
+  mix.dst_mask = 16'h0001 << 9;
+  mix.id_count = 3;
+  mix.p_unmapped = 0;
+  mix.p_exclusive = 0;
+  p_drop_rsp = 15;
+  for (int i = 0; i < 300; i++) begin
+    txn_c t = make_txn(1'b0, 1);
+    t.size = 3'd4;
+    t.len = 8'((4 << $urandom_range(2)) - 1);
+    t.addr = (40'd9 << 32) | AddrW'(32'h0020_0000 + i * 256);
+    t.user = $urandom_range(7) == 0;
+    while (outstanding() >= 16) @(posedge clk);
+    issue(t);
+  end
+  drain();
+  expect_events("re-executions at the target", reexecutions);
+  expect_events("version checks", version_checks);
+endtask
+
+// The local router dies under traffic: every transaction outstanding then, and
+// every one that arrives while it is dead, ends with one SLVERR at most. After
+// it comes back, traffic completes normally.
+task automatic test_local_dead();
+  longint dead_from;
+  longint dead_to;
+  int during;
+  ctrl.timeout = TimeoutW'(400);
+  random_traffic(150, 32);
+  wait_cycles(50);
+  foreach (all_txns[i]) all_txns[i].slverr_ok = 1'b1;
+  local_dead <= 1'b1;
+  dead_from = cycle + 1;
+  for (int i = 0; i < 40; i++) begin
+    txn_c t = make_txn($urandom_range(1));
+    t.slverr_ok = 1'b1;
+    issue(t);
+    wait_cycles(5);
+  end
+  wait_cycles(200);
+  foreach (all_txns[i]) all_txns[i].slverr_ok = 1'b1;
+  local_dead <= 1'b0;
+  dead_to = cycle;
+  restore <= 1'b1;
+  @(posedge clk);
+  restore <= 1'b0;
+  drain();
+  random_traffic(200, 32);
+  drain();
+  read_back();
+  expect_events("SLVERR events", ev_slverr);
+
+  // Requests taken while the router was dead end with SLVERR, DECERR aside
+  during = 0;
+  foreach (all_txns[i]) begin
+    txn_c t = all_txns[i];
+    if (t.issued > dead_from && t.issued < dead_to && t.mapped) begin
+      during++;
+      if (t.got_resp != RespSlvErr) fail($sformatf("%s taken while dead ended with %0d", t.text(), t.got_resp));
+    end
+  end
+  expect_events("requests taken while dead", during);
+endtask
+
+// The endpoint side is reset under traffic: nothing is returned for the lost
+// transactions, new requests wait until every slot is free, and an access in
+// the first cycle after the reset completes normally
+task automatic test_ep_reset();
+  txn_c first;
+  ctrl.timeout = TimeoutW'(400);
+  p_drop_rsp = 10;
+  random_traffic(120, 32);
+  wait_cycles(30);
+  ep_reset <= 1'b1;
+  @(posedge clk);
+  foreach (ar_queue[i]) ar_queue[i].abandoned = 1'b1;
+  foreach (aw_queue[i]) aw_queue[i].abandoned = 1'b1;
+  ar_queue.delete();
+  aw_queue.delete();
+  w_queue.delete();
+  w_beat = 0;
+  foreach (active[i]) begin
+    active[i].abandoned = 1'b1;
+    abandoned.push_back(active[i]);
+  end
+  active.delete();
+  for (int i = 0; i < NumIds; i++) begin
+    rd_expect[i].delete();
+    wr_expect[i].delete();
+  end
+  wait_cycles(100);
+  first = make_txn(1'b0, 1);
+  issue(first);
+  ep_reset <= 1'b0;
+  drain();
+  random_traffic(200, 32);
+  drain();
+  read_back();
+endtask
+
+// Paths ruled out by the source router's own registers: with its east link
+// dead, pieces to the east take YX; with every link dead, pieces to other
+// tiles end at once with SLVERR and no sequence number
+task automatic test_path();
+  int remote_done;
+  dr[PortE] <= '0;
+  random_traffic(200, 32);
+  drain();
+  for (int d = 0; d < 4; d++) dr[d] <= '0;
+  for (int i = 0; i < 60; i++) begin
+    txn_c t = make_txn($urandom_range(1));
+    if (t.mapped && t.dst != Tile) t.exp_resp = RespSlvErr;
+    while (outstanding() >= 16) @(posedge clk);
+    issue(t);
+  end
+  drain();
+  remote_done = copies_seen;
+  for (int d = 0; d < 4; d++) dr[d] <= edge_distance(tile_coord(Tile), port_e'(d));
+  restore <= 1'b1;
+  @(posedge clk);
+  restore <= 1'b0;
+  random_traffic(200, 32);
+  drain();
+  read_back();
+  expect_events("SLVERR events", ev_slverr);
+endtask
+
 task automatic run_test();
   case (test_name)
     "ini_smoke": test_smoke();
@@ -193,6 +440,17 @@ task automatic run_test();
     "ini_latency": test_latency();
     "ini_throughput": test_throughput();
     "ini_exclusive": test_exclusive();
+    "ini_drop": test_drop();
+    "ini_dr2": test_dr2();
+    "ini_nack": test_nack();
+    "ini_critical": test_critical();
+    "ini_slow": test_slow();
+    "ini_late": test_late();
+    "ini_blackhole": test_blackhole();
+    "ini_reexec": test_reexec();
+    "ini_local_dead": test_local_dead();
+    "ini_ep_reset": test_ep_reset();
+    "ini_path": test_path();
     default: fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
