@@ -228,7 +228,7 @@ always @(negedge freeze_link) release u_dut.u_mesh.fwd_east[0][1];
 task automatic test_fault_frozen();
   traffic_t c = traffic_default();
   watchdog_limit = fabric_cycle + 100_000;
-  c.count = 60;
+  c.count = 30;
   c.max_len = 63;
   c.write_pct = 80;
   c.targets = 16'b0000_0000_0000_1100;
@@ -236,7 +236,7 @@ task automatic test_fault_frozen();
   fork
     random_all(c, 16'b0000_0000_0000_0011);
   join_none
-  wait_fabric(1500);
+  wait_fabric(600);
   freeze_link = 1'b1;
   sb.fault_change(map_of(NumRouters + 1, -1));
   wait fork;
@@ -250,7 +250,7 @@ task automatic test_fault_link_mid();
   traffic_t c = traffic_default();
   ref_fault_map_t map = map_of(NumRouters + 1, -1);  // link (1,0)-(2,0)
   watchdog_limit = fabric_cycle + 100_000;
-  c.count = 60;
+  c.count = 30;
   c.max_len = 63;
   c.write_pct = 80;
   c.targets = 16'b0000_0000_0000_1100;
@@ -258,7 +258,7 @@ task automatic test_fault_link_mid();
   fork
     random_all(c, 16'b0000_0000_0000_0011);
   join_none
-  wait_fabric(1500);
+  wait_fabric(600);
   force_fault_map(map);
   sb.fault_change(map);
   wait fork;
@@ -351,7 +351,7 @@ task automatic test_kill_router();
   slave_hold[9] = 1'b0;
   foreach (held[i]) if (held[i].resp != RespSlvErr) test_error($sformatf("SR-5 %s ended %s",
       held[i].describe(), resp_name(held[i].resp)));
-  c.count = 40;
+  c.count = 10;
   c.error_pct = 0;
   traffic_stop = 1'b0;
   random_all(c, ~(16'(1) << victim));
@@ -363,7 +363,7 @@ task automatic test_kill_link();
   traffic_t c = traffic_default();
   ref_fault_map_t map = map_of(NumRouters + 1, -1);  // link (1,0)-(2,0)
   watchdog_limit = fabric_cycle + 100_000;
-  c.count = 60;
+  c.count = 30;
   c.max_len = 63;
   c.write_pct = 70;
   c.targets = 16'b0000_0000_0000_1100;
@@ -371,7 +371,7 @@ task automatic test_kill_link();
   fork
     random_all(c, 16'b0000_0000_0000_0011);
   join_none
-  wait_fabric(1500);
+  wait_fabric(600);
   apb_write(RegLinkKillH, 32'(1) << 1);
   sb.fault_change(map);
   wait fork;

@@ -41,6 +41,8 @@ task automatic test_reset_fabric();
   traffic_t c = traffic_default();
   axi_txn first[4];
   int unsigned count;
+  int unsigned gap = 800;
+  void'($value$plusargs("gap=%d", gap));
   c.count = 150;
   c.error_pct = 0;
   if ($value$plusargs("count=%d", count)) c.count = count;
@@ -51,7 +53,7 @@ task automatic test_reset_fabric();
     random_all(c, '1);
   join_none
   for (int pulse = 0; pulse < 2; pulse++) begin
-    wait_fabric(2000 + $urandom_range(2000));
+    wait_fabric(gap + $urandom_range(gap / 2));
     $display("reset_fabric: fabric reset %0d at cycle %0d with %0d transactions open", pulse,
              fabric_cycle, sb.outstanding.size());
     fabric_reset_pulse_first(10 + $urandom_range(20), pulse, first);
@@ -85,6 +87,8 @@ task automatic test_reset_ep();
   traffic_t c = traffic_default();
   int victims[2] = '{5, 12};
   int unsigned count;
+  int unsigned gap = 800;
+  void'($value$plusargs("gap=%d", gap));
   c.count = 150;
   c.error_pct = 0;
   if ($value$plusargs("count=%d", count)) c.count = count;
@@ -96,7 +100,7 @@ task automatic test_reset_ep();
     random_all(c, '1);
   join_none
   foreach (victims[i]) begin
-    wait_fabric(2000 + $urandom_range(2000));
+    wait_fabric(gap + $urandom_range(gap / 2));
     $display("reset_ep: endpoint reset of tile %0d at cycle %0d with %0d transactions open",
              victims[i], fabric_cycle, sb.outstanding.size());
     ep_reset_pulse(victims[i], 20 + $urandom_range(20));
