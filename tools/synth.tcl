@@ -5,7 +5,16 @@ set out_dir $env(SYNTH_OUT)
 
 # FILE LIST
 # Paths count from the folder make runs in. Nested lists, include folders and
-# defines are taken, any other option is refused.
+# defines are taken, any other option is refused. A nested list whose first
+# line is "// simulation only" holds models of macros, which synthesis takes
+# from their libraries, and is skipped.
+proc simulation_only {path} {
+  set channel [open $path r]
+  set first [gets $channel]
+  close $channel
+  return [regexp {^//\s*simulation only} $first]
+}
+
 proc read_filelist {path} {
   set sources {}
   set channel [open $path r]
@@ -17,7 +26,10 @@ proc read_filelist {path} {
     set word [lindex $words $i]
     if {$word eq "-f"} {
       incr i
-      lappend sources {*}[read_filelist [lindex $words $i]]
+      set nested [lindex $words $i]
+      if {![simulation_only $nested]} {
+        lappend sources {*}[read_filelist $nested]
+      }
     } elseif {[string match +incdir+* $word]} {
       foreach dir [lrange [split $word +] 2 end] {
         if {$dir ne ""} {
