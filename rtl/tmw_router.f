@@ -4,6 +4,7 @@ rtl/tmw_secded_pkg.sv
 rtl/tmw_secded_enc.sv
 rtl/tmw_secded_dec.sv
 rtl/tmw_ram_1r1w.sv
+-f rtl/macros/models.f
 rtl/tmw_route_unit.sv
 rtl/tmw_input_unit.sv
 rtl/tmw_output_unit.sv

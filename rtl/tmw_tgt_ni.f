@@ -5,6 +5,7 @@ rtl/tmw_axi_pkg.sv
 rtl/tmw_tgt_pkg.sv
 rtl/tmw_crc32.sv
 rtl/tmw_ram_1r1w.sv
+-f rtl/macros/models.f
 rtl/tmw_route_unit.sv
 rtl/tmw_tgt_input.sv
 rtl/tmw_tgt_filter.sv
