@@ -39,15 +39,17 @@ RUN_TESTS = $(PYTHON) dv/run_tests.py --list $(TEST_LIST) --jobs $(JOBS) \
   $(if $(TESTS),--only "$(TESTS)")
 
 # SYNTHESIS
-# ASAP7 RVT cells at the slow corner. The sequential library comes first
-# because the first library sets the units.
+# ASAP7 RVT cells at the slow corner, then the register-file macros. The
+# sequential library comes first because the first library sets the units.
+include syn/macros.mk
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/, \
   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
   asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
-  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $(addsuffix .lib,$(RAM_MACROS)))
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SDC = syn/tmw_noc.sdc
 SYNTH_FILELIST ?= rtl/$(TOP).f

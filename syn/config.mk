@@ -22,8 +22,11 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
 # MACROS
-# A block with register-file macros lists them in ADDITIONAL_LEFS and
-# ADDITIONAL_LIBS. The macros have no layout in the platform's GDS.
+# The register-file macros that the RAM wrapper may place. The macros have no
+# layout in the platform's GDS.
+include $(SYN_DIR)/macros.mk
+export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
