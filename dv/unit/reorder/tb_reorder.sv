@@ -1,0 +1,531 @@
+// Reorder and merge unit against a slot-table model: staging, CRC check, first good copy, ID order.
+module tb_reorder;
+  import tmw_pkg::*;
+  import tmw_axi_pkg::*;
+  import tmw_ini_pkg::*;
+  import tb_ini_pkg::*;
+
+  localparam tile_t  Tile = 6;
+  localparam int     NumIds = 1 << IdW;
+  localparam longint WatchdogCycles = 200_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // DUT
+  logic                     flush;
+  flit_bus_t                ej;
+  logic [1:0]               ej_credit;
+  logic                     rsp_valid;
+  rsp_offer_t               rsp;
+  logic                     rsp_accept;
+  logic [RowW-1:0]          rsp_first_row;
+  logic [NumSlots-1:0]      done;
+  logic [NumSlots-1:0][1:0] resp;
+  logic                     rd_append;
+  logic [SlotW-1:0]         rd_append_slot;
+  release_info_t            rd_append_info;
+  logic                     wr_append;
+  logic [SlotW-1:0]         wr_append_slot;
+  release_info_t            wr_append_info;
+  logic                     rd_release;
+  logic [SlotW-1:0]         rd_release_slot;
+  logic                     wr_release;
+  logic [SlotW-1:0]         wr_release_slot;
+  ini128_r_t                r;
+  logic                     r_valid;
+  logic                     r_ready;
+  ini128_b_t                b;
+  logic                     b_valid;
+  logic                     b_ready;
+  logic                     crc_drop;
+  logic                     ejected_drop;
+
+  tmw_reorder #(
+    .Tile(Tile)
+  ) dut (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .instance_id_i    (2'd1),
+    .flush_i          (flush),
+    .ej_i             (ej),
+    .ej_credit_o      (ej_credit),
+    .rsp_valid_o      (rsp_valid),
+    .rsp_o            (rsp),
+    .rsp_accept_i     (rsp_accept),
+    .rsp_first_row_i  (rsp_first_row),
+    .done_i           (done),
+    .resp_i           (resp),
+    .rd_append_i      (rd_append),
+    .rd_append_slot_i (rd_append_slot),
+    .rd_append_info_i (rd_append_info),
+    .wr_append_i      (wr_append),
+    .wr_append_slot_i (wr_append_slot),
+    .wr_append_info_i (wr_append_info),
+    .sender_busy_i    (1'b0),
+    .sender_slot_i    ('0),
+    .rd_release_o     (rd_release),
+    .rd_release_slot_o(rd_release_slot),
+    .wr_release_o     (wr_release),
+    .wr_release_slot_o(wr_release_slot),
+    .r_o              (r),
+    .r_valid_o        (r_valid),
+    .r_ready_i        (r_ready),
+    .b_o              (b),
+    .b_valid_o        (b_valid),
+    .b_ready_i        (b_ready),
+    .crc_drop_o       (crc_drop),
+    .ejected_drop_o   (ejected_drop)
+  );
+
+  // SLOT TABLE MODEL
+  typedef enum int {
+    Free,
+    Waiting,
+    Done
+  } slot_state_e;
+
+  typedef struct {
+    slot_state_e      state;
+    bit               write;
+    logic [SeqW-1:0]  seq;
+    logic [1:0]       status;
+    int               first_row;
+    int               rows;
+    logic [127:0]     data[4];  // rows of the answer at their window positions
+    int               burst;
+  } slot_t;
+
+  // One AXI burst as the release must show it
+  // Each piece keeps a copy of its slot, because the slot is freed and used
+  // again before its last beats reach the R channel
+  class piece_c;
+    int             slot;
+    release_info_t  info;
+    logic [1:0]     status;
+    logic [127:0]   data[4];
+  endclass
+
+  class burst_c;
+    int             serial;
+    bit             write;
+    logic [IdW-1:0] id;
+    piece_c         pieces[$];
+    int             beats_seen;
+    int             beats_total;
+    logic [1:0]     worst;
+  endclass
+
+  string  test_name;
+  int     seed;
+  int     errors = 0;
+  longint cycle = 0;
+  slot_t  slots[NumSlots];
+  int     free_slots[$];
+  burst_c rd_bursts[NumIds][$];
+  burst_c wr_bursts[NumIds][$];
+  int     serial = 0;
+  int     p_corrupt = 0;
+  int     p_dup = 0;
+  int     p_ready = 80;
+  int     released = 0;
+  int     accepted = 0;
+  int     crc_drops = 0;
+  int     copies_sent = 0;
+  logic [SeqW-1:0] next_seq = '0;
+
+  function automatic void fail(string text);
+    errors++;
+    $error("%0d: %s", cycle, text);
+  endfunction
+
+  // The model takes the first copy whose tag, sequence number and kind match
+  // a waiting slot, as the slot table does
+  always_comb begin
+    rsp_accept = 1'b0;
+    rsp_first_row = '0;
+    if (rsp_valid) begin
+      rsp_first_row = RowW'(slots[rsp.head.tag].first_row);
+      rsp_accept = slots[rsp.head.tag].state == Waiting && slots[rsp.head.tag].seq == rsp.head.seq
+          && rsp.head.opcode == (slots[rsp.head.tag].write ? OpWriteRsp : OpReadRsp)
+          && rsp.data_flits == RowCountW'(slots[rsp.head.tag].write ? 0 : slots[rsp.head.tag].rows);
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      done[s] = slots[s].state == Done;
+      resp[s] = slots[s].status;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rsp_accept) begin
+        slots[rsp.head.tag].state <= Done;
+        accepted++;
+      end
+      if (rd_release) release_slot(rd_release_slot, 1'b0);
+      if (wr_release) release_slot(wr_release_slot, 1'b1);
+      crc_drops += int'(crc_drop);
+    end
+  end
+
+  function automatic void release_slot(int s, bit write);
+    if (slots[s].state != Done) fail($sformatf("slot %0d released while not done", s));
+    if (slots[s].write != write) fail($sformatf("slot %0d released on the wrong channel", s));
+    slots[s].state = Free;
+    answered[s] = 1'b0;
+    appended[s] = 1'b0;
+    free_slots.push_back(s);
+    released++;
+  endfunction
+
+  // BURST GENERATOR
+  // Appends go out one a cycle a channel, in the order the bursts are made
+  typedef struct {
+    int            slot;
+    release_info_t info;
+  } append_t;
+
+  append_t rd_appends[$];
+  append_t wr_appends[$];
+  bit      appended[NumSlots];  // an answer can only follow the append, as in the interface
+
+  task automatic make_burst(bit write, int pieces);
+    burst_c bu = new();
+    bu.serial = serial++;
+    bu.write = write;
+    bu.id = IdW'($urandom_range(3));
+    bu.worst = RespOkay;
+    if (write) wr_bursts[bu.id].push_back(bu);
+    else rd_bursts[bu.id].push_back(bu);
+    for (int p = 0; p < pieces; p++) begin
+      int s;
+      int size;
+      int beats;
+      int offset;
+      release_info_t info;
+      while (free_slots.size() == 0) @(posedge clk);
+      s = free_slots.pop_front();
+      size = $urandom_range(4);
+      if ($urandom_range(3) == 0) begin
+        info.fixed = 1'b1;
+        beats = $urandom_range(4, 1);
+        offset = $urandom_range(15) & ~((1 << size) - 1);
+      end else begin
+        info.fixed = 1'b0;
+        offset = $urandom_range(63) & ~((1 << size) - 1);
+        beats = $urandom_range((64 - offset) >> size, 1);
+      end
+      info.axi_id = bu.id;
+      info.beats_m1 = 8'(beats - 1);
+      info.offset = OffsetW'(offset);
+      info.size = 3'(size);
+      info.last = p == pieces - 1;
+      slots[s].state = Waiting;
+      slots[s].write = write;
+      slots[s].seq = next_seq;
+      next_seq++;
+      slots[s].status = write ? 2'($urandom_range(2)) : (($urandom_range(9) == 0) ? RespSlvErr : RespOkay);
+      if (slots[s].status == RespExOkay) slots[s].status = RespOkay;
+      if (info.fixed) begin
+        slots[s].first_row = 0;
+        slots[s].rows = beats;
+      end else begin
+        slots[s].first_row = offset >> 4;
+        slots[s].rows = ((offset + (beats << size) - 1) >> 4) - (offset >> 4) + 1;
+      end
+      for (int k = 0; k < 4; k++) slots[s].data[k] = {$urandom, $urandom, $urandom, $urandom};
+      slots[s].burst = bu.serial;
+      begin
+        piece_c pc = new();
+        pc.slot = s;
+        pc.info = info;
+        pc.status = slots[s].status;
+        pc.data = slots[s].data;
+        bu.pieces.push_back(pc);
+      end
+      bu.beats_total += beats;
+      if (slots[s].status > bu.worst) bu.worst = slots[s].status;
+      if (write) wr_appends.push_back('{slot: s, info: info});
+      else rd_appends.push_back('{slot: s, info: info});
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_append <= 1'b0;
+      wr_append <= 1'b0;
+    end else begin
+      rd_append <= 1'b0;
+      wr_append <= 1'b0;
+      if (rd_appends.size() != 0) begin
+        append_t a;
+        a = rd_appends.pop_front();
+        appended[a.slot] = 1'b1;
+        rd_append <= 1'b1;
+        rd_append_slot <= SlotW'(a.slot);
+        rd_append_info <= a.info;
+      end
+      if (wr_appends.size() != 0) begin
+        append_t a;
+        a = wr_appends.pop_front();
+        appended[a.slot] = 1'b1;
+        wr_append <= 1'b1;
+        wr_append_slot <= SlotW'(a.slot);
+        wr_append_info <= a.info;
+      end
+    end
+  end
+
+  // RESPONSE PACKETS
+  // Waiting slots are answered in random order, on a random VC. A copy may be
+  // doubled on the other VC, and one of the two copies corrupted.
+  packet_c lane[2][$];
+  packet_c current[2];
+  int      pos[2];
+  int      credits[2];
+  bit      answered[NumSlots];
+  flit_bus_t f;
+  int      ready[$];
+  int      candidates[$];
+
+  function automatic packet_c answer(int s);
+    packet_c p = new();
+    p.head = '0;
+    p.head.dst = Tile;
+    p.head.src = tile_t'($urandom_range(NumTiles - 1));
+    p.head.instance_id = 2'd1;
+    p.head.opcode = slots[s].write ? OpWriteRsp : OpReadRsp;
+    p.head.status = slots[s].status;
+    p.head.tag = SlotW'(s);
+    p.head.seq = slots[s].seq;
+    if (!slots[s].write) begin
+      for (int k = 0; k < slots[s].rows; k++) p.data.push_back(slots[s].data[slots[s].first_row+k]);
+    end
+    p.seal();
+    return p;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ej <= '0;
+      credits[0] = VcDepth;
+      credits[1] = VcDepth;
+      for (int s = 0; s < NumSlots; s++) answered[s] = 1'b0;
+    end else begin
+      ready.delete();
+      for (int v = 0; v < 2; v++) begin
+        if (ej_credit[v]) credits[v]++;
+        if (credits[v] > VcDepth) fail("more credits returned than flits sent");
+      end
+
+      // Answer one waiting slot now and then
+      if ($urandom_range(3) == 0) begin
+        candidates.delete();
+        for (int s = 0; s < NumSlots; s++) begin
+          if (slots[s].state == Waiting && !answered[s] && appended[s]) candidates.push_back(s);
+        end
+        if (candidates.size() != 0) begin
+          int s;
+          int v;
+          packet_c p;
+          s = candidates[$urandom_range(candidates.size() - 1)];
+          answered[s] = 1'b1;
+          p = answer(s);
+          v = $urandom_range(1);
+          if ($urandom_range(99) < p_dup) begin
+            packet_c q;
+            q = p.copy();
+            // The first copy to arrive may be the bad one
+            if ($urandom_range(99) < p_corrupt) begin
+              if (q.data.size() != 0) q.data[0][$urandom_range(127)] ^= 1'b1;
+              else q.head.seq ^= 1'b1;
+            end
+            lane[1-v].push_back(q);
+            copies_sent++;
+          end
+          lane[v].push_back(p);
+          copies_sent++;
+        end
+      end
+
+      // Drive one flit of either VC, interleaving them
+      for (int v = 0; v < 2; v++) begin
+        if (current[v] == null && lane[v].size() != 0) begin
+          current[v] = lane[v].pop_front();
+          pos[v] = 0;
+        end
+        if (current[v] != null && credits[v] > 0) ready.push_back(v);
+      end
+      f = '0;
+      if (ready.size() != 0 && $urandom_range(9) != 0) begin
+        int v;
+        packet_c p;
+        v = ready[$urandom_range(ready.size() - 1)];
+        p = current[v];
+        f.ctrl.valid = 1'b1;
+        f.ctrl.vc = (v == 0) ? VcRsp0 : VcRsp1;
+        if (pos[v] == 0) begin
+          f.flit.payload = p.head;
+          f.flit.check = p.check;
+          f.ctrl.ftype = (p.data.size() == 0) ? FlitHeadTail : FlitHead;
+        end else begin
+          f.flit.payload = p.data[pos[v]-1];
+          f.ctrl.ftype = (pos[v] == p.data.size()) ? FlitTail : FlitBody;
+        end
+        credits[v]--;
+        pos[v]++;
+        if (pos[v] > p.data.size()) current[v] = null;
+      end
+      ej <= f;
+    end
+  end
+
+  // RELEASE CHECKS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_ready <= 1'b0;
+      b_ready <= 1'b0;
+    end else begin
+      r_ready <= $urandom_range(99) < p_ready;
+      b_ready <= $urandom_range(99) < p_ready;
+      if (r_valid && r_ready) check_r();
+      if (b_valid && b_ready) check_b();
+    end
+  end
+
+  // Row and lanes of beat i of a piece, from its layout alone
+  function automatic void beat_place(release_info_t info, int i, output int row, output int lo, output int hi);
+    int step;
+    int addr;
+    step = 1 << info.size;
+    if (info.fixed) begin
+      row = i;
+      addr = int'(info.offset);
+    end else begin
+      addr = (i == 0) ? int'(info.offset) : (int'(info.offset) & ~(step - 1)) + i * step;
+      row = addr >> 4;
+    end
+    lo = addr & 15;
+    hi = (addr & 15 & ~(step - 1)) + step - 1;
+  endfunction
+
+  int beat_in_slot[NumIds];
+  int slot_index[NumIds];
+
+  task automatic check_r();
+    burst_c bu;
+    piece_c pc;
+    int row;
+    int lo;
+    int hi;
+    if (rd_bursts[r.id].size() == 0) begin
+      fail($sformatf("R beat for id %0d with no burst", r.id));
+      return;
+    end
+    bu = rd_bursts[r.id][0];
+    pc = bu.pieces[slot_index[r.id]];
+    if (r.resp != pc.status) fail($sformatf("burst %0d slot %0d resp %0d, expected %0d", bu.serial, pc.slot, r.resp,
+                                            pc.status));
+    if (pc.status == RespOkay) begin
+      beat_place(pc.info, beat_in_slot[r.id], row, lo, hi);
+      for (int k = lo; k <= hi; k++) begin
+        if (r.data[8*k+:8] !== pc.data[row][8*k+:8]) begin
+          fail($sformatf("burst %0d slot %0d beat %0d byte %0d wrong", bu.serial, pc.slot, beat_in_slot[r.id], k));
+          break;
+        end
+      end
+    end
+    bu.beats_seen++;
+    beat_in_slot[r.id]++;
+    if (r.last != (pc.info.last && beat_in_slot[r.id] == int'(pc.info.beats_m1) + 1)) begin
+      fail($sformatf("burst %0d RLAST %0d at beat %0d", bu.serial, r.last, bu.beats_seen));
+    end
+    if (beat_in_slot[r.id] == int'(pc.info.beats_m1) + 1) begin
+      beat_in_slot[r.id] = 0;
+      slot_index[r.id]++;
+      if (pc.info.last) begin
+        if (bu.beats_seen != bu.beats_total) fail($sformatf("burst %0d ended after %0d of %0d beats", bu.serial,
+                                                            bu.beats_seen, bu.beats_total));
+        void'(rd_bursts[r.id].pop_front());
+        slot_index[r.id] = 0;
+      end
+    end
+  endtask
+
+  task automatic check_b();
+    burst_c bu;
+    if (wr_bursts[b.id].size() == 0) begin
+      fail($sformatf("B for id %0d with no burst", b.id));
+      return;
+    end
+    bu = wr_bursts[b.id].pop_front();
+    if (b.resp != bu.worst) fail($sformatf("burst %0d B resp %0d, expected the worst %0d", bu.serial, b.resp, bu.worst));
+  endtask
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) $fatal(1, "FAIL %s: watchdog at cycle %0d", test_name, cycle);
+  end
+
+  function automatic int pending_bursts();
+    int n = 0;
+    for (int i = 0; i < NumIds; i++) n += rd_bursts[i].size() + wr_bursts[i].size();
+    return n;
+  endfunction
+
+  task automatic run(int count, int max_pieces);
+    for (int i = 0; i < count; i++) begin
+      make_burst($urandom_range(1), $urandom_range(max_pieces, 1));
+      while (pending_bursts() > 24) @(posedge clk);
+    end
+    while (pending_bursts() != 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "reorder_basic";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    flush = 1'b0;
+    for (int s = 0; s < NumSlots; s++) begin
+      slots[s].state = Free;
+      free_slots.push_back(s);
+    end
+    for (int i = 0; i < NumIds; i++) begin
+      beat_in_slot[i] = 0;
+      slot_index[i] = 0;
+    end
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    case (test_name)
+      "reorder_basic": run(300, 3);
+      // Both copies of most answers, one of them often corrupted: only the
+      // good copy's rows reach the master, never a mix of the two
+      "reorder_copies": begin
+        p_dup = 70;
+        p_corrupt = 50;
+        run(300, 3);
+        if (crc_drops == 0) fail("no corrupted copy was dropped");
+      end
+      // Bursts over more pieces than there are slots
+      "reorder_long": begin
+        p_ready = 95;
+        run(40, 48);
+      end
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    if (released != accepted) fail($sformatf("%0d slots accepted, %0d released", accepted, released));
+    $display("%s: %0d bursts, %0d copies sent, %0d accepted, %0d CRC drops", test_name, serial, copies_sent, accepted,
+             crc_drops);
+    if (errors == 0) $display("PASS tb_reorder %s", test_name);
+    else $display("FAIL %s: %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule
