@@ -46,7 +46,7 @@ package tb_sb_pkg;
     int unsigned  bytes_unknown = 0;
     int unsigned  executions_seen = 0;
     int unsigned  resp_count[4];
-    longint       hang_limit = 20000;   // fabric cycles without a response
+    longint       hang_limit = 6000;    // fabric cycles without a response
     bit           reset_allow = 1'b0;   // a fabric reset is in progress
     bit [NumTiles-1:0] ep_reset_allow = '0;
     longint       fabric_cut = -1;      // fabric cycle at which the last fabric reset began

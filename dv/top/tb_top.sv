@@ -200,10 +200,21 @@ module tb_top;
   tb_scoreboard sb = new();
   bit           sb_running = 1'b0;
 
+  // A hung transaction or a flood of errors ends the test at once, so a broken fabric fails
+  // in seconds instead of running into the watchdog.
   always @(posedge clk) begin
     if (sb_running) begin
       sb.poll();
-      if (fabric_cycle % 1024 == 0) void'(sb.hung());
+      if (fabric_cycle % 1024 == 0 && sb.hung() > 0) begin
+        $error("%s: a transaction hung, test stopped", test_name);
+        $display("scoreboard: %s", sb.summary());
+        $finish;
+      end
+      if (sb.errors + bfm_errors > 200) begin
+        $error("%s: more than 200 errors, test stopped", test_name);
+        $display("scoreboard: %s", sb.summary());
+        $finish;
+      end
     end
   end
 
