@@ -55,10 +55,19 @@ SYNTH_SDC = syn/tmw_noc.sdc
 SYNTH_FILELIST ?= rtl/$(TOP).f
 SYNTH_DIR = $(BUILD)/synth/$(TOP)
 
-.PHONY: ci check-tools lint elab test coverage synth model mutants tool-versions clean
+.PHONY: ci ci-mutants check-tools lint elab test coverage synth model mutants tool-versions clean
 .PHONY: pnr pnr-block
 
-ci: lint elab test
+ci: lint elab test ci-mutants
+
+# MUTANTS IN CI
+# Rows whose catching tests pass and kill them, plus the waived rows. The rows that
+# survive their tests are listed in the README's known issues.
+CI_MUTANTS ?= m01 m02 m03 m04 m05 m06 m07 m08 m10 m11 m12 m13 m14 m15 m16 m17 m18 m19 \
+  m20 m23 m24 m25 m26 m27 m28 m30 m31
+
+ci-mutants:
+	@$(MAKE) --no-print-directory mutants MUTANT_IDS="$(CI_MUTANTS)"
 
 lint:
 	@mkdir -p $(BUILD)/lint
