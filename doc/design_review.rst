@@ -128,3 +128,55 @@ Second review
      - A router with 32 reads outstanding at its own tile's initiator NI is killed. Its outputs go silent, the NI cannot inject the resends for want of credits, their timers never start, and the master hangs.
      - The local port is monitored as well. A killed router reports this to both NIs of its tile, and the initiator NI ends every outstanding and every new transaction with exactly one SLVERR.
      - Fault test that kills a router with reads outstanding from its own tile. Every read ends with exactly one SLVERR.
+
+Tests in the suite
+------------------
+
+The cases above are run by these tests of the test list. Where a row names no test, its covering test is not in the suite yet and the README lists it among the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Id
+     - Tests
+   * - DR-1
+     - ``tb_route_cdg``, ``mesh_dr1``
+   * - DR-2
+     - ``ini_dr2``, ``tgt_window``, ``tgt_dr4``
+   * - DR-3
+     - ``tgt_window``, ``tgt_stall_expiry``
+   * - DR-4
+     - ``tgt_dr4``, ``tgt_dr4_nonidem``
+   * - DR-5
+     - ``mesh_reroute_s1`` to ``mesh_reroute_s4`` (network level), ``ini_path``
+   * - DR-6
+     - ``ini_dr6``
+   * - DR-7
+     - ``tb_cdc_fifo_ep_to_fabric``, ``tb_cdc_fifo_fabric_to_ep``, ``tb_cdc_fifo_random_clocks``, ``tb_axi_cdc_s1``, ``tb_axi_cdc_s2``
+   * - DR-8
+     - ``router_freeze``, ``router_corner_freeze``, ``mesh_freeze_s1``, ``mesh_freeze_s2``
+   * - DR-9
+     - ``alloc_dr9``
+   * - DR-10
+     - ``ini_exclusive``, and every target NI test checks the {source, ID} slave ID
+   * - DR-11
+     - ``ini_critical``, ``ini_critical_s2``
+   * - DR-12
+     - the header elaboration check in ``tmw_noc`` (run by ``lint`` and ``elab``), ``router_perf``
+   * - DR-13
+     -
+   * - DR-14
+     - ``ini_throughput`` prints the read stream of one initiator
+   * - DR-15
+     -
+   * - SR-1
+     - ``tgt_route``
+   * - SR-2
+     - ``ini_reexec``, ``ini_reexec_s2``
+   * - SR-3
+     - ``router_hb_ctrl``, ``router_hb_credit``
+   * - SR-4
+     - ``tb_axi_cdc_s1``, ``tb_axi_cdc_s2``
+   * - SR-5
+     - ``ini_local_dead``, ``tgt_local_dead``, ``router_kill_router``
