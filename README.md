@@ -61,14 +61,39 @@ Every figure below was printed by the named make target on this repository.
 
 | figure | measured | requirement | make target |
 | --- | --- | --- | --- |
-| zero-load hop, link to link | 4 cycles | 4 | `make test TESTS=router_perf` |
-| one VC, accepted flits per cycle | 1.000 | 1.0 | `make test TESTS=router_perf` |
+| zero-load hop, link to link | 4 cycles | 4 per hop | `make test TESTS=router_perf` |
+| zero-load, local input to link (source router) | 3 cycles | 3 | `make test TESTS=router_perf` |
+| one VC, accepted flits per cycle | 1.000 | 1.0 (credit loop) | `make test TESTS=router_perf` |
 | domain registers after a link kill, worst cycles per hop | 4.00 | 4 | `make test TESTS="mesh_kill_link_s1 mesh_kill_link_s2 mesh_kill_link_s3"` |
+| one initiator's 64-byte read stream (NI with a modelled fabric) | one read per 5.54 cycles | one per 5 cycles (architectural limit) | `make test TESTS=ini_throughput` |
 | live pairs delivered by either algorithm, single faults (routing model) | 1.0000 | printed against the model | `make test TESTS=tb_route_cdg` |
 | live pairs delivered by either algorithm, double faults (routing model) | 0.9727 | printed against the model | `make test TESTS=tb_route_cdg` |
-| router, worst setup slack at the slow corner after layout | 128.3 ps at 2604 ps | no negative slack | `make pnr` |
-| router, worst hold slack (WC, BC) after layout | 51.1 ps, 31.0 ps | no negative slack | `make pnr` |
+| router synthesis, worst slack at the slow corner | +155.9 ps at 2604 ps | no negative slack | `make synth TOP=tmw_router` |
+| router layout, setup slack WC / BC | +125.3 ps / +329.9 ps | no negative slack | `make pnr` |
+| router layout, hold slack WC / BC | +45.5 ps / +32.6 ps | no negative slack | `make pnr` |
+| router layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr` |
+| 4x4 mesh of routers, synthesis worst slack | -116.6 ps at 2604 ps | no negative slack | `make synth TOP=tmw_mesh` |
+| mutants | 25 killed, 2 waived, 3 survive | every row killed or waived (at most two waivers) | `make mutants` |
+
+The zero-load AR-to-AR latency, the accepted throughput under uniform random traffic and the fault sweep over every single fault and 200 double faults at the top level are not measured yet (see below).
 
 ## Known issues
 
-See the list at the end of this file.
+Each line is a test that fails, a target that is missed, a feature that is not built, or a weakness found by a test or by reading.
+
+- The 4x4 mesh of routers misses the fabric clock in synthesis by 116.6 ps (`make synth TOP=tmw_mesh`). The path runs from a local input port, which the constraints give 40% of the period as input delay, into the write enable of an input buffer, where one select fans out to over a hundred loads. A first fix (buffer addresses from per-VC registers) moved the miss from -130.7 ps on the control-word path to this one. The router alone meets the clock after layout.
+- The tile and the full top have not been timed with the current RTL. An earlier synthesis of the tile showed a path in the initiator NI from the domain registers through the source route and the head CRC into the injection register that missed by far. The CRC step has since become one XOR tree per bit, and the path must be measured again (`make synth TOP=tmw_tile`, `make synth TOP=tmw_noc`).
+- `make pnr` lays out the router only. The 2x2 mesh is not laid out because `tmw_mesh` supports only the 4x4 mesh of the package, and the tile is not laid out.
+- Gate-level simulation of a synthesized netlist, and its start from unknown values, have not been run.
+- Top-level AXI tests through `tmw_noc` (the zero-load latency and throughput targets, the reset tests in mid-traffic, the fault sweep and the exclusive pairs of DR-10 at the top) are not in the test list yet. The NIs, the conversion, the router and the mesh are tested on their own.
+- The covering tests of DR-13 (resent partial-strobe write) and DR-15 (run time of the full fault sweep) are not in the suite.
+- Mutants m09 (`rtl/tmw_ini_slots.sv`), m21 (`rtl/tmw_input_unit.sv`) and m29 (`rtl/tmw_tgt_issue.sv`) survive every test they were run against. m21 changes the routing fields of a synthesized poisoned tail, which no receiver reads, and has not been proved equivalent.
+- The protocol models (`make model`) and the formal proofs (`make formal`) are not part of this landing unless their folders are present. Line and branch coverage of the whole suite has not been measured (`make coverage` not run).
+- A copy whose age passes 2^16 cycles would look young again. The target NI checks the age of the copy at the head of its filter every cycle, but nothing bounds how long a copy can wait further upstream.
+- Copies behind the head of a target NI request VC are age-checked only when they reach the head.
+- Event counts in the target NI saturate at 15 when two sources raise one event in one cycle, and NI events leave one cycle late.
+- Several corrected words of one router port in one cycle raise one `corrected` pulse. A missed heartbeat on a credit word raises `credit_fatal` but no `hb_missed` event. A double error on a mirror word is not counted.
+- The one-cycle settle rule of the asynchronous FIFO's reset handshake is argued, not tested, because simulated synchronizers are never metastable.
+- The downsizer clears AxLOCK when it splits one burst into several, so such an exclusive access fails as exclusive. The upsizer keeps narrow beats, so 256-bit slaves run at half bus width.
+- The channel dependency test covers the mesh links only. Injection and ejection channels, and dependencies between requests and responses, are outside it.
+- Counters in the error manager count each event kind for the whole fabric, not per tile, and the first-error record has no time stamp.
