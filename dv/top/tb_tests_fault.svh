@@ -132,6 +132,7 @@ task automatic force_fault_map(ref_fault_map_t map);
   end
   @(posedge clk);
   #(FabricPeriod / 4);
+  faults_injected = 1'b1;
   kill_h = h;
   kill_v = v;
 endtask
@@ -218,6 +219,7 @@ bit        freeze_link = 1'b0;
 link_fwd_t frozen_word;
 
 always @(posedge freeze_link) begin
+  faults_injected = 1'b1;
   @(negedge clk);
   frozen_word = u_dut.u_mesh.fwd_east[0][1];
   force u_dut.u_mesh.fwd_east[0][1] = frozen_word;
@@ -308,6 +310,7 @@ localparam logic [15:0] RegRouterKill = 16'h0028;
 
 task automatic apb_write(logic [15:0] addr, logic [31:0] data);
   logic error;
+  faults_injected = 1'b1;
   u_apb.write(addr, data, error);
   if (error) test_error($sformatf("APB write of %h to %h answered PSLVERR", data, addr));
 endtask

@@ -265,7 +265,23 @@ function automatic void test_error(string msg);
   $error("%s: %s", test_name, msg);
 endfunction
 
+// No port may die without a fault, which the router status registers show
+bit faults_injected = 1'b0;
+
+task automatic check_no_dead_ports();
+  for (int r = 0; r < NumTiles; r++) begin
+    logic [31:0] status;
+    logic error;
+    u_apb.read(16'h1000 + 16'(16 * r), status, error);
+    if (error || status[4:0] != '0) begin
+      test_error($sformatf("router %0d reports dead ports %b (router dead %b) with no fault injected",
+                           r, status[3:0], status[4]));
+    end
+  end
+endtask
+
 task automatic finish_test();
+  if (!faults_injected) check_no_dead_ports();
   sb_running = 1'b0;
   sb.finish();
   $display("scoreboard: %s", sb.summary());
