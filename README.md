@@ -88,7 +88,7 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - Top-level AXI tests through `tmw_noc` (the zero-load latency and throughput targets, the reset tests in mid-traffic, the fault sweep and the exclusive pairs of DR-10 at the top) are not in the test list yet. The NIs, the conversion, the router and the mesh are tested on their own.
 - The covering tests of DR-13 (resent partial-strobe write) and DR-15 (run time of the full fault sweep) are not in the suite.
 - Mutants m09 (`rtl/tmw_ini_slots.sv`), m21 (`rtl/tmw_input_unit.sv`) and m29 (`rtl/tmw_tgt_issue.sv`) survive every test they were run against. m21 changes the routing fields of a synthesized poisoned tail, which no receiver reads, and has not been proved equivalent.
-- The protocol models (`make model`) and the formal proofs (`make formal`) are not part of this landing unless their folders are present. Line and branch coverage of the whole suite has not been measured (`make coverage` not run).
+- The rumur models of the end-to-end protocol (`make model`) and the formal proofs (`make formal`) are not in the repository yet, so neither has a result here. Line and branch coverage of the whole suite has not been measured (`make coverage` not run).
 - A copy whose age passes 2^16 cycles would look young again. The target NI checks the age of the copy at the head of its filter every cycle, but nothing bounds how long a copy can wait further upstream.
 - Copies behind the head of a target NI request VC are age-checked only when they reach the head.
 - Event counts in the target NI saturate at 15 when two sources raise one event in one cycle, and NI events leave one cycle late.
