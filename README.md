@@ -53,7 +53,7 @@ The test command is
 make ci
 ```
 
-which runs `lint` (Verilator `-Wall` and slang on every shipped build), `elab` (the elaboration check for latches, loops and undriven or multiply driven nets) and `test` (every test of `dv/tests.txt` on the simulator, in parallel). `.ci/run` installs what is missing and calls it. Other targets are `make coverage`, `make synth TOP=<top>`, `make pnr`, `make model` and `make mutants`. `doc/build.rst` describes them, and `tools/README.rst` says which tool runs each step.
+which runs `lint` (Verilator `-Wall` and slang on every shipped build), `elab` (the elaboration check for latches, loops and undriven or multiply driven nets) `test` (every test of `dv/tests.txt` on the simulator, in parallel) and the rows of the mutant table that their tests kill or that are waived. `.ci/run` installs what is missing and calls it. Other targets are `make coverage`, `make synth TOP=<top>`, `make pnr`, `make model` and `make mutants`. `doc/build.rst` describes them, and `tools/README.rst` says which tool runs each step.
 
 ## Measured results
 
