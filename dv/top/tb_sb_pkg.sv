@@ -165,6 +165,19 @@ package tb_sb_pkg;
       if (e.t.serial > last_write[pair]) last_write[pair] = e.t.serial;
     endfunction
 
+    function bit ended_in_error(sb_entry e);
+      return e.t.done && (e.t.abandoned || e.t.resp == RespSlvErr || e.t.resp == RespDecErr);
+    endfunction
+
+    function void consume_write(sb_entry e, const ref exec_t x, int src);
+      check_cut(e, x);
+      check_lock(e, x);
+      check_write_order(e, x, src);
+      if (e.first_exec_valid < 0) e.first_exec_valid = x.valid_cycle;
+      e.last_exec_cycle = x.exec_cycle;
+      e.consumed += x.bytes.size();
+    endfunction
+
     function void take_write(const ref exec_t x, int src, int id);
       int key = stream_key(x.tile, src, id, 1'b1);
       int hit = -1;
@@ -174,30 +187,33 @@ package tb_sb_pkg;
         return;
       end
       if (x.bytes.size() == 0) return;
+
+      // The next write expected is the oldest that is not yet fully executed and has not
+      // already ended in an error; a write that ended in an error may never execute.
       for (int i = 0; i < streams[key].size(); i++) begin
-        if (streams[key][i].consumed < streams[key][i].bytes.size()) begin
+        sb_entry e = streams[key][i];
+        if (e.consumed < e.bytes.size() && !ended_in_error(e)) begin
           hit = i;
           break;
         end
       end
       if (hit >= 0 && match_at(streams[key][hit], streams[key][hit].consumed, x)) begin
-        sb_entry e = streams[key][hit];
-        check_cut(e, x);
-        check_lock(e, x);
-        check_write_order(e, x, src);
-        if (e.first_exec_valid < 0) e.first_exec_valid = x.valid_cycle;
-        e.last_exec_cycle = x.exec_cycle;
-        e.consumed += x.bytes.size();
+        consume_write(streams[key][hit], x, src);
         return;
       end
       for (int i = 0; i < streams[key].size(); i++) begin
         sb_entry e = streams[key][i];
-        if (i > hit && e.consumed < e.bytes.size() && match_at(e, e.consumed, x)) begin
-          error($sformatf("same-ID writes executed out of order at target %0d: %s ran first",
-                          x.tile, e.t.describe()));
-          e.consumed += x.bytes.size();
+        if (e.consumed < e.bytes.size() && match_at(e, e.consumed, x)) begin
+          if (hit >= 0 && i > hit) begin
+            error($sformatf("same-ID writes executed out of order at target %0d: %s ran first",
+                            x.tile, e.t.describe()));
+          end
+          consume_write(e, x, src);
           return;
         end
+      end
+      for (int i = 0; i < streams[key].size(); i++) begin
+        sb_entry e = streams[key][i];
         for (int unsigned pos = 0; pos < e.consumed; pos++) begin
           if (match_at(e, pos, x)) begin
             error($sformatf("write executed twice at target %0d: %s", x.tile, e.t.describe()));
