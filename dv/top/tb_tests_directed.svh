@@ -27,7 +27,8 @@ endtask
 
 // ONE CORRUPTED RESPONSE COPY OF A CRITICAL READ
 // Tile 0 reads tile 6 critically. The copy on Extended-YX runs south over (2,1)-(2,0), where
-// one of its data flits is corrupted. The master must get the other copy's data.
+// one of its data flits is corrupted. The master must get the other copy's data. Three rounds
+// stay below the uncorrectable-flit threshold of four, so the port must stay alive.
 task automatic test_crit_corrupt();
   int src = 0;
   int dst = 6;
@@ -39,7 +40,7 @@ task automatic test_crit_corrupt();
                    BurstIncr, 0);
   issue(setup);
   wait_txn(setup);
-  for (int round = 0; round < 4; round++) begin
+  for (int round = 0; round < 3; round++) begin
     corrupt_hits = 0;
     corrupt_next(3, 0, 2, 1'b1, 1'b1);
     read = make_txn(src, 1'b0, private_base(src, dst), PieceBytes / bus - 1, log2_bytes(bus),
