@@ -65,6 +65,71 @@ The clocks are the stated ones, 2604 ps for the fabric and 1876 ps for
 each endpoint clock. Every data port has separate minimum and maximum
 delays. There is no timing exception beyond the reset false paths.
 
+RAM macros
+----------
+
+``tmw_ram_1r1w`` keeps arrays of up to 4,096 bits in flops and maps larger
+ones onto the platform's one-read one-write register files. It tiles the
+array by depth and width in the macro size of least total area (areas from
+the macro libraries) and ties the unused data bits low.
+
+==========================  =========  ======  ===============================
+RAM                         Size       Bits    Mapping
+==========================  =========  ======  ===============================
+initiator NI, retention     128 x 144  18,432  3 ``fakeregfile_128x64``, 48
+                                               bits tied low
+initiator NI, reorder       128 x 128  16,384  2 ``fakeregfile_128x64``
+target NI, read assembly    128 x 128  16,384  2 ``fakeregfile_128x64``
+target NI, window           512 x 20   10,240  4 rows of ``fakeregfile_128x64``,
+                                               44 bits tied low
+router, flit buffer         24 x 160   3,840   flops
+router, control buffer      24 x 19    456     flops
+==========================  =========  ======  ===============================
+
+By area the read assembly buffer takes two 128x64 macros (550 um2) rather
+than four 64x64 (917 um2), and the window four 128x64 (1,101 um2) rather than
+sixteen 32x46 (1,319 um2). The retention RAM keeps its strobes in the
+macros.
+
+The wrapper keeps the behaviour of the flop array: the word comes one cycle
+after ``read_i``, holds while ``read_i`` is low, and a read and a write of one
+address in one cycle read the old word. The macro libraries define only the
+word of a read, one edge after it, so the wrapper relies on nothing else:
+
+* Each write waits one cycle in a write buffer before it reaches the macros.
+  A read of the buffered address takes the buffered word and leaves the
+  macros unread, so they never read and write one address in one cycle.
+* A hold register takes the macro word in the cycle after the read, and the
+  output switches to it while ``read_i`` stays low.
+* Both clock pins take ``clk_i``, and ``wmask_in`` is tied high. The platform
+  states no mask polarity; we take high as write, as in the fakeram
+  generator's models.
+
+This costs about twice the width in flops per RAM and adds the address
+compare to the read enable path. The macros' clock to data delay is 218 ps
+and their setup time 50 ps, at the one typical corner of their libraries.
+
+The simulation models are our own, in ``rtl/macros/``: one module per macro
+with the name and pins of its LEF and library (``rtl/macros/fakeregfile_*.sv``)
+around one behavioural model (``tmw_regfile_model.sv``). It gives x in a cycle
+without a read and for a read of the word being written, and asserts that
+the latter never happens. The platform's own Verilog of the 128x64 and 64x64
+macros has one address port, unlike their LEF and library, and is not used.
+``rtl/macros/models.f`` lists the models, and every shipped list that holds
+the wrapper includes it, so simulation, lint and the elaboration check read
+them. Its first line, ``// simulation only``, makes synthesis skip it and take
+the macros as cells of their libraries. ``syn/macros.mk`` names the macros;
+synthesis reads their libraries after the cell libraries, and the layout
+settings list their LEFs in ``ADDITIONAL_LEFS`` and libraries in
+``ADDITIONAL_LIBS``. No block with macros has been laid out: the equivalence
+step of ``make pnr`` reads the file list whole, models included, and would
+first need the macros as black boxes there.
+
+``dv/unit/ram`` checks the wrapper at ten sizes (flops, each macro size, depth
+and width tiling, a depth that is no multiple of the macro's and an address
+narrower than the macro's) against a behavioural model under random traffic
+(tests ``ram_random_s1`` to ``ram_random_s3``).
+
 Results
 -------
 
@@ -157,6 +222,84 @@ registers. The flit and control RAMs of the input unit are 24 entries deep,
 and a read past the end gives x in the RTL, so the check takes such an x as
 any value. An earlier run of the check on the router of commit ``1214cf3``
 took 191 s, so its run time depends on the load of the machine.
+
+Initiator NI synthesis
+~~~~~~~~~~~~~~~~~~~~~~
+
+Measured by ``make synth TOP=tmw_ini_ni`` on commit ``3d40fe9``.
+
+=====================================  =========================================
+Figure                                 Value
+=====================================  =========================================
+cells                                  88,844, of them 5 macros
+registers                              12,789
+cell area                              13,654.7, of it 1,375.9 in macros
+worst slack, ``clk`` (SS)              -678.1 (miss)
+slack by the layout estimate           -447 (miss)
+run time                               30 s (8 threads, 0.7 GB)
+=====================================  =========================================
+
+The block misses the clock by 678 ps. The worst path runs from the AXI
+request input (``axi_req_i[235]``) through the address arithmetic of the
+burst split into ``u_split.aw_addr_q[0]``, with 46 cells and 2,203 ps of
+logic after the input delay of 1,042 ps. The NI alone times its AXI ports on
+the fabric clock. This is NI logic and is left as it stands here. The paths
+of the RAMs meet the clock: the worst one into a macro (``axi_req_i[64]`` to
+the read enable of the retention RAM) has 57 ps to spare, the worst one out
+of a macro 2,126 ps (``report_checks`` on the written netlist, not a make
+target).
+
+Target NI synthesis
+~~~~~~~~~~~~~~~~~~~
+
+Measured by ``make synth TOP=tmw_tgt_ni`` on commit ``3d40fe9``.
+
+=====================================  =========================================
+Figure                                 Value
+=====================================  =========================================
+cells                                  57,275, of them 6 macros
+registers                              13,127
+cell area                              10,375.3, of it 1,651.1 in macros
+worst slack, ``clk`` (SS)              -289.9 (miss)
+slack by the layout estimate           20
+run time                               8 s (8 threads, 0.4 GB)
+=====================================  =========================================
+
+The report misses the clock by 290 ps, while synthesis met it by 20 ps
+against its estimate of the layout. The worst path runs from the ejection
+input (``ej_i[175]``) into the job register of the AXI issue stage
+(``u_issue.job_q[32]``), with 34 cells and 1,822 ps of logic after the input
+delay. The worst path into a macro (``u_issue.r0_q`` to the read enable of
+the read assembly RAM) has 227 ps to spare, the worst one out of a macro
+(window RAM to ``u_table.write_q``) 613 ps.
+
+Tile synthesis
+~~~~~~~~~~~~~~
+
+Measured by ``make synth TOP=tmw_tile`` on commit ``3d40fe9``. The tile holds
+both NIs, their AXI converters and clock crossings, and 11 macros.
+
+=====================================  =========================================
+Figure                                 Value
+=====================================  =========================================
+cells                                  204,938, of them 11 macros
+registers                              40,728
+cell area                              32,716.2, of it 3,027.1 in macros
+worst slack, ``clk`` (SS)              -744.4 (miss)
+worst slack, ``ep_clk`` (SS)           -340.8 (miss)
+slack by the layout estimate           -540 at ``clk``, -167 at ``ep_clk`` (miss)
+run time                               68 s (8 threads, 1.5 GB)
+=====================================  =========================================
+
+Both clocks miss. The worst ``clk`` path runs from the local port of the
+router (``local_out_i[178]``) into the input stage of the target NI
+(``u_tgt_ni.u_input.g_vc[0].meta_q[9]``), with 42 cells and 2,270 ps of logic
+after the input delay. The worst ``ep_clk`` path runs from the read pointer
+of the AR clock crossing (``u_tgt_cdc.u_ar_fifo.dst_rptr_bin_q[0]``) into
+the AR split of the downsizer (``g_tgt_down.u_downsize.u_ar_split.addr_q[11]``),
+with 42 cells, and arrives at 2,179 ps in the 1,876 ps period. The paths of the
+RAMs meet the clock: 160 ps to spare into a macro, 654 ps out of one. The
+tile has not been laid out.
 
 Not run
 -------
