@@ -424,9 +424,10 @@ Filter pipeline
 ~~~~~~~~~~~~~~~
 
 The filter handles one operation per cycle: an arriving request copy or
-sync, or a slave completion (B, or the last beat of an assembled read
-piece). A completion has priority, because it frees an outstanding entry.
-The filter has two stages.
+sync from the head of the request queue, or a slave completion (B, or the
+last beat of an assembled read piece) from the head of the completion
+queue. The completion queue has one entry per outstanding entry, so the
+slave never waits for it. The filter has two stages.
 
 .. list-table::
    :header-rows: 1
@@ -435,12 +436,14 @@ The filter has two stages.
    * - stage
      - work
    * - F
-     - lifetime and CRC verdict, read ``expected`` (flops), apply the base,
-       classify. Next and good: issue to the endpoint request queue, allocate
-       an outstanding entry and write ``expected``. A moved base clears the
-       written bits of the skipped entries. Start the window RAM read at
-       ``{src, seq mod 32}`` (a completion reads the entry of its own
-       outstanding entry).
+     - select a completion if one is waiting, else the request at the head
+       of its queue. For a request: lifetime and CRC verdict, read
+       ``expected`` (flops), apply the base, classify. Next and good: issue
+       to the endpoint request queue and write ``expected``. A moved base
+       clears the written bits of the skipped entries. Reserve an
+       outstanding entry for every copy that may execute. Start the window
+       RAM read at ``{src, seq mod 32}`` (a completion reads the entry of
+       its own outstanding entry).
    * - W
      - take the entry from the RAM or from the bypass register, decide a
        window-class copy (drop, park, cache answer, re-execute, SLVERR),
@@ -459,14 +462,25 @@ Hazards and their rules:
   written mask is read by W and needs no bypass either.
 - When F clears a written bit and W sets the same bit in one cycle, the clear
   wins, because F's operation is the younger one.
-- One issue to the endpoint request queue is made per cycle. A re-execution
-  issued by W wins, and F holds its operation for that cycle.
-- F holds its operation while the queue is full, while no outstanding entry
-  is free, or while W holds. W holds while the queue it needs (endpoint
-  request queue or response queue) is full. A held F operation repeats its
-  checks, including the lifetime, and its RAM read in every cycle. A held W
-  operation keeps the entry it took in its first cycle, which stays correct
-  because nothing writes the RAM while W holds.
+- One issue to the endpoint request queue is made per cycle. A
+  re-execution issued by W wins, and a next-class copy in F waits for that
+  cycle.
+- F reserves an outstanding entry for a next-class good copy and for a
+  window-class read resend (attempt 1) at an idempotent target, because W
+  may re-execute it. W returns the reservation when it decides otherwise.
+  A request that finds no free entry, a full endpoint request queue or the
+  issue port taken stays at the head of the request queue, and a waiting
+  completion goes ahead of it. A request that waits repeats its checks,
+  including the lifetime, in every cycle.
+- W holds only while the queue it needs (the endpoint request queue for a
+  re-execution, the response queue for an answer or a completion) is full.
+  Both drain without the filter, so W never waits on the filter itself. A
+  held W operation keeps the entry it took in its first cycle, which stays
+  correct because nothing writes the RAM while W holds. F does not select
+  while W holds.
+- Without the reservation W would wait for an outstanding entry while the
+  completions that free one could not enter F, and the filter would stop
+  (found by the models).
 - A completion writes its entry as done only when the entry is written,
   pending and holds the completion's own outstanding index. Otherwise the
   entry has been reused by a newer execution or skipped by a base, and only
@@ -477,8 +491,310 @@ Hazards and their rules:
 Model checking
 --------------
 
-Status: results of the current rules are being collected; this section is
-updated with the final sizes, run times and results.
+The rules above were checked with two rumur models in ``dv/model``.
+``make -C dv/model`` (or ``make model``) builds every variant, compiles the
+generated C with ``-O2 -mcx16`` and runs it under a time limit
+(``TIME_LIMIT``, 300 s by default). A variant fails when the verifier reports
+an error, when it does not finish within the limit, or when its log lacks the
+verifier's verdict. The make target fails if any variant fails.
+
+Message model
+~~~~~~~~~~~~~
+
+``e2e_messages.m`` holds one initiator NI and one target NI and the packets
+between them. The fabric is a bag of packets: any packet can be delivered
+next, lost, or (for a write request) poisoned, and a request copy can be
+ejected with the unreachable verdict, which returns an unreachable NACK.
+Request copies carry their algorithm. Responses and NACKs carry no route,
+because their loss is already free in the model. The initiator implements
+the slot rules, span rule, base, confirmation cap and sync, path choice and
+switch, timeouts, resends, early re-sends and repeats. The target implements
+the window table, the outstanding jobs at the slave (completed in order per
+opcode, after any number of ticks), parking and the response cache.
+
+Time is a tick counter. Every packet and every slot timer ages at a tick,
+the lifetime equals the timeout, and a packet that expires is removed at
+that tick, which stands for the drop by whichever NI receives it. At most
+``DRAWS_PER_TICK`` new sequence numbers are drawn per tick.
+
+Sequence numbers are real ``SeqW``-bit values in every comparison the NIs
+make. Each packet, slot, entry and job also carries a ghost sequence number
+one bit wider, used only by the checks, so that an alias shows up as a ghost
+mismatch. Because the protocol compares sequence numbers only by difference
+and indexes the window modulo its depth, every rule ends by shifting all
+sequence numbers by a multiple of the window so that the next sequence
+number lies in 0 or 1.
+
+Checks (each an ``assert``, ``error`` or ``invariant`` of the model, plus one
+``liveness`` property per slot):
+
+- a copy executes only as the ghost sequence number that the target expects
+  (no write twice, execution in sequence order),
+- a base or sync moves expected forward by the real distance only,
+- a window entry, parked job or completion belongs to the sequence number
+  that uses it,
+- an accepted response or NACK belongs to the slot's own sequence number, and
+  a write response carries the slave's status of that write's only execution
+  (never a response before the write completed),
+- the same-ID read data released to the master never goes backwards,
+- no two slots own one sequence number, and live sequence numbers stay in the
+  span,
+- expected never passes an open sequence number that has not executed, and
+  the confirmed number never passes expected,
+- a message that a state does not expect is an error: a live write copy at a
+  window entry that never executed, a first-attempt duplicate of a
+  non-critical write, a NACK for a copy that is not outstanding,
+- liveness: from every reachable state each slot can still become free, so
+  no state is a deadlock or a trap from which a slot never completes. This
+  is the "exists a path" form, not a proof that every loss-free run
+  completes.
+
+Pipeline model
+~~~~~~~~~~~~~~
+
+``filter_pipeline.m`` runs the filter of section "Filter pipeline" cycle by
+cycle: the request and completion queue heads, the F and W stages, the
+``expected`` flops, the window RAM with read-before-write timing, the written
+mask, the bypass register, the outstanding jobs with reservations, and
+nondeterministic ready signals of the endpoint request queue and the response
+queue. It has only the stalls and the bypass stated above. Next to it runs
+an atomic reference of the window rules (an ideal window per source and
+sequence number). At each retirement the pipeline's action must equal the
+reference's, and whenever W is empty the tables and jobs must equal the
+reference's. Arriving copies are arbitrary within a band from three below
+to one above expected, with every field that their class uses, and every
+copy of one sequence number carries one opcode. A copy waiting at the head
+of the request queue may expire in any cycle. rumur's deadlock detection
+(a state in which no rule changes the state) is on in every variant, and a
+liveness property, that the pipeline can always drain, is proved where it
+finishes within the time limit (see the table).
+
+Variants and results
+~~~~~~~~~~~~~~~~~~~~
+
+Every message variant uses a lifetime of one tick, two draws per tick, a
+window and span of 2, ``SeqW = 3`` (8 values) and a cap of 3. The pipeline
+variants use a window of 2 and 8 sequence values. The figures are from one
+run of ``make -C dv/model`` on the shared 8-core build machine while other
+jobs were running (load average between about 50 and 8), so the times are
+only a guide. The number of states does not depend on the machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 12 8 12
+
+   * - variant
+     - scope
+     - states
+     - time
+     - result
+   * - ``msg_writes``
+     - two slots, non-critical writes, poison, slave SLVERR, 3 packets in
+       flight, slave depth 2, no path faults
+     - 2,633,130
+     - 186 s
+     - pass
+   * - ``msg_critical``
+     - one slot, critical writes, poison, slave SLVERR, 3 packets, slave
+       depth 2
+     - 606,262
+     - 33 s
+     - pass
+   * - ``msg_paths``
+     - two slots, non-critical writes, health bits, one algorithm ruled out,
+       path switches, 2 packets, slave depth 1, no poison or slave errors
+     - 692,476
+     - 31 s
+     - pass
+   * - ``msg_reads``
+     - two slots, non-critical same-ID reads, idempotent target, one write by
+       another master, 2 packets, slave depth 1
+     - 839,542
+     - 32 s
+     - pass
+   * - ``msg_reads_nonidem``
+     - as ``msg_reads`` with a non-idempotent target and slave depth 2
+     - 1,030,952
+     - 45 s
+     - pass
+   * - ``msg_narrow``
+     - as ``msg_writes`` with ``SeqW = 2`` and a cap of 1, one bit below the
+       width rule; must report an alias
+     - 6,777
+     - 0 s
+     - pass (alias found after 18 steps: a live sync moved expected by a
+       wrapped distance)
+   * - ``pipe_writes``
+     - one source, two jobs, writes, deadlock check only
+     - 383,830
+     - 54 s
+     - pass
+   * - ``pipe_reads``
+     - one source, two jobs, reads, idempotent target, drain property
+     - 37,415
+     - 8 s
+     - pass
+   * - ``pipe_reads_nonidem``
+     - as ``pipe_reads`` with a non-idempotent target
+     - 41,521
+     - 8 s
+     - pass
+   * - ``pipe_sources``
+     - two sources, one job, reads, idempotent target, drain property
+     - 35,462
+     - 6 s
+     - pass
+
+The pipeline model with one source, two jobs, reads and writes together
+explored more than 5 million states and ran past the time limit, and so did
+the drain property of ``pipe_writes``. Both were cut down to the variants
+above.
+
+What the models leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- One source and one destination in the message model, and one AXI ID per
+  opcode. Several sources meet only in the pipeline model.
+- No single variant mixes reads with writes, critical with non-critical
+  pieces, or path faults with poison and slave errors, and the critical
+  variant has one slot. Each combination that was cut is covered by the
+  directed tests, not by the models.
+- Bursts split into several pieces, QoS gates, restore (health bits never
+  clear), and both algorithms ruled out at once (at most one is).
+- The response path rule and the routes of responses and NACKs.
+- A held piece that ends with SLVERR at the cap, and an immediate SLVERR for
+  a destination without a path. The model simply holds such pieces.
+- Tick aliasing: ages saturate, which is the assumption of "Widths and
+  lifetime".
+- Resets of either domain.
+- The pipeline model has a window of 2 and 8 sequence values. No variant has
+  two sources together with two jobs, or writes with two sources, and the
+  write variant checks freedom from deadlock but not the drain property. It
+  has no syncs (a sync goes through F like a request that applies its base
+  and is answered in W) and does not model the contents of responses.
+
+Choices made for the models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Sizes are the smallest at which requests collide: two slots, a window and
+  span of 2, a lifetime of one tick with two draws per tick, so ``I = 2`` and
+  the width rule gives ``SeqW = 3`` exactly (``2**2 = 2 + 2``). The cap is
+  ``2**(SeqW-1) - 1 = 3``.
+- The acceptance floor is a generation bit that toggles when the floor moves.
+  This equals the tick comparison because two sends of one slot never share
+  a cycle.
+- A slave job that lost its window entry and whose response has expired keeps
+  only its opcode (it can only occupy the slave), so that its old sequence
+  number does not multiply states.
+- The target stops taking request copies while its slave queue is full.
+- Another master may write the read address once per run, which is enough to
+  make one backward step visible.
+- Pieces are held by the span and the cap, not answered, so a held piece
+  never gives up in the model.
+- In the pipeline model any job issued to the slave may complete in any
+  cycle, which stands for a completion queue with one entry per job.
+- Fields that an arriving copy's class does not use are fixed at one value,
+  an expired copy keeps only its source, and a job whose entry was
+  overwritten or skipped keeps only the index part of its sequence number.
+  None of these fields can change an action.
+
+Rules settled by the models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each counterexample below was found with an earlier version of the rules,
+the rule was changed, and the case became a directed test in
+``dv/tests/cases/protocol``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 26 20
+
+   * - found by
+     - counterexample
+     - rule now
+     - directed test
+   * - message model, writes
+     - Every copy to the target is lost while the source gives up on more
+       than half the sequence space. The target's expected number is then
+       so far behind that the next base looks old, and a live copy reaches a
+       window entry that never executed.
+     - confirmation cap and sync
+     - ``confirm_cap_sync``
+   * - message model, writes
+     - A write stays at the slave while its slot gives up and the window
+       moves on. Its completion, matched by sequence number, marks the entry
+       of an execution one sequence lap later as done with the old status.
+     - a completion writes only an entry that holds its own outstanding
+       index, and a base invalidates the skipped entries
+     - ``completion_after_lap``
+   * - message model, reads
+     - A repeat overtakes the original copy of a younger read and executes.
+       The original then arrives as a first-attempt duplicate, which the
+       earlier rule allowed only for critical pieces.
+     - attempt 0 in the window is dropped without NACK for any read
+     - ``repeat_overtakes_original``
+   * - message model, reads
+     - A read is repeated, its repeat fails, and the slot ends with SLVERR
+       while its earlier resend is still alive. A later base skips it, and
+       the late copy reaches a window entry that never executed, which the
+       earlier rule logged as an error.
+     - dropped and counted for a read, an error only for a write
+     - ``repeat_then_give_up``
+   * - pipeline model
+     - A read resend reaches W while every outstanding entry is busy. W
+       holds, F holds behind it, and the completions that would free an entry
+       cannot enter F, so the filter stops.
+     - F reserves an entry, completions go ahead of a waiting request, and W
+       holds only on the two queues
+     - ``filter_reexec_no_entry``
+
+Design review cases
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 26 64
+
+   * - case
+     - variants
+     - rules and checks that cover it
+   * - DR-2
+     - ``msg_writes``, ``msg_reads``
+     - The issue rule holds a piece by the span rule. The invariant on the
+       span and the check of the write status show that a resend of an old
+       sequence number is answered from its own cache entry, and liveness
+       shows that it completes.
+   * - DR-3
+     - every ``msg`` variant, ``msg_narrow``
+     - Copies expire at the lifetime and the target drops them. The ghost
+       checks on execution, window entries and accepted responses show that
+       no live copy aliases at the width rule, and ``msg_narrow`` shows an
+       alias with one bit less.
+   * - DR-4
+     - ``msg_writes``, ``msg_critical``
+     - A slave job can stay pending across any number of ticks, so resends
+       reach pending entries and are parked. The check that a write response
+       carries the status of the write's only execution fails for any answer
+       before completion. A NACK on one copy of a critical piece is no
+       failure, and a poisoned copy of an executed sequence number gets no
+       NACK.
+   * - DR-5
+     - ``msg_paths``
+     - Health bits, a domain-register fault on one algorithm, path switches
+       only when nothing is outstanding on the old algorithm, early NACKs
+       with re-send once oldest open, and the resend on the other algorithm
+       unless ruled out. Liveness shows that every slot completes.
+   * - DR-6
+     - every ``msg`` variant
+     - The sequence number is drawn at the send, so first sends leave in
+       sequence order. Reordering in the fabric still delivers later
+       sequence numbers first. Such a copy gets an early NACK, which the
+       initiator handles without a failure, and liveness holds.
+
+The team rule for a resent read that executes again after younger same-ID
+reads is covered by ``msg_reads`` (the check on released read data). The
+response path rule, the heartbeat, the local-port report and the fabric
+reset are not part of these models.
 
 Open items
 ----------
