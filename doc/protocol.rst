@@ -114,8 +114,9 @@ where ``I`` is the number of sequence numbers one source can draw to one
 destination during one lifetime (at most one per cycle, so ``I`` is at most
 the lifetime). With ``TimeoutW = 11`` and ``SeqW = 13`` this holds with room
 to spare (4096 against 2079). An elaboration assertion in the initiator NI
-checks it. A model run with one sequence bit less than the rule asks for
-finds a copy that executes as another sequence number.
+checks it. The rule covers syncs as well as request copies. A model run
+with one sequence bit less than the rule asks for finds a live sync whose
+base looks ahead of expected after the window has moved past it.
 
 Ages are taken modulo ``2**TickW``. A copy whose real age passes
 ``2**TickW`` would look young again. The target NI bounds the wait of a copy
@@ -747,6 +748,12 @@ the rule was changed, and the case became a directed test in
      - F reserves an entry, completions go ahead of a waiting request, and W
        holds only on the two queues
      - ``filter_reexec_no_entry``
+   * - message model, one bit below the width rule
+     - A sync waits in the fabric while the cap lifts and new writes move the
+       target's expected number past its base. Its base then looks ahead by a
+       wrapped distance.
+     - no change: the width rule applies to syncs, and the case checks it
+     - ``late_sync``
 
 Design review cases
 ~~~~~~~~~~~~~~~~~~~
