@@ -583,8 +583,12 @@ fabric did. The tag is the one the failing tests carry in the test list.
    (or the slave's own answer). Seen: within about 100 cycles router (2,0)
    fires ``a_slots_bounded`` and the switch allocator's
    ``a_grant_when_requested``, fault managers then report dying ports, and
-   transactions end in SLVERR or hang. The same assertion fires in
-   ``top_reread_order``, ``top_reset_*``, ``top_kill_*``.
+   transactions end in SLVERR or hang. The same family of assertions fires
+   in ``top_reread_order``, ``top_reset_*`` and ``top_kill_*``, always
+   between cycles 93 and 98. Every one of these tests sends pieces shorter
+   than 64 bytes, while ``top_throughput``, which loads the mesh far harder
+   but with 64-byte pieces only, fires none, so short packets are the likely
+   trigger.
 5. Found by ``top_reset_fabric`` behind case 4. A FIXED read of tile 12
    (12 beats of 32 bytes) to tile 9 was open when the fabric reset began at
    cycle 1246. Expected: none of its requests reaches the slave after the
