@@ -74,8 +74,13 @@ Every figure below was printed by the named make target on this repository.
 | router layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr` |
 | 4x4 mesh of routers, synthesis worst slack | -116.6 ps at 2604 ps | no negative slack | `make synth TOP=tmw_mesh` |
 | mutants | 25 killed, 2 waived, 3 survive | every row killed or waived (at most two waivers) | `make mutants` |
+| zero-load AR-to-AR latency, worst pair, 0 to 4 hops | 10, 14, 18, 21, 25 cycles | 10 + 4 per hop | `make test TESTS=top_latency` |
+| zero-load AR-to-AR latency, worst pair, 5 and 6 hops | 1082, 1061 cycles (lost first attempts, answered after a resend) | 30, 34 | `make test TESTS=top_latency` |
+| accepted throughput, uniform random, 64-byte pieces | 0.485 flits per node per cycle | at least 0.5 | `make test TESTS=top_throughput` |
+| one initiator's read stream through the fabric | one read per 5.00 cycles | one per 5 cycles | `make test TESTS=top_read_stream` |
+| fault maps run at the top level: single (32 of 40), double (16 of 200) | 1.0000 and 0.9605 of live pairs delivered, equal to the model, no corrupted or duplicated completion | as the model | `make test TEST_LIST=dv/tests_sweep.txt` |
 
-The zero-load AR-to-AR latency, the accepted throughput under uniform random traffic and the fault sweep over every single fault and 200 double faults at the top level are not measured yet (see below).
+The top-level figures come from `doc/verification.rst`, which lists every test with its result.
 
 ## Known issues
 
@@ -85,10 +90,18 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - The tile and the full top have not been timed with the current RTL. An earlier synthesis of the tile showed a path in the initiator NI from the domain registers through the source route and the head CRC into the injection register that missed by far. The CRC step has since become one XOR tree per bit, and the path must be measured again (`make synth TOP=tmw_tile`, `make synth TOP=tmw_noc`).
 - `make pnr` lays out the router only. The 2x2 mesh is not laid out because `tmw_mesh` supports only the 4x4 mesh of the package, and the tile is not laid out.
 - Gate-level simulation of a synthesized netlist, and its start from unknown values, have not been run.
-- Top-level AXI tests through `tmw_noc` (the zero-load latency and throughput targets, the reset tests in mid-traffic, the fault sweep and the exclusive pairs of DR-10 at the top) are not in the test list yet. The NIs, the conversion, the router and the mesh are tested on their own.
+- Top-level tests that fail and stay in the list as expected failures (each case is written out in `doc/verification.rst`, section Open cases):
+  - `top-router-asserts` (`top_random_s1`, `top_random_s2`, `top_reread_order`, `top_reset_fabric`, `top_reset_ep`, `top_kill_router`, `top_kill_link`): under random traffic with pieces shorter than 64 bytes a router fires its VC overrun and grant assertions within about 100 cycles, ports are declared dead and transactions end in SLVERR or hang. This is a data-path fault of the fabric and the most important open item.
+  - `top-exokay-lost` (`top_excl`): exclusive accesses between 64-bit or 256-bit ports of the same width reach the slave, which answers EXOKAY, but the master sees OKAY.
+  - `top-single-beat-read-slverr` (`top_latency`): single-beat 8-byte reads from the 64-bit tile 0 end in SLVERR, and the 5- and 6-hop latency figures above are lost first attempts.
+  - `top-throughput-below-target` (`top_throughput`): 0.485 against 0.5 flits per node per cycle.
+  - `top-slverr-after-fabric-reset` (`top_reset_slow_slave`): after a fabric reset with a slow slave, a new read with the same ID is answered SLVERR instead of waiting for the old response to drain, so the second-review case on fabric resets is not yet met at the top level.
+  - `top-long-write-w-gap` (`top_fault_link_mid`, `top_fault_frozen`): long INCR writes to 64-bit targets overflow the W FIFO of the target port.
+  - A FIXED read open at a fabric reset was still presented at the slave after the reset reached the target port, and the 64-bit and 256-bit target ports drive BREADY and RREADY high during an endpoint reset.
+- The fault sweep at the top level has run 32 of the 40 single maps and 16 of the 200 double maps; the others were stopped by memory or not run, because one map takes 40 to 100 s of simulation and a full-fabric simulation grows by about 0.5 GB per thousand cycles.
 - The covering tests of DR-13 (resent partial-strobe write) and DR-15 (run time of the full fault sweep) are not in the suite.
 - Mutants m09 (`rtl/tmw_ini_slots.sv`), m21 (`rtl/tmw_input_unit.sv`) and m29 (`rtl/tmw_tgt_issue.sv`) survive every test they were run against. m21 changes the routing fields of a synthesized poisoned tail, which no receiver reads, and has not been proved equivalent.
-- The rumur models of the end-to-end protocol (`make model`) and the formal proofs (`make formal`) are not in the repository yet, so neither has a result here. Line and branch coverage of the whole suite has not been measured (`make coverage` not run).
+- `make model` runs the rumur models of the end-to-end protocol, and all ten variants pass (results in the End-to-end protocol note, section Model checking). The rules they added (the confirmation cap with sync packets, window clearing on a base jump, the filter reservations) are not yet in the NI RTL, and the counterexample cases in `dv/tests/cases/protocol/` are not yet directed tests. The formal proofs are not in the repository. Line and branch coverage of the whole suite has not been measured (`make coverage` not run).
 - A copy whose age passes 2^16 cycles would look young again. The target NI checks the age of the copy at the head of its filter every cycle, but nothing bounds how long a copy can wait further upstream.
 - Copies behind the head of a target NI request VC are age-checked only when they reach the head.
 - Event counts in the target NI saturate at 15 when two sources raise one event in one cycle, and NI events leave one cycle late.
