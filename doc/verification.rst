@@ -278,6 +278,13 @@ image. Each prints ``PASS tb_top <test> seed <n>`` on success.
        the second read must not return the old value after the first
        returned the new one
      -
+   * - ``top_protocol_filter_reexec``
+     - the model-checking case of a resend that reaches a target whose
+       outstanding table is full: tile 0's read of tile 6 loses its
+       response, sixty reads of the other tiles are held at tile 6's slave
+       for the NI timeout plus 300 cycles, then released; every read ends
+       OKAY with correct data and the target never stops
+     -
    * - ``top_fault_link_mid``
      - DR-5 and a link killed mid-packet: long writes from tiles 0 and 1 to
        tiles 2 and 3 over link (1,0)-(2,0), which dies under them
@@ -472,6 +479,10 @@ magnitude.
    * - ``top_hold_response``
      - pass
      -
+   * - ``top_protocol_filter_reexec``
+     - pass
+     - 61 reads, 89 executions at the slave (resends of held reads
+       executed again at an idempotent target)
    * - ``top_crit_corrupt``
      - pass
      - three corrupted response copies, three correct reads
@@ -623,10 +634,13 @@ Limits of the testbench
   not measured.
 - DR-1 (mixed XY and YX traffic around one 2x2 square at saturation) and
   DR-3 (a copy held in the network past its lifetime) have no top-level test.
-- No protocol counterexample of the model checking is turned into a
-  top-level test yet, so ``+test=protocol`` only reports that and is not in
-  the list. ``top_reread_order`` covers the part of SR-2 that the ports can
-  produce.
+- Of the protocol counterexamples in ``dv/tests/cases/protocol`` only the
+  full outstanding table case has a top-level form
+  (``+test=protocol +case=filter_reexec_no_entry``). The others need a copy
+  held inside the fabric, a repeat ejected as unreachable or 8,191 writes in
+  a row, which the testbench cannot yet produce, and they are left to the
+  unit testbenches. ``top_reread_order`` covers the part of SR-2 that the
+  ports can produce.
 - The whole testbench compiles and runs in Verilator 5.052 against a
   behavioural model of the fabric. The Verilator build of the full fabric
   had not finished after 50 minutes on the loaded machine and was stopped,
