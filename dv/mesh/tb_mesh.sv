@@ -292,7 +292,8 @@ module tb_mesh;
         if (local_out[t].ctrl.valid && dead_since[t] >= 0 && cycle > dead_since[t]) begin
           fail($sformatf("killed router %s delivers", tile_name(t)));
         end else if (local_out[t].ctrl.valid) begin
-          int v = int'(local_out[t].ctrl.vc);
+          int v;
+          v = int'(local_out[t].ctrl.vc);
           sink_occ[t][v]++;
           if (sink_occ[t][v] > VcDepth) fail($sformatf("%s overran local VC %0d", tile_name(t), v));
           // The tile takes the flit at the end of this cycle and frees the slot from the next
@@ -312,13 +313,15 @@ module tb_mesh;
       int choices[$];
       int v;
       packet p;
+      choices.delete();
       local_in[t] = '0;
       local_out_credit[t] = '0;
       if (!rst_n) continue;
 
       // One credit a cycle back to the router
       for (int k = 0; k < NumVcs; k++) begin
-        int u = (k + cycle) % NumVcs;
+        int u;
+        u = (k + cycle) % NumVcs;
         if (sink_due[t][u].size() > 0 && sink_due[t][u][0] <= cycle) begin
           void'(sink_due[t][u].pop_front());
           local_out_credit[t][u] = 1'b1;
@@ -409,7 +412,8 @@ module tb_mesh;
   function automatic void final_checks();
     int delivered = 0, ejected = 0, cut_closed = 0, lost = 0;
     foreach (pkts[id]) begin
-      packet p = pkts[id];
+      packet p;
+      p = pkts[id];
       if (p.sent == 0 && map_now.dead_router[p.src]) continue;
       if (p.done) begin
         if (p.poisoned_end) cut_closed++;

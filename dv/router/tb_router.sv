@@ -693,7 +693,8 @@ module tb_router;
     // A flit already in the output register when the kill lands may still leave
     if (dead_local_seen && cycle > dead_local_cycle && local_out.ctrl.valid) fail("killed router delivers on its local output");
     if (local_out.ctrl.valid && !(dead_local_seen && cycle > dead_local_cycle)) begin
-      int v = int'(local_out.ctrl.vc);
+      int v;
+      v = int'(local_out.ctrl.vc);
       recv_occ[Local][v]++;
       if (recv_occ[Local][v] > VcDepth) fail($sformatf("router overran local output VC %0d", v));
       schedule_return(Local, v);
@@ -921,7 +922,8 @@ module tb_router;
 
       // Credits of the router become usable
       while (credit_due_cycle[d].size() > 0 && credit_due_cycle[d][0] <= cycle) begin
-        int v = credit_due_vc[d].pop_front();
+        int v;
+        v = credit_due_vc[d].pop_front();
         void'(credit_due_cycle[d].pop_front());
         send_credit[d][v]++;
         if (send_credit[d][v] > VcDepth) fail($sformatf("router returned a credit beyond the depth on %s VC %0d", dir_name(d), v));
@@ -1095,7 +1097,8 @@ module tb_router;
     // one credit is returned a cycle
     local_out_credit = '0;
     for (int k = 0; k < NumVcs; k++) begin
-      int v = (k + cycle) % NumVcs;
+      int v;
+      v = (k + cycle) % NumVcs;
       if (local_out_credit != '0 && !local_credit_parallel) break;
       if (local_ret_due[v].size() > 0 && local_ret_due[v][0] <= cycle) begin
         void'(local_ret_due[v].pop_front());
@@ -1244,7 +1247,8 @@ module tb_router;
       busy = 0;
       for (int q = 0; q < 5; q++) for (int v = 0; v < NumVcs; v++) busy += send_q[q][v].size();
       foreach (pkts[id]) begin
-        packet p = pkts[id];
+        packet p;
+        p = pkts[id];
         if (!p.done && !p.swallowed && !p.dropped && !p.settled && !(p.out_port < NumDirs && dead_seen[p.out_port])
             && !(p.out_port == Local && dead_local_seen)) busy++;
       end
@@ -1261,7 +1265,8 @@ module tb_router;
     int received = 0;
     int drained = ev_drained[q] - drained_base[q];
     foreach (pkts[id]) begin
-      packet p = pkts[id];
+      packet p;
+      p = pkts[id];
       if (p.out_port != q || p.settled || p.swallowed || p.dropped) continue;
       taken += p.cut ? p.sent + 1 : p.flits.size();
       received += p.received;
@@ -1279,7 +1284,8 @@ module tb_router;
     for (int q = 0; q < NumDirs; q++) if (link_exists[q] && dead_seen[q]) settle_dead_output(q);
     if (dead_local_seen) settle_dead_output(Local);
     foreach (pkts[id]) begin
-      packet p = pkts[id];
+      packet p;
+      p = pkts[id];
       if (p.swallowed) begin
         if (p.received != 0) fail($sformatf("%s: swallowed but seen", pkt_name(p)));
         continue;

@@ -128,7 +128,8 @@
           // Mirrors that no fault map gives, to reach detours and verdicts at the next router
           world = compute_dr('0);
           for (int d = 0; d < NumDirs; d++) begin
-            int n = next_tile(Tile, d);
+            int n;
+            n = next_tile(Tile, d);
             if (n < 0) continue;
             for (int k = 0; k < NumDirs; k++) world[n][k] = 2'($urandom_range(edge_hops(n, k)));
           end
