@@ -55,10 +55,17 @@ SYNTH_SDC = syn/tmw_noc.sdc
 SYNTH_FILELIST ?= rtl/$(TOP).f
 SYNTH_DIR = $(BUILD)/synth/$(TOP)
 
-.PHONY: ci ci-mutants check-tools lint elab test coverage synth model mutants tool-versions clean
+.PHONY: ci ci-test ci-mutants check-tools lint elab test coverage synth model mutants formal tool-versions clean
 .PHONY: pnr pnr-block
 
-ci: lint elab test ci-mutants
+ci: lint elab ci-test ci-mutants
+
+# A simulation of the whole fabric grows to about 4.5 GB, so CI runs at most four tests
+# at once to stay inside the memory of a 24 GB machine
+CI_TEST_JOBS ?= 4
+
+ci-test:
+	@$(MAKE) --no-print-directory test JOBS=$(CI_TEST_JOBS)
 
 # MUTANTS IN CI
 # Rows whose catching tests pass and kill them, plus the waived rows. The rows that
@@ -199,6 +206,45 @@ model:
 mutants:
 	$(PYTHON) scripts/mutants/run.py --jobs $(JOBS) $(if $(MUTANT_IDS),--ids "$(MUTANT_IDS)") \
 	  --sim-build '$(TEST_BUILD_$(SIM))' --sim-run '$(TEST_RUN_$(SIM))'
+
+# FORMAL
+# Each dv/formal/<unit>/<proof>.sby is one proof. All run at once from the
+# repository root, each into build/formal/<proof>/ with its log beside it. A
+# proof passes only when it ends in PASS within FORMAL_TIMEOUT seconds. A
+# proof whose first line is "# xfail: <tag>" is a known failure: it must end
+# in FAIL, and passing or not finishing fails the target.
+FORMAL_PROOFS ?= $(wildcard dv/formal/*/*.sby)
+FORMAL_TIMEOUT ?= 900
+
+formal:
+	@test -n "$(FORMAL_PROOFS)" || { echo "formal: no proof in dv/formal"; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@for sby in $(FORMAL_PROOFS); do \
+	  name=$$(basename $$sby .sby); \
+	  { start=$$(date +%s); \
+	    timeout --kill-after=30 $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$$name $$sby \
+	      > $(BUILD)/formal/$$name.log 2>&1 || true; \
+	    echo $$(( $$(date +%s) - start )) > $(BUILD)/formal/$$name.seconds; } & \
+	done; \
+	wait
+	@failed=0; \
+	for sby in $(FORMAL_PROOFS); do \
+	  name=$$(basename $$sby .sby); \
+	  status=$$(awk '{ print $$1; exit }' $(BUILD)/formal/$$name/status 2>/dev/null || true); \
+	  status=$${status:-ERROR}; \
+	  time="$$(cat $(BUILD)/formal/$$name.seconds 2>/dev/null || echo ?) s"; \
+	  tag=$$(sed -n '1s/^# xfail: *//p' $$sby); \
+	  if [ -n "$$tag" ] && [ "$$status" = FAIL ]; then \
+	    echo "formal $$name: XFAIL $$tag ($$time)"; \
+	  elif [ -n "$$tag" ]; then \
+	    echo "formal $$name: $$status, marked xfail $$tag ($$time)"; failed=1; \
+	  elif [ "$$status" = PASS ]; then \
+	    echo "formal $$name: PASS ($$time)"; \
+	  else \
+	    echo "formal $$name: $$status ($$time, log in $(BUILD)/formal/$$name.log)"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
 
 check-tools:
 	@missing=0; \
