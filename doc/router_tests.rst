@@ -24,7 +24,7 @@ per VC. A receiver checks every word of the router (clean code, toggling
 heartbeats, mirror equal to ``dr_o``), never lets a VC hold more than six
 flits and returns credits either at once (three cycles after the flit) or
 after random delays and stalls. The local sink returns at most one credit a
-cycle, see the known issues.
+cycle, except in ``local_credits``.
 
 Packets are made by walking the model's path from a random source to a
 random destination until it enters the router on the wanted port, so every
@@ -166,17 +166,19 @@ mesh, kill bit to the registers beside it       1
 mesh, frozen link to the registers beside it    5
 ==============================================  ========  ==================
 
+Simulators
+----------
+
+Every test of this note passes ``make test`` on the simulator, and every
+router test also passes ``make test SIM=verilator``. The mesh image is large
+on Verilator: it took 15 to 27 minutes to build here, and one build on a
+loaded machine ran past the runner's build limit of 1800 s.
+
 Known issues
 ------------
 
-``local-credit-one-hot`` (``router_local_credits``,
-``router_corner_local_credits``)
-   Stimulus: the local sink returns credits on two VCs in one cycle on
-   ``local_out_credit_i``, as the initiator and target NIs do when each frees
-   a slot. Expected: both credits count, since the port carries one pulse per
-   VC. Seen: ``a_local_credit_one_hot`` fails in ``tmw_output_unit``, credits
-   are lost and the local output stops, so traffic hangs until the watchdog.
-   Until this is settled the other tests return one local credit a cycle.
+None open. ``local_credits`` failed until the output unit took local credits
+on several VCs in the same cycle.
 
 Limits of these tests
 ---------------------
