@@ -60,9 +60,9 @@ SYNTH_DIR = $(BUILD)/synth/$(TOP)
 
 ci: lint elab ci-test ci-mutants
 
-# A simulation of the whole fabric grows to about 4.5 GB, so CI runs at most four tests
+# A simulation of the whole fabric grows past 6 GB in the longest tests, so CI runs at most three tests
 # at once to stay inside the memory of a 24 GB machine
-CI_TEST_JOBS ?= 4
+CI_TEST_JOBS ?= 3
 
 ci-test:
 	@$(MAKE) --no-print-directory test JOBS=$(CI_TEST_JOBS)
