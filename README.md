@@ -91,7 +91,7 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - `make pnr` lays out the router only. The 2x2 mesh is not laid out because `tmw_mesh` supports only the 4x4 mesh of the package, and the tile is not laid out.
 - Gate-level simulation of a synthesized netlist, and its start from unknown values, have not been run.
 - Top-level tests that fail and stay in the list as expected failures (each case is written out in `doc/verification.rst`, section Open cases):
-  - `top-router-asserts` (`top_random_s1`, `top_random_s2`, `top_reread_order`, `top_reset_fabric`, `top_reset_ep`, `top_kill_router`, `top_kill_link`): under random traffic with pieces shorter than 64 bytes a router fires its VC overrun and grant assertions within about 100 cycles, ports are declared dead and transactions end in SLVERR or hang. This is a data-path fault of the fabric and the most important open item.
+  - `top-router-asserts` (`top_random_s1`, `top_random_s2`, `top_reread_order`, `top_reset_fabric`, `top_reset_ep`, `top_kill_router`, `top_kill_link`): under random traffic with pieces shorter than 64 bytes a router fires its VC overrun and grant assertions within about 100 cycles, ports are declared dead and transactions end in SLVERR or hang. This is a data-path fault of the fabric and the most important open item. Tracing `top_random_s1` showed that the first failure is unknown values, not a credit count: a narrow read beat is merged in the target NI into a row of the read assembly buffer that was never written, so the unwritten lanes are unknown in simulation (and stale bytes of an earlier response in silicon), the head CRC over them is unknown, and the next router's SECDED decode turns that into an unknown swallow decision and VC count. Zeroing a row on its first beat moved the first router assertion later but broke the target NI unit tests' expected data, so it is not applied, and a second source of unknown values in request packets remains. `a_burst_fits_w_fifo` in the target clock crossing fires first, at cycle 93.
   - `top-exokay-lost` (`top_excl`): exclusive accesses between 64-bit or 256-bit ports of the same width reach the slave, which answers EXOKAY, but the master sees OKAY.
   - `top-single-beat-read-slverr` (`top_latency`): single-beat 8-byte reads from the 64-bit tile 0 end in SLVERR, and the 5- and 6-hop latency figures above are lost first attempts.
   - `top-throughput-below-target` (`top_throughput`): 0.485 against 0.5 flits per node per cycle.
