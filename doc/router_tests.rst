@@ -172,7 +172,10 @@ Simulators
 Every test of this note passes ``make test`` on the simulator, and every
 router test also passes ``make test SIM=verilator``. The mesh image is large
 on Verilator: it took 15 to 27 minutes to build here, and one build on a
-loaded machine ran past the runner's build limit of 1800 s.
+loaded machine ran past the runner's build limit of 1800 s. Built by hand
+with the runner's options, it passed ``all2all``, ``dr1``, ``kill_link``,
+``two_faults``, ``restore``, ``reroute`` and ``freeze`` on their first
+seeds.
 
 Known issues
 ------------
