@@ -301,19 +301,63 @@ with 42 cells, and arrives at 2,179 ps in the 1,876 ps period. The paths of the
 RAMs meet the clock: 160 ps to spare into a macro, 654 ps out of one. The
 tile has not been laid out.
 
+4x4 top synthesis
+~~~~~~~~~~~~~~~~~
+
+Measured by ``make synth TOP=tmw_noc SYNTH_THREADS=4`` on commit
+``3d40fe9``: the full 4x4 mesh with its 16 tiles and 176 macros. Three
+earlier runs on the same commit were killed for want of memory while the
+machine ran other jobs; the run that finished peaked at 14.2 GB.
+
+=====================================  =========================================
+Figure                                 Value
+=====================================  =========================================
+cells                                  4,334,927, of them 176 macros
+registers                              926,699
+cell area                              682,417.5, of it 48,433.1 in macros
+worst slack, ``clk`` (SS)              -580.6 (miss)
+worst slack, ``ep_clk_<t>`` (SS)       -342.5 to -40.9, every one a miss
+slack by the layout estimate           -352 at ``clk``; -163 to -40 at eight
+                                       endpoint clocks, met at the others
+run time                               17 min 16 s (4 threads, 14.2 GB)
+=====================================  =========================================
+
+======================  ===========  =============================================
+Clock                   Worst slack  Worst path ends in
+======================  ===========  =============================================
+``clk``                 -580.6       initiator NI slot table of tile 0
+``ep_clk_0``            -163.7       target downsizer, from the AW crossing
+``ep_clk_1``            -273.7       initiator read table of the AXI crossing
+``ep_clk_2``            -87.2        initiator read table of the AXI crossing
+``ep_clk_3``            -183.6       initiator read table of the AXI crossing
+``ep_clk_4``            -88.3        target upsizer read queue
+``ep_clk_5``            -90.5        initiator read table of the AXI crossing
+``ep_clk_6``            -40.9        initiator read table of the AXI crossing
+``ep_clk_7``            -158.9       initiator read table of the AXI crossing
+``ep_clk_8``            -189.2       initiator read table of the AXI crossing
+``ep_clk_9``            -92.1        initiator read table of the AXI crossing
+``ep_clk_10``           -160.9       initiator read table of the AXI crossing
+``ep_clk_11``           -169.7       target upsizer read queue
+``ep_clk_12``           -254.9       initiator downsizer AW split
+``ep_clk_13``           -83.8        initiator read table of the AXI crossing
+``ep_clk_14``           -93.4        initiator read table of the AXI crossing
+``ep_clk_15``           -342.5       target downsizer AW split, from the AW
+                                     crossing
+======================  ===========  =============================================
+
+The worst ``clk`` path runs in the initiator NI of tile 0 from the
+destination select of the slot table
+(``g_tile[0].u_tile.u_ini_ni.u_slots.dst_sel_q[1]``) into its resend
+candidate (``u_slots.rs_cand_o[21]``), with 60 cells and an arrival of
+3,147 ps; its first gates fan out to 35 and 34 loads. The worst endpoint
+path is that of the tile alone (``u_tgt_cdc.u_aw_fifo.dst_rptr_bin_q[0]`` to
+``g_tgt_down.u_downsize.u_aw_split.addr_q[11]`` in tile 15, 2,176 ps in the
+1,876 ps period). None of the worst paths passes a macro. These are NI and
+converter paths, left as they stand here. The top has not been laid out.
+
 Not run
 -------
 
-* Tile and full top. ``make synth TOP=tmw_tile`` and ``make synth
-  TOP=tmw_noc`` (the full 4x4 with its tiles) stop before building, on
-  commit ``9cc4ba1``, so neither has timing figures and neither has been laid
-  out. The RAM wrapper builds every array from flops, and synthesis refuses
-  an array past 4,096 bits. The tiles hold arrays of 18,432 bits (the
-  retention RAM of the initiator interface), 16,384 bits and 10,240 bits.
-  The wrapper must map these to the platform's register-file macros, which
-  the layout settings then list in ``ADDITIONAL_LEFS`` and
-  ``ADDITIONAL_LIBS``. The top took 21 minutes to reach that stop. The 4x4
-  mesh of routers was synthesized (above).
 * 2x2 mesh layout. ``tmw_mesh`` supports only the 4x4 mesh of the package,
   so a 2x2 layout would need a second mesh, and we lay out the router alone.
 * Gate-level simulation of the synthesized netlist and its start from
