@@ -53,7 +53,7 @@ The test command is
 make ci
 ```
 
-which runs `lint` (Verilator `-Wall` and slang on every shipped build), `elab` (the elaboration check for latches, loops and undriven or multiply driven nets) `test` (every test of `dv/tests.txt` on the simulator, in parallel) and the rows of the mutant table that their tests kill or that are waived. `.ci/run` installs what is missing and calls it. Other targets are `make coverage`, `make synth TOP=<top>`, `make pnr`, `make model` and `make mutants`. `doc/build.rst` describes them, and `tools/README.rst` says which tool runs each step.
+which runs `lint` (Verilator `-Wall` and slang on every shipped build), `elab` (the elaboration check for latches, loops and undriven or multiply driven nets) `test` (every test of `dv/tests.txt` on the simulator, in parallel) and the rows of the mutant table that their tests kill or that are waived. `.ci/run` installs what is missing and calls it. Other targets are `make coverage`, `make synth TOP=<top>`, `make pnr`, `make model`, `make mutants` and `make formal`. `doc/build.rst` describes them, and `tools/README.rst` says which tool runs each step.
 
 ## Measured results
 
@@ -73,6 +73,7 @@ Every figure below was printed by the named make target on this repository.
 | router layout, hold slack WC / BC | +45.5 ps / +32.6 ps | no negative slack | `make pnr` |
 | router layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr` |
 | 4x4 mesh of routers, synthesis worst slack | -116.6 ps at 2604 ps | no negative slack | `make synth TOP=tmw_mesh` |
+| full 4x4 top with macros, synthesis worst slack, fabric clock | -580.6 ps at 2604 ps | no negative slack | `make synth TOP=tmw_noc` |
 | mutants | 25 killed, 2 waived, 3 survive | every row killed or waived (at most two waivers) | `make mutants` |
 | zero-load AR-to-AR latency, worst pair, 0 to 4 hops | 10, 14, 18, 21, 25 cycles | 10 + 4 per hop | `make test TESTS=top_latency` |
 | zero-load AR-to-AR latency, worst pair, 5 and 6 hops | 1082, 1061 cycles (lost first attempts, answered after a resend) | 30, 34 | `make test TESTS=top_latency` |
@@ -87,7 +88,7 @@ The top-level figures come from `doc/verification.rst`, which lists every test w
 Each line is a test that fails, a target that is missed, a feature that is not built, or a weakness found by a test or by reading.
 
 - The 4x4 mesh of routers misses the fabric clock in synthesis by 116.6 ps (`make synth TOP=tmw_mesh`). The path runs from a local input port, which the constraints give 40% of the period as input delay, into the write enable of an input buffer, where one select fans out to over a hundred loads. A first fix (buffer addresses from per-VC registers) moved the miss from -130.7 ps on the control-word path to this one. The router alone meets the clock after layout.
-- The tile and the full top have not been timed with the current RTL. An earlier synthesis of the tile showed a path in the initiator NI from the domain registers through the source route and the head CRC into the injection register that missed by far. The CRC step has since become one XOR tree per bit, and the path must be measured again (`make synth TOP=tmw_tile`, `make synth TOP=tmw_noc`).
+- The initiator NI, target NI, tile and full top miss the fabric clock in synthesis with the RAMs on the register-file macros: -678.1 ps (`make synth TOP=tmw_ini_ni`), -289.9 ps (`TOP=tmw_tgt_ni`), -744.4 ps (`TOP=tmw_tile`) and -580.6 ps (`TOP=tmw_noc`), and every endpoint clock of the top misses by 40.9 to 342.5 ps, mostly in the initiator read table of the clock crossing. The worst paths are in NI and converter logic, not through a macro, and are listed in `doc/physical.rst`. No block with macros has been laid out. The macros' write-mask polarity is assumed active high, and their libraries have one typical corner only.
 - `make pnr` lays out the router only. The 2x2 mesh is not laid out because `tmw_mesh` supports only the 4x4 mesh of the package, and the tile is not laid out.
 - Gate-level simulation of a synthesized netlist, and its start from unknown values, have not been run.
 - Top-level tests that fail and stay in the list as expected failures (each case is written out in `doc/verification.rst`, section Open cases):
@@ -101,7 +102,8 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - The fault sweep at the top level has run 32 of the 40 single maps and 16 of the 200 double maps; the others were stopped by memory or not run, because one map takes 40 to 100 s of simulation and a full-fabric simulation grows by about 0.5 GB per thousand cycles.
 - The covering tests of DR-13 (resent partial-strobe write) and DR-15 (run time of the full fault sweep) are not in the suite.
 - Mutants m09 (`rtl/tmw_ini_slots.sv`), m21 (`rtl/tmw_input_unit.sv`) and m29 (`rtl/tmw_tgt_issue.sv`) survive every test they were run against. m21 changes the routing fields of a synthesized poisoned tail, which no receiver reads, and has not been proved equivalent.
-- `make model` runs the rumur models of the end-to-end protocol, and all ten variants pass (results in the End-to-end protocol note, section Model checking). The rules they added (the confirmation cap with sync packets, window clearing on a base jump, the filter reservations) are not yet in the NI RTL, and the counterexample cases in `dv/tests/cases/protocol/` are not yet directed tests. The formal proofs are not in the repository. Line and branch coverage of the whole suite has not been measured (`make coverage` not run).
+- `make model` runs the rumur models of the end-to-end protocol, and all ten variants pass (results in the End-to-end protocol note, section Model checking). The rules they added (the confirmation cap with sync packets, window clearing on a base jump, the filter reservations) are not yet in the NI RTL, and the counterexample cases in `dv/tests/cases/protocol/` are not yet directed tests. Line and branch coverage of the whole suite has not been measured (`make coverage` not run).
+- `make formal` has one known failure, `alloc-starvation` (`alloc_progress`): a front that is eligible at the top level in every cycle was passed over for 30 cycles in a trace, past the bound of 22, while the credits of other VCs came and went. The round robin bounds the wait in grants, not in cycles. The case is in the note Formal proofs. The asynchronous FIFO is proved at depth 2 only, without metastability, and the credit proof leaves dead ports out.
 - A copy whose age passes 2^16 cycles would look young again. The target NI checks the age of the copy at the head of its filter every cycle, but nothing bounds how long a copy can wait further upstream.
 - Copies behind the head of a target NI request VC are age-checked only when they reach the head.
 - Event counts in the target NI saturate at 15 when two sources raise one event in one cycle, and NI events leave one cycle late.
