@@ -16,11 +16,16 @@ module tmw_ini_inject
   // Fresh read from the splitter
   input  logic                          rd_valid_i,
   input  piece_t                        rd_piece_i,
+  input  logic [7:0]                    rd_len_last_i,
+  input  logic [7:0]                    rd_len_more_i,
+  input  logic                          rd_lock_last_i,
+  input  logic                          rd_last_i,      // the read piece is its burst's last
   input  logic                          rd_pick_valid_i,
   input  logic [SlotW-1:0]              rd_pick_i,
   output logic                          rd_take_o,      // piece consumed
   output logic                          rd_send_o,      // sent on a new slot
   output logic                          rd_fail_o,      // no route, ends at once with SLVERR
+  output send_event_t                   rd_send_event_o,  // the send of the read, from its own fields
 
   // Held write and re-send from the slot table
   input  logic                          wr_cand_valid_i,
@@ -43,6 +48,7 @@ module tmw_ini_inject
   input  logic [NumTiles-1:0][1:0]      health_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic [NumTiles-1:0][1:0]      out_any_i,
+  input  logic [NumTiles-1:0][BaseW-1:0] fresh_base_i,
 
   // QoS gate for new pieces
   output logic                          qos_valid_o,
@@ -59,10 +65,10 @@ module tmw_ini_inject
   output logic                          noroute_valid_o,
   output logic [SlotW-1:0]              noroute_slot_o,
   output logic [1:0]                    noroute_plan_o,
-  output logic                          fresh_o,
-  output tile_t                         fresh_dst_o,
-  output logic                          switch_o,
-  output alg_e                          switch_alg_o,
+  output logic  [1:0]                   fresh_o,        // index 0 the read, 1 the write
+  output tile_t [1:0]                   fresh_dst_o,
+  output logic  [1:0]                   switch_o,
+  output alg_e  [1:0]                   switch_alg_o,
   output logic                          reopen_o,
   output tile_t                         reopen_dst_o,
   output logic [SeqW-1:0]               reopen_seq_o,
@@ -158,37 +164,51 @@ module tmw_ini_inject
   endfunction
 
   // ROUTES OUT OF THE SOURCE ROUTER
+  // The source router's domain registers are taken one cycle late, and both
+  // routes to every destination are worked out from them ahead of any
+  // request. A new read then only selects its destination's routes and plan
+  // after the address decode. A head sent in the cycle after a register fell
+  // toward a port that has just died is drained by the router and recovered
+  // by the timeout.
   typedef enum logic [1:0] {
     CandRead   = 2'd0,
     CandWrite  = 2'd1,
     CandResend = 2'd2
   } cand_e;
 
-  tile_t  [2:0]      cand_dst;
-  route_t [2:0][1:0] route;
-  logic   [2:0][1:0] route_ok;
-  route_t [1:0]      sel_route;
+  dr_set_t                          dr_q;
+  route_t [NumTiles-1:0][1:0]       route;
+  logic   [NumTiles-1:0][1:0]       route_ok;
+  plan_t  [NumTiles-1:0][1:0]       plan_pre;  // first-send plan, index critical
+  route_t [1:0]                     sel_route;
 
-  assign cand_dst[CandRead] = rd_piece_i.dst;
-  assign cand_dst[CandWrite] = wr_cand_i.piece.dst;
-  assign cand_dst[CandResend] = rs_cand_i.piece.dst;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int d = 0; d < NumDirs; d++) dr_q[d] <= '0;
+    end else begin
+      dr_q <= dr_i;
+    end
+  end
 
-  for (genvar c = 0; c < 3; c++) begin : g_cand
+  for (genvar d = 0; d < NumTiles; d++) begin : g_dst
     for (genvar a = 0; a < 2; a++) begin : g_alg
       tmw_route_unit #(
         .Cfg(Cfg)
       ) u_route (
         .router_i     (tile_coord(Tile)),
-        .dr_i         (dr_i),
+        .dr_i         (dr_q),
         .in_port_i    (PortL),
-        .dst_i        (tile_coord(cand_dst[c])),
+        .dst_i        (tile_coord(tile_t'(d))),
         .alg_i        (alg_e'(a)),
         .state_i      (RouteStateInit),
-        .out_port_o   (route[c][a].port),
-        .state_o      (route[c][a].state),
-        .unreachable_o(route[c][a].unreachable)
+        .out_port_o   (route[d][a].port),
+        .state_o      (route[d][a].state),
+        .unreachable_o(route[d][a].unreachable)
       );
-      assign route_ok[c][a] = !route[c][a].unreachable;
+      assign route_ok[d][a] = !route[d][a].unreachable;
+    end
+    for (genvar c = 0; c < 2; c++) begin : g_plan
+      assign plan_pre[d][c] = fresh_plan(1'(c), route_ok[d], cur_alg_i[d], health_i[d][AlgXy], out_any_i[d]);
     end
   end
 
@@ -200,15 +220,13 @@ module tmw_ini_inject
   logic  wr_ready;
   logic  rs_ready;
 
-  assign rd_plan = fresh_plan(rd_piece_i.critical, route_ok[CandRead], cur_alg_i[rd_piece_i.dst],
-                              health_i[rd_piece_i.dst][AlgXy], out_any_i[rd_piece_i.dst]);
-  assign wr_plan = fresh_plan(wr_cand_i.piece.critical, route_ok[CandWrite],
-                              cur_alg_i[wr_cand_i.piece.dst], health_i[wr_cand_i.piece.dst][AlgXy],
-                              out_any_i[wr_cand_i.piece.dst]);
-  assign rs_plan = resend_plan(rs_cand_i, route_ok[CandResend], cur_alg_i[rs_cand_i.piece.dst]);
+  assign rd_plan = plan_pre[rd_piece_i.dst][rd_piece_i.critical];
+  assign wr_plan = plan_pre[wr_cand_i.piece.dst][wr_cand_i.piece.critical];
+  assign rs_plan = resend_plan(rs_cand_i, route_ok[rs_cand_i.piece.dst], cur_alg_i[rs_cand_i.piece.dst]);
 
   assign rd_ready = rd_valid_i && rd_pick_valid_i && rd_plan.go && span_ok_i[rd_piece_i.dst];
-  assign wr_ready = wr_cand_valid_i && wr_plan.go && span_ok_i[wr_cand_i.piece.dst];
+  // A re-send candidate takes the queued packet path, so the write waits for it
+  assign wr_ready = wr_cand_valid_i && !rs_cand_valid_i && wr_plan.go && span_ok_i[wr_cand_i.piece.dst];
   assign rs_ready = rs_cand_valid_i && rs_plan.go;
 
   // SENDER STATE
@@ -238,138 +256,234 @@ module tmw_ini_inject
   assign start_ok = out_free && credit_ok && !continuing && !local_dead_i;
 
   // DECISION
+  // The fresh candidate offered to the QoS gate is chosen from what is
+  // waiting, not from whether the read passes its gates, so the gate works
+  // while the read's destination is still being decoded. The queued packet's
+  // decision thus never waits for the read's, and only the read's own send
+  // depends on the decode.
   logic   fresh_pref_write_q;
-  logic   fresh_valid;
   cand_e  fresh_sel;
+  logic   qd_go;
+  logic   rd_go;
   logic   go;
   cand_e  sel;
 
-  assign fresh_valid = rd_ready || wr_ready;
-  assign fresh_sel = (wr_ready && (!rd_ready || fresh_pref_write_q)) ? CandWrite : CandRead;
-  assign qos_valid_o = fresh_valid && !rs_ready;
+  assign fresh_sel = (wr_ready && (fresh_pref_write_q || !rd_valid_i)) ? CandWrite : CandRead;
+  assign qos_valid_o = !rs_ready && ((fresh_sel == CandWrite) ? wr_cand_valid_i : rd_valid_i);
   assign qos_write_o = fresh_sel == CandWrite;
   assign qos_flits_o = (fresh_sel == CandWrite) ? 3'd1 + 3'(wr_cand_i.piece.rows) : 3'd1;
 
+  assign qd_go = start_ok && (rs_ready || (fresh_sel == CandWrite && wr_ready && qos_allow_i));
+  assign rd_go = start_ok && !rs_ready && fresh_sel == CandRead && rd_ready && qos_allow_i;
+  assign go = qd_go || rd_go;
+  assign sel = rd_go ? CandRead : rs_ready ? CandResend : CandWrite;
+
+  // PACKET OF THE WINNER
+  // The fresh read and the queued candidate (a re-send, or else the held
+  // write) get their own header and CRC, and the winner is picked last. The
+  // read's header leaves the address decode through few gates, the queued
+  // one starts from flops and may carry its CRC past the data.
+  // The data layout of a piece is not part of its header
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic head_t build_head(piece_t piece, logic [SlotW-1:0] slot, logic [SeqW-1:0] seq,
+                                       logic [BaseW-1:0] base, logic attempt, logic [TickW-1:0] tick,
+                                       logic [InstW-1:0] instance_id);
+  /* verilator lint_on UNUSEDSIGNAL */
+    head_t h = '0;
+    h.dst = piece.dst;
+    h.src = Tile;
+    h.instance_id = instance_id;
+    h.opcode = piece.write ? OpWrite : OpRead;
+    h.qos = piece.qos;
+    h.tag = slot;
+    h.seq = seq;
+    h.base_offset = base;
+    h.attempt = attempt;
+    h.critical = piece.critical;
+    h.send_tick = tick;
+    h.axi_id = piece.axi_id;
+    h.addr = piece.addr;
+    h.len = piece.len;
+    h.size = piece.size;
+    h.burst = piece.burst;
+    h.lock = piece.lock;
+    h.cache = piece.cache;
+    h.prot = piece.prot;
+    return h;
+  endfunction
+
+  // Fresh read
+  logic [SeqW-1:0]  rd_seq;
+  logic [BaseW-1:0] rd_base;
+  head_t            rd_head;
+  head_t            rd_head_early;
+  logic             rd_last;
+  head_t            rd_head_last;
+  head_t            rd_head_more;
+  head_t            rd_head_late;
+  logic [31:0]      rd_crc_early;
+  logic [31:0]      rd_crc_last;
+  logic [31:0]      rd_crc_more;
+  logic [31:0]      rd_crc_late;
+  logic [31:0]      rd_crc;
+
+  assign rd_last = rd_last_i;
+  assign rd_seq = next_seq_i[rd_piece_i.dst];
+  assign rd_base = fresh_base_i[rd_piece_i.dst];
+  assign rd_head = build_head(rd_piece_i, rd_pick_i, rd_seq, rd_base, 1'b0, tick_i, instance_id_i);
+
+  // Three shares of its CRC, so that each field passes through a small tree:
+  // the fields known early, the length and lock out of the burst split, and
+  // dst, seq and base, which follow the address decode. The length share is
+  // worked out for both outcomes of the split and picked last.
   always_comb begin
-    go = 1'b0;
-    sel = CandResend;
-    if (start_ok) begin
-      if (rs_ready) begin
-        go = 1'b1;
-      end else if (fresh_valid && qos_allow_i) begin
-        go = 1'b1;
-        sel = fresh_sel;
-      end
+    rd_head_early = rd_head;
+    rd_head_early.dst = '0;
+    rd_head_early.seq = '0;
+    rd_head_early.base_offset = '0;
+    rd_head_early.len = '0;
+    rd_head_early.lock = 1'b0;
+    rd_head_last = '0;
+    rd_head_last.len = rd_len_last_i;
+    rd_head_last.lock = rd_lock_last_i;
+    rd_head_more = '0;
+    rd_head_more.len = rd_len_more_i;
+    rd_head_late = '0;
+    rd_head_late.dst = rd_head.dst;
+    rd_head_late.seq = rd_head.seq;
+    rd_head_late.base_offset = rd_head.base_offset;
+  end
+
+  tmw_crc32 #(
+    .Bytes(PayloadW / 8)
+  ) u_rd_crc_early (
+    .crc_i (32'hFFFF_FFFF),
+    .data_i(rd_head_early),
+    .crc_o (rd_crc_early)
+  );
+
+  tmw_crc32 #(
+    .Bytes(PayloadW / 8)
+  ) u_rd_crc_last (
+    .crc_i (32'h0),
+    .data_i(rd_head_last),
+    .crc_o (rd_crc_last)
+  );
+
+  tmw_crc32 #(
+    .Bytes(PayloadW / 8)
+  ) u_rd_crc_more (
+    .crc_i (32'h0),
+    .data_i(rd_head_more),
+    .crc_o (rd_crc_more)
+  );
+
+  tmw_crc32 #(
+    .Bytes(PayloadW / 8)
+  ) u_rd_crc_late (
+    .crc_i (32'h0),
+    .data_i(rd_head_late),
+    .crc_o (rd_crc_late)
+  );
+
+  assign rd_crc = ~(rd_crc_early ^ (rd_last ? rd_crc_last : rd_crc_more) ^ rd_crc_late);
+
+  // Queued candidate
+  logic             qd_resend;
+  logic [SlotW-1:0] qd_slot;
+  piece_t           qd_piece;
+  logic [31:0]      qd_data_crc;
+  logic [SeqW-1:0]  qd_seq;
+  logic             qd_attempt;
+  logic [SeqW-1:0]  qd_base_diff;
+  logic [BaseW-1:0] qd_base;
+  head_t            qd_head;
+  logic [31:0]      qd_crc_head;
+  logic [MaxDataFlits:0][31:0] qd_crc_carried;
+  logic [31:0]      qd_crc;
+
+  assign qd_resend = rs_cand_valid_i;
+  assign qd_slot = qd_resend ? rs_cand_i.slot : wr_cand_i.slot;
+  assign qd_piece = qd_resend ? rs_cand_i.piece : wr_cand_i.piece;
+  assign qd_data_crc = qd_resend ? rs_cand_i.data_crc : wr_cand_i.data_crc;
+  assign qd_seq = qd_resend ? rs_cand_i.seq : next_seq_i[wr_cand_i.piece.dst];
+  assign qd_attempt = qd_resend && (rs_cand_i.kind.resend || rs_cand_i.kind.repeat_rd || rs_cand_i.attempt);
+
+  // A repeat may sit below the open pointer until the pointer moves back to it
+  assign qd_base_diff = qd_seq - oldest_open_i[qd_piece.dst];
+  assign qd_base = !qd_resend ? fresh_base_i[qd_piece.dst] : qd_base_diff[SeqW-1] ? '0 : qd_base_diff[BaseW-1:0];
+  assign qd_head = build_head(qd_piece, qd_slot, qd_seq, qd_base, qd_attempt, tick_i, instance_id_i);
+
+  tmw_crc32 #(
+    .Bytes(PayloadW / 8)
+  ) u_qd_crc_head (
+    .crc_i (32'hFFFF_FFFF),
+    .data_i(qd_head),
+    .crc_o (qd_crc_head)
+  );
+
+  // The data CRC was run from a zero register while the data arrived. The
+  // header's register is carried past the data bytes and the two are added.
+  assign qd_crc_carried[0] = qd_crc_head;
+  for (genvar n = 1; n <= MaxDataFlits; n++) begin : g_carry
+    tmw_crc32 #(
+      .Bytes(n * RetainW / 8)
+    ) u_carry (
+      .crc_i (qd_crc_head),
+      .data_i('0),
+      .crc_o (qd_crc_carried[n])
+    );
+  end
+
+  always_comb begin
+    qd_crc = ~qd_crc_head;
+    for (int n = 1; n <= MaxDataFlits; n++) begin
+      if (qd_piece.write && qd_piece.rows == RowCountW'(n)) qd_crc = ~(qd_crc_carried[n] ^ qd_data_crc);
     end
   end
 
-  // PACKET OF THE WINNER
+  // Winner
   logic [SlotW-1:0] pkt_slot;
-  piece_t           pkt_piece;
-  logic [31:0]      pkt_data_crc;
-  logic [SeqW-1:0]  pkt_seq;
-  logic             pkt_attempt;
+  /* verilator lint_off UNUSEDSIGNAL */
+  piece_t           pkt_piece;  // the header was built per candidate
+  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
   plan_t            pkt_plan;  // its verdict bits are used per candidate
   /* verilator lint_on UNUSEDSIGNAL */
   logic             pkt_fresh;
-  logic [SeqW-1:0]  base_diff;
   head_t            head;
+  logic [31:0]      crc_packet;
 
   always_comb begin
     unique case (sel)
       CandRead: begin
         pkt_slot = rd_pick_i;
         pkt_piece = rd_piece_i;
-        pkt_data_crc = '0;
-        pkt_seq = next_seq_i[rd_piece_i.dst];
-        pkt_attempt = 1'b0;
         pkt_plan = rd_plan;
         pkt_fresh = 1'b1;
+        head = rd_head;
+        crc_packet = rd_crc;
       end
       CandWrite: begin
-        pkt_slot = wr_cand_i.slot;
-        pkt_piece = wr_cand_i.piece;
-        pkt_data_crc = wr_cand_i.data_crc;
-        pkt_seq = next_seq_i[wr_cand_i.piece.dst];
-        pkt_attempt = 1'b0;
+        pkt_slot = qd_slot;
+        pkt_piece = qd_piece;
         pkt_plan = wr_plan;
         pkt_fresh = 1'b1;
+        head = qd_head;
+        crc_packet = qd_crc;
       end
       default: begin
-        pkt_slot = rs_cand_i.slot;
-        pkt_piece = rs_cand_i.piece;
-        pkt_data_crc = rs_cand_i.data_crc;
-        pkt_seq = rs_cand_i.seq;
-        pkt_attempt = (rs_cand_i.kind.resend || rs_cand_i.kind.repeat_rd) ? 1'b1 : rs_cand_i.attempt;
+        pkt_slot = qd_slot;
+        pkt_piece = qd_piece;
         pkt_plan = rs_plan;
         pkt_fresh = 1'b0;
+        head = qd_head;
+        crc_packet = qd_crc;
       end
     endcase
   end
 
-  // A repeat may sit below the open pointer until the pointer moves back to it
-  assign base_diff = pkt_seq - oldest_open_i[pkt_piece.dst];
-
-  always_comb begin
-    head = '0;
-    head.dst = pkt_piece.dst;
-    head.src = Tile;
-    head.instance_id = instance_id_i;
-    head.opcode = pkt_piece.write ? OpWrite : OpRead;
-    head.status = '0;
-    head.qos = pkt_piece.qos;
-    head.tag = pkt_slot;
-    head.seq = pkt_seq;
-    head.base_offset = base_diff[SeqW-1] ? '0 : base_diff[BaseW-1:0];
-    head.attempt = pkt_attempt;
-    head.critical = pkt_piece.critical;
-    head.send_tick = tick_i;
-    head.axi_id = pkt_piece.axi_id;
-    head.addr = pkt_piece.addr;
-    head.len = pkt_piece.len;
-    head.size = pkt_piece.size;
-    head.burst = pkt_piece.burst;
-    head.lock = pkt_piece.lock;
-    head.cache = pkt_piece.cache;
-    head.prot = pkt_piece.prot;
-  end
-
-  // CRC
-  // The data CRC was run from a zero register while the data arrived. The
-  // header's register is carried past the data bytes and the two are added.
-  logic [31:0]                   crc_head;
-  logic [MaxDataFlits:0][31:0]   crc_carried;
-  logic [31:0]                   crc_packet;
-
-  tmw_crc32 #(
-    .Bytes(PayloadW / 8)
-  ) u_crc_head (
-    .crc_i (32'hFFFF_FFFF),
-    .data_i(head),
-    .crc_o (crc_head)
-  );
-
-  assign crc_carried[0] = crc_head;
-  for (genvar n = 1; n <= MaxDataFlits; n++) begin : g_carry
-    tmw_crc32 #(
-      .Bytes(n * RetainW / 8)
-    ) u_carry (
-      .crc_i (crc_head),
-      .data_i('0),
-      .crc_o (crc_carried[n])
-    );
-  end
-
-  always_comb begin
-    crc_packet = ~crc_head;
-    for (int n = 1; n <= MaxDataFlits; n++) begin
-      if (pkt_piece.write && pkt_piece.rows == RowCountW'(n)) crc_packet = ~(crc_carried[n] ^ pkt_data_crc);
-    end
-  end
-
   // OUTCOMES
-  logic   rd_go;
   logic   wr_go;
   logic   rs_go;
   logic   rd_no_route;
@@ -378,9 +492,8 @@ module tmw_ini_inject
   route_t first_route;
   alg_e   first_alg;
 
-  assign rd_go = go && sel == CandRead;
-  assign wr_go = go && sel == CandWrite;
-  assign rs_go = go && sel == CandResend;
+  assign wr_go = qd_go && !rs_ready;
+  assign rs_go = qd_go && rs_ready;
   assign rd_no_route = rd_valid_i && rd_pick_valid_i && rd_plan.fail && !local_dead_i;
   assign wr_no_route = wr_cand_valid_i && wr_plan.fail && !local_dead_i;
   assign rs_no_route = rs_cand_valid_i && rs_plan.fail && !local_dead_i;
@@ -391,15 +504,27 @@ module tmw_ini_inject
   assign wr_take_o = wr_go || wr_no_route;
   assign rs_take_o = rs_go || rs_no_route;
 
-  assign send_valid_o = go;
-  assign send_o.slot = pkt_slot;
-  assign send_o.fresh = pkt_fresh;
-  assign send_o.early = !pkt_fresh && !rs_cand_i.kind.resend && !rs_cand_i.kind.repeat_rd;
-  assign send_o.plan = pkt_plan.plan;
-  assign send_o.attempt = pkt_attempt;
-  assign send_o.floor = !pkt_fresh && rs_cand_i.kind.repeat_rd;
+  always_comb begin
+    rd_send_event_o.slot = rd_pick_i;
+    rd_send_event_o.fresh = 1'b1;
+    rd_send_event_o.early = 1'b0;
+    rd_send_event_o.plan = rd_plan.plan;
+    rd_send_event_o.attempt = 1'b0;
+    rd_send_event_o.floor = 1'b0;
+    rd_send_event_o.tick = tick_i;
+    rd_send_event_o.seq = rd_seq;
+  end
+
+  // Sends of the queued packet; the fresh read has its own event above
+  assign send_valid_o = qd_go;
+  assign send_o.slot = qd_slot;
+  assign send_o.fresh = !rs_ready;
+  assign send_o.early = rs_ready && !rs_cand_i.kind.resend && !rs_cand_i.kind.repeat_rd;
+  assign send_o.plan = rs_ready ? rs_plan.plan : wr_plan.plan;
+  assign send_o.attempt = rs_ready && qd_attempt;
+  assign send_o.floor = rs_ready && rs_cand_i.kind.repeat_rd;
   assign send_o.tick = tick_i;
-  assign send_o.seq = pkt_seq;
+  assign send_o.seq = qd_seq;
 
   assign fail_valid_o = wr_no_route;
   assign fail_slot_o = wr_cand_i.slot;
@@ -407,20 +532,19 @@ module tmw_ini_inject
   assign noroute_slot_o = rs_cand_i.slot;
   assign noroute_plan_o = rs_cand_i.kind.early;
 
-  assign fresh_o = go && pkt_fresh;
-  assign fresh_dst_o = pkt_piece.dst;
-  assign switch_o = go && pkt_fresh && pkt_plan.switch_alg;
-  assign switch_alg_o = pkt_plan.alg;
+  assign fresh_o = {wr_go, rd_go};
+  assign fresh_dst_o = {wr_cand_i.piece.dst, rd_piece_i.dst};
+  assign switch_o = {wr_plan.switch_alg, rd_plan.switch_alg};
+  assign switch_alg_o = {wr_plan.alg, rd_plan.alg};
   assign reopen_o = rs_go && rs_cand_i.kind.repeat_rd;
   assign reopen_dst_o = rs_cand_i.piece.dst;
   assign reopen_seq_o = rs_cand_i.seq;
   assign resend_event_o = rs_go && rs_cand_i.kind.resend;
   assign slverr_event_o = rd_no_route;
 
-  assign qos_inject_o = go && pkt_fresh;
+  assign qos_inject_o = rd_go || wr_go;
 
-  assign sel_route = (sel == CandRead) ? route[CandRead] : (sel == CandWrite) ? route[CandWrite]
-      : route[CandResend];
+  assign sel_route = route[pkt_piece.dst];
   assign first_alg = pkt_plan.plan[AlgXy] ? AlgXy : AlgYx;
   assign first_route = sel_route[first_alg];
 
@@ -454,13 +578,15 @@ module tmw_ini_inject
     data_ctrl.ftype = (data_left_q == RowCountW'(1)) ? FlitTail : FlitBody;
   end
 
-  // Retention RAM reads run one cycle ahead of the flit they feed
+  // Retention RAM reads run one cycle ahead of the flit they feed. The first
+  // row of a queued write is read whenever the sender could start it, win or
+  // not, so the read does not wait for the decision.
   always_comb begin
     ram_read_o = 1'b0;
     ram_addr_o = ram_row(slot_q, read_row_q);
-    if (go && pkt_piece.write) begin
+    if (!continuing && (rs_cand_valid_i || wr_cand_valid_i) && qd_piece.write) begin
       ram_read_o = 1'b1;
-      ram_addr_o = ram_row(pkt_slot, pkt_piece.first_row);
+      ram_addr_o = ram_row(qd_slot, qd_piece.first_row);
     end else if (second_load && write_q) begin
       ram_read_o = 1'b1;
       ram_addr_o = ram_row(slot_q, first_row_q);
@@ -541,6 +667,15 @@ module tmw_ini_inject
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic [31:0] crc_read_full;
+  tmw_crc32 #(
+    .Bytes(PayloadW / 8)
+  ) u_check_crc (
+    .crc_i (32'hFFFF_FFFF),
+    .data_i(rd_head),
+    .crc_o (crc_read_full)
+  );
+
   a_credit_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CreditCountW'(VcDepth));
   a_credit_used :
@@ -559,9 +694,18 @@ module tmw_ini_inject
                                                          !sel_route[AlgXy].unreachable}) == pkt_plan.plan);
   a_base_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    go |-> base_diff[SeqW-1] || base_diff < SeqW'(WindowDepth));
+    go && sel != CandRead && qd_resend |-> qd_base_diff[SeqW-1] || qd_base_diff < SeqW'(WindowDepth));
+  a_read_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_valid_i |-> rd_piece_i.len == (rd_last ? rd_len_last_i : rd_len_more_i)
+        && rd_piece_i.lock == (rd_last && rd_lock_last_i));
+  a_read_crc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) go && sel == CandRead |-> rd_crc == ~crc_read_full);
   a_fresh_span :
   assert property (@(posedge clk_i) disable iff (!rst_ni) go && pkt_fresh |-> span_ok_i[pkt_piece.dst]);
+  a_write_row_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    go && pkt_piece.write |-> ram_read_o && ram_addr_o == ram_row(pkt_slot, pkt_piece.first_row));
   a_write_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     go && pkt_piece.write |-> pkt_piece.rows != '0 && pkt_piece.rows <= RowCountW'(MaxDataFlits));

@@ -68,10 +68,14 @@ module tmw_ini_ni
   logic                          rd_wants;
   logic                          rd_valid;
   piece_t                        rd_piece;
+  logic [7:0]                    rd_len_last;
+  logic [7:0]                    rd_len_more;
+  logic                          rd_lock_last;
   release_info_t                 rd_info;
   logic                          rd_take;
   logic                          rd_send;
   logic                          rd_fail;
+  send_event_t                   rd_send_event;
   logic                          split_rd_error;
   logic [1:0]                    split_rd_error_resp;
   release_info_t                 split_rd_error_info;
@@ -107,10 +111,10 @@ module tmw_ini_ni
   logic                          noroute_valid;
   logic [SlotW-1:0]              noroute_slot;
   logic [1:0]                    noroute_plan;
-  logic                          fresh;
-  tile_t                         fresh_dst;
-  logic                          switch_alg;
-  alg_e                          switch_to;
+  logic  [1:0]                   fresh;
+  tile_t [1:0]                   fresh_dst;
+  logic  [1:0]                   switch_alg;
+  alg_e  [1:0]                   switch_to;
   logic                          reopen;
   tile_t                         reopen_dst;
   logic [SeqW-1:0]               reopen_seq;
@@ -118,6 +122,7 @@ module tmw_ini_ni
   logic [NumTiles-1:0][SeqW-1:0] oldest_live;
   logic [NumTiles-1:0][SeqW-1:0] oldest_open;
   logic [NumTiles-1:0]           span_ok;
+  logic [NumTiles-1:0][BaseW-1:0] fresh_base;
   alg_e [NumTiles-1:0]           cur_alg;
   logic [NumTiles-1:0][1:0]      health;
   logic [NumTiles-1:0][1:0]      health_set;
@@ -184,6 +189,9 @@ module tmw_ini_ni
     .rd_wants_o      (rd_wants),
     .rd_valid_o      (rd_valid),
     .rd_piece_o      (rd_piece),
+    .rd_len_last_o   (rd_len_last),
+    .rd_len_more_o   (rd_len_more),
+    .rd_lock_last_o  (rd_lock_last),
     .rd_info_o       (rd_info),
     .rd_take_i       (rd_take),
     .rd_error_o      (split_rd_error),
@@ -251,6 +259,8 @@ module tmw_ini_ni
     .wr_pick_o        (wr_pick),
     .all_free_o       (all_free),
     .rd_alloc_i       (rd_send),
+    .rd_send_i        (rd_send_event),
+    .rd_valid_i       (rd_valid),
     .rd_error_i       (rd_error),
     .rd_error_resp_i  (rd_error_resp),
     .rd_piece_i       (rd_piece),
@@ -321,11 +331,27 @@ module tmw_ini_ni
     .oldest_live_o(oldest_live),
     .oldest_open_o(oldest_open),
     .span_ok_o    (span_ok),
+    .fresh_base_o (fresh_base),
     .cur_alg_o    (cur_alg),
     .health_o     (health)
   );
 
   // QOS GATE
+  // Completions reach the outstanding counters a cycle late, which only holds
+  // a new piece back for that cycle
+  logic complete_q;
+  logic complete_write_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      complete_q <= 1'b0;
+      complete_write_q <= 1'b0;
+    end else begin
+      complete_q <= (rd_release && has_seq[rd_release_slot]) || (wr_release && has_seq[wr_release_slot]);
+      complete_write_q <= wr_release;
+    end
+  end
+
   tmw_qos_reg u_qos (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -337,8 +363,8 @@ module tmw_ini_ni
     .req_flits_i     (qos_flits),
     .allow_o         (qos_allow),
     .inject_i        (qos_inject),
-    .complete_i      ((rd_release && has_seq[rd_release_slot]) || (wr_release && has_seq[wr_release_slot])),
-    .complete_write_i(wr_release)
+    .complete_i      (complete_q),
+    .complete_write_i(complete_write_q)
   );
 
   // INJECTION
@@ -354,11 +380,16 @@ module tmw_ini_ni
     .local_dead_i   (local_dead_i),
     .rd_valid_i     (rd_valid),
     .rd_piece_i     (rd_piece),
+    .rd_len_last_i  (rd_len_last),
+    .rd_len_more_i  (rd_len_more),
+    .rd_lock_last_i (rd_lock_last),
+    .rd_last_i      (rd_info.last),
     .rd_pick_valid_i(rd_pick_valid),
     .rd_pick_i      (rd_pick),
     .rd_take_o      (rd_take),
     .rd_send_o      (rd_send),
     .rd_fail_o      (rd_fail),
+    .rd_send_event_o(rd_send_event),
     .wr_cand_valid_i(wr_cand_valid),
     .wr_cand_i      (wr_cand),
     .wr_take_o      (wr_take),
@@ -371,6 +402,7 @@ module tmw_ini_ni
     .cur_alg_i      (cur_alg),
     .health_i       (health),
     .out_any_i      (out_any),
+    .fresh_base_i   (fresh_base),
     .qos_valid_o    (qos_valid),
     .qos_write_o    (qos_write),
     .qos_flits_o    (qos_flits),
@@ -418,6 +450,7 @@ module tmw_ini_ni
     .rsp_first_row_i  (rsp_first_row),
     .done_i           (done),
     .resp_i           (resp),
+    .rd_offer_i       ((rd_valid || rd_error) && rd_pick_valid),
     .rd_append_i      (rd_send || rd_error),
     .rd_append_slot_i (rd_pick),
     .rd_append_info_i (split_rd_error ? split_rd_error_info : rd_info),
@@ -441,21 +474,29 @@ module tmw_ini_ni
   );
 
   // EVENTS
+  // Registered, a cycle after the event, so the port is driven from flops
+  ni_events_t events;
+
   always_comb begin
-    events_o = '0;
-    events_o.timeout = slots_timeout;
-    events_o.resend = resend_event;
-    events_o.slverr = slots_slverr || inject_slverr
+    events = '0;
+    events.timeout = slots_timeout;
+    events.resend = resend_event;
+    events.slverr = slots_slverr || inject_slverr
         || (split_rd_error && split_rd_error_resp == RespSlvErr)
         || (wr_alloc && wr_error && wr_error_resp == RespSlvErr);
-    events_o.decerr = split_decerr;
-    events_o.nack = slots_nack;
-    events_o.crc_drop = crc_drop;
-    events_o.stale_drop = slots_stale;
-    events_o.dup_drop = slots_dup;
-    events_o.unreachable = slots_unreachable || ejected_drop;
-    events_o.seq = slots_seq;
-    events_o.addr = split_decerr ? split_decerr_addr : slots_addr;
+    events.decerr = split_decerr;
+    events.nack = slots_nack;
+    events.crc_drop = crc_drop;
+    events.stale_drop = slots_stale;
+    events.dup_drop = slots_dup;
+    events.unreachable = slots_unreachable || ejected_drop;
+    events.seq = slots_seq;
+    events.addr = split_decerr ? split_decerr_addr : slots_addr;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) events_o <= '0;
+    else events_o <= events;
   end
 
   // ASSERTIONS

@@ -107,6 +107,19 @@ package tmw_ini_pkg;
     return mask;
   endfunction
 
+  // Data flits of a piece: one a beat for FIXED, else the rows its bytes touch
+  function automatic logic [RowCountW-1:0] piece_rows(logic [OffsetW-1:0] offset, logic [7:0] len,
+                                                      logic [2:0] size, logic fixed);
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [OffsetW+8:0] last_byte;  // its row alone counts
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [OffsetW-1:0] aligned;
+    aligned = offset & ~OffsetW'((32'd1 << size) - 32'd1);
+    last_byte = (OffsetW + 9)'(aligned) + ((OffsetW + 9)'(len) << size) + (OffsetW + 9)'((32'd1 << size) - 32'd1);
+    if (fixed) return RowCountW'(len) + 1'b1;
+    return RowCountW'(last_byte[OffsetW-1:OffsetW-RowW]) - RowCountW'(offset[OffsetW-1:OffsetW-RowW]) + 1'b1;
+  endfunction
+
   function automatic logic [RamAddrW-1:0] ram_row(logic [SlotW-1:0] slot, logic [RowW-1:0] row);
     return {slot, row};
   endfunction

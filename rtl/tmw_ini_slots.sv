@@ -22,6 +22,8 @@ module tmw_ini_slots
 
   // Allocation
   input  logic                              rd_alloc_i,       // fresh read sent from rd_pick
+  input  send_event_t                       rd_send_i,        // its send, valid with rd_alloc_i
+  input  logic                              rd_valid_i,       // a read piece is offered
   input  logic                              rd_error_i,       // read ended at once on rd_pick
   input  logic [1:0]                        rd_error_resp_i,
   input  piece_t                            rd_piece_i,
@@ -111,6 +113,7 @@ module tmw_ini_slots
     logic             resend;
     logic             repeat_rd;
     logic             has_seq;
+    logic             open;       // sent and without a final result, or repeated since
     logic             data;       // the result is an accepted response
     logic             error;      // a filling write ends in an error result
     logic [1:0]       resp;
@@ -157,6 +160,7 @@ module tmw_ini_slots
   /* verilator lint_on UNUSEDSIGNAL */
     slot_t n = s;
     n.state = SlotWait;
+    n.open = 1'b1;
     n.tick = e.tick;
     n.attempt = e.attempt;
     n.sent = s.sent | e.plan;
@@ -255,11 +259,13 @@ module tmw_ini_slots
   assign rsp_is_nack = rsp_i.head.opcode == OpNack;
   assign rsp_kind_ok = rsp_i.head.opcode == (rsp_piece.write ? OpWriteRsp : OpReadRsp);
   assign rsp_flits_ok = rsp_piece.write ? rsp_i.data_flits == '0
-      : rsp_i.data_flits == rsp_piece.rows || (rsp_i.data_flits == '0 && rsp_i.head.status[1]);
+      : rsp_i.data_flits == piece_rows(rsp_piece.addr[OffsetW-1:0], rsp_piece.len, rsp_piece.size,
+                                       rsp_piece.burst == BurstFixed)
+        || (rsp_i.data_flits == '0 && rsp_i.head.status[1]);
   assign rsp_accept_o = rsp_valid_i && !rsp_is_nack && rsp_kind_ok && rsp_match && rsp_young
       && rsp_above_floor && rsp_flits_ok;
-  assign nack_take = rsp_valid_i && rsp_is_nack && rsp_match && rsp_young
-      && rsp_slot.copy[rsp_i.copy_alg] == CopyOut && rsp_i.head.send_tick == rsp_slot.tick;
+  assign nack_take = rsp_valid_i && rsp_is_nack && rsp_match && rsp_young && rsp_above_floor
+      && rsp_slot.copy[rsp_i.copy_alg] == CopyOut;
   assign rsp_first_row_o = rsp_piece.first_row;
 
   // An answer to a copy that a repeat has overtaken frees the repeat to go
@@ -274,7 +280,8 @@ module tmw_ini_slots
   // its repeat is still to be sent, or when every copy it may still accept
   // left after the re-executed copy on that copy's own path, so it ran after
   // it. Without that exception every re-executed repeat would repeat all
-  // younger reads once more.
+  // younger reads once more. The re-executed copy's path is known when all
+  // sends of that slot since its floor went on one path.
   logic                reexec;
   logic [NumSlots-1:0] repeat_mark;
   logic [NumSlots-1:0] ran_after;
@@ -288,7 +295,7 @@ module tmw_ini_slots
       near_diff[t] = NearW'(rsp_slot.seq) - NearW'(slot_q[t].seq);
       send_diff[t] = slot_q[t].floor - rsp_i.head.send_tick;
       ran_after[t] = slot_q[t].repeat_rd || (!send_diff[t][TickW-1] && send_diff[t] != '0
-          && slot_q[t].sent == ((rsp_i.copy_alg == AlgXy) ? 2'b01 : 2'b10));
+          && slot_q[t].sent == rsp_slot.sent && ^rsp_slot.sent);
       repeat_mark[t] = reexec && SlotW'(t) != rsp_tag && !piece_q[t].write && slot_q[t].has_seq
           && piece_q[t].axi_id == rsp_piece.axi_id && piece_q[t].dst == rsp_piece.dst
           && near_diff[t][NearW-1] && !ran_after[t]
@@ -319,6 +326,12 @@ module tmw_ini_slots
   // NEXT STATE
   logic [NumSlots-1:0] slverr_set;
   logic                fill_held;
+  slot_t               fresh_read;
+
+  always_comb begin
+    fresh_read = '0;
+    fresh_read = apply_send(fresh_read, rd_send_i);
+  end
 
   always_comb begin
     slverr_set = '0;
@@ -361,9 +374,7 @@ module tmw_ini_slots
           n.resend = 1'b0;
           n.repeat_rd = 1'b0;
           n.copy = {CopyIdle, CopyIdle};
-          if (e_rd_alloc && e_send) begin
-            n = apply_send(n, send_i);
-          end else if (e_rd_error) begin
+          if (e_rd_error) begin
             n.state = SlotDone;
             n.resp = rd_error_resp_i;
           end else if (e_wr_alloc) begin
@@ -452,7 +463,14 @@ module tmw_ini_slots
 
         default: n.state = SlotFree;
       endcase
-      slot_d[s] = n;
+
+      // A slot marked for a repeat while it waits stays open; one marked after
+      // its result opens again with the repeat's send
+      if (n.state != SlotWait) n.open = 1'b0;
+
+      // A fresh read fills a free slot whatever its old contents, so its new
+      // state is ready before the late decision to send it picks it
+      slot_d[s] = e_rd_alloc ? fresh_read : n;
     end
   end
 
@@ -464,9 +482,11 @@ module tmw_ini_slots
     end
   end
 
-  // Attributes and data CRC are written once per piece and need no reset
+  // Attributes and data CRC are written once per piece and need no reset. The
+  // offered read is written into the free slot it would take every cycle, sent
+  // or not, because nothing reads a free slot's attributes.
   always_ff @(posedge clk_i) begin
-    if ((rd_alloc_i || rd_error_i) && rd_pick_valid_o) piece_q[rd_pick_o] <= rd_piece_i;
+    if ((rd_valid_i || rd_error_i) && rd_pick_valid_o) piece_q[rd_pick_o] <= rd_piece_i;
     if (wr_alloc_i) piece_q[wr_pick_o] <= wr_piece_i;
     if (filled_i) crc_q[filled_slot_i] <= filled_crc_i;
   end
@@ -484,13 +504,13 @@ module tmw_ini_slots
               && slot_q[s].seq[BaseW-1:0] == oldest_live_i[d][BaseW-1:0]) begin
             live_at_o[d] = 1'b1;
           end
-          if (slot_q[s].state == SlotWait && !slot_q[s].repeat_rd
-              && slot_q[s].seq[BaseW-1:0] == oldest_open_i[d][BaseW-1:0]) begin
+          if (slot_q[s].open && slot_q[s].seq[BaseW-1:0] == oldest_open_i[d][BaseW-1:0]) begin
             open_at_o[d] = 1'b1;
           end
-          if (slot_q[s].state == SlotWait) begin
-            out_any_o[d][0] |= slot_q[s].copy[0] == CopyOut;
-            out_any_o[d][1] |= slot_q[s].copy[1] == CopyOut;
+          // The path of a destination waits for its non-critical copies only
+          if (slot_q[s].state == SlotWait && !piece_q[s].critical) begin
+            out_any_o[d][0] |= slot_q[s].copy[0] != CopyIdle;
+            out_any_o[d][1] |= slot_q[s].copy[1] != CopyIdle;
           end
         end
       end
@@ -513,11 +533,15 @@ module tmw_ini_slots
   logic                                  queue_pop;
   logic                                  wr_cand_q;
   logic [SlotW-1:0]                      wr_cand_slot_q;
+  piece_t                                wr_cand_piece_q;
+  logic [31:0]                           wr_cand_crc_q;
   logic                                  wr_cand_load;
   logic                                  queue_clear;
 
   assign queue_clear = flush_i || local_dead_i;
-  assign wr_cand_load = queue_count_q != '0 && (!wr_cand_q || wr_take_i || !wr_cand_valid_o);
+  // The next write loads a cycle after a take, so the load does not wait for
+  // the decision at the injection point
+  assign wr_cand_load = queue_count_q != '0 && (!wr_cand_q || (!wr_cand_valid_o && !wr_take_i));
   assign queue_pop = wr_cand_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -527,6 +551,8 @@ module tmw_ini_slots
       queue_count_q <= '0;
       wr_cand_q <= 1'b0;
       wr_cand_slot_q <= '0;
+      wr_cand_piece_q <= '0;
+      wr_cand_crc_q <= '0;
     end else if (queue_clear) begin
       queue_head_q <= '0;
       queue_tail_q <= '0;
@@ -539,6 +565,8 @@ module tmw_ini_slots
       if (wr_cand_load) begin
         wr_cand_q <= 1'b1;
         wr_cand_slot_q <= queue_q[queue_head_q];
+        wr_cand_piece_q <= piece_q[queue_q[queue_head_q]];
+        wr_cand_crc_q <= crc_q[queue_q[queue_head_q]];
       end else if (wr_take_i || !wr_cand_valid_o) begin
         wr_cand_q <= 1'b0;
       end
@@ -553,14 +581,16 @@ module tmw_ini_slots
   always_comb begin
     wr_cand_o = '0;
     wr_cand_o.slot = wr_cand_slot_q;
-    wr_cand_o.piece = piece_q[wr_cand_slot_q];
-    wr_cand_o.data_crc = crc_q[wr_cand_slot_q];
+    wr_cand_o.piece = wr_cand_piece_q;
+    wr_cand_o.data_crc = wr_cand_crc_q;
     wr_cand_o.last_alg = AlgXy;
   end
 
   // RE-SEND SCHEDULER
-  // Stage one picks a destination with work, stage two its oldest slot by
-  // sequence number, so re-sends to one destination leave in sequence order.
+  // Stage one picks a destination with work, stage two the smallest distance
+  // of its pending sequence numbers from the oldest live one, stage three the
+  // slot at that distance. Re-sends to one destination thus leave in sequence
+  // order. Stage three checks its slot against the table as it is then.
   logic [NumSlots-1:0]     need;
   resend_kind_t [NumSlots-1:0] kind_now;
   logic [NumTiles-1:0]     need_dst;
@@ -597,37 +627,48 @@ module tmw_ini_slots
     end
   end
 
-  logic [NumSlots-1:0]            cand_in_dst;
-  logic [NumSlots-1:0][BaseW-1:0] cand_rel;
-  logic [WindowDepth-1:0]         rel_used;
-  logic [BaseW-1:0]               rel_first;
-  logic [SlotW-1:0]               cand_pick;
-  logic                           cand_found;
-  logic                           cand_eligible;
-  logic                           rs_cand_q;
-  logic                           rs_cand_live;
-  logic                           rs_cand_load;
-  logic [BaseW-1:0]               dst_live;
-  logic [SeqW-1:0]                dst_open;
-
-  assign dst_live = oldest_live_i[dst_sel_q][BaseW-1:0];
-  assign dst_open = oldest_open_i[dst_sel_q];
+  // Stage two
+  logic [WindowDepth-1:0] rel_used;
+  logic [BaseW-1:0]       rel_first;
+  logic [BaseW-1:0]       rel_first_q;
+  tile_t                  dst_rel_q;
+  logic                   rel_valid_q;
 
   always_comb begin
+    logic [BaseW-1:0] live;
+    logic [BaseW-1:0] rel;
+    live = oldest_live_i[dst_sel_q][BaseW-1:0];
     rel_used = '0;
     for (int s = 0; s < NumSlots; s++) begin
-      cand_in_dst[s] = dst_sel_valid_q && need[s] && piece_q[s].dst == dst_sel_q;
-      cand_rel[s] = slot_q[s].seq[BaseW-1:0] - dst_live;
-      if (cand_in_dst[s]) rel_used[cand_rel[s]] = 1'b1;
+      rel = slot_q[s].seq[BaseW-1:0] - live;
+      if (need[s] && piece_q[s].dst == dst_sel_q) rel_used[rel] = 1'b1;
     end
     rel_first = '0;
     for (int i = WindowDepth - 1; i >= 0; i--) begin
       if (rel_used[i]) rel_first = BaseW'(i);
     end
+  end
+
+  // Stage three finds the slot, stage four checks it again and loads it
+  logic             cand_found;
+  logic [SlotW-1:0] cand_pick;
+  logic             cand_found_q;
+  logic [SlotW-1:0] cand_pick_q;
+  tile_t            dst_pick_q;
+  logic             cand_eligible;
+  logic             rs_cand_q;
+  logic             rs_cand_live;
+  logic             rs_cand_load;
+
+  always_comb begin
+    logic [BaseW-1:0] live;
+    logic [BaseW-1:0] rel;
+    live = oldest_live_i[dst_rel_q][BaseW-1:0];
     cand_pick = '0;
     cand_found = 1'b0;
     for (int s = 0; s < NumSlots; s++) begin
-      if (cand_in_dst[s] && cand_rel[s] == rel_first) begin
+      rel = slot_q[s].seq[BaseW-1:0] - live;
+      if (rel_valid_q && need[s] && piece_q[s].dst == dst_rel_q && rel == rel_first_q) begin
         cand_pick = SlotW'(s);
         cand_found = 1'b1;
       end
@@ -635,8 +676,8 @@ module tmw_ini_slots
   end
 
   // An early copy goes again only once its sequence number is the oldest open one
-  assign cand_eligible = cand_found && (slot_q[cand_pick].resend || slot_q[cand_pick].repeat_rd
-      || slot_q[cand_pick].seq == dst_open);
+  assign cand_eligible = cand_found_q && need[cand_pick_q] && (slot_q[cand_pick_q].resend
+      || slot_q[cand_pick_q].repeat_rd || slot_q[cand_pick_q].seq == oldest_open_i[dst_pick_q]);
   assign rs_cand_live = rs_cand_q && need[rs_cand_o.slot] && kind_now[rs_cand_o.slot] == rs_cand_o.kind;
   assign rs_cand_valid_o = rs_cand_live;
   assign rs_cand_load = cand_eligible && !rs_take_i && !rs_cand_live;
@@ -646,24 +687,39 @@ module tmw_ini_slots
       dst_sel_q <= '0;
       dst_sel_valid_q <= 1'b0;
       dst_last_q <= '0;
+      rel_first_q <= '0;
+      dst_rel_q <= '0;
+      rel_valid_q <= 1'b0;
+      cand_found_q <= 1'b0;
+      cand_pick_q <= '0;
+      dst_pick_q <= '0;
       rs_cand_q <= 1'b0;
       rs_cand_o <= '0;
     end else if (local_dead_i) begin
       dst_sel_valid_q <= 1'b0;
+      rel_valid_q <= 1'b0;
+      cand_found_q <= 1'b0;
       rs_cand_q <= 1'b0;
     end else begin
+      // A load restarts the stages, so they see the table after it
       dst_sel_valid_q <= dst_pick_valid && !rs_cand_load;
       if (dst_pick_valid && !rs_cand_load) dst_sel_q <= dst_pick;
+      rel_valid_q <= dst_sel_valid_q && rel_used != '0 && !rs_cand_load;
+      rel_first_q <= rel_first;
+      dst_rel_q <= dst_sel_q;
+      cand_found_q <= cand_found && !rs_cand_load;
+      cand_pick_q <= cand_pick;
+      dst_pick_q <= dst_rel_q;
       if (rs_cand_load) begin
-        dst_last_q <= dst_sel_q;
+        dst_last_q <= dst_pick_q;
         rs_cand_q <= 1'b1;
-        rs_cand_o.slot <= cand_pick;
-        rs_cand_o.piece <= piece_q[cand_pick];
-        rs_cand_o.data_crc <= crc_q[cand_pick];
-        rs_cand_o.seq <= slot_q[cand_pick].seq;
-        rs_cand_o.kind <= kind_now[cand_pick];
-        rs_cand_o.attempt <= slot_q[cand_pick].attempt;
-        rs_cand_o.last_alg <= slot_q[cand_pick].last_alg;
+        rs_cand_o.slot <= cand_pick_q;
+        rs_cand_o.piece <= piece_q[cand_pick_q];
+        rs_cand_o.data_crc <= crc_q[cand_pick_q];
+        rs_cand_o.seq <= slot_q[cand_pick_q].seq;
+        rs_cand_o.kind <= kind_now[cand_pick_q];
+        rs_cand_o.attempt <= slot_q[cand_pick_q].attempt;
+        rs_cand_o.last_alg <= slot_q[cand_pick_q].last_alg;
       end else if (rs_take_i || !rs_cand_live) begin
         rs_cand_q <= 1'b0;
       end
@@ -708,7 +764,9 @@ module tmw_ini_slots
       filled_i && filled_slot_i == SlotW'(s) |-> slot_q[s].state == SlotFill);
     a_send_owner :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      send_valid_i && send_i.slot == SlotW'(s) && !send_i.fresh |-> slot_q[s].state inside {SlotWait});
+      send_valid_i && send_i.slot == SlotW'(s) |-> slot_q[s].state == (send_i.fresh ? SlotHeld : SlotWait));
+    a_open_only_waiting :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) slot_q[s].open |-> slot_q[s].state == SlotWait);
     a_copies_only_waiting :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_q[s].state != SlotWait |-> !copies_live(slot_q[s].copy));
@@ -724,7 +782,7 @@ module tmw_ini_slots
     (wr_take_i |-> wr_cand_valid_o) and (rs_take_i |-> rs_cand_valid_o));
   a_rd_alloc_sends :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_alloc_i |-> send_valid_i && send_i.fresh && send_i.slot == rd_pick_o && rd_pick_valid_o);
+    rd_alloc_i |-> !send_valid_i && rd_send_i.slot == rd_pick_o && rd_pick_valid_o && rd_valid_i);
 `endif
 
 endmodule

@@ -35,6 +35,9 @@ module tmw_ini_split
   output logic                    rd_wants_o,     // the read side may take a slot this cycle
   output logic                    rd_valid_o,
   output piece_t                  rd_piece_o,
+  output logic [7:0]              rd_len_last_o,   // length and lock of the piece either way, ahead
+  output logic [7:0]              rd_len_more_o,   // of the comparison that picks one
+  output logic                    rd_lock_last_o,
   output release_info_t           rd_info_o,
   input  logic                    rd_take_i,
 
@@ -61,59 +64,70 @@ module tmw_ini_split
     piece_t        piece;
     release_info_t info;
     logic [PageW-1:0] next_addr;
+    logic [BeatsW-1:0] left_next;
+    logic [7:0]        len_last;    // piece length when it is the burst's last piece
+    logic [7:0]        len_more;    // piece length when more pieces follow
     logic [BeatsW-1:0] beats;
     logic          last;
     logic          mapped;
   } split_t;
 
   // PIECE OF A BURST
+  // A piece never holds more than one 64-byte window. Its beats are the room
+  // to the window end or to the wrap point, capped by what the burst still
+  // owes. Both are compared as beats minus one, so AxLEN goes straight into
+  // the comparison.
   function automatic split_t split_piece(tmw_axi_pkg::ini128_ax_t ax, logic busy,
                                          logic [PageW-1:0] addr_q, logic [BeatsW-1:0] left_q,
                                          logic write, logic force_critical,
                                          logic [AxQosLevels-1:0][QosW-1:0] qos_map);
-    split_t           result;
-    logic [PageW-1:0] current;
-    logic [BeatsW-1:0] left;
-    logic [PageW-1:0] step;
-    logic [PageW-1:0] aligned;
-    logic [PageW-1:0] wrap_size;
-    logic [PageW-1:0] wrap_base;
-    logic [PageW:0]   wrap_end;   // one bit more, a window can end on the page end
-    logic [PageW:0]   limit;
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [PageW:0]   room;       // at most one window of beats
-    logic [OffsetW:0] last_byte;  // only its row is used
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic [BeatsW-1:0] fit;
-    logic [PageW-1:0] bytes;
-    logic [PageW:0]   finish;
+    split_t            result;
+    logic [PageW-1:0]  current;
+    logic [PageW-1:0]  wrap_bytes;
+    logic [PageW-1:0]  wrap_mask;   // wrap bytes minus one
+    logic              wrap_small;  // the wrap fits one window
+    logic [OffsetW-1:0] to_end;     // bytes to the window end, minus one
+    logic [BeatsW-1:0] room_m1;     // beats that fit, minus one
+    logic [BeatsW-1:0] left_m1;     // beats the burst still owes, minus one
+    logic [BeatsW-1:0] beats_m1;
+    logic [BeatsW-1:0] beats;
+    logic [PageW-1:0]  finish;
+    logic [PageW-1:0]  wrap_base;
     logic [NumTiles-1:0] hit;
 
     current = busy ? addr_q : ax.addr[PageW-1:0];
-    left = busy ? left_q : BeatsW'(ax.len) + 1'b1;
-    step = PageW'(1) << ax.size;
-    aligned = current & ~(step - 1'b1);
-    wrap_size = PageW'({1'b0, ax.len} + 9'd1) << ax.size;
-    wrap_base = ax.addr[PageW-1:0] & ~(wrap_size - 1'b1);
-    wrap_end = {1'b0, wrap_base} + {1'b0, wrap_size};
+    left_m1 = busy ? left_q - 1'b1 : BeatsW'(ax.len);
 
-    // Beats up to the window end, or up to the wrap point
-    limit = {1'b0, current[PageW-1:OffsetW], OffsetW'(0)} + (PageW + 1)'(PieceBytes);
-    if (ax.burst == BurstWrap && wrap_end < limit) limit = wrap_end;
-    room = (limit - {1'b0, aligned}) >> ax.size;
-    if (ax.burst == BurstFixed) room = (PageW + 1)'(MaxDataFlits);
-    fit = (BeatsW'(room) < left) ? BeatsW'(room) : left;
-    bytes = PageW'(fit) << ax.size;
-    finish = {1'b0, aligned} + {1'b0, bytes};
+    // Room to the window end, or to the wrap point of a wrap that fits a
+    // window. In beats minus one, the window's room is the inverted offset
+    // shifted by the size, and a wrap's is that masked by AxLEN.
+    wrap_bytes = PageW'({1'b0, ax.len} + 9'd1) << ax.size;
+    wrap_mask = wrap_bytes - 1'b1;
+    wrap_small = ax.burst == BurstWrap && ax.len <= 8'((PieceBytes - 1) >> ax.size);
+    to_end = ~current[OffsetW-1:0];
+    room_m1 = BeatsW'(to_end >> ax.size);
+    if (wrap_small) room_m1 = room_m1 & BeatsW'(ax.len);
+    if (ax.burst == BurstFixed) room_m1 = BeatsW'(MaxDataFlits - 1);
+    beats_m1 = (left_m1 < room_m1) ? left_m1 : room_m1;
+    beats = beats_m1 + 1'b1;
+    result.beats = beats;
+    result.last = left_m1 <= room_m1;
+    // Beats a piece that is not the last leaves owed, without waiting for the minimum
+    result.left_next = left_m1 - room_m1;
+    result.len_last = 8'(left_m1);
+    result.len_more = 8'(room_m1);
+
+    // A piece that is not the last ends on the window end or on the wrap
+    // point, so the next one starts on the following window or the wrap base
+    finish = {current[PageW-1:OffsetW], OffsetW'(0)} + PageW'(PieceBytes);
+    wrap_base = current & ~wrap_mask;
     if (ax.burst == BurstFixed) begin
       result.next_addr = current;
-    end else if (ax.burst == BurstWrap && finish == wrap_end) begin
+    end else if (ax.burst == BurstWrap && (wrap_small || (finish & wrap_mask) == '0)) begin
       result.next_addr = wrap_base;
     end else begin
-      result.next_addr = finish[PageW-1:0];
+      result.next_addr = finish;
     end
-    result.beats = fit;
-    result.last = fit == left;
 
     // Decode
     for (int t = 0; t < NumTiles; t++) begin
@@ -127,7 +141,7 @@ module tmw_ini_split
 
     result.piece.axi_id = ax.id;
     result.piece.addr = {ax.addr[AddrW-1:PageW], current};
-    result.piece.len = 8'(fit - 1'b1);
+    result.piece.len = 8'(beats_m1);
     result.piece.size = ax.size;
     result.piece.burst = (ax.burst == BurstFixed) ? BurstFixed : BurstIncr;
     // An exclusive access that needs more than one piece goes as a normal access
@@ -137,18 +151,14 @@ module tmw_ini_split
     result.piece.qos = qos_map[ax.qos];
     result.piece.critical = ax.user || force_critical;
     result.piece.write = write;
-    if (ax.burst == BurstFixed) begin
-      result.piece.first_row = '0;
-      result.piece.rows = RowCountW'(fit);
-    end else begin
-      last_byte = (OffsetW + 1)'(aligned[OffsetW-1:0]) + (OffsetW + 1)'(bytes) - 1'b1;
-      result.piece.first_row = current[OffsetW-1:OffsetW-RowW];
-      result.piece.rows = RowCountW'(last_byte[OffsetW-1:OffsetW-RowW] - current[OffsetW-1:OffsetW-RowW])
-          + 1'b1;
-    end
+    result.piece.first_row = (ax.burst == BurstFixed) ? '0 : current[OffsetW-1:OffsetW-RowW];
+    // Read rows are worked out again when the answer comes, so the slot does
+    // not wait for them
+    result.piece.rows = write ? piece_rows(current[OffsetW-1:0], 8'(beats_m1), ax.size, ax.burst == BurstFixed)
+        : '0;
 
     result.info.axi_id = ax.id;
-    result.info.beats_m1 = 8'(fit - 1'b1);
+    result.info.beats_m1 = 8'(beats_m1);
     result.info.offset = current[OffsetW-1:0];
     result.info.size = ax.size;
     result.info.fixed = ax.burst == BurstFixed;
@@ -157,30 +167,45 @@ module tmw_ini_split
   endfunction
 
   // READ CHANNEL
-  // AR is taken with the first piece, so no R beat can precede its handshake.
-  // The rest of the burst is split from a copy of the request.
-  logic                    ar_busy_q;
+  // AR is taken whenever its register is free, so ARREADY comes from flops.
+  // A read that can go at once leaves in the cycle of its handshake; one that
+  // waits, and the rest of a burst, are split from the register.
+  logic                    ar_full_q;   // ar_q holds a burst
+  logic                    ar_first_q;  // no piece of it was taken yet
   tmw_axi_pkg::ini128_ax_t ar_q;
   tmw_axi_pkg::ini128_ax_t ar;
   logic [PageW-1:0]        ar_addr_q;
   logic [BeatsW-1:0]       ar_left_q;
+  logic                    ar_take;
+  // The beat count of a read piece travels in its length field
+  /* verilator lint_off UNUSEDSIGNAL */
   split_t                  ar_split;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    ar_busy;     // later pieces come from the progress registers
   logic                    ar_active;
   logic                    ar_error;
   logic                    ar_error_take;
   logic                    ar_piece_take;
+  logic                    ar_done;
 
-  assign ar = ar_busy_q ? ar_q : ar_i;
-  assign ar_split = split_piece(ar, ar_busy_q, ar_addr_q, ar_left_q, 1'b0,
+  assign ar_ready_o = !ar_full_q && !flush_i && accept_i;
+  assign ar_take = ar_valid_i && ar_ready_o;
+  assign ar = ar_full_q ? ar_q : ar_i;
+  assign ar_busy = ar_full_q && !ar_first_q;
+  assign ar_split = split_piece(ar, ar_busy, ar_addr_q, ar_left_q, 1'b0,
                                 ctrl_i.force_critical, ctrl_i.qos_map);
-  assign ar_active = !flush_i && (ar_busy_q || (ar_valid_i && accept_i));
+  assign ar_active = !flush_i && (ar_full_q || ar_take);
   assign ar_error = !ar_split.mapped || local_dead_i;
   assign ar_error_take = ar_active && ar_error && rd_pick_valid_i;
   assign ar_piece_take = rd_take_i;
+  assign ar_done = ar_error_take || (ar_piece_take && ar_split.last);
 
   assign rd_wants_o = ar_active;
   assign rd_valid_o = ar_active && !ar_error;
   assign rd_piece_o = ar_split.piece;
+  assign rd_len_last_o = ar_split.len_last;
+  assign rd_len_more_o = ar_split.len_more;
+  assign rd_lock_last_o = ar.lock && !ar_busy;
   assign rd_info_o = ar_split.info;
 
   // The error slot stands for every beat still owed
@@ -188,46 +213,58 @@ module tmw_ini_split
   assign rd_error_resp_o = !ar_split.mapped ? RespDecErr : RespSlvErr;
   always_comb begin
     rd_error_info_o = ar_split.info;
-    rd_error_info_o.beats_m1 = 8'((ar_busy_q ? ar_left_q : BeatsW'(ar.len) + 1'b1) - 1'b1);
+    rd_error_info_o.beats_m1 = 8'((ar_busy ? ar_left_q : BeatsW'(ar.len) + 1'b1) - 1'b1);
     rd_error_info_o.last = 1'b1;
   end
 
-  assign ar_ready_o = !ar_busy_q && (ar_error_take || ar_piece_take);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ar_busy_q <= 1'b0;
+      ar_full_q <= 1'b0;
+      ar_first_q <= 1'b0;
       ar_q <= '0;
       ar_addr_q <= '0;
       ar_left_q <= '0;
-    end else if (flush_i || ar_error_take || (ar_piece_take && ar_split.last)) begin
-      ar_busy_q <= 1'b0;
-    end else if (ar_piece_take) begin
-      ar_busy_q <= 1'b1;
-      if (!ar_busy_q) ar_q <= ar_i;
-      ar_addr_q <= ar_split.next_addr;
-      ar_left_q <= (ar_busy_q ? ar_left_q : BeatsW'(ar.len) + 1'b1) - ar_split.beats;
+    end else if (flush_i) begin
+      ar_full_q <= 1'b0;
+    end else begin
+      if (ar_take) ar_q <= ar_i;
+      if (ar_done) begin
+        ar_full_q <= 1'b0;
+      end else if (ar_piece_take) begin
+        ar_full_q <= 1'b1;
+        ar_first_q <= 1'b0;
+        ar_addr_q <= ar_split.next_addr;
+        ar_left_q <= ar_split.left_next;
+      end else if (ar_take) begin
+        ar_full_q <= 1'b1;
+        ar_first_q <= 1'b1;
+      end
     end
   end
 
   // WRITE CHANNEL
-  logic                    aw_busy_q;
+  // AW is registered first: writes wait for their data anyway, and the split
+  // then starts from flops instead of the crossing's outputs.
+  logic                    aw_full_q;   // aw_q holds a burst
+  logic                    aw_first_q;  // no piece of it was taken yet
   tmw_axi_pkg::ini128_ax_t aw_q;
-  tmw_axi_pkg::ini128_ax_t aw;
   logic [PageW-1:0]        aw_addr_q;
   logic [BeatsW-1:0]       aw_left_q;
+  // A write piece needs neither of the two lengths ahead of the comparison
+  /* verilator lint_off UNUSEDSIGNAL */
   split_t                  aw_split;
-  logic                    aw_active;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                    aw_error;
   logic [BeatsW-1:0]       aw_owed;
+  logic                    aw_take;
 
-  assign aw = aw_busy_q ? aw_q : aw_i;
-  assign aw_split = split_piece(aw, aw_busy_q, aw_addr_q, aw_left_q, 1'b1,
+  assign aw_ready_o = !aw_full_q && !flush_i && accept_i;
+  assign aw_take = aw_valid_i && aw_ready_o;
+  assign aw_split = split_piece(aw_q, !aw_first_q, aw_addr_q, aw_left_q, 1'b1,
                                 ctrl_i.force_critical, ctrl_i.qos_map);
-  assign aw_active = !flush_i && (aw_busy_q || (aw_valid_i && accept_i));
   assign aw_error = !aw_split.mapped || local_dead_i;
-  assign aw_owed = aw_busy_q ? aw_left_q : BeatsW'(aw.len) + 1'b1;
-  assign wr_alloc_o = aw_active && wr_pick_valid_i && wr_order_ready_i;
+  assign aw_owed = aw_first_q ? BeatsW'(aw_q.len) + 1'b1 : aw_left_q;
+  assign wr_alloc_o = aw_full_q && !flush_i && wr_pick_valid_i && wr_order_ready_i;
   assign wr_error_o = aw_error;
   assign wr_error_resp_o = !aw_split.mapped ? RespDecErr : RespSlvErr;
   assign wr_piece_o = aw_split.piece;
@@ -236,8 +273,8 @@ module tmw_ini_split
     wr_info_o = aw_split.info;
     wr_order_o.slot = wr_pick_i;
     wr_order_o.offset = aw_split.piece.addr[OffsetW-1:0];
-    wr_order_o.size = aw.size;
-    wr_order_o.fixed = aw.burst == BurstFixed;
+    wr_order_o.size = aw_q.size;
+    wr_order_o.fixed = aw_q.burst == BurstFixed;
     wr_order_o.discard = aw_error;
     if (aw_error) begin
       wr_info_o.last = 1'b1;
@@ -249,23 +286,27 @@ module tmw_ini_split
     end
   end
 
-  assign aw_ready_o = wr_alloc_o && !aw_busy_q;
   assign decerr_o = (ar_error_take && !ar_split.mapped) || (wr_alloc_o && !aw_split.mapped);
-  assign decerr_addr_o = ar_error_take ? ar.addr : aw.addr;
+  assign decerr_addr_o = ar_error_take ? ar.addr : aw_q.addr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_busy_q <= 1'b0;
+      aw_full_q <= 1'b0;
+      aw_first_q <= 1'b0;
       aw_q <= '0;
       aw_addr_q <= '0;
       aw_left_q <= '0;
-    end else if (flush_i || (wr_alloc_o && (aw_error || aw_split.last))) begin
-      aw_busy_q <= 1'b0;
+    end else if (flush_i) begin
+      aw_full_q <= 1'b0;
+    end else if (aw_take) begin
+      aw_full_q <= 1'b1;
+      aw_first_q <= 1'b1;
+      aw_q <= aw_i;
     end else if (wr_alloc_o) begin
-      aw_busy_q <= 1'b1;
-      if (!aw_busy_q) aw_q <= aw_i;
+      if (aw_error || aw_split.last) aw_full_q <= 1'b0;
+      aw_first_q <= 1'b0;
       aw_addr_q <= aw_split.next_addr;
-      aw_left_q <= aw_owed - aw_split.beats;
+      aw_left_q <= aw_split.left_next;
     end
   end
 
@@ -280,20 +321,26 @@ module tmw_ini_split
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     aw_valid_i && !aw_ready_o |=> aw_valid_i && $stable(aw_i));
   a_ar_ready_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_ready_o |-> !ar_busy_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_ready_o |-> !ar_full_q);
   a_aw_ready_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_ready_o |-> !aw_busy_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_ready_o |-> !aw_full_q);
+  a_aw_split_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_take |-> !wr_alloc_o);
   a_ar_size :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid_i |-> ar_i.size <= 3'd4);
   a_aw_size :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_valid_i |-> aw_i.size <= 3'd4);
+  a_aw_piece_rows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_alloc_o && !aw_error |-> wr_piece_o.rows != '0 && wr_piece_o.rows <= RowCountW'(MaxDataFlits));
   a_ar_burst :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid_i |-> ar_i.burst != 2'b11);
   a_aw_burst :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_valid_i |-> aw_i.burst != 2'b11);
   a_piece_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_valid_o |-> rd_piece_o.rows != '0 && rd_piece_o.rows <= RowCountW'(MaxDataFlits));
+    rd_valid_o |-> piece_rows(rd_piece_o.addr[OffsetW-1:0], rd_piece_o.len, rd_piece_o.size,
+                              rd_piece_o.burst == BurstFixed) inside {[1 : MaxDataFlits]});
   a_one_slot_each :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (ar_error_take || rd_take_i) && wr_alloc_o |-> rd_pick_i != wr_pick_i);

@@ -23,6 +23,7 @@ module tmw_reorder
   // Slot results and list appends
   input  logic [NumSlots-1:0]        done_i,
   input  logic [NumSlots-1:0][1:0]   resp_i,
+  input  logic                       rd_offer_i,      // a read may take rd_append_slot_i
   input  logic                       rd_append_i,
   input  logic [SlotW-1:0]           rd_append_slot_i,
   input  release_info_t              rd_append_info_i,
@@ -52,6 +53,19 @@ module tmw_reorder
 
   localparam int unsigned NumRspVcs = 2;
 
+  // INPUT REGISTER
+  // The local output is registered before the CRC check
+  flit_bus_t ej_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ej_q <= '0;
+    end else begin
+      ej_q.ctrl <= ej_i.ctrl;
+      if (ej_i.ctrl.valid) ej_q.flit <= ej_i.flit;
+    end
+  end
+
   // STAGING, ONE BUFFER PER RESPONSE VC
   logic  [NumRspVcs-1:0]                stage_push;
   logic  [NumRspVcs-1:0]                front_valid;
@@ -66,14 +80,14 @@ module tmw_reorder
   logic  [NumRspVcs-1:0]                packet_pop;
 
   for (genvar v = 0; v < NumRspVcs; v++) begin : g_stage
-    assign stage_push[v] = ej_i.ctrl.valid && ej_i.ctrl.vc == (VcRsp0 + VcW'(v));
+    assign stage_push[v] = ej_q.ctrl.valid && ej_q.ctrl.vc == (VcRsp0 + VcW'(v));
 
     tmw_reorder_stage u_stage (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .push_i          (stage_push[v]),
-      .push_ctrl_i     (ej_i.ctrl),
-      .push_flit_i     (ej_i.flit),
+      .push_ctrl_i     (ej_q.ctrl),
+      .push_flit_i     (ej_q.flit),
       .front_valid_o   (front_valid[v]),
       .front_data_o    (front_data[v]),
       .front_head_o    (front_head[v]),
@@ -89,85 +103,131 @@ module tmw_reorder
   end
 
   // COMMIT
-  // One packet at a time: its head is offered to the slot table, then its data
-  // flits go into the response RAM only when the slot took the copy.
-  logic                 commit_busy_q;
-  logic                 commit_vc_q;
-  logic                 commit_write_q;
-  logic [SlotW-1:0]     commit_slot_q;
-  logic [RowW-1:0]      commit_row_q;
-  logic [RowCountW-1:0] commit_left_q;
-  logic                 commit_last_vc_q;
+  // One packet at a time. Its head is taken from the front of a VC into the
+  // offer register, and in the next cycle it is offered to the slot table
+  // while its first data flit is taken too. Its data flits go into the
+  // response RAM only when the slot took the copy.
+  typedef struct packed {
+    head_t                head;
+    logic                 good;   // CRC checks, nothing poisoned, ours, not ejected on the way
+    logic                 tail;   // the head is the whole packet
+    logic                 vc;
+    logic [RowCountW-1:0] flits;
+  } offer_t;
+
+  logic                 offer_valid_q;
+  offer_t               offer_q;
+  logic                 data_active_q;  // data flits after the first are still to take
+  logic                 data_vc_q;
+  logic                 data_write_q;
+  logic [SlotW-1:0]     data_slot_q;
+  logic [RowW-1:0]      data_row_q;
+  logic [RowCountW-1:0] data_left_q;
+  logic                 last_vc_q;
   logic [NumRspVcs-1:0] orphan;
-  logic                 pick_valid;
+  logic                 pick;
   logic                 pick_vc;
   head_t                head;
   logic                 head_ours;
-  logic                 head_start;
-  logic                 data_pop;
-  logic                 data_write;
+  logic                 decide_pop;
+  logic                 decide_write;
+  logic                 phase_pop;
+  logic                 phase_write;
+  logic                 free_next;
+  logic                 ram_write;
+  logic [RamAddrW-1:0]  ram_write_addr;
+  logic [PayloadW-1:0]  ram_write_data;
   logic [NumSlots-1:0]  filling_q;
   logic [NumSlots-1:0]  data_valid_q;
 
-  // A data flit at the front of a VC that is not being committed has lost its
-  // head, which a working router never does. It is dropped.
+  // A data flit at the front of a VC with no packet in the engine has lost
+  // its head, which a working router never does. It is dropped.
   always_comb begin
     for (int v = 0; v < NumRspVcs; v++) begin
-      orphan[v] = front_valid[v] && !front_head[v] && !(commit_busy_q && commit_vc_q == 1'(v));
+      orphan[v] = front_valid[v] && !front_head[v] && !(data_active_q && data_vc_q == 1'(v))
+          && !(offer_valid_q && !offer_q.tail && offer_q.vc == 1'(v));
     end
   end
 
+  // Decide: the offer goes to the slot table, the first data flit is taken
+  assign rsp_valid_o = offer_valid_q && offer_q.good;
+  assign rsp_o.head = offer_q.head;
+  assign rsp_o.copy_alg = offer_q.head.copy_alg;
+  assign rsp_o.data_flits = offer_q.flits;
+  assign decide_pop = offer_valid_q && !offer_q.tail;
+  assign decide_write = rsp_accept_i && offer_q.flits != '0;
+
+  // Data phase
+  assign phase_pop = data_active_q;
+  assign phase_write = data_active_q && data_write_q && data_left_q != '0;
+
+  // The engine is free in the next cycle when no data flit is left after this one
+  assign free_next = !(data_active_q && !front_tail[data_vc_q])
+      && !(decide_pop && !front_tail[offer_q.vc]);
+
   // Alternate between the VCs when both hold a complete packet
-  assign pick_valid = !commit_busy_q && |packet_ready;
-  assign pick_vc = (packet_ready[0] && packet_ready[1]) ? !commit_last_vc_q : packet_ready[1];
+  assign pick = free_next && |packet_ready;
+  assign pick_vc = (packet_ready[0] && packet_ready[1]) ? !last_vc_q : packet_ready[1];
   assign head = front_data[pick_vc];
   assign head_ours = head.instance_id == instance_id_i && head.dst == Tile
       && (head.opcode == OpReadRsp || head.opcode == OpWriteRsp || head.opcode == OpNack);
-  assign head_start = pick_valid;
-
-  assign rsp_valid_o = pick_valid && packet_good[pick_vc] && !packet_ejected[pick_vc] && head_ours;
-  assign rsp_o.head = head;
-  assign rsp_o.copy_alg = head.copy_alg;
-  assign rsp_o.data_flits = packet_flits[pick_vc];
-
-  assign data_pop = commit_busy_q;
-  assign data_write = data_pop && commit_write_q;
 
   always_comb begin
     stage_pop = orphan;
     packet_pop = '0;
-    if (head_start) begin
+    if (pick) begin
       stage_pop[pick_vc] = 1'b1;
       packet_pop[pick_vc] = 1'b1;
     end
-    if (data_pop) stage_pop[commit_vc_q] = 1'b1;
+    if (decide_pop) stage_pop[offer_q.vc] = 1'b1;
+    if (phase_pop) stage_pop[data_vc_q] = 1'b1;
+  end
+
+  always_comb begin
+    ram_write = 1'b0;
+    ram_write_addr = ram_row(data_slot_q, data_row_q);
+    ram_write_data = front_data[data_vc_q];
+    if (decide_pop && decide_write) begin
+      ram_write = 1'b1;
+      ram_write_addr = ram_row(offer_q.head.tag, rsp_first_row_i);
+      ram_write_data = front_data[offer_q.vc];
+    end else if (phase_write) begin
+      ram_write = 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      commit_busy_q <= 1'b0;
-      commit_vc_q <= 1'b0;
-      commit_write_q <= 1'b0;
-      commit_slot_q <= '0;
-      commit_row_q <= '0;
-      commit_left_q <= '0;
-      commit_last_vc_q <= 1'b0;
-    end else if (head_start) begin
-      commit_busy_q <= !front_tail[pick_vc];
-      commit_vc_q <= pick_vc;
-      commit_write_q <= rsp_accept_i && packet_flits[pick_vc] != '0;
-      commit_slot_q <= head.tag;
-      commit_row_q <= rsp_first_row_i;
-      commit_left_q <= packet_flits[pick_vc];
-      commit_last_vc_q <= pick_vc;
-    end else if (data_pop) begin
-      commit_row_q <= commit_row_q + 1'b1;
-      commit_left_q <= commit_left_q - 1'b1;
-      if (front_tail[commit_vc_q]) begin
-        commit_busy_q <= 1'b0;
-        commit_write_q <= 1'b0;
-      end else if (commit_left_q == RowCountW'(1)) begin
-        commit_write_q <= 1'b0;
+      offer_valid_q <= 1'b0;
+      offer_q <= '0;
+      data_active_q <= 1'b0;
+      data_vc_q <= 1'b0;
+      data_write_q <= 1'b0;
+      data_slot_q <= '0;
+      data_row_q <= '0;
+      data_left_q <= '0;
+      last_vc_q <= 1'b0;
+    end else begin
+      offer_valid_q <= pick;
+      if (pick) begin
+        offer_q.head <= head;
+        offer_q.good <= packet_good[pick_vc] && !packet_ejected[pick_vc] && head_ours;
+        offer_q.tail <= front_tail[pick_vc];
+        offer_q.vc <= pick_vc;
+        offer_q.flits <= packet_flits[pick_vc];
+        last_vc_q <= pick_vc;
+      end
+      if (decide_pop) begin
+        data_active_q <= !front_tail[offer_q.vc];
+        data_vc_q <= offer_q.vc;
+        data_write_q <= decide_write;
+        data_slot_q <= offer_q.head.tag;
+        data_row_q <= rsp_first_row_i + 1'b1;
+        data_left_q <= (offer_q.flits == '0) ? '0 : offer_q.flits - 1'b1;
+      end else if (phase_pop) begin
+        data_row_q <= data_row_q + 1'b1;
+        if (data_left_q != '0) data_left_q <= data_left_q - 1'b1;
+        if (front_tail[data_vc_q]) data_active_q <= 1'b0;
       end
     end
   end
@@ -180,13 +240,11 @@ module tmw_reorder
     end else begin
       if (rd_append_i) data_valid_q[rd_append_slot_i] <= 1'b0;
       if (wr_append_i) data_valid_q[wr_append_slot_i] <= 1'b0;
-      if (head_start && rsp_accept_i && packet_flits[pick_vc] != '0) begin
-        filling_q[head.tag] <= 1'b1;
-        data_valid_q[head.tag] <= 1'b1;
+      if (rsp_accept_i && offer_q.flits != '0) begin
+        filling_q[offer_q.head.tag] <= offer_q.flits != RowCountW'(1);
+        data_valid_q[offer_q.head.tag] <= 1'b1;
       end
-      if (data_pop && (front_tail[commit_vc_q] || commit_left_q == RowCountW'(1))) begin
-        filling_q[commit_slot_q] <= 1'b0;
-      end
+      if (phase_write && data_left_q == RowCountW'(1)) filling_q[data_slot_q] <= 1'b0;
     end
   end
 
@@ -200,9 +258,9 @@ module tmw_reorder
     .Width(PayloadW)
   ) u_rsp_ram (
     .clk_i       (clk_i),
-    .write_i     (data_write),
-    .write_addr_i(ram_row(commit_slot_q, commit_row_q)),
-    .write_data_i(front_data[commit_vc_q]),
+    .write_i     (ram_write),
+    .write_addr_i(ram_write_addr),
+    .write_data_i(ram_write_data),
     .read_i      (ram_read),
     .read_addr_i (ram_read_addr),
     .read_data_o (ram_read_data)
@@ -213,6 +271,7 @@ module tmw_reorder
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .flush_i          (flush_i),
+    .rd_offer_i       (rd_offer_i),
     .rd_append_i      (rd_append_i),
     .rd_append_slot_i (rd_append_slot_i),
     .rd_append_info_i (rd_append_info_i),
@@ -241,8 +300,8 @@ module tmw_reorder
   );
 
   // EVENTS
-  assign crc_drop_o = head_start && (!packet_good[pick_vc] || (!packet_ejected[pick_vc] && !head_ours));
-  assign ejected_drop_o = head_start && packet_good[pick_vc] && packet_ejected[pick_vc];
+  assign crc_drop_o = pick && (!packet_good[pick_vc] || (!packet_ejected[pick_vc] && !head_ours));
+  assign ejected_drop_o = pick && packet_good[pick_vc] && packet_ejected[pick_vc];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -250,15 +309,18 @@ module tmw_reorder
   assert property (@(posedge clk_i) disable iff (!rst_ni) orphan == '0);
   a_accept_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_accept_i |-> rsp_valid_o);
-  a_commit_in_packet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) data_pop |-> front_valid[commit_vc_q]);
-  a_write_rows :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) data_write |-> commit_left_q != '0);
+  a_decide_in_packet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) decide_pop |-> front_valid[offer_q.vc]);
+  a_phase_in_packet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) phase_pop |-> front_valid[data_vc_q]);
+  a_no_double_pop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(decide_pop && phase_pop) && !(pick && decide_pop && pick_vc == offer_q.vc)
+    && !(pick && phase_pop && pick_vc == data_vc_q));
   a_one_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(packet_pop));
   a_filling_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    data_write |-> filling_q[commit_slot_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) phase_write |-> filling_q[data_slot_q]);
 `endif
 
 endmodule

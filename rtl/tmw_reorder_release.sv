@@ -10,7 +10,9 @@ module tmw_reorder_release
   input  logic                       rst_ni,
   input  logic                       flush_i,        // endpoint in reset: results are dropped
 
-  // Appends in allocation order
+  // Appends in allocation order. The offered read's release data is written
+  // into the free slot it would take every cycle, taken or not.
+  input  logic                       rd_offer_i,
   input  logic                       rd_append_i,
   input  logic [SlotW-1:0]           rd_append_slot_i,
   input  release_info_t              rd_append_info_i,
@@ -69,10 +71,8 @@ module tmw_reorder_release
   assign wr_append_id = wr_append_info_i.axi_id;
 
   always_ff @(posedge clk_i) begin
-    if (rd_append_i) begin
-      info_q[rd_append_slot_i] <= rd_append_info_i;
-      if (rd_busy_q[rd_append_id]) next_q[rd_tail_q[rd_append_id]] <= rd_append_slot_i;
-    end
+    if (rd_offer_i) info_q[rd_append_slot_i] <= rd_append_info_i;
+    if (rd_append_i && rd_busy_q[rd_append_id]) next_q[rd_tail_q[rd_append_id]] <= rd_append_slot_i;
     if (wr_append_i) begin
       info_q[wr_append_slot_i] <= wr_append_info_i;
       if (wr_busy_q[wr_append_id]) next_q[wr_tail_q[wr_append_id]] <= wr_append_slot_i;
@@ -439,6 +439,8 @@ module tmw_reorder_release
     rd_state_q == RdStream |-> rd_busy_q[rd_id_q] && rd_head_q[rd_id_q] == rd_slot_q);
   a_one_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_release_o && wr_release_o));
+  a_append_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_append_i |-> rd_offer_i);
   a_append_new_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_append_i && wr_append_i |-> rd_append_slot_i != wr_append_slot_i);

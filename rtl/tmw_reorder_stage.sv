@@ -89,7 +89,8 @@ module tmw_reorder_stage
   // CREDITS
   // The router may send VcDepth flits beyond the ones it holds credits for. A
   // credit goes back as soon as the buffer keeps room for all of them, so a
-  // whole packet waits for its check while the next one streams in.
+  // whole packet waits for its check while the next one streams in. The pulse
+  // leaves from a flop, one cycle later.
   logic [CreditCountW-1:0] owed_q;   // flits taken and not yet credited
   logic [PtrW:0]           count_next;
   logic [CreditCountW-1:0] owed_now;
@@ -100,12 +101,19 @@ module tmw_reorder_stage
   assign credit = owed_now != '0
       && 32'(count_next) + VcDepth + 1 <= Depth + 32'(owed_now);
 
+  logic credit_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) owed_q <= '0;
-    else owed_q <= owed_now - CreditCountW'(credit);
+    if (!rst_ni) begin
+      owed_q <= '0;
+      credit_q <= 1'b0;
+    end else begin
+      owed_q <= owed_now - CreditCountW'(credit);
+      credit_q <= credit;
+    end
   end
 
-  assign credit_o = credit;
+  assign credit_o = credit_q;
 
   // CRC ON ARRIVAL
   logic [31:0]          crc_q;

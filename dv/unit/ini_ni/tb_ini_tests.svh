@@ -409,9 +409,11 @@ endtask
 task automatic test_path();
   int remote_done;
   dr[PortE] <= '0;
+  wait_cycles(4);
   random_traffic(200, 32);
   drain();
   for (int d = 0; d < 4; d++) dr[d] <= '0;
+  wait_cycles(4);
   for (int i = 0; i < 60; i++) begin
     txn_c t = make_txn($urandom_range(1));
     if (t.mapped && t.dst != Tile) t.exp_resp = RespSlvErr;

@@ -57,6 +57,7 @@ module tb_reorder;
     .rsp_first_row_i  (rsp_first_row),
     .done_i           (done),
     .resp_i           (resp),
+    .rd_offer_i       (rd_append),
     .rd_append_i      (rd_append),
     .rd_append_slot_i (rd_append_slot),
     .rd_append_info_i (rd_append_info),
