@@ -74,7 +74,7 @@ Every figure below was printed by the named make target on this repository.
 | router layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr` |
 | 4x4 mesh of routers, synthesis worst slack | -116.6 ps at 2604 ps | no negative slack | `make synth TOP=tmw_mesh` |
 | full 4x4 top with macros, synthesis worst slack, fabric clock | -580.6 ps at 2604 ps | no negative slack | `make synth TOP=tmw_noc` |
-| mutants | 25 killed, 2 waived, 3 survive | every row killed or waived (at most two waivers) | `make mutants` |
+| mutants | 23 killed, 2 waived, 4 survive | every row killed or waived (at most two waivers) | `make mutants` |
 | zero-load AR-to-AR latency, worst pair, 0 to 4 hops | 10, 14, 18, 21, 25 cycles | 10 + 4 per hop | `make test TESTS=top_latency` |
 | zero-load AR-to-AR latency, worst pair, 5 and 6 hops | 1082, 1061 cycles (lost first attempts, answered after a resend) | 30, 34 | `make test TESTS=top_latency` |
 | accepted throughput, uniform random, 64-byte pieces | 0.485 flits per node per cycle | at least 0.5 | `make test TESTS=top_throughput` |
@@ -101,7 +101,7 @@ Each line is a test that fails, a target that is missed, a feature that is not b
   - A FIXED read open at a fabric reset was still presented at the slave after the reset reached the target port, and the 64-bit and 256-bit target ports drive BREADY and RREADY high during an endpoint reset.
 - The fault sweep at the top level has run 32 of the 40 single maps and 16 of the 200 double maps; the others were stopped by memory or not run, because one map takes 40 to 100 s of simulation and a full-fabric simulation grows by about 0.5 GB per thousand cycles.
 - The covering tests of DR-13 (resent partial-strobe write) and DR-15 (run time of the full fault sweep) are not in the suite.
-- Mutants m09 (`rtl/tmw_ini_slots.sv`), m21 (`rtl/tmw_input_unit.sv`) and m29 (`rtl/tmw_tgt_issue.sv`) survive every test they were run against. m21 changes the routing fields of a synthesized poisoned tail, which no receiver reads, and has not been proved equivalent.
+- Mutant m01 (`rtl/tmw_ini_ni.sv`, the held flush after an endpoint reset) survives `ini_ep_reset` since the initiator NI was pipelined, and is out of CI until a test kills it again. Mutants m09 (`rtl/tmw_ini_slots.sv`), m21 (`rtl/tmw_input_unit.sv`) and m29 (`rtl/tmw_tgt_issue.sv`) survive every test they were run against. m21 changes the routing fields of a synthesized poisoned tail, which no receiver reads, and has not been proved equivalent.
 - `make model` runs the rumur models of the end-to-end protocol, and all ten variants pass (results in the End-to-end protocol note, section Model checking). The rules they added (the confirmation cap with sync packets, window clearing on a base jump, the filter reservations) are not yet in the NI RTL, and the counterexample cases in `dv/tests/cases/protocol/` are not yet directed tests. Line and branch coverage of the whole suite has not been measured (`make coverage` not run).
 - `make formal` has one known failure, `alloc-starvation` (`alloc_progress`): a front that is eligible at the top level in every cycle was passed over for 30 cycles in a trace, past the bound of 22, while the credits of other VCs came and went. The round robin bounds the wait in grants, not in cycles. The case is in the note Formal proofs. The asynchronous FIFO is proved at depth 2 only, without metastability, and the credit proof leaves dead ports out.
 - A copy whose age passes 2^16 cycles would look young again. The target NI checks the age of the copy at the head of its filter every cycle, but nothing bounds how long a copy can wait further upstream.
