@@ -152,7 +152,9 @@ package tmw_pkg;
     OpWrite    = 3'd1,
     OpReadRsp  = 3'd2,
     OpWriteRsp = 3'd3,
-    OpNack     = 3'd4
+    OpNack     = 3'd4,
+    OpSync     = 3'd5,
+    OpSyncAck  = 3'd6
   } opcode_e;
 
   typedef enum logic [1:0] {
