@@ -194,11 +194,26 @@ hand. W beats follow their AW in job order.
 
 B and R are taken in every cycle out of reset, each through one register. R
 beats are placed into the read assembly buffer (``tmw_ram_1r1w``, 128 rows of
-128 bits, four rows per entry). A full-width beat is written into its row. A
-narrow beat is merged into its row: the row is read in one cycle and written
-in the next, with the last row written kept in a bypass register for a beat
-that follows at once. The read port serves the merge first and the injector
-in every other cycle.
+128 bits, four rows per entry). A beat carries the byte lanes of its AxSIZE
+container from the beat address on, so the first beat of an unaligned piece
+leaves out the bytes below its address, and every other lane of the bus is
+ignored.
+
+Bytes of a response data flit that no beat carries are zero. The assembly
+rows are reused without being cleared, and a stale byte would hand an earlier
+response, possibly of another initiator, to this one. Each entry therefore
+keeps one bit per data flit that says whether a beat has reached it:
+
+* The first beat that reaches a row writes it whole, with its own lanes and
+  zeros elsewhere. It needs no read.
+* A later beat into the same row is merged: the row is read in one cycle and
+  written in the next, with the last row written kept in a bypass register
+  for a beat that follows at once.
+
+Only narrow INCR and WRAP pieces merge, and a WRAP piece that comes back to
+its first row merges there. The read port serves the merge first and the
+injector in every other cycle. The injector asserts that no flit leaves with
+an unknown bit.
 
 The status of a read response is the first SLVERR or DECERR among its beats,
 otherwise EXOKAY when every beat was EXOKAY, otherwise OKAY.
@@ -295,7 +310,9 @@ Verification
 
 The unit testbench in ``dv/unit/tgt_ni`` drives request packets built with its
 own CRC and checks the AXI port and the response packets against an
-independent model of the window table, written from the protocol note. The
+independent model of the window table, written from the protocol note. Every
+byte of a read data flit is compared, and a byte that no beat carried must be
+zero. The
 model runs when a copy is queued. The stimulus keeps its order valid: the
 slave model offers no answer while a copy of the same sequence number waits
 in the NI, and no copy of a sequence number is queued between the slave's
@@ -308,6 +325,8 @@ Test                       Checks
 =========================  ====================================================
 ``tgt_basic``              piece shapes (INCR, FIXED, WRAP, narrow, critical);
                            AR one cycle after a read at idle
+``tgt_narrow``             narrow and unaligned reads of every burst type, each
+                           into rows that a full read has just filled
 ``tgt_window``             every row of the copy table on one source; window
                            floor and lifetime at their exact boundaries; an
                            entry taken over by a newer sequence number

@@ -231,17 +231,18 @@ module tmw_tgt_issue
   // The table finds the entry. The beat state of every entry lives here and
   // is written only by this stage, so consecutive beats need no bypass.
   typedef struct packed {
-    logic [OffsetW-1:0] offset;
-    logic [RowW-1:0]    beat;    // FIXED pieces put beat n into data flit n
-    logic [1:0]         error;   // first SLVERR or DECERR, zero while none
-    logic               exokay;  // every beat so far EXOKAY
+    logic [OffsetW-1:0]      offset;
+    logic [RowW-1:0]         beat;     // FIXED pieces put beat n into data flit n
+    logic [MaxDataFlits-1:0] reached;  // data flits written by an earlier beat
+    logic [1:0]              error;    // first SLVERR or DECERR, zero while none
+    logic                    exokay;   // every beat so far EXOKAY
   } beat_state_t;
 
   typedef struct packed {
     logic [EntryW-1:0]   entry;
     logic [RowW-1:0]     flit;
     logic [StrbW-1:0]    lanes;
-    logic                merge;  // narrow beat, merged into the row read from the buffer
+    logic                merge;  // merged into the row read from the buffer
     logic [PayloadW-1:0] data;
     logic                last;
     logic [1:0]          resp;
@@ -275,13 +276,14 @@ module tmw_tgt_issue
       r_ctx_i.burst,
       state.beat
     );
-    place.lanes = lane_mask(state.offset[3:0], r_ctx_i.size);
-    place.merge = r_ctx_i.size != 3'(MaxSize) && r_ctx_i.burst != BurstFixed;
+    place.lanes = carried_lanes(state.offset[3:0], r_ctx_i.size);
+    place.merge = state.reached[place.flit];
     place.data = r0_q.data;
     place.last = r0_q.last;
 
     state_next.offset = next_offset(state.offset, r_ctx_i.len, r_ctx_i.size, r_ctx_i.burst);
     state_next.beat = state.beat + 1'b1;
+    state_next.reached = state.reached | (MaxDataFlits'(1) << place.flit);
     state_next.error = (state.error == '0 && r0_q.resp[1]) ? r0_q.resp : state.error;
     state_next.exokay = state.exokay && r0_q.resp == RespExOkay;
 
@@ -310,6 +312,7 @@ module tmw_tgt_issue
       if (start_q) begin
         beat_q[start_entry_q].offset <= start_offset_q;
         beat_q[start_entry_q].beat   <= '0;
+        beat_q[start_entry_q].reached <= '0;
         beat_q[start_entry_q].error  <= '0;
         beat_q[start_entry_q].exokay <= 1'b1;
       end
@@ -317,9 +320,11 @@ module tmw_tgt_issue
   end
 
   // ASSEMBLY BUFFER
-  // A narrow beat is merged into its row: stage 1 reads the row and stage 2
-  // writes it back. The read port goes to stage 1 first and to the injector
-  // in every other cycle.
+  // The first beat that reaches a row writes it whole, with zeros in the
+  // lanes it does not carry, so a response never holds bytes of an earlier
+  // one. A later beat into the same row is merged: stage 1 reads the row and
+  // stage 2 writes it back. The read port goes to stage 1 first and to the
+  // injector in every other cycle.
   logic                r1_read;
   logic                ram_read;
   logic [AsmAddrW-1:0] ram_read_addr;
@@ -358,7 +363,7 @@ module tmw_tgt_issue
       : ram_read_data;
   assign row_mask = byte_mask(r2_q.lanes);
   assign ram_write = r2_valid_q && !slave_reset_i;
-  assign ram_write_data = r2_q.merge ? (row_old & ~row_mask) | (r2_q.data & row_mask) : r2_q.data;
+  assign ram_write_data = (r2_q.merge ? row_old & ~row_mask : '0) | (r2_q.data & row_mask);
 
   assign r_done_o = ram_write && r2_q.last;
   assign r_done_entry_o = r2_q.entry;

@@ -194,6 +194,12 @@ package tmw_tgt_pkg;
     return ones << aligned;
   endfunction
 
+  // Byte lanes a read beat carries: those of its AxSIZE container from the
+  // beat address on, so an unaligned first beat leaves out the bytes below it
+  function automatic logic [StrbW-1:0] carried_lanes(logic [3:0] offset, logic [2:0] size);
+    return lane_mask(offset, size) & ~((StrbW'(1) << offset) - 1'b1);
+  endfunction
+
   function automatic logic [PayloadW-1:0] byte_mask(logic [StrbW-1:0] strb);
     logic [PayloadW-1:0] mask;
     for (int i = 0; i < StrbW; i++) mask[8*i+:8] = {8{strb[i]}};

@@ -348,6 +348,9 @@ module tmw_tgt_resp
   a_fill_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fill_start |-> front.rows <= RowCountW'(MaxDataFlits));
+  // An unknown byte would turn the CRC and the next router's link code unknown
+  a_flit_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inj_o.ctrl.valid |-> !$isunknown(inj_o));
   a_fill_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_pending_q |-> fill_busy_q);
   // verilog_format: on

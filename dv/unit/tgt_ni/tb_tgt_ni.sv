@@ -111,8 +111,7 @@ module tb_tgt_ni #(
     bit               hold;
     int               force_resp;  // -1: random
     logic [1:0]       resp;
-    logic [127:0]     rdata[4];
-    logic [127:0]     rmask[4];
+    logic [127:0]     rdata[4];  // zero where no beat carries a byte
   } exec_t;
 
   typedef struct {
@@ -122,7 +121,6 @@ module tb_tgt_ni #(
     logic [1:0]   seen;
     int           exec;
     logic [127:0] data[4];
-    logic [127:0] mask[4];
   } exp_rsp_t;
 
   int        expected_seq[NumTiles];
@@ -234,10 +232,8 @@ module tb_tgt_ni #(
     // of the beats, never below the start address
     function piece_t fill_data(piece_t p);
       geometry_t g;
-      int start;
       g = geometry(p.addr, p.len, p.size, p.burst);
       p.rows = g.rows;
-      start = int'(p.addr[3:0]);
       for (int f = 0; f < 4; f++) begin
         p.data[f] = {$urandom(), $urandom(), $urandom(), $urandom()};
         p.strb[f] = '0;
@@ -245,7 +241,6 @@ module tb_tgt_ni #(
       if (!p.write) return p;
       for (int n = 0; n < g.nbeats; n++) begin
         for (int l = g.lanes_lo[n]; l <= g.lanes_hi[n]; l++) begin
-          if ((n == 0 || p.burst == 2'b00) && l < start) continue;
           if ($urandom_range(99) < 85) p.strb[g.flit[n]][l] = 1'b1;
         end
       end
@@ -321,7 +316,7 @@ module tb_tgt_ni #(
     endfunction
 
     function void expect_rsp(head_t h, int rows, bit dual, int exec,
-                                       logic [127:0] data[4], logic [127:0] mask[4]);
+                                       logic [127:0] data[4]);
       exp_rsp_t r;
       r.head = h;
       r.rows = rows;
@@ -329,7 +324,6 @@ module tb_tgt_ni #(
       r.seen = '0;
       r.exec = exec;
       r.data = data;
-      r.mask = mask;
       exp_rsps.push_back(r);
       if (r.plan == '0) begin
         m_unreach++;
@@ -342,7 +336,7 @@ module tb_tgt_ni #(
       logic [127:0] none[4];
       none = '{default: '0};
       expect_rsp(answer_head(req, opcode, status, req.send_tick, alg, 1'b0, Instance), 0, dual, -1,
-                 none, none);
+                 none);
     endfunction
 
     function int make_copy(int src, int seq, bit attempt, int base, alg_e alg,
@@ -466,7 +460,6 @@ module tb_tgt_ni #(
       e.force_resp = force_resp_next;
       e.resp = RespOkay;
       e.rdata = '{default: '0};
-      e.rmask = '{default: '0};
       execs.push_back(e);
       latest_exec[key_of(c.src, c.seq)] = execs.size() - 1;
       if (p.write) exp_aw[c.src].push_back(execs.size() - 1);
@@ -558,8 +551,7 @@ module tb_tgt_ni #(
       h = answer_head(e.head, e.write ? OpWriteRsp : OpReadRsp, resp,
                       e.parked ? e.parked_tick : e.head.send_tick, e.parked ? e.parked_alg : e.alg,
                       e.reexec && !e.write && !nodata, Instance);
-      expect_rsp(h, (e.write || nodata) ? 0 : p.rows, e.parked || e.head.critical, x, e.rdata,
-                 e.rmask);
+      expect_rsp(h, (e.write || nodata) ? 0 : p.rows, e.parked || e.head.critical, x, e.rdata);
     endfunction
 
     // The first copy of its response shows that the NI has recorded the result
@@ -680,7 +672,6 @@ module tb_tgt_ni #(
       g = geometry(p.addr, p.len, p.size, p.burst);
       for (int l = g.lanes_lo[n]; l <= g.lanes_hi[n]; l++) begin
         execs[x].rdata[g.flit[n]][8*l+:8] = data[8*l+:8];
-        execs[x].rmask[g.flit[n]][8*l+:8] = 8'hFF;
       end
     endfunction
 
@@ -737,9 +728,10 @@ module tb_tgt_ni #(
           found = 1'b1;
           exp_rsps[i].seen[alg] = 1'b1;
           for (int k = 0; k < rows; k++) begin
-            if ((rsp_flits[k+1].flit.payload & exp_rsps[i].mask[k])
-                != (exp_rsps[i].data[k] & exp_rsps[i].mask[k])) begin
-              fail($sformatf("read response to %0d seq %0d: data flit %0d differs", h.dst, h.seq, k));
+            // Bytes that no beat carried must be zero, never stale or unknown
+            if (rsp_flits[k+1].flit.payload !== exp_rsps[i].data[k]) begin
+              fail($sformatf("read response to %0d seq %0d: data flit %0d is %h, expected %h", h.dst,
+                             h.seq, k, rsp_flits[k+1].flit.payload, exp_rsps[i].data[k]));
             end
           end
           if (exp_rsps[i].exec >= 0) complete_exec(exp_rsps[i].exec);

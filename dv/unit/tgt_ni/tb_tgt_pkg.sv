@@ -29,7 +29,7 @@ package tb_tgt_pkg;
   typedef struct {
     int nbeats;
     int offset[64];   // window byte address of each beat
-    int lanes_lo[64]; // first and last byte lane of the beat
+    int lanes_lo[64]; // first and last byte lane the beat carries
     int lanes_hi[64];
     int flit[64];     // data flit of each beat
     int rows;         // data flits
@@ -60,8 +60,10 @@ package tb_tgt_pkg;
       else if (burst == 2'b10) a = wrap_base + ((start - wrap_base + n * bytes) % total);
       else a = (n == 0) ? start : aligned + n * bytes;
       g.offset[n] = a;
-      g.lanes_lo[n] = (a % 16) - ((a % 16) % bytes);
-      g.lanes_hi[n] = g.lanes_lo[n] + bytes - 1;
+      // An unaligned beat carries the bytes from its address to the end of
+      // its AxSIZE container
+      g.lanes_lo[n] = a % 16;
+      g.lanes_hi[n] = (a % 16) - ((a % 16) % bytes) + bytes - 1;
       if (burst == 2'b00) begin
         g.flit[n] = n;
         g.row_of_flit[n] = 0;

@@ -394,6 +394,53 @@ task automatic test_route();
   for (int p = 0; p < NumDirs; p++) dr[p] = edge_distance(tile_coord(Tile), port_e'(p));
 endtask
 
+// NARROW: bytes of a read response that no beat carries are zero. Each
+// narrow or unaligned read follows a full 64-byte read that leaves data in
+// the assembly rows it reuses, and the slave drives every lane of a beat.
+typedef struct {
+  logic [1:0] burst;
+  logic [2:0] size;
+  int         len;
+  int         offset;
+} shape_t;
+
+task automatic test_narrow();
+  int     s;
+  int     seq;
+  shape_t shapes[$];
+  s = 9;
+  seq = 0;
+  shapes = '{
+      '{TbIncr, 3'd0, 2, 13},   // bytes 13 to 15 of the first row
+      '{TbIncr, 3'd1, 4, 7},    // unaligned halfword start
+      '{TbIncr, 3'd2, 5, 30},   // unaligned word start, into the next row
+      '{TbIncr, 3'd3, 1, 52},   // unaligned doubleword start in the last row
+      '{TbIncr, 3'd4, 1, 40},   // full-width beats from the middle of a row
+      '{TbIncr, 3'd2, 0, 20},   // one narrow beat
+      '{TbIncr, 3'd0, 39, 17},  // byte beats over three rows
+      '{TbFixed, 3'd2, 3, 6},   // the same unaligned lanes four times
+      '{TbFixed, 3'd0, 1, 33},
+      '{TbFixed, 3'd4, 2, 0},
+      '{TbWrap, 3'd2, 7, 12},   // comes back to its first row
+      '{TbWrap, 3'd3, 1, 8},    // both beats in one row
+      '{TbWrap, 3'd1, 15, 6}
+  };
+  foreach (shapes[i]) begin
+    for (int critical = 0; critical < 2; critical++) begin
+      tb.define_piece(s, seq, 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
+      void'(tb.send(s, seq, 1'b0, 0, AlgXy));
+      drain(3000);
+      seq++;
+      tb.define_piece(s, seq, 1'b0, shapes[i].burst, shapes[i].size, shapes[i].len,
+                      shapes[i].offset, critical == 1);
+      void'(tb.send(s, seq, 1'b0, 0, AlgYx));
+      drain(3000);
+      seq++;
+    end
+  end
+  tb.check_count("executions", execs.size(), 4 * shapes.size());
+endtask
+
 // RANDOM: traffic of several sources with every kind of copy
 task automatic test_random();
   int count;
@@ -509,6 +556,7 @@ task automatic run_test(string name);
     "slave_reset":  test_slave_reset();
     "local_dead":   test_local_dead();
     "route":        test_route();
+    "narrow":       test_narrow();
     "random":       test_random();
     default:        tb.fail($sformatf("unknown test %s", name));
   endcase
