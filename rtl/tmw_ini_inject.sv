@@ -320,7 +320,6 @@ module tmw_ini_inject
   logic             rd_last;
   head_t            rd_head_last;
   head_t            rd_head_more;
-  head_t            rd_head_late;
   logic [31:0]      rd_crc_early;
   logic [31:0]      rd_crc_last;
   logic [31:0]      rd_crc_more;
@@ -348,10 +347,6 @@ module tmw_ini_inject
     rd_head_last.lock = rd_lock_last_i;
     rd_head_more = '0;
     rd_head_more.len = rd_len_more_i;
-    rd_head_late = '0;
-    rd_head_late.dst = rd_head.dst;
-    rd_head_late.seq = rd_head.seq;
-    rd_head_late.base_offset = rd_head.base_offset;
   end
 
   tmw_crc32 #(
@@ -378,13 +373,28 @@ module tmw_ini_inject
     .crc_o (rd_crc_more)
   );
 
-  tmw_crc32 #(
-    .Bytes(PayloadW / 8)
-  ) u_rd_crc_late (
-    .crc_i (32'h0),
-    .data_i(rd_head_late),
-    .crc_o (rd_crc_late)
-  );
+  // The share of dst, seq and base is worked out for every destination from
+  // flops, so only a select follows the decode
+  logic [NumTiles-1:0][31:0] dst_share;
+
+  for (genvar d = 0; d < NumTiles; d++) begin : g_share
+    head_t part;
+    always_comb begin
+      part = '0;
+      part.dst = tile_t'(d);
+      part.seq = next_seq_i[d];
+      part.base_offset = fresh_base_i[d];
+    end
+    tmw_crc32 #(
+      .Bytes(PayloadW / 8)
+    ) u_share (
+      .crc_i (32'h0),
+      .data_i(part),
+      .crc_o (dst_share[d])
+    );
+  end
+
+  assign rd_crc_late = dst_share[rd_piece_i.dst];
 
   assign rd_crc = ~(rd_crc_early ^ (rd_last ? rd_crc_last : rd_crc_more) ^ rd_crc_late);
 

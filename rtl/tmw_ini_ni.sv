@@ -37,6 +37,22 @@ module tmw_ini_ni
     $error("SeqW too small for the largest timeout");
   end
 
+  // CONTROL
+  // Settings and the instance strap are taken one cycle late, so no input of
+  // the port times into the NI's arithmetic
+  ni_ctrl_t         ctrl;
+  logic [InstW-1:0] instance_id;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl <= '0;
+      instance_id <= '0;
+    end else begin
+      ctrl <= ctrl_i;
+      instance_id <= instance_id_i;
+    end
+  end
+
   // TICK
   logic [TickW-1:0] tick_q;
 
@@ -175,7 +191,7 @@ module tmw_ini_ni
     .accept_i        (!flush),
     .flush_i         (flush),
     .local_dead_i    (local_dead_i),
-    .ctrl_i          (ctrl_i),
+    .ctrl_i          (ctrl),
     .ar_i            (axi_req_i.ar),
     .ar_valid_i      (axi_req_i.ar_valid),
     .ar_ready_o      (axi_rsp_o.ar_ready),
@@ -249,7 +265,7 @@ module tmw_ini_ni
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .tick_i           (tick_q),
-    .timeout_i        (ctrl_i.timeout),
+    .timeout_i        (ctrl.timeout),
     .local_dead_i     (local_dead_i),
     .flush_i          (flush),
     .rd_wants_i       (rd_wants),
@@ -355,7 +371,7 @@ module tmw_ini_ni
   tmw_qos_reg u_qos (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
-    .ctrl_i          (ctrl_i),
+    .ctrl_i          (ctrl),
     .axqos_i         (axi_req_i.ar.qos),
     .level_o         (qos_level),
     .req_valid_i     (qos_valid),
@@ -375,7 +391,7 @@ module tmw_ini_ni
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .tick_i         (tick_q),
-    .instance_id_i  (instance_id_i),
+    .instance_id_i  (instance_id),
     .dr_i           (dr_i),
     .local_dead_i   (local_dead_i),
     .rd_valid_i     (rd_valid),
@@ -440,7 +456,7 @@ module tmw_ini_ni
   ) u_reorder (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .instance_id_i    (instance_id_i),
+    .instance_id_i    (instance_id),
     .flush_i          (flush),
     .ej_i             (ej_i),
     .ej_credit_o      (ej_credit_o),

@@ -304,23 +304,37 @@ module tmw_ini_slots
   end
 
   // TIMEOUT SWEEP
-  // One slot is checked a cycle. A timeout is seen up to NumSlots cycles late,
-  // which is on the safe side of the lifetime.
+  // One slot is checked a cycle: its age is compared in one cycle and the
+  // timeout taken in the next, if the slot has not been sent again meanwhile.
+  // A timeout is seen up to NumSlots + 1 cycles late, which is on the safe
+  // side of the lifetime.
   logic [SlotW-1:0] sweep_q;
+  logic             expired_q;
+  logic [SlotW-1:0] expired_slot_q;
+  logic [TickW-1:0] expired_tick_q;
   /* verilator lint_off UNUSEDSIGNAL */
   slot_t            sweep_slot;  // state, copies, tick, algorithm and seq are read
   /* verilator lint_on UNUSEDSIGNAL */
   logic [TickW-1:0] sweep_age;
   logic             timeout_fire;
 
-  assign sweep_slot = slot_q[sweep_q];
-  assign sweep_age = tick_i - sweep_slot.tick;
-  assign timeout_fire = sweep_slot.state == SlotWait && copies_out(sweep_slot.copy)
-      && sweep_age >= TickW'(timeout_i) && !local_dead_i;
+  assign sweep_slot = slot_q[expired_slot_q];
+  assign sweep_age = tick_i - slot_q[sweep_q].tick;
+  assign timeout_fire = expired_q && sweep_slot.state == SlotWait && copies_out(sweep_slot.copy)
+      && sweep_slot.tick == expired_tick_q && !local_dead_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) sweep_q <= '0;
-    else sweep_q <= sweep_q + 1'b1;
+    if (!rst_ni) begin
+      sweep_q <= '0;
+      expired_q <= 1'b0;
+      expired_slot_q <= '0;
+      expired_tick_q <= '0;
+    end else begin
+      sweep_q <= sweep_q + 1'b1;
+      expired_q <= sweep_age >= TickW'(timeout_i);
+      expired_slot_q <= sweep_q;
+      expired_tick_q <= slot_q[sweep_q].tick;
+    end
   end
 
   // NEXT STATE
@@ -361,7 +375,7 @@ module tmw_ini_slots
       e_accept = rsp_accept_o && rsp_tag == SlotW'(s);
       e_nack = nack_take && rsp_tag == SlotW'(s);
       e_answered = answered && rsp_tag == SlotW'(s);
-      e_timeout = timeout_fire && sweep_q == SlotW'(s);
+      e_timeout = timeout_fire && expired_slot_q == SlotW'(s);
       e_release = (rd_release_i && rd_release_slot_i == SlotW'(s))
           || (wr_release_i && wr_release_slot_i == SlotW'(s));
       n = slot_q[s];
@@ -515,8 +529,8 @@ module tmw_ini_slots
         end
       end
     end
-    if (timeout_fire && !piece_q[sweep_q].critical) begin
-      health_set_o[piece_q[sweep_q].dst][sweep_slot.last_alg] = 1'b1;
+    if (timeout_fire && !piece_q[expired_slot_q].critical) begin
+      health_set_o[piece_q[expired_slot_q].dst][sweep_slot.last_alg] = 1'b1;
     end
     if (nack_take && rsp_i.head.status == NackUnreachable) begin
       health_set_o[rsp_piece.dst][rsp_i.copy_alg] = 1'b1;
@@ -743,7 +757,7 @@ module tmw_ini_slots
   assign stale_drop_o = rsp_valid_i && !rsp_accept_o && !nack_take && (!rsp_young || !rsp_above_floor);
   assign dup_drop_o = rsp_valid_i && !rsp_accept_o && !nack_take && rsp_young && rsp_above_floor;
   assign event_seq_o = timeout_fire ? sweep_slot.seq : rsp_i.head.seq;
-  assign event_addr_o = timeout_fire ? piece_q[sweep_q].addr : rsp_piece.addr;
+  assign event_addr_o = timeout_fire ? piece_q[expired_slot_q].addr : rsp_piece.addr;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -70,8 +70,27 @@ module tmw_reorder_release
   assign rd_append_id = rd_append_info_i.axi_id;
   assign wr_append_id = wr_append_info_i.axi_id;
 
+  // The offered read's release data is written a cycle later, which nothing
+  // reads before the slot's release. A write append to the same free slot in
+  // that cycle comes after it and wins.
+  logic             offer_q;
+  logic [SlotW-1:0] offer_slot_q;
+  release_info_t    offer_info_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) offer_q <= 1'b0;
+    else offer_q <= rd_offer_i;
+  end
+
   always_ff @(posedge clk_i) begin
-    if (rd_offer_i) info_q[rd_append_slot_i] <= rd_append_info_i;
+    if (rd_offer_i) begin
+      offer_slot_q <= rd_append_slot_i;
+      offer_info_q <= rd_append_info_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (offer_q) info_q[offer_slot_q] <= offer_info_q;
     if (rd_append_i && rd_busy_q[rd_append_id]) next_q[rd_tail_q[rd_append_id]] <= rd_append_slot_i;
     if (wr_append_i) begin
       info_q[wr_append_slot_i] <= wr_append_info_i;
@@ -184,7 +203,8 @@ module tmw_reorder_release
 
   always_comb begin
     for (int i = 0; i < NumIds; i++) begin
-      rd_ready[i] = rd_busy_q[i] && done_i[rd_head_q[i]] && !filling_i[rd_head_q[i]];
+      rd_ready[i] = rd_busy_q[i] && done_i[rd_head_q[i]] && !filling_i[rd_head_q[i]]
+          && !(offer_q && offer_slot_q == rd_head_q[i]);
     end
     rd_pick = '0;
     rd_pick_valid = 1'b0;
@@ -201,7 +221,8 @@ module tmw_reorder_release
   // The next piece loads in the cycle the last beat of the current one leaves
   assign rd_more = rd_tail_q[rd_id_q] != rd_slot_q;
   assign rd_next_slot = next_q[rd_slot_q];
-  assign rd_next_ready = rd_more && done_i[rd_next_slot] && !filling_i[rd_next_slot];
+  assign rd_next_ready = rd_more && done_i[rd_next_slot] && !filling_i[rd_next_slot]
+      && !(offer_q && offer_slot_q == rd_next_slot);
   assign rd_cont = rd_piece_end && !rd_info_q.last && rd_next_ready;
   assign rd_new = (rd_state_q == RdIdle || rd_piece_end) && !rd_cont && rd_pick_valid;
   assign rd_load = rd_cont || rd_new;
