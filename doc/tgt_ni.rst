@@ -61,7 +61,8 @@ bytes. When the tail arrives, the packet gets its verdict in the entry of its
 head:
 
 * good: the CRC checks, no flit is poisoned, the header describes a legal
-  piece and the number of data flits matches it,
+  piece (any shape for a sync, which carries none) and the number of data
+  flits matches it,
 * poisoned: the head is clean and a data flit is poisoned, so the header is
   trusted and the CRC is not,
 * bad: everything else, including a poisoned head.
@@ -93,7 +94,7 @@ Filter
 ------
 
 The filter is the two-stage pipeline of the protocol note ("Filter
-pipeline"). It handles one operation a cycle: a request packet or a
+pipeline"). It handles one operation a cycle: a request packet, a sync or a
 completion.
 
 Stage F
@@ -110,9 +111,11 @@ unreachable), and the age. It applies the base and classifies the copy:
 ==============================================  =======================================
 Copy                                            F outcome
 ==============================================  =======================================
-bad verdict, foreign instance, not a request,   dropped (``crc_drop``)
-wrong destination
+bad verdict, foreign instance, not a request    dropped (``crc_drop``)
+or sync, wrong destination, sync ejected as
+unreachable
 expired                                         dropped (``stale_drop``)
+sync                                            to W: acknowledge
 ejected as unreachable                          to W: NACK unreachable
 next, poisoned                                  to W: NACK lost
 next, slave in reset                            to W: SLVERR; ``expected`` advances
@@ -122,6 +125,15 @@ early                                           to W: NACK early
 window                                          to W
 stale                                           dropped (``stale_drop``)
 ==============================================  =======================================
+
+The base of a request is ``seq - base_offset``, and a sync carries its base
+in ``seq``. A base ahead of ``expected`` moves ``expected`` up to it. The
+sequence numbers it skips never executed, but their window entries can still
+hold an execution from a whole sequence lap earlier, so F clears their
+written bits (all 32 when the jump is 32 or more). A sync whose base is
+behind changes nothing and is acknowledged all the same. An expired copy, a
+dropped one and a copy ejected as unreachable apply no base, because the
+last one belongs to another destination's sequence.
 
 Drops do not need W and go ahead while W holds. Every other outcome waits
 while W holds or re-executes. An execution also waits for a free outstanding
@@ -136,15 +148,16 @@ Stage W
 W takes the window entry from the RAM, or from the bypass register when the
 last write went to the same source and index. A held operation keeps the
 entry it took in its first cycle. The entry belongs to the copy when its
-written bit is set and its ``seq`` is equal.
+written bit is set and its ``seq`` is equal. When F clears a written bit in
+the cycle W sets it, the clear wins, because F holds the younger operation.
 
 ===================================  ================================================
 Operation                            W outcome
 ===================================  ================================================
-execution                            entry written pending with the outstanding index;
-                                     an older pending entry it replaces loses its owner
+execution                            entry written pending with the outstanding index
 SLVERR while the slave is in reset   SLVERR answer, entry written done with SLVERR
 NACK                                 NACK queued
+sync                                 acknowledge queued, no entry written
 window, entry not owned              dropped (``stale_drop``)
 window, attempt 0                    dropped (``dup_drop``)
 window, attempt 1, pending           parked in the outstanding entry
@@ -152,14 +165,19 @@ window, attempt 1, write, done       cached response queued
 window, attempt 1, read, done        executed again (idempotent target, slave up), or
                                      SLVERR (``non_idempotent`` at a non-idempotent
                                      target)
-completion                           entry written done when the outstanding entry
-                                     owns it; response queued
+completion                           entry written done when it is written, pending
+                                     and holds the completion's own outstanding
+                                     index; response queued
 ===================================  ================================================
 
 W holds only when it must queue a response and the response queue is full.
 
-Completions need no window read, because W writes their entry without reading
-it. F therefore starts the window RAM read for request copies only.
+F starts the window RAM read for every request copy it looks at and for the
+completion at the head of the table, at the entry of the completion's own
+source and sequence number. A completion whose entry has since been taken by
+a newer execution, or skipped by a base, sends its response and leaves the
+entry alone. Matching on the sequence number alone would let a write held at
+the slave for a whole sequence lap complete a newer execution's entry.
 
 Outstanding table
 -----------------
@@ -168,7 +186,7 @@ The table has 32 entries, one for each transaction issued to the slave, reads
 and writes together. The window's info field holds an index, which sets the
 size. An entry keeps the response context (source, tag, sequence number, QoS,
 AXI ID, piece fields, critical bit, algorithm and tick of the executed copy,
-re-executed flag), the owner bit and the parked fields.
+re-executed flag) and the parked fields.
 
 An entry is allocated by F or, for a re-execution, by W. It is done when its B
 arrives, when the last beat of its read is in the assembly buffer, or when the
@@ -233,6 +251,7 @@ parked response  parked resend    parked resend    re-executed     both
 cached write     resend           resend           0               both when critical
 SLVERR           copy answered    copy answered    0               both when critical
 NACK             copy answered    copy answered    0               one
+sync ack         sync             sync             0               one
 ===============  ===============  ===============  ==============  ==================
 
 A read response carries the data flits of its piece. A read that ended in a
@@ -276,8 +295,8 @@ Events
 Field                  Raised for
 =====================  =====================================================
 ``crc_drop``           bad verdict, foreign instance, wrong destination,
-                       a flit outside a packet, buffers emptied by a dead
-                       router
+                       a sync ejected here as unreachable, a flit outside
+                       a packet, buffers emptied by a dead router
 ``stale_drop``         expired, stale, window entry not owned
 ``dup_drop``           second copy (window, attempt 0)
 ``nack``               every NACK queued
@@ -312,37 +331,47 @@ The unit testbench in ``dv/unit/tgt_ni`` drives request packets built with its
 own CRC and checks the AXI port and the response packets against an
 independent model of the window table, written from the protocol note. Every
 byte of a read data flit is compared, and a byte that no beat carried must be
-zero. The
-model runs when a copy is queued. The stimulus keeps its order valid: the
-slave model offers no answer while a copy of the same sequence number waits
-in the NI, and no copy of a sequence number is queued between the slave's
-answer and the response it causes. The slave model adds random latency,
+zero. The model runs when a copy is queued. The stimulus keeps its order
+valid: the slave model offers no answer while a copy of the same sequence
+number waits in the NI, and no copy of a sequence number is queued between
+the slave's answer and the response it causes. The slave model adds random latency,
 backpressure and read interleaving between IDs. Routes are checked against
 the routing reference model.
 
-=========================  ====================================================
-Test                       Checks
-=========================  ====================================================
-``tgt_basic``              piece shapes (INCR, FIXED, WRAP, narrow, critical);
-                           AR one cycle after a read at idle
-``tgt_narrow``             narrow and unaligned reads of every burst type, each
-                           into rows that a full read has just filled
-``tgt_window``             every row of the copy table on one source; window
-                           floor and lifetime at their exact boundaries; an
-                           entry taken over by a newer sequence number
-``tgt_dr4``                resends while the slave holds the answer: parked,
-                           answered once on both paths with the slave's status;
-                           cached answers after; read re-executed or refused
-``tgt_stall_expiry``       a copy at the head of F expires while F stalls
-``tgt_slave_reset``        SLVERR for requests at the slave and arriving during
-                           the reset; B taken across the reset edge; requests in
-                           the first cycles after it
-``tgt_local_dead``         a cut packet dropped, a response dropped, the resend
-                           answered from the cache after
-``tgt_route``              response paths with dead links and an isolated
-                           router
-``tgt_random*``            several sources, every kind of copy, random slave
-=========================  ====================================================
+============================  ====================================================
+Test                          Checks
+============================  ====================================================
+``tgt_basic``                 piece shapes (INCR, FIXED, WRAP, narrow, critical);
+                              AR one cycle after a read at idle
+``tgt_narrow``                narrow and unaligned reads of every burst type, each
+                              into rows that a full read has just filled
+``tgt_sync``                  syncs dropped, acknowledged ahead of and behind
+                              ``expected``; a resend a whole lap back after
+                              syncs that cleared its entry
+``tgt_completion_after_lap``  a write held at the slave for a whole sequence lap
+                              completes after a newer write took its entry
+``tgt_reexec_no_entry``       a read resend waits in F while all 32 entries are
+                              held at the slave, and completions pass it
+``tgt_repeat_overtakes``      the original copy of a repeated read arrives after
+                              the repeat executed
+``tgt_repeat_give_up``        the late resend of a read whose sequence number a
+                              base skipped
+``tgt_window``                every row of the copy table on one source; window
+                              floor and lifetime at their exact boundaries; an
+                              entry taken over by a newer sequence number
+``tgt_dr4``                   resends while the slave holds the answer: parked,
+                              answered once on both paths with the slave's status;
+                              cached answers after; read re-executed or refused
+``tgt_stall_expiry``          a copy at the head of F expires while F stalls
+``tgt_slave_reset``           SLVERR for requests at the slave and arriving during
+                              the reset; B taken across the reset edge; requests in
+                              the first cycles after it
+``tgt_local_dead``            a cut packet dropped, a response dropped, the resend
+                              answered from the cache after
+``tgt_route``                 response paths with dead links and an isolated
+                              router
+``tgt_random*``               several sources, every kind of copy, random slave
+============================  ====================================================
 
 Each test runs on tile 6 (idempotent) and, with the ``_nonidem`` name, on tile
 5 (non-idempotent). Every check also runs in Verilator.

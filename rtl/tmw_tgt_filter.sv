@@ -28,10 +28,10 @@ module tmw_tgt_filter
   output logic        [EntryW-1:0] park_entry_o,
   output logic        [ TickW-1:0] park_tick_o,
   output alg_e                     park_alg_o,
-  output logic                     disown_o,
-  output logic        [EntryW-1:0] disown_entry_o,
   input  logic                     cpl_valid_i,
   input  logic        [EntryW-1:0] cpl_entry_i,
+  input  tile_t                    cpl_src_i,
+  input  logic        [  SeqW-1:0] cpl_seq_i,
   output logic                     cpl_take_o,
   output logic        [EntryW-1:0] view_entry_o,
   input  entry_view_t              view_i,
@@ -63,7 +63,8 @@ module tmw_tgt_filter
     WorkRefuse   = 3'd1,  // next while the slave is in reset: SLVERR, entry done
     WorkNack     = 3'd2,
     WorkWindow   = 3'd3,
-    WorkComplete = 3'd4
+    WorkComplete = 3'd4,
+    WorkSync     = 3'd5
   } work_e;
 
   typedef struct packed {
@@ -178,7 +179,9 @@ module tmw_tgt_filter
   // STAGE F: VERDICT AND CLASS
   logic [TickW-1:0] age;
   logic             expired;
+  logic             sync;
   logic             bad;
+  logic [BaseW-1:0] base_offset;
   logic [ SeqW-1:0] expected;
   logic [ SeqW-1:0] ahead;
   logic [ SeqW-1:0] lead;
@@ -191,17 +194,24 @@ module tmw_tgt_filter
 
   assign age = tick_i - hdr.send_tick;
   assign expired = age >= TickW'(lifetime_i);
+  assign sync = hdr.opcode == OpSync;
+
+  // A sync ejected here as unreachable was meant for another tile, so it is
+  // dropped like a copy with a foreign destination. Its source sends it again.
   assign bad = pkt.status == PktBad || hdr.instance_id != instance_id_i
-      || !(hdr.opcode == OpRead || hdr.opcode == OpWrite) || (!pkt.unreachable && hdr.dst != Tile);
+      || !(hdr.opcode == OpRead || hdr.opcode == OpWrite || sync)
+      || (!pkt.unreachable && hdr.dst != Tile) || (sync && pkt.unreachable);
 
   // The base moves expected up to seq - base_offset when that lies ahead. The
-  // distance to the moved value is then base_offset itself.
+  // distance to the moved value is then base_offset itself. A sync carries
+  // its base in seq.
+  assign base_offset = sync ? '0 : hdr.base_offset;
   assign expected = expected_q[hdr.src];
   assign ahead = hdr.seq - expected;
-  assign lead = ahead - SeqW'(hdr.base_offset);
+  assign lead = ahead - SeqW'(base_offset);
   assign base_moves = !lead[SeqW-1] && lead != '0;
-  assign distance = base_moves ? SeqW'(hdr.base_offset) : ahead;
-  assign floor = base_moves ? hdr.seq - SeqW'(hdr.base_offset) : expected;
+  assign distance = base_moves ? SeqW'(base_offset) : ahead;
+  assign floor = base_moves ? hdr.seq - SeqW'(base_offset) : expected;
   assign is_next = distance == '0;
   assign is_early = !distance[SeqW-1] && !is_next;
   assign is_window = distance[SeqW-1] && distance >= WindowFloor;
@@ -216,7 +226,8 @@ module tmw_tgt_filter
     FateNackLost    = 4'd5,
     FateNackEarly   = 4'd6,
     FateNackUnreach = 4'd7,
-    FateWindow      = 4'd8
+    FateWindow      = 4'd8,
+    FateSync        = 4'd9
   } fate_e;
 
   fate_e fate;
@@ -229,6 +240,7 @@ module tmw_tgt_filter
   always_comb begin
     if (bad) fate = FateDropBad;
     else if (expired) fate = FateDropExpired;
+    else if (sync) fate = FateSync;
     else if (pkt.unreachable) fate = FateNackUnreach;
     else if (is_next && pkt.status == PktPoisoned) fate = FateNackLost;
     else if (is_next && slave_reset_i) fate = FateRefuse;
@@ -299,12 +311,32 @@ module tmw_tgt_filter
         f_work_q.kind = WorkNack;
         f_work_q.nack = NackUnreachable;
       end
+      FateSync:     f_work_q.kind = WorkSync;
       default:      f_work_q.kind = WorkWindow;
     endcase
     if (pick_cpl) begin
-      f_work_q.kind  = WorkComplete;
+      f_work_q.kind = WorkComplete;
       f_work_q.entry = cpl_entry_i;
+      f_work_q.head.src = cpl_src_i;
+      f_work_q.head.seq = cpl_seq_i;
     end
+  end
+
+  // WINDOW CLEARING
+  // A base that moves expected skips sequence numbers that never executed.
+  // Their entries may still hold an execution from a whole sequence lap
+  // earlier, so their written bits are cleared.
+  logic                   base_applied;
+  logic [WindowDepth-1:0] skip_run;
+  logic [WindowDepth-1:0] skipped;
+
+  assign base_applied = req_go && base_moves && !fate_drop_bad && fate != FateNackUnreach;
+
+  always_comb begin
+    if (lead >= SeqW'(WindowDepth)) skip_run = '1;
+    else skip_run = WindowDepth'(((WindowDepth + 1)'(1) << lead[BaseW-1:0]) - 1'b1);
+    // Rotated up to the entry of the old expected
+    skipped = WindowDepth'({skip_run, skip_run} >> (WindowDepth - 32'(expected[WindowIndexW-1:0])));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -331,6 +363,11 @@ module tmw_tgt_filter
   window_entry_t                   ram_wdata;
   window_entry_t                   ram_rdata;
   logic                            ram_write;
+  logic          [WindowAddrW-1:0] ram_raddr;
+
+  // A completion reads the entry of its own execution
+  assign ram_raddr = cpl_valid_i ? {cpl_src_i, cpl_seq_i[WindowIndexW-1:0]}
+      : {hdr.src, hdr.seq[WindowIndexW-1:0]};
 
   tmw_ram_1r1w #(
     .Depth(NumTiles * WindowDepth),
@@ -340,8 +377,8 @@ module tmw_tgt_filter
     .write_i     (ram_write),
     .write_addr_i(ram_waddr),
     .write_data_i(ram_wdata),
-    .read_i      (req_valid),
-    .read_addr_i ({hdr.src, hdr.seq[WindowIndexW-1:0]}),
+    .read_i      (req_valid || cpl_valid_i),
+    .read_addr_i (ram_raddr),
     .read_data_o (ram_rdata)
   );
 
@@ -378,7 +415,6 @@ module tmw_tgt_filter
   logic      need_rsp;
   rsp_desc_t rsp;
   logic      park;
-  logic      disown;
   logic      retire;
   logic      ev_stale;
   logic      ev_dup;
@@ -403,7 +439,6 @@ module tmw_tgt_filter
     rsp.dual = w_q.head.critical;
     rsp.entry = w_q.entry;
     park = 1'b0;
-    disown = 1'b0;
     retire = 1'b0;
     w_reexec = 1'b0;
     ev_stale = 1'b0;
@@ -419,7 +454,6 @@ module tmw_tgt_filter
           ram_we = 1'b1;
           ram_wdata.pending = 1'b1;
           ram_wdata.info = InfoW'(w_q.entry);
-          disown = written && entry.pending && entry.seq != w_q.head.seq;
         end
 
         WorkRefuse: begin
@@ -437,7 +471,6 @@ module tmw_tgt_filter
           );
           ram_we = 1'b1;
           ram_wdata.info = InfoW'(RespSlvErr);
-          disown = written && entry.pending && entry.seq != w_q.head.seq;
           ev_slverr = 1'b1;
         end
 
@@ -448,6 +481,13 @@ module tmw_tgt_filter
               answer(w_q.head, OpNack, w_q.nack, w_q.head.send_tick, w_q.alg, 1'b0, instance_id_i);
           ev_nack = 1'b1;
           ev_unreach = w_q.nack == NackUnreachable;
+        end
+
+        WorkSync: begin
+          need_rsp = 1'b1;
+          rsp.dual = 1'b0;
+          rsp.head = answer(w_q.head, OpSyncAck, RespOkay, w_q.head.send_tick, w_q.alg, 1'b0,
+                            instance_id_i);
         end
 
         WorkWindow: begin
@@ -482,11 +522,13 @@ module tmw_tgt_filter
           end
         end
 
+        // A completion marks its entry done only while the entry still
+        // records this execution. A newer execution or a base may have
+        // taken it since, and then the response alone is sent.
         default: begin
           need_rsp = 1'b1;
           retire = 1'b1;
-          ram_we = view.owner;
-          ram_waddr = {view.ctx.src, view.ctx.seq[WindowIndexW-1:0]};
+          ram_we = written && entry.pending && EntryW'(entry.info) == w_q.entry;
           ram_wdata.seq = view.ctx.seq;
           ram_wdata.write = view.ctx.write;
           ram_wdata.info = InfoW'(view.resp);
@@ -516,8 +558,6 @@ module tmw_tgt_filter
   assign park_entry_o = EntryW'(entry.info);
   assign park_tick_o = w_q.head.send_tick;
   assign park_alg_o = w_q.alg;
-  assign disown_o = disown && !w_hold;
-  assign disown_entry_o = EntryW'(entry.info);
   assign retire_o = retire && !w_hold;
   assign retire_entry_o = w_q.entry;
   assign rsp_push_o = need_rsp && rsp_room_i;
@@ -540,6 +580,18 @@ module tmw_tgt_filter
   assign wr_o.data = pkt.data;
 
   // STAGE REGISTERS
+  // A clear by F wins over a set by W in the same cycle, because F holds the
+  // younger operation.
+  logic [NumTiles-1:0][WindowDepth-1:0] written_next;
+
+  always_comb begin
+    written_next = written_q;
+    if (ram_write) begin
+      written_next[ram_waddr[WindowAddrW-1:WindowIndexW]][ram_waddr[WindowIndexW-1:0]] = 1'b1;
+    end
+    if (base_applied) written_next[hdr.src] = written_next[hdr.src] & ~skipped;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_q <= '0;
@@ -563,8 +615,7 @@ module tmw_tgt_filter
       bypass_valid_q <= ram_write;
       bypass_addr_q  <= ram_waddr;
       bypass_data_q  <= ram_wdata;
-      if (ram_write)
-        written_q[ram_waddr[WindowAddrW-1:WindowIndexW]][ram_waddr[WindowIndexW-1:0]] <= 1'b1;
+      written_q <= written_next;
     end
   end
 

@@ -79,7 +79,8 @@ module tmw_tgt_input
     .crc_o (crc_data)
   );
 
-  assign head_shape_ok = piece_legal(
+  // A sync carries no piece
+  assign head_shape_ok = arrive_hdr.opcode == OpSync || piece_legal(
       arrive_hdr.addr[OffsetW-1:0], arrive_hdr.len, arrive_hdr.size, arrive_hdr.burst
   );
   assign head_rows = (arrive_hdr.opcode == OpWrite) ? piece_rows(

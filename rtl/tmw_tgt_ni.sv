@@ -68,10 +68,10 @@ module tmw_tgt_ni
   logic                    [EntryW-1:0] park_entry;
   logic                    [ TickW-1:0] park_tick;
   alg_e                                 park_alg;
-  logic                                 disown;
-  logic                    [EntryW-1:0] disown_entry;
   logic                                 cpl_valid;
   logic                    [EntryW-1:0] cpl_entry;
+  tile_t                                cpl_src;
+  logic                    [  SeqW-1:0] cpl_seq;
   logic                                 cpl_take;
   logic                    [EntryW-1:0] view_entry;
   entry_view_t                          view;
@@ -113,10 +113,10 @@ module tmw_tgt_ni
     .park_entry_o  (park_entry),
     .park_tick_o   (park_tick),
     .park_alg_o    (park_alg),
-    .disown_o      (disown),
-    .disown_entry_o(disown_entry),
     .cpl_valid_i   (cpl_valid),
     .cpl_entry_i   (cpl_entry),
+    .cpl_src_i     (cpl_src),
+    .cpl_seq_i     (cpl_seq),
     .cpl_take_o    (cpl_take),
     .view_entry_o  (view_entry),
     .view_i        (view),
@@ -164,10 +164,10 @@ module tmw_tgt_ni
     .park_entry_i   (park_entry),
     .park_tick_i    (park_tick),
     .park_alg_i     (park_alg),
-    .disown_i       (disown),
-    .disown_entry_i (disown_entry),
     .cpl_valid_o    (cpl_valid),
     .cpl_entry_o    (cpl_entry),
+    .cpl_src_o      (cpl_src),
+    .cpl_seq_o      (cpl_seq),
     .cpl_take_i     (cpl_take),
     .view_entry_i   (view_entry),
     .view_o         (view),

@@ -72,7 +72,6 @@ package tmw_tgt_pkg;
 
   typedef struct packed {
     entry_ctx_t       ctx;
-    logic             owner;
     logic             parked;
     logic [TickW-1:0] parked_tick;
     alg_e             parked_alg;

@@ -19,10 +19,10 @@ module tmw_tgt_table
   input  logic        [EntryW-1:0] park_entry_i,
   input  logic        [ TickW-1:0] park_tick_i,
   input  alg_e                     park_alg_i,
-  input  logic                     disown_i,
-  input  logic        [EntryW-1:0] disown_entry_i,
   output logic                     cpl_valid_o,
   output logic        [EntryW-1:0] cpl_entry_o,
+  output tile_t                    cpl_src_o,
+  output logic        [  SeqW-1:0] cpl_seq_o,
   input  logic                     cpl_take_i,
   input  logic        [EntryW-1:0] view_entry_i,
   output entry_view_t              view_o,
@@ -56,7 +56,6 @@ module tmw_tgt_table
   logic       [NumEntries-1:0]                 done_q;
   logic       [NumEntries-1:0]                 taken_q;
   logic       [NumEntries-1:0]                 last_q;
-  logic       [NumEntries-1:0]                 owner_q;
   logic       [NumEntries-1:0]                 parked_q;
   logic       [NumEntries-1:0]                 nodata_q;
   logic       [NumEntries-1:0]                 swept_q;
@@ -97,9 +96,11 @@ module tmw_tgt_table
     end
   end
 
+  assign cpl_src_o = ctx_q[cpl_entry_o].src;
+  assign cpl_seq_o = ctx_q[cpl_entry_o].seq;
+
   always_comb begin
     view_o.ctx = ctx_q[view_entry_i];
-    view_o.owner = owner_q[view_entry_i];
     view_o.parked = parked_q[view_entry_i];
     view_o.parked_tick = parked_tick_q[view_entry_i];
     view_o.parked_alg = parked_alg_q[view_entry_i];
@@ -156,7 +157,6 @@ module tmw_tgt_table
       done_q <= '0;
       taken_q <= '0;
       last_q <= '0;
-      owner_q <= '0;
       parked_q <= '0;
       nodata_q <= '0;
       swept_q <= '0;
@@ -190,7 +190,6 @@ module tmw_tgt_table
         parked_tick_q[park_entry_i] <= park_tick_i;
         parked_alg_q[park_entry_i] <= park_alg_i;
       end
-      if (disown_i) owner_q[disown_entry_i] <= 1'b0;
 
       // Writes and answers without data are over once answered. Read data
       // stays until the injector has copied it out.
@@ -204,7 +203,6 @@ module tmw_tgt_table
         done_q[alloc_entry_i]   <= 1'b0;
         taken_q[alloc_entry_i]  <= 1'b0;
         last_q[alloc_entry_i]   <= 1'b0;
-        owner_q[alloc_entry_i]  <= 1'b1;
         parked_q[alloc_entry_i] <= 1'b0;
         nodata_q[alloc_entry_i] <= 1'b0;
         swept_q[alloc_entry_i]  <= 1'b0;
@@ -232,9 +230,6 @@ module tmw_tgt_table
   a_park_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     park_i |-> busy_q[park_entry_i] && !taken_q[park_entry_i]);
-  a_disown_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    disown_i |-> busy_q[disown_entry_i] && owner_q[disown_entry_i] && !taken_q[disown_entry_i]);
   a_take_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_take_i |-> cpl_valid_o);
   a_retire_taken :

@@ -145,6 +145,7 @@ module tb_tgt_ni #(
     int     seq;
     head_t  head;
     alg_e   alg;
+    bit     sync;           // seq holds the base
     bit     unreachable;
     int     poison;         // -1 none, 0 head, n data flit n
     bit     corrupt;
@@ -347,6 +348,7 @@ module tb_tgt_ni #(
       c.src = src;
       c.seq = seq;
       c.alg = alg;
+      c.sync = 1'b0;
       c.unreachable = 1'b0;
       c.poison = -1;
       c.corrupt = 1'b0;
@@ -376,6 +378,31 @@ module tb_tgt_ni #(
       return copies.size() - 1;
     endfunction
 
+    // A sync names its base in seq and carries no piece
+    function int make_sync(int src, int base, alg_e alg, logic [TickW-1:0] send_tick);
+      copy_t c;
+      c.src = src;
+      c.seq = base;
+      c.alg = alg;
+      c.sync = 1'b1;
+      c.unreachable = 1'b0;
+      c.poison = -1;
+      c.corrupt = 1'b0;
+      c.expire = 1'b0;
+      c.vc = src % 2;
+      c.head = '0;
+      c.head.dst = Tile;
+      c.head.src = tile_t'(src);
+      c.head.instance_id = Instance;
+      c.head.opcode = OpSync;
+      c.head.qos = QosW'($urandom_range(3));
+      c.head.tag = SlotW'($urandom_range(31));
+      c.head.seq = SeqW'(base);
+      c.head.send_tick = send_tick;
+      copies.push_back(c);
+      return copies.size() - 1;
+    endfunction
+
     // Builds the flits with the testbench CRC, queues them and runs the model
     function void send_copy(int id);
       copy_t      c;
@@ -386,8 +413,11 @@ module tb_tgt_ni #(
       int         rows;
       int         key;
       c = copies[id];
-      p = pieces[key_of(c.src, c.seq)];
-      rows = p.write ? p.rows : 0;
+      rows = 0;
+      if (!c.sync) begin
+        p = pieces[key_of(c.src, c.seq)];
+        if (p.write) rows = p.rows;
+      end
 
       crc = crc_bytes(32'hFFFF_FFFF, c.head, 16);
       for (int k = 0; k < rows; k++) begin
@@ -468,6 +498,18 @@ module tb_tgt_ni #(
                                          resp: RespOkay, exec: execs.size() - 1};
     endfunction
 
+    // A base ahead of expected moves it and forgets every skipped entry,
+    // which may still hold an execution of a whole sequence lap earlier
+    function void apply_base(int src, int low);
+      int skip;
+      skip = seq_diff(low, expected_seq[src]);
+      if (skip <= 0) return;
+      for (int k = 0; k < skip && k < WinSize; k++) begin
+        window[src][seq_add(expected_seq[src], k) % WinSize].written = 1'b0;
+      end
+      expected_seq[src] = low;
+    endfunction
+
     function void model_copy(int id);
       copy_t     c;
       head_t     h;
@@ -477,12 +519,17 @@ module tb_tgt_ni #(
       c = copies[id];
       h = c.head;
       if (c.corrupt || c.poison == 0 || h.instance_id != Instance
-          || (!c.unreachable && h.dst != Tile)) begin
+          || (!c.unreachable && h.dst != Tile) || (c.sync && c.unreachable)) begin
         m_crc++;
         return;
       end
       if (c.expire || int'(TickW'(tick - h.send_tick)) >= int'(ctrl.timeout)) begin
         m_stale++;
+        return;
+      end
+      if (c.sync) begin
+        apply_base(c.src, c.seq);
+        expect_answer(h, c.alg, OpSyncAck, RespOkay, 1'b0);
         return;
       end
       if (c.unreachable) begin
@@ -493,7 +540,7 @@ module tb_tgt_ni #(
       end
 
       low = seq_add(c.seq, -int'(h.base_offset));
-      if (seq_diff(low, expected_seq[c.src]) > 0) expected_seq[c.src] = low;
+      apply_base(c.src, low);
       d = seq_diff(c.seq, expected_seq[c.src]);
 
       if (d == 0) begin
@@ -772,6 +819,13 @@ module tb_tgt_ni #(
     function int send(int src, int seq, bit attempt, int base, alg_e alg);
       int id;
       id = make_copy(src, seq, attempt, base, alg, tick);
+      send_copy(id);
+      return id;
+    endfunction
+
+    function int send_sync(int src, int base, alg_e alg);
+      int id;
+      id = make_sync(src, base, alg, tick);
       send_copy(id);
       return id;
     endfunction

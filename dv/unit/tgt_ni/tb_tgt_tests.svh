@@ -547,6 +547,220 @@ task automatic test_random();
   drain(200000);
 endtask
 
+// PROTOCOL CASES
+// Directed forms of the target side of the model counterexamples
+
+function automatic void set_axi_id(int src, int seq, int axi_id);
+  piece_t p;
+  p = pieces[tb.key_of(src, seq)];
+  p.axi_id = IdW'(axi_id);
+  pieces[tb.key_of(src, seq)] = p;
+endfunction
+
+// A write held at the slave for a whole sequence lap completes after a newer
+// write of the same sequence number has taken its window entry. The late
+// completion must leave the newer entry pending, so the newer write's resend
+// is parked and answered with its own status.
+task automatic test_completion_after_lap();
+  int s;
+  int x0;
+  int x1;
+  int id_held;
+  s = 0;
+  id_held = 5;
+  p_slave_ready = 100;
+  max_latency = 4;
+  tb.define_piece(s, 0, 1'b1, TbIncr, 3'd4, 0, 0, 1'b0);
+  set_axi_id(s, 0, id_held);
+  hold_next = 1'b1;
+  force_resp_next = int'(RespSlvErr);
+  void'(tb.send(s, 0, 1'b0, 0, AlgXy));
+  hold_next = 1'b0;
+  force_resp_next = -1;
+  x0 = exec_of(s, 0);
+  wait_issued(x0);
+
+  for (int seq = 1; seq < SeqMod; seq++) begin
+    tb.define_piece(s, seq, 1'b1, TbIncr, 3'd4, 0, 16 * (seq % 4), 1'b0);
+    set_axi_id(s, seq, id_held + 1);
+    void'(tb.send(s, seq, 1'b0, 0, alg_e'(seq % 2)));
+    while (ej_queue[0].size() + ej_queue[1].size() > 8) @(negedge clk);
+  end
+  wait_processed();
+
+  // The same sequence number again, one lap later
+  tb.define_piece(s, 0, 1'b1, TbIncr, 3'd4, 1, 0, 1'b0);
+  set_axi_id(s, 0, id_held);
+  aw_count.delete(tb.key_of(s, 0));
+  hold_next = 1'b1;
+  force_resp_next = int'(RespOkay);
+  void'(tb.send(s, 0, 1'b0, 0, AlgXy));
+  hold_next = 1'b0;
+  force_resp_next = -1;
+  x1 = exec_of(s, 0);
+  wait_issued(x1);
+  void'(tb.send(s, 0, 1'b1, 0, AlgYx));                        // resend: parked
+  wait_processed();
+  negedges(20);
+  if (!execs[x1].parked) tb.fail("resend of the second write not parked");
+
+  execs[x0].hold = 1'b0;
+  wait_done(x0);
+  negedges(20);
+  void'(tb.send(s, 0, 1'b1, 0, AlgXy));                        // still pending: parked again
+  wait_processed();
+  negedges(20);
+  execs[x1].hold = 1'b0;
+  wait_done(x1);
+  negedges(20);
+  void'(tb.send(s, 0, 1'b1, 0, AlgYx));                        // cache answer with OKAY
+  drain(5000);
+  tb.check_count("executions", execs.size(), SeqMod + 1);
+endtask
+
+// A sync applies its base like a request, executes nothing and is answered
+// with an acknowledge that echoes its seq and send_tick. A sync whose base
+// lies behind changes nothing.
+task automatic test_sync();
+  int s;
+  int id;
+  int base;
+  s = 3;
+  tb.define_piece(s, 0, 1'b1, TbIncr, 3'd4, 3, 0, 1'b0);
+  tb.define_piece(s, 1, 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
+  void'(tb.send(s, 0, 1'b0, 0, AlgXy));
+  void'(tb.send(s, 1, 1'b0, 0, AlgXy));
+  drain(3000);
+
+  // Dropped syncs: foreign instance, ejected here as unreachable, expired
+  id = tb.make_sync(s, 100, AlgXy, tick);
+  copies[id].head.instance_id = Instance ^ 2'd1;
+  tb.send_copy(id);
+  id = tb.make_sync(s, 100, AlgYx, tick);
+  copies[id].unreachable = 1'b1;
+  copies[id].head.dst = Tile ^ tile_t'(3);
+  tb.send_copy(id);
+  id = tb.make_sync(s, 100, AlgXy, tick - TickW'(ctrl.timeout) - 16'd3);
+  tb.send_copy(id);
+  drain(3000);
+  tb.check_count("dropped syncs", m_crc + m_stale, 3);
+
+  // Every entry of the window is skipped; the copies of the new base execute
+  base = 4005;
+  void'(tb.send_sync(s, base, AlgXy));
+  tb.define_piece(s, base, 1'b1, TbIncr, 3'd4, 3, 0, 1'b0);
+  tb.define_piece(s, base + 1, 1'b0, TbIncr, 3'd2, 3, 4, 1'b0);
+  void'(tb.send(s, base, 1'b0, 0, AlgYx));
+  void'(tb.send(s, base + 1, 1'b0, 1, AlgXy));
+  drain(3000);
+  tb.check_count("executions after the sync", execs.size(), 4);
+
+  // Behind expected: no change, the cached write answers its resend
+  void'(tb.send_sync(s, base - 2, AlgYx));
+  void'(tb.send_sync(s, base + 1, AlgXy));
+  void'(tb.send(s, base, 1'b1, 0, AlgXy));
+  tb.define_piece(s, base + 2, 1'b1, TbIncr, 3'd4, 0, 0, 1'b0);
+  void'(tb.send(s, base + 2, 1'b0, 0, AlgXy));
+  drain(3000);
+  tb.check_count("executions after a late sync", execs.size(), 5);
+
+  // Two more syncs take expected a lap past sequence number 0, whose entry
+  // still holds the first write. Its bit was cleared by the first sync, so a
+  // resend of 0 finds no execution and is dropped, never answered from the
+  // cache.
+  void'(tb.send_sync(s, 6100, AlgXy));
+  void'(tb.send_sync(s, SeqMod + 3, AlgYx));
+  void'(tb.send(s, 0, 1'b1, 3, AlgXy));
+  drain(3000);
+  tb.check_count("resend of a sequence number a lap back", m_stale, 2);
+  tb.check_count("sync acknowledges and answers", exp_rsps.size(), 11);
+endtask
+
+// With every outstanding entry held at the slave, a read resend that may be
+// executed again waits in F while completions still pass it and free entries
+task automatic test_reexec_no_entry();
+  int held[$];
+  int x;
+  tb.define_piece(0, 0, 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
+  void'(tb.send(0, 0, 1'b0, 0, AlgXy));
+  drain(3000);
+
+  hold_next = 1'b1;
+  for (int i = 0; i < 32; i++) begin
+    int src;
+    int seq;
+    src = 1 + i % 8;
+    seq = i / 8;
+    tb.define_piece(src, seq, 1'b0, TbIncr, 3'd4, 0, 16 * (i % 4), 1'b0);
+    void'(tb.send(src, seq, 1'b0, 0, AlgXy));
+    held.push_back(exec_of(src, seq));
+  end
+  hold_next = 1'b0;
+  foreach (held[i]) wait_issued(held[i]);
+
+  void'(tb.send(0, 0, 1'b1, 0, AlgYx));                        // resend of the done read
+  tb.define_piece(0, 1, 1'b1, TbIncr, 3'd4, 0, 0, 1'b0);
+  void'(tb.send(0, 1, 1'b0, 0, AlgXy));                        // behind it, needs an entry too
+  negedges(200);
+  tb.check_count("executions while the table is full", execs.size(), NonIdempotent ? 34 : 35);
+  if (!NonIdempotent && execs[exec_of(0, 0)].state != ExecQueued) tb.fail("resend issued without an entry");
+  foreach (held[i]) begin
+    execs[held[i]].hold = 1'b0;
+    wait_done(held[i]);
+  end
+  drain(5000);
+  tb.check_count("executions", execs.size(), NonIdempotent ? 34 : 35);
+endtask
+
+// A repeat overtakes the original first copy of a read: the repeat executes
+// as next, and the late original (attempt 0) is dropped without a NACK
+task automatic test_repeat_overtakes();
+  int s;
+  s = 1;
+  tb.define_piece(s, 0, 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
+  tb.define_piece(s, 1, 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
+  set_axi_id(s, 1, int'(pieces[tb.key_of(s, 0)].axi_id));
+  void'(tb.make_copy(s, 1, 1'b0, 1, AlgXy, tick));           // R1's first copy, held
+  void'(tb.send(s, 0, 1'b0, 0, AlgXy));
+  drain(3000);
+  void'(tb.send(s, 0, 1'b1, 0, AlgYx));                        // resend of R0
+  drain(3000);
+  void'(tb.send(s, 1, 1'b1, 0, AlgYx));                        // repeat of R1 arrives first
+  drain(3000);
+  tb.send_copy(copies.size() - 3);                          // then the original
+  drain(3000);
+  tb.check_count("original dropped as a duplicate", m_dup, 1);
+  tb.check_count("no NACK", m_nack, 0);
+  tb.check_count("executions", execs.size(), NonIdempotent ? 2 : 3);
+endtask
+
+// A read given up after its repeat was ejected as unreachable: a later base
+// skips it, and its late resend finds an entry that never executed
+task automatic test_repeat_give_up();
+  int s;
+  int id;
+  s = 2;
+  tb.define_piece(s, 0, 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
+  tb.define_piece(s, 1, 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
+  tb.define_piece(s, 2, 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
+  void'(tb.send(s, 0, 1'b0, 0, AlgXy));
+  drain(3000);
+  void'(tb.send(s, 0, 1'b1, 0, AlgYx));                        // R0 executed again
+  drain(3000);
+  id = tb.make_copy(s, 1, 1'b1, 0, AlgXy, tick);               // R1's repeat, ejected here
+  copies[id].unreachable = 1'b1;
+  copies[id].head.dst = Tile ^ tile_t'(5);
+  tb.send_copy(id);
+  drain(3000);
+  void'(tb.send(s, 2, 1'b0, 0, AlgXy));                        // base moves past R1
+  drain(3000);
+  void'(tb.send(s, 1, 1'b1, 0, AlgYx));                        // R1's late resend
+  drain(3000);
+  tb.check_count("late resend dropped", m_stale, 1);
+  tb.check_count("no SLVERR", m_slverr, NonIdempotent ? 1 : 0);
+  tb.check_count("executions", execs.size(), NonIdempotent ? 2 : 3);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic":        test_basic();
@@ -557,6 +771,11 @@ task automatic run_test(string name);
     "local_dead":   test_local_dead();
     "route":        test_route();
     "narrow":       test_narrow();
+    "completion_after_lap": test_completion_after_lap();
+    "sync":         test_sync();
+    "reexec_no_entry": test_reexec_no_entry();
+    "repeat_overtakes": test_repeat_overtakes();
+    "repeat_give_up": test_repeat_give_up();
     "random":       test_random();
     default:        tb.fail($sformatf("unknown test %s", name));
   endcase
