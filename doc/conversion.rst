@@ -168,10 +168,37 @@ leaves for every accepted transaction.
 Target flavour
 ~~~~~~~~~~~~~~
 
-A write address leaves toward the slave only when the W FIFO holds all beats of
-that burst beside those still owed to earlier bursts. A burst must therefore fit
-the W FIFO (len below 8), which the target interface keeps with its 64-byte
-pieces. The endpoint side counts the reads and writes open at the slave.
+A write address leaves toward the slave only when the W FIFO holds all data of
+that burst beside the data still owed to earlier bursts. A 64-byte piece of
+narrow beats has up to 64 beats (INCR at one byte), more than the FIFO holds, so
+write data crosses in runs rather than in beats. A run is a row of the 128-bit
+bus with the data and strobes of the consecutive beats of one burst that fall
+in that row, at rising addresses. Each run entry also carries the beat size,
+the row offset of its first beat and its beat count. The endpoint side sends
+one beat per cycle from a run, with the strobes of the run cut to the lanes of
+that beat, so the slave sees the same beats the target interface sent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - piece shape
+     - runs
+   * - FIXED
+     - one per beat (at most 4)
+   * - INCR
+     - one per row touched (at most 4)
+   * - WRAP within one row
+     - 1, or 2 when the burst starts above the wrap base
+   * - WRAP over several rows
+     - one per row, plus 1 when the first beat is not at the start of its row
+       (at most 5)
+
+The port side takes write data only for an address it holds, and it keeps up to
+two addresses. It packs the beats, and the address crosses together with the
+last run of its burst and the run count, so the endpoint side compares the W
+FIFO level with the runs it owes. The runs of one burst must fit the W FIFO
+(8 entries), which every piece of the target interface does. The endpoint side
+counts the reads and writes open at the slave.
 
 When any FIFO of the endpoint side goes down, the side enters drain:
 
@@ -291,7 +318,9 @@ Verification
        clock without resets
    * - ``tb_axi_cdc_*``
      - initiator and target crossing at 533/384 MHz with endpoint and fabric
-       resets in mid-traffic; exactly one response per transaction, data
+       resets in mid-traffic, the target side with every piece shape of the
+       target interface (at least 100 writes of 9 to 64 beats); exactly one
+       response per transaction, data
        against a byte-level reference, SLVERR only after a fabric reset, no
        request replayed or lost across the crossing, write data at hand after
        every address at the slave, no new request at the slave while older

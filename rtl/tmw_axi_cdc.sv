@@ -30,10 +30,19 @@ module tmw_axi_cdc #(
   localparam int unsigned BW = $bits(slv_rsp_o.b);
   localparam int unsigned RW = $bits(slv_rsp_o.r);
 
+  // The target flavour carries write data in runs of beats that share one data row, and
+  // each write address with the number of runs of its burst.
+  localparam int unsigned RowBytes = $bits(slv_req_i.w.strb);
+  localparam int unsigned RowOffW = $clog2(RowBytes);
+  localparam int unsigned RunCountW = $clog2(WDepth) + 1;
+  localparam int unsigned AwEntryW = Target ? AxW + RunCountW : AxW;
+  localparam int unsigned WEntryW = Target ? WW + 3 + 2 * RowOffW : WW;
+
   typedef logic [AxW-1:0] ax_bits_t;
-  typedef logic [WW-1:0] w_bits_t;
   typedef logic [BW-1:0] b_bits_t;
   typedef logic [RW-1:0] r_bits_t;
+  typedef logic [AwEntryW-1:0] aw_entry_t;
+  typedef logic [WEntryW-1:0] w_entry_t;
 
   // FIFO PORTS
   logic aw_src_valid;
@@ -58,13 +67,15 @@ module tmw_axi_cdc #(
   logic r_dst_valid;
   logic r_dst_ready;
 
-  ax_bits_t aw_dst_data;
-  w_bits_t  w_dst_data;
-  ax_bits_t ar_dst_data;
-  b_bits_t  b_src_data;
-  b_bits_t  b_dst_data;
-  r_bits_t  r_src_data;
-  r_bits_t  r_dst_data;
+  aw_entry_t aw_src_data;
+  aw_entry_t aw_dst_data;
+  w_entry_t  w_src_data;
+  w_entry_t  w_dst_data;
+  ax_bits_t  ar_dst_data;
+  b_bits_t   b_src_data;
+  b_bits_t   b_dst_data;
+  r_bits_t   r_src_data;
+  r_bits_t   r_dst_data;
 
   logic [4:0] slv_up;  // AW, W, AR, B, R
   logic [4:0] mst_up;
@@ -82,14 +93,14 @@ module tmw_axi_cdc #(
 
   // FIFOS
   tmw_cdc_fifo #(
-    .data_t(ax_bits_t),
+    .data_t(aw_entry_t),
     .Depth (AxDepth)
   ) u_aw_fifo (
     .src_clk_i  (slv_clk_i),
     .src_rst_ni (slv_rst_ni),
     .src_valid_i(aw_src_valid),
     .src_ready_o(aw_src_ready),
-    .src_data_i (slv_req_i.aw),
+    .src_data_i (aw_src_data),
     .src_up_o   (slv_up[0]),
     .dst_clk_i  (mst_clk_i),
     .dst_rst_ni (mst_rst_ni),
@@ -102,14 +113,14 @@ module tmw_axi_cdc #(
   );
 
   tmw_cdc_fifo #(
-    .data_t(w_bits_t),
+    .data_t(w_entry_t),
     .Depth (WDepth)
   ) u_w_fifo (
     .src_clk_i  (slv_clk_i),
     .src_rst_ni (slv_rst_ni),
     .src_valid_i(w_src_valid),
     .src_ready_o(w_src_ready),
-    .src_data_i (slv_req_i.w),
+    .src_data_i (w_src_data),
     .src_up_o   (slv_up[1]),
     .dst_clk_i  (mst_clk_i),
     .dst_rst_ni (mst_rst_ni),
@@ -336,6 +347,9 @@ module tmw_axi_cdc #(
       end
     end
 
+    assign aw_src_data = slv_req_i.aw;
+    assign w_src_data  = slv_req_i.w;
+
     // Fabric side
     assign mst_req_o.aw       = aw_dst_data;
     assign mst_req_o.aw_valid = aw_dst_valid;
@@ -382,36 +396,209 @@ module tmw_axi_cdc #(
     // and dropped, and no new request leaves until then.
     localparam int unsigned OpenW = $clog2(MaxReads > MaxWrites ? MaxReads + 1 : MaxWrites + 1);
     localparam int unsigned LevelW = $clog2(WDepth) + 1;
+    localparam int unsigned DataW = 8 * RowBytes;
 
     typedef logic [OpenW-1:0] open_t;
-    typedef logic [LevelW:0] beats_t;
+    typedef logic [LevelW:0] owed_t;
+    typedef logic [RunCountW-1:0] run_count_t;
+    typedef logic [RowOffW-1:0] row_off_t;
+    typedef logic [RowBytes-1:0] lanes_t;
+    typedef tmw_conv_pkg::page_addr_t page_addr_t;
 
-    logic  live_q;           // out of reset, so responses may be taken
-    logic  drain_q;
-    open_t reads_open_q;
-    open_t writes_open_q;
-    beats_t w_owed_q;        // data beats of issued writes still to send
-    logic  aw_shown_q;       // write address offered and not yet taken
-    logic  ar_shown_q;
-    logic  aw_room;
-    logic  aw_allowed;
-    logic  ar_allowed;
-    logic  aw_fire;
-    logic  w_fire;
-    logic  ar_fire;
-    logic  b_fire;
-    logic  r_fire;
+    // Beats of one burst that fall in one data row, in address order
+    typedef struct packed {
+      logic [DataW-1:0] data;
+      lanes_t           strb;
+      logic             last;      // of the burst
+      logic [2:0]       size;
+      row_off_t         start;     // row offset of the first beat
+      row_off_t         beats_m1;
+    } run_t;
 
-    assign aw_room = beats_t'(w_dst_level) >= w_owed_q + beats_t'(mst_req_o.aw.len) + beats_t'(1);
+    typedef struct packed {
+      ax_bits_t   ax;
+      run_count_t runs;
+    } aw_run_t;
+
+    function automatic lanes_t lanes_of(row_off_t offset, logic [2:0] size);
+      row_off_t base;
+      base = offset & ~row_off_t'((64'd1 << size) - 64'd1);
+      return lanes_t'((64'd1 << (64'd1 << size)) - 64'd1) << base;
+    endfunction
+
+    // PORT SIDE: WRITE DATA GATHERED IN RUNS
+    // A write address waits here until the last run of its burst enters the W FIFO, and
+    // crosses with the run count. Data is taken only for a waiting address, so the beat
+    // addresses of every run are known.
+    localparam int unsigned PendDepth = 2;
+
+    logic                 pend_full;
+    logic                 pend_empty;
+    ax_bits_t             pend_bits;
+    // Only the shape fields of the write address are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    req_t                 pend;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic                 pack_first_q;
+    page_addr_t           pack_addr_q;
+    logic [7:0]           pack_beat_q;
+    logic                 run_open_q;  // earlier beats of the run are held
+    row_off_t             run_start_q;
+    row_off_t             run_beats_q;
+    logic [DataW-1:0]     run_data_q;
+    lanes_t               run_strb_q;
+    run_count_t           runs_q;      // runs of the burst already in the W FIFO
+    page_addr_t           beat_addr;
+    page_addr_t           beat_next;
+    lanes_t               beat_lanes;
+    logic                 burst_end;
+    logic                 run_end;
+    logic                 w_take;
+    run_t                 run_in;
+    aw_run_t              aw_in;
+    // The occupancy is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [$clog2(PendDepth+1)-1:0] pend_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign slv_rsp_o.aw_ready = !pend_full && !slv_down_o;
+
+    tmw_sync_fifo #(
+      .data_t(ax_bits_t),
+      .Depth (PendDepth)
+    ) u_pending (
+      .clk_i      (slv_clk_i),
+      .rst_ni     (slv_rst_ni),
+      .clear_i    (slv_down_o),
+      .push_i     (slv_req_i.aw_valid && slv_rsp_o.aw_ready),
+      .push_data_i(slv_req_i.aw),
+      .full_o     (pend_full),
+      .pop_i      (aw_src_valid),
+      .head_o     (pend_bits),
+      .empty_o    (pend_empty),
+      .count_o    (pend_count)
+    );
+
+    always_comb begin
+      pend    = '0;
+      pend.aw = pend_bits;
+    end
+
+    assign beat_addr = pack_first_q ? pend.aw.addr[tmw_conv_pkg::PageW-1:0] : pack_addr_q;
+    assign beat_next = tmw_conv_pkg::next_addr(
+        beat_addr, pend.aw.size, pend.aw.burst, tmw_conv_pkg::wrap_mask(pend.aw.len, pend.aw.size)
+    );
+    assign beat_lanes = lanes_of(beat_addr[RowOffW-1:0], pend.aw.size);
+    assign burst_end = pack_beat_q == pend.aw.len;
+
+    // A run ends where the next beat leaves the row or goes back in it (FIXED, a wrap)
+    assign run_end = burst_end
+        || beat_next[tmw_conv_pkg::PageW-1:RowOffW] != beat_addr[tmw_conv_pkg::PageW-1:RowOffW]
+        || beat_next[RowOffW-1:0] <= beat_addr[RowOffW-1:0];
+
+    assign slv_rsp_o.w_ready = !pend_empty && !slv_down_o
+        && (!run_end || (w_src_ready && (!burst_end || aw_src_ready)));
+    assign w_take = slv_req_i.w_valid && slv_rsp_o.w_ready;
+    assign w_src_valid = w_take && run_end;
+    assign aw_src_valid = w_take && burst_end;
+
+    always_comb begin
+      run_in.data = slv_req_i.w.data;
+      if (run_open_q) begin
+        for (int b = 0; b < RowBytes; b++) begin
+          if (!beat_lanes[b]) run_in.data[8*b+:8] = run_data_q[8*b+:8];
+        end
+      end
+      run_in.strb     = (run_open_q ? run_strb_q : '0) | (slv_req_i.w.strb & beat_lanes);
+      run_in.last     = burst_end;
+      run_in.size     = pend.aw.size;
+      run_in.start    = run_open_q ? run_start_q : beat_addr[RowOffW-1:0];
+      run_in.beats_m1 = run_open_q ? run_beats_q : '0;
+    end
+
+    assign w_src_data = run_in;
+    assign aw_in.ax   = pend_bits;
+    assign aw_in.runs = runs_q + 1'b1;
+    assign aw_src_data = aw_in;
+
+    always_ff @(posedge slv_clk_i or negedge slv_rst_ni) begin
+      if (!slv_rst_ni) begin
+        pack_first_q <= 1'b1;
+        pack_addr_q  <= '0;
+        pack_beat_q  <= '0;
+        run_open_q   <= 1'b0;
+        run_start_q  <= '0;
+        run_beats_q  <= '0;
+        runs_q       <= '0;
+      end else if (slv_down_o) begin
+        pack_first_q <= 1'b1;
+        pack_beat_q  <= '0;
+        run_open_q   <= 1'b0;
+        run_beats_q  <= '0;
+        runs_q       <= '0;
+      end else if (w_take) begin
+        pack_first_q <= burst_end;
+        pack_addr_q  <= beat_next;
+        pack_beat_q  <= burst_end ? '0 : pack_beat_q + 1'b1;
+        run_open_q   <= !run_end;
+        run_start_q  <= run_in.start;
+        run_beats_q  <= run_end ? '0 : run_in.beats_m1 + 1'b1;
+        runs_q       <= burst_end ? '0 : runs_q + run_count_t'(run_end);
+      end
+    end
+
+    always_ff @(posedge slv_clk_i) begin
+      if (w_take && !run_end) begin
+        run_data_q <= run_in.data;
+        run_strb_q <= run_in.strb;
+      end
+    end
+
+    // ENDPOINT SIDE
+    logic    live_q;           // out of reset, so responses may be taken
+    logic    drain_q;
+    open_t   reads_open_q;
+    open_t   writes_open_q;
+    owed_t   w_owed_q;         // runs of issued writes still to send
+    row_off_t out_beat_q;      // beat within the run at the head of the W FIFO
+    row_off_t out_offset;
+    logic    out_run_end;
+    logic    aw_shown_q;       // write address offered and not yet taken
+    logic    ar_shown_q;
+    logic    aw_room;
+    logic    aw_allowed;
+    logic    ar_allowed;
+    logic    aw_fire;
+    logic    w_fire;
+    logic    ar_fire;
+    logic    b_fire;
+    logic    r_fire;
+    aw_run_t aw_out;
+    run_t    run_out;
+
+    assign aw_out  = aw_dst_data;
+    assign run_out = w_dst_data;
+
+    assign aw_room = owed_t'(w_dst_level) >= w_owed_q + owed_t'(aw_out.runs);
     assign aw_allowed = aw_shown_q || (!drain_q && aw_room && writes_open_q != open_t'(MaxWrites));
     assign ar_allowed = ar_shown_q || (!drain_q && reads_open_q != open_t'(MaxReads));
 
-    assign mst_req_o.aw       = aw_dst_data;
+    always_comb begin
+      row_off_t step;
+      step = row_off_t'(out_beat_q << run_out.size);
+      out_offset = run_out.start + step;
+    end
+
+    assign out_run_end = out_beat_q == run_out.beats_m1;
+
+    assign mst_req_o.aw       = aw_out.ax;
     assign mst_req_o.aw_valid = aw_dst_valid && aw_allowed;
     assign aw_dst_ready       = mst_rsp_i.aw_ready && aw_allowed;
-    assign mst_req_o.w        = w_dst_data;
+    assign mst_req_o.w.data   = run_out.data;
+    assign mst_req_o.w.strb   = run_out.strb & lanes_of(out_offset, run_out.size);
+    assign mst_req_o.w.last   = run_out.last && out_run_end;
     assign mst_req_o.w_valid  = w_dst_valid && w_owed_q != '0;
-    assign w_dst_ready        = mst_rsp_i.w_ready && w_owed_q != '0;
+    assign w_dst_ready        = mst_rsp_i.w_ready && w_owed_q != '0 && out_run_end;
     assign mst_req_o.ar       = ar_dst_data;
     assign mst_req_o.ar_valid = ar_dst_valid && ar_allowed;
     assign ar_dst_ready       = mst_rsp_i.ar_ready && ar_allowed;
@@ -436,6 +623,7 @@ module tmw_axi_cdc #(
         reads_open_q  <= '0;
         writes_open_q <= '0;
         w_owed_q      <= '0;
+        out_beat_q    <= '0;
         aw_shown_q    <= 1'b0;
         ar_shown_q    <= 1'b0;
       end else begin
@@ -448,18 +636,15 @@ module tmw_axi_cdc #(
         end
         reads_open_q  <= reads_open_q + open_t'(ar_fire) - open_t'(r_fire);
         writes_open_q <= writes_open_q + open_t'(aw_fire) - open_t'(b_fire);
-        w_owed_q <= w_owed_q + (aw_fire ? beats_t'(mst_req_o.aw.len) + beats_t'(1) : '0)
-            - beats_t'(w_fire);
+        w_owed_q <= w_owed_q + (aw_fire ? owed_t'(aw_out.runs) : '0)
+            - owed_t'(w_fire && out_run_end);
+        if (w_fire) out_beat_q <= out_run_end ? '0 : out_beat_q + 1'b1;
         aw_shown_q <= mst_req_o.aw_valid && !mst_rsp_i.aw_ready;
         ar_shown_q <= mst_req_o.ar_valid && !mst_rsp_i.ar_ready;
       end
     end
 
-    // Port side toward the target NI
-    assign aw_src_valid       = slv_req_i.aw_valid;
-    assign slv_rsp_o.aw_ready = aw_src_ready;
-    assign w_src_valid        = slv_req_i.w_valid;
-    assign slv_rsp_o.w_ready  = w_src_ready;
+    // Port side toward the target NI, write channels above
     assign ar_src_valid       = slv_req_i.ar_valid;
     assign slv_rsp_o.ar_ready = ar_src_ready;
     assign slv_rsp_o.b        = b_dst_data;
@@ -474,9 +659,15 @@ module tmw_axi_cdc #(
     // Lint takes the reset in disable iff for a synchronous use of it
     /* verilator lint_off SYNCASYNCNET */
     // verilog_format: off
+    a_w_last_on_length :
+    assert property (@(posedge slv_clk_i) disable iff (!slv_rst_ni)
+        w_take |-> slv_req_i.w.last == burst_end);
+    a_runs_fit_w_fifo :
+    assert property (@(posedge slv_clk_i) disable iff (!slv_rst_ni)
+        aw_src_valid |-> int'(aw_in.runs) <= WDepth);
     a_burst_fits_w_fifo :
     assert property (@(posedge mst_clk_i) disable iff (!mst_rst_ni)
-        aw_dst_valid |-> int'(mst_req_o.aw.len) < WDepth);
+        aw_dst_valid |-> int'(aw_out.runs) <= WDepth && aw_out.runs != '0);
     a_data_at_hand :
     assert property (@(posedge mst_clk_i) disable iff (!mst_rst_ni)
         w_owed_q != '0 |-> w_dst_valid);

@@ -142,6 +142,7 @@ module tmw_axi_downsize #(
   ) u_wpiece (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .clear_i    (1'b0),
     .push_i     (aw_fire),
     .push_data_i('{
         addr: aw_addr[PageW-1:0],

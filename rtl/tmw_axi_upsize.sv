@@ -67,6 +67,7 @@ module tmw_axi_upsize #(
   ) u_wdesc (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .clear_i    (1'b0),
     .push_i     (wdesc_push),
     .push_data_i(walk_of(narrow_req_i.aw.addr[PageW-1:0], narrow_req_i.aw.len,
                          narrow_req_i.aw.size, narrow_req_i.aw.burst)),

@@ -7,6 +7,7 @@ module tmw_sync_fifo #(
 ) (
   input  logic              clk_i,
   input  logic              rst_ni,
+  input  logic              clear_i,  // drops every entry, no push or pop in the same cycle
   input  logic              push_i,
   input  data_t             push_data_i,
   output logic              full_o,
@@ -35,6 +36,10 @@ module tmw_sync_fifo #(
       write_q <= '0;
       read_q  <= '0;
       count_q <= '0;
+    end else if (clear_i) begin
+      write_q <= '0;
+      read_q  <= '0;
+      count_q <= '0;
     end else begin
       if (push_i) write_q <= advance(write_q);
       if (pop_i) read_q <= advance(read_q);
@@ -56,6 +61,8 @@ module tmw_sync_fifo #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !full_o);
   a_no_pop_when_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> !empty_o);
+  a_nothing_moves_in_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> !push_i && !pop_i);
   // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -1,9 +1,11 @@
 +incdir+rtl
 rtl/tmw_pkg.sv
 rtl/tmw_axi_pkg.sv
+rtl/tmw_conv_pkg.sv
 rtl/tmw_sync.sv
 rtl/tmw_rst_sync.sv
 rtl/tmw_cdc_fifo.sv
+rtl/tmw_sync_fifo.sv
 rtl/tmw_id_queue.sv
 rtl/tmw_axi_cdc.sv
 dv/unit/width/tb_axi_util_pkg.sv

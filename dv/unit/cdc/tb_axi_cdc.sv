@@ -153,6 +153,7 @@ module tb_axi_cdc;
     .IdW      (8),
     .MaxLen   (3),
     .DataFirst(1'b1),
+    .Pieces   (1'b1),
     .Channel  (1),
     .Name     ("target interface")
   ) u_tgt_master (
@@ -320,10 +321,12 @@ module tb_axi_cdc;
              ini_completed, u_ini_master.slverr, u_ini_master.abandoned);
     $display("tb_axi_cdc: target %0d completed, %0d given up, %0d drain checks, %0d first-cycle accepts",
              tgt_completed, u_tgt_master.abandoned, drain_checks, first_accepts);
+    $display("tb_axi_cdc: target %0d writes of 9 to 64 beats", u_tgt_master.long_writes);
     if (ep_resets < 20 || fabric_resets < 20) fail("too few resets");
     if (ini_completed < 5000 || tgt_completed < 5000) fail("too few transactions");
     if (u_ini_master.slverr == 0) fail("no transaction was completed with SLVERR by a fabric reset");
     if (drain_checks < 5) fail("too few requests after a fabric reset");
+    if (u_tgt_master.long_writes < 100) fail("too few target writes longer than the W FIFO");
     if (first_accepts < 10) fail("too few requests in the first cycle after a reset");
     if (errors == 0) $display("PASS tb_axi_cdc");
     $finish;

@@ -1,13 +1,15 @@
 // AXI4 master for the clock-crossing tests: random bursts, reset-aware scoreboard.
-// Writes drive their data either after the address (endpoint masters) or before it (the
-// target network interface). Bytes of a write that may or may not have happened are unknown.
+// Writes drive their data either after the address is taken or as soon as the write is
+// made, without waiting for the address. Bytes of a write that may or may not have happened
+// are unknown.
 module tb_cdc_master #(
   parameter type req_t = logic,
   parameter type rsp_t = logic,
   parameter int unsigned DataW = 128,
   parameter int unsigned IdW = 4,
   parameter int unsigned MaxLen = 15,
-  parameter bit DataFirst = 1'b0,   // data queued with the request, address mostly after it
+  parameter bit DataFirst = 1'b0,   // data offered with the request, not after its address
+  parameter bit Pieces = 1'b0,      // shapes of the target interface, one 64-byte window each
   parameter int unsigned MaxOutstanding = 16,
   parameter longint unsigned Base = 64'h2_0000,
   parameter longint unsigned Span = 64'h2000,
@@ -41,7 +43,6 @@ module tb_cdc_master #(
     logic [Bytes-1:0] strb[$];
     int               beat;
     bit               far_reset;   // a reset hit while it was open
-    bit               data_first;  // address waits for all its data
     longint unsigned  touched[$];
   endclass
 
@@ -54,6 +55,7 @@ module tb_cdc_master #(
   int completed = 0;
   int slverr = 0;
   int abandoned = 0;
+  int long_writes = 0;  // written with more beats than a clock-crossing FIFO holds
   int epoch = 0;
   bit generate_on = 1'b1;
   logic [10:0] next_aw_tag = '0;
@@ -81,11 +83,29 @@ module tb_cdc_master #(
   txn_t b_expect[int][$];
   txn_t r_expect[int][$];
 
+  // Pieces of the target interface: FIXED up to 4 beats, WRAP up to 64 bytes, and INCR from
+  // its address to anywhere up to the end of its 64-byte window, so up to 64 narrow beats.
+  function automatic void shape_piece(txn_t t);
+    longint unsigned offset;
+    int room;
+    case (t.burst)
+      BurstFixed: t.len = $urandom_range(3);
+      BurstWrap: begin
+        t.len = (2 << $urandom_range(3)) - 1;
+        while (((t.len + 1) << t.size) > 64) t.len = (t.len + 1) / 2 - 1;
+      end
+      default: begin
+        offset = (t.addr % 64) & ~((64'd1 << t.size) - 1);
+        room = int'((64 - offset) >> t.size);
+        t.len = $urandom_range(1) ? room - 1 : $urandom_range(room - 1);
+      end
+    endcase
+  endfunction
+
   function automatic txn_t make_txn();
     txn_t t = new();
     int choice;
     t.write = $urandom_range(1);
-    t.data_first = DataFirst && $urandom_range(3) != 0;
     // The top bits of the ID carry the epoch, so an answer from before a reset stands out
     t.id = IdW'($urandom_range((1 << (IdW - 2)) - 1)) | (IdW'(epoch % 4) << (IdW - 2));
     t.size = $urandom_range(MaxSize);
@@ -98,6 +118,7 @@ module tb_cdc_master #(
     t.addr = Base + $urandom_range(int'(Span) - 1);
     if (t.burst == BurstWrap || $urandom_range(1)) t.addr = (t.addr >> t.size) << t.size;
     while (crosses_page(t.addr, t.size, t.len, t.burst)) t.len = t.len / 2;
+    if (Pieces) shape_piece(t);
     for (int n = 0; n <= t.len; n++) begin
       longint unsigned first;
       longint unsigned last;
@@ -218,8 +239,7 @@ module tb_cdc_master #(
       end
       if (!req_o.aw_valid || rsp_i.aw_ready) begin
         req_o.aw_valid <= 1'b0;
-        if (aw_queue.size() > 0 && (!aw_queue[0].data_first || aw_queue[0].beat > aw_queue[0].len)
-            && $urandom_range(3) != 0) begin
+        if (aw_queue.size() > 0 && $urandom_range(3) != 0) begin
           aw_current = aw_queue.pop_front();
           aw_current.tag = next_aw_tag;
           tb_axi_cdc.tag_epoch[Channel][0][next_aw_tag] = tb_axi_cdc.reset_count;
@@ -283,6 +303,7 @@ module tb_cdc_master #(
           if (t.beat != t.len + 1) fail($sformatf("write response for ID %0h before its data", id));
           if (rsp_i.b.resp == 2'b00) begin
             apply_write(t);
+            if (t.len >= 8) long_writes++;
           end else if (rsp_i.b.resp == 2'b10 && t.far_reset) begin
             slverr++;
           end else begin
