@@ -270,9 +270,18 @@ master that drives its write data only after the address is accepted cannot
 stall the later pieces. The responses of the pieces of a write merge into one B
 with the worst response. Read beats gather per ID into a wide beat with the
 worst response, and RLAST comes with the last wide beat. The slave may reorder
-and interleave responses of different IDs. A burst cut in several pieces loses
-AxLOCK, so an exclusive access of that shape is answered OKAY and fails as an
-exclusive.
+and interleave responses of different IDs.
+
+The merge of piece responses starts from EXOKAY, so a burst carried as one
+piece keeps the response of its slave, EXOKAY included. A burst cut in several
+pieces loses AxLOCK on every piece, because no exclusive monitor can pair the
+pieces with one reservation. Its pieces are normal accesses, the slave answers
+OKAY, and the master sees OKAY: the read of an exclusive pair returns its data
+with OKAY, and the write is executed as a normal write and answered OKAY, as at
+a slave without exclusive support. Among the bursts that AXI allows as
+exclusive (a power of two up to 128 bytes, aligned to its size), only a FIXED
+burst of more than one beat wider than the narrow port is cut. Others keep
+AxLOCK.
 
 The downsizer tracks reads and writes per ID in 8 lanes. When all lanes are in
 use, a new address waits even when its ID has a lane, because the full flag
@@ -329,7 +338,9 @@ Verification
      - 64 to 128 and 128 to 256 bits up, 256 to 128 and 128 to 64 bits down,
        10,000 bursts each against a byte-level reference of the master and a
        memory slave at the other width; every burst type, size, length,
-       alignment and strobe pattern, reordered and interleaved responses
+       alignment and strobe pattern, reordered and interleaved responses; one
+       burst in ten exclusive, answered EXOKAY when the converter keeps it whole
+       and OKAY when it cuts it
 
 Known gaps:
 
@@ -340,4 +351,6 @@ Known gaps:
   fails only because some writes of the test leave their address before their
   data.
 * The crossing latency figures are derived, not measured.
-* Exclusive accesses are not exercised by the width test.
+* The width test has a slave that answers every exclusive burst EXOKAY. It
+  checks the response the master sees and that exactly the bursts kept whole
+  reach the slave with AxLOCK, but it has no exclusive monitor.

@@ -196,7 +196,9 @@ module tmw_axi_downsize #(
   end
 
   // WRITE RESPONSE
-  // Responses of the pieces of one write are merged into one, in the order of their ID.
+  // Responses of the pieces of one write are merged into one, in the order of their ID. The
+  // merge starts from EXOKAY, which leaves the first response as it is, so a burst kept whole
+  // keeps the EXOKAY of its slave.
   typedef struct packed {
     logic [IdW-1:0] id;
     logic [1:0]     resp;
@@ -273,10 +275,10 @@ module tmw_axi_downsize #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_count_q <= '0;
-      b_resp_q  <= '0;
+      b_resp_q  <= {NumIdLanes{RespExOkay}};
     end else if (b_fire) begin
       b_count_q[bq_lane] <= b_final ? '0 : b_count_q[bq_lane] + 1'b1;
-      b_resp_q[bq_lane]  <= b_final ? RespOkay : b_resp;
+      b_resp_q[bq_lane]  <= b_final ? RespExOkay : b_resp;
     end
   end
 
@@ -459,13 +461,13 @@ module tmw_axi_downsize #(
       r_first_q <= '1;
       r_addr_q  <= '0;
       r_beat_q  <= '0;
-      r_resp_q  <= '0;
+      r_resp_q  <= {NumIdLanes{RespExOkay}};
     end else if (r_fire) begin
       r_first_q[rq_lane] <= r_final;
       r_addr_q[rq_lane]  <= r_next;
       if (r_wide_end) begin
         r_beat_q[rq_lane] <= r_final ? '0 : r_beat_q[rq_lane] + 1'b1;
-        r_resp_q[rq_lane] <= RespOkay;
+        r_resp_q[rq_lane] <= RespExOkay;
       end else begin
         r_resp_q[rq_lane] <= r_resp;
       end

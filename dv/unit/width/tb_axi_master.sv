@@ -9,6 +9,7 @@ module tb_axi_master #(
   parameter int unsigned MaxOutstanding = 24,
   parameter longint unsigned Base = 64'h1_0000,
   parameter longint unsigned Span = 64'h4000,
+  parameter int unsigned SlaveW = DataW,  // data width at the converter's slave port
   parameter string Name = "master"
 ) (
   input  logic clk_i,
@@ -31,6 +32,8 @@ module tb_axi_master #(
     int                   len;
     int                   size;
     int                   burst;
+    bit                   lock;
+    bit                   whole;     // the converter keeps it one burst, so it stays exclusive
     logic [DataW-1:0]     data[$];   // write data, or expected read data
     logic [Bytes-1:0]     strb[$];   // write strobes, or lanes to check
     int                   beat;
@@ -49,6 +52,8 @@ module tb_axi_master #(
   int errors = 0;
   int completed = 0;
   int outstanding = 0;
+  int exclusive_whole = 0;  // exclusive bursts the slave must see with AxLOCK
+  int exclusive_split = 0;
   assign errors_o = errors;
   assign done_o = completed == NumTxns;
 
@@ -56,6 +61,28 @@ module tb_axi_master #(
     errors++;
     if (errors <= 10) $error("%s: %s", Name, msg);
   endtask
+
+  // A burst reaches a narrower slave as one burst when its beats fit the slave's width, when
+  // it is INCR and takes at most 256 slave beats, or when it is WRAP and either takes at most
+  // 16 slave beats or starts at its wrap boundary. A FIXED burst of wider beats takes one
+  // slave burst per beat.
+  function automatic bit kept_whole(txn_t t);
+    longint unsigned slave_bytes = SlaveW / 8;
+    longint unsigned span = (64'd1 << t.size) * (t.len + 1);
+    int beats = 0;
+    if ((64'd1 << t.size) <= slave_bytes) return 1;
+    for (int n = 0; n <= t.len; n++) begin
+      longint unsigned first;
+      longint unsigned last;
+      beat_bytes(t.addr, t.size, t.len, t.burst, n, first, last);
+      beats += int'(last / slave_bytes - first / slave_bytes) + 1;
+    end
+    case (t.burst)
+      BurstFixed: return t.len == 0;
+      BurstWrap: return beats <= 16 || t.addr % span == 0;
+      default: return beats <= 256;
+    endcase
+  endfunction
 
   // GENERATOR
   function automatic txn_t make_txn();
@@ -76,6 +103,8 @@ module tb_axi_master #(
     if (t.burst == BurstWrap) t.addr = (t.addr >> t.size) << t.size;
     else if ($urandom_range(3) == 0) t.addr = (t.addr >> t.size) << t.size;
     while (crosses_page(t.addr, t.size, t.len, t.burst)) t.len = t.len / 2;
+    t.lock = $urandom_range(9) == 0;
+    t.whole = kept_whole(t);
     t.beat = 0;
     for (int n = 0; n <= t.len; n++) begin
       longint unsigned first;
@@ -136,6 +165,12 @@ module tb_axi_master #(
     outstanding--;
   endfunction
 
+  // The slave answers EXOKAY to every exclusive burst it sees and OKAY to all others, so an
+  // exclusive burst that the converter splits ends OKAY: a failed exclusive.
+  function automatic logic [1:0] expected_resp(txn_t t);
+    return (t.lock && t.whole) ? 2'b01 : 2'b00;
+  endfunction
+
   txn_t aw_queue[$];
   txn_t w_queue[$];
   txn_t ar_queue[$];
@@ -152,6 +187,8 @@ module tb_axi_master #(
       t = make_txn();
       if (conflicts(t)) continue;
       prepare(t);
+      if (t.lock && t.whole) exclusive_whole++;
+      if (t.lock && !t.whole) exclusive_split++;
       outstanding++;
       issued++;
       if (t.write) aw_queue.push_back(t);
@@ -183,7 +220,7 @@ module tb_axi_master #(
         req_o.aw.len <= 8'(aw_current.len);
         req_o.aw.size <= 3'(aw_current.size);
         req_o.aw.burst <= 2'(aw_current.burst);
-        req_o.aw.lock <= 1'b0;
+        req_o.aw.lock <= aw_current.lock;
         req_o.aw.cache <= 4'($urandom());
         req_o.aw.prot <= 3'($urandom());
         req_o.aw.qos <= 4'($urandom());
@@ -220,7 +257,7 @@ module tb_axi_master #(
         req_o.ar.len <= 8'(ar_current.len);
         req_o.ar.size <= 3'(ar_current.size);
         req_o.ar.burst <= 2'(ar_current.burst);
-        req_o.ar.lock <= 1'b0;
+        req_o.ar.lock <= ar_current.lock;
         req_o.ar.cache <= 4'($urandom());
         req_o.ar.prot <= 3'($urandom());
         req_o.ar.qos <= 4'($urandom());
@@ -235,7 +272,10 @@ module tb_axi_master #(
         end else begin
           automatic txn_t t = b_expect[id].pop_front();
           if (t.beat != t.len + 1) fail($sformatf("write response for ID %0d before its data", id));
-          if (rsp_i.b.resp != 2'b00) fail($sformatf("write response %0d for ID %0d", rsp_i.b.resp, id));
+          if (rsp_i.b.resp != expected_resp(t)) begin
+            fail($sformatf("write response %0d for ID %0d at %0h size %0d len %0d burst %0d lock %0d",
+                           rsp_i.b.resp, id, t.addr, t.size, t.len, t.burst, t.lock));
+          end
           release_txn(t);
         end
       end
@@ -253,7 +293,10 @@ module tb_axi_master #(
               break;
             end
           end
-          if (rsp_i.r.resp != 2'b00) fail($sformatf("read response %0d for ID %0d", rsp_i.r.resp, id));
+          if (rsp_i.r.resp != expected_resp(t)) begin
+            fail($sformatf("read response %0d for ID %0d at %0h size %0d len %0d burst %0d lock %0d",
+                           rsp_i.r.resp, id, t.addr, t.size, t.len, t.burst, t.lock));
+          end
           if (rsp_i.r.last != (t.beat == t.len)) fail($sformatf("RLAST wrong on beat %0d of ID %0d", t.beat, id));
           t.beat++;
           if (rsp_i.r.last) begin

@@ -1,4 +1,5 @@
 // AXI4 memory slave with random stalls, out-of-order responses across IDs and interleaved reads.
+// Every exclusive burst succeeds: it is executed and answered EXOKAY.
 module tb_axi_mem_slave #(
   parameter type req_t = logic,
   parameter type rsp_t = logic,
@@ -24,6 +25,7 @@ module tb_axi_mem_slave #(
     int              len;
     int              size;
     int              burst;
+    bit              lock;
     int              beat;
   } burst_t;
 
@@ -34,6 +36,7 @@ module tb_axi_mem_slave #(
   endfunction
 
   int errors = 0;
+  int locked_seen = 0;
   assign errors_o = errors;
 
   task automatic fail(string msg);
@@ -54,6 +57,7 @@ module tb_axi_mem_slave #(
   burst_t aw_queue[$];
   burst_t reads[$];
   logic [IdW-1:0] b_pending[$];
+  logic [1:0]     b_pending_resp[$];
   int   read_pick;
   int   b_pick;
 
@@ -83,7 +87,9 @@ module tb_axi_mem_slave #(
         b.len = req_i.aw.len;
         b.size = req_i.aw.size;
         b.burst = req_i.aw.burst;
+        b.lock = req_i.aw.lock;
         b.beat = 0;
+        if (b.lock) locked_seen++;
         check_burst("write", b);
         aw_queue.push_back(b);
       end
@@ -107,6 +113,7 @@ module tb_axi_mem_slave #(
           aw_queue[0].beat++;
           if (req_i.w.last) begin
             b_pending.push_back(b.id);
+            b_pending_resp.push_back(b.lock ? 2'b01 : 2'b00);
             void'(aw_queue.pop_front());
           end
         end
@@ -115,6 +122,7 @@ module tb_axi_mem_slave #(
       // Write response
       if (rsp_o.b_valid && req_i.b_ready) begin
         b_pending.delete(b_pick);
+        b_pending_resp.delete(b_pick);
         rsp_o.b_valid <= 1'b0;
       end
       if ((!rsp_o.b_valid || req_i.b_ready)) begin
@@ -123,7 +131,7 @@ module tb_axi_mem_slave #(
           b_pick = pick_oldest_of_id(count, b_pending);
           rsp_o.b_valid <= 1'b1;
           rsp_o.b.id <= b_pending[b_pick];
-          rsp_o.b.resp <= 2'b00;
+          rsp_o.b.resp <= b_pending_resp[b_pick];
         end else begin
           rsp_o.b_valid <= 1'b0;
         end
@@ -137,7 +145,9 @@ module tb_axi_mem_slave #(
         b.len = req_i.ar.len;
         b.size = req_i.ar.size;
         b.burst = req_i.ar.burst;
+        b.lock = req_i.ar.lock;
         b.beat = 0;
+        if (b.lock) locked_seen++;
         check_burst("read", b);
         reads.push_back(b);
       end
@@ -164,7 +174,7 @@ module tb_axi_mem_slave #(
           rsp_o.r_valid <= 1'b1;
           rsp_o.r.id <= b.id;
           rsp_o.r.data <= data;
-          rsp_o.r.resp <= 2'b00;
+          rsp_o.r.resp <= b.lock ? 2'b01 : 2'b00;
           rsp_o.r.last <= b.beat == b.len;
         end else begin
           rsp_o.r_valid <= 1'b0;

@@ -1,4 +1,5 @@
-// Width converters against a byte-level reference: every burst type, size, length and strobe.
+// Width converters against a byte-level reference: every burst type, size, length and strobe,
+// and exclusive bursts kept whole or split.
 module tb_width;
   timeunit 1ns; timeprecision 1ps;
 
@@ -94,7 +95,7 @@ module tb_width;
   ini128_rsp_t down256_slave_rsp;
 
   tb_axi_master #(.req_t(ini256_req_t), .rsp_t(ini256_rsp_t), .DataW(256), .IdW(4), .NumIds(6),
-                  .NumTxns(NumTxns), .Name("down256 master")) u_down256_master (
+                  .NumTxns(NumTxns), .SlaveW(128), .Name("down256 master")) u_down256_master (
     .clk_i(clk), .rst_ni(rst_n), .req_o(down256_master_req), .rsp_i(down256_master_rsp),
     .done_o(done[2]), .errors_o(master_errors[2]));
 
@@ -128,7 +129,7 @@ module tb_width;
   tgt64_rsp_t  down128_slave_rsp;
 
   tb_axi_master #(.req_t(tgt128_req_t), .rsp_t(tgt128_rsp_t), .DataW(128), .IdW(8), .NumIds(10),
-                  .NumTxns(NumTxns), .Name("down128 master")) u_down128_master (
+                  .NumTxns(NumTxns), .SlaveW(64), .Name("down128 master")) u_down128_master (
     .clk_i(clk), .rst_ni(rst_n), .req_o(down128_master_req), .rsp_i(down128_master_rsp),
     .done_o(done[3]), .errors_o(master_errors[3]));
 
@@ -175,6 +176,21 @@ module tb_width;
     return mismatches;
   endfunction
 
+  // Every exclusive burst kept whole reaches the slave with AxLOCK, and no other burst does
+  function automatic int check_locks(string name, int whole, int split, int seen, bit splits);
+    int mismatches = 0;
+    $display("tb_width: %s %0d exclusive bursts kept whole, %0d split", name, whole, split);
+    if (seen != whole) begin
+      mismatches++;
+      $error("%s: slave saw %0d exclusive bursts, expected %0d", name, seen, whole);
+    end
+    if (whole < 50 || (splits && split < 20)) begin
+      mismatches++;
+      $error("%s: too few exclusive bursts", name);
+    end
+    return mismatches;
+  endfunction
+
   initial begin
     int errors;
     repeat (5) @(posedge clk);
@@ -185,6 +201,14 @@ module tb_width;
     memory_errors += compare_images("up128", u_up128_master.ref_mem, u_up128_slave.mem);
     memory_errors += compare_images("down256", u_down256_master.ref_mem, u_down256_slave.mem);
     memory_errors += compare_images("down128", u_down128_master.ref_mem, u_down128_slave.mem);
+    memory_errors += check_locks("up64", u_up64_master.exclusive_whole, u_up64_master.exclusive_split,
+                                 u_up64_slave.locked_seen, 1'b0);
+    memory_errors += check_locks("up128", u_up128_master.exclusive_whole,
+                                 u_up128_master.exclusive_split, u_up128_slave.locked_seen, 1'b0);
+    memory_errors += check_locks("down256", u_down256_master.exclusive_whole,
+                                 u_down256_master.exclusive_split, u_down256_slave.locked_seen, 1'b1);
+    memory_errors += check_locks("down128", u_down128_master.exclusive_whole,
+                                 u_down128_master.exclusive_split, u_down128_slave.locked_seen, 1'b1);
     errors = memory_errors;
     for (int c = 0; c < NumConfigs; c++) errors += master_errors[c] + slave_errors[c];
     $display("tb_width: %0d transactions per converter in %0d cycles, %0d errors", NumTxns, cycles,
