@@ -1,11 +1,14 @@
 #!/usr/bin/env bash
 # Proves a synthesized or routed netlist equal to the RTL of its top.
-# usage: equiv.sh TOP FILELIST NETLIST STAGES_DIR WORK_DIR "CLOCKS" "LIBS" BUDGET_S
-# The exit status is eqcheck's: 0 equal, anything else fails.
+# usage: equiv.sh TOP FILELIST NETLIST STAGES_DIR WORK_DIR "CLOCKS" "LIBS" BUDGET_S ["PARAMS" ["BOXES"]]
+# PARAMS holds NAME=VALUE words for parameters of the top, and BOXES names
+# modules (the macros' simulation models) that the reference keeps as black
+# boxes, compared at their pins. The exit status is eqcheck's: 0 equal,
+# anything else fails.
 set -euo pipefail
 
-if [ $# -ne 8 ]; then
-  echo "usage: equiv.sh TOP FILELIST NETLIST STAGES_DIR WORK_DIR CLOCKS LIBS BUDGET_S" >&2
+if [ $# -lt 8 ] || [ $# -gt 10 ]; then
+  echo "usage: equiv.sh TOP FILELIST NETLIST STAGES_DIR WORK_DIR CLOCKS LIBS BUDGET_S [PARAMS [BOXES]]" >&2
   exit 5
 fi
 top=$1
@@ -16,6 +19,8 @@ work=$5
 clocks=($6)
 libs=($7)
 budget=$8
+params=(${9:-})
+boxes=(tmw_clk_gate ${10:-})
 
 # eqcheck refuses inputs in its working folder and paths through symbolic
 # links, so the inputs go one folder below a real working folder.
@@ -26,11 +31,17 @@ cp "$netlist" "$work/in/net.v"
 cp -r "$stages" "$work/in/stages"
 
 # REFERENCE
-lib_options=()
+ref_options=()
 for lib in "${libs[@]}"; do
-  lib_options+=(--lib "$lib")
+  ref_options+=(--lib "$lib")
 done
-gatesyn ref --top "$top" "${lib_options[@]}" --blackbox tmw_clk_gate \
+for box in "${boxes[@]}"; do
+  ref_options+=(--blackbox "$box")
+done
+for parameter in "${params[@]}"; do
+  ref_options+=(-G "$parameter")
+done
+gatesyn ref --top "$top" "${ref_options[@]}" \
   -o "$work/in/ref.v" --findings "$work/in/ref.found" -f "$filelist"
 
 # An x of the reference (such as a read past the end of a RAM that is not a

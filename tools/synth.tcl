@@ -61,6 +61,12 @@ set_design_rules -same_polarity
 foreach lib $env(SYNTH_LIBS) {
   read_liberty -dont_use $env(SYNTH_DONT_USE) $lib
 }
+# SYNTH_PARAMS, when set, holds NAME=VALUE words for parameters of the top
+if {[info exists env(SYNTH_PARAMS)]} {
+  foreach parameter $env(SYNTH_PARAMS) {
+    read_rtl -parameter $parameter
+  }
+}
 read_rtl -top $top -blackbox $env(SYNTH_CLOCK_GATE) {*}[read_filelist $filelist]
 set_reset_inputs $env(SYNTH_RESETS)
 read_sdc $env(SYNTH_SDC)

@@ -22,6 +22,16 @@ TEST_BUILD_poppy = rm -rf {image}/cache; poppy sim $(SIM_OPTIONS) -timeout 0; \
   ls {image}/cache/*.image > /dev/null
 TEST_RUN_poppy = poppy sim $(SIM_OPTIONS) -timeout $(SIM_TIME_LIMIT) {plusargs}
 
+# GATE-LEVEL SIMULATION
+# The same templates for a synthesized netlist. GATE_LIBRARY lists the
+# netlists and the cell models, whose modules are never tops. The netlist has
+# no delays, so specify blocks and timing checks are off, and every register
+# of the cell models starts unknown.
+GATE_SIM_OPTIONS = $(SIM_OPTIONS) -nospecify $(addprefix -v ,$(GATE_LIBRARY))
+GATE_BUILD = rm -rf {image}/cache; poppy sim $(GATE_SIM_OPTIONS) -timeout 0; \
+  ls {image}/cache/*.image > /dev/null
+GATE_RUN = poppy sim $(GATE_SIM_OPTIONS) -timeout $(SIM_TIME_LIMIT) {plusargs}
+
 # ELABORATION CHECK
 # Refuses latches, combinational loops and undriven or multiply driven nets.
 # Without --portable the check covers only logic that reaches an output, so
