@@ -12,22 +12,25 @@ module tmw_skid_buffer #(
   output data_t out_data_o
 );
 
+  logic  live_q;  // out of reset, so input may be taken
   logic  main_valid_q;
   logic  spare_valid_q;
   data_t main_data_q;
   data_t spare_data_q;
 
-  assign in_ready_o  = !spare_valid_q;
+  assign in_ready_o  = live_q && !spare_valid_q;
   assign out_valid_o = main_valid_q;
   assign out_data_o  = main_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      live_q        <= 1'b0;
       main_valid_q  <= 1'b0;
       spare_valid_q <= 1'b0;
     end else begin
+      live_q <= 1'b1;
       if (!main_valid_q || out_ready_i) begin
-        main_valid_q  <= spare_valid_q || in_valid_i;
+        main_valid_q  <= spare_valid_q || (in_valid_i && in_ready_o);
         spare_valid_q <= 1'b0;
       end else if (in_valid_i && in_ready_o) begin
         spare_valid_q <= 1'b1;

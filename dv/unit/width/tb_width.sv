@@ -210,12 +210,37 @@ module tb_width;
     memory_errors += check_locks("down128", u_down128_master.exclusive_whole,
                                  u_down128_master.exclusive_split, u_down128_slave.locked_seen, 1'b1);
     errors = memory_errors;
+    if (reset_checks < 3) begin
+      errors++;
+      $error("too few cycles checked in reset");
+    end
     for (int c = 0; c < NumConfigs; c++) errors += master_errors[c] + slave_errors[c];
     $display("tb_width: %0d transactions per converter in %0d cycles, %0d errors", NumTxns, cycles,
              errors);
     if (errors == 0) $display("PASS tb_width");
     else $error("FAIL tb_width");
     $finish;
+  end
+
+  // No port takes a transfer while the converter is in reset
+  int reset_checks = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n && cycles > 0) begin
+      reset_checks++;
+      if ({up64_master_rsp.aw_ready, up64_master_rsp.w_ready, up64_master_rsp.ar_ready,
+           up64_slave_req.b_ready, up64_slave_req.r_ready} != '0) $error("up64: ready in reset");
+      if ({up128_master_rsp.aw_ready, up128_master_rsp.w_ready, up128_master_rsp.ar_ready,
+           up128_slave_req.b_ready, up128_slave_req.r_ready} != '0) $error("up128: ready in reset");
+      if ({down256_master_rsp.aw_ready, down256_master_rsp.w_ready, down256_master_rsp.ar_ready,
+           down256_slave_req.b_ready, down256_slave_req.r_ready} != '0) begin
+        $error("down256: ready in reset");
+      end
+      if ({down128_master_rsp.aw_ready, down128_master_rsp.w_ready, down128_master_rsp.ar_ready,
+           down128_slave_req.b_ready, down128_slave_req.r_ready} != '0) begin
+        $error("down128: ready in reset");
+      end
+    end
   end
 
   always @(posedge clk) begin
