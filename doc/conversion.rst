@@ -243,6 +243,10 @@ Read beat addresses come from a per-ID queue of open reads, so the slave may
 answer reads of different IDs out of order and interleave their beats. A
 register slice sits in front of the read lookup.
 
+The register slices of both converters hold their input ready low while their
+reset is asserted and in the first cycle after it, so a target port never
+drives BREADY or RREADY high while its endpoint is in reset.
+
 Downsizer
 ~~~~~~~~~
 
@@ -299,7 +303,8 @@ What each reset does at the ports
      - fabric side
    * - endpoint reset alone
      - ready low during the reset and its round, nothing open survives
-     - valid and ready low during the reset and its round
+     - valid and ready low during the reset and its round, BREADY and RREADY
+       included
      - ``ep_reset_i`` and ``slave_reset_i`` high, requests and responses in
        the FIFOs are cleared
    * - fabric reset alone
