@@ -1,47 +1,70 @@
-// Sixteen routers joined into the 4x4 mesh, with every link bundle on a named net.
+// Routers joined into a mesh of up to the package's size, with every link bundle on a named net.
 module tmw_mesh
   import tmw_pkg::*;
 #(
-  parameter tmw_cfg_t Cfg = TmwCfgDefault
+  parameter tmw_cfg_t Cfg = TmwCfgDefault,
+  parameter int unsigned MeshCols = Cfg.mesh_x,
+  parameter int unsigned MeshRows = Cfg.mesh_y,
+  localparam int unsigned MeshTiles = MeshCols * MeshRows
 ) (
-  input  logic                                      clk_i,
-  input  logic                                      rst_ni,
-  input  flit_bus_t      [NumTiles-1:0]             local_in_i,
-  output logic           [NumTiles-1:0][NumVcs-1:0] local_in_credit_o,
-  output flit_bus_t      [NumTiles-1:0]             local_out_o,
-  input  logic           [NumTiles-1:0][NumVcs-1:0] local_out_credit_i,
-  output dr_set_t        [NumTiles-1:0]             dr_o,
-  output logic           [NumTiles-1:0]             local_dead_o,
-  input  router_ctrl_t   [NumTiles-1:0]             ctrl_i,
-  output router_status_t [NumTiles-1:0]             status_o,
-  output router_events_t [NumTiles-1:0]             events_o
+  input  logic                                       clk_i,
+  input  logic                                       rst_ni,
+  input  flit_bus_t      [MeshTiles-1:0]             local_in_i,
+  output logic           [MeshTiles-1:0][NumVcs-1:0] local_in_credit_o,
+  output flit_bus_t      [MeshTiles-1:0]             local_out_o,
+  input  logic           [MeshTiles-1:0][NumVcs-1:0] local_out_credit_i,
+  output dr_set_t        [MeshTiles-1:0]             dr_o,
+  output logic           [MeshTiles-1:0]             local_dead_o,
+  input  router_ctrl_t   [MeshTiles-1:0]             ctrl_i,
+  output router_status_t [MeshTiles-1:0]             status_o,
+  output router_events_t [MeshTiles-1:0]             events_o
 );
 
-  if (Cfg.mesh_x != MeshX || Cfg.mesh_y != MeshY) begin : g_bad_cfg
-    $error("mesh supports the %0dx%0d mesh of the package only", MeshX, MeshY);
+  if (MeshCols < 2 || MeshCols > MeshX || MeshRows < 2 || MeshRows > MeshY) begin : g_bad_size
+    $error(
+        "mesh of %0dx%0d routers does not fit the %0dx%0d coordinates of the package",
+        MeshCols,
+        MeshRows,
+        MeshX,
+        MeshY
+    );
   end
+
+  // ROUTER CONFIGURATION
+  // Routers get the mesh size in their configuration and keep the package's
+  // tile numbers. A smaller mesh therefore holds tiles y * MeshX + x, while
+  // its local port y * MeshCols + x belongs to router (x,y).
+  function automatic tmw_cfg_t sized_cfg(tmw_cfg_t base);
+    tmw_cfg_t sized = base;
+    sized.mesh_x = MeshCols;
+    sized.mesh_y = MeshRows;
+    return sized;
+  endfunction
+
+  localparam tmw_cfg_t RouterCfg = sized_cfg(Cfg);
 
   // LINK NETS
   // A link is named by the direction its flits travel and indexed [y][x] by
   // its west or south end. The forward and mirror bundles travel that way,
   // the credit bundle of the same link travels back.
-  link_fwd_t    fwd_east    [MeshY][MeshX-1];  // (x,y) to (x+1,y)
-  link_bwd_t    bwd_east    [MeshY][MeshX-1];  // (x+1,y) to (x,y)
-  link_mirror_t mirror_east [MeshY][MeshX-1];  // (x,y) to (x+1,y)
-  link_fwd_t    fwd_west    [MeshY][MeshX-1];  // (x+1,y) to (x,y)
-  link_bwd_t    bwd_west    [MeshY][MeshX-1];  // (x,y) to (x+1,y)
-  link_mirror_t mirror_west [MeshY][MeshX-1];  // (x+1,y) to (x,y)
-  link_fwd_t    fwd_north   [MeshY-1][MeshX];  // (x,y) to (x,y+1)
-  link_bwd_t    bwd_north   [MeshY-1][MeshX];  // (x,y+1) to (x,y)
-  link_mirror_t mirror_north[MeshY-1][MeshX];  // (x,y) to (x,y+1)
-  link_fwd_t    fwd_south   [MeshY-1][MeshX];  // (x,y+1) to (x,y)
-  link_bwd_t    bwd_south   [MeshY-1][MeshX];  // (x,y) to (x,y+1)
-  link_mirror_t mirror_south[MeshY-1][MeshX];  // (x,y+1) to (x,y)
+  link_fwd_t    fwd_east    [MeshRows][MeshCols-1];  // (x,y) to (x+1,y)
+  link_bwd_t    bwd_east    [MeshRows][MeshCols-1];  // (x+1,y) to (x,y)
+  link_mirror_t mirror_east [MeshRows][MeshCols-1];  // (x,y) to (x+1,y)
+  link_fwd_t    fwd_west    [MeshRows][MeshCols-1];  // (x+1,y) to (x,y)
+  link_bwd_t    bwd_west    [MeshRows][MeshCols-1];  // (x,y) to (x+1,y)
+  link_mirror_t mirror_west [MeshRows][MeshCols-1];  // (x+1,y) to (x,y)
+  link_fwd_t    fwd_north   [MeshRows-1][MeshCols];  // (x,y) to (x,y+1)
+  link_bwd_t    bwd_north   [MeshRows-1][MeshCols];  // (x,y+1) to (x,y)
+  link_mirror_t mirror_north[MeshRows-1][MeshCols];  // (x,y) to (x,y+1)
+  link_fwd_t    fwd_south   [MeshRows-1][MeshCols];  // (x,y+1) to (x,y)
+  link_bwd_t    bwd_south   [MeshRows-1][MeshCols];  // (x,y) to (x,y+1)
+  link_mirror_t mirror_south[MeshRows-1][MeshCols];  // (x,y+1) to (x,y)
 
   // ROUTERS
-  for (genvar y = 0; y < MeshY; y++) begin : g_row
-    for (genvar x = 0; x < MeshX; x++) begin : g_col
-      localparam int unsigned T = y * MeshX + x;
+  for (genvar y = 0; y < MeshRows; y++) begin : g_row
+    for (genvar x = 0; x < MeshCols; x++) begin : g_col
+      localparam int unsigned T = y * MeshCols + x;
+      localparam coord_t Here = '{y: CoordW'(y), x: CoordW'(x)};
 
       link_fwd_t    [NumDirs-1:0] fwd_in;
       link_fwd_t    [NumDirs-1:0] fwd_out;
@@ -51,7 +74,7 @@ module tmw_mesh
       link_mirror_t [NumDirs-1:0] mirror_out;
 
       // North side
-      if (y < MeshY - 1) begin : g_north
+      if (y < MeshRows - 1) begin : g_north
         assign fwd_north[y][x] = fwd_out[PortN];
         assign mirror_north[y][x] = mirror_out[PortN];
         assign bwd_south[y][x] = bwd_out[PortN];
@@ -65,7 +88,7 @@ module tmw_mesh
       end
 
       // East side
-      if (x < MeshX - 1) begin : g_east
+      if (x < MeshCols - 1) begin : g_east
         assign fwd_east[y][x] = fwd_out[PortE];
         assign mirror_east[y][x] = mirror_out[PortE];
         assign bwd_west[y][x] = bwd_out[PortE];
@@ -107,8 +130,8 @@ module tmw_mesh
       end
 
       tmw_router #(
-        .Cfg (Cfg),
-        .Tile(tile_t'(T))
+        .Cfg (RouterCfg),
+        .Tile(coord_tile(Here))
       ) u_router (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
