@@ -54,6 +54,7 @@ SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SDC = syn/tmw_noc.sdc
 SYNTH_FILELIST ?= rtl/$(TOP).f
 SYNTH_DIR = $(BUILD)/synth/$(TOP)
+SYNTH_PARAMS ?=
 
 .PHONY: ci ci-test ci-mutants check-tools lint elab test coverage synth model mutants formal tool-versions clean
 .PHONY: pnr pnr-block
@@ -134,22 +135,28 @@ synth:
 	@echo "synth $(TOP): log in $(SYNTH_DIR)/synth.log"
 	@SYNTH_TOP=$(TOP) SYNTH_FILELIST=$(SYNTH_FILELIST) SYNTH_SDC=$(SYNTH_SDC) \
 	SYNTH_OUT=$(SYNTH_DIR) SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
-	SYNTH_CLOCK_GATE=$(CLOCK_GATE_MODULE) SYNTH_RESETS="rst_ni ep_rst_ni" \
+	SYNTH_CLOCK_GATE=$(CLOCK_GATE_MODULE) SYNTH_RESETS="rst_ni ep_rst_ni" SYNTH_PARAMS="$(SYNTH_PARAMS)" \
 	SYNTH_THREADS=$(SYNTH_THREADS) TMPDIR=/tmp \
 	$(SYNTH_RUN) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/synth.log; exit 1; }
 	@$(SYNTH_REPORT) $(SYNTH_DIR)/synth.log $(SYNTH_DIR)/timing.rpt
 
 # LAYOUT
-# Each block of PNR_TOPS is synthesized from rtl/<top>.f, laid out by
-# OpenROAD-flow-scripts from syn/config.mk and the one SDC, and its routed
-# netlist is proved equal to the RTL. A block passes with every net routed,
-# no routing DRC violation, no negative setup or hold slack at either corner
-# and a passing equivalence check.
-PNR_TOPS ?= tmw_router
+# Each block of PNR_TOPS is synthesized from rtl/<module>.f with the
+# parameters of PNR_PARAMS_<block>, laid out by OpenROAD-flow-scripts from
+# syn/config.mk and the one SDC, and its routed netlist is proved equal to the
+# RTL, with the register-file macros compared at their pins. A block is its
+# own module unless PNR_MODULE_<block> names another. A block passes with
+# every net routed, no routing DRC violation, no negative setup or hold slack
+# at either corner and a passing equivalence check.
+PNR_TOPS ?= tmw_router tmw_mesh_2x2 tmw_tile
 PNR_DIR = $(BUILD)/pnr
 PNR_CONFIG = syn/config.mk
 PNR_EQUIV_BUDGET ?= 3600
+PNR_MODULE_tmw_mesh_2x2 = tmw_mesh
+PNR_PARAMS_tmw_mesh_2x2 = MeshCols=2 MeshRows=2
 PNR_CLOCKS_tmw_tile = clk_i ep_clk_i
+PNR_MODULE = $(or $(PNR_MODULE_$(PNR_TOP)),$(PNR_TOP))
+PNR_BASE = $(PNR_DIR)/$(PNR_TOP)/results/asap7/$(PNR_MODULE)/base
 
 pnr:
 	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME not set"; exit 1; }
@@ -165,25 +172,26 @@ pnr-block:
 	@mkdir -p $(PNR_DIR)/$(PNR_TOP)
 	@start=$$(date +%s); \
 	SYNTH_STAGES=$(abspath $(PNR_DIR)/$(PNR_TOP)/synth/stages) \
-	  $(MAKE) --no-print-directory synth TOP=$(PNR_TOP) SYNTH_DIR=$(PNR_DIR)/$(PNR_TOP)/synth; \
+	  $(MAKE) --no-print-directory synth TOP=$(PNR_MODULE) SYNTH_DIR=$(PNR_DIR)/$(PNR_TOP)/synth \
+	  SYNTH_PARAMS="$(PNR_PARAMS_$(PNR_TOP))"; \
 	echo "runtime_synthesis_s $$(( $$(date +%s) - start ))" > $(PNR_DIR)/$(PNR_TOP)/runtime.txt
 	@echo "pnr $(PNR_TOP): layout log in $(PNR_DIR)/$(PNR_TOP)/flow.log"
 	@start=$$(date +%s); status=0; \
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
-	  DESIGN_NAME=$(PNR_TOP) WORK_HOME=$(abspath $(PNR_DIR)/$(PNR_TOP)) \
-	  SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$(PNR_TOP)/synth/$(PNR_TOP).v) \
+	  DESIGN_NAME=$(PNR_MODULE) WORK_HOME=$(abspath $(PNR_DIR)/$(PNR_TOP)) \
+	  SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$(PNR_TOP)/synth/$(PNR_MODULE).v) \
 	  OPENROAD_EXE=$(PNR_EXE) > $(PNR_DIR)/$(PNR_TOP)/flow.log 2>&1 || status=$$?; \
 	echo "runtime_layout_s $$(( $$(date +%s) - start ))" >> $(PNR_DIR)/$(PNR_TOP)/runtime.txt; \
 	if [ $$status -ne 0 ]; then tail -30 $(PNR_DIR)/$(PNR_TOP)/flow.log; exit 1; fi
 	@start=$$(date +%s); status=0; \
-	$(EQUIV_RUN) $(PNR_TOP) rtl/$(PNR_TOP).f \
-	  $(PNR_DIR)/$(PNR_TOP)/results/asap7/$(PNR_TOP)/base/6_final.v \
+	$(EQUIV_RUN) $(PNR_MODULE) rtl/$(PNR_MODULE).f $(PNR_BASE)/6_final.v \
 	  $(PNR_DIR)/$(PNR_TOP)/synth/stages $(PNR_DIR)/$(PNR_TOP)/equiv \
 	  "$(or $(PNR_CLOCKS_$(PNR_TOP)),clk_i)" "$(SYNTH_LIBS)" $(PNR_EQUIV_BUDGET) \
+	  "$(PNR_PARAMS_$(PNR_TOP))" "$(RAM_MACROS)" \
 	  > $(PNR_DIR)/$(PNR_TOP)/equiv.log 2>&1 || status=$$?; \
 	echo "runtime_equivalence_s $$(( $$(date +%s) - start ))" >> $(PNR_DIR)/$(PNR_TOP)/runtime.txt; \
 	echo "equivalence_exit $$status" >> $(PNR_DIR)/$(PNR_TOP)/runtime.txt
-	@report=$(PNR_DIR)/$(PNR_TOP)/reports/asap7/$(PNR_TOP)/base/6_signoff.rpt; \
+	@report=$(PNR_DIR)/$(PNR_TOP)/reports/asap7/$(PNR_MODULE)/base/6_signoff.rpt; \
 	test -f $$report || { echo "pnr $(PNR_TOP): no sign-off report"; exit 1; }; \
 	grep '^SIGNOFF ' $$report | cut -d' ' -f2- | cat - $(PNR_DIR)/$(PNR_TOP)/runtime.txt \
 	  | tee $(PNR_DIR)/$(PNR_TOP)/summary.txt | sed 's/^/pnr $(PNR_TOP): /'; \
