@@ -57,7 +57,7 @@ SYNTH_DIR = $(BUILD)/synth/$(TOP)
 SYNTH_PARAMS ?=
 
 .PHONY: ci ci-test ci-mutants check-tools lint elab test coverage synth model mutants formal tool-versions clean
-.PHONY: pnr pnr-block
+.PHONY: pnr pnr-block gate
 
 ci: lint elab ci-test ci-mutants
 
@@ -206,6 +206,29 @@ pnr-block:
 	    for (i in need) if (!(need[i] in seen)) bad = 1; \
 	    exit bad }' $(PNR_DIR)/$(PNR_TOP)/summary.txt \
 	  && echo "pnr $(PNR_TOP): PASS" || { echo "pnr $(PNR_TOP): FAIL"; exit 1; }
+
+# GATE-LEVEL SIMULATION
+# The synthesized netlist of each block of GATE_TOPS, renamed <top>_netlist,
+# takes the place of the RTL under the shells in dv/gate, and the runs of
+# dv/gate/tests.txt go as in make test. Every register starts unknown.
+GATE_TOPS ?= tmw_router
+GATE_DIR = $(BUILD)/gate
+GATE_TEST_LIST = dv/gate/tests.txt
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+GATE_LIBRARY = $(foreach top,$(GATE_TOPS),$(abspath $(GATE_DIR)/$(top)/$(top)_netlist.v)) $(GATE_CELLS)
+
+gate:
+	@test -n "$(GATE_CELLS)" || { echo "gate: cell models not found under FLOW_HOME"; exit 1; }
+	@for top in $(GATE_TOPS); do \
+	  $(MAKE) --no-print-directory synth TOP=$$top SYNTH_DIR=$(GATE_DIR)/$$top/synth || exit 1; \
+	  sed "s/^module $$top(/module $${top}_netlist(/" $(GATE_DIR)/$$top/synth/$$top.v \
+	    > $(GATE_DIR)/$$top/$${top}_netlist.v; \
+	  grep -q "^module $${top}_netlist(" $(GATE_DIR)/$$top/$${top}_netlist.v \
+	    || { echo "gate: no module $$top in the netlist"; exit 1; }; \
+	done
+	@$(PYTHON) dv/run_tests.py --list $(GATE_TEST_LIST) --jobs $(JOBS) $(if $(TESTS),--only "$(TESTS)") \
+	  --out $(GATE_DIR)/test --results $(GATE_DIR)/test/results.json \
+	  --build '$(GATE_BUILD)' --run '$(GATE_RUN)'
 
 model:
 	@test -f dv/model/Makefile || { echo "model: dv/model/Makefile missing"; exit 1; }
