@@ -1,11 +1,15 @@
-// Per-destination sequence counters, oldest live and open pointers, current algorithm and path health.
+// Per-destination sequence counters, pointers, confirmation and syncs, current algorithm and path health.
 module tmw_ini_dest
   import tmw_pkg::*;
   import tmw_ini_pkg::*;
-(
+#(
+  parameter int unsigned Cap = (1 << (SeqW - 1)) - 1
+) (
   input  logic                          clk_i,
   input  logic                          rst_ni,
   input  logic                          restore_i,
+  input  logic [TickW-1:0]              tick_i,
+  input  logic [TimeoutW-1:0]           timeout_i,
 
   // First send of a piece draws the next sequence number. Index 0 is the
   // fresh read, 1 the held write; at most one is set.
@@ -24,14 +28,34 @@ module tmw_ini_dest
   input  logic [NumTiles-1:0]           open_at_i,
   input  logic [NumTiles-1:0][1:0]      health_set_i,
 
+  // Answers offered by the reorder unit, CRC and instance checked
+  input  logic                          rsp_valid_i,
+  // Only the fields that confirm a sequence number are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  head_t                         rsp_head_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Destinations whose new piece waits at the cap, and their syncs
+  input  logic [NumTiles-1:0]           want_i,
+  output logic                          sync_valid_o,
+  output tile_t                         sync_dst_o,
+  output logic [SeqW-1:0]               sync_seq_o,
+  input  logic                          sync_take_i,
+  output logic                          ack_o,
+
   output logic [NumTiles-1:0][SeqW-1:0] next_seq_o,
   output logic [NumTiles-1:0][SeqW-1:0] oldest_live_o,
   output logic [NumTiles-1:0][SeqW-1:0] oldest_open_o,
   output logic [NumTiles-1:0]           span_ok_o,
+  output logic [NumTiles-1:0]           cap_ok_o,
   output logic [NumTiles-1:0][BaseW-1:0] fresh_base_o,  // base offset of a new piece
   output alg_e [NumTiles-1:0]           cur_alg_o,
   output logic [NumTiles-1:0][1:0]      health_o        // index alg_e, set when that path failed
 );
+
+  if (Cap == 0 || Cap > (1 << (SeqW - 1)) - 1) begin : g_cap_check
+    $error("Cap must lie between 1 and 2**(SeqW-1) - 1");
+  end
 
   logic [NumTiles-1:0][SeqW-1:0] next_q;
   logic [NumTiles-1:0][SeqW-1:0] live_q;
@@ -104,15 +128,156 @@ module tmw_ini_dest
   assign cur_alg_o = alg_q;
   assign health_o = health_q;
 
+  // CONFIRMATION
+  // An answer is registered with the value it confirms, and the destination's
+  // confirmed number moves up to it in the next cycle. The delay only holds
+  // new pieces a cycle longer.
+  logic [TickW-1:0] rsp_age;
+  logic             rsp_young;
+  logic             confirms;
+  logic [SeqW-1:0]  confirm_value;
+  logic             is_ack;
+
+  assign rsp_age = tick_i - rsp_head_i.send_tick;
+  assign rsp_young = rsp_age < TickW'(timeout_i);
+  assign is_ack = rsp_head_i.opcode == OpSyncAck;
+
+  always_comb begin
+    confirms = 1'b0;
+    confirm_value = rsp_head_i.seq;
+    unique case (rsp_head_i.opcode)
+      OpReadRsp, OpWriteRsp: begin
+        confirms = 1'b1;
+        confirm_value = rsp_head_i.seq + 1'b1;
+      end
+      OpNack: confirms = rsp_head_i.status == NackLost;
+      OpSyncAck: confirms = 1'b1;
+      default: confirms = 1'b0;
+    endcase
+  end
+
+  logic                          confirm_q;
+  logic                          ack_q;
+  tile_t                         confirm_dst_q;
+  logic [SeqW-1:0]               confirm_value_q;
+  logic [TickW-1:0]              ack_tick_q;
+  logic [NumTiles-1:0][SeqW-1:0] confirmed_q;
+  logic [SeqW-1:0]               confirm_next;
+  logic [SeqW-1:0]               ahead_new;
+  logic [SeqW-1:0]               ahead_old;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      confirm_q <= 1'b0;
+      ack_q <= 1'b0;
+      confirm_dst_q <= '0;
+      confirm_value_q <= '0;
+      ack_tick_q <= '0;
+    end else begin
+      confirm_q <= rsp_valid_i && rsp_young && confirms;
+      ack_q <= rsp_valid_i && rsp_young && is_ack;
+      confirm_dst_q <= rsp_head_i.src;
+      confirm_value_q <= confirm_value;
+      ack_tick_q <= rsp_head_i.send_tick;
+    end
+  end
+
+  // Distances are taken back from the next number, so an answer that
+  // confirms less than is known changes nothing
+  assign confirm_next = next_q[confirm_dst_q];
+  assign ahead_new = confirm_next - confirm_value_q;
+  assign ahead_old = confirm_next - confirmed_q[confirm_dst_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      confirmed_q <= '0;
+    end else if (confirm_q && ahead_new < ahead_old) begin
+      confirmed_q[confirm_dst_q] <= confirm_value_q;
+    end
+  end
+
+  always_comb begin
+    for (int d = 0; d < NumTiles; d++) begin
+      logic [SeqW-1:0] drawn;
+      drawn = next_q[d] - confirmed_q[d];
+      cap_ok_o[d] = drawn < SeqW'(Cap);
+    end
+  end
+
+  // SYNCS OUT
+  // One sync per destination is out at a time. It is forgotten once its
+  // acknowledge arrives or once it has expired, and then may go again.
+  logic [NumTiles-1:0]              out_q;
+  logic [NumTiles-1:0][TickW-1:0]   out_tick_q;
+  logic [NumTiles-1:0]              want_q;
+  logic                             cand_q;
+  tile_t                            cand_dst_q;
+  logic                             cand_live;
+  logic [NumTiles-1:0]              need;
+  logic                             pick_valid;
+  tile_t                            pick;
+
+  assign cand_live = cand_q && want_q[cand_dst_q] && !out_q[cand_dst_q];
+
+  always_comb begin
+    pick = '0;
+    pick_valid = 1'b0;
+    for (int d = NumTiles - 1; d >= 0; d--) begin
+      need[d] = want_q[d] && !out_q[d];
+      if (need[d]) begin
+        pick = tile_t'(d);
+        pick_valid = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q <= '0;
+      out_tick_q <= '0;
+      want_q <= '0;
+      cand_q <= 1'b0;
+      cand_dst_q <= '0;
+    end else begin
+      want_q <= want_i;
+      for (int d = 0; d < NumTiles; d++) begin
+        logic [TickW-1:0] age;
+        age = tick_i - out_tick_q[d];
+        if (sync_take_i && cand_dst_q == tile_t'(d)) begin
+          out_q[d] <= 1'b1;
+          out_tick_q[d] <= tick_i;
+        end else if (ack_q && confirm_dst_q == tile_t'(d) && ack_tick_q == out_tick_q[d]) begin
+          out_q[d] <= 1'b0;
+        end else if (age >= TickW'(timeout_i)) begin
+          out_q[d] <= 1'b0;
+        end
+      end
+      if (sync_take_i || !cand_live) begin
+        cand_q <= pick_valid && !sync_take_i;
+        cand_dst_q <= pick;
+      end
+    end
+  end
+
+  // The base is read when the sync leaves, as a request's base would be
+  assign sync_valid_o = cand_live;
+  assign sync_dst_o = cand_dst_q;
+  assign sync_seq_o = open_q[cand_dst_q];
+  assign ack_o = ack_q;
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_one_fresh :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fresh_i != 2'b11);
+  a_take_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sync_take_i |-> sync_valid_o);
   for (genvar d = 0; d < NumTiles; d++) begin : g_dest_checks
     logic [SeqW-1:0] span_live;
     logic [SeqW-1:0] open_ahead;
+    logic [SeqW-1:0] drawn;
     assign span_live = next_q[d] - live_q[d];
     assign open_ahead = open_q[d] - live_q[d];
+    assign drawn = next_q[d] - confirmed_q[d];
     a_span_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni) span_live <= SeqW'(WindowDepth));
     a_open_not_before_live :
@@ -120,7 +285,9 @@ module tmw_ini_dest
     a_fresh_within_span :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (fresh_i[0] && fresh_dst_i[0] == tile_t'(d)) || (fresh_i[1] && fresh_dst_i[1] == tile_t'(d))
-      |-> span_ok_o[d]);
+      |-> span_ok_o[d] && cap_ok_o[d]);
+    a_cap_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) drawn <= SeqW'(Cap));
   end
 `endif
 

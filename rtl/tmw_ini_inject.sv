@@ -9,6 +9,7 @@ module tmw_ini_inject
   input  logic                          clk_i,
   input  logic                          rst_ni,
   input  logic [TickW-1:0]              tick_i,
+  input  logic [TimeoutW-1:0]           timeout_i,
   input  logic [InstW-1:0]              instance_id_i,
   input  dr_set_t                       dr_i,
   input  logic                          local_dead_i,
@@ -42,6 +43,14 @@ module tmw_ini_inject
   input  logic [NumTiles-1:0][SeqW-1:0] next_seq_i,
   input  logic [NumTiles-1:0][SeqW-1:0] oldest_open_i,
   input  logic [NumTiles-1:0]           span_ok_i,
+  input  logic [NumTiles-1:0]           cap_ok_i,
+  output logic [NumTiles-1:0]           cap_want_o,     // a new piece to the destination waits at the cap
+
+  // Sync of a destination at the cap
+  input  logic                          sync_valid_i,
+  input  tile_t                         sync_dst_i,
+  input  logic [SeqW-1:0]               sync_seq_i,
+  output logic                          sync_take_o,
   input  alg_e [NumTiles-1:0]           cur_alg_i,
   // Only the XY health bit steers the choice, YX is the fallback
   /* verilator lint_off UNUSEDSIGNAL */
@@ -173,7 +182,8 @@ module tmw_ini_inject
   typedef enum logic [1:0] {
     CandRead   = 2'd0,
     CandWrite  = 2'd1,
-    CandResend = 2'd2
+    CandResend = 2'd2,
+    CandSync   = 2'd3
   } cand_e;
 
   dr_set_t                          dr_q;
@@ -224,10 +234,74 @@ module tmw_ini_inject
   assign wr_plan = plan_pre[wr_cand_i.piece.dst][wr_cand_i.piece.critical];
   assign rs_plan = resend_plan(rs_cand_i, route_ok[rs_cand_i.piece.dst], cur_alg_i[rs_cand_i.piece.dst]);
 
-  assign rd_ready = rd_valid_i && rd_pick_valid_i && rd_plan.go && span_ok_i[rd_piece_i.dst];
+  assign rd_ready = rd_valid_i && rd_pick_valid_i && rd_plan.go && span_ok_i[rd_piece_i.dst]
+      && cap_ok_i[rd_piece_i.dst];
   // A re-send candidate takes the queued packet path, so the write waits for it
-  assign wr_ready = wr_cand_valid_i && !rs_cand_valid_i && wr_plan.go && span_ok_i[wr_cand_i.piece.dst];
+  assign wr_ready = wr_cand_valid_i && !rs_cand_valid_i && wr_plan.go && span_ok_i[wr_cand_i.piece.dst]
+      && cap_ok_i[wr_cand_i.piece.dst];
   assign rs_ready = rs_cand_valid_i && rs_plan.go;
+
+  // CONFIRMATION CAP
+  // A new piece held by the cap asks for a sync of its destination. One held
+  // for longer than two timeouts ends with SLVERR without a sequence number,
+  // through the same path as a piece without a route.
+  logic                 rd_capped;
+  logic                 wr_capped;
+  logic                 rd_cap_timing_q;
+  logic                 wr_cap_timing_q;
+  logic [TickW-1:0]     rd_cap_since_q;
+  logic [TickW-1:0]     wr_cap_since_q;
+  logic [TickW-1:0]     rd_cap_age;
+  logic [TickW-1:0]     wr_cap_age;
+  logic [TimeoutW:0]    give_up_age;
+  logic                 rd_give_up;
+  logic                 wr_give_up;
+
+  assign rd_capped = rd_valid_i && !cap_ok_i[rd_piece_i.dst];
+  assign wr_capped = wr_cand_valid_i && !cap_ok_i[wr_cand_i.piece.dst];
+  assign rd_cap_age = tick_i - rd_cap_since_q;
+  assign wr_cap_age = tick_i - wr_cap_since_q;
+  assign give_up_age = {timeout_i, 1'b0};
+  assign rd_give_up = rd_capped && rd_cap_timing_q && rd_cap_age > TickW'(give_up_age) && rd_pick_valid_i
+      && !local_dead_i;
+  assign wr_give_up = wr_capped && wr_cap_timing_q && wr_cap_age > TickW'(give_up_age) && !local_dead_i;
+
+  always_comb begin
+    cap_want_o = '0;
+    if (rd_capped) cap_want_o[rd_piece_i.dst] = 1'b1;
+    if (wr_capped) cap_want_o[wr_cand_i.piece.dst] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_cap_timing_q <= 1'b0;
+      wr_cap_timing_q <= 1'b0;
+      rd_cap_since_q <= '0;
+      wr_cap_since_q <= '0;
+    end else begin
+      if (!rd_capped || rd_take_o) begin
+        rd_cap_timing_q <= 1'b0;
+      end else if (!rd_cap_timing_q) begin
+        rd_cap_timing_q <= 1'b1;
+        rd_cap_since_q <= tick_i;
+      end
+      if (!wr_capped || wr_take_o) begin
+        wr_cap_timing_q <= 1'b0;
+      end else if (!wr_cap_timing_q) begin
+        wr_cap_timing_q <= 1'b1;
+        wr_cap_since_q <= tick_i;
+      end
+    end
+  end
+
+  // A sync goes on the destination's algorithm, or on the other one when the
+  // source's registers rule that out
+  alg_e sync_alg;
+  logic sync_ready;
+
+  assign sync_alg = route_ok[sync_dst_i][cur_alg_i[sync_dst_i]] ? cur_alg_i[sync_dst_i]
+      : other(cur_alg_i[sync_dst_i]);
+  assign sync_ready = sync_valid_i && route_ok[sync_dst_i][sync_alg];
 
   // SENDER STATE
   flit_bus_t              out_q;
@@ -268,15 +342,21 @@ module tmw_ini_inject
   logic   go;
   cand_e  sel;
 
+  logic   sy_go;
+  logic   fresh_blocked;
+
+  // A sync goes ahead of new pieces, a re-send ahead of both
+  assign fresh_blocked = rs_ready || sync_ready;
   assign fresh_sel = (wr_ready && (fresh_pref_write_q || !rd_valid_i)) ? CandWrite : CandRead;
-  assign qos_valid_o = !rs_ready && ((fresh_sel == CandWrite) ? wr_cand_valid_i : rd_valid_i);
+  assign qos_valid_o = !fresh_blocked && ((fresh_sel == CandWrite) ? wr_cand_valid_i : rd_valid_i);
   assign qos_write_o = fresh_sel == CandWrite;
   assign qos_flits_o = (fresh_sel == CandWrite) ? 3'd1 + 3'(wr_cand_i.piece.rows) : 3'd1;
 
-  assign qd_go = start_ok && (rs_ready || (fresh_sel == CandWrite && wr_ready && qos_allow_i));
-  assign rd_go = start_ok && !rs_ready && fresh_sel == CandRead && rd_ready && qos_allow_i;
-  assign go = qd_go || rd_go;
-  assign sel = rd_go ? CandRead : rs_ready ? CandResend : CandWrite;
+  assign sy_go = start_ok && !rs_ready && sync_ready;
+  assign qd_go = start_ok && (rs_ready || (!sync_ready && fresh_sel == CandWrite && wr_ready && qos_allow_i));
+  assign rd_go = start_ok && !fresh_blocked && fresh_sel == CandRead && rd_ready && qos_allow_i;
+  assign go = qd_go || rd_go || sy_go;
+  assign sel = rd_go ? CandRead : rs_ready ? CandResend : sy_go ? CandSync : CandWrite;
 
   // PACKET OF THE WINNER
   // The fresh read and the queued candidate (a re-send, or else the held
@@ -452,6 +532,31 @@ module tmw_ini_inject
     end
   end
 
+  // Sync: a head alone, without a slot
+  head_t            sy_head;
+  piece_t           sy_piece;
+  logic [31:0]      sy_crc_reg;
+
+  always_comb begin
+    sy_head = '0;
+    sy_head.dst = sync_dst_i;
+    sy_head.src = Tile;
+    sy_head.instance_id = instance_id_i;
+    sy_head.opcode = OpSync;
+    sy_head.seq = sync_seq_i;
+    sy_head.send_tick = tick_i;
+    sy_piece = '0;
+    sy_piece.dst = sync_dst_i;
+  end
+
+  tmw_crc32 #(
+    .Bytes(PayloadW / 8)
+  ) u_sy_crc (
+    .crc_i (32'hFFFF_FFFF),
+    .data_i(sy_head),
+    .crc_o (sy_crc_reg)
+  );
+
   // Winner
   logic [SlotW-1:0] pkt_slot;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -482,6 +587,16 @@ module tmw_ini_inject
         head = qd_head;
         crc_packet = qd_crc;
       end
+      CandSync: begin
+        pkt_slot = '0;
+        pkt_piece = sy_piece;
+        pkt_plan = '0;
+        pkt_plan.go = 1'b1;
+        pkt_plan.plan = one_alg(sync_alg);
+        pkt_fresh = 1'b0;
+        head = sy_head;
+        crc_packet = ~sy_crc_reg;
+      end
       default: begin
         pkt_slot = qd_slot;
         pkt_piece = qd_piece;
@@ -508,10 +623,10 @@ module tmw_ini_inject
   assign wr_no_route = wr_cand_valid_i && wr_plan.fail && !local_dead_i;
   assign rs_no_route = rs_cand_valid_i && rs_plan.fail && !local_dead_i;
 
-  assign rd_take_o = rd_go || rd_no_route;
+  assign rd_take_o = rd_go || rd_no_route || rd_give_up;
   assign rd_send_o = rd_go;
-  assign rd_fail_o = rd_no_route;
-  assign wr_take_o = wr_go || wr_no_route;
+  assign rd_fail_o = rd_no_route || rd_give_up;
+  assign wr_take_o = wr_go || wr_no_route || wr_give_up;
   assign rs_take_o = rs_go || rs_no_route;
 
   always_comb begin
@@ -536,7 +651,7 @@ module tmw_ini_inject
   assign send_o.tick = tick_i;
   assign send_o.seq = qd_seq;
 
-  assign fail_valid_o = wr_no_route;
+  assign fail_valid_o = wr_no_route || wr_give_up;
   assign fail_slot_o = wr_cand_i.slot;
   assign noroute_valid_o = rs_no_route;
   assign noroute_slot_o = rs_cand_i.slot;
@@ -550,7 +665,8 @@ module tmw_ini_inject
   assign reopen_dst_o = rs_cand_i.piece.dst;
   assign reopen_seq_o = rs_cand_i.seq;
   assign resend_event_o = rs_go && rs_cand_i.kind.resend;
-  assign slverr_event_o = rd_no_route;
+  assign slverr_event_o = rd_no_route || rd_give_up;
+  assign sync_take_o = sy_go;
 
   assign qos_inject_o = rd_go || wr_go;
 
@@ -686,6 +802,10 @@ module tmw_ini_inject
     .crc_o (crc_read_full)
   );
 
+  a_valid_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(inj_o.ctrl.valid));
+  a_flit_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inj_o.ctrl.valid |-> !$isunknown(inj_o));
   a_credit_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CreditCountW'(VcDepth));
   a_credit_used :

@@ -3,8 +3,9 @@ module tmw_ini_ni
   import tmw_pkg::*;
   import tmw_ini_pkg::*;
 #(
-  parameter tmw_cfg_t Cfg  = TmwCfgDefault,
-  parameter tile_t    Tile = 0
+  parameter tmw_cfg_t    Cfg        = TmwCfgDefault,
+  parameter tile_t       Tile       = 0,
+  parameter int unsigned ConfirmCap = (1 << (SeqW - 1)) - 1  // lowered in test builds only
 ) (
   input  logic                      clk_i,
   // The reset also disables the assertions, which lint sees as a synchronous use
@@ -181,6 +182,16 @@ module tmw_ini_ni
   logic                          ejected_drop;
   logic                          rd_error;
   logic [1:0]                    rd_error_resp;
+  logic [NumTiles-1:0]           cap_ok;
+  logic [NumTiles-1:0]           cap_want;
+  logic                          sync_valid;
+  tile_t                         sync_dst;
+  logic [SeqW-1:0]               sync_seq;
+  logic                          sync_take;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          sync_ack;  // seen in simulation only
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                          slot_rsp_valid;
 
   // SPLIT
   tmw_ini_split #(
@@ -307,7 +318,7 @@ module tmw_ini_ni
     .open_at_o        (open_at),
     .out_any_o        (out_any),
     .health_set_o     (health_set),
-    .rsp_valid_i      (rsp_valid),
+    .rsp_valid_i      (slot_rsp_valid),
     .rsp_i            (rsp),
     .rsp_accept_o     (rsp_accept),
     .rsp_first_row_o  (rsp_first_row),
@@ -328,11 +339,18 @@ module tmw_ini_ni
     .event_addr_o     (slots_addr)
   );
 
+  // Sync acknowledges end in the confirmation, the slot table takes the rest
+  assign slot_rsp_valid = rsp_valid && rsp.head.opcode != OpSyncAck;
+
   // DESTINATIONS
-  tmw_ini_dest u_dest (
+  tmw_ini_dest #(
+    .Cap(ConfirmCap)
+  ) u_dest (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .restore_i    (restore_i),
+    .tick_i       (tick_q),
+    .timeout_i    (ctrl.timeout),
     .fresh_i      (fresh),
     .fresh_dst_i  (fresh_dst),
     .switch_i     (switch_alg),
@@ -343,10 +361,19 @@ module tmw_ini_ni
     .live_at_i    (live_at),
     .open_at_i    (open_at),
     .health_set_i (health_set),
+    .rsp_valid_i  (rsp_valid),
+    .rsp_head_i   (rsp.head),
+    .want_i       (cap_want),
+    .sync_valid_o (sync_valid),
+    .sync_dst_o   (sync_dst),
+    .sync_seq_o   (sync_seq),
+    .sync_take_i  (sync_take),
+    .ack_o        (sync_ack),
     .next_seq_o   (next_seq),
     .oldest_live_o(oldest_live),
     .oldest_open_o(oldest_open),
     .span_ok_o    (span_ok),
+    .cap_ok_o     (cap_ok),
     .fresh_base_o (fresh_base),
     .cur_alg_o    (cur_alg),
     .health_o     (health)
@@ -391,6 +418,7 @@ module tmw_ini_ni
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .tick_i         (tick_q),
+    .timeout_i      (ctrl.timeout),
     .instance_id_i  (instance_id),
     .dr_i           (dr_i),
     .local_dead_i   (local_dead_i),
@@ -415,6 +443,12 @@ module tmw_ini_ni
     .next_seq_i     (next_seq),
     .oldest_open_i  (oldest_open),
     .span_ok_i      (span_ok),
+    .cap_ok_i       (cap_ok),
+    .cap_want_o     (cap_want),
+    .sync_valid_i   (sync_valid),
+    .sync_dst_i     (sync_dst),
+    .sync_seq_i     (sync_seq),
+    .sync_take_o    (sync_take),
     .cur_alg_i      (cur_alg),
     .health_i       (health),
     .out_any_i      (out_any),

@@ -170,7 +170,8 @@ module tmw_reorder
   assign pick_vc = (packet_ready[0] && packet_ready[1]) ? !last_vc_q : packet_ready[1];
   assign head = front_data[pick_vc];
   assign head_ours = head.instance_id == instance_id_i && head.dst == Tile
-      && (head.opcode == OpReadRsp || head.opcode == OpWriteRsp || head.opcode == OpNack);
+      && (head.opcode == OpReadRsp || head.opcode == OpWriteRsp || head.opcode == OpNack
+          || head.opcode == OpSyncAck);
 
   always_comb begin
     stage_pop = orphan;

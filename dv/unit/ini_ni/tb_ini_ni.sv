@@ -11,6 +11,11 @@ module tb_ini_ni;
   localparam longint   WatchdogCycles = 400_000;
   localparam int       ReadArea = 32'h0010_0000;
   localparam int       ReadAreaSize = 32'h0010_0000;
+`ifdef TB_INI_CAP
+  localparam int unsigned Cap = `TB_INI_CAP;
+`else
+  localparam int unsigned Cap = (1 << (SeqW - 1)) - 1;
+`endif
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -33,8 +38,9 @@ module tb_ini_ni;
   ni_events_t  events;
 
   tmw_ini_ni #(
-    .Cfg (Cfg),
-    .Tile(Tile)
+    .Cfg       (Cfg),
+    .Tile      (Tile),
+    .ConfirmCap(Cap)
   ) dut (
     .clk_i        (clk),
     .rst_ni       (rst_n),
@@ -80,6 +86,7 @@ module tb_ini_ni;
   int     p_slow_svc = 0;       // the slave answers after the timeout
   int     versioned_dst = -1;   // reads there return the version of the data at execution
   int     drop_rsp_dst = -1;    // the next response from this tile is lost
+  int     hold_sync_cycles = 0; // the next sync waits this long in the fabric
   bit     exec_trace = 1'b0;
 
   // MODEL STATE
@@ -110,6 +117,44 @@ module tb_ini_ni;
   txn_c   abandoned[$];
   int     last_version[NumIds];
   bit     version_seen[NumIds];
+
+  // Confirmation as the testbench sees it: what the answers delivered to the NI confirm
+  logic [SeqW-1:0] tb_next[NumTiles];       // one past the newest sequence number drawn
+  logic [SeqW-1:0] tb_confirmed[NumTiles];
+  longint last_sync[NumTiles];
+  int     syncs_seen, sync_acks, syncs_behind, syncs_moved, unexecuted_reads;
+  longint stale_after_sync;
+  txn_c   seq_owner[logic [SeqW+TileW-1:0]];
+  logic [TickW-1:0] last_sync_tick[NumTiles];
+  bit     sync_acked[NumTiles];
+  logic [SeqW-1:0] conf_before[NumTiles][$];  // values replaced lately, with the cycle
+  longint conf_changed[NumTiles][$];
+  int     exec_count[logic [SeqW+TileW-1:0]];
+
+  // Faults aimed at one copy: the n-th copy (from 0) that matches is hit
+  typedef enum int {
+    RuleDrop,
+    RuleHold,
+    RuleUnreach
+  } rule_action_e;
+
+  class rule_c;
+    bit           response;
+    int           dst;
+    logic [SeqW-1:0] seq;
+    int           attempt = -1;  // any
+    int           alg = -1;      // any
+    int           skip = 0;
+    rule_action_e action;
+    longint       hold;
+    bit           used;
+  endclass
+
+  rule_c  rules[$];
+  alg_e   last_alg[NumTiles];  // of the latest request copy to each tile
+  bit     dead_seen = 1'b0;
+
+  always @(posedge clk) if (local_dead) dead_seen <= 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) tick <= '0;
@@ -494,6 +539,7 @@ module tb_ini_ni;
       req_pkt.made = cycle;
       req_pkt.made_tick = tick;
       check_source_route(f);
+      last_alg[req_pkt.head.dst] = f.ctrl.alg;
       if (first_head_cycle < 0) first_head_cycle = cycle;
     end else begin
       if (req_pkt == null) begin
@@ -543,6 +589,7 @@ module tb_ini_ni;
   function automatic void request_copy(packet_c p);
     head_t h;
     txn_c t;
+    logic [SeqW+TileW-1:0] key;
     int rows;
     int step;
     logic [AddrW-1:0] first;
@@ -551,9 +598,14 @@ module tb_ini_ni;
     h = p.head;
     copies_seen++;
     requests_taken++;
-    if (p.crc_value() != p.check) fail($sformatf("request seq %0d to %0d: CRC %h, model %h", h.seq, h.dst,
-                                                 p.check, p.crc_value()));
+    if ($isunknown(p.check) || $isunknown(p.head) || p.crc_value() != p.check) begin
+      fail($sformatf("request seq %0d to %0d: CRC %h, model %h", h.seq, h.dst, p.check, p.crc_value()));
+    end
     if (h.src != Tile || h.instance_id != 2'd2) fail("request source or instance wrong");
+    if (h.opcode == OpSync) begin
+      sync_copy(p);
+      return;
+    end
     if (h.opcode != OpRead && h.opcode != OpWrite) fail($sformatf("request opcode %0d", h.opcode));
     if (h.status != '0 || h.spare != '0 || h.copy_alg != AlgXy) fail("request status or spare bits set");
     if (h.size > 3'd4 || (h.burst != 2'b00 && h.burst != 2'b01)) fail("piece burst or size not legal");
@@ -594,7 +646,103 @@ module tb_ini_ni;
       return;
     end
     if (h.attempt) resends_seen++;
+    t.copies++;
+
+    // First sends draw in sequence order, and never more than the cap past the confirmed number
+    key = {h.dst, h.seq};
+    // A head in the output register when the router died is lost, and its number with it
+    if (dead_seen && h.seq != tb_next[h.dst] && !(tb_next[h.dst] - h.seq <= SeqW'(WindowDepth))) begin
+      tb_next[h.dst] = h.seq;
+    end
+    if (h.seq == tb_next[h.dst]) begin
+      logic [SeqW-1:0] ahead;
+      if (h.attempt) fail($sformatf("seq %0d to %0d first seen on a resend", h.seq, h.dst));
+      tb_next[h.dst] = h.seq + 1'b1;
+      ahead = h.seq - tb_confirmed[h.dst];
+      if (ahead >= SeqW'(Cap)) fail($sformatf("seq %0d to %0d drawn %0d past the confirmed %0d, cap %0d", h.seq,
+                                              h.dst, ahead, tb_confirmed[h.dst], Cap));
+      seq_owner[key] = t;
+    end else begin
+      logic [SeqW-1:0] behind;
+      behind = tb_next[h.dst] - h.seq;
+      if (behind[SeqW-1]) fail($sformatf("seq %0d to %0d ahead of the next one, %0d", h.seq, h.dst,
+                                         tb_next[h.dst]));
+    end
     route_request(p);
+  endfunction
+
+  // A sync: no data, one copy, and a base that passes no sequence number of a
+  // one-piece transaction that has not run yet
+  function automatic void sync_copy(packet_c p);
+    head_t h;
+    head_t z;
+    logic [SeqW-1:0] ahead;
+    h = p.head;
+    z = h;
+    z.dst = '0;
+    z.src = '0;
+    z.instance_id = '0;
+    z.opcode = OpRead;
+    z.seq = '0;
+    z.send_tick = '0;
+    syncs_seen++;
+    if (z != '0) fail("sync with fields other than dst, src, instance, seq and tick set");
+    if (p.data.size() != 0) fail("sync with data flits");
+    // The interface sees an answer some cycles after the testbench hands it over
+    begin
+      bit capped = tb_next[h.dst] - tb_confirmed[h.dst] >= SeqW'(Cap);
+      foreach (conf_before[h.dst][i]) begin
+        if (cycle - conf_changed[h.dst][i] < 64 && tb_next[h.dst] - conf_before[h.dst][i] >= SeqW'(Cap)) begin
+          capped = 1'b1;
+        end
+      end
+      if (!capped) fail($sformatf("sync to %0d while only %0d are drawn past the confirmed number", h.dst,
+                                  tb_next[h.dst] - tb_confirmed[h.dst]));
+    end
+    ahead = tb_next[h.dst] - h.seq;
+    if (ahead[SeqW-1]) fail($sformatf("sync base %0d to %0d ahead of the next number %0d", h.seq, h.dst,
+                                      tb_next[h.dst]));
+    foreach (seq_owner[k]) begin
+      logic [SeqW-1:0] behind;
+      behind = h.seq - k[SeqW-1:0];
+      if (tile_t'(k >> SeqW) == h.dst && behind != '0 && !behind[SeqW-1] && !seq_owner[k].completed
+          && !seq_owner[k].abandoned && seq_owner[k].pieces() == 1 && !exec_count.exists(k)) begin
+        fail($sformatf("sync base %0d to %0d passes seq %0d of %s, which has not run", h.seq, h.dst,
+                       k[SeqW-1:0], seq_owner[k].text()));
+      end
+    end
+    if (last_sync[h.dst] >= 0 && h.send_tick - last_sync_tick[h.dst] < TickW'(ctrl.timeout)
+        && !sync_acked[h.dst]) begin
+      fail($sformatf("second sync to %0d after %0d ticks without an acknowledge", h.dst,
+                     h.send_tick - last_sync_tick[h.dst]));
+    end
+    last_sync[h.dst] = cycle;
+    last_sync_tick[h.dst] = h.send_tick;
+    sync_acked[h.dst] = 1'b0;
+    if (int'(h.dst) == blackhole_dst) return;
+    p.due = cycle + latency();
+    if (hold_sync_cycles != 0) begin
+      p.due = cycle + longint'(hold_sync_cycles);
+      hold_sync_cycles = 0;
+    end
+    late_requests.push_back(p);
+  endfunction
+
+  // The directed rule that hits this copy, if any
+  function automatic rule_c match_rule(bit response, int d, head_t h, alg_e alg);
+    foreach (rules[i]) begin
+      rule_c r = rules[i];
+      if (!r.used && r.response == response && r.dst == d && r.seq == h.seq
+          && (r.attempt < 0 || r.attempt == int'(h.attempt)) && (r.alg < 0 || r.alg == int'(alg))) begin
+        if (r.skip > 0) begin
+          r.skip--;
+          continue;
+        end
+        r.used = 1'b1;
+        return r;
+      end
+    end
+    return null;
   endfunction
 
   function automatic txn_c find_txn(bit write, logic [IdW-1:0] id, logic [AddrW-1:0] first,
@@ -618,9 +766,23 @@ module tb_ini_ni;
   function automatic void route_request(packet_c p);
     head_t h;
     logic [SeqW+TileW-1:0] key;
+    rule_c r;
     h = p.head;
     key = {h.dst, h.seq};
     if (int'(h.dst) == blackhole_dst) return;
+    r = match_rule(1'b0, int'(h.dst), h, p.alg);
+    if (r != null) begin
+      faulted[key] = 1'b1;
+      case (r.action)
+        RuleDrop: drops_done++;
+        RuleUnreach: send_response(nack_for(p, NackUnreachable), p.alg, h.dst, cycle + latency());
+        default: begin
+          p.due = cycle + r.hold;
+          late_requests.push_back(p);
+        end
+      endcase
+      return;
+    end
     if (!h.attempt && !faulted.exists(key) && $urandom_range(999) < p_drop_req) begin
       faulted[key] = 1'b1;
       drops_done++;
@@ -672,8 +834,8 @@ module tb_ini_ni;
   logic [SeqW-1:0] expected[NumTiles];
   entry_c          window[NumTiles][WindowDepth];
   exec_c           execs[$];
-  int              exec_count[logic [SeqW+TileW-1:0]];
   int              expired_at_target;
+  int              stale_at_target;
   int              refusals;
 
   always @(posedge clk) begin
@@ -740,6 +902,10 @@ module tb_ini_ni;
       expired_at_target++;
       return;
     end
+    if (h.opcode == OpSync) begin
+      target_sync(d, p);
+      return;
+    end
 
     // Apply the base, then classify
     base = h.seq - SeqW'(h.base_offset);
@@ -764,9 +930,15 @@ module tb_ini_ni;
       return;
     end
     back = expected[d] - h.seq;
-    if (back > SeqW'(WindowDepth)) return;
+    if (back > SeqW'(WindowDepth)) begin
+      stale_at_target++;
+      return;
+    end
     if (window[d][idx] == null || window[d][idx].seq != h.seq) begin
-      fail($sformatf("copy of seq %0d to %0d hits a window entry that never ran", h.seq, d));
+      // A read copy left behind by a repeat may get here, a write copy never
+      if (h.opcode == OpWrite) fail($sformatf("write copy of seq %0d to %0d hits a window entry that never ran",
+                                              h.seq, d));
+      else unexecuted_reads++;
       return;
     end
     if (!h.attempt) return;
@@ -794,6 +966,31 @@ module tb_ini_ni;
     end
     reexecutions++;
     execute(d, p, 1'b1);
+  endfunction
+
+  // A sync applies its base like a request, runs nothing and is acknowledged
+  function automatic void target_sync(int d, packet_c p);
+    packet_c a;
+    logic [SeqW-1:0] diff;
+    diff = p.head.seq - expected[d];
+    if (diff != '0 && !diff[SeqW-1]) begin
+      expected[d] = p.head.seq;
+      syncs_moved++;
+    end else if (diff != '0) begin
+      syncs_behind++;
+    end
+    if ($test$plusargs("trace_target")) $display("%0d: sync base %0d at %0d, expected %0d", cycle, p.head.seq, d,
+                                                 expected[d]);
+    a = new();
+    a.head = '0;
+    a.head.src = tile_t'(d);
+    a.head.dst = p.head.src;
+    a.head.instance_id = p.head.instance_id;
+    a.head.opcode = OpSyncAck;
+    a.head.seq = p.head.seq;
+    a.head.send_tick = p.head.send_tick;
+    a.head.copy_alg = p.alg;
+    send_response(a, p.alg, d, cycle + latency());
   endfunction
 
   function automatic void execute(int d, packet_c p, bit reexec);
@@ -924,9 +1121,22 @@ module tb_ini_ni;
 
   function automatic void queue_response(packet_c r, alg_e alg, int d, longint due);
     logic [SeqW+TileW-1:0] key;
+    rule_c rule;
     r.alg = alg;
     key = {tile_t'(d), r.head.seq};
     if (d == blackhole_dst) return;
+    rule = (r.head.opcode == OpReadRsp || r.head.opcode == OpWriteRsp) ? match_rule(1'b1, d, r.head, alg) : null;
+    if (rule != null) begin
+      faulted[key] = 1'b1;
+      if (rule.action != RuleHold) begin
+        drops_done++;
+        return;
+      end
+      r.seal();
+      r.due = cycle + rule.hold;
+      late_responses.push_back(r);
+      return;
+    end
     if (d == drop_rsp_dst && r.head.opcode != OpNack) begin
       drop_rsp_dst = -1;
       faulted[key] = 1'b1;
@@ -961,6 +1171,41 @@ module tb_ini_ni;
     rsp_path[d][alg].push_back(r);
     if ($test$plusargs("trace_target")) $display("%0d: queued seq %0d from %0d alg %0d due %0d", cycle, r.head.seq, d,
                                                  alg, r.due);
+  endfunction
+
+  // What an answer handed to the NI confirms. Every answer with a good CRC
+  // counts, young or not, so the testbench never confirms less than the NI.
+  function automatic void note_answer(packet_c p);
+    head_t h;
+    logic [SeqW-1:0] value;
+    logic [SeqW-1:0] ahead_new;
+    logic [SeqW-1:0] ahead_old;
+    bit confirms;
+    h = p.head;
+    if (p.crc_value() != p.check || h.dst != Tile) return;
+    confirms = 1'b1;
+    value = h.seq;
+    case (h.opcode)
+      OpReadRsp, OpWriteRsp: value = h.seq + 1'b1;
+      OpNack: confirms = h.status == NackLost;
+      OpSyncAck: begin
+        sync_acks++;
+        sync_acked[h.src] = 1'b1;
+      end
+      default: confirms = 1'b0;
+    endcase
+    if (!confirms) return;
+    ahead_new = tb_next[h.src] - value;
+    ahead_old = tb_next[h.src] - tb_confirmed[h.src];
+    if (ahead_new < ahead_old) begin
+      conf_before[h.src].push_back(tb_confirmed[h.src]);
+      conf_changed[h.src].push_back(cycle);
+      if (conf_before[h.src].size() > 16) begin
+        void'(conf_before[h.src].pop_front());
+        void'(conf_changed[h.src].pop_front());
+      end
+      tb_confirmed[h.src] = value;
+    end
   endfunction
 
   // Ejection: responses of one path stay on one VC, the two VCs interleave flit by flit
@@ -1014,6 +1259,7 @@ module tb_ini_ni;
         f.ctrl.vc = (v == 0) ? VcRsp0 : VcRsp1;
         f.ctrl.alg = p.alg;
         if (lane_pos[v] == 0) begin
+          note_answer(p);
           f.flit.payload = p.head;
           f.flit.check = p.check;
           f.ctrl.ftype = (p.data.size() == 0) ? FlitHeadTail : FlitHead;
@@ -1048,7 +1294,7 @@ module tb_ini_ni;
       if (dut.rsp_valid) $display("%0d RSP tag %0d seq %0d src %0d op %0d st %0d att %0d alg %0d tick %0d accept %0d",
           cycle, dut.rsp.head.tag, dut.rsp.head.seq, dut.rsp.head.src, dut.rsp.head.opcode, dut.rsp.head.status,
           dut.rsp.head.attempt, dut.rsp.copy_alg, dut.rsp.head.send_tick, dut.rsp_accept);
-      if (dut.u_slots.timeout_fire) $display("%0d TIMEOUT slot %0d", cycle, dut.u_slots.sweep_q);
+      if (dut.u_slots.timeout_fire) $display("%0d TIMEOUT slot %0d", cycle, dut.u_slots.expired_slot_q);
       if (dut.noroute_valid) $display("%0d NOROUTE slot %0d", cycle, dut.noroute_slot);
       for (int k = 0; k < 32; k++) begin
         if (dut.u_slots.slot_q[k].state != dut.u_slots.slot_d[k].state || dut.u_slots.slot_q[k].copy != dut.u_slots.slot_d[k].copy
@@ -1199,6 +1445,8 @@ module tb_ini_ni;
              drops_done);
     $display("  late copies %0d, expired at targets %0d, version checks %0d", late_done, expired_at_target,
              version_checks);
+    $display("  syncs %0d (moved expected %0d, behind %0d), acknowledges %0d, stale at targets %0d",
+             syncs_seen, syncs_moved, syncs_behind, sync_acks, stale_at_target);
   endfunction
 
   function automatic void expect_clean();
@@ -1221,6 +1469,9 @@ module tb_ini_ni;
     for (int t = 0; t < NumTiles; t++) begin
       write_ptr[t] = '0;
       read_ptr[t] = 40'(ReadArea);
+      tb_next[t] = '0;
+      tb_confirmed[t] = '0;
+      last_sync[t] = -1;
     end
     for (int d = 0; d < 4; d++) dr[d] = edge_distance(tile_coord(Tile), port_e'(d));
     ctrl = '0;

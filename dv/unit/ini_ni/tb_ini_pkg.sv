@@ -93,6 +93,7 @@ package tb_ini_pkg;
     tile_t          dst;
     int             beats_seen;
     int             exec_beats;
+    int             copies;      // request copies the interface sent for it
     bit             completed;
     bit             abandoned;   // its master was reset before the response
     logic [1:0]     got_resp;
@@ -148,6 +149,13 @@ package tb_ini_pkg;
       if (burst == 2'b10) return (addr & ~(total - 1)) + total - 1;
       if (burst == 2'b00) return (addr & ~(step - 1)) + step - 1;
       return (addr & ~(step - 1)) + total - 1;
+    endfunction
+
+    // Pieces of 64 bytes the interface splits the burst into
+    function automatic int pieces();
+      if (burst == 2'b00) return (int'(len) + MaxDataFlits) / MaxDataFlits;
+      if (burst == 2'b10) return 2;  // may be split at the wrap point
+      return int'(high_addr() >> 6) - int'(low_addr() >> 6) + 1;
     endfunction
 
     function automatic string text();

@@ -432,6 +432,225 @@ task automatic test_path();
   expect_events("SLVERR events", ev_slverr);
 endtask
 
+// PROTOCOL CASES
+// Directed forms of the protocol model's counterexamples that concern the
+// initiator side. Target 9 is idempotent.
+
+function automatic rule_c add_rule(bit response, int d, int seq, int attempt, rule_action_e action,
+                                   longint hold = 0, int skip = 0, int alg = -1);
+  rule_c r = new();
+  r.response = response;
+  r.dst = d;
+  r.seq = SeqW'(seq);
+  r.attempt = attempt;
+  r.action = action;
+  r.hold = hold;
+  r.skip = skip;
+  r.alg = alg;
+  rules.push_back(r);
+  return r;
+endfunction
+
+function automatic txn_c line_read(int d, int line, logic [IdW-1:0] id);
+  txn_c t = make_txn(1'b0, 1);
+  t.id = id;
+  t.size = 3'd4;
+  t.len = 8'd3;
+  t.addr = (AddrW'(d) << 32) | AddrW'(32'h0030_0000 + line * 64);
+  t.user = 1'b0;
+  t.lock = 1'b0;
+  t.mapped = 1'b1;
+  t.dst = tile_t'(d);
+  t.exp_resp = RespOkay;
+  return t;
+endfunction
+
+task automatic wait_done(txn_c t, int limit = 20_000);
+  longint start = cycle;
+  while (!t.completed && cycle - start < limit) @(posedge clk);
+  if (!t.completed) fail($sformatf("%s did not complete within %0d cycles", t.text(), limit));
+endtask
+
+task automatic quiet_fabric();
+  p_noise = 0;
+  lat_min = 4;
+  lat_max = 16;
+  svc_max = 8;
+  mix.p_unmapped = 0;
+  mix.p_exclusive = 0;
+  mix.p_critical = 0;
+  mix.id_count = 1;
+endtask
+
+// Every request to the target vanishes while the source gives up on more than
+// half the sequence space. No more than the cap is drawn past the confirmed
+// number, the held pieces end with SLVERR without a sequence number, and after
+// the fault a sync lets a write and a read of its data through.
+task automatic test_confirm_cap();
+  int   given_up;
+  txn_c w;
+  txn_c r;
+  ctrl.timeout = TimeoutW'(96);
+  quiet_fabric();
+  mix.dst_mask = 16'h0001 << 9;
+  mix.max_len = 0;
+  mix.strobe_mode = 1;
+  blackhole_dst = 9;
+  for (int i = 0; i < (1 << (SeqW - 1)) + 4; i++) begin
+    txn_c t = make_txn(1'b1, 1);
+    t.exp_resp = RespSlvErr;
+    while (outstanding() >= 40) @(posedge clk);
+    issue(t);
+  end
+  drain(400_000);
+  given_up = 0;
+  foreach (all_txns[i]) if (all_txns[i].copies == 0 && all_txns[i].got_resp == RespSlvErr) given_up++;
+  $display("confirm_cap: %0d drawn, %0d pieces ended at the cap, %0d syncs", tb_next[9], given_up, syncs_seen);
+  if (tb_next[9] != SeqW'(Cap)) fail($sformatf("%0d sequence numbers drawn before the cap, %0d expected",
+                                               tb_next[9], Cap));
+  expect_events("pieces ended at the cap", given_up);
+  expect_events("syncs", syncs_seen);
+
+  blackhole_dst = -1;
+  stale_at_target = 0;
+  cache_answers = 0;
+  w = make_txn(1'b1, 1);
+  issue(w);
+  wait_done(w);
+  r = new();
+  r.serial = serial++;
+  r.write = 1'b0;
+  r.id = w.id;
+  r.addr = w.addr;
+  r.len = w.len;
+  r.size = w.size;
+  r.burst = w.burst;
+  r.lock = 1'b0;
+  r.cache = w.cache;
+  r.prot = w.prot;
+  r.qos = w.qos;
+  r.user = 1'b0;
+  r.mapped = 1'b1;
+  r.dst = w.dst;
+  r.exp_resp = RespOkay;
+  issue(r);
+  drain();
+  if (w.got_resp != RespOkay || r.got_resp != RespOkay) fail("write or read after the fault not OKAY");
+  expect_events("sync acknowledges", sync_acks);
+  expect_events("syncs that moved the expected number", syncs_moved);
+  if (stale_at_target != 0) fail($sformatf("%0d copies stale at the target after the sync", stale_at_target));
+  if (cache_answers != 0) fail("answer from the response cache after the sync");
+endtask
+
+// Built with a cap of 8. Responses are held so the cap binds, the first sync
+// waits in the fabric almost for its lifetime while the cap lifts and new
+// writes move the target past its base. The target leaves its expected number
+// alone, and every write runs once and ends OKAY.
+task automatic test_late_sync();
+  if (Cap > 64) fail("ini_late_sync needs the test build with a lowered cap");
+  ctrl.timeout = TimeoutW'(400);
+  quiet_fabric();
+  mix.dst_mask = 16'h0001 << 9;
+  mix.p_write = 100;
+  hold_rsp_dst = 9;
+  hold_rsp_cycles = 150;
+  hold_rsp_count = 2 * Cap;
+  hold_sync_cycles = 400 - 2 * lat_max - 20;
+  random_traffic(20 * Cap, 40);
+  drain();
+  read_back();
+  expect_events("syncs", syncs_seen);
+  expect_events("syncs that found the target past their base", syncs_behind);
+  if (syncs_moved != 0) fail("a late sync moved the target's expected number");
+endtask
+
+// R0 runs and its response is lost. R1's first copy is lost and its resend is
+// held in the fabric. R0's resend runs again, so R1 is repeated, and the
+// repeat is ejected as unreachable, which is R1's second failure. R2 then
+// passes R1, and R1's held resend arrives last.
+task automatic test_repeat_give_up();
+  txn_c r0;
+  txn_c r1;
+  txn_c r2;
+  ctrl.timeout = TimeoutW'(300);
+  quiet_fabric();
+  versioned_dst = 9;
+  void'(add_rule(1'b1, 9, 0, -1, RuleDrop));
+  void'(add_rule(1'b0, 9, 1, 0, RuleDrop));
+  void'(add_rule(1'b0, 9, 1, 1, RuleHold, 1200));
+  void'(add_rule(1'b0, 9, 1, 1, RuleUnreach));
+  r0 = line_read(9, 0, 2);
+  r1 = line_read(9, 1, 2);
+  r1.exp_resp = RespSlvErr;
+  issue(r0);
+  wait_cycles(3);
+  issue(r1);
+  wait_done(r1);
+  r2 = line_read(9, 2, 2);
+  issue(r2);
+  drain();
+  while (late_requests.size() != 0) @(posedge clk);
+  wait_cycles(100);
+  foreach (rules[i]) if (!rules[i].used) fail($sformatf("fault rule %0d never applied", i));
+  if (r0.got_resp != RespOkay || r1.got_resp != RespSlvErr || r2.got_resp != RespOkay) begin
+    fail($sformatf("responses %0d %0d %0d, expected OKAY SLVERR OKAY", r0.got_resp, r1.got_resp, r2.got_resp));
+  end
+  expect_events("re-executions", reexecutions);
+  expect_events("unreachable NACKs", nacks_sent[NackUnreachable]);
+endtask
+
+// R0 runs and its response is lost, R1's first copy is held in the fabric.
+// R0's resend runs again with newer data, R1 is repeated and the repeat runs
+// first. R1's data is not older than R0's.
+task automatic test_repeat_overtake();
+  txn_c r0;
+  txn_c r1;
+  ctrl.timeout = TimeoutW'(300);
+  quiet_fabric();
+  versioned_dst = 9;
+  void'(add_rule(1'b1, 9, 0, -1, RuleDrop));
+  void'(add_rule(1'b0, 9, 1, 0, RuleHold, 900));
+  r0 = line_read(9, 0, 1);
+  r1 = line_read(9, 1, 1);
+  issue(r0);
+  wait_cycles(100);
+  issue(r1);
+  drain();
+  while (late_requests.size() != 0) @(posedge clk);
+  wait_cycles(100);
+  foreach (rules[i]) if (!rules[i].used) fail($sformatf("fault rule %0d never applied", i));
+  if (r0.got_resp != RespOkay || r1.got_resp != RespOkay) fail("R0 or R1 not OKAY");
+  if (r1.done_at < r0.done_at) fail("R1 completed before R0");
+  expect_events("re-executions", reexecutions);
+  if (version_checks < 8) fail($sformatf("%0d version checks, 8 beats expected", version_checks));
+endtask
+
+// A critical write whose XY copy is ejected as unreachable: the NACK names the
+// XY copy, the YX copy completes, and no resend or timeout follows. The XY
+// path of the target is then marked failed, so the next write goes on YX.
+task automatic test_nack_copy();
+  txn_c w;
+  txn_c n;
+  ctrl.timeout = TimeoutW'(300);
+  quiet_fabric();
+  mix.dst_mask = 16'h0001 << 9;
+  mix.max_len = 3;
+  void'(add_rule(1'b0, 9, 0, 0, RuleUnreach, 0, 0, int'(AlgXy)));
+  w = make_txn(1'b1, 1);
+  w.user = 1'b1;
+  issue(w);
+  drain();
+  n = make_txn(1'b1, 1);
+  issue(n);
+  drain();
+  if (!rules[0].used) fail("the XY copy was never ejected");
+  if (w.got_resp != RespOkay || n.got_resp != RespOkay) fail("write not OKAY");
+  if (ev_nack != 1 || ev_unreach != 1) fail($sformatf("%0d NACK and %0d unreachable events, one each expected",
+                                                      ev_nack, ev_unreach));
+  if (ev_resend != 0 || ev_timeout != 0) fail("a resend or timeout after a NACK of one critical copy");
+  if (last_alg[9] != AlgYx) fail("the write after the unreachable NACK did not take YX");
+endtask
+
 task automatic run_test();
   case (test_name)
     "ini_smoke": test_smoke();
@@ -453,6 +672,11 @@ task automatic run_test();
     "ini_local_dead": test_local_dead();
     "ini_ep_reset": test_ep_reset();
     "ini_path": test_path();
+    "ini_confirm_cap": test_confirm_cap();
+    "ini_late_sync": test_late_sync();
+    "ini_repeat_give_up": test_repeat_give_up();
+    "ini_repeat_overtake": test_repeat_overtake();
+    "ini_nack_copy": test_nack_copy();
     default: fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
