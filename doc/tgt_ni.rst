@@ -188,7 +188,12 @@ size. An entry keeps the response context (source, tag, sequence number, QoS,
 AXI ID, piece fields, critical bit, algorithm and tick of the executed copy,
 re-executed flag) and the parked fields.
 
-An entry is allocated by F or, for a re-execution, by W. It is done when its B
+An entry is allocated by F or, for a re-execution, by W. The table applies
+the allocation in the next cycle, which keeps the filter's decision off its
+enables, and leaves the entry out of the free pick meanwhile. Nothing can
+address the entry in that cycle, because its request has not left the NI
+yet. A slave reset that begins in that cycle clears the request from its
+queue, so the entry then starts done with SLVERR. It is done when its B
 arrives, when the last beat of its read is in the assembly buffer, or when the
 slave is reset. F then picks it as a completion. A write entry is freed when W
 answers it. A read entry stays until the injector has copied its data out.
@@ -305,6 +310,9 @@ Field                  Raised for
 ``non_idempotent``     resent read refused at a non-idempotent target
 =====================  =====================================================
 
+Drops in F are registered once more before the merge, so they leave two
+cycles after the copy, and every other event one cycle after it.
+
 ``seq`` and ``addr`` are those of the first event of the cycle. Two sources
 raise ``crc_drop``, ``stale_drop`` and ``unreachable``. A second event of the
 same cycle is held in a count that saturates at 15 and is given out in later
@@ -379,12 +387,20 @@ Each test runs on tile 6 (idempotent) and, with the ``_nonidem`` name, on tile
 Open items
 ----------
 
-* The standalone synthesis target stops because the flow refuses memories
-  over 4,096 bits, and both RAMs of this unit are larger. The timing of the
-  unit is therefore not measured by a make target yet.
+* The unit misses the fabric clock in synthesis by 256.4 ps at 2604 ps
+  (``make synth TOP=tmw_tgt_ni``, RAMs on the register-file macros). Every
+  failing path starts at the local output of the router (``ej_i``, which the
+  constraints give 40% of the period as input delay) and runs through the
+  single-flit path into stage F: the VC and packet choice, the ``expected``
+  lookup and the two 13-bit differences, the fate and the take. It ends in
+  ``expected``, the request buffer pointers and counts, the AR and write
+  queue counts and the round-robin bit. Removing the single-flit path would
+  cost a cycle of read latency, which the zero-load latency target has no
+  room for.
 * Copies behind the head of a request VC are age-checked only when they reach
   the head. A VC holds at most six flits.
-* Events leave one cycle late, and a saturated event count loses events.
+* Events leave one or two cycles late, and a saturated event count loses
+  events.
 * No test reaches the second copy of a response that loses its path after
   the first copy left, nor a write whose last data flit is poisoned into a
   shorter packet than its header describes.

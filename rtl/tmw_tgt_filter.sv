@@ -56,7 +56,6 @@ module tmw_tgt_filter
 );
 
   localparam logic NonIdempotent = Cfg.tgt_non_idempotent[Tile];
-  localparam logic [SeqW-1:0] WindowFloor = SeqW'((1 << SeqW) - WindowDepth);  // d = -32
 
   typedef enum logic [2:0] {
     WorkExec     = 3'd0,  // executed in F: record the entry as pending
@@ -183,6 +182,7 @@ module tmw_tgt_filter
   logic             bad;
   logic [BaseW-1:0] base_offset;
   logic [ SeqW-1:0] expected;
+  logic [ SeqW-1:0] low;
   logic [ SeqW-1:0] ahead;
   logic [ SeqW-1:0] lead;
   logic             base_moves;
@@ -202,19 +202,20 @@ module tmw_tgt_filter
       || !(hdr.opcode == OpRead || hdr.opcode == OpWrite || sync)
       || (!pkt.unreachable && hdr.dst != Tile) || (sync && pkt.unreachable);
 
-  // The base moves expected up to seq - base_offset when that lies ahead. The
-  // distance to the moved value is then base_offset itself. A sync carries
-  // its base in seq.
+  // The base (seq - base_offset) moves expected up to it when it lies ahead.
+  // The distance to the moved value is then base_offset itself. A sync
+  // carries its base in seq.
   assign base_offset = sync ? '0 : hdr.base_offset;
   assign expected = expected_q[hdr.src];
+  assign low = hdr.seq - SeqW'(base_offset);
   assign ahead = hdr.seq - expected;
   assign lead = ahead - SeqW'(base_offset);
   assign base_moves = !lead[SeqW-1] && lead != '0;
+  assign floor = base_moves ? low : expected;
   assign distance = base_moves ? SeqW'(base_offset) : ahead;
-  assign floor = base_moves ? hdr.seq - SeqW'(base_offset) : expected;
   assign is_next = distance == '0;
   assign is_early = !distance[SeqW-1] && !is_next;
-  assign is_window = distance[SeqW-1] && distance >= WindowFloor;
+  assign is_window = !base_moves && &ahead[SeqW-1:BaseW];  // -32 to -1
 
   // F decision
   typedef enum logic [3:0] {
@@ -325,18 +326,41 @@ module tmw_tgt_filter
   // WINDOW CLEARING
   // A base that moves expected skips sequence numbers that never executed.
   // Their entries may still hold an execution from a whole sequence lap
-  // earlier, so their written bits are cleared.
-  logic                   base_applied;
-  logic [WindowDepth-1:0] skip_run;
-  logic [WindowDepth-1:0] skipped;
+  // earlier, so their written bits are cleared. F records the jump, and the
+  // mask is built from the record in the next cycle, when the clear is
+  // applied.
+  logic                    base_applied;
+  logic                    clear_q;
+  tile_t                   clear_src_q;
+  logic                    clear_all_q;  // a jump of a whole window or more
+  logic [       BaseW-1:0] clear_run_q;
+  logic [WindowIndexW-1:0] clear_start_q;
+  logic [ WindowDepth-1:0] clear_run;
+  logic [ WindowDepth-1:0] clear_mask;
 
   assign base_applied = req_go && base_moves && !fate_drop_bad && fate != FateNackUnreach;
 
   always_comb begin
-    if (lead >= SeqW'(WindowDepth)) skip_run = '1;
-    else skip_run = WindowDepth'(((WindowDepth + 1)'(1) << lead[BaseW-1:0]) - 1'b1);
+    if (clear_all_q) clear_run = '1;
+    else clear_run = WindowDepth'(((WindowDepth + 1)'(1) << clear_run_q) - 1'b1);
     // Rotated up to the entry of the old expected
-    skipped = WindowDepth'({skip_run, skip_run} >> (WindowDepth - 32'(expected[WindowIndexW-1:0])));
+    clear_mask = WindowDepth'({clear_run, clear_run} >> (WindowDepth - 32'(clear_start_q)));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= 1'b0;
+      clear_src_q <= '0;
+      clear_all_q <= 1'b0;
+      clear_run_q <= '0;
+      clear_start_q <= '0;
+    end else begin
+      clear_q <= base_applied;
+      clear_src_q <= hdr.src;
+      clear_all_q <= lead >= SeqW'(WindowDepth);
+      clear_run_q <= lead[BaseW-1:0];
+      clear_start_q <= expected[WindowIndexW-1:0];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -399,7 +423,8 @@ module tmw_tgt_filter
   entry_view_t                                      view;
 
   assign w_addr  = {w_q.head.src, w_q.head.seq[WindowIndexW-1:0]};
-  assign written = written_q[w_q.head.src][w_q.head.seq[WindowIndexW-1:0]];
+  assign written = written_q[w_q.head.src][w_q.head.seq[WindowIndexW-1:0]]
+      && !(clear_q && clear_src_q == w_q.head.src && clear_mask[w_q.head.seq[WindowIndexW-1:0]]);
 
   always_comb begin
     if (!w_first_q) entry = held_entry_q;
@@ -580,16 +605,17 @@ module tmw_tgt_filter
   assign wr_o.data = pkt.data;
 
   // STAGE REGISTERS
-  // A clear by F wins over a set by W in the same cycle, because F holds the
-  // younger operation.
+  // The clear of a base is applied one cycle late, in the cycle its operation
+  // is in W. It goes before W's own write of that cycle, which belongs to the
+  // same operation, and after every write of an older one.
   logic [NumTiles-1:0][WindowDepth-1:0] written_next;
 
   always_comb begin
     written_next = written_q;
+    if (clear_q) written_next[clear_src_q] = written_next[clear_src_q] & ~clear_mask;
     if (ram_write) begin
       written_next[ram_waddr[WindowAddrW-1:WindowIndexW]][ram_waddr[WindowIndexW-1:0]] = 1'b1;
     end
-    if (base_applied) written_next[hdr.src] = written_next[hdr.src] & ~skipped;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -603,11 +629,9 @@ module tmw_tgt_filter
       bypass_data_q <= '0;
       written_q <= '0;
     end else begin
-      if (f_work) begin
+      if (w_free) begin
         w_q <= f_work_q;
-        w_valid_q <= 1'b1;
-      end else if (w_free) begin
-        w_valid_q <= 1'b0;
+        w_valid_q <= f_work;
       end
       w_first_q <= f_work;
       if (w_first_q) held_entry_q <= entry;
@@ -626,12 +650,17 @@ module tmw_tgt_filter
   assign f_crc_drop   = req_go && fate == FateDropBad;
   assign f_stale_drop = req_go && (fate == FateDropExpired || fate == FateDropStale);
 
-  always_comb begin
-    f_events_o = '0;
-    f_events_o.crc_drop = f_crc_drop;
-    f_events_o.stale_drop = f_stale_drop;
-    f_events_o.seq = hdr.seq;
-    f_events_o.addr = hdr.addr;
+  // Registered here, because the drop decision is the last of F's cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f_events_o <= '0;
+    end else begin
+      f_events_o <= '0;
+      f_events_o.crc_drop <= f_crc_drop;
+      f_events_o.stale_drop <= f_stale_drop;
+      f_events_o.seq <= hdr.seq;
+      f_events_o.addr <= hdr.addr;
+    end
   end
 
   always_comb begin

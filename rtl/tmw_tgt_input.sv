@@ -117,6 +117,7 @@ module tmw_tgt_input
 
     logic                        here;
     logic                        bypass;
+    logic                        store;
     logic                        push;
     logic                        drop;
     logic                        close;
@@ -126,6 +127,10 @@ module tmw_tgt_input
     logic        [   FlitsW-1:0] flits_now;
     pkt_status_e                 close_status;
     logic        [   CountW-1:0] popped;
+    logic        [   CountW-1:0] front_size;  // flits of the front packet
+    logic        [   CountW-1:0] count_kept;  // the count without a take
+    logic        [   CountW-1:0] owed_kept;
+    logic        [     PtrW-1:0] rd_ptr_next;
     logic                        credit;
     meta_t                       front;
 
@@ -137,8 +142,12 @@ module tmw_tgt_input
     assign bypass = here && arrive_head && arrive_tail && count_q == '0 && !open_q;
 
     // Data flits outside a packet, and the rest of an overlong one, are dropped
+    // Every flit that is kept is written into the slot at the write pointer.
+    // A bypassed packet that the filter takes leaves its slot uncounted,
+    // which keeps the take off the slot enables.
     assign drop = here && !arrive_head && (drop_rest_q || !open_q);
-    assign push = here && !drop && !(bypass && take_i[v]);
+    assign store = here && !drop;
+    assign push = store && !(bypass && take_i[v]);
 
     assign flits_now = flits_q + 1'b1;
     assign overlong = here && !arrive_head && open_q && flits_q == FlitsW'(MaxDataFlits);
@@ -196,7 +205,11 @@ module tmw_tgt_input
       end
     end
 
-    assign popped = (!take_i[v] || bypass) ? '0 : CountW'(front.flits) + 1'b1;
+    // The take is the last input of the pointer and count updates
+    assign front_size = CountW'(front.flits) + 1'b1;
+    assign popped = (!take_i[v] || bypass) ? '0 : front_size;
+    assign count_kept = count_q + CountW'(store);
+    assign rd_ptr_next = wrap_add(rd_ptr_q, int'(front_size));
 
     // BUFFER
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -224,8 +237,10 @@ module tmw_tgt_input
         meta_q <= '0;
       end else begin
         if (push) wr_ptr_q <= wrap_add(wr_ptr_q, 1);
-        if (take_i[v] && !bypass) rd_ptr_q <= wrap_add(rd_ptr_q, int'(popped));
-        count_q <= count_q + CountW'(push) - popped;
+        if (take_i[v] && !bypass) rd_ptr_q <= rd_ptr_next;
+        if (!take_i[v]) count_q <= count_kept;
+        else if (bypass) count_q <= count_q;
+        else count_q <= count_kept - front_size;
 
         if (here && arrive_head) begin
           drop_rest_q <= 1'b0;
@@ -234,7 +249,7 @@ module tmw_tgt_input
             meta_q[head_ptr_q].status <= PktBad;
             meta_q[head_ptr_q].flits <= flits_q;
           end
-          if (push) begin
+          if (store) begin
             meta_q[wr_ptr_q].alg <= ej_i.ctrl.alg;
             meta_q[wr_ptr_q].unreachable <= ej_i.ctrl.unreachable;
             meta_q[wr_ptr_q].complete <= arrive_tail;
@@ -268,7 +283,7 @@ module tmw_tgt_input
     end
 
     always_ff @(posedge clk_i) begin
-      if (push) flit_q[wr_ptr_q] <= ej_i.flit;
+      if (store) flit_q[wr_ptr_q] <= ej_i.flit;
     end
 
     // CREDITS
@@ -276,6 +291,7 @@ module tmw_tgt_input
     // in one piece pays its credits back over the following cycles.
     assign credit = owed_q != '0;
     assign ej_credit_o[v] = credit;
+    assign owed_kept = owed_q + CountW'(drop) - CountW'(credit);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -283,7 +299,9 @@ module tmw_tgt_input
       end else if (flush_i) begin
         owed_q <= '0;
       end else begin
-        owed_q <= owed_q + popped + CountW'(drop) + CountW'(bypass && take_i[v]) - CountW'(credit);
+        if (!take_i[v]) owed_q <= owed_kept;
+        else if (bypass) owed_q <= owed_kept + 1'b1;
+        else owed_q <= owed_kept + front_size;
       end
     end
 

@@ -61,10 +61,12 @@ module tmw_tgt_issue
   logic                    [  ArPtrW-1:0] ar_rd_q;
   logic                    [  ArPtrW-1:0] ar_wr_q;
   logic                    [ArCountW-1:0] ar_count_q;
+  logic                    [ArCountW-1:0] ar_count_kept;  // the count without this cycle's push
   logic                                   ar_fire;
 
   assign ar_room_o = ar_count_q != ArCountW'(ArDepth);
   assign ar_fire   = axi_req_o.ar_valid && axi_rsp_i.ar_ready;
+  assign ar_count_kept = ar_count_q - ArCountW'(ar_fire);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -78,12 +80,14 @@ module tmw_tgt_issue
     end else begin
       if (ar_push_i) ar_wr_q <= (ar_wr_q == ArPtrW'(ArDepth - 1)) ? '0 : ar_wr_q + 1'b1;
       if (ar_fire) ar_rd_q <= (ar_rd_q == ArPtrW'(ArDepth - 1)) ? '0 : ar_rd_q + 1'b1;
-      ar_count_q <= ar_count_q + ArCountW'(ar_push_i) - ArCountW'(ar_fire);
+      ar_count_q <= ar_push_i ? ar_count_kept + 1'b1 : ar_count_kept;
     end
   end
 
+  // The free slot takes the offered AR in every cycle and the push only moves
+  // the pointer, which keeps the filter's decision off the slot enables
   always_ff @(posedge clk_i) begin
-    if (ar_push_i) ar_q[ar_wr_q] <= ar_i;
+    if (ar_room_o) ar_q[ar_wr_q] <= ar_i;
   end
 
   // WRITE QUEUE
@@ -95,6 +99,8 @@ module tmw_tgt_issue
   logic       [    WrPtrW-1:0] w_ptr_q;
   logic       [  WrCountW-1:0] job_count_q;
   logic       [  WrCountW-1:0] aw_left_q;  // jobs whose AW has not left
+  logic       [  WrCountW-1:0] job_count_kept;  // both counts without this cycle's push
+  logic       [  WrCountW-1:0] aw_left_kept;
   logic       [           7:0] w_beat_q;
   logic       [   OffsetW-1:0] w_offset_q;
   logic                        aw_fire;
@@ -113,6 +119,8 @@ module tmw_tgt_issue
   assign aw_fire = axi_req_o.aw_valid && axi_rsp_i.aw_ready;
   assign w_fire = axi_req_o.w_valid && axi_rsp_i.w_ready;
   assign w_ready_job = job_count_q != aw_left_q;
+  assign job_count_kept = job_count_q - WrCountW'(w_fire && w_last);
+  assign aw_left_kept = aw_left_q - WrCountW'(aw_fire);
 
   assign w_job = job_q[w_ptr_q];
   assign w_offset = (w_beat_q == '0) ? w_job.ax.addr[OffsetW-1:0] : w_offset_q;
@@ -149,8 +157,8 @@ module tmw_tgt_issue
     end else begin
       if (wr_push_i) job_wr_q <= job_next(job_wr_q);
       if (aw_fire) aw_ptr_q <= job_next(aw_ptr_q);
-      aw_left_q   <= aw_left_q + WrCountW'(wr_push_i) - WrCountW'(aw_fire);
-      job_count_q <= job_count_q + WrCountW'(wr_push_i) - WrCountW'(w_fire && w_last);
+      aw_left_q   <= wr_push_i ? aw_left_kept + 1'b1 : aw_left_kept;
+      job_count_q <= wr_push_i ? job_count_kept + 1'b1 : job_count_kept;
       if (w_fire) begin
         w_offset_q <= next_offset(w_offset, w_job.ax.len, w_job.ax.size, w_job.ax.burst);
         if (w_last) begin
@@ -163,8 +171,9 @@ module tmw_tgt_issue
     end
   end
 
+  // As for AR, the free slot takes the offered job in every cycle
   always_ff @(posedge clk_i) begin
-    if (wr_push_i) job_q[job_wr_q] <= wr_i;
+    if (wr_room_o) job_q[job_wr_q] <= wr_i;
   end
 
   // AXI REQUEST CHANNELS

@@ -69,12 +69,39 @@ module tmw_tgt_table
   // Row i holds a one for every entry allocated before entry i
   logic       [NumEntries-1:0][NumEntries-1:0] older_q;
 
+  // ALLOCATION
+  // An allocation takes effect one cycle after the filter makes it, which
+  // keeps the filter's decision off the enables of the table. Its entry stays
+  // out of the free pick meanwhile. No response, park or completion can
+  // address it that early, because its request has not left the NI yet.
+  logic                  apply_q;
+  logic [    EntryW-1:0] apply_entry_q;
+  entry_ctx_t            apply_ctx_q;
+  logic [NumEntries-1:0] reserved;
+
+  assign reserved = apply_q ? NumEntries'(1) << apply_entry_q : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apply_q <= 1'b0;
+      apply_entry_q <= '0;
+    end else begin
+      apply_q <= alloc_i;
+      apply_entry_q <= alloc_entry_i;
+    end
+  end
+
+  // Taken in every cycle, used only after an allocation
+  always_ff @(posedge clk_i) begin
+    apply_ctx_q <= alloc_ctx_i;
+  end
+
   // FREE ENTRY AND COMPLETION PICK
   always_comb begin
     free_valid_o = 1'b0;
     free_entry_o = '0;
     for (int i = NumEntries - 1; i >= 0; i--) begin
-      if (!busy_q[i]) begin
+      if (!busy_q[i] && !reserved[i]) begin
         free_valid_o = 1'b1;
         free_entry_o = EntryW'(i);
       end
@@ -198,27 +225,30 @@ module tmw_tgt_table
       end
       if (release_i) busy_q[release_entry_i] <= 1'b0;
 
-      if (alloc_i) begin
-        busy_q[alloc_entry_i]   <= 1'b1;
-        done_q[alloc_entry_i]   <= 1'b0;
-        taken_q[alloc_entry_i]  <= 1'b0;
-        last_q[alloc_entry_i]   <= 1'b0;
-        parked_q[alloc_entry_i] <= 1'b0;
-        nodata_q[alloc_entry_i] <= 1'b0;
-        swept_q[alloc_entry_i]  <= 1'b0;
-        write_q[alloc_entry_i]  <= alloc_ctx_i.write;
-        resp_q[alloc_entry_i]   <= RespOkay;
-        older_q[alloc_entry_i]  <= busy_q;
-        for (int i = 0; i < NumEntries; i++) older_q[i][alloc_entry_i] <= 1'b0;
+      // A slave reset that starts in the cycle after the allocation clears
+      // the request from the AR or write queue before it leaves, so the
+      // entry starts swept.
+      if (apply_q) begin
+        busy_q[apply_entry_q]   <= 1'b1;
+        done_q[apply_entry_q]   <= slave_reset_i;
+        taken_q[apply_entry_q]  <= 1'b0;
+        last_q[apply_entry_q]   <= 1'b0;
+        parked_q[apply_entry_q] <= 1'b0;
+        nodata_q[apply_entry_q] <= slave_reset_i;
+        swept_q[apply_entry_q]  <= slave_reset_i;
+        write_q[apply_entry_q]  <= apply_ctx_q.write;
+        resp_q[apply_entry_q]   <= slave_reset_i ? RespSlvErr : RespOkay;
+        older_q[apply_entry_q]  <= busy_q;
+        for (int i = 0; i < NumEntries; i++) older_q[i][apply_entry_q] <= 1'b0;
       end
     end
   end
 
   // Context is written at allocation only, so it needs no reset
   always_ff @(posedge clk_i) begin
-    if (alloc_i) begin
-      ctx_q[alloc_entry_i] <= alloc_ctx_i;
-      id_q[alloc_entry_i]  <= {alloc_ctx_i.src, alloc_ctx_i.axi_id};
+    if (apply_q) begin
+      ctx_q[apply_entry_q] <= apply_ctx_q;
+      id_q[apply_entry_q]  <= {apply_ctx_q.src, apply_ctx_q.axi_id};
     end
   end
 
@@ -226,7 +256,8 @@ module tmw_tgt_table
 `ifndef SYNTHESIS
   // verilog_format: off
   a_alloc_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> !busy_q[alloc_entry_i]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_i |-> !busy_q[alloc_entry_i] && !reserved[alloc_entry_i]);
   a_park_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     park_i |-> busy_q[park_entry_i] && !taken_q[park_entry_i]);
@@ -255,7 +286,7 @@ module tmw_tgt_table
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(r_oldest));
   a_alloc_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    alloc_i |=> older_q[$past(alloc_entry_i)] == $past(busy_q));
+    apply_q |=> older_q[$past(apply_entry_q)] == $past(busy_q));
   // verilog_format: on
 `endif
 
