@@ -153,6 +153,7 @@ module tb_ini_ni;
   rule_c  rules[$];
   alg_e   last_alg[NumTiles];  // of the latest request copy to each tile
   bit     dead_seen = 1'b0;
+  longint last_old_answer = -1;  // an answer of a transaction cut by an endpoint reset
 
   always @(posedge clk) if (local_dead) dead_seen <= 1'b1;
 
@@ -1183,6 +1184,7 @@ module tb_ini_ni;
     bit confirms;
     h = p.head;
     if (p.crc_value() != p.check || h.dst != Tile) return;
+    if (seq_owner.exists({h.src, h.seq}) && seq_owner[{h.src, h.seq}].abandoned) last_old_answer = cycle;
     confirms = 1'b1;
     value = h.seq;
     case (h.opcode)

@@ -651,6 +651,79 @@ task automatic test_nack_copy();
   if (last_alg[9] != AlgYx) fail("the write after the unreachable NACK did not take YX");
 endtask
 
+// R0 runs and its response is lost. R1 runs after it, and its response is held
+// in the fabric, still young, until R0's resend has run again. R1 waits then,
+// so it is repeated and its held response is refused: R1's data is not older
+// than R0's.
+task automatic test_repeat_waiting();
+  txn_c r0;
+  txn_c r1;
+  ctrl.timeout = TimeoutW'(300);
+  quiet_fabric();
+  versioned_dst = 9;
+  void'(add_rule(1'b1, 9, 0, -1, RuleDrop));
+  void'(add_rule(1'b1, 9, 1, -1, RuleHold, 220));
+  r0 = line_read(9, 0, 1);
+  r1 = line_read(9, 1, 1);
+  issue(r0);
+  wait_cycles(150);
+  issue(r1);
+  drain();
+  foreach (rules[i]) if (!rules[i].used) fail($sformatf("fault rule %0d never applied", i));
+  if (r0.got_resp != RespOkay || r1.got_resp != RespOkay) fail("R0 or R1 not OKAY");
+  expect_events("re-executions", reexecutions);
+  if (executions != 4) fail($sformatf("%0d executions, 4 expected (R0 twice, R1 and its repeat)", executions));
+  if (version_checks != 8) fail($sformatf("%0d version checks, 8 beats expected", version_checks));
+endtask
+
+// A short endpoint reset while every answer is still on its way: the answers
+// of the old transactions are dropped, and requests taken after the reset wait
+// until every slot is free, so none of them gets an old answer.
+task automatic test_ep_reset_short();
+  longint reset_end;
+  ctrl.timeout = TimeoutW'(800);
+  lat_min = 100;
+  lat_max = 150;
+  mix.p_unmapped = 0;
+  random_traffic(40, 32);
+  wait_cycles(10);
+  ep_reset <= 1'b1;
+  @(posedge clk);
+  foreach (ar_queue[i]) ar_queue[i].abandoned = 1'b1;
+  foreach (aw_queue[i]) aw_queue[i].abandoned = 1'b1;
+  ar_queue.delete();
+  aw_queue.delete();
+  w_queue.delete();
+  w_beat = 0;
+  foreach (active[i]) begin
+    active[i].abandoned = 1'b1;
+    abandoned.push_back(active[i]);
+  end
+  active.delete();
+  for (int i = 0; i < NumIds; i++) begin
+    rd_expect[i].delete();
+    wr_expect[i].delete();
+  end
+  wait_cycles(2);
+  ep_reset <= 1'b0;
+  reset_end = cycle;
+  random_traffic(60, 32);
+  drain();
+  begin
+    longint first = -1;
+    foreach (all_txns[i]) begin
+      if (!all_txns[i].abandoned && all_txns[i].issued > reset_end && (first < 0 || all_txns[i].issued < first)) begin
+        first = all_txns[i].issued;
+      end
+    end
+    $display("ep_reset_short: last old answer %0d, first new request %0d cycles after the reset",
+             last_old_answer - reset_end, first - reset_end);
+    if (last_old_answer <= reset_end) fail("no answer of an old transaction came after the reset");
+    if (first <= last_old_answer) fail("a request was taken before the last answer of the old ones had come");
+  end
+  read_back();
+endtask
+
 task automatic run_test();
   case (test_name)
     "ini_smoke": test_smoke();
@@ -677,6 +750,8 @@ task automatic run_test();
     "ini_repeat_give_up": test_repeat_give_up();
     "ini_repeat_overtake": test_repeat_overtake();
     "ini_nack_copy": test_nack_copy();
+    "ini_repeat_waiting": test_repeat_waiting();
+    "ini_ep_reset_short": test_ep_reset_short();
     default: fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
