@@ -64,14 +64,20 @@ The FIFO is reset as a whole. A reset of either side reaches the other through
 a request and an acknowledge, both pointers are cleared, and each side holds
 valid and ready low until the round is over.
 
+* A reset sets the owed-round flag of its side at once, and the request line
+  follows it at the next edge, even while the reset is still asserted. The
+  peer acknowledges and stays isolated through the whole reset.
+* The side clears its pointers and drops its request only once its reset is
+  released, so a reset makes exactly one round and the peer cannot come up
+  between the reset and its round.
+* A new request waits until the peer has dropped the acknowledge of the last
+  round, so every round ends on a fresh acknowledge.
 * The pointers have no asynchronous reset. A side clears its own pointers only
   while the other side is isolated, so a synchronizer never sees a pointer
   jump that its side still acts on.
-* The request, acknowledge and wait flags of a side are reset only when both
-  sides are in reset (power-up). A reset of one side alone leaves them running
-  and only marks that one more round is owed. A request line that dropped and
-  rose again in the middle of a round would otherwise meet the acknowledge of
-  the earlier round, and one side would clear alone while the other runs.
+* The request line, acknowledge and wait flags of a side are reset only when
+  both sides are in reset (power-up). A reset of one side alone must not cut a
+  round that the peer is in.
 * The acknowledge drops only after the request was seen low in two
   consecutive cycles, because the requester clears its pointers in the cycle
   its request falls and their synchronized copy may settle one cycle later.
@@ -88,16 +94,17 @@ One round after a reset of the source side:
      - source
      - destination
    * - 1
-     - reset asserted, a round is owed, side down
+     - reset asserted, round owed, side down, request raised at the next edge
      - running, may still pop entries written before the reset
    * - 2
-     - reset released, request raised
      -
+     - request seen after two edges, acknowledge raised, side down, read
+       pointer cleared
    * - 3
+     - reset released
      -
-     - request seen after two edges, acknowledge raised, side down, read pointer cleared
    * - 4
-     - acknowledge seen after two edges, write pointer cleared, request dropped
+     - acknowledge seen, write pointer cleared, request dropped
      -
    * - 5
      -
@@ -106,8 +113,9 @@ One round after a reset of the source side:
      - acknowledge seen low after two edges, side up
      -
 
-A reset of the destination side runs the same round with the roles swapped. A
-reset of both sides runs two rounds, one for each.
+Steps 2 and 3 may come in either order. A reset of the destination side runs
+the same round with the roles swapped. A reset of both sides runs two rounds,
+one for each.
 
 Crossing of one AXI port
 ------------------------
@@ -131,14 +139,22 @@ clock.
      - AXI toward the slave
    * - ``slv_down_o``
      - output, port clock
-     - a FIFO of the port side is in reset or in a reset round
+     - either side is in reset, or a FIFO half of the port side has not yet
+       finished the round that followed
    * - ``mst_down_o``
      - output, far clock
-     - a FIFO of the far side is in reset or in a reset round
+     - the same for the far side
+
+A reset of either side raises both down flags at once, through a reset
+synchronizer of each clock. A FIFO half on the side that was not reset goes
+down only when the round reaches it, so each side also keeps its flag up until
+every one of its five FIFO halves has been seen down after the reset and is up
+again. Without this a side could report up, and take requests, while the round
+of a FIFO of the other side was still on its way.
 
 In a tile, ``mst_down_o`` of the initiator crossing is ``ep_reset_i`` of
 ``tmw_ini_ni``, and ``slv_down_o`` of the target crossing is
-``slave_reset_i`` of ``tmw_tgt_ni``. Both are registered in the fabric domain.
+``slave_reset_i`` of ``tmw_tgt_ni``.
 
 Initiator flavour
 ~~~~~~~~~~~~~~~~~
@@ -151,9 +167,9 @@ initiator interface and the entries of the FIFOs. Write data is taken only for
 a write whose address was accepted, so the side always knows which beats are
 still owed.
 
-When any FIFO of the endpoint side goes down, the side enters flush:
+When the endpoint side goes down, the side enters flush:
 
-* no new address is taken,
+* no new address is taken, from the first cycle of a fabric reset on,
 * write data still owed is taken and dropped,
 * responses offered by the B and R FIFOs before they went down are still
   delivered,
@@ -162,8 +178,15 @@ When any FIFO of the endpoint side goes down, the side enters flush:
 * once the R FIFO is down, every open read ends with SLVERR beats up to and
   including RLAST.
 
-Flush ends when all five FIFOs are up and nothing is open. Exactly one response
+Flush ends when the side is up and nothing is open. Exactly one response
 leaves for every accepted transaction.
+
+The fabric side offers requests only while it is up, because the initiator
+interface takes nothing while ``ep_reset_i`` is high. After an endpoint reset
+the requests still queued on the fabric side are taken and dropped, so they
+cannot block the reset round, and one that was on offer is withdrawn with
+them. After a fabric reset alone the queued requests are newer than the reset,
+and they wait until the side is up.
 
 Target flavour
 ~~~~~~~~~~~~~~
@@ -200,24 +223,31 @@ FIFO level with the runs it owes. The runs of one burst must fit the W FIFO
 (8 entries), which every piece of the target interface does. The endpoint side
 counts the reads and writes open at the slave.
 
-When any FIFO of the endpoint side goes down, the side enters drain:
+When the endpoint side goes down, the side enters drain:
 
 * an address already offered stays offered until it is taken,
 * the bursts already issued are finished, because the W FIFO keeps its entries
   while data is owed,
 * responses of the slave are taken and dropped,
-* no new request leaves.
+* no new request leaves, from the first cycle of a fabric reset on,
+* after a fabric reset, requests still queued on the endpoint side and the
+  write data of writes not issued are taken and dropped, so they cannot block
+  the reset round.
 
-Drain ends when all five FIFOs are up and the slave has answered every request.
+Drain ends when the side is up and the slave has answered every request. Note
+that the count of requests open at the slave lives in the endpoint domain, so
+a fabric reset does not lose it.
 
 Rules for the network interfaces
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An entry offered before a FIFO goes down stays offered until it is taken, as
-AXI requires. The interface on the fabric side must therefore keep taking what
-is offered while ``ep_reset_i`` or ``slave_reset_i`` is high, and drop it where
-it has already answered the transaction. An interface that holds ready low in
-that state stops the reset round.
+The initiator crossing withdraws its requests when ``ep_reset_i`` rises, so
+``tmw_ini_ni`` may hold its ready signals low while that flag is high. Toward
+``tmw_tgt_ni`` the crossing offers B and R entries, and an entry offered before
+a reset stays offered until it is taken, as AXI requires. The target interface
+must therefore keep taking responses while ``slave_reset_i`` is high and drop
+them where it has already answered the transaction. An interface that holds
+BREADY or RREADY low in that state stops the reset round.
 
 Width converters
 ----------------

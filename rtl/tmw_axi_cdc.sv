@@ -79,6 +79,10 @@ module tmw_axi_cdc #(
 
   logic [4:0] slv_up;  // AW, W, AR, B, R
   logic [4:0] mst_up;
+  logic [4:0] slv_cycled_q;  // FIFO half seen down since the last reset of either side
+  logic [4:0] mst_cycled_q;
+  logic       slv_any_rst_n;
+  logic       mst_any_rst_n;
   // Levels are used by the target flavour only
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(WDepth):0] w_dst_level;
@@ -88,8 +92,41 @@ module tmw_axi_cdc #(
   logic [$clog2(RDepth):0] r_dst_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign slv_down_o = !(&slv_up);
-  assign mst_down_o = !(&mst_up);
+  // DOWN FLAGS
+  // A reset of either side reaches both sides at once through a synchronizer of each, and a
+  // side stays down until every FIFO half of it has gone through the round that follows. A
+  // half of the far side's FIFOs goes down only when that round reaches it, so without this
+  // a side would report up and take requests while the far side is still in reset.
+  tmw_rst_sync u_slv_any_rst_sync (
+    .clk_i (slv_clk_i),
+    .rst_ni(slv_rst_ni && mst_rst_ni),
+    .rst_no(slv_any_rst_n)
+  );
+
+  tmw_rst_sync u_mst_any_rst_sync (
+    .clk_i (mst_clk_i),
+    .rst_ni(slv_rst_ni && mst_rst_ni),
+    .rst_no(mst_any_rst_n)
+  );
+
+  always_ff @(posedge slv_clk_i or negedge slv_any_rst_n) begin
+    if (!slv_any_rst_n) begin
+      slv_cycled_q <= '0;
+    end else begin
+      slv_cycled_q <= slv_cycled_q | ~slv_up;
+    end
+  end
+
+  always_ff @(posedge mst_clk_i or negedge mst_any_rst_n) begin
+    if (!mst_any_rst_n) begin
+      mst_cycled_q <= '0;
+    end else begin
+      mst_cycled_q <= mst_cycled_q | ~mst_up;
+    end
+  end
+
+  assign slv_down_o = !(&slv_up) || !(&slv_cycled_q);
+  assign mst_down_o = !(&mst_up) || !(&mst_cycled_q);
 
   // FIFOS
   tmw_cdc_fifo #(
@@ -232,8 +269,8 @@ module tmw_axi_cdc #(
     logic [IdW-1:0] r_gen_id;
 
     // Requests
-    assign aw_ok = !flush_q && write_total_q != write_count_t'(MaxWrites);
-    assign ar_ok = !flush_q && !rq_full;
+    assign aw_ok = !slv_down_o && !flush_q && write_total_q != write_count_t'(MaxWrites);
+    assign ar_ok = !slv_down_o && !flush_q && !rq_full;
 
     assign aw_src_valid = slv_req_i.aw_valid && aw_ok;
     assign ar_src_valid = slv_req_i.ar_valid && ar_ok;
@@ -351,16 +388,41 @@ module tmw_axi_cdc #(
     assign w_src_data  = slv_req_i.w;
 
     // Fabric side
+    // Requests are offered only while every FIFO of this side is up, because the interface
+    // takes nothing while ep_reset_i is high. After an endpoint reset the entries still
+    // queued here are taken and dropped, so the reset round is not held up by them; an entry
+    // that was on offer is withdrawn with them, which the interface ignores in that state.
+    // After a fabric reset alone the entries are newer than the reset and wait instead.
+    logic mst_ep_rst_n;  // endpoint reset, asserted at once and released in this clock
+    logic ep_gone_q;     // endpoint reset seen, this side not yet up again
+    logic drop;
+
+    tmw_rst_sync u_ep_rst_sync (
+      .clk_i (mst_clk_i),
+      .rst_ni(slv_rst_ni),
+      .rst_no(mst_ep_rst_n)
+    );
+
+    always_ff @(posedge mst_clk_i or negedge mst_ep_rst_n) begin
+      if (!mst_ep_rst_n) begin
+        ep_gone_q <= 1'b1;
+      end else if (!mst_down_o) begin
+        ep_gone_q <= 1'b0;
+      end
+    end
+
+    assign drop = ep_gone_q && mst_down_o;
+
     assign mst_req_o.aw       = aw_dst_data;
-    assign mst_req_o.aw_valid = aw_dst_valid;
-    assign aw_dst_ready       = mst_rsp_i.aw_ready;
+    assign mst_req_o.aw_valid = aw_dst_valid && !mst_down_o;
+    assign aw_dst_ready       = drop || (mst_rsp_i.aw_ready && !mst_down_o);
     assign mst_req_o.w        = w_dst_data;
-    assign mst_req_o.w_valid  = w_dst_valid;
-    assign w_dst_ready        = mst_rsp_i.w_ready;
+    assign mst_req_o.w_valid  = w_dst_valid && !mst_down_o;
+    assign w_dst_ready        = drop || (mst_rsp_i.w_ready && !mst_down_o);
     assign w_dst_hold         = 1'b0;
     assign mst_req_o.ar       = ar_dst_data;
-    assign mst_req_o.ar_valid = ar_dst_valid;
-    assign ar_dst_ready       = mst_rsp_i.ar_ready;
+    assign mst_req_o.ar_valid = ar_dst_valid && !mst_down_o;
+    assign ar_dst_ready       = drop || (mst_rsp_i.ar_ready && !mst_down_o);
     assign b_src_valid        = mst_rsp_i.b_valid;
     assign mst_req_o.b_ready  = b_src_ready;
     assign r_src_valid        = mst_rsp_i.r_valid;
@@ -557,6 +619,7 @@ module tmw_axi_cdc #(
     // ENDPOINT SIDE
     logic    live_q;           // out of reset, so responses may be taken
     logic    drain_q;
+    logic    halt;             // no new request, from the first cycle of a reset
     open_t   reads_open_q;
     open_t   writes_open_q;
     owed_t   w_owed_q;         // runs of issued writes still to send
@@ -580,8 +643,9 @@ module tmw_axi_cdc #(
     assign run_out = w_dst_data;
 
     assign aw_room = owed_t'(w_dst_level) >= w_owed_q + owed_t'(aw_out.runs);
-    assign aw_allowed = aw_shown_q || (!drain_q && aw_room && writes_open_q != open_t'(MaxWrites));
-    assign ar_allowed = ar_shown_q || (!drain_q && reads_open_q != open_t'(MaxReads));
+    assign halt = drain_q || mst_down_o;
+    assign aw_allowed = aw_shown_q || (!halt && aw_room && writes_open_q != open_t'(MaxWrites));
+    assign ar_allowed = ar_shown_q || (!halt && reads_open_q != open_t'(MaxReads));
 
     always_comb begin
       row_off_t step;
@@ -591,17 +655,41 @@ module tmw_axi_cdc #(
 
     assign out_run_end = out_beat_q == run_out.beats_m1;
 
+    // After a fabric reset the requests still queued here are taken and dropped, so the
+    // reset round is not held up by them. One already on offer is issued, and the data of
+    // issued writes is sent.
+    logic mst_fab_rst_n;  // fabric reset, asserted at once and released in this clock
+    logic fab_gone_q;     // fabric reset seen, this side not yet up again
+    logic drop;
+
+    tmw_rst_sync u_fab_rst_sync (
+      .clk_i (mst_clk_i),
+      .rst_ni(slv_rst_ni),
+      .rst_no(mst_fab_rst_n)
+    );
+
+    always_ff @(posedge mst_clk_i or negedge mst_fab_rst_n) begin
+      if (!mst_fab_rst_n) begin
+        fab_gone_q <= 1'b1;
+      end else if (!mst_down_o) begin
+        fab_gone_q <= 1'b0;
+      end
+    end
+
+    assign drop = fab_gone_q && mst_down_o;
+
     assign mst_req_o.aw       = aw_out.ax;
     assign mst_req_o.aw_valid = aw_dst_valid && aw_allowed;
-    assign aw_dst_ready       = mst_rsp_i.aw_ready && aw_allowed;
+    assign aw_dst_ready       = (drop && !aw_shown_q) || (mst_rsp_i.aw_ready && aw_allowed);
     assign mst_req_o.w.data   = run_out.data;
     assign mst_req_o.w.strb   = run_out.strb & lanes_of(out_offset, run_out.size);
     assign mst_req_o.w.last   = run_out.last && out_run_end;
     assign mst_req_o.w_valid  = w_dst_valid && w_owed_q != '0;
-    assign w_dst_ready        = mst_rsp_i.w_ready && w_owed_q != '0 && out_run_end;
+    assign w_dst_ready        = w_owed_q != '0 ? mst_rsp_i.w_ready && out_run_end
+        : drop && !mst_req_o.aw_valid;
     assign mst_req_o.ar       = ar_dst_data;
     assign mst_req_o.ar_valid = ar_dst_valid && ar_allowed;
-    assign ar_dst_ready       = mst_rsp_i.ar_ready && ar_allowed;
+    assign ar_dst_ready       = (drop && !ar_shown_q) || (mst_rsp_i.ar_ready && ar_allowed);
     // The W FIFO may clear only when no issued write still needs its data
     assign w_dst_hold         = w_owed_q != '0 || mst_req_o.aw_valid;
 
@@ -645,8 +733,8 @@ module tmw_axi_cdc #(
     end
 
     // Port side toward the target NI, write channels above
-    assign ar_src_valid       = slv_req_i.ar_valid;
-    assign slv_rsp_o.ar_ready = ar_src_ready;
+    assign ar_src_valid       = slv_req_i.ar_valid && !slv_down_o;
+    assign slv_rsp_o.ar_ready = ar_src_ready && !slv_down_o;
     assign slv_rsp_o.b        = b_dst_data;
     assign slv_rsp_o.b_valid  = b_dst_valid;
     assign b_dst_ready        = slv_req_i.b_ready;
@@ -684,6 +772,10 @@ module tmw_axi_cdc #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The initiator withdraws requests from an interface that is flushing them
+  logic withdraw_ok;
+  assign withdraw_ok = !Target && mst_down_o;
+
   // Lint takes the reset in disable iff for a synchronous use of it
   /* verilator lint_off SYNCASYNCNET */
   // verilog_format: off
@@ -694,13 +786,13 @@ module tmw_axi_cdc #(
   assert property (@(posedge slv_clk_i) disable iff (!slv_rst_ni)
       slv_rsp_o.r_valid && !slv_req_i.r_ready |=> slv_rsp_o.r_valid && $stable(slv_rsp_o.r));
   a_mst_aw_stable :
-  assert property (@(posedge mst_clk_i) disable iff (!mst_rst_ni)
+  assert property (@(posedge mst_clk_i) disable iff (!mst_rst_ni || withdraw_ok)
       mst_req_o.aw_valid && !mst_rsp_i.aw_ready |=> mst_req_o.aw_valid && $stable(mst_req_o.aw));
   a_mst_w_stable :
-  assert property (@(posedge mst_clk_i) disable iff (!mst_rst_ni)
+  assert property (@(posedge mst_clk_i) disable iff (!mst_rst_ni || withdraw_ok)
       mst_req_o.w_valid && !mst_rsp_i.w_ready |=> mst_req_o.w_valid && $stable(mst_req_o.w));
   a_mst_ar_stable :
-  assert property (@(posedge mst_clk_i) disable iff (!mst_rst_ni)
+  assert property (@(posedge mst_clk_i) disable iff (!mst_rst_ni || withdraw_ok)
       mst_req_o.ar_valid && !mst_rsp_i.ar_ready |=> mst_req_o.ar_valid && $stable(mst_req_o.ar));
   // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */

@@ -51,21 +51,25 @@ module tmw_cdc_fifo #(
   ptr_t src_rptr_gray;  // synchronized into the source domain
   ptr_t dst_wptr_gray;  // synchronized into the destination domain
 
-  // The handshake lines of a side are reset only when both sides are in reset. A reset of
-  // one side alone leaves them running and only asks for another round, because a request
-  // line that dropped and rose again could meet an acknowledge of the earlier round.
+  // A reset sets the owed-round flag of its side at once, and the request line follows it
+  // from the next edge, so the peer is isolated through the whole reset and its round. The
+  // side clears its pointers and drops the request only once out of reset. A new request
+  // waits until the peer has dropped the acknowledge of the last one, so every round ends
+  // on a fresh acknowledge. The line, acknowledge and wait flags are reset only when both
+  // sides are in reset, because a reset of one side alone must not cut a round that its
+  // peer is in.
   logic src_both_rst_n;
   logic dst_both_rst_n;
 
-  logic src_live_q;      // handshake out of reset
-  logic src_again_q;     // own reset seen, a clearing round is still owed
-  logic src_req_q;       // asking the peer to isolate
+  logic src_quiet_q;     // own side out of reset
+  logic src_req_q;       // own reset seen, a clearing round is owed
+  logic src_line_q;      // asking the peer to isolate
   logic src_wait_q;      // own pointers cleared, waiting for the peer to release
   logic src_ack_q;       // peer asked, own side isolated and cleared
   logic src_peer_req_q;
-  logic dst_live_q;      // handshake out of reset
-  logic dst_again_q;
+  logic dst_quiet_q;
   logic dst_req_q;
+  logic dst_line_q;
   logic dst_wait_q;
   logic dst_ack_q;
   logic dst_peer_req_q;
@@ -75,11 +79,11 @@ module tmw_cdc_fifo #(
   logic dst_peer_req;
   logic dst_peer_ack;
 
-  logic src_start;
+  logic src_round;
   logic src_clear;
   logic src_full;
   logic src_push;
-  logic dst_start;
+  logic dst_round;
   logic dst_clear;
   logic dst_empty;
   logic dst_pop;
@@ -124,7 +128,7 @@ module tmw_cdc_fifo #(
   ) u_src_req_sync (
     .clk_i (src_clk_i),
     .rst_ni(src_both_rst_n),
-    .d_i   (dst_req_q),
+    .d_i   (dst_line_q),
     .q_o   (src_peer_req)
   );
 
@@ -142,7 +146,7 @@ module tmw_cdc_fifo #(
   ) u_dst_req_sync (
     .clk_i (dst_clk_i),
     .rst_ni(dst_both_rst_n),
-    .d_i   (src_req_q),
+    .d_i   (src_line_q),
     .q_o   (dst_peer_req)
   );
 
@@ -156,13 +160,18 @@ module tmw_cdc_fifo #(
   );
 
   // SOURCE HANDSHAKE
-  assign src_start = src_live_q && src_again_q && !src_req_q && !src_wait_q;
+  // The round ends with the pointer clear, out of reset and with the peer isolated.
+  assign src_round = src_line_q && src_peer_ack && src_quiet_q;
 
   always_ff @(posedge src_clk_i or negedge src_rst_ni) begin
     if (!src_rst_ni) begin
-      src_again_q <= 1'b1;
-    end else if (src_start) begin
-      src_again_q <= 1'b0;
+      src_quiet_q <= 1'b0;
+      src_req_q   <= 1'b1;
+    end else begin
+      src_quiet_q <= 1'b1;
+      if (src_round) begin
+        src_req_q <= 1'b0;
+      end
     end
   end
 
@@ -170,17 +179,13 @@ module tmw_cdc_fifo #(
   // peer pointers change in the same cycle as its request and may settle one cycle later.
   always_ff @(posedge src_clk_i or negedge src_both_rst_n) begin
     if (!src_both_rst_n) begin
-      src_live_q     <= 1'b0;
-      src_req_q      <= 1'b0;
+      src_line_q     <= 1'b0;
       src_wait_q     <= 1'b0;
       src_ack_q      <= 1'b0;
       src_peer_req_q <= 1'b0;
     end else begin
-      src_live_q <= 1'b1;
-      if (src_start) begin
-        src_req_q <= 1'b1;
-      end else if (src_req_q && src_peer_ack) begin
-        src_req_q  <= 1'b0;
+      src_line_q <= src_req_q && !src_wait_q && !src_round;
+      if (src_round) begin
         src_wait_q <= 1'b1;
       end else if (src_wait_q && !src_peer_ack) begin
         src_wait_q <= 1'b0;
@@ -190,8 +195,8 @@ module tmw_cdc_fifo #(
     end
   end
 
-  assign src_up_o  = !src_again_q && !src_req_q && !src_wait_q && !src_ack_q;
-  assign src_clear = (src_req_q && src_peer_ack) || src_ack_q;
+  assign src_up_o  = !src_req_q && !src_wait_q && !src_ack_q;
+  assign src_clear = src_round || src_ack_q;
 
   // SOURCE POINTER AND STORAGE
   assign src_full    = (src_wptr_bin_q ^ gray_to_bin(src_rptr_gray)) == {1'b1, {IdxW{1'b0}}};
@@ -217,29 +222,29 @@ module tmw_cdc_fifo #(
   // DESTINATION HANDSHAKE
   // An entry already offered stays offered until it is taken, so the clear waits for it.
   assign dst_hold  = dst_hold_i || (dst_valid_o && !dst_ready_i);
-  assign dst_start = dst_live_q && dst_again_q && !dst_req_q && !dst_wait_q;
+  assign dst_round = dst_line_q && dst_peer_ack && dst_quiet_q;
 
   always_ff @(posedge dst_clk_i or negedge dst_rst_ni) begin
     if (!dst_rst_ni) begin
-      dst_again_q <= 1'b1;
-    end else if (dst_start) begin
-      dst_again_q <= 1'b0;
+      dst_quiet_q <= 1'b0;
+      dst_req_q   <= 1'b1;
+    end else begin
+      dst_quiet_q <= 1'b1;
+      if (dst_round) begin
+        dst_req_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge dst_clk_i or negedge dst_both_rst_n) begin
     if (!dst_both_rst_n) begin
-      dst_live_q     <= 1'b0;
-      dst_req_q      <= 1'b0;
+      dst_line_q     <= 1'b0;
       dst_wait_q     <= 1'b0;
       dst_ack_q      <= 1'b0;
       dst_peer_req_q <= 1'b0;
     end else begin
-      dst_live_q <= 1'b1;
-      if (dst_start) begin
-        dst_req_q <= 1'b1;
-      end else if (dst_req_q && dst_peer_ack) begin
-        dst_req_q  <= 1'b0;
+      dst_line_q <= dst_req_q && !dst_wait_q && !dst_round;
+      if (dst_round) begin
         dst_wait_q <= 1'b1;
       end else if (dst_wait_q && !dst_peer_ack) begin
         dst_wait_q <= 1'b0;
@@ -250,8 +255,8 @@ module tmw_cdc_fifo #(
     end
   end
 
-  assign dst_up_o  = !dst_again_q && !dst_req_q && !dst_wait_q && !dst_ack_q;
-  assign dst_clear = (dst_req_q && dst_peer_ack) || dst_ack_q;
+  assign dst_up_o  = !dst_req_q && !dst_wait_q && !dst_ack_q;
+  assign dst_clear = dst_round || dst_ack_q;
 
   // DESTINATION POINTER
   assign dst_empty   = dst_rptr_gray_q == dst_wptr_gray;

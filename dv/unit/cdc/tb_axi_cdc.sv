@@ -22,9 +22,13 @@ module tb_axi_cdc;
     return period / 2 + $urandom_range(period / 32) - period / 64;
   endfunction
 
-  initial forever #(half_period(EpPeriod)) ep_clk = ~ep_clk;
+  initial begin
+    tb_axi_util_pkg::seed_process("endpoint clock");
+    forever #(half_period(EpPeriod)) ep_clk = ~ep_clk;
+  end
 
   initial begin
+    tb_axi_util_pkg::seed_process("fabric clock");
     #($urandom_range(FabricPeriod) + 1);
     forever #(half_period(FabricPeriod)) fab_clk = ~fab_clk;
   end
@@ -56,7 +60,7 @@ module tb_axi_cdc;
 
   int errors = 0;
 
-  // Reset count when each tagged request was offered, per port pair and channel
+  // Reset count when each tagged request was taken by the crossing, per port pair and channel
   int reset_count = 0;
   int tag_epoch[2][2][2048];
 
@@ -242,6 +246,24 @@ module tb_axi_cdc;
   end
 
   // No port takes a transfer while the logic behind it is in reset
+  bit tgt_ar_was_valid = 1'b0;
+  bit tgt_aw_was_valid = 1'b0;
+
+  always @(posedge ep_clk) begin
+    if ($time > 30_000 && !fab_rst_n && (ini_ep_rsp.aw_ready || ini_ep_rsp.ar_ready))
+      fail("initiator port ready in the fabric reset");
+    if ($time > 30_000 && !fab_rst_n && ((tgt_ep_req.ar_valid && !tgt_ar_was_valid)
+                                         || (tgt_ep_req.aw_valid && !tgt_aw_was_valid)))
+      fail("new request at the target slave in the fabric reset");
+    tgt_ar_was_valid = tgt_ep_req.ar_valid && !tgt_ep_rsp.ar_ready;
+    tgt_aw_was_valid = tgt_ep_req.aw_valid && !tgt_ep_rsp.aw_ready;
+  end
+
+  always @(posedge fab_clk) begin
+    if ($time > 30_000 && !ep_rst_n && (tgt_fab_rsp.aw_ready || tgt_fab_rsp.ar_ready || tgt_fab_rsp.w_ready))
+      fail("target port ready in the endpoint reset");
+  end
+
   always @(posedge ep_clk) begin
     if ($time > 30_000 && !ep_rst_n && (ini_ep_rsp.aw_ready || ini_ep_rsp.ar_ready || ini_ep_rsp.w_ready))
       fail("initiator port ready in its own reset");
@@ -276,6 +298,7 @@ module tb_axi_cdc;
   endtask
 
   initial begin
+    tb_axi_util_pkg::seed_process("endpoint resets");
     wait (resets_on);
     while (resets_on) begin
       #($urandom_range(3000 * EpPeriod) + 17);
@@ -284,6 +307,7 @@ module tb_axi_cdc;
   end
 
   initial begin
+    tb_axi_util_pkg::seed_process("fabric resets");
     wait (resets_on);
     while (resets_on) begin
       #($urandom_range(3000 * FabricPeriod) + 23);
@@ -293,6 +317,7 @@ module tb_axi_cdc;
 
   // SEQUENCE
   initial begin
+    tb_axi_util_pkg::seed_process("sequence");
     #(1);
     ep_rst_raw_n  = 1'b0;
     fab_rst_raw_n = 1'b0;

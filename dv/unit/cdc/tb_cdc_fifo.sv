@@ -32,6 +32,7 @@ module tb_cdc_fifo;
 
   initial begin
     int scenario;
+    tb_axi_util_pkg::seed_process("source clock");
     if (!$value$plusargs("SCENARIO=%d", scenario)) scenario = 0;
     case (scenario)
       0: begin
@@ -54,6 +55,7 @@ module tb_cdc_fifo;
   end
 
   initial begin
+    tb_axi_util_pkg::seed_process("destination clock");
     #($urandom_range(3000) + 1);
     forever #(half_period(dst_period)) dst_clk = ~dst_clk;
   end
@@ -158,8 +160,14 @@ module tb_cdc_fifo;
   bit    src_up_seen = 1'b0;
   word_t next_value = 1;
 
+  bit src_seeded = 1'b0;
+
   always @(posedge src_clk) begin
     bit taken;
+    if (!src_seeded) begin
+      tb_axi_util_pkg::seed_process("source driver");
+      src_seeded = 1'b1;
+    end
     taken = src_valid && src_ready;
     if (taken) begin
       expected.push_back('{value: src_data, marked: 1'b0});
@@ -188,7 +196,13 @@ module tb_cdc_fifo;
   int dst_since_up = 0;
   bit dst_up_seen = 1'b0;
 
+  bit dst_seeded = 1'b0;
+
   always @(posedge dst_clk) begin
+    if (!dst_seeded) begin
+      tb_axi_util_pkg::seed_process("destination driver");
+      dst_seeded = 1'b1;
+    end
     if (dst_valid && dst_ready) begin
       check_pop(dst_data);
       if (dst_since_up == 0) first_pops++;
@@ -246,6 +260,7 @@ module tb_cdc_fifo;
   endtask
 
   initial begin
+    tb_axi_util_pkg::seed_process("source resets");
     wait (resets_on);
     while (resets_on) begin
       #($urandom_range(300 * src_period) + 7);
@@ -254,6 +269,7 @@ module tb_cdc_fifo;
   end
 
   initial begin
+    tb_axi_util_pkg::seed_process("destination resets");
     wait (resets_on);
     while (resets_on) begin
       #($urandom_range(300 * dst_period) + 13);
@@ -263,6 +279,7 @@ module tb_cdc_fifo;
 
   // Both sides at once, now and then
   initial begin
+    tb_axi_util_pkg::seed_process("both resets");
     wait (resets_on);
     while (resets_on) begin
       #($urandom_range(3000 * src_period) + 29);
@@ -285,6 +302,7 @@ module tb_cdc_fifo;
     real rate;
 
     // Assert after time zero so that every simulator sees the reset edge
+    tb_axi_util_pkg::seed_process("sequence");
     #(1);
     src_rst_raw_n = 1'b0;
     dst_rst_raw_n = 1'b0;

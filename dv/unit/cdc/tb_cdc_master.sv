@@ -199,6 +199,7 @@ module tb_cdc_master #(
   // GENERATOR
   initial begin
     txn_t t;
+    seed_process({Name, " generator"});
     forever begin
       @(posedge clk_i);
       if (!generate_on || !rst_ni || pause_i || open_txns.size() >= MaxOutstanding || $urandom_range(3) == 0) continue;
@@ -216,8 +217,13 @@ module tb_cdc_master #(
   txn_t aw_current;
   txn_t ar_current;
   bit   was_paused = 1'b0;
+  bit   driver_seeded = 1'b0;
 
   always @(posedge clk_i or negedge rst_ni) begin
+    if (!driver_seeded) begin
+      seed_process({Name, " driver"});
+      driver_seeded = 1'b1;
+    end
     if (!rst_ni) begin
       req_o <= '0;
       if (open_txns.size() > 0) abandon_all();
@@ -234,6 +240,7 @@ module tb_cdc_master #(
       end
       // Write address, after all its data when the data goes first
       if (req_o.aw_valid && rsp_i.aw_ready) begin
+        tb_axi_cdc.tag_epoch[Channel][0][aw_current.tag] = tb_axi_cdc.reset_count;
         if (!DataFirst) w_queue.push_back(aw_current);
         b_expect[int'(aw_current.id)].push_back(aw_current);
       end
@@ -242,7 +249,7 @@ module tb_cdc_master #(
         if (aw_queue.size() > 0 && $urandom_range(3) != 0) begin
           aw_current = aw_queue.pop_front();
           aw_current.tag = next_aw_tag;
-          tb_axi_cdc.tag_epoch[Channel][0][next_aw_tag] = tb_axi_cdc.reset_count;
+          tb_axi_cdc.tag_epoch[Channel][0][next_aw_tag] = -1;
           next_aw_tag++;
           req_o.aw_valid <= 1'b1;
           req_o.aw.id <= aw_current.id;
@@ -273,13 +280,16 @@ module tb_cdc_master #(
       end
 
       // Read address
-      if (req_o.ar_valid && rsp_i.ar_ready) r_expect[int'(ar_current.id)].push_back(ar_current);
+      if (req_o.ar_valid && rsp_i.ar_ready) begin
+        tb_axi_cdc.tag_epoch[Channel][1][ar_current.tag] = tb_axi_cdc.reset_count;
+        r_expect[int'(ar_current.id)].push_back(ar_current);
+      end
       if (!req_o.ar_valid || rsp_i.ar_ready) begin
         req_o.ar_valid <= 1'b0;
         if (ar_queue.size() > 0 && $urandom_range(3) != 0) begin
           ar_current = ar_queue.pop_front();
           ar_current.tag = next_ar_tag;
-          tb_axi_cdc.tag_epoch[Channel][1][next_ar_tag] = tb_axi_cdc.reset_count;
+          tb_axi_cdc.tag_epoch[Channel][1][next_ar_tag] = -1;
           next_ar_tag++;
           req_o.ar_valid <= 1'b1;
           req_o.ar.id <= ar_current.id;

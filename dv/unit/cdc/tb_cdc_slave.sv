@@ -46,7 +46,7 @@ module tb_cdc_slave #(
 
   // TAGS
   // Each request carries the running count of its channel. Tags only grow, and one may be
-  // skipped only when a reset happened between the two requests being offered.
+  // skipped only when it was never taken by the crossing or a reset came after it was.
   logic [10:0] aw_tag_seen = '1;
   logic [10:0] ar_tag_seen = '1;
 
@@ -55,9 +55,13 @@ module tb_cdc_slave #(
     string name = (kind == 0) ? "write" : "read";
     if (step == 0 || step > 11'd1024) begin
       fail($sformatf("%s tag %0d after %0d: replayed", name, tag, seen));
-    end else if (step != 1
-                 && tb_axi_cdc.tag_epoch[Channel][kind][tag] == tb_axi_cdc.tag_epoch[Channel][kind][seen]) begin
-      fail($sformatf("%s tag %0d after %0d: lost", name, tag, seen));
+    end else begin
+      for (logic [10:0] k = seen + 1'b1; k != tag; k++) begin
+        if (tb_axi_cdc.tag_epoch[Channel][kind][k] == tb_axi_cdc.reset_count) begin
+          fail($sformatf("%s tag %0d after %0d: %0d lost", name, tag, seen, k));
+          break;
+        end
+      end
     end
     seen = tag;
   endtask
@@ -89,7 +93,13 @@ module tb_cdc_slave #(
     return 0;
   endfunction
 
+  bit seeded = 1'b0;
+
   always @(posedge clk_i or negedge rst_ni) begin
+    if (!seeded) begin
+      seed_process(Name);
+      seeded = 1'b1;
+    end
     if (!rst_ni || drop_i) begin
       // Requests offered before the drop must still be taken; they are dropped
       rsp_o <= '0;

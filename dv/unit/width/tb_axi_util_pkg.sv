@@ -5,6 +5,16 @@ package tb_axi_util_pkg;
   localparam int unsigned BurstIncr = 1;
   localparam int unsigned BurstWrap = 2;
 
+  // Every process draws from a generator of its own, which the simulator seeds alike in every
+  // run. A process that draws seeds its generator from +seed=N and its own name.
+  function automatic void seed_process(string name);
+    int unsigned seed = 1;
+    int unsigned hash = 0;
+    void'($value$plusargs("seed=%d", seed));
+    foreach (name[i]) hash = hash * 31 + int'(name[i]);
+    process::self().srandom(int'((seed * 32'd1_000_003) ^ hash));
+  endfunction
+
   // Contents of memory never written, the same for every model
   function automatic byte unsigned initial_byte(longint unsigned addr);
     return byte'((addr * 37) ^ (addr >> 7) ^ 8'h5a);
