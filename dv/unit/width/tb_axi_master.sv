@@ -180,6 +180,7 @@ module tb_axi_master #(
 
   initial begin
     txn_t t;
+    seed_process({Name, " generator"});
     wait (rst_ni);
     while (issued < NumTxns) begin
       @(posedge clk_i);
@@ -204,7 +205,13 @@ module tb_axi_master #(
     req_o = '0;
   end
 
+  bit driver_seeded = 1'b0;
+
   always @(posedge clk_i) begin
+    if (!driver_seeded) begin
+      seed_process({Name, " driver"});
+      driver_seeded = 1'b1;
+    end
     if (rst_ni) begin
       // Write address
       if (req_o.aw_valid && rsp_i.aw_ready) begin

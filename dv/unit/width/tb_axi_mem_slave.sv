@@ -77,7 +77,13 @@ module tb_axi_mem_slave #(
     return 0;
   endfunction
 
+  bit seeded = 1'b0;
+
   always @(posedge clk_i) begin
+    if (!seeded) begin
+      seed_process(Name);
+      seeded = 1'b1;
+    end
     if (rst_ni) begin
       // Write address
       if (req_i.aw_valid && rsp_o.aw_ready) begin

@@ -222,11 +222,14 @@ module tb_width;
     $finish;
   end
 
-  // No port takes a transfer while the converter is in reset
+  // No port takes a transfer while the converter is in reset. The first edge in reset is
+  // left out, because a simulator may start with no reset edge and reset the flops there.
+  int reset_edges = 0;
   int reset_checks = 0;
 
   always @(posedge clk) begin
-    if (!rst_n && cycles > 0) begin
+    if (!rst_n) reset_edges++;
+    if (!rst_n && reset_edges > 1) begin
       reset_checks++;
       if ({up64_master_rsp.aw_ready, up64_master_rsp.w_ready, up64_master_rsp.ar_ready,
            up64_slave_req.b_ready, up64_slave_req.r_ready} != '0) $error("up64: ready in reset");
