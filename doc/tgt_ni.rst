@@ -102,7 +102,12 @@ Stage F
 
 A completion goes first. Otherwise F looks at the front packet of one VC,
 chosen round robin. When that packet is held, the other VC is looked at in the
-next cycle, so the head of each VC has its age checked while F stalls.
+next cycle, so the head of each VC has its age checked while F stalls. The
+front of each VC is classified on its own and the choice picks the result, so
+a single-flit packet that arrives in the cycle meets the choice only at the
+end. Both differences to ``expected`` are taken against every source and the
+source picks them. A new ``expected`` waits one cycle in an update register,
+and the lookup sees the array with the update applied.
 
 For a request F takes the verdict, checks the instance ID, the opcode and the
 destination (any destination when the router ejected the packet as
@@ -387,16 +392,16 @@ Each test runs on tile 6 (idempotent) and, with the ``_nonidem`` name, on tile
 Open items
 ----------
 
-* The unit misses the fabric clock in synthesis by 256.4 ps at 2604 ps
-  (``make synth TOP=tmw_tgt_ni``, RAMs on the register-file macros). Every
-  failing path starts at the local output of the router (``ej_i``, which the
-  constraints give 40% of the period as input delay) and runs through the
-  single-flit path into stage F: the VC and packet choice, the ``expected``
-  lookup and the two 13-bit differences, the fate and the take. It ends in
-  ``expected``, the request buffer pointers and counts, the AR and write
-  queue counts and the round-robin bit. Removing the single-flit path would
-  cost a cycle of read latency, which the zero-load latency target has no
-  room for.
+* The unit misses the fabric clock in synthesis by 46.3 ps at 2604 ps
+  (``make synth TOP=tmw_tgt_ni``, RAMs on the register-file macros, 45
+  failing endpoints). Every failing path starts at the local output of the
+  router (``ej_i``, which the constraints give 40% of the period as input
+  delay) and runs through the single-flit path into stage F: the source
+  select of ``expected``, the class, the take. It ends in the credit count,
+  pointers and count of a request buffer, the ``expected`` update register,
+  the AR and write queue counts and the window RAM's hold register.
+  Removing the single-flit path would cost a cycle of read latency, which
+  the zero-load latency target has no room for.
 * Copies behind the head of a request VC are age-checked only when they reach
   the head. A VC holds at most six flits.
 * Events leave one or two cycles late, and a saturated event count loses

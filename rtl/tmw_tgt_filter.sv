@@ -161,105 +161,20 @@ module tmw_tgt_filter
   /* verilator lint_on UNUSEDSIGNAL */
 
   // SEQUENCE STATE
+  // F leaves the new expected of a source in an update register, and the
+  // array takes it in the next cycle. Readers see the array with the update
+  // applied, which is built from registers alone, so F's decision drives one
+  // register rather than the enables of every source.
   logic     [NumTiles-1:0][SeqW-1:0] expected_q;
-
-  // OPERATION CHOICE
-  logic                              rr_q;
-  logic                              sel;
-  logic                              req_valid;
-  req_pkt_t                          pkt;
-  head_t                             hdr;
-
-  assign sel = pkt_valid_i[rr_q] ? rr_q : !rr_q;
-  assign req_valid = |pkt_valid_i;
-  assign pkt = pkt_i[sel];
-  assign hdr = head_t'(pkt.head.payload);
-
-  // STAGE F: VERDICT AND CLASS
-  logic [TickW-1:0] age;
-  logic             expired;
-  logic             sync;
-  logic             bad;
-  logic [BaseW-1:0] base_offset;
-  logic [ SeqW-1:0] expected;
-  logic [ SeqW-1:0] low;
-  logic [ SeqW-1:0] ahead;
-  logic [ SeqW-1:0] lead;
-  logic             base_moves;
-  logic [ SeqW-1:0] distance;
-  logic [ SeqW-1:0] floor;
-  logic             is_next;
-  logic             is_early;
-  logic             is_window;
-
-  assign age = tick_i - hdr.send_tick;
-  assign expired = age >= TickW'(lifetime_i);
-  assign sync = hdr.opcode == OpSync;
-
-  // A sync ejected here as unreachable was meant for another tile, so it is
-  // dropped like a copy with a foreign destination. Its source sends it again.
-  assign bad = pkt.status == PktBad || hdr.instance_id != instance_id_i
-      || !(hdr.opcode == OpRead || hdr.opcode == OpWrite || sync)
-      || (!pkt.unreachable && hdr.dst != Tile) || (sync && pkt.unreachable);
-
-  // The base (seq - base_offset) moves expected up to it when it lies ahead.
-  // The distance to the moved value is then base_offset itself. A sync
-  // carries its base in seq.
-  assign base_offset = sync ? '0 : hdr.base_offset;
-  assign expected = expected_q[hdr.src];
-  assign low = hdr.seq - SeqW'(base_offset);
-  assign ahead = hdr.seq - expected;
-  assign lead = ahead - SeqW'(base_offset);
-  assign base_moves = !lead[SeqW-1] && lead != '0;
-  assign floor = base_moves ? low : expected;
-  assign distance = base_moves ? SeqW'(base_offset) : ahead;
-  assign is_next = distance == '0;
-  assign is_early = !distance[SeqW-1] && !is_next;
-  assign is_window = !base_moves && &ahead[SeqW-1:BaseW];  // -32 to -1
-
-  // F decision
-  typedef enum logic [3:0] {
-    FateDropBad     = 4'd0,
-    FateDropExpired = 4'd1,
-    FateDropStale   = 4'd2,
-    FateExec        = 4'd3,
-    FateRefuse      = 4'd4,
-    FateNackLost    = 4'd5,
-    FateNackEarly   = 4'd6,
-    FateNackUnreach = 4'd7,
-    FateWindow      = 4'd8,
-    FateSync        = 4'd9
-  } fate_e;
-
-  fate_e fate;
-  logic  fate_drop;
-  logic  fate_drop_bad;  // header not trusted, or expired
-  logic  maybe_reexec;
-  logic  needs_entry;
-  logic  queue_room;
+  logic     [NumTiles-1:0][SeqW-1:0] expected_now;
+  logic                              update_q;
+  tile_t                             update_src_q;
+  logic     [    SeqW-1:0]           update_seq_q;
 
   always_comb begin
-    if (bad) fate = FateDropBad;
-    else if (expired) fate = FateDropExpired;
-    else if (sync) fate = FateSync;
-    else if (pkt.unreachable) fate = FateNackUnreach;
-    else if (is_next && pkt.status == PktPoisoned) fate = FateNackLost;
-    else if (is_next && slave_reset_i) fate = FateRefuse;
-    else if (is_next) fate = FateExec;
-    else if (is_early) fate = FateNackEarly;
-    else if (is_window) fate = FateWindow;
-    else fate = FateDropStale;
+    expected_now = expected_q;
+    if (update_q) expected_now[update_src_q] = update_seq_q;
   end
-
-  assign fate_drop = fate == FateDropBad || fate == FateDropExpired || fate == FateDropStale;
-  assign fate_drop_bad = fate == FateDropBad || fate == FateDropExpired;
-
-  // A resent read at an idempotent target may be executed again in W. F
-  // takes it only when an entry and AR room are free, and nothing else
-  // allocates before W, so W never waits for them.
-  assign maybe_reexec = fate == FateWindow && hdr.opcode == OpRead && hdr.attempt && !NonIdempotent;
-  assign needs_entry = fate == FateExec || maybe_reexec;
-  assign queue_room = (hdr.opcode == OpWrite && fate == FateExec) ? wr_room_i : ar_room_i;
 
   // STAGE W STATE
   work_t         w_q;
@@ -277,6 +192,157 @@ module tmw_tgt_filter
   assign w_free = !w_valid_q || !w_hold;
   assign w_pass = w_free && !w_reexec;
 
+  // STAGE F: VERDICT AND CLASS
+  // The front of each VC is classified on its own, and the choice between
+  // the VCs picks the result. A single-flit packet that arrives in this
+  // cycle then meets the choice only at the end of its classification.
+  typedef enum logic [3:0] {
+    FateDropBad     = 4'd0,
+    FateDropExpired = 4'd1,
+    FateDropStale   = 4'd2,
+    FateExec        = 4'd3,
+    FateRefuse      = 4'd4,
+    FateNackLost    = 4'd5,
+    FateNackEarly   = 4'd6,
+    FateNackUnreach = 4'd7,
+    FateWindow      = 4'd8,
+    FateSync        = 4'd9
+  } fate_e;
+
+  // go: F can finish the copy in this cycle, a drop or a copy whose stage W,
+  // outstanding entry and queue room are at hand
+  typedef struct packed {
+    fate_e           fate;
+    logic            go;
+    logic            base_moves;
+    logic [SeqW-1:0] floor;
+    logic [SeqW-1:0] lead;
+    logic [SeqW-1:0] expected;
+  } class_t;
+
+  class_t [NumReqVcs-1:0] class_vc;
+
+  for (genvar v = 0; v < NumReqVcs; v++) begin : g_class
+    /* verilator lint_off UNUSEDSIGNAL */
+    head_t            h;  // the fields of the class alone
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [TickW-1:0] age;
+    logic             expired;
+    logic             sync;
+    logic             bad;
+    logic [BaseW-1:0] base_offset;
+    logic [ SeqW-1:0] expected;
+    logic [ SeqW-1:0] low;
+    logic [ SeqW-1:0] ahead;
+    logic [ SeqW-1:0] lead;
+    logic             base_moves;
+    logic [ SeqW-1:0] distance;
+    logic             is_next;
+    logic             is_early;
+    logic             is_window;
+    fate_e            fate;
+
+    assign h = head_t'(pkt_i[v].head.payload);
+    assign age = tick_i - h.send_tick;
+    assign expired = age >= TickW'(lifetime_i);
+    assign sync = h.opcode == OpSync;
+
+    // A sync ejected here as unreachable was meant for another tile, so it
+    // is dropped like a copy with a foreign destination. Its source sends it
+    // again.
+    assign bad = pkt_i[v].status == PktBad || h.instance_id != instance_id_i
+        || !(h.opcode == OpRead || h.opcode == OpWrite || sync)
+        || (!pkt_i[v].unreachable && h.dst != Tile) || (sync && pkt_i[v].unreachable);
+
+    // The base (seq - base_offset) moves expected up to it when it lies
+    // ahead. The distance to the moved value is then base_offset itself. A
+    // sync carries its base in seq.
+    // Both differences are taken against every source and the source then
+    // picks them, so the lookup of expected runs beside the subtractions.
+    logic [NumTiles-1:0][SeqW-1:0] ahead_of;
+    logic [NumTiles-1:0][SeqW-1:0] lead_of;
+
+    assign base_offset = sync ? '0 : h.base_offset;
+    assign low = h.seq - SeqW'(base_offset);
+
+    for (genvar t = 0; t < NumTiles; t++) begin : g_source
+      assign ahead_of[t] = h.seq - expected_now[t];
+      assign lead_of[t]  = low - expected_now[t];
+    end
+
+    assign expected = expected_now[h.src];
+    assign ahead = ahead_of[h.src];
+    assign lead = lead_of[h.src];
+    assign base_moves = !lead[SeqW-1] && lead != '0;
+    assign distance = base_moves ? SeqW'(base_offset) : ahead;
+    assign is_next = distance == '0;
+    assign is_early = !distance[SeqW-1] && !is_next;
+    assign is_window = !base_moves && &ahead[SeqW-1:BaseW];  // -32 to -1
+
+    always_comb begin
+      if (bad) fate = FateDropBad;
+      else if (expired) fate = FateDropExpired;
+      else if (sync) fate = FateSync;
+      else if (pkt_i[v].unreachable) fate = FateNackUnreach;
+      else if (is_next && pkt_i[v].status == PktPoisoned) fate = FateNackLost;
+      else if (is_next && slave_reset_i) fate = FateRefuse;
+      else if (is_next) fate = FateExec;
+      else if (is_early) fate = FateNackEarly;
+      else if (is_window) fate = FateWindow;
+      else fate = FateDropStale;
+    end
+
+    // A resent read at an idempotent target may be executed again in W. F
+    // takes it only when an entry and AR room are free, and nothing else
+    // allocates before W, so W never waits for them.
+    logic needs_entry;
+    logic room;
+    logic drop;
+
+    assign needs_entry = fate == FateExec
+        || (fate == FateWindow && h.opcode == OpRead && h.attempt && !NonIdempotent);
+    assign room = (h.opcode == OpWrite && fate == FateExec) ? wr_room_i : ar_room_i;
+    assign drop = fate == FateDropBad || fate == FateDropExpired || fate == FateDropStale;
+
+    assign class_vc[v].fate = fate;
+    assign class_vc[v].go = drop || (w_pass && (!needs_entry || (free_valid_i && room)));
+    assign class_vc[v].base_moves = base_moves;
+    assign class_vc[v].floor = base_moves ? low : expected;
+    assign class_vc[v].lead = lead;
+    assign class_vc[v].expected = expected;
+  end
+
+  // OPERATION CHOICE
+  logic                              rr_q;
+  logic                              sel;
+  logic                              req_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  req_pkt_t                          pkt;  // its status and ejection flag are read by the class
+  /* verilator lint_on UNUSEDSIGNAL */
+  head_t                             hdr;
+  class_t                            chosen;
+  fate_e                             fate;
+  logic                              fate_drop;
+  logic                              fate_drop_bad;  // header not trusted, or expired
+  logic [SeqW-1:0]                   floor;
+  logic [SeqW-1:0]                   lead;
+  logic [SeqW-1:0]                   expected;
+  logic                              base_moves;
+
+  assign sel = pkt_valid_i[rr_q] ? rr_q : !rr_q;
+  assign req_valid = |pkt_valid_i;
+  assign pkt = pkt_i[sel];
+  assign hdr = head_t'(pkt.head.payload);
+  assign chosen = class_vc[sel];
+  assign fate = chosen.fate;
+  assign floor = chosen.floor;
+  assign lead = chosen.lead;
+  assign expected = chosen.expected;
+  assign base_moves = chosen.base_moves;
+
+  assign fate_drop = fate == FateDropBad || fate == FateDropExpired || fate == FateDropStale;
+  assign fate_drop_bad = fate == FateDropBad || fate == FateDropExpired;
+
   // F OUTCOME
   logic  pick_cpl;
   logic  req_go;
@@ -285,8 +351,7 @@ module tmw_tgt_filter
   work_t f_work_q;
 
   assign pick_cpl = cpl_valid_i && w_pass;
-  assign req_go = req_valid && !pick_cpl
-      && (fate_drop || (w_pass && (!needs_entry || (free_valid_i && queue_room))));
+  assign req_go = req_valid && !pick_cpl && chosen.go;
   assign f_exec = req_go && fate == FateExec;
   assign f_work = pick_cpl || (req_go && !fate_drop);
 
@@ -366,16 +431,18 @@ module tmw_tgt_filter
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       expected_q <= '0;
+      update_q <= 1'b0;
+      update_src_q <= '0;
+      update_seq_q <= '0;
       rr_q <= 1'b0;
     end else begin
       // A held request gives way to the other VC in the next cycle, so the
       // head of each VC has its age checked while F stalls
       if (req_go || (req_valid && !pick_cpl && &pkt_valid_i)) rr_q <= !sel;
-      if (req_go && (fate == FateExec || fate == FateRefuse)) begin
-        expected_q[hdr.src] <= hdr.seq + 1'b1;
-      end else if (req_go && !fate_drop_bad && fate != FateNackUnreach) begin
-        expected_q[hdr.src] <= floor;
-      end
+      expected_q <= expected_now;
+      update_q <= req_go && !fate_drop_bad && fate != FateNackUnreach;
+      update_src_q <= hdr.src;
+      update_seq_q <= (fate == FateExec || fate == FateRefuse) ? hdr.seq + 1'b1 : floor;
     end
   end
 

@@ -86,8 +86,10 @@ module tmw_tgt_input
   assign head_rows = (arrive_hdr.opcode == OpWrite) ? piece_rows(
       arrive_hdr.addr[OffsetW-1:0], arrive_hdr.len, arrive_hdr.size, arrive_hdr.burst
   ) : '0;
+  // A legal write piece always has a data flit, so the opcode alone tells a
+  // packet that must end at its head
   assign single_good = !ej_i.ctrl.poison && ~crc_head == ej_i.flit.check && head_shape_ok
-      && head_rows == '0;
+      && arrive_hdr.opcode != OpWrite;
 
   // PER VC
   logic [NumReqVcs-1:0][31:0] crc_vc;

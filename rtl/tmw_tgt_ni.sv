@@ -40,6 +40,16 @@ module tmw_tgt_ni
     else tick_q <= tick_q + 1'b1;
   end
 
+  // SETTINGS
+  // The lifetime is taken through a register, because it meets the age of
+  // every copy late in stage F. A new setting applies one cycle later.
+  logic [TimeoutW-1:0] lifetime_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) lifetime_q <= '0;
+    else lifetime_q <= ctrl_i.timeout;
+  end
+
   // REQUEST BUFFERS
   logic     [NumReqVcs-1:0] pkt_valid;
   req_pkt_t [NumReqVcs-1:0] pkt;
@@ -99,7 +109,7 @@ module tmw_tgt_ni
     .rst_ni        (rst_ni),
     .tick_i        (tick_q),
     .instance_id_i (instance_id_i),
-    .lifetime_i    (ctrl_i.timeout),
+    .lifetime_i    (lifetime_q),
     .slave_reset_i (slave_reset_i),
     .pkt_valid_i   (pkt_valid),
     .pkt_i         (pkt),
