@@ -141,9 +141,12 @@ clock.
      - output, port clock
      - either side is in reset, or a FIFO half of the port side has not yet
        finished the round that followed
+   * - ``slv_far_reset_o``
+     - output, port clock
+     - the far side was reset, and the port side is not up again since
    * - ``mst_down_o``
      - output, far clock
-     - the same for the far side
+     - the same as ``slv_down_o`` for the far side
 
 A reset of either side raises both down flags at once, through a reset
 synchronizer of each clock. A FIFO half on the side that was not reset goes
@@ -153,8 +156,10 @@ again. Without this a side could report up, and take requests, while the round
 of a FIFO of the other side was still on its way.
 
 In a tile, ``mst_down_o`` of the initiator crossing is ``ep_reset_i`` of
-``tmw_ini_ni``, and ``slv_down_o`` of the target crossing is
-``slave_reset_i`` of ``tmw_tgt_ni``.
+``tmw_ini_ni``, and ``slv_far_reset_o`` of the target crossing is
+``slave_reset_i`` of ``tmw_tgt_ni``. The target interface therefore sees an
+endpoint reset but not the round that follows a fabric reset, in which the
+crossing simply takes no request for a few cycles.
 
 Initiator flavour
 ~~~~~~~~~~~~~~~~~

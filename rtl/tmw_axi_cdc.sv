@@ -16,7 +16,8 @@ module tmw_axi_cdc #(
   input  logic slv_rst_ni,
   input  req_t slv_req_i,
   output rsp_t slv_rsp_o,
-  output logic slv_down_o,   // a FIFO of this side is in reset or recovering
+  output logic slv_down_o,       // either side in reset, or this side not up again since
+  output logic slv_far_reset_o,  // the far side was reset, and this side is not up again
   // FAR SIDE, toward the slave
   input  logic mst_clk_i,
   input  logic mst_rst_ni,
@@ -83,6 +84,10 @@ module tmw_axi_cdc #(
   logic [4:0] mst_cycled_q;
   logic       slv_any_rst_n;
   logic       mst_any_rst_n;
+  logic       slv_far_rst_n;   // reset of the far side, released in this side's clock
+  logic       mst_far_rst_n;
+  logic       slv_far_gone_q;  // far side reset seen, this side not up again since
+  logic       mst_far_gone_q;
   // Levels are used by the target flavour only
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(WDepth):0] w_dst_level;
@@ -127,6 +132,37 @@ module tmw_axi_cdc #(
 
   assign slv_down_o = !(&slv_up) || !(&slv_cycled_q);
   assign mst_down_o = !(&mst_up) || !(&mst_cycled_q);
+
+  // Which side was reset, for the rules of each flavour
+  tmw_rst_sync u_slv_far_rst_sync (
+    .clk_i (slv_clk_i),
+    .rst_ni(mst_rst_ni),
+    .rst_no(slv_far_rst_n)
+  );
+
+  tmw_rst_sync u_mst_far_rst_sync (
+    .clk_i (mst_clk_i),
+    .rst_ni(slv_rst_ni),
+    .rst_no(mst_far_rst_n)
+  );
+
+  always_ff @(posedge slv_clk_i or negedge slv_far_rst_n) begin
+    if (!slv_far_rst_n) begin
+      slv_far_gone_q <= 1'b1;
+    end else if (!slv_down_o) begin
+      slv_far_gone_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge mst_clk_i or negedge mst_far_rst_n) begin
+    if (!mst_far_rst_n) begin
+      mst_far_gone_q <= 1'b1;
+    end else if (!mst_down_o) begin
+      mst_far_gone_q <= 1'b0;
+    end
+  end
+
+  assign slv_far_reset_o = slv_far_gone_q;
 
   // FIFOS
   tmw_cdc_fifo #(
@@ -393,25 +429,9 @@ module tmw_axi_cdc #(
     // queued here are taken and dropped, so the reset round is not held up by them; an entry
     // that was on offer is withdrawn with them, which the interface ignores in that state.
     // After a fabric reset alone the entries are newer than the reset and wait instead.
-    logic mst_ep_rst_n;  // endpoint reset, asserted at once and released in this clock
-    logic ep_gone_q;     // endpoint reset seen, this side not yet up again
     logic drop;
 
-    tmw_rst_sync u_ep_rst_sync (
-      .clk_i (mst_clk_i),
-      .rst_ni(slv_rst_ni),
-      .rst_no(mst_ep_rst_n)
-    );
-
-    always_ff @(posedge mst_clk_i or negedge mst_ep_rst_n) begin
-      if (!mst_ep_rst_n) begin
-        ep_gone_q <= 1'b1;
-      end else if (!mst_down_o) begin
-        ep_gone_q <= 1'b0;
-      end
-    end
-
-    assign drop = ep_gone_q && mst_down_o;
+    assign drop = mst_far_gone_q && mst_down_o;
 
     assign mst_req_o.aw       = aw_dst_data;
     assign mst_req_o.aw_valid = aw_dst_valid && !mst_down_o;
@@ -658,25 +678,9 @@ module tmw_axi_cdc #(
     // After a fabric reset the requests still queued here are taken and dropped, so the
     // reset round is not held up by them. One already on offer is issued, and the data of
     // issued writes is sent.
-    logic mst_fab_rst_n;  // fabric reset, asserted at once and released in this clock
-    logic fab_gone_q;     // fabric reset seen, this side not yet up again
     logic drop;
 
-    tmw_rst_sync u_fab_rst_sync (
-      .clk_i (mst_clk_i),
-      .rst_ni(slv_rst_ni),
-      .rst_no(mst_fab_rst_n)
-    );
-
-    always_ff @(posedge mst_clk_i or negedge mst_fab_rst_n) begin
-      if (!mst_fab_rst_n) begin
-        fab_gone_q <= 1'b1;
-      end else if (!mst_down_o) begin
-        fab_gone_q <= 1'b0;
-      end
-    end
-
-    assign drop = fab_gone_q && mst_down_o;
+    assign drop = mst_far_gone_q && mst_down_o;
 
     assign mst_req_o.aw       = aw_out.ax;
     assign mst_req_o.aw_valid = aw_dst_valid && aw_allowed;

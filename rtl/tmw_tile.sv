@@ -121,6 +121,7 @@ module tmw_tile
   tmw_axi_pkg::ini128_rsp_t ini_fab_rsp;
   logic                     ep_reset;
   logic                     ini_ep_down;
+  logic                     ini_fabric_reset;
   flit_bus_t                ini_inj;
   logic                     ini_inj_ready;
   logic [1:0]               ini_ej_credit;
@@ -131,16 +132,17 @@ module tmw_tile
     .req_t (tmw_axi_pkg::ini128_req_t),
     .rsp_t (tmw_axi_pkg::ini128_rsp_t)
   ) u_ini_cdc (
-    .slv_clk_i (ep_clk_i),
-    .slv_rst_ni(ep_rst_n),
-    .slv_req_i (ini_ep_req),
-    .slv_rsp_o (ini_ep_rsp),
-    .slv_down_o(ini_ep_down),
-    .mst_clk_i (clk_i),
-    .mst_rst_ni(rst_ni),
-    .mst_req_o (ini_fab_req),
-    .mst_rsp_i (ini_fab_rsp),
-    .mst_down_o(ep_reset)
+    .slv_clk_i      (ep_clk_i),
+    .slv_rst_ni     (ep_rst_n),
+    .slv_req_i      (ini_ep_req),
+    .slv_rsp_o      (ini_ep_rsp),
+    .slv_down_o     (ini_ep_down),
+    .slv_far_reset_o(ini_fabric_reset),
+    .mst_clk_i      (clk_i),
+    .mst_rst_ni     (rst_ni),
+    .mst_req_o      (ini_fab_req),
+    .mst_rsp_i      (ini_fab_rsp),
+    .mst_down_o     (ep_reset)
   );
 
   tmw_ini_ni #(
@@ -171,6 +173,7 @@ module tmw_tile
   tmw_axi_pkg::tgt128_req_t tgt_ep_req;
   tmw_axi_pkg::tgt128_rsp_t tgt_ep_rsp;
   logic                     slave_reset;
+  logic                     tgt_fabric_down;
   logic                     tgt_ep_down;
   flit_bus_t                tgt_inj;
   logic                     tgt_inj_ready;
@@ -203,16 +206,17 @@ module tmw_tile
     .req_t (tmw_axi_pkg::tgt128_req_t),
     .rsp_t (tmw_axi_pkg::tgt128_rsp_t)
   ) u_tgt_cdc (
-    .slv_clk_i (clk_i),
-    .slv_rst_ni(rst_ni),
-    .slv_req_i (tgt_fab_req),
-    .slv_rsp_o (tgt_fab_rsp),
-    .slv_down_o(slave_reset),
-    .mst_clk_i (ep_clk_i),
-    .mst_rst_ni(ep_rst_n),
-    .mst_req_o (tgt_ep_req),
-    .mst_rsp_i (tgt_ep_rsp),
-    .mst_down_o(tgt_ep_down)
+    .slv_clk_i      (clk_i),
+    .slv_rst_ni     (rst_ni),
+    .slv_req_i      (tgt_fab_req),
+    .slv_rsp_o      (tgt_fab_rsp),
+    .slv_down_o     (tgt_fabric_down),
+    .slv_far_reset_o(slave_reset),
+    .mst_clk_i      (ep_clk_i),
+    .mst_rst_ni     (ep_rst_n),
+    .mst_req_o      (tgt_ep_req),
+    .mst_rsp_i      (tgt_ep_rsp),
+    .mst_down_o     (tgt_ep_down)
   );
 
   // TARGET WIDTH CONVERSION
@@ -294,10 +298,12 @@ module tmw_tile
   assign local_out_credit_o[VcRsp0] = ini_ej_credit[0];
   assign local_out_credit_o[VcRsp1] = ini_ej_credit[1];
 
-  // Down flags of the endpoint sides are kept for debug visibility only
+  // The target interface treats its slave as in reset only for a reset of the endpoint. In
+  // the round that follows a fabric reset the crossing is down too, but it then takes no
+  // request and the interface waits. The other flags are kept for debug visibility only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_down;
-  assign unused_down = ini_ep_down ^ tgt_ep_down;
+  assign unused_down = ini_ep_down ^ ini_fabric_reset ^ tgt_fabric_down ^ tgt_ep_down;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS

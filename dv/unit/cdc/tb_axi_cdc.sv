@@ -107,16 +107,17 @@ module tb_axi_cdc;
     .req_t (ini128_req_t),
     .rsp_t (ini128_rsp_t)
   ) u_ini_cdc (
-    .slv_clk_i (ep_clk),
-    .slv_rst_ni(ep_rst_n),
-    .slv_req_i (ini_ep_req),
-    .slv_rsp_o (ini_ep_rsp),
-    .slv_down_o(),
-    .mst_clk_i (fab_clk),
-    .mst_rst_ni(fab_rst_n),
-    .mst_req_o (ini_fab_req),
-    .mst_rsp_i (ini_fab_rsp),
-    .mst_down_o()
+    .slv_clk_i      (ep_clk),
+    .slv_rst_ni     (ep_rst_n),
+    .slv_req_i      (ini_ep_req),
+    .slv_rsp_o      (ini_ep_rsp),
+    .slv_down_o     (),
+    .slv_far_reset_o(),
+    .mst_clk_i      (fab_clk),
+    .mst_rst_ni     (fab_rst_n),
+    .mst_req_o      (ini_fab_req),
+    .mst_rsp_i      (ini_fab_rsp),
+    .mst_down_o     ()
   );
 
   // The fabric model drops whatever is open while the endpoint side is in reset, as the
@@ -177,16 +178,17 @@ module tb_axi_cdc;
     .req_t (tgt128_req_t),
     .rsp_t (tgt128_rsp_t)
   ) u_tgt_cdc (
-    .slv_clk_i (fab_clk),
-    .slv_rst_ni(fab_rst_n),
-    .slv_req_i (tgt_fab_req),
-    .slv_rsp_o (tgt_fab_rsp),
-    .slv_down_o(),
-    .mst_clk_i (ep_clk),
-    .mst_rst_ni(ep_rst_n),
-    .mst_req_o (tgt_ep_req),
-    .mst_rsp_i (tgt_ep_rsp),
-    .mst_down_o()
+    .slv_clk_i      (fab_clk),
+    .slv_rst_ni     (fab_rst_n),
+    .slv_req_i      (tgt_fab_req),
+    .slv_rsp_o      (tgt_fab_rsp),
+    .slv_down_o     (),
+    .slv_far_reset_o(),
+    .mst_clk_i      (ep_clk),
+    .mst_rst_ni     (ep_rst_n),
+    .mst_req_o      (tgt_ep_req),
+    .mst_rsp_i      (tgt_ep_rsp),
+    .mst_down_o     ()
   );
 
   tb_cdc_slave #(
@@ -259,9 +261,22 @@ module tb_axi_cdc;
     tgt_aw_was_valid = tgt_ep_req.aw_valid && !tgt_ep_rsp.aw_ready;
   end
 
+  // The target interface is told of an endpoint reset, and of no fabric reset
+  int fab_since_ep_reset = 0;
+  int fab_since_own_reset = 0;
+
+  always @(negedge ep_rst_raw_n) fab_since_ep_reset = 0;
+  always @(negedge fab_rst_raw_n) fab_since_own_reset = 0;
+
   always @(posedge fab_clk) begin
+    fab_since_ep_reset  = ep_rst_raw_n ? fab_since_ep_reset + 1 : 0;
+    fab_since_own_reset = fab_rst_raw_n ? fab_since_own_reset + 1 : 0;
     if ($time > 30_000 && !ep_rst_n && (tgt_fab_rsp.aw_ready || tgt_fab_rsp.ar_ready || tgt_fab_rsp.w_ready))
       fail("target port ready in the endpoint reset");
+    if ($time > 30_000 && !ep_rst_n && !u_tgt_cdc.slv_far_reset_o)
+      fail("endpoint reset not flagged to the target interface");
+    if (fab_since_ep_reset > 200 && fab_since_own_reset > 50 && u_tgt_cdc.slv_far_reset_o)
+      fail("endpoint reset flagged to the target interface long after it ended");
   end
 
   always @(posedge ep_clk) begin
