@@ -414,15 +414,21 @@ package tmw_pkg;
     return n;
   endfunction
 
-  // Reset value of a domain register: hops to the mesh edge
-  function automatic dr_t edge_distance(coord_t c, port_e p);
+  // Hops to the edge of a mesh of mesh_x by mesh_y routers inside the package's mesh
+  function automatic dr_t mesh_edge_distance(coord_t c, port_e p, int unsigned mesh_x,
+                                             int unsigned mesh_y);
     case (p)
-      PortN:   return dr_t'(MeshY - 1 - int'(c.y));
+      PortN:   return dr_t'(int'(mesh_y) - 1 - int'(c.y));
       PortS:   return dr_t'(c.y);
-      PortE:   return dr_t'(MeshX - 1 - int'(c.x));
+      PortE:   return dr_t'(int'(mesh_x) - 1 - int'(c.x));
       PortW:   return dr_t'(c.x);
       default: return '0;
     endcase
+  endfunction
+
+  // Reset value of a domain register: hops to the edge of the package's mesh
+  function automatic dr_t edge_distance(coord_t c, port_e p);
+    return mesh_edge_distance(c, p, MeshX, MeshY);
   endfunction
 
   function automatic logic is_head(flit_type_e t);
