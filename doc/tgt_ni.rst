@@ -49,7 +49,8 @@ Port                   Dir  Meaning
 
 The NI keeps its own tick counter, reset by ``rst_ni`` and advanced every
 cycle, as every NI of the fabric does. The packet lifetime is
-``ctrl_i.timeout``.
+``ctrl_i.timeout``, taken through a register, so a new value applies one
+cycle after it is written.
 
 Request path
 ------------
