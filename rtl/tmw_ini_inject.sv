@@ -36,6 +36,7 @@ module tmw_ini_inject
   /* verilator lint_on UNUSEDSIGNAL */
   output logic                          wr_take_o,
   input  logic                          rs_cand_valid_i,
+  input  logic                          rs_cand_held_i,  // the candidate register is loaded, valid or not
   input  send_cand_t                    rs_cand_i,
   output logic                          rs_take_o,
 
@@ -237,7 +238,7 @@ module tmw_ini_inject
   assign rd_ready = rd_valid_i && rd_pick_valid_i && rd_plan.go && span_ok_i[rd_piece_i.dst]
       && cap_ok_i[rd_piece_i.dst];
   // A re-send candidate takes the queued packet path, so the write waits for it
-  assign wr_ready = wr_cand_valid_i && !rs_cand_valid_i && wr_plan.go && span_ok_i[wr_cand_i.piece.dst]
+  assign wr_ready = wr_cand_valid_i && !rs_cand_held_i && wr_plan.go && span_ok_i[wr_cand_i.piece.dst]
       && cap_ok_i[wr_cand_i.piece.dst];
   assign rs_ready = rs_cand_valid_i && rs_plan.go;
 
@@ -492,7 +493,10 @@ module tmw_ini_inject
   logic [MaxDataFlits:0][31:0] qd_crc_carried;
   logic [31:0]      qd_crc;
 
-  assign qd_resend = rs_cand_valid_i;
+  // The header follows the loaded re-send candidate before its check against
+  // the table, so the check does not time into the CRC. A candidate that
+  // fails the check holds the write back for the cycle it takes to clear.
+  assign qd_resend = rs_cand_held_i;
   assign qd_slot = qd_resend ? rs_cand_i.slot : wr_cand_i.slot;
   assign qd_piece = qd_resend ? rs_cand_i.piece : wr_cand_i.piece;
   assign qd_data_crc = qd_resend ? rs_cand_i.data_crc : wr_cand_i.data_crc;

@@ -119,6 +119,7 @@ module tmw_ini_ni
   send_cand_t                    wr_cand;
   logic                          wr_take;
   logic                          rs_cand_valid;
+  logic                          rs_cand_held;
   send_cand_t                    rs_cand;
   logic                          rs_take;
   logic                          send_valid;
@@ -303,6 +304,7 @@ module tmw_ini_ni
     .wr_cand_o        (wr_cand),
     .wr_take_i        (wr_take),
     .rs_cand_valid_o  (rs_cand_valid),
+    .rs_cand_held_o   (rs_cand_held),
     .rs_cand_o        (rs_cand),
     .rs_take_i        (rs_take),
     .send_valid_i     (send_valid),
@@ -438,6 +440,7 @@ module tmw_ini_ni
     .wr_cand_i      (wr_cand),
     .wr_take_o      (wr_take),
     .rs_cand_valid_i(rs_cand_valid),
+    .rs_cand_held_i (rs_cand_held),
     .rs_cand_i      (rs_cand),
     .rs_take_o      (rs_take),
     .next_seq_i     (next_seq),

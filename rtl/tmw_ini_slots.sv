@@ -41,6 +41,7 @@ module tmw_ini_slots
   output send_cand_t                        wr_cand_o,
   input  logic                              wr_take_i,
   output logic                              rs_cand_valid_o,
+  output logic                              rs_cand_held_o,
   output send_cand_t                        rs_cand_o,
   input  logic                              rs_take_i,
 
@@ -694,6 +695,7 @@ module tmw_ini_slots
       || slot_q[cand_pick_q].repeat_rd || slot_q[cand_pick_q].seq == oldest_open_i[dst_pick_q]);
   assign rs_cand_live = rs_cand_q && need[rs_cand_o.slot] && kind_now[rs_cand_o.slot] == rs_cand_o.kind;
   assign rs_cand_valid_o = rs_cand_live;
+  assign rs_cand_held_o = rs_cand_q;
   assign rs_cand_load = cand_eligible && !rs_take_i && !rs_cand_live;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
