@@ -87,6 +87,7 @@ module tb_ini_ni;
   int     versioned_dst = -1;   // reads there return the version of the data at execution
   int     drop_rsp_dst = -1;    // the next response from this tile is lost
   int     hold_sync_cycles = 0; // the next sync waits this long in the fabric
+  bit     x_fill = 1'b0;        // unknown values wherever AXI leaves a field open
   bit     exec_trace = 1'b0;
 
   // MODEL STATE
@@ -317,6 +318,13 @@ module tb_ini_ni;
     if (t.write) apply_ref_write(t);
   endfunction
 
+  // Bytes without a strobe are unknown, as a master may leave them
+  function automatic logic [127:0] x_lanes(logic [127:0] data, logic [15:0] strb);
+    logic [127:0] d = data;
+    for (int b = 0; b < 16; b++) if (!strb[b]) d[8*b+:8] = 'x;
+    return d;
+  endfunction
+
   // AXI MASTER
   // A channel keeps VALID with the next transfer right after a handshake, so
   // back-to-back transfers are possible.
@@ -355,6 +363,7 @@ module tb_ini_ni;
                           lock: t.lock, cache: t.cache, prot: t.prot, qos: t.qos, user: t.user};
         end else begin
           axi_req.ar_valid <= 1'b0;
+          if (x_fill) axi_req.ar <= 'x;
         end
       end
 
@@ -375,6 +384,7 @@ module tb_ini_ni;
                           lock: t.lock, cache: t.cache, prot: t.prot, qos: t.qos, user: t.user};
         end else begin
           axi_req.aw_valid <= 1'b0;
+          if (x_fill) axi_req.aw <= 'x;
         end
       end
 
@@ -390,11 +400,13 @@ module tb_ini_ni;
         if (w_queue.size() != 0 && !ep_reset && cycle >= w_queue[0].w_hold_until
             && $urandom_range(99) < p_w_valid) begin
           axi_req.w_valid <= 1'b1;
-          axi_req.w.data <= w_queue[0].wdata[w_beat];
+          axi_req.w.data <= x_fill ? x_lanes(w_queue[0].wdata[w_beat], w_queue[0].wstrb[w_beat])
+              : w_queue[0].wdata[w_beat];
           axi_req.w.strb <= w_queue[0].wstrb[w_beat];
           axi_req.w.last <= w_beat == int'(w_queue[0].len);
         end else begin
           axi_req.w_valid <= 1'b0;
+          if (x_fill) axi_req.w <= 'x;
         end
       end
       axi_req.r_ready <= $urandom_range(99) < p_r_ready;

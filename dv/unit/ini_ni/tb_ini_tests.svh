@@ -724,6 +724,18 @@ task automatic test_ep_reset_short();
   read_back();
 endtask
 
+// The master leaves every field it may leave open unknown: the request
+// channels while VALID is low and the write bytes without a strobe. No flit
+// may carry an unknown bit (an assertion in the sender), and every result
+// must be as in ini_random.
+task automatic test_xfill();
+  x_fill = 1'b1;
+  random_traffic(300, 40);
+  drain();
+  read_back();
+  expect_clean();
+endtask
+
 task automatic run_test();
   case (test_name)
     "ini_smoke": test_smoke();
@@ -752,6 +764,7 @@ task automatic run_test();
     "ini_nack_copy": test_nack_copy();
     "ini_repeat_waiting": test_repeat_waiting();
     "ini_ep_reset_short": test_ep_reset_short();
+    "ini_xfill": test_xfill();
     default: fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
