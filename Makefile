@@ -211,7 +211,7 @@ pnr-block:
 # The synthesized netlist of each block of GATE_TOPS, renamed <top>_netlist,
 # takes the place of the RTL under the shells in dv/gate, and the runs of
 # dv/gate/tests.txt go as in make test. Every register starts unknown.
-GATE_TOPS ?= tmw_router
+GATE_TOPS ?= tmw_router tmw_mesh
 GATE_DIR = $(BUILD)/gate
 GATE_TEST_LIST = dv/gate/tests.txt
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
