@@ -540,6 +540,9 @@ task automatic test_random();
       seq = next_seq[src];
       next_seq[src]++;
       if (!pieces.exists(tb.key_of(src, seq))) tb.random_piece(src, seq, 1'($urandom_range(1)));
+    end else if (r < 97) begin
+      // A sync naming the oldest open sequence number, as under the cap
+      void'(tb.send_sync(src, oldest[src], alg));
     end else begin
       negedges($urandom_range(20));
     end
