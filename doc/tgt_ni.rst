@@ -379,7 +379,8 @@ Test                          Checks
 ``tgt_stall_expiry``          a copy at the head of F expires while F stalls
 ``tgt_slave_reset``           SLVERR for requests at the slave and arriving during
                               the reset; B taken across the reset edge; requests in
-                              the first cycles after it
+                              the first cycles after it; a one-cycle reset in the
+                              cycle the table takes a new entry
 ``tgt_local_dead``            a cut packet dropped, a response dropped, the resend
                               answered from the cache after
 ``tgt_route``                 response paths with dead links and an isolated

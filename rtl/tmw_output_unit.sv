@@ -28,7 +28,10 @@ module tmw_output_unit
   input  logic                      dead_i,
   output logic                      credit_ok_o,
   output logic                      credit_fatal_o,
-  output logic                      corrected_o,
+  output logic                      hb_missed_o,
+  output logic                      corrected_o,             // credit word
+  output logic                      mirror_corrected_o,
+  output logic                      mirror_uncorrectable_o,
   output logic                      drained_o,
   output logic                      vcs_empty_o
 );
@@ -109,6 +112,7 @@ module tmw_output_unit
     assign credit_ok_o = credit_ok;
     assign credit_fatal_o = (watching && synced_q && (credit_uncorrectable || !hb_fresh))
         || credit_overrun;
+    assign hb_missed_o = watching && synced_q && !credit_uncorrectable && !hb_fresh;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -225,8 +229,13 @@ module tmw_output_unit
     end
 
     assign neighbor_dr_o = neighbor_dr_q;
-    assign corrected_o = (watching && !credit_uncorrectable && credit_corrected)
-        || (!dead_i && !mirror_uncorrectable && mirror_corrected);
+    assign corrected_o = watching && !credit_uncorrectable && credit_corrected;
+    assign mirror_corrected_o = !dead_i && !mirror_uncorrectable && mirror_corrected;
+
+    // A neighbour whose port dies zeroes its credit and mirror words in the
+    // same cycle. The lost credit word then stands for both, so a dead
+    // neighbour costs no mirror event.
+    assign mirror_uncorrectable_o = watching && synced_q && !credit_fatal_o && mirror_uncorrectable;
     assign local_o = '0;
 
     logic unused_local;
@@ -239,7 +248,10 @@ module tmw_output_unit
     assign returned = dead_i ? '0 : local_credit_i;
     assign credit_ok_o = 1'b0;
     assign credit_fatal_o = 1'b0;
+    assign hb_missed_o = 1'b0;
     assign corrected_o = 1'b0;
+    assign mirror_corrected_o = 1'b0;
+    assign mirror_uncorrectable_o = 1'b0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

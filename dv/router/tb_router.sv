@@ -189,6 +189,7 @@ module tb_router;
   bit              dead_local_seen;
   int              fault_cycle[NumDirs];
   int              injected_cycle[NumDirs];
+  int              multi_corrected_cycles = 0;  // cycles with two or more corrected words on one port
   int              poison_ids[$];
   int              swallow_ids[$];
 
@@ -913,12 +914,14 @@ module tb_router;
     end
 
     for (int d = 0; d < NumDirs; d++) begin
+      int corrected_before;
       if (!link_exists[d] || nbr_silent[d]) begin
         fwd_in[d] = '0;
         bwd_in[d] = '0;
         mirror_in[d] = '0;
         continue;
       end
+      corrected_before = exp_corrected[d];
 
       // Credits of the router become usable
       while (credit_due_cycle[d].size() > 0 && credit_due_cycle[d][0] <= cycle) begin
@@ -1053,6 +1056,7 @@ module tb_router;
       if (inj_credit_skip_hb[d]) begin
         credit.heartbeat = ~credit_hb[d];
         inj_credit_skip_hb[d] = 1'b0;
+        exp_hb_missed[d]++;
         fault_cycle[d] = cycle;
         dead_expect[d] = 1'b1;
         send_hold[d] = 1'b1;
@@ -1076,12 +1080,14 @@ module tb_router;
       mirror_in[d] = encode_mirror(mirror_dr[d]);
       if (cycle < mirror_double_until[d]) begin
         mirror_in[d] = MirrorCodeW'(flip_bits(code_t'(mirror_in[d]), MirrorCodeW, 2));
+        exp_uncorrectable[d]++;
       end else if (inj_mirror_bits[d] > 0) begin
         mirror_in[d] = MirrorCodeW'(flip_bits(code_t'(mirror_in[d]), MirrorCodeW, inj_mirror_bits[d]));
         injected_cycle[d] = cycle;
         exp_corrected[d]++;
         inj_mirror_bits[d] = 0;
       end
+      if (exp_corrected[d] - corrected_before > 1) multi_corrected_cycles++;
     end
 
     // Local network interfaces

@@ -73,7 +73,6 @@
       if (!sprinkle_on) continue;
       d = random_link();
       if (dead_seen[d] || dead_expect[d] || nbr_silent[d]) continue;
-      // Two corrected words of one port in one cycle count once, so one injection at a time
       wait_taken(d, "a single-bit error");
       case ($urandom_range(3))
         0: begin
@@ -255,6 +254,35 @@
     mirror_double_until[d] = cycle + 300;
     $display("cycle %0d: mirror words on %s carry double errors for 300 cycles", cycle, dir_name(d));
     drain(30000);
+  endtask
+
+  // Single-bit errors on two to four words of one port in the same cycle: each
+  // must be counted, the extra ones one cycle after the other
+  task automatic test_corrected_burst();
+    int d;
+    loaded_port(d, 60);
+    for (int n = 0; n < 12; n++) begin
+      bit [3:0] words;
+      do words = 4'($urandom); while ($countones(words) < 2);
+      wait_taken(d, "single-bit errors");
+      // Control, credit and mirror errors land on the next word, a flit error on
+      // the next flit, which under this load is mostly the same cycle
+      if (words[0]) begin
+        inj_ctrl_on_flit[d] = 0;
+        inj_ctrl_bits[d] = 1;
+      end
+      if (words[1]) begin
+        inj_flit_kind[d] = 0;
+        inj_flit_bits[d] = 1;
+      end
+      if (words[2]) inj_credit_bits[d] = 1;
+      if (words[3]) inj_mirror_bits[d] = 1;
+      wait_taken(d, "single-bit errors");
+      wait_cycles($urandom_range(1, 20));
+    end
+    drain(30000);
+    if (multi_corrected_cycles == 0) fail("no cycle carried two corrected words on one port");
+    $display("%0d cycles with several corrected words on %s", multi_corrected_cycles, dir_name(d));
   endtask
 
   // Pick a live link that carries flits in, and start traffic toward every output
@@ -548,6 +576,7 @@
       "config":           test_config();
       "timeout":          test_timeout();
       "mirror_double":    test_mirror_double();
+      "corrected_burst":  test_corrected_burst();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask

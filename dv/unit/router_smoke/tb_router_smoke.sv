@@ -594,7 +594,7 @@ module tb_router_smoke;
     corrected_before = count_corrected[0][PortN];
 
     // Single errors are corrected on the way, a double error poisons a body flit.
-    // A cycle with corrections in several words of one port counts once.
+    // Every corrected word counts, two in each cycle of the first packet.
     add_packet(0, PortN, PortS, VcReq0, target_for(here, PortS), AlgXy, 5, 0, PortS, PortL, VcReq0,
                FlipSingle);
     add_packet(0, PortE, PortW, VcRsp0, target_for(here, PortW), AlgXy, 4, 0, PortW, PortL, VcRsp0,
@@ -613,9 +613,9 @@ module tb_router_smoke;
     add_packet(0, PortS, PortN, VcReq1, target_for(here, PortN), AlgXy, 3, 0, PortN, PortN, VcReq1);
     wait_drained(5000);
 
-    if (count_corrected[0][PortN] - corrected_before != 5) begin
+    if (count_corrected[0][PortN] - corrected_before != 10) begin
       fail($sformatf(
-           "%0d corrections counted on port N, 5 expected",
+           "%0d corrections counted on port N, 10 expected",
            count_corrected[0][PortN] - corrected_before
            ));
     end

@@ -328,6 +328,24 @@ task automatic test_slave_reset();
   void'(tb.send(7, 4, 1'b0, 0, AlgXy));
   drain(5000);
   tb.check_count("executions", execs.size(), 8);
+
+  // A one-cycle slave reset in the cycle after an allocation, when the table
+  // takes the entry: the request never leaves, and its entry must still end
+  // in SLVERR. The DUT's allocation strobe is looked at only to time the
+  // reset.
+  tb.define_piece(9, 0, 1'b0, TbIncr, 3'd4, 3, 0, 1'b1);
+  void'(tb.send(9, 0, 1'b0, 0, AlgXy));
+  x = exec_of(9, 0);
+  while (!u_dut.alloc) negedges(1);
+  negedges(1);
+  slave_reset = 1'b1;
+  void'(exp_ar[9].pop_front());
+  tb.release_exec(x, RespSlvErr, 1'b1);
+  m_slverr++;
+  negedges(1);
+  slave_reset = 1'b0;
+  drain(5000);
+  tb.check_count("executions", execs.size(), 9);
 endtask
 
 // Local router dead: nothing is injected, a cut packet is thrown away
