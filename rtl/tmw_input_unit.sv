@@ -21,7 +21,8 @@ module tmw_input_unit
   output cfg_msg_t                cfg_o,
   input  logic                    dead_i,
   output logic                    word_ok_o,
-  output logic                    corrected_o,
+  output logic                    ctrl_corrected_o,
+  output logic                    flit_corrected_o,
   output logic                    uncorrectable_o,
   output logic                    hb_missed_o,
   output logic                    fatal_o,
@@ -153,8 +154,23 @@ module tmw_input_unit
     assign in_take = word_ok && in_ctrl.valid;
     assign in_flit_error = flit_uncorrectable;
     assign word_ok_o = word_ok;
-    assign corrected_o = (watching && !ctrl_uncorrectable && ctrl_corrected)
-        || (in_take && flit_corrected);
+    assign ctrl_corrected_o = watching && !ctrl_uncorrectable && ctrl_corrected;
+    assign flit_corrected_o = in_take && flit_corrected;
+
+`ifndef SYNTHESIS
+    // An unknown bit of a code word makes its SECDED verdict unknown, which
+    // would spread into the swallow decision and the VC counts. The run
+    // stops here instead, naming the port that took the word.
+    /* verilator lint_off SYNCASYNCNET */
+    a_ctrl_word_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(ctrl_code_q))
+    else $error("router %0d input %0d: control word with unknown bits", Tile, Port);
+
+    a_flit_word_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) in_take |-> !$isunknown(flit_code_q))
+    else $error("router %0d input %0d: flit word taken with unknown bits", Tile, Port);
+    /* verilator lint_on SYNCASYNCNET */
+`endif
   end else begin : g_local_rx
     assign in_ctrl = local_i.ctrl;
     assign in_flit = local_i.flit;
@@ -163,7 +179,8 @@ module tmw_input_unit
     assign link_fatal = 1'b0;
     assign word_ok_o = 1'b0;
     assign hb_missed_o = 1'b0;
-    assign corrected_o = 1'b0;
+    assign ctrl_corrected_o = 1'b0;
+    assign flit_corrected_o = 1'b0;
 
     logic unused_link;
     assign unused_link = ^fwd_i;
@@ -692,9 +709,11 @@ module tmw_input_unit
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     write_valid |-> count_q[write_vc] + owed_q[write_vc] < count_t'(VcDepth));
 
-  a_slots_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    count_q[in_vc] + owed_q[in_vc] <= count_t'(VcDepth));
+  for (genvar v = 0; v < NumVcs; v++) begin : g_slot_checks
+    a_slots_bounded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      count_q[v] + owed_q[v] <= count_t'(VcDepth));
+  end
 
   a_synth_only_dead :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (write_valid && write_synth) |-> dead_i);
@@ -715,6 +734,18 @@ module tmw_input_unit
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(local_credit_o));
 
   if (!LinkPort) begin : g_local_checks
+    // Every bit of a tile flit must be known, the payload included: the next
+    // router decodes all of it, and stale bytes that are harmless in silicon
+    // would make that verdict unknown in simulation.
+    a_local_valid_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(local_i.ctrl.valid))
+    else $error("router %0d local input: valid bit unknown", Tile);
+
+    a_local_flit_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      local_i.ctrl.valid |-> !$isunknown(local_i))
+    else $error("router %0d local input: flit with unknown bits", Tile);
+
     a_local_no_config :
     assert property (@(posedge clk_i) disable iff (!rst_ni) local_i.ctrl.valid |-> is_data_type(
         local_i.ctrl.ftype

@@ -49,10 +49,14 @@ module tmw_router
 
   logic         [NumDirs-1:0]  word_ok;
   logic         [NumDirs-1:0]  credit_ok;
-  logic         [NumDirs-1:0]  in_corrected;
-  logic         [NumDirs-1:0]  out_corrected;
+  logic         [NumDirs-1:0]  ctrl_corrected;
+  logic         [NumDirs-1:0]  flit_corrected;
+  logic         [NumDirs-1:0]  credit_corrected;
+  logic         [NumDirs-1:0]  mirror_corrected;
   logic         [NumDirs-1:0]  uncorrectable;
+  logic         [NumDirs-1:0]  mirror_uncorrectable;
   logic         [NumDirs-1:0]  hb_missed;
+  logic         [NumDirs-1:0]  credit_hb_missed;
   logic         [NumDirs-1:0]  in_fatal;
   logic         [NumDirs-1:0]  credit_fatal;
   logic         [NumDirs-1:0]  head_swallowed;
@@ -85,7 +89,8 @@ module tmw_router
     cfg_msg_t  cfg;
     logic [NumVcs-1:0] local_credit;
     logic      word_ok_port;
-    logic      corrected_port;
+    logic      ctrl_corrected_port;
+    logic      flit_corrected_port;
     logic      uncorrectable_port;
     logic      hb_missed_port;
     logic      fatal_port;
@@ -96,7 +101,8 @@ module tmw_router
       assign bwd_o[p] = bwd;
       assign cfg_rx[p] = cfg;
       assign word_ok[p] = word_ok_port;
-      assign in_corrected[p] = corrected_port;
+      assign ctrl_corrected[p] = ctrl_corrected_port;
+      assign flit_corrected[p] = flit_corrected_port;
       assign uncorrectable[p] = uncorrectable_port;
       assign hb_missed[p] = hb_missed_port;
       assign in_fatal[p] = fatal_port;
@@ -112,8 +118,8 @@ module tmw_router
 
       // The local port has no link, its link outputs are constant
       logic unused_link;
-      assign unused_link = ^{bwd, cfg, word_ok_port, corrected_port, uncorrectable_port,
-                             hb_missed_port, fatal_port, head_swallowed_port};
+      assign unused_link = ^{bwd, cfg, word_ok_port, ctrl_corrected_port, flit_corrected_port,
+                             uncorrectable_port, hb_missed_port, fatal_port, head_swallowed_port};
     end
 
     tmw_input_unit #(
@@ -136,7 +142,8 @@ module tmw_router
       .cfg_o           (cfg),
       .dead_i          (port_dead[p]),
       .word_ok_o       (word_ok_port),
-      .corrected_o     (corrected_port),
+      .ctrl_corrected_o(ctrl_corrected_port),
+      .flit_corrected_o(flit_corrected_port),
       .uncorrectable_o (uncorrectable_port),
       .hb_missed_o     (hb_missed_port),
       .fatal_o         (fatal_port),
@@ -204,7 +211,10 @@ module tmw_router
     logic [NumVcs-1:0] local_credit;
     logic         credit_ok_port;
     logic         credit_fatal_port;
+    logic         hb_missed_port;
     logic         corrected_port;
+    logic         mirror_corrected_port;
+    logic         mirror_uncorrectable_port;
 
     if (IsLink) begin : g_link
       assign cfg = cfg_tx[o];
@@ -216,7 +226,10 @@ module tmw_router
       assign neighbor_dr[o] = neighbor_dr_port;
       assign credit_ok[o] = credit_ok_port;
       assign credit_fatal[o] = credit_fatal_port;
-      assign out_corrected[o] = corrected_port;
+      assign credit_hb_missed[o] = hb_missed_port;
+      assign credit_corrected[o] = corrected_port;
+      assign mirror_corrected[o] = mirror_corrected_port;
+      assign mirror_uncorrectable[o] = mirror_uncorrectable_port;
       assign local_credit = '0;
 
       logic unused_local;
@@ -230,7 +243,8 @@ module tmw_router
 
       logic unused_link;
       assign unused_link = ^{cfg_sent_port, fwd, mirror_out, neighbor_dr_port, credit_ok_port,
-                             credit_fatal_port, corrected_port};
+                             credit_fatal_port, hb_missed_port, corrected_port,
+                             mirror_corrected_port, mirror_uncorrectable_port};
     end
 
     tmw_output_unit #(
@@ -257,7 +271,10 @@ module tmw_router
       .dead_i        (port_dead[o]),
       .credit_ok_o   (credit_ok_port),
       .credit_fatal_o(credit_fatal_port),
+      .hb_missed_o   (hb_missed_port),
       .corrected_o   (corrected_port),
+      .mirror_corrected_o(mirror_corrected_port),
+      .mirror_uncorrectable_o(mirror_uncorrectable_port),
       .drained_o     (drained[o]),
       .vcs_empty_o   (out_vcs_empty[o])
     );
@@ -312,17 +329,79 @@ module tmw_router
     end
   end
 
-  // A correction on the forward word and one on the credit or mirror word
-  // in the same cycle count once.
+  // EVENT BACKLOG
+  // A port can correct four words in one cycle (control, flit, credit and
+  // mirror), lose two (flit and mirror) and miss two heartbeats (control and
+  // credit), but an event has one pulse per port and cycle. Events beyond the
+  // first wait in a backlog that sends one pulse a cycle. The backlog
+  // saturates, so counts are lost only on a port that has more than one such
+  // word a cycle for over BacklogMax cycles.
+  localparam int unsigned NumEventKinds = 3;
+  localparam int unsigned KindCorrected = 0;
+  localparam int unsigned KindUncorrectable = 1;
+  localparam int unsigned KindHbMissed = 2;
+  localparam int unsigned SourceW = 3;
+  localparam int unsigned BacklogW = 4;
+
+  typedef logic [BacklogW-1:0] backlog_t;
+  localparam backlog_t BacklogMax = '1;
+
+  logic     [NumDirs-1:0][NumEventKinds-1:0][SourceW-1:0] raised;
+  backlog_t [NumDirs-1:0][NumEventKinds-1:0]              backlog_q;
+  logic     [NumDirs-1:0][NumEventKinds-1:0]              pulse;
+
   always_comb begin
-    events_o.corrected = in_corrected | out_corrected;
-    events_o.uncorrectable = uncorrectable;
-    events_o.hb_missed = hb_missed;
-    events_o.head_swallowed = head_swallowed;
-    events_o.port_died = port_died;
-    events_o.drained = drained;
-    events_o.unreachable = local_out_o.ctrl.valid && is_head(local_out_o.ctrl.ftype)
+    for (int d = 0; d < NumDirs; d++) begin
+      raised[d][KindCorrected] = SourceW'(ctrl_corrected[d]) + SourceW'(flit_corrected[d])
+          + SourceW'(credit_corrected[d]) + SourceW'(mirror_corrected[d]);
+      raised[d][KindUncorrectable] = SourceW'(uncorrectable[d])
+          + SourceW'(mirror_uncorrectable[d]);
+      raised[d][KindHbMissed] = SourceW'(hb_missed[d]) + SourceW'(credit_hb_missed[d]);
+      for (int k = 0; k < NumEventKinds; k++) begin
+        pulse[d][k] = raised[d][k] != '0 || backlog_q[d][k] != '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backlog_q <= '0;
+    end else begin
+      for (int d = 0; d < NumDirs; d++) begin
+        for (int k = 0; k < NumEventKinds; k++) begin
+          logic [BacklogW:0] waiting;
+          waiting = (BacklogW + 1)'(backlog_q[d][k]) + (BacklogW + 1)'(raised[d][k])
+              - (BacklogW + 1)'(pulse[d][k]);
+          backlog_q[d][k] <= (waiting > (BacklogW + 1)'(BacklogMax)) ? BacklogMax
+              : backlog_t'(waiting);
+        end
+      end
+    end
+  end
+
+  // The credit and mirror words are decoded straight from the link, so the
+  // events leave from a register and hold still for the whole cycle.
+  router_events_t events;
+
+  always_comb begin
+    for (int d = 0; d < NumDirs; d++) begin
+      events.corrected[d] = pulse[d][KindCorrected];
+      events.uncorrectable[d] = pulse[d][KindUncorrectable];
+      events.hb_missed[d] = pulse[d][KindHbMissed];
+    end
+    events.head_swallowed = head_swallowed;
+    events.port_died = port_died;
+    events.drained = drained;
+    events.unreachable = local_out_o.ctrl.valid && is_head(local_out_o.ctrl.ftype)
         && local_out_o.ctrl.unreachable;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_o <= '0;
+    end else begin
+      events_o <= events;
+    end
   end
 
   // ASSERTIONS
