@@ -125,8 +125,18 @@ RAM (the 19-bit outgoing control word), both ``tmw_ram_1r1w`` and below the
 The same fields are kept for every entry. The front register is loaded from
 the entry behind the front when a VC is popped, or from the flit being
 written when the VC held one flit or none. The allocators thus start from
-flops. The RAM read is issued in stage 2 with the granted VC's read address,
-and the data is there in stage 3.
+flops. The RAM read address in stage 2 is the read pointer of the VC that the
+input's switch arbiter picked, and the data is there in stage 3. The read
+registers load in every cycle in which the port holds a flit, so the late
+grant drives no read enable. Their word is used only in the cycle after a
+grant.
+
+The write side selects its word (received flit or synthesized tail) and VC
+with the dead flag, which is a register. A dead port takes no flit and a
+live one synthesizes no tail, so whenever there is a write the two selects
+agree with the accept decision, and only the write enable waits for that
+decision. This keeps the local input, which arrives late in the cycle, off
+the wide data multiplexers.
 
 The outgoing control word of a head carries the output VC, the algorithm and
 the lookahead result (output port, route state and unreachable flag). Body
@@ -175,15 +185,22 @@ credits reach 6
 body or tail without an open         control   not taken, fatal              ``fatal``
 packet, head inside one, undefined
 flit type, output port above L
-double error or missed heartbeat     credit    not taken, fatal              ``credit_fatal``
+double error                         credit    not taken, fatal              ``credit_fatal``
+heartbeat did not toggle             credit    not taken, fatal              ``hb_missed``,
+                                                                             ``credit_fatal``
 credit with the counter at 6         credit    not taken, fatal              ``credit_fatal``
-double error                         mirror    last good value kept          none
+double error                         mirror    last good value kept          ``uncorrectable``
 ===================================  ========  ============================  ==================
 
 The protocol checks of the fifth row go beyond the architecture note. A flit
 that breaks packet order leaves the VC bookkeeping as unknown as an overrun,
 so we treat it the same way. After a fatal error the input unit takes nothing
 more from the link until the fault manager has declared the port dead.
+
+A mirror word with a double error is counted only while the credit word of
+the same port is in step and good. A neighbour whose port dies zeroes its
+credit and mirror words together, and the lost credit word already reports
+that. Only flits count toward the fault manager's uncorrectable threshold.
 
 The router ORs the input unit's and the output unit's fatal flags into the
 fault manager's ``fatal_i``. ``word_ok_i`` is a good forward word with a
@@ -194,6 +211,27 @@ fault-free route never needs more hops in one direction than the mesh has,
 so with these values the route function gives the fault-free result, and a
 head buffered before the first mirror word has arrived is routed as after
 reset.
+
+Unknown bits
+~~~~~~~~~~~~
+
+In simulation every bit of a word that the router takes must be known. An
+unknown bit anywhere in a codeword makes its SECDED verdict unknown, and
+from there the swallow decision, the VC counts and the allocator requests,
+so the first assertion to fire would be far from the cause. The input unit
+therefore stops the run where such a word enters, with a message that names
+the router and the input:
+
+* ``a_local_valid_known`` and ``a_local_flit_known``: the valid bit of
+  ``local_in_i`` in every cycle, and the whole flit (control fields, payload
+  and check field) when it is valid. Bytes that a tile leaves unwritten are
+  harmless stale data in silicon, but they must be given a value before the
+  flit enters the fabric.
+* ``a_ctrl_word_known``: the control codeword of a link port in every cycle.
+* ``a_flit_word_known``: the flit codeword of a link port whenever the word
+  is taken.
+
+These checks are assertions only and have no hardware behind them.
 
 Swallowed flits and owed credits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -279,16 +317,24 @@ port ``p``, the same value the fault manager sees for link ports.
 Event                     Pulse
 ========================  ===================================================
 ``corrected[d]``          a corrected control, flit, credit or mirror word on
-                          port ``d``; several in one cycle count once
-``uncorrectable[d]``      a flit with a double error (also fed to the fault
-                          manager's threshold)
-``hb_missed[d]``          a forward control word without a toggle
+                          port ``d``
+``uncorrectable[d]``      a flit or mirror word with a double error (flits
+                          are also fed to the fault manager's threshold)
+``hb_missed[d]``          a control or credit word without a toggle
 ``head_swallowed[d]``     a head with a double error, its packet swallowed
 ``port_died[d]``          from the fault manager
 ``drained[p]``            a flit discarded toward dead port ``p``
 ``unreachable``           a head with the unreachable verdict left on the
                           local port
 ========================  ===================================================
+
+Events leave from a register, one cycle after their cause, because the
+credit and mirror words are decoded straight from the link. One port can
+correct four words in one cycle, lose a flit and a mirror word, or miss the
+heartbeat of its control and credit words, while each event has one pulse per
+port and cycle. The extra events of a kind wait in a 4-bit backlog per port
+and leave one a cycle. The backlog saturates at 15, so counts are lost only
+when a port has more than one such word a cycle for longer than that.
 
 Mesh
 ----
@@ -330,10 +376,22 @@ Timing
 ------
 
 ``make synth TOP=tmw_router`` (ASAP7 RVT, slow corner, 2604 ps clock, port
-delays of 40% of the period) reports a worst slack of +155.9 ps. The worst
-path runs from ``mirror_i`` through the mirror decode to the ``corrected``
-event output. The area is 14,912 square microns, half of it in flops. These
+delays of 40% of the period) reports a worst slack of +106.9 ps. The worst
+path is the stage 2 loop described below, from the fault manager's
+router-dead flag through both allocators to a front register. The area is
+14,911 square microns, half of it in flops. ``make synth TOP=tmw_mesh``
+reports +35.6 ps for the sixteen routers, on a path of the same kind. These
 figures come from synthesis alone, before placement and routing.
+
+The mesh used to miss by 116.6 ps on a path from the local input, which the
+constraints give 40% of the period as input delay, into the write enables of
+the flit RAM. Two changes removed it. The word and VC selects of the buffer
+write take the dead flag instead of the accept decision (see Buffers), which
+took the accept decision off some 160 data multiplexers, and the RAM read
+registers no longer wait for the grant. With the first change alone the
+mesh missed by 97.6 ps in stage 2, where the grant drove the enables of the
+179 read data flops of every port. Neither change adds a cycle, so the
+source router still costs three cycles and the credit loop six.
 
 Stage 2 is the stage with the least margin. Its loop runs from the VC front
 registers (or the dead flags) through the switch and VC allocators to the
@@ -370,8 +428,7 @@ parts.
   (class switch included) and the lookahead port of every head against a
   dimension-order route written in the testbench.
 * Errors, on the same router: a packet with a single-bit error in every
-  control and flit word arrives intact with one correction counted per word
-  pair, a double error in a body flit arrives poisoned, and a head with a
+  control and flit word arrives intact with one correction counted per word, a double error in a body flit arrives poisoned, and a head with a
   double error is swallowed with its packet while two other VCs of that port
   keep the credit word busy. Every credit must come back and the swallowed
   VC must carry a later packet. Then the west link freezes on the codeword of
@@ -392,15 +449,13 @@ full router testbench and the mesh tests cover the specification as a whole.
 Known limits
 ------------
 
-* A missed heartbeat on a credit word raises ``credit_fatal`` but no
-  ``hb_missed`` event, which counts forward words only.
-* A double error on a mirror word is not counted anywhere.
+* A port that keeps more than one corrected word a cycle for over 15
+  cycles fills its event backlog, and the excess corrections are not
+  counted.
 * While credits are owed after a swallowed packet, the credit of a granted
   flit can be deferred, which slows that port below one flit a cycle until
   the owed credits are paid.
-* Corrections in several words of one port in the same cycle raise one
-  ``corrected`` pulse, so the count is a lower bound of corrected words.
-* Stage 2 has little timing margin (see Timing). The grant
-  drives the enables of 179 read data flops per port. Reading into one
-  register per VC would take the grant off those enables at the cost of
-  about 540 flops per port, and a shorter allocator path would help as well.
+* Stage 2 has little timing margin (see Timing), and a shorter allocator
+  path would help.
+* The RAM read registers load in every cycle in which the port holds a
+  flit, which costs switching power on a busy port.

@@ -376,11 +376,14 @@ module tmw_input_unit
     assign vc_read_addr[v]  = buf_addr_t'(v * VcDepth) + buf_addr_t'(read_ptr_q[v]);
   end
 
+  // The word and VC selects use the dead flag, a flop, and not in_accept. A dead port takes
+  // nothing and a live one synthesizes nothing, so both pick the same word whenever a write
+  // happens, and the late accept decision reaches only the write enable.
   always_comb begin
     write_valid = in_accept || synth_valid;
-    write_vc = in_accept ? in_vc : synth_vc;
-    write_synth = !in_accept;
-    if (in_accept) begin
+    write_vc = dead_i ? synth_vc : in_vc;
+    write_synth = dead_i;
+    if (!dead_i) begin
       write_head = in_head;
       write_tail = in_tail;
       write_ctrl = in_out_ctrl;
@@ -394,7 +397,7 @@ module tmw_input_unit
       write_ctrl.poison = 1'b1;
       write_flit = '0;
     end
-    if (in_accept && in_head) begin
+    if (!dead_i && in_head) begin
       write_port = here_port;
       write_out_vc = out_vc;
       write_qos = in_header.qos;
@@ -409,12 +412,24 @@ module tmw_input_unit
 
   // BUFFER READ
   // The allocators pop the front of the granted VC; the RAMs answer in stage 3.
+  // The read registers load in every cycle in which some VC holds a flit, and
+  // not only on a grant, which arrives late in stage 2 and would otherwise
+  // drive the enables of all 179 read data flops. Their word is used only in
+  // the cycle after a grant.
   buf_addr_t read_addr;
+  logic      read_enable;
   flit_t     read_flit;
   ctrl_t     read_ctrl;
   logic      pop_q;
 
   assign read_addr = vc_read_addr[grant_vc_i];
+
+  always_comb begin
+    read_enable = 1'b0;
+    for (int v = 0; v < NumVcs; v++) begin
+      if (count_q[v] != '0) read_enable = 1'b1;
+    end
+  end
 
   tmw_ram_1r1w #(
     .Depth(BufDepth),
@@ -424,7 +439,7 @@ module tmw_input_unit
     .write_i     (write_valid),
     .write_addr_i(write_addr),
     .write_data_i(write_flit),
-    .read_i      (grant_i),
+    .read_i      (read_enable),
     .read_addr_i (read_addr),
     .read_data_o (read_flit)
   );
@@ -437,7 +452,7 @@ module tmw_input_unit
     .write_i     (write_valid),
     .write_addr_i(write_addr),
     .write_data_i(write_ctrl),
-    .read_i      (grant_i),
+    .read_i      (read_enable),
     .read_addr_i (read_addr),
     .read_data_o (read_ctrl)
   );
@@ -705,6 +720,9 @@ module tmw_input_unit
   a_grant_front_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i |-> front_o[grant_vc_i].valid);
 
+  a_grant_reads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i |-> read_enable);
+
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     write_valid |-> count_q[write_vc] + owed_q[write_vc] < count_t'(VcDepth));
@@ -715,8 +733,8 @@ module tmw_input_unit
       count_q[v] + owed_q[v] <= count_t'(VcDepth));
   end
 
-  a_synth_only_dead :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (write_valid && write_synth) |-> dead_i);
+  a_write_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_valid |-> in_accept == !dead_i);
 
   a_nothing_taken_dead :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dead_i |-> !in_accept && !cfg_o.valid);
