@@ -55,6 +55,12 @@ so a router on the edge has 0 toward the edge. The register of a router that
 faces a dead link or a dead neighbour directly is 0. In the 4x4 mesh a
 register is 2 bits wide.
 
+The mesh size comes from ``Cfg.mesh_x`` and ``Cfg.mesh_y``, which may be
+smaller than the package's 4x4 (the 2x2 mesh of the layout run). Routers keep
+the package's tile numbers and coordinates, and the edge distances, the reset
+values of the registers and the preferred detour side below follow the
+configured size.
+
 A dead link is dead in both directions.
 
 Route state

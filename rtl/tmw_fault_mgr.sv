@@ -35,10 +35,10 @@ module tmw_fault_mgr
   // TILE CONSTANTS
   localparam coord_t Here = tile_coord(Tile);
   localparam dr_set_t EdgeDist = {
-    edge_distance(Here, PortW),
-    edge_distance(Here, PortS),
-    edge_distance(Here, PortE),
-    edge_distance(Here, PortN)
+    mesh_edge_distance(Here, PortW, Cfg.mesh_x, Cfg.mesh_y),
+    mesh_edge_distance(Here, PortS, Cfg.mesh_x, Cfg.mesh_y),
+    mesh_edge_distance(Here, PortE, Cfg.mesh_x, Cfg.mesh_y),
+    mesh_edge_distance(Here, PortN, Cfg.mesh_x, Cfg.mesh_y)
   };
   localparam logic [NumDirs-1:0] IsEdge = {
     EdgeDist[PortW] == '0, EdgeDist[PortS] == '0, EdgeDist[PortE] == '0, EdgeDist[PortN] == '0
@@ -48,8 +48,9 @@ module tmw_fault_mgr
   logic unused_ctrl;
   assign unused_ctrl = ^ctrl_i.age_threshold;
 
-  if (Cfg.mesh_x != MeshX || Cfg.mesh_y != MeshY || int'(Tile) >= NumTiles) begin : g_bad_cfg
-    $error("fault manager supports the %0dx%0d mesh of the package only", MeshX, MeshY);
+  if (Cfg.mesh_x > MeshX || Cfg.mesh_y > MeshY || int'(Here.x) >= Cfg.mesh_x
+      || int'(Here.y) >= Cfg.mesh_y) begin : g_bad_cfg
+    $error("fault manager: tile %0d lies outside the %0dx%0d mesh", Tile, Cfg.mesh_x, Cfg.mesh_y);
   end
 
   // STATE

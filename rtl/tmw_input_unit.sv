@@ -272,7 +272,9 @@ module tmw_input_unit
 
   for (genvar d = 0; d < NumDirs; d++) begin : g_ahead
     // No head leaves by its own input port or toward the mesh edge
-    if (d != int'(Port) && edge_distance(tile_coord(Tile), port_e'(d)) != '0) begin : g_route
+    if (d != int'(Port)
+        && mesh_edge_distance(tile_coord(Tile), port_e'(d), Cfg.mesh_x, Cfg.mesh_y) != '0)
+    begin : g_route
       tmw_route_unit #(
         .Cfg(Cfg)
       ) u_route (

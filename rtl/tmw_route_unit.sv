@@ -33,9 +33,10 @@ module tmw_route_unit
     phase_e            phase;
   } state_t;
 
-  if (SpareW < 1 || Cfg.mesh_x != MeshX || Cfg.mesh_y != MeshY) begin : g_bad_cfg
+  if (SpareW < 1 || Cfg.mesh_x < 2 || Cfg.mesh_x > MeshX || Cfg.mesh_y < 2
+      || Cfg.mesh_y > MeshY) begin : g_bad_cfg
     $error(
-        "route unit needs the %0dx%0d mesh and a route state over %0d bits",
+        "route unit needs a mesh of 2x2 to %0dx%0d and a route state over %0d bits",
         MeshX,
         MeshY,
         PhaseW + LinesW
@@ -51,8 +52,8 @@ module tmw_route_unit
     return prefer;
   endfunction
 
-  localparam logic [(1<<CoordW)-1:0] PreferEast = prefer_up(MeshX);
-  localparam logic [(1<<CoordW)-1:0] PreferNorth = prefer_up(MeshY);
+  localparam logic [(1<<CoordW)-1:0] PreferEast = prefer_up(Cfg.mesh_x);
+  localparam logic [(1<<CoordW)-1:0] PreferNorth = prefer_up(Cfg.mesh_y);
 
   state_t              state;
   state_t              next;

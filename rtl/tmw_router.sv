@@ -414,8 +414,8 @@ module tmw_router
       a_port_in_mesh :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         front[p][v].valid && front[p][v].out_port != PortL
-            |-> edge_distance(
-          tile_coord(Tile), front[p][v].out_port
+            |-> mesh_edge_distance(
+          tile_coord(Tile), front[p][v].out_port, Cfg.mesh_x, Cfg.mesh_y
       ) != '0);
 
       if (p < NumDirs) begin : g_link
