@@ -72,7 +72,8 @@ Test                      What it checks
                           open packet (``ctrl_double_flit``: on a body flit).
 ``credit_double``         Double error on a credit word.
 ``freeze``                Forward bundle frozen at a valid body flit (DR-8).
-``hb_ctrl``, ``hb_credit``  One control or credit word without a toggle.
+``hb_ctrl``, ``hb_credit``  One control or credit word without a toggle, one
+                          ``hb_missed`` counted.
 ``credit_over``           A credit for a VC whose counter is full.
 ``overrun``               A flit into a VC that a blocked output has filled.
 ``kill``                  ``kill_port`` under traffic, a restore with the kill
@@ -89,7 +90,13 @@ Test                      What it checks
 ``mirror_double``         Mirror words with double errors for 300 cycles
                           under traffic: the router keeps the last good
                           registers, so every lookahead still matches the
-                          model, and nothing is counted.
+                          model, and each such word is counted as
+                          ``uncorrectable``.
+``corrected_burst``       Twelve times, single-bit errors on two to four of
+                          the control, flit, credit and mirror words of one
+                          loaded port at once. Every corrected word must be
+                          counted, and the test fails if no cycle carried
+                          two of them.
 ``timeout``               A neighbour that never drives a good word after
                           reset is declared dead with ``DeadTimeout``.
 ``local_credits``         As ``random``, with both network interfaces
@@ -134,6 +141,24 @@ Test            What it checks
                 it carries under load (DR-8). (2,1) must declare its west
                 port dead as fatal and (1,1) its east port, the registers
                 follow as for a kill, and every pair is sent afterwards.
+``short``       Six rounds of 100 packets per tile, uniform random, with
+                every source backlogged: 35% one-flit and 30% two-flit
+                packets, the rest three to five flits, both algorithms, on
+                all four local VCs (XY packets also start on the class 1
+                VCs, which XY never leaves in a mesh without faults). Every
+                second round the sinks return credits up to four cycles
+                late, so the buffers fill. No assertion may fire.
+``throughput``  Uniform random 64-byte packets (five flits), first offered at
+                0.5 flits per node per cycle, then with every source kept
+                four packets deep. Accepted flits per node per cycle are
+                measured over 4,000 cycles after 1,000 of warm-up, and the
+                test fails if the backlogged figure is below 0.5. A probe
+                prints how the valid VC fronts spent those cycles (won the
+                switch, waited for a credit, waited for the output VC, lost
+                the switch) and the output cycles left idle while a front
+                could have used them. With ``+transactions`` each load unit
+                is a 64-byte read or write instead, a one-flit and a
+                five-flit packet in opposite directions.
 ==============  =============================================================
 
 A packet in flight when a fault is made may end delivered, ejected with the
@@ -164,7 +189,37 @@ config flit in to config flit out (router)      4         4
 mesh announcement, cycles per hop (worst)       4.00      4
 mesh, kill bit to the registers beside it       1
 mesh, frozen link to the registers beside it    5
+mesh, 64-byte packets, backlogged, accepted     0.507     at least 0.5
 ==============================================  ========  ==================
+
+Throughput
+~~~~~~~~~~
+
+``mesh_throughput`` and ``mesh_throughput_rw`` (the same test with
+``+transactions``) measured, in accepted flits per node per cycle, on seeds 1
+and 3:
+
+==========================================  ============  ============
+Traffic                                     offered 0.5   backlogged
+==========================================  ============  ============
+64-byte packets                             0.507, 0.497  0.507, 0.506
+64-byte reads and writes (1 + 5 flits)      0.498, 0.499  0.369, 0.423
+the same, XY packets also on class 1 VCs    0.505, 0.508  0.400, 0.467
+==========================================  ============  ============
+
+With packets the mesh meets the requirement by about 1%. With the read and
+write mix, which is what the fabric carries at the top level, it accepts the
+offered 0.5 while its source queues grow slowly (about 130 packets after
+5,000 cycles), and falls to 0.37 to 0.42 when every source is backlogged.
+On seed 1, backlogged, the valid link fronts won the switch in 42% of their
+cycles, waited for a credit in 24%, waited as heads for their output VC in
+20% and lost the switch in 15%. Output cycles that a front could have used
+but the separable allocator left idle were 10% of the granted ones. The loss
+is therefore mostly flow control: each packet has exactly one VC per hop (its
+message and routing class), so a stalled packet blocks every later packet of
+its class toward that output, and the blocking spreads back once the sources
+are backlogged. Letting XY packets start on the class 1 VCs
+(``+class1_xy``, which only this testbench does) gains 3 to 4 points.
 
 Simulators
 ----------
@@ -180,8 +235,12 @@ seeds.
 Known issues
 ------------
 
-None open. ``local_credits`` failed until the output unit took local credits
-on several VCs in the same cycle.
+- ``mesh_throughput_rw`` (tag ``mesh-throughput-mix``) fails: backlogged
+  64-byte reads and writes reach 0.369 flits per node per cycle against 0.5
+  (see Throughput).
+
+``local_credits`` failed until the output unit took local credits on several
+VCs in the same cycle.
 
 Limits of these tests
 ---------------------

@@ -47,6 +47,79 @@ module tb_mesh;
     .events_o          (events)
   );
 
+  // WAIT PROBE
+  // While probe_on is set, every cycle of every valid VC front of every router
+  // is put in one class: it won the switch, it waits for a credit, a head waits
+  // for its output VC, or it requested and lost the switch. Link fronts and
+  // local fronts are kept apart.
+  bit     probe_on = 1'b0;
+  longint probe_won[2], probe_credit[2], probe_vc_busy[2], probe_lost[2], probe_link_busy[NumDirs];
+  longint probe_output_used, probe_output_missed;  // an output left idle while some front requested it
+
+  for (genvar t = 0; t < NumTiles; t++) begin : g_probe
+    for (genvar p = 0; p < NumPorts; p++) begin : g_port
+      for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+        always @(posedge clk) begin
+          if (probe_on && rst_n) begin
+            automatic int local_side = (p == Local) ? 1 : 0;
+            if (dut.g_row[t/tmw_pkg::MeshX].g_col[t%tmw_pkg::MeshX].u_router.front[p][v].valid) begin
+              if (dut.g_row[t/tmw_pkg::MeshX].g_col[t%tmw_pkg::MeshX].u_router.vc_grant[p][v]) probe_won[local_side]++;
+              else if (!dut.g_row[t/tmw_pkg::MeshX].g_col[t%tmw_pkg::MeshX].u_router.vc_ready[p][v]) probe_vc_busy[local_side]++;
+              else if (!dut.g_row[t/tmw_pkg::MeshX].g_col[t%tmw_pkg::MeshX].u_router.u_sw_alloc.credit_ok[p][v]) probe_credit[local_side]++;
+              else probe_lost[local_side]++;
+            end
+          end
+        end
+      end
+      always @(posedge clk) begin
+        if (probe_on && rst_n) begin
+          automatic bit wanted = 1'b0;
+          for (int q = 0; q < NumPorts; q++) begin
+            for (int w = 0; w < NumVcs; w++) begin
+              if (dut.g_row[t/tmw_pkg::MeshX].g_col[t%tmw_pkg::MeshX].u_router.u_sw_alloc.request[q][w]
+                  && dut.g_row[t/tmw_pkg::MeshX].g_col[t%tmw_pkg::MeshX].u_router.u_sw_alloc.dest_port[q][w][p]) wanted = 1'b1;
+            end
+          end
+          if (dut.g_row[t/tmw_pkg::MeshX].g_col[t%tmw_pkg::MeshX].u_router.out_grant[p]) probe_output_used++;
+          else if (wanted) probe_output_missed++;
+        end
+      end
+      if (p < NumDirs) begin : g_link
+        always @(posedge clk) begin
+          if (probe_on && rst_n && dut.g_row[t/tmw_pkg::MeshX].g_col[t%tmw_pkg::MeshX].u_router.xbar_sel_valid[p]) probe_link_busy[p]++;
+        end
+      end
+    end
+  end
+
+  function automatic void probe_clear();
+    for (int k = 0; k < 2; k++) begin
+      probe_won[k] = 0;
+      probe_credit[k] = 0;
+      probe_vc_busy[k] = 0;
+      probe_lost[k] = 0;
+    end
+    for (int d = 0; d < NumDirs; d++) probe_link_busy[d] = 0;
+    probe_output_used = 0;
+    probe_output_missed = 0;
+  endfunction
+
+  function automatic void probe_print(int window);
+    string side[2] = '{"link", "local"};
+    for (int k = 0; k < 2; k++) begin
+      longint total = probe_won[k] + probe_credit[k] + probe_vc_busy[k] + probe_lost[k];
+      if (total == 0) continue;
+      $display("%s input fronts: %.3f won, %.3f wait for a credit, %.3f heads wait for the output VC, %.3f lost the switch",
+               side[k], real'(probe_won[k]) / total, real'(probe_credit[k]) / total, real'(probe_vc_busy[k]) / total,
+               real'(probe_lost[k]) / total);
+    end
+    $display("switch: %0d output grants, %0d idle output cycles that a front with credit and VC requested",
+             probe_output_used, probe_output_missed);
+    $display("link outputs busy: N %.3f E %.3f S %.3f W %.3f of the cycles of links that exist",
+             real'(probe_link_busy[0]) / (window * (tmw_pkg::MeshY - 1) * tmw_pkg::MeshX), real'(probe_link_busy[1]) / (window * (tmw_pkg::MeshX - 1) * tmw_pkg::MeshY),
+             real'(probe_link_busy[2]) / (window * (tmw_pkg::MeshY - 1) * tmw_pkg::MeshX), real'(probe_link_busy[3]) / (window * (tmw_pkg::MeshX - 1) * tmw_pkg::MeshY));
+  endfunction
+
   // ROUTE STATE ENCODER
   coord_t       ru_router;
   dr_set_t      ru_dr;
@@ -105,6 +178,8 @@ module tb_mesh;
   int sink_occ[NumTiles][NumVcs];
   int sink_due[NumTiles][NumVcs][$];
   int sink_delay_max = 0;
+  bit class1_xy = 1'b0;  // XY packets may start on the class 1 VCs
+  int ejected_flits = 0;
   int dead_since[NumTiles];
 
   // Fault map and expected registers
@@ -139,7 +214,8 @@ module tb_mesh;
   // PACKET MAKER
   // The network interface routes the first hop with its own router's registers and takes the
   // route state from the route unit, as the source router's neighbour would.
-  task automatic make_packet(input int src, input int dst, input bit alg, input int nflits, output int id);
+  task automatic make_packet(input int src, input int dst, input bit alg, input int nflits, output int id,
+                             input int msg_class = -1);
     ref_step_t    step;
     ref_path_t    path;
     packet        p;
@@ -168,8 +244,11 @@ module tb_mesh;
     p.src = src;
     p.dst = dst;
     p.alg = alg;
-    msg = 1'($urandom_range(1));
+    msg = (msg_class < 0) ? 1'($urandom_range(1)) : 1'(msg_class);
     p.vc = msg ? int'(VcRsp0) : int'(VcReq0);
+    // Class 1 forbids a turn from a column into the west, which XY never makes in a mesh
+    // without faults, so such packets can start there and keep the classes free of cycles
+    if (class1_xy && alg == 1'b0 && $urandom_range(1)) p.vc = p.vc | 1;
     p.expect_unreachable = (path.outcome == OutUnreachable);
     p.expect_tile = int'(path.router[path.hops]);
     p.expect_vc = p.vc | ((path.hops > 0 && path.cls[path.hops-1]) ? 1 : 0);
@@ -298,6 +377,7 @@ module tb_mesh;
           if (sink_occ[t][v] > VcDepth) fail($sformatf("%s overran local VC %0d", tile_name(t), v));
           // The tile takes the flit at the end of this cycle and frees the slot from the next
           sink_due[t][v].push_back(cycle + 1 + $urandom_range(sink_delay_max));
+          ejected_flits++;
           receive(t, local_out[t]);
         end
         for (int v = 0; v < NumVcs; v++) if (local_in_credit[t][v]) send_credit[t][v]++;

@@ -316,6 +316,127 @@
     release dut.fwd_east[1][1];
   endtask
 
+  // SHORT PACKETS
+  // One- and two-flit packets mixed with long ones on all four local VCs, every
+  // source backlogged, with phases of a slow sink so that the buffers fill
+  function automatic int short_mix_length();
+    int pick = $urandom_range(99);
+    if (pick < 35) return 1;
+    if (pick < 65) return 2;
+    if (pick < 75) return $urandom_range(3, MaxFlits - 1);
+    return MaxFlits;
+  endfunction
+
+  task automatic test_short();
+    int start;
+    class1_xy = 1'b1;
+    for (int phase = 0; phase < 6; phase++) begin
+      sink_delay_max = (phase % 2 == 1) ? 4 : 0;
+      for (int n = 0; n < 100; n++) begin
+        for (int s = 0; s < NumTiles; s++) begin
+          int d;
+          do d = $urandom_range(NumTiles - 1); while (d == s);
+          send(s, d, 1'($urandom_range(1)), short_mix_length());
+        end
+      end
+      start = cycle;
+      while (queued() > 0 && cycle - start < 20000) wait_cycles(10);
+      $display("phase %0d, sink delay up to %0d: %0d packets injected by cycle %0d", phase, sink_delay_max,
+               next_id - 1, cycle);
+    end
+    drain(40000);
+    class1_xy = 1'b0;
+    sink_delay_max = 0;
+  endtask
+
+  // THROUGHPUT
+  // Uniform random 64-byte packets (a head and four data flits). Sources keep
+  // their queues at least some packets deep when backlogged, or make a packet
+  // with the probability that gives the offered load. With +transactions each
+  // packet is a read or write of 64 bytes between two tiles: a one-flit
+  // request and a five-flit response, or the other way round, both made at
+  // once, as the fabric carries them at the top level.
+  localparam int SourceDepth = 4;
+
+  bit transactions = 1'b0;
+
+  task automatic make_load(int s);
+    int d;
+    do d = $urandom_range(NumTiles - 1); while (d == s);
+    if (!transactions) begin
+      send(s, d, 1'($urandom_range(1)), MaxFlits);
+    end else begin
+      int id;
+      bit write = 1'($urandom_range(1));
+      make_packet(s, d, 1'($urandom_range(1)), write ? MaxFlits : 1, id, 1'b0);
+      if (id > 0) send_q[s][pkts[id].vc].push_back(id);
+      make_packet(d, s, 1'($urandom_range(1)), write ? 1 : MaxFlits, id, 1'b1);
+      if (id > 0) send_q[d][pkts[id].vc].push_back(id);
+    end
+  endtask
+
+  function automatic int queued_at(int s);
+    int n = 0;
+    for (int v = 0; v < NumVcs; v++) n += send_q[s][v].size();
+    return n;
+  endfunction
+
+  bit throughput_gen = 1'b0;
+
+  task automatic offer(real offered);
+    // A transaction carries six flits
+    int threshold = int'(offered / (transactions ? 6.0 : real'(MaxFlits)) * 100000.0);
+    while (throughput_gen) begin
+      for (int s = 0; s < NumTiles; s++) begin
+        bit make;
+        make = (offered >= 1.0) ? queued_at(s) < SourceDepth : $urandom_range(99999) < threshold;
+        if (make) make_load(s);
+      end
+      wait_cycles(1);
+    end
+  endtask
+
+  task automatic measure(input real offered, input int warmup, input int window, output real accepted,
+                         output int backlog);
+    int start_flits;
+    throughput_gen = 1'b1;
+    fork
+      offer(offered);
+    join_none
+    wait_cycles(warmup);
+    start_flits = ejected_flits;
+    probe_clear();
+    probe_on = 1'b1;
+    wait_cycles(window);
+    probe_on = 1'b0;
+    accepted = real'(ejected_flits - start_flits) / real'(NumTiles) / real'(window);
+    probe_print(window);
+    backlog = queued();
+    throughput_gen = 1'b0;
+    wait_cycles(2);
+    drain(40000);
+  endtask
+
+  localparam real ThroughputTarget = 0.5;
+
+  task automatic test_throughput();
+    real accepted;
+    int  backlog;
+    transactions = $test$plusargs("transactions");
+    class1_xy = $test$plusargs("class1_xy");
+    $display("traffic: %s%s", transactions ? "64-byte reads and writes (1 + 5 flits)" : "64-byte packets (5 flits)",
+             class1_xy ? ", XY packets also on the class 1 VCs" : "");
+    measure(ThroughputTarget, 1000, 4000, accepted, backlog);
+    $display("offered %.3f flits per node per cycle: accepted %.3f, %0d packets still queued at the sources",
+             ThroughputTarget, accepted, backlog);
+    measure(1.0, 1000, 4000, accepted, backlog);
+    $display("every source backlogged: accepted %.3f flits per node per cycle (requirement at least %.3f)",
+             accepted, ThroughputTarget);
+    if (accepted < ThroughputTarget) begin
+      fail($sformatf("saturation throughput %.3f below %.3f flits per node per cycle", accepted, ThroughputTarget));
+    end
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "all2all":     test_all2all();
@@ -325,6 +446,8 @@
       "restore":     test_restore();
       "reroute":     test_reroute();
       "freeze":      test_freeze();
+      "short":       test_short();
+      "throughput":  test_throughput();
       default:       fail($sformatf("unknown test %s", name));
     endcase
   endtask
