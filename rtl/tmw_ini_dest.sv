@@ -110,14 +110,6 @@ module tmw_ini_dest
     end
   end
 
-  always_comb begin
-    for (int d = 0; d < NumTiles; d++) begin
-      logic [SeqW-1:0] span;
-      span = next_q[d] - live_q[d];
-      span_ok_o[d] = span < SeqW'(WindowDepth);
-    end
-  end
-
   assign next_seq_o = next_q;
   // Worked out for every destination from flops, so a new read only selects it
   always_comb begin
@@ -196,13 +188,40 @@ module tmw_ini_dest
     end
   end
 
-  always_comb begin
-    for (int d = 0; d < NumTiles; d++) begin
-      logic [SeqW-1:0] drawn;
-      drawn = next_q[d] - confirmed_q[d];
-      cap_ok_o[d] = drawn < SeqW'(Cap);
+  // GATES OF NEW PIECES
+  // The span and cap gates are registered. The span is compared against the
+  // bounds for every outcome of this cycle's draw and pointer step, which
+  // only pick one at the end. The cap compares with the confirmed number of
+  // the cycle before, which can only hold a piece a cycle longer.
+  logic [NumTiles-1:0] span_ok_q;
+  logic [NumTiles-1:0] cap_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      span_ok_q <= '1;
+      cap_ok_q <= '1;
+    end else begin
+      for (int d = 0; d < NumTiles; d++) begin
+        logic [SeqW-1:0] span;
+        logic [SeqW-1:0] drawn;
+        logic            draw;
+        logic            step;
+        span = next_q[d] - live_q[d];
+        drawn = next_q[d] - confirmed_q[d];
+        draw = (fresh_i[0] && fresh_dst_i[0] == tile_t'(d)) || (fresh_i[1] && fresh_dst_i[1] == tile_t'(d));
+        step = live_d[d] != live_q[d];
+        unique case ({draw, step})
+          2'b10:   span_ok_q[d] <= span < SeqW'(WindowDepth - 1);
+          2'b01:   span_ok_q[d] <= span < SeqW'(WindowDepth + 1);
+          default: span_ok_q[d] <= span < SeqW'(WindowDepth);
+        endcase
+        cap_ok_q[d] <= draw ? drawn < SeqW'(Cap - 1) : drawn < SeqW'(Cap);
+      end
     end
   end
+
+  assign span_ok_o = span_ok_q;
+  assign cap_ok_o = cap_ok_q;
 
   // SYNCS OUT
   // One sync per destination is out at a time. It is forgotten once its
