@@ -21,7 +21,7 @@ Port                     Dir  Meaning
 APB4 ``p*``              in   ``psel``, ``penable``, ``pwrite``, ``paddr[15:0]``,
                               ``pwdata[31:0]``, ``pstrb[3:0]``, ``pprot[2:0]``
 ``prdata_o``             out  read data, valid with ``pready_o``
-``pready_o``             out  high in the first access cycle of every transfer
+``pready_o``             out  high in the first access cycle of every transfer (see below)
 ``pslverr_o``            out  error response, valid with ``pready_o``
 ``router_ctrl_o[t]``     out  thresholds, kill bits and restore of router ``t``
 ``router_status_i[t]``   in   dead ports, reasons, domain registers, epoch, empty VCs
@@ -46,6 +46,11 @@ in the setup phase, and answers in the first access cycle from registers
 alone. A write takes effect at the end of its access cycle, so a read in the
 next transfer, even back to back, returns the new value. A status register
 reads its value in the setup cycle.
+
+The reset reaches the block through a two-stage synchronizer, so the block
+is still in reset for up to two fabric cycles after ``rst_ni`` rises. A
+transfer whose setup phase falls in those cycles is not lost: the block takes
+its first access cycle as the setup and answers with one wait state.
 
 * ``PSLVERR`` is returned for an address that no register occupies, for an
   address whose two low bits are not zero, and for a restore refused while

@@ -65,7 +65,9 @@ module tmw_regs
 
   // APB SETUP PHASE
   // The address is decoded and read data is taken in the setup phase, so
-  // the access phase completes in its first cycle from registers alone.
+  // the access phase completes in its first cycle from registers alone. An
+  // access phase whose setup fell in the reset synchronizer's cycles is taken
+  // as a late setup and answered one cycle later.
   logic                     setup;
   logic    [    BlockW-1:0] block;
   offset_t                  offset;
@@ -78,7 +80,7 @@ module tmw_regs
   logic                     err_hit;
   word_t                    err_data;
 
-  assign setup = psel_i && !penable_i;
+  assign setup = psel_i && (!penable_i || !access_q);
   assign block = paddr_i[ApbAddrW-1-:BlockW];
   assign offset = paddr_i[ApbAddrW-BlockW-1:2];
   assign aligned = paddr_i[1:0] == 2'b00;
@@ -428,8 +430,9 @@ module tmw_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     psel_i && !penable_i |=> psel_i && penable_i);
 
-  a_access_needs_setup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i |-> access_q);
+  a_access_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    psel_i && penable_i && !access_q |=> pready_o);
 
   a_stable_in_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

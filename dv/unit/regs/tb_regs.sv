@@ -788,6 +788,29 @@ module tb_regs;
     check_all("reset");
     check_outputs("reset");
 
+    // A setup phase in the last cycle of a reset: the access phase is taken
+    // as the setup, answered one cycle late, and the write holds
+    begin
+      int          index;
+      logic [31:0] value;
+      do index = $urandom_range(NumRegs - 1); while (index == reg_restore);
+      value = $urandom;
+      rst_n = 1'b0;
+      model_reset();
+      @(negedge clk);
+      u_apb.free_at = $time;
+      fork
+        reg_write(index, value);
+        begin
+          @(posedge clk);
+          @(negedge clk);
+          rst_n = 1'b1;
+        end
+      join
+      check_reg(index, "write set up in reset");
+      check_all("write set up in reset");
+    end
+
     repeat (3) begin
       for (int n = 0; n < 40; n++) begin
         int index = $urandom_range(NumRegs - 1);
