@@ -256,9 +256,9 @@ module tmw_tgt_filter
 
     // The base (seq - base_offset) moves expected up to it when it lies
     // ahead. The distance to the moved value is then base_offset itself. A
-    // sync carries its base in seq.
-    // Both differences are taken against every source and the source then
-    // picks them, so the lookup of expected runs beside the subtractions.
+    // sync carries its base in seq. Both differences are taken against every
+    // source and the source then picks them, so the lookup of expected runs
+    // beside the subtractions.
     logic [NumTiles-1:0][SeqW-1:0] ahead_of;
     logic [NumTiles-1:0][SeqW-1:0] lead_of;
 

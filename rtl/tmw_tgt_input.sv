@@ -241,8 +241,7 @@ module tmw_tgt_input
         if (push) wr_ptr_q <= wrap_add(wr_ptr_q, 1);
         if (take_i[v] && !bypass) rd_ptr_q <= rd_ptr_next;
         if (!take_i[v]) count_q <= count_kept;
-        else if (bypass) count_q <= count_q;
-        else count_q <= count_kept - front_size;
+        else if (!bypass) count_q <= count_kept - front_size;
 
         if (here && arrive_head) begin
           drop_rest_q <= 1'b0;
