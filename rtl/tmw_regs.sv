@@ -80,7 +80,6 @@ module tmw_regs
   logic                     err_hit;
   word_t                    err_data;
 
-  assign setup = psel_i && (!penable_i || !access_q);
   assign block = paddr_i[ApbAddrW-1-:BlockW];
   assign offset = paddr_i[ApbAddrW-BlockW-1:2];
   assign aligned = paddr_i[1:0] == 2'b00;
@@ -98,6 +97,8 @@ module tmw_regs
   word_t                          rdata_q;
   logic                           restore_req_q;
   logic                           err_write_q;
+
+  assign setup = psel_i && (!penable_i || !access_q);
 
   // REGISTERS
   logic           [          7:0] ue_threshold_q;
