@@ -298,6 +298,12 @@ read order go backwards. Therefore:
 - The copies that a repeat leaves behind may still execute at the target.
   This is harmless for a read at an idempotent target, and the only place
   where a live copy can outlast its slot.
+- When the repeat itself removes the last copy that holds the current
+  algorithm in place, the order of the algorithm change and the repeat's
+  send is free. The repeat may leave on the old algorithm and wait behind
+  the copy it replaces, which then executes first and is answered as stale,
+  or on the new one and overtake it, which the target then drops as a copy
+  left behind. Both orders give the master the re-executed data once.
 
 Target NI
 ---------
