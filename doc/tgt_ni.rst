@@ -35,7 +35,9 @@ Port                   Dir  Meaning
 ``instance_id_i``      in   strapped fabric instance
 ``axi_req_o``          out  AXI requests toward the crossing (``tgt128_req_t``)
 ``axi_rsp_i``          in   AXI responses from the crossing (``tgt128_rsp_t``)
-``slave_reset_i``      in   the endpoint side of the crossing is down
+``slave_reset_i``      in   the endpoint of the slave is in reset or in the round
+                           after it (never for a fabric reset alone), synchronous
+                           to the fabric clock
 ``ej_i``               in   local output of the router; request VCs are taken
 ``ej_credit_o[v]``     out  credit pulse for ``VcReq0`` (0) and ``VcReq1`` (1)
 ``inj_o``              out  response flits, always on ``VcRsp0``
@@ -44,7 +46,7 @@ Port                   Dir  Meaning
 ``dr_i``               in   domain registers of the local router
 ``local_dead_i``       in   the local router is killed or dead
 ``ctrl_i``             in   NI settings; only ``timeout`` is used here
-``events_o``           out  event pulses, one cycle after the event
+``events_o``           out  event pulses, one or two cycles after the event
 =====================  ===  =====================================================
 
 The NI keeps its own tick counter, reset by ``rst_ni`` and advanced every
@@ -286,7 +288,8 @@ Resets
 ------
 
 * Fabric reset: all state is cleared. The window written bits clear, so the
-  window RAM contents are ignored.
+  window RAM contents are ignored. In the round that follows, the crossing
+  holds AW, W and AR ready low, and the NI keeps its requests on offer.
 * Slave reset (``slave_reset_i``): every entry that still waits for the slave
   is done with SLVERR, the AR and write queues and the R pipeline are cleared,
   and no request is issued. Copies that arrive are answered as the F and W
