@@ -215,6 +215,10 @@ package tb_axi_pkg;
 
   exec_t exec_log[$];
 
+  // AW and AR handshakes at each slave, per source tile (the upper bits of the slave ID)
+  int unsigned slave_aw_taken[NumTiles][NumTiles];
+  int unsigned slave_ar_taken[NumTiles][NumTiles];
+
   // Memory of every slave, byte by byte; bytes never written hold init_byte
   byte unsigned slave_mem[NumTiles][addr_t];
 

@@ -258,6 +258,7 @@ module tb_axi_slave #(
       // AW
       if (req_i.aw_valid && aw_first < 0) aw_first = fabric_cycle;
       if (req_i.aw_valid && rsp_o.aw_ready) begin
+        slave_aw_taken[Tile][int'(req_i.aw.id) >> tmw_pkg::IdW]++;
         aw_q.push_back('{id: int'(req_i.aw.id), addr: req_i.aw.addr, len: req_i.aw.len,
                          size: req_i.aw.size, burst: req_i.aw.burst, lock: req_i.aw.lock,
                          valid_cycle: aw_first, due: cycle + draw_latency()});
@@ -274,6 +275,7 @@ module tb_axi_slave #(
       // AR
       if (req_i.ar_valid && ar_first < 0) ar_first = fabric_cycle;
       if (req_i.ar_valid && rsp_o.ar_ready) begin
+        slave_ar_taken[Tile][int'(req_i.ar.id) >> tmw_pkg::IdW]++;
         ar_q.push_back('{id: int'(req_i.ar.id), addr: req_i.ar.addr, len: req_i.ar.len,
                          size: req_i.ar.size, burst: req_i.ar.burst, lock: req_i.ar.lock,
                          valid_cycle: ar_first, due: cycle + draw_latency()});

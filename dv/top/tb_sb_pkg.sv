@@ -103,11 +103,16 @@ package tb_sb_pkg;
 
     // FAULTS
     // A fault that appears under traffic: open transactions may end as either map allows.
+    // A read in flight at the change may have executed and then lost its response, and its
+    // resend is refused at a non-idempotent target.
     function void fault_change(tmw_ref_route_pkg::ref_fault_map_t map);
       fabric.set_map(map);
       foreach (outstanding[i]) begin
         sb_entry e = outstanding[i];
         e.allowed |= expected_resp(fabric, e.t, e.excl_holds);
+        if (e.t.issued && !e.t.write && e.target >= 0 && non_idempotent(e.target)) begin
+          e.allowed |= AllowSlvErr;
+        end
       end
     endfunction
 
@@ -359,8 +364,9 @@ package tb_sb_pkg;
       completed++;
       resp_count[t.resp]++;
       if (!e.allowed[t.resp]) begin
-        error($sformatf("%s: response %s, expected %s", t.describe(), resp_name(t.resp),
-                        allowed_text(e.allowed)));
+        error($sformatf("%s: response %s, expected %s (handed over at cycle %0d, taken at %0d, answered at %0d, %0d of %0d bytes or %0d reads executed)",
+                        t.describe(), resp_name(t.resp), allowed_text(e.allowed), t.start_cycle,
+                        t.request_cycle, t.done_cycle, e.consumed, e.bytes.size(), e.executions));
       end
       if (!t.write) begin
         for (int unsigned b = 0; b <= t.len; b++) begin

@@ -213,10 +213,11 @@ function automatic bit conflicts(axi_txn t);
 endfunction
 
 bit traffic_stop = 1'b0;
+bit master_stop[NumTiles];
 
 task automatic random_master(int tile, traffic_t c);
   int unsigned sent = 0;
-  while (sent < c.count && !traffic_stop) begin
+  while (sent < c.count && !traffic_stop && !master_stop[tile]) begin
     axi_txn t;
     int tries = 0;
     while (open_count(tile) >= c.max_open && !traffic_stop) @(posedge ep_clk[tile]);
