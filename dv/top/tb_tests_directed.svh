@@ -122,13 +122,60 @@ endtask
 // A write with sparse strobes from tile 0 to tile 6 loses a data flit on (1,0)-(2,0), so the
 // target answers NACK and the write is resent from the retention buffer. The bytes whose
 // strobes were off must stay as they were, which the memory image at the end checks.
+// Narrow and lost-response forms: the window is first written in full, then a narrow
+// unaligned write with sparse strobes loses a data flit and is resent, and a sparse full-width
+// write loses its response, so its resend is answered from the response cache. The bytes
+// outside the strobes must keep the first write's data and every write executes once.
+task automatic strobe_resend_narrow();
+  int src = 0;
+  int dst = 6;
+  int unsigned bus = ini_bytes(src);
+  addr_t where = private_base(src, dst) + addr_t'('h900);
+  axi_txn fill;
+  axi_txn narrow;
+  axi_txn sparse;
+  axi_txn read;
+  fill = make_txn(src, 1'b1, where, PieceBytes / bus - 1, log2_bytes(bus), BurstIncr, 4);
+  issue(fill);
+  wait_txn(fill);
+
+  corrupt_hits = 0;
+  corrupt_next(0, 0, 1, 1'b0, 1'b1);
+  narrow = make_txn(src, 1'b1, where + 3, 12, 2, BurstIncr, 4);
+  fill_random(narrow, 50);
+  issue(narrow);
+  wait_txn(narrow);
+  if (corrupt_hits != 1) test_error("DR-13: no data flit of the narrow write was corrupted on (1,0)-(2,0)");
+  if (narrow.resp != RespOkay) test_error($sformatf("DR-13 %s ended %s", narrow.describe(),
+                                                    resp_name(narrow.resp)));
+
+  corrupt_hits = 0;
+  corrupt_next_either(3, 0, 2, 1, 1, 1, 1'b1, 1'b0);
+  sparse = make_txn(src, 1'b1, where, PieceBytes / bus - 1, log2_bytes(bus), BurstIncr, 4);
+  fill_random(sparse, 25);
+  issue(sparse);
+  wait_txn(sparse);
+  if (corrupt_hits != 1) test_error("DR-13: the response of the sparse write was not corrupted");
+  if (sparse.resp != RespOkay) test_error($sformatf("DR-13 %s ended %s", sparse.describe(),
+                                                    resp_name(sparse.resp)));
+  read = make_txn(src, 1'b0, where, PieceBytes / bus - 1, log2_bytes(bus), BurstIncr, 4);
+  issue(read);
+  wait_txn(read);
+endtask
+
 task automatic test_strobe_resend();
   int src = 0;
   int dst = 6;
   int unsigned bus = ini_bytes(src);
   axi_txn write;
   axi_txn read;
+  string variant = "";
   watchdog_limit = fabric_cycle + 30_000;
+  if ($value$plusargs("variant=%s", variant) && variant == "narrow") begin
+    strobe_resend_narrow();
+    drain(5000);
+    return;
+  end
   for (int round = 0; round < 3; round++) begin
     corrupt_hits = 0;
     corrupt_next(0, 0, 1, 1'b0, 1'b1);

@@ -165,3 +165,143 @@ task automatic test_reset_slow_slave();
   end
   drain(5000);
 endtask
+
+// EACH RESET ALONE WITH AN ACCESS IN ITS FIRST CYCLE
+// Under 64-byte traffic from every tile. A fabric reset has reads presented to four initiator
+// ports in its last and first cycles, which must be served, and no port may be dead after it.
+// Then tile 6 alone is reset in its endpoint domain with transactions of its own outstanding
+// and others on their way to its slave. Its master presents two reads and a write in the first
+// endpoint cycle after the reset, and other tiles access its slave once the reset is over; all
+// of these must end OKAY. Last, a second fabric reset has an APB write in its first cycle,
+// which must take effect over the reset value.
+bit apb_done;
+
+// The transfer drives its setup phase at the last edge of the reset, so the block samples it in
+// the first cycle after the reset.
+task automatic fabric_reset_pulse_apb(int cycles, logic [15:0] addr, logic [31:0] value,
+                                      output logic error);
+  @(posedge clk);
+  #(FabricPeriod / 5);
+  rst_n = 1'b0;
+  sb.fabric_reset_begin();
+  wait_fabric(cycles - 1);
+  apb_done = 1'b0;
+  fork
+    begin
+      u_apb.write(addr, value, error);
+      apb_done = 1'b1;
+    end
+  join_none
+  wait_fabric(1);
+  #(FabricPeriod / 3);
+  rst_n = 1'b1;
+  sb.fabric_reset_end();
+  while (!apb_done) @(posedge clk);
+endtask
+
+task automatic test_reset_first();
+  traffic_t c = traffic_default();
+  int victim = 6;
+  axi_txn first[4];
+  axi_txn ep_first[$];
+  axi_txn after[$];
+  logic [31:0] value = $urandom;
+  logic [31:0] seen;
+  logic error;
+  watchdog_limit = fabric_cycle + 60_000;
+  random_knobs();
+  c.count = 1 << 30;
+  c.max_open = 8;
+  c.full_pieces = 1'b1;
+  traffic_stop = 1'b0;
+  fork
+    random_all(c, '1);
+  join_none
+
+  // Fabric reset alone
+  wait_fabric(500 + $urandom_range(200));
+  $display("reset_first: fabric reset at cycle %0d with %0d transactions open", fabric_cycle,
+           sb.outstanding.size());
+  fabric_reset_pulse_first(10 + $urandom_range(20), 1, first);
+  wait_fabric(300);
+  check_no_dead_ports();
+  foreach (first[i]) begin
+    wait_txn(first[i]);
+    if (first[i].resp != RespOkay) begin
+      test_error($sformatf("%s presented as the fabric reset ended: %s", first[i].describe(),
+                           resp_name(first[i].resp)));
+    end
+  end
+
+  // Endpoint reset of one tile alone
+  wait_fabric(600);
+  master_stop[victim] = 1'b1;
+  while (ini_queue[victim].size() > 0) @(posedge clk);
+  $display("reset_first: endpoint reset of tile %0d at cycle %0d with %0d of its transactions open",
+           victim, fabric_cycle, open_count(victim));
+  check_ready_in_reset = 1'b1;
+  fork
+    ep_reset_pulse(victim, 20 + $urandom_range(10));
+  join_none
+  while (ep_rst_n[victim]) @(posedge clk);
+  begin
+    int unsigned bus = ini_bytes(victim);
+    ep_first.push_back(make_txn(victim, 1'b0, private_base(victim, 9) + addr_t'('h5000),
+                                PieceBytes / bus - 1, log2_bytes(bus), BurstIncr, 6));
+    ep_first.push_back(make_txn(victim, 1'b1, private_base(victim, 2) + addr_t'('h5000),
+                                PieceBytes / bus - 1, log2_bytes(bus), BurstIncr, 6));
+    ep_first.push_back(make_txn(victim, 1'b0, private_base(victim, victim) + addr_t'('h5000),
+                                PieceBytes / bus - 1, log2_bytes(bus), BurstIncr, 7));
+  end
+  foreach (ep_first[i]) issue(ep_first[i]);
+  while (!ep_rst_n[victim] || sb.ep_reset_allow[victim]) @(posedge clk);
+  check_ready_in_reset = 1'b0;
+  foreach (ep_first[i]) begin
+    wait_txn(ep_first[i]);
+    if (ep_first[i].resp != RespOkay || ep_first[i].abandoned) begin
+      test_error($sformatf("%s presented as the endpoint reset ended: %s", ep_first[i].describe(),
+                           ep_first[i].abandoned ? "abandoned" : resp_name(ep_first[i].resp)));
+    end
+  end
+  for (int i = 0; i < 2; i++) begin
+    int tile = (i == 0) ? 1 : 14;
+    int unsigned bus = ini_bytes(tile);
+    after.push_back(make_txn(tile, 1'b1, private_base(tile, victim) + addr_t'('h6000),
+                             PieceBytes / bus - 1, log2_bytes(bus), BurstIncr, 9));
+  end
+  foreach (after[i]) issue(after[i]);
+  foreach (after[i]) wait_txn(after[i]);
+  for (int i = 0; i < 2; i++) begin
+    axi_txn t = make_txn(after[i].tile, 1'b0, after[i].addr, after[i].len, after[i].size,
+                         BurstIncr, 9);
+    issue(t);
+    after.push_back(t);
+  end
+  foreach (after[i]) begin
+    wait_txn(after[i]);
+    if (after[i].resp != RespOkay) begin
+      test_error($sformatf("%s after the endpoint reset of its target: %s", after[i].describe(),
+                           resp_name(after[i].resp)));
+    end
+  end
+
+  // Fabric reset with a register write in its first cycle
+  apb_write_check(ni_reg(3, 1), ~value);
+  wait_fabric(200);
+  $display("reset_first: fabric reset with an APB write at cycle %0d", fabric_cycle);
+  fabric_reset_pulse_apb(10 + $urandom_range(20), ni_reg(3, 1), value, error);
+  if (error) test_error("APB write in the first cycle after the fabric reset failed");
+  apb_read(ni_reg(3, 1), seen);
+  if (seen != value) begin
+    test_error($sformatf("NI_QOS_MAP of tile 3 reads %h after a write of %h in the first cycle after the fabric reset",
+                         seen, value));
+  end
+  apb_read(RegId, seen);
+  if (seen != IdValue) test_error($sformatf("ID reads %h after the fabric reset", seen));
+  apb_read(RegFaultCtrl, seen);
+  if (seen != FaultCtrlReset) test_error($sformatf("FAULT_CTRL reads %h after the fabric reset", seen));
+
+  traffic_stop = 1'b1;
+  wait fork;
+  drain(20_000);
+endtask

@@ -233,6 +233,8 @@ module tb_top;
 
   // LIBRARY
   `include "tb_top_lib.svh"
+  `include "tb_top_links.svh"
+  `include "tb_top_regs.svh"
 
   // TESTS
   `include "tb_tests_traffic.svh"
@@ -240,6 +242,8 @@ module tb_top;
   `include "tb_tests_fault.svh"
   `include "tb_tests_directed.svh"
   `include "tb_tests_protocol.svh"
+  `include "tb_tests_review.svh"
+  `include "tb_tests_regs.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -272,6 +276,11 @@ module tb_top;
       "fault_single": test_fault_single();
       "fault_double": test_fault_double();
       "protocol": test_protocol();
+      "lifetime": test_lifetime();
+      "square": test_square();
+      "qos": test_qos();
+      "restore": test_restore();
+      "reset_first": test_reset_first();
       default: $error("tb_top: unknown test %s", test_name);
     endcase
     finish_test();

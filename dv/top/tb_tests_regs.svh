@@ -1,0 +1,262 @@
+// QOS THROUGH THE REGISTERS
+// Level map: tile 5 gets a random map and sends one read and one write for every AxQOS value
+// to tile 6, tile 9 keeps the reset map and does the same to tile 10. The level in each head
+// on the first link must be the map's entry for the transaction's AxQOS.
+task automatic qos_map_case(int src, int dst, int dir, int y, int x, logic [31:0] map);
+  int unsigned bus = ini_bytes(src);
+  axi_txn sent[$];
+  link_heads.delete();
+  watch_bundle(dir, y, x, 1'b1);
+  for (int q = 0; q < 16; q++) begin
+    for (int write = 0; write < 2; write++) begin
+      axi_txn t = make_txn(src, write, private_base(src, dst) + addr_t'(64 * (2 * q + write)),
+                           PieceBytes / bus - 1, log2_bytes(bus), BurstIncr, q % 4);
+      t.qos = 4'(q);
+      issue(t);
+      sent.push_back(t);
+    end
+  end
+  foreach (sent[i]) wait_txn(sent[i]);
+  watch_bundle(dir, y, x, 1'b0);
+  foreach (sent[i]) begin
+    int found = 0;
+    logic [1:0] want = map[2*sent[i].qos+:2];
+    foreach (link_heads[k]) begin
+      head_t h = link_heads[k].head;
+      if (h.src != src || h.dst != dst || h.addr != sent[i].addr) continue;
+      if (h.opcode != (sent[i].write ? OpWrite : OpRead)) continue;
+      found++;
+      if (h.qos != want) begin
+        test_error($sformatf("%s with AxQOS %0d left with level %0d, map %h gives %0d",
+                             sent[i].describe(), sent[i].qos, h.qos, map, want));
+      end
+    end
+    if (found == 0) test_error($sformatf("no head of %s seen on %s", sent[i].describe(),
+                                         bundle_name(dir, y, x)));
+  end
+endtask
+
+// Outstanding limits: tile 9 may have 3 reads and 2 writes in the fabric. Its targets hold
+// every request, so exactly that many reach the slaves. Raised limits let more go at once.
+// The case runs on a tile without earlier traffic and again after the level map traffic, so a
+// count that does not return to zero shows up as a lower limit.
+function automatic int unsigned taken_from(int src, bit write, int targets[]);
+  int unsigned total = 0;
+  foreach (targets[i]) total += write ? slave_aw_taken[targets[i]][src] : slave_ar_taken[targets[i]][src];
+  return total;
+endfunction
+
+task automatic qos_limit_case(string when);
+  int src = 9;
+  int targets[] = '{8, 13};
+  int unsigned bus = ini_bytes(src);
+  int unsigned reads_before = taken_from(src, 1'b0, targets);
+  int unsigned writes_before = taken_from(src, 1'b1, targets);
+  int unsigned reads, writes;
+  axi_txn sent[$];
+  apb_write_check(ni_reg(src, 3), 32'h0000_0203);
+  foreach (targets[i]) slave_hold[targets[i]] = 1'b1;
+  for (int i = 0; i < 8; i++) begin
+    for (int write = 0; write < 2; write++) begin
+      axi_txn t;
+      if (write && i >= 6) continue;
+      t = make_txn(src, write, private_base(src, targets[i%2]) + addr_t'('h1000 + 128 * i + 64 * write),
+                   PieceBytes / bus - 1, log2_bytes(bus), BurstIncr, i % 4);
+      issue(t);
+      sent.push_back(t);
+    end
+  end
+  wait_fabric(300);
+  reads = taken_from(src, 1'b0, targets) - reads_before;
+  writes = taken_from(src, 1'b1, targets) - writes_before;
+  $display("qos: %s, limits 3 and 2, %0d reads and %0d writes at the held slaves", when, reads,
+           writes);
+  if (reads != 3 || writes != 2) begin
+    test_error($sformatf("%s: outstanding limits 3 reads and 2 writes, %0d and %0d reached the slaves",
+                         when, reads, writes));
+  end
+  apb_write_check(ni_reg(src, 3), 32'h0000_0405);
+  wait_fabric(200);
+  reads = taken_from(src, 1'b0, targets) - reads_before;
+  writes = taken_from(src, 1'b1, targets) - writes_before;
+  $display("qos: %s, limits 5 and 4, %0d reads and %0d writes at the held slaves", when, reads,
+           writes);
+  if (reads != 5 || writes != 4) begin
+    test_error($sformatf("%s: outstanding limits 5 reads and 4 writes, %0d and %0d reached the slaves",
+                         when, reads, writes));
+  end
+  foreach (targets[i]) slave_hold[targets[i]] = 1'b0;
+  foreach (sent[i]) wait_txn(sent[i]);
+  foreach (sent[i]) begin
+    if (sent[i].resp != RespOkay) test_error($sformatf("%s ended %s under the limits",
+                                                       sent[i].describe(), resp_name(sent[i].resp)));
+  end
+  apb_write_check(ni_reg(src, 3), LimitsReset);
+endtask
+
+// Token bucket: tile 10 streams 64-byte reads, then 64-byte writes, to tile 11 with a rate of
+// 32 flits per 256 cycles and a depth of 8 flits. A read request is one flit and a write
+// five. Alone, the stream could carry a read every five cycles, so the bucket is the only
+// limit: the count in a window must lie within the window's refill plus the depth, and not
+// more than a tenth below the refill.
+task automatic qos_bucket_case(bit write, int window);
+  int src = 10;
+  int dst = 11;
+  int unsigned bus = ini_bytes(src);
+  int unsigned rate = 32;
+  int unsigned depth = 8;
+  int unsigned flits = write ? 5 : 1;
+  int unsigned count_before;
+  int unsigned count;
+  real refill = real'(rate) * real'(window) / 256.0 / real'(flits);
+  real high = refill + real'(depth) / real'(flits) + 2.0;
+  real low = 0.9 * refill - 2.0;
+  bit stop = 1'b0;
+  apb_write_check(ni_reg(src, 2), (32'(depth) << 8) | 32'(rate));
+  fork
+    begin
+      int n = 0;
+      while (!stop) begin
+        axi_txn t;
+        while (open_count(src) >= 12 && !stop) @(posedge ep_clk[src]);
+        if (stop) break;
+        t = make_txn(src, write, private_base(src, dst) + addr_t'('h4000 + 64 * (n % 64)),
+                     PieceBytes / bus - 1, log2_bytes(bus), BurstIncr, n % 4);
+        if (conflicts(t)) begin
+          @(posedge ep_clk[src]);
+          continue;
+        end
+        issue(t);
+        n++;
+        @(posedge ep_clk[src]);
+      end
+    end
+  join_none
+  wait_fabric(200);
+  count_before = write ? slave_aw_taken[dst][src] : slave_ar_taken[dst][src];
+  wait_fabric(window);
+  count = (write ? slave_aw_taken[dst][src] : slave_ar_taken[dst][src]) - count_before;
+  $display("qos: bucket rate %0d depth %0d, %0d %s in %0d cycles, refill allows %.1f (bounds %.1f to %.1f)",
+           rate, depth, count, write ? "writes" : "reads", window, refill, low, high);
+  if (real'(count) > high || real'(count) < low) begin
+    test_error($sformatf("token bucket: %0d %s in %0d cycles, bounds %.1f to %.1f", count,
+                         write ? "writes" : "reads", window, low, high));
+  end
+  stop = 1'b1;
+  wait fork;
+  while (open_count(src) > 0) @(posedge clk);
+  apb_write_check(ni_reg(src, 2), BucketReset);
+endtask
+
+task automatic test_qos();
+  logic [31:0] map = $urandom;
+  int window = 800;
+  void'($value$plusargs("window=%d", window));
+  watchdog_limit = fabric_cycle + 40_000;
+  random_knobs();
+  for (int t = 0; t < NumTiles; t++) begin
+    slave_min_latency[t] = 0;
+    slave_max_latency[t] = 4;
+  end
+  master_ready_pct[10] = 100;
+  slave_ready_pct[11] = 100;
+  slave_valid_pct[11] = 100;
+  qos_limit_case("before other traffic");
+  apb_write_check(ni_reg(5, 1), map);
+  qos_map_case(5, 6, DirEast, 1, 1, map);
+  qos_map_case(9, 10, DirEast, 2, 1, QosMapReset);
+  qos_limit_case("after the level map traffic");
+  qos_bucket_case(1'b0, window);
+  qos_bucket_case(1'b1, window);
+  drain(10_000);
+endtask
+
+// RESTORE UNDER TRAFFIC
+// Link (1,1)-(2,1) is killed by software under random traffic from every tile, its kill is
+// cleared and a restore is written while the traffic goes on. The domain registers must follow
+// the routing model before and after, the link must come back and carry packets again, and
+// every transaction must end as the model allows.
+function automatic bit domains_match(ref_dr_table_t want, int router, logic [31:0] seen);
+  for (int dir = 0; dir < 4; dir++) if (seen[4*dir+:2] != want[router][dir]) return 1'b0;
+  return 1'b1;
+endfunction
+
+task automatic check_domains(string when, ref_dr_table_t want);
+  for (int r = 0; r < NumTiles; r++) begin
+    logic [31:0] seen;
+    apb_read(router_reg(r, 2), seen);
+    if (!domains_match(want, r, seen)) begin
+      test_error($sformatf("%s: router %0d domain registers %h, model N %0d E %0d S %0d W %0d",
+                           when, r, seen, want[r][0], want[r][1], want[r][2], want[r][3]));
+    end
+  end
+endtask
+
+task automatic test_restore();
+  traffic_t c = traffic_default();
+  int link = 4;  // LINK_KILL_H bit y*3 + x of (1,1)-(2,1)
+  ref_fault_map_t map = map_of(NumRouters + link, -1);
+  ref_dr_table_t want;
+  logic [31:0] status;
+  logic [31:0] restore;
+  int attempts = 0;
+  int crossings = 0;
+  longint restored;
+  watchdog_limit = fabric_cycle + 60_000;
+  random_knobs();
+  c.count = 1 << 30;
+  c.max_open = 4;
+  c.full_pieces = 1'b1;
+  traffic_stop = 1'b0;
+  fork
+    random_all(c, '1);
+  join_none
+  wait_fabric(400);
+
+  apb_write(RegLinkKillH, 32'(1) << link);
+  sb.fault_change(map);
+  wait_fabric(200);
+  want = compute_dr(map);
+  check_domains("after the kill", want);
+  apb_read(router_reg(5, 0), status);
+  if (status[3:0] != 4'b0010) test_error($sformatf("router 5 dead ports %b after the kill, expected E", status[3:0]));
+  apb_read(router_reg(6, 0), status);
+  if (status[3:0] != 4'b1000) test_error($sformatf("router 6 dead ports %b after the kill, expected W", status[3:0]));
+  if (!irq_fault) test_error("irq_fault_o low after a link was killed");
+  wait_fabric(300);
+
+  // Clear the kill and restore until both ends are alive; the fault manager note lets a port
+  // that still held flits wait for the next restore.
+  apb_write(RegLinkKillH, 32'h0);
+  do begin
+    apb_write(RegRestore, 32'h1);
+    apb_read(RegRestore, restore);
+    if (!restore[1]) test_error($sformatf("RESTORE reads %h right after a restore, BUSY clear", restore));
+    attempts++;
+    wait_fabric(60);
+    apb_read(router_reg(5, 0), status);
+    begin
+      logic [31:0] other;
+      apb_read(router_reg(6, 0), other);
+      status |= other;
+    end
+  end while (status[3:0] != '0 && attempts < 2);
+  restored = fabric_cycle;
+  $display("restore: link alive again after %0d restores, cycle %0d", attempts, restored);
+  if (status[3:0] != '0) test_error($sformatf("the link is still dead after %0d restores", attempts));
+  sb.fault_change('0);
+  want = compute_dr('0);
+  check_domains("after the restore", want);
+  check_no_dead_ports();
+
+  // New traffic must use the link again
+  watch_bundle(DirEast, 1, 1, 1'b1);
+  watch_bundle(DirWest, 1, 1, 1'b1);
+  wait_fabric(800);
+  foreach (link_heads[i]) if (link_heads[i].cycle > restored) crossings++;
+  $display("restore: %0d heads crossed (1,1)-(2,1) after the restore", crossings);
+  if (crossings == 0) test_error("no packet crossed the restored link");
+  traffic_stop = 1'b1;
+  wait fork;
+  drain(20_000);
+endtask
