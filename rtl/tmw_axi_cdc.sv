@@ -295,14 +295,25 @@ module tmw_axi_cdc #(
     logic           rq_empty;
     logic           rq_head_valid;
     logic [7:0]     rq_head;
+    // The lane is the ID itself
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [IdW-1:0] rq_head_lane;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [IdW-1:0] rq_head_id;
+    logic           rq_pop_q;     // a read ended last cycle, its entry leaves the table now
+    logic [IdW-1:0] rq_pop_id_q;
+    logic [7:0]     rq_pop_beats_q;
     logic [NumIds-1:0]          rq_lane_valid;
     logic [NumIds-1:0][IdW-1:0] rq_lane_id;
 
     logic           b_gen_valid;
     logic [IdW-1:0] b_gen_id;
+    logic           b_gen_armed_q;  // b_gen_id_q names a write still open
+    logic [IdW-1:0] b_gen_id_q;
     logic           r_gen_valid;
     logic [IdW-1:0] r_gen_id;
+    logic           r_gen_armed_q;
+    logic [IdW-1:0] r_gen_id_q;
 
     // Requests
     assign aw_ok = !slv_down_o && !flush_q && write_total_q != write_count_t'(MaxWrites);
@@ -321,6 +332,9 @@ module tmw_axi_cdc #(
     assign w_fire  = slv_req_i.w_valid && slv_rsp_o.w_ready;
 
     // Completions made here
+    // The ID of the next completion is picked a cycle ahead and held until it has left, so
+    // the search over the open IDs stays out of the response path. Completions come one
+    // cycle apart, which matters only during a flush.
     always_comb begin
       b_gen_id = '0;
       for (int i = NumIds - 1; i >= 0; i--) begin
@@ -332,25 +346,47 @@ module tmw_axi_cdc #(
       end
     end
 
-    assign b_gen_valid = b_flush_q && w_owed_q == '0 && write_total_q != '0;
-    assign r_gen_valid = r_flush_q && !rq_empty;
+    assign b_gen_valid = b_flush_q && b_gen_armed_q && w_owed_q == '0;
+    assign r_gen_valid = r_flush_q && r_gen_armed_q && !rq_pop_q;
+
+    always_ff @(posedge slv_clk_i or negedge slv_rst_ni) begin
+      if (!slv_rst_ni) begin
+        b_gen_armed_q <= 1'b0;
+        b_gen_id_q    <= '0;
+        r_gen_armed_q <= 1'b0;
+        r_gen_id_q    <= '0;
+      end else begin
+        if (b_gen_valid && slv_req_i.b_ready) begin
+          b_gen_armed_q <= 1'b0;
+        end else if (!b_gen_armed_q && b_flush_q && write_total_q != '0) begin
+          b_gen_armed_q <= 1'b1;
+          b_gen_id_q    <= b_gen_id;
+        end
+        if (r_gen_valid && slv_req_i.r_ready && slv_rsp_o.r.last) begin
+          r_gen_armed_q <= 1'b0;
+        end else if (!r_gen_armed_q && r_flush_q && !rq_empty && !rq_pop_q) begin
+          r_gen_armed_q <= 1'b1;
+          r_gen_id_q    <= r_gen_id;
+        end
+      end
+    end
 
     // Responses
     always_comb begin
       slv_rsp_o.b       = b_dst_data;
       slv_rsp_o.b_valid = b_dst_valid;
       if (b_gen_valid) begin
-        slv_rsp_o.b.id    = b_gen_id;
+        slv_rsp_o.b.id    = b_gen_id_q;
         slv_rsp_o.b.resp  = tmw_pkg::RespSlvErr;
         slv_rsp_o.b_valid = 1'b1;
       end
       slv_rsp_o.r       = r_dst_data;
       slv_rsp_o.r_valid = r_dst_valid;
       if (r_gen_valid) begin
-        slv_rsp_o.r.id    = r_gen_id;
+        slv_rsp_o.r.id    = r_gen_id_q;
         slv_rsp_o.r.data  = '0;
         slv_rsp_o.r.resp  = tmw_pkg::RespSlvErr;
-        slv_rsp_o.r.last  = r_beat_q[rq_head_lane] == rq_head;
+        slv_rsp_o.r.last  = r_beat_q[r_gen_id_q] == rq_head;
         slv_rsp_o.r_valid = 1'b1;
       end
     end
@@ -361,6 +397,23 @@ module tmw_axi_cdc #(
     assign r_fire = slv_rsp_o.r_valid && slv_req_i.r_ready;
 
     // Read table: the burst length of every open read, per ID in order
+    // A read leaves the table a cycle after its last beat, which keeps the table lookup out of
+    // the R path. Its head is then read for the pop, and otherwise for the completion made
+    // here, which waits for the pop. IDs map straight to lanes.
+    assign rq_head_id = rq_pop_q ? rq_pop_id_q : r_gen_id_q;
+
+    always_ff @(posedge slv_clk_i or negedge slv_rst_ni) begin
+      if (!slv_rst_ni) begin
+        rq_pop_q       <= 1'b0;
+        rq_pop_id_q    <= '0;
+        rq_pop_beats_q <= '0;
+      end else begin
+        rq_pop_q       <= r_fire && slv_rsp_o.r.last;
+        rq_pop_id_q    <= slv_rsp_o.r.id;
+        rq_pop_beats_q <= r_beat_q[slv_rsp_o.r.id];
+      end
+    end
+
     tmw_id_queue #(
       .IdW     (IdW),
       .NumLanes(NumIds),
@@ -373,11 +426,11 @@ module tmw_axi_cdc #(
       .push_id_i   (slv_req_i.ar.id),
       .push_data_i (slv_req_i.ar.len),
       .full_o      (rq_full),
-      .head_id_i   (slv_rsp_o.r.id),
+      .head_id_i   (rq_head_id),
       .head_valid_o(rq_head_valid),
       .head_lane_o (rq_head_lane),
       .head_data_o (rq_head),
-      .pop_i       (r_fire && slv_rsp_o.r.last),
+      .pop_i       (rq_pop_q),
       .lane_valid_o(rq_lane_valid),
       .lane_id_o   (rq_lane_id),
       .empty_o     (rq_empty)
@@ -415,7 +468,7 @@ module tmw_axi_cdc #(
         w_owed_q <= w_owed_q + write_count_t'(aw_fire) - write_count_t'(w_fire && slv_req_i.w.last);
 
         if (r_fire) begin
-          r_beat_q[rq_head_lane] <= slv_rsp_o.r.last ? '0 : r_beat_q[rq_head_lane] + 1'b1;
+          r_beat_q[slv_rsp_o.r.id] <= slv_rsp_o.r.last ? '0 : r_beat_q[slv_rsp_o.r.id] + 1'b1;
         end
       end
     end
@@ -457,10 +510,11 @@ module tmw_axi_cdc #(
     assert property (@(posedge slv_clk_i) disable iff (!slv_rst_ni)
         slv_rsp_o.b_valid |-> write_count_q[slv_rsp_o.b.id] != '0);
     a_r_open :
-    assert property (@(posedge slv_clk_i) disable iff (!slv_rst_ni) slv_rsp_o.r_valid |-> rq_head_valid);
+    assert property (@(posedge slv_clk_i) disable iff (!slv_rst_ni)
+        slv_rsp_o.r_valid |-> rq_lane_valid[slv_rsp_o.r.id]);
     a_r_last_on_length :
     assert property (@(posedge slv_clk_i) disable iff (!slv_rst_ni)
-        slv_rsp_o.r_valid |-> slv_rsp_o.r.last == (r_beat_q[rq_head_lane] == rq_head));
+        rq_pop_q |-> rq_head_valid && rq_pop_beats_q == rq_head);
     a_one_response_source :
     assert property (@(posedge slv_clk_i) disable iff (!slv_rst_ni)
         !(b_gen_valid && b_dst_valid) && !(r_gen_valid && r_dst_valid));
