@@ -184,7 +184,10 @@ When the endpoint side goes down, the side enters flush:
   including RLAST.
 
 Flush ends when the side is up and nothing is open. Exactly one response
-leaves for every accepted transaction.
+leaves for every accepted transaction. The ID of the next completion made here
+is chosen a cycle ahead, so these completions leave one burst every second
+cycle at most, and a read leaves the table a cycle after its last beat. Both
+keep the search over open IDs and the table lookup out of the response path.
 
 The fabric side offers requests only while it is up, because the initiator
 interface takes nothing while ``ep_reset_i`` is high. After an endpoint reset
