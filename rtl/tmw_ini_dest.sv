@@ -58,18 +58,27 @@ module tmw_ini_dest
   end
 
   logic [NumTiles-1:0][SeqW-1:0] next_q;
+  logic [NumTiles-1:0][SeqW-1:0] next_plus_q;  // next_q + 1, ready before the late draw
   logic [NumTiles-1:0][SeqW-1:0] live_q;
   logic [NumTiles-1:0][SeqW-1:0] open_q;
   logic [NumTiles-1:0][SeqW-1:0] next_d;
+  logic [NumTiles-1:0][SeqW-1:0] next_plus_d;
+  logic [NumTiles-1:0][SeqW-1:0] next_plus_two;
   logic [NumTiles-1:0][SeqW-1:0] live_d;
   logic [NumTiles-1:0][SeqW-1:0] open_d;
   alg_e [NumTiles-1:0]           alg_q;
   logic [NumTiles-1:0][1:0]      health_q;
 
+  // A draw only selects between values ready from flops
+  always_comb begin
+    for (int d = 0; d < NumTiles; d++) next_plus_two[d] = next_plus_q[d] + 1'b1;
+  end
+
   always_comb begin
     for (int d = 0; d < NumTiles; d++) begin
       logic [SeqW-1:0] reopen_diff;
       next_d[d] = next_q[d];
+      next_plus_d[d] = next_plus_q[d];
       live_d[d] = live_q[d];
       open_d[d] = open_q[d];
 
@@ -84,7 +93,8 @@ module tmw_ini_dest
       end
 
       if ((fresh_i[0] && fresh_dst_i[0] == tile_t'(d)) || (fresh_i[1] && fresh_dst_i[1] == tile_t'(d))) begin
-        next_d[d] = next_q[d] + 1'b1;
+        next_d[d] = next_plus_q[d];
+        next_plus_d[d] = next_plus_two[d];
       end
     end
   end
@@ -92,12 +102,14 @@ module tmw_ini_dest
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_q <= '0;
+      next_plus_q <= {NumTiles{SeqW'(1)}};
       live_q <= '0;
       open_q <= '0;
       alg_q <= {NumTiles{AlgXy}};
       health_q <= '0;
     end else begin
       next_q <= next_d;
+      next_plus_q <= next_plus_d;
       live_q <= live_d;
       open_q <= open_d;
       for (int d = 0; d < NumTiles; d++) begin
@@ -297,6 +309,8 @@ module tmw_ini_dest
     assign span_live = next_q[d] - live_q[d];
     assign open_ahead = open_q[d] - live_q[d];
     assign drawn = next_q[d] - confirmed_q[d];
+    a_next_plus :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) next_plus_q[d] == next_q[d] + 1'b1);
     a_span_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni) span_live <= SeqW'(WindowDepth));
     a_open_not_before_live :

@@ -191,7 +191,6 @@ module tmw_ini_inject
   route_t [NumTiles-1:0][1:0]       route;
   logic   [NumTiles-1:0][1:0]       route_ok;
   plan_t  [NumTiles-1:0][1:0]       plan_pre;  // first-send plan, index critical
-  route_t [1:0]                     sel_route;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -618,8 +617,6 @@ module tmw_ini_inject
   logic   rd_no_route;
   logic   wr_no_route;
   logic   rs_no_route;
-  route_t first_route;
-  alg_e   first_alg;
 
   assign wr_go = qd_go && !rs_ready;
   assign rs_go = qd_go && rs_ready;
@@ -674,11 +671,9 @@ module tmw_ini_inject
 
   assign qos_inject_o = rd_go || wr_go;
 
-  assign sel_route = route[pkt_piece.dst];
-  assign first_alg = pkt_plan.plan[AlgXy] ? AlgXy : AlgYx;
-  assign first_route = sel_route[first_alg];
-
-  // SENDER
+  // HEAD CONTROL
+  // Every candidate's head control words are worked out before the pick, so
+  // the pick selects finished words
   // A route that was taken is never unreachable
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic ctrl_t head_ctrl(alg_e alg, route_t r, logic single);
@@ -692,6 +687,41 @@ module tmw_ini_inject
     c.route_state = r.state;
     return c;
   endfunction
+
+  typedef struct packed {
+    ctrl_t [1:0] copy;   // index alg_e
+    alg_e        first;  // algorithm of the copy that leaves first
+  } head_ctrl_t;
+
+  function automatic head_ctrl_t head_ctrls(route_t [1:0] r, logic xy_first, logic single);
+    head_ctrl_t h;
+    h.copy[AlgXy] = head_ctrl(AlgXy, r[AlgXy], single);
+    h.copy[AlgYx] = head_ctrl(AlgYx, r[AlgYx], single);
+    h.first = xy_first ? AlgXy : AlgYx;
+    return h;
+  endfunction
+
+  head_ctrl_t rd_ctrl;
+  head_ctrl_t qd_ctrl;
+  head_ctrl_t sy_ctrl;
+  head_ctrl_t pkt_ctrl;
+  ctrl_t      pkt_first_ctrl;
+
+  assign rd_ctrl = head_ctrls(route[rd_piece_i.dst], rd_plan.plan[AlgXy], 1'b1);
+  assign qd_ctrl = head_ctrls(route[qd_piece.dst], rs_ready ? rs_plan.plan[AlgXy] : wr_plan.plan[AlgXy],
+                              !qd_piece.write);
+  assign sy_ctrl = head_ctrls(route[sync_dst_i], sync_alg == AlgXy, 1'b1);
+
+  always_comb begin
+    unique case (sel)
+      CandRead: pkt_ctrl = rd_ctrl;
+      CandSync: pkt_ctrl = sy_ctrl;
+      default:  pkt_ctrl = qd_ctrl;
+    endcase
+    pkt_first_ctrl = pkt_ctrl.copy[pkt_ctrl.first];
+  end
+
+  // SENDER
 
   logic                 data_load;
   logic                 second_load;
@@ -756,13 +786,12 @@ module tmw_ini_inject
       ram_valid_q <= ram_read_o || (ram_valid_q && !data_load);
 
       if (go) begin
-        out_q.ctrl <= head_ctrl(first_alg, first_route, pkt_rows == '0);
+        out_q.ctrl <= pkt_first_ctrl;
         out_q.flit <= '{check: crc_packet, payload: head};
         head_q <= '{check: crc_packet, payload: head};
-        copy_ctrl_q[AlgXy] <= head_ctrl(AlgXy, sel_route[AlgXy], pkt_rows == '0);
-        copy_ctrl_q[AlgYx] <= head_ctrl(AlgYx, sel_route[AlgYx], pkt_rows == '0);
+        copy_ctrl_q <= pkt_ctrl.copy;
         second_q <= pkt_plan.plan == 2'b11;
-        copy_alg_q <= first_alg;
+        copy_alg_q <= pkt_ctrl.first;
         slot_q <= pkt_slot;
         write_q <= pkt_piece.write;
         first_row_q <= pkt_piece.first_row;
@@ -824,8 +853,13 @@ module tmw_ini_inject
     out_valid_q && !inj_ready_i |=> out_valid_q && $stable(out_q));
   a_never_unreachable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    go |-> pkt_plan.plan != 2'b00 && (pkt_plan.plan & {!sel_route[AlgYx].unreachable,
-                                                         !sel_route[AlgXy].unreachable}) == pkt_plan.plan);
+    go |-> pkt_plan.plan != 2'b00 && (pkt_plan.plan & {!route[pkt_piece.dst][AlgYx].unreachable,
+                                                         !route[pkt_piece.dst][AlgXy].unreachable}) == pkt_plan.plan);
+  a_head_ctrl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    go |-> pkt_first_ctrl.alg == (pkt_plan.plan[AlgXy] ? AlgXy : AlgYx)
+        && pkt_first_ctrl.out_port == route[pkt_piece.dst][pkt_first_ctrl.alg].port
+        && is_tail(pkt_first_ctrl.ftype) == (pkt_rows == '0));
   a_base_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     go && sel != CandRead && qd_resend |-> qd_base_diff[SeqW-1] || qd_base_diff < SeqW'(WindowDepth));

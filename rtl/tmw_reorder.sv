@@ -233,13 +233,28 @@ module tmw_reorder
     end
   end
 
-  // Filling slots are done but not ready to leave until their last row is in
+  // Filling slots are done but not ready to leave until their last row is in.
+  // A read's data bit is cleared a cycle after its append, long before an
+  // answer can set it.
+  logic             rd_append_q;
+  logic [SlotW-1:0] rd_append_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_append_q <= 1'b0;
+      rd_append_slot_q <= '0;
+    end else begin
+      rd_append_q <= rd_append_i;
+      rd_append_slot_q <= rd_append_slot_i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       filling_q <= '0;
       data_valid_q <= '0;
     end else begin
-      if (rd_append_i) data_valid_q[rd_append_slot_i] <= 1'b0;
+      if (rd_append_q) data_valid_q[rd_append_slot_q] <= 1'b0;
       if (wr_append_i) data_valid_q[wr_append_slot_i] <= 1'b0;
       if (rsp_accept_i && offer_q.flits != '0) begin
         filling_q[offer_q.head.tag] <= offer_q.flits != RowCountW'(1);

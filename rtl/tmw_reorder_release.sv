@@ -67,20 +67,33 @@ module tmw_reorder_release
   logic          [IdW-1:0]               rd_append_id;
   logic          [IdW-1:0]               wr_append_id;
 
-  assign rd_append_id = rd_append_info_i.axi_id;
   assign wr_append_id = wr_append_info_i.axi_id;
 
   // The offered read's release data is written a cycle later, which nothing
   // reads before the slot's release. A write append to the same free slot in
-  // that cycle comes after it and wins.
+  // that cycle comes after it and wins. The read's append to its ID list
+  // follows a cycle late too, so the late decision to send the read only
+  // reaches a register here.
   logic             offer_q;
+  logic             append_q;
   logic [SlotW-1:0] offer_slot_q;
   release_info_t    offer_info_q;
+  logic             rd_append;
+  logic [SlotW-1:0] rd_append_slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) offer_q <= 1'b0;
-    else offer_q <= rd_offer_i;
+    if (!rst_ni) begin
+      offer_q <= 1'b0;
+      append_q <= 1'b0;
+    end else begin
+      offer_q <= rd_offer_i;
+      append_q <= rd_append_i;
+    end
   end
+
+  assign rd_append = append_q;
+  assign rd_append_slot = offer_slot_q;
+  assign rd_append_id = offer_info_q.axi_id;
 
   always_ff @(posedge clk_i) begin
     if (rd_offer_i) begin
@@ -91,7 +104,7 @@ module tmw_reorder_release
 
   always_ff @(posedge clk_i) begin
     if (offer_q) info_q[offer_slot_q] <= offer_info_q;
-    if (rd_append_i && rd_busy_q[rd_append_id]) next_q[rd_tail_q[rd_append_id]] <= rd_append_slot_i;
+    if (rd_append && rd_busy_q[rd_append_id]) next_q[rd_tail_q[rd_append_id]] <= rd_append_slot;
     if (wr_append_i) begin
       info_q[wr_append_slot_i] <= wr_append_info_i;
       if (wr_busy_q[wr_append_id]) next_q[wr_tail_q[wr_append_id]] <= wr_append_slot_i;
@@ -116,16 +129,16 @@ module tmw_reorder_release
         // Read lists
         if (rd_pop && rd_pop_id == IdW'(i)) begin
           if (rd_single) begin
-            rd_busy_q[i] <= rd_append_i && rd_append_id == IdW'(i);
-            rd_head_q[i] <= rd_append_slot_i;
+            rd_busy_q[i] <= rd_append && rd_append_id == IdW'(i);
+            rd_head_q[i] <= rd_append_slot;
           end else begin
             rd_head_q[i] <= next_q[rd_head_q[i]];
           end
-        end else if (rd_append_i && rd_append_id == IdW'(i) && !rd_busy_q[i]) begin
+        end else if (rd_append && rd_append_id == IdW'(i) && !rd_busy_q[i]) begin
           rd_busy_q[i] <= 1'b1;
-          rd_head_q[i] <= rd_append_slot_i;
+          rd_head_q[i] <= rd_append_slot;
         end
-        if (rd_append_i && rd_append_id == IdW'(i)) rd_tail_q[i] <= rd_append_slot_i;
+        if (rd_append && rd_append_id == IdW'(i)) rd_tail_q[i] <= rd_append_slot;
 
         // Write lists
         if (wr_pop && wr_pop_id == IdW'(i)) begin
@@ -464,7 +477,7 @@ module tmw_reorder_release
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_append_i |-> rd_offer_i);
   a_append_new_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_append_i && wr_append_i |-> rd_append_slot_i != wr_append_slot_i);
+    rd_append && wr_append_i |-> rd_append_slot != wr_append_slot_i);
 `endif
 
 endmodule
