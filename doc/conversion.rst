@@ -141,6 +141,10 @@ clock.
      - output, port clock
      - either side is in reset, or a FIFO half of the port side has not yet
        finished the round that followed
+   * - ``slv_aw_cont_i``, ``slv_ar_cont_i``
+     - input, port clock
+     - the address on offer continues a burst that a width converter splits
+       (initiator flavour)
    * - ``slv_far_reset_o``
      - output, port clock
      - the far side was reset, and the port side is not up again since
@@ -188,6 +192,15 @@ leaves for every accepted transaction. The ID of the next completion made here
 is chosen a cycle ahead, so these completions leave one burst every second
 cycle at most, and a read leaves the table a cycle after its last beat. Both
 keep the search over open IDs and the table lookup out of the response path.
+
+A 256-bit initiator port has its downsizer in front of the crossing, and a
+fabric reset may fall between the pieces of one of its bursts. The downsizer
+flags every piece after the first (``aw_cont_o``, ``ar_cont_o``, which drive
+``slv_aw_cont_i`` and ``slv_ar_cont_i``). During a flush the endpoint side
+takes such pieces as well, owes their data and ends them with SLVERR like the
+earlier pieces, and the flush lasts until the last piece has been taken. So
+the master sees its burst end with SLVERR, and no piece of it reaches the
+fabric after the reset.
 
 The fabric side offers requests only while it is up, because the initiator
 interface takes nothing while ``ep_reset_i`` is high. After an endpoint reset
@@ -371,7 +384,10 @@ Verification
    * - ``tb_axi_cdc_*``
      - initiator and target crossing at 533/384 MHz with endpoint and fabric
        resets in mid-traffic, the target side with every piece shape of the
-       target interface (at least 100 writes of 9 to 64 beats); exactly one
+       target interface (at least 100 writes of 9 to 64 beats), and a 256-bit
+       initiator through the downsizer with bursts cut by a fabric reset
+       between their pieces (no request taken before a reset reaches the
+       fabric after it); every process seeded from the test seed; exactly one
        response per transaction, data
        against a byte-level reference, SLVERR only after a fabric reset, no
        request replayed or lost across the crossing, write data at hand after

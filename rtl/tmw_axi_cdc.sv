@@ -16,6 +16,8 @@ module tmw_axi_cdc #(
   input  logic slv_rst_ni,
   input  req_t slv_req_i,
   output rsp_t slv_rsp_o,
+  input  logic slv_aw_cont_i,    // the AW on offer continues a burst a converter splits
+  input  logic slv_ar_cont_i,
   output logic slv_down_o,       // either side in reset, or this side not up again since
   output logic slv_far_reset_o,  // the far side was reset, and this side is not up again
   // FAR SIDE, toward the slave
@@ -287,6 +289,8 @@ module tmw_axi_cdc #(
 
     logic           aw_ok;
     logic           ar_ok;
+    logic           aw_cut_ok;
+    logic           ar_cut_ok;
     logic           aw_fire;
     logic           w_fire;
     logic           b_fire;
@@ -319,13 +323,20 @@ module tmw_axi_cdc #(
     assign aw_ok = !slv_down_o && !flush_q && write_total_q != write_count_t'(MaxWrites);
     assign ar_ok = !slv_down_o && !flush_q && !rq_full;
 
+    // A piece that continues a burst of a width converter is taken during a flush and ended
+    // with SLVERR like the earlier pieces of its burst, so no part of a burst that a fabric
+    // reset cut reaches the fabric after the reset. The flush lasts until the burst's last
+    // piece has been taken.
+    assign aw_cut_ok = flush_q && slv_aw_cont_i && write_total_q != write_count_t'(MaxWrites);
+    assign ar_cut_ok = flush_q && slv_ar_cont_i && !rq_full;
+
     assign aw_src_valid = slv_req_i.aw_valid && aw_ok;
     assign ar_src_valid = slv_req_i.ar_valid && ar_ok;
     // Data is taken only for an accepted write, so a flush always knows which beats it owes
     assign w_src_valid  = slv_req_i.w_valid && w_owed_q != '0 && !flush_q;
 
-    assign slv_rsp_o.aw_ready = aw_src_ready && aw_ok;
-    assign slv_rsp_o.ar_ready = ar_src_ready && ar_ok;
+    assign slv_rsp_o.aw_ready = (aw_src_ready && aw_ok) || aw_cut_ok;
+    assign slv_rsp_o.ar_ready = (ar_src_ready && ar_ok) || ar_cut_ok;
     assign slv_rsp_o.w_ready  = (w_owed_q != '0) && (flush_q || w_src_ready);
 
     assign aw_fire = slv_req_i.aw_valid && slv_rsp_o.aw_ready;
@@ -449,7 +460,8 @@ module tmw_axi_cdc #(
         // Flush from the first FIFO that goes down until all are up and nothing is open
         if (slv_down_o) begin
           flush_q <= 1'b1;
-        end else if (write_total_q == '0 && rq_empty && w_owed_q == '0) begin
+        end else if (write_total_q == '0 && rq_empty && w_owed_q == '0 && !slv_aw_cont_i
+                     && !slv_ar_cont_i) begin
           flush_q <= 1'b0;
         end
         b_flush_q <= flush_q && (b_flush_q || !slv_up[3]);
@@ -520,7 +532,10 @@ module tmw_axi_cdc #(
         !(b_gen_valid && b_dst_valid) && !(r_gen_valid && r_dst_valid));
     a_no_accept_in_flush :
     assert property (@(posedge slv_clk_i) disable iff (!slv_rst_ni)
-        flush_q |-> !slv_rsp_o.aw_ready && !slv_rsp_o.ar_ready);
+        flush_q |-> !(slv_rsp_o.aw_ready && !slv_aw_cont_i) && !(slv_rsp_o.ar_ready && !slv_ar_cont_i));
+    a_nothing_cut_reaches_fabric :
+    assert property (@(posedge slv_clk_i) disable iff (!slv_rst_ni)
+        flush_q |-> !aw_src_valid && !ar_src_valid);
     // verilog_format: on
     /* verilator lint_on SYNCASYNCNET */
 `endif
@@ -789,6 +804,12 @@ module tmw_axi_cdc #(
         ar_shown_q <= mst_req_o.ar_valid && !mst_rsp_i.ar_ready;
       end
     end
+
+    // Pieces of a converter's bursts come from the initiator side only
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_cont;
+    assign unused_cont = slv_aw_cont_i ^ slv_ar_cont_i;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Port side toward the target NI, write channels above
     assign ar_src_valid       = slv_req_i.ar_valid && !slv_down_o;

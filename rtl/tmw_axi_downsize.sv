@@ -18,7 +18,10 @@ module tmw_axi_downsize #(
   input  wide_req_t   wide_req_i,
   output wide_rsp_t   wide_rsp_o,
   output narrow_req_t narrow_req_o,
-  input  narrow_rsp_t narrow_rsp_i
+  input  narrow_rsp_t narrow_rsp_i,
+  // A burst is between its pieces: the address on offer, and more after it, continue it
+  output logic        aw_cont_o,
+  output logic        ar_cont_o
 );
 
   import tmw_conv_pkg::*;
@@ -133,6 +136,7 @@ module tmw_axi_downsize #(
   end
 
   assign narrow_req_o.aw_valid = aw_valid && !wq_full && !(aw_first && bq_full);
+  assign aw_cont_o = !aw_first;
   assign aw_ready = narrow_rsp_i.aw_ready && !wq_full && !(aw_first && bq_full);
   assign aw_fire  = narrow_req_o.aw_valid && narrow_rsp_i.aw_ready;
 
@@ -342,6 +346,7 @@ module tmw_axi_downsize #(
   end
 
   assign narrow_req_o.ar_valid = ar_valid && !(ar_first && rq_full);
+  assign ar_cont_o = !ar_first;
   assign ar_ready = narrow_rsp_i.ar_ready && !(ar_first && rq_full);
   assign ar_fire  = narrow_req_o.ar_valid && narrow_rsp_i.ar_ready;
 

@@ -69,6 +69,8 @@ module tmw_tile
   // INITIATOR WIDTH CONVERSION
   tmw_axi_pkg::ini128_req_t ini_ep_req;
   tmw_axi_pkg::ini128_rsp_t ini_ep_rsp;
+  logic                     ini_aw_cont;  // pieces of a burst that the downsizer splits
+  logic                     ini_ar_cont;
 
   if (IniWidth == Width64) begin : g_ini_up
     tmw_axi_upsize #(
@@ -90,6 +92,8 @@ module tmw_tile
     );
     assign ini128_rsp_o = '0;
     assign ini256_rsp_o = '0;
+    assign ini_aw_cont  = 1'b0;
+    assign ini_ar_cont  = 1'b0;
   end else if (IniWidth == Width256) begin : g_ini_down
     tmw_axi_downsize #(
       .WideW       (256),
@@ -105,7 +109,9 @@ module tmw_tile
       .wide_req_i  (ini256_req_i),
       .wide_rsp_o  (ini256_rsp_o),
       .narrow_req_o(ini_ep_req),
-      .narrow_rsp_i(ini_ep_rsp)
+      .narrow_rsp_i(ini_ep_rsp),
+      .aw_cont_o   (ini_aw_cont),
+      .ar_cont_o   (ini_ar_cont)
     );
     assign ini64_rsp_o  = '0;
     assign ini128_rsp_o = '0;
@@ -114,6 +120,8 @@ module tmw_tile
     assign ini128_rsp_o = ini_ep_rsp;
     assign ini64_rsp_o  = '0;
     assign ini256_rsp_o = '0;
+    assign ini_aw_cont  = 1'b0;
+    assign ini_ar_cont  = 1'b0;
   end
 
   // INITIATOR CROSSING AND INTERFACE
@@ -136,6 +144,8 @@ module tmw_tile
     .slv_rst_ni     (ep_rst_n),
     .slv_req_i      (ini_ep_req),
     .slv_rsp_o      (ini_ep_rsp),
+    .slv_aw_cont_i  (ini_aw_cont),
+    .slv_ar_cont_i  (ini_ar_cont),
     .slv_down_o     (ini_ep_down),
     .slv_far_reset_o(ini_fabric_reset),
     .mst_clk_i      (clk_i),
@@ -210,6 +220,8 @@ module tmw_tile
     .slv_rst_ni     (rst_ni),
     .slv_req_i      (tgt_fab_req),
     .slv_rsp_o      (tgt_fab_rsp),
+    .slv_aw_cont_i  (1'b0),
+    .slv_ar_cont_i  (1'b0),
     .slv_down_o     (tgt_fabric_down),
     .slv_far_reset_o(slave_reset),
     .mst_clk_i      (ep_clk_i),
@@ -220,6 +232,12 @@ module tmw_tile
   );
 
   // TARGET WIDTH CONVERSION
+  // Split pieces need no flag toward the slave
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic tgt_aw_cont;
+  logic tgt_ar_cont;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   if (TgtWidth == Width64) begin : g_tgt_down
     tmw_axi_downsize #(
       .WideW       (128),
@@ -235,7 +253,9 @@ module tmw_tile
       .wide_req_i  (tgt_ep_req),
       .wide_rsp_o  (tgt_ep_rsp),
       .narrow_req_o(tgt64_req_o),
-      .narrow_rsp_i(tgt64_rsp_i)
+      .narrow_rsp_i(tgt64_rsp_i),
+      .aw_cont_o   (tgt_aw_cont),
+      .ar_cont_o   (tgt_ar_cont)
     );
     assign tgt128_req_o = '0;
     assign tgt256_req_o = '0;
@@ -259,11 +279,15 @@ module tmw_tile
     );
     assign tgt64_req_o  = '0;
     assign tgt128_req_o = '0;
+    assign tgt_aw_cont  = 1'b0;
+    assign tgt_ar_cont  = 1'b0;
   end else begin : g_tgt_direct
     assign tgt128_req_o = tgt_ep_req;
     assign tgt_ep_rsp   = tgt128_rsp_i;
     assign tgt64_req_o  = '0;
     assign tgt256_req_o = '0;
+    assign tgt_aw_cont  = 1'b0;
+    assign tgt_ar_cont  = 1'b0;
   end
 
   // LOCAL PORT ARBITER

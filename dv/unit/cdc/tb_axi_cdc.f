@@ -7,6 +7,9 @@ rtl/tmw_rst_sync.sv
 rtl/tmw_cdc_fifo.sv
 rtl/tmw_sync_fifo.sv
 rtl/tmw_id_queue.sv
+rtl/tmw_skid_buffer.sv
+rtl/tmw_axi_burst_split.sv
+rtl/tmw_axi_downsize.sv
 rtl/tmw_axi_cdc.sv
 dv/unit/width/tb_axi_util_pkg.sv
 dv/unit/cdc/tb_cdc_master.sv

@@ -62,7 +62,7 @@ module tb_axi_cdc;
 
   // Reset count when each tagged request was taken by the crossing, per port pair and channel
   int reset_count = 0;
-  int tag_epoch[2][2][2048];
+  int tag_epoch[3][2][2048];
 
   always @(posedge any_reset) reset_count++;
 
@@ -111,6 +111,8 @@ module tb_axi_cdc;
     .slv_rst_ni     (ep_rst_n),
     .slv_req_i      (ini_ep_req),
     .slv_rsp_o      (ini_ep_rsp),
+    .slv_aw_cont_i  (1'b0),
+    .slv_ar_cont_i  (1'b0),
     .slv_down_o     (),
     .slv_far_reset_o(),
     .mst_clk_i      (fab_clk),
@@ -139,6 +141,114 @@ module tb_axi_cdc;
     .rsp_o      (ini_fab_rsp),
     .errors_o   (ini_slave_errors)
   );
+
+  // 256-BIT INITIATOR PORT THROUGH A DOWNSIZER
+  // The downsizer cuts FIXED bursts of 32-byte beats into one piece per beat. A fabric reset
+  // that falls between the pieces must end the whole burst, and no piece may reach the
+  // fabric after the reset. Every piece carries the tag of its burst.
+  ini256_req_t wide_ep_req;
+  ini256_rsp_t wide_ep_rsp;
+  ini128_req_t wide_mid_req;
+  ini128_rsp_t wide_mid_rsp;
+  ini128_req_t wide_fab_req;
+  ini128_rsp_t wide_fab_rsp;
+  logic        wide_aw_cont;
+  logic        wide_ar_cont;
+  logic        far_fabric_wide;
+  int          wide_completed;
+  int          wide_master_errors;
+  int          wide_slave_errors;
+  int          wide_slave_open;
+  int          cut_pieces = 0;
+
+  assign far_fabric_wide = !fab_rst_raw_n || since_fabric_reset < GraceCycles || u_wide_cdc.slv_down_o;
+
+  tb_cdc_master #(
+    .req_t    (ini256_req_t),
+    .rsp_t    (ini256_rsp_t),
+    .DataW    (256),
+    .IdW      (4),
+    .MaxLen   (15),
+    .DataFirst(1'b0),
+    .Base     (64'h4_0000),
+    .Channel  (2),
+    .Name     ("wide master")
+  ) u_wide_master (
+    .clk_i      (ep_clk),
+    .rst_ni     (ep_rst_n),
+    .pause_i    (1'b0),
+    .far_reset_i(far_fabric_wide),
+    .req_o      (wide_ep_req),
+    .rsp_i      (wide_ep_rsp),
+    .completed_o(wide_completed),
+    .errors_o   (wide_master_errors)
+  );
+
+  tmw_axi_downsize #(
+    .WideW       (256),
+    .NarrowW     (128),
+    .IdW         (4),
+    .wide_req_t  (ini256_req_t),
+    .wide_rsp_t  (ini256_rsp_t),
+    .narrow_req_t(ini128_req_t),
+    .narrow_rsp_t(ini128_rsp_t)
+  ) u_wide_down (
+    .clk_i       (ep_clk),
+    .rst_ni      (ep_rst_n),
+    .wide_req_i  (wide_ep_req),
+    .wide_rsp_o  (wide_ep_rsp),
+    .narrow_req_o(wide_mid_req),
+    .narrow_rsp_i(wide_mid_rsp),
+    .aw_cont_o   (wide_aw_cont),
+    .ar_cont_o   (wide_ar_cont)
+  );
+
+  tmw_axi_cdc #(
+    .Target(1'b0),
+    .IdW   (4),
+    .req_t (ini128_req_t),
+    .rsp_t (ini128_rsp_t)
+  ) u_wide_cdc (
+    .slv_clk_i      (ep_clk),
+    .slv_rst_ni     (ep_rst_n),
+    .slv_req_i      (wide_mid_req),
+    .slv_rsp_o      (wide_mid_rsp),
+    .slv_aw_cont_i  (wide_aw_cont),
+    .slv_ar_cont_i  (wide_ar_cont),
+    .slv_down_o     (),
+    .slv_far_reset_o(),
+    .mst_clk_i      (fab_clk),
+    .mst_rst_ni     (fab_rst_n),
+    .mst_req_o      (wide_fab_req),
+    .mst_rsp_i      (wide_fab_rsp),
+    .mst_down_o     ()
+  );
+
+  tb_cdc_slave #(
+    .req_t     (ini128_req_t),
+    .rsp_t     (ini128_rsp_t),
+    .DataW     (128),
+    .IdW       (4),
+    .CheckEpoch(1'b1),
+    .Channel   (2),
+    .Name      ("wide fabric")
+  ) u_wide_fabric (
+    .clk_i   (fab_clk),
+    .rst_ni  (fab_rst_n),
+    .drop_i  (u_wide_cdc.mst_down_o),
+    .open_o  (wide_slave_open),
+    .req_i   (wide_fab_req),
+    .rsp_o   (wide_fab_rsp),
+    .errors_o(wide_slave_errors)
+  );
+
+  always @(posedge ep_clk) begin
+    if (ep_rst_n && u_wide_cdc.g_initiator.flush_q
+        && (wide_mid_req.aw_valid && wide_mid_rsp.aw_ready || wide_mid_req.ar_valid && wide_mid_rsp.ar_ready))
+      cut_pieces++;
+    if ($time > 30_000 && !fab_rst_n && (wide_ep_rsp.aw_ready || wide_ep_rsp.ar_ready))
+      fail("wide initiator port ready in the fabric reset");
+  end
 
   // TARGET PORT
   tgt128_req_t tgt_fab_req;
@@ -182,6 +292,8 @@ module tb_axi_cdc;
     .slv_rst_ni     (fab_rst_n),
     .slv_req_i      (tgt_fab_req),
     .slv_rsp_o      (tgt_fab_rsp),
+    .slv_aw_cont_i  (1'b0),
+    .slv_ar_cont_i  (1'b0),
     .slv_down_o     (),
     .slv_far_reset_o(),
     .mst_clk_i      (ep_clk),
@@ -351,22 +463,30 @@ module tb_axi_cdc;
     #(5_000_000);
     u_ini_master.generate_on = 1'b0;
     u_tgt_master.generate_on = 1'b0;
-    wait (u_ini_master.open_txns.size() == 0 && u_tgt_master.open_txns.size() == 0);
+    u_wide_master.generate_on = 1'b0;
+    wait (u_ini_master.open_txns.size() == 0 && u_tgt_master.open_txns.size() == 0
+          && u_wide_master.open_txns.size() == 0);
     #(200 * FabricPeriod);
-    if (ini_slave_open != 0 || tgt_slave_open != 0) fail("slaves still hold open requests");
+    if (ini_slave_open != 0 || tgt_slave_open != 0 || wide_slave_open != 0)
+      fail("slaves still hold open requests");
 
-    errors += ini_master_errors + ini_slave_errors + tgt_master_errors + tgt_slave_errors;
+    errors += ini_master_errors + ini_slave_errors + tgt_master_errors + tgt_slave_errors
+        + wide_master_errors + wide_slave_errors;
     $display("tb_axi_cdc: %0d endpoint and %0d fabric resets", ep_resets, fabric_resets);
     $display("tb_axi_cdc: initiator %0d completed, %0d with SLVERR, %0d given up by a reset",
              ini_completed, u_ini_master.slverr, u_ini_master.abandoned);
     $display("tb_axi_cdc: target %0d completed, %0d given up, %0d drain checks, %0d first-cycle accepts",
              tgt_completed, u_tgt_master.abandoned, drain_checks, first_accepts);
     $display("tb_axi_cdc: target %0d writes of 9 to 64 beats", u_tgt_master.long_writes);
+    $display("tb_axi_cdc: wide initiator %0d completed, %0d with SLVERR, %0d pieces of cut bursts",
+             wide_completed, u_wide_master.slverr, cut_pieces);
     if (ep_resets < 20 || fabric_resets < 20) fail("too few resets");
     if (ini_completed < 5000 || tgt_completed < 5000) fail("too few transactions");
     if (u_ini_master.slverr == 0) fail("no transaction was completed with SLVERR by a fabric reset");
     if (drain_checks < 5) fail("too few requests after a fabric reset");
     if (u_tgt_master.long_writes < 100) fail("too few target writes longer than the W FIFO");
+    if (wide_completed < 2000) fail("too few wide transactions");
+    if (cut_pieces == 0) fail("no burst was cut between its pieces by a fabric reset");
     if (first_accepts < 10) fail("too few requests in the first cycle after a reset");
     if (errors == 0) $display("PASS tb_axi_cdc");
     $finish;

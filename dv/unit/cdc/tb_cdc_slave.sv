@@ -6,6 +6,7 @@ module tb_cdc_slave #(
   parameter int unsigned IdW = 4,
   parameter bit CheckTags = 1'b0,      // requests carry a running tag, none may come back
   parameter bit CheckDataAtHand = 1'b0, // write data follows its address without a gap
+  parameter bit CheckEpoch = 1'b0,      // no request taken before a reset arrives after it
   parameter int unsigned Channel = 0,   // index of the port pair in the tag records
   parameter string Name = "slave"
 ) (
@@ -66,6 +67,13 @@ module tb_cdc_slave #(
     seen = tag;
   endtask
 
+  task automatic check_epoch(int kind, logic [10:0] tag);
+    if (tb_axi_cdc.tag_epoch[Channel][kind][tag] != tb_axi_cdc.reset_count) begin
+      fail($sformatf("%s tag %0d taken at the port before a reset arrived after it",
+                     (kind == 0) ? "write" : "read", tag));
+    end
+  endtask
+
   typedef struct packed {
     logic [DataW-1:0]   data;
     logic [DataW/8-1:0] strb;
@@ -123,6 +131,7 @@ module tb_cdc_slave #(
       if (req_i.aw_valid && rsp_o.aw_ready) begin
         automatic burst_t b = '{req_i.aw.id, req_i.aw.addr, req_i.aw.len, req_i.aw.size, req_i.aw.burst, 0};
         if (CheckTags) check_tag(0, {req_i.aw.cache, req_i.aw.prot, req_i.aw.qos}, aw_tag_seen);
+        if (CheckEpoch) check_epoch(0, {req_i.aw.cache, req_i.aw.prot, req_i.aw.qos});
         aw_queue.push_back(b);
         w_owed += b.len + 1;
       end
@@ -164,6 +173,7 @@ module tb_cdc_slave #(
       if (req_i.ar_valid && rsp_o.ar_ready) begin
         automatic burst_t b = '{req_i.ar.id, req_i.ar.addr, req_i.ar.len, req_i.ar.size, req_i.ar.burst, 0};
         if (CheckTags) check_tag(1, {req_i.ar.cache, req_i.ar.prot, req_i.ar.qos}, ar_tag_seen);
+        if (CheckEpoch) check_epoch(1, {req_i.ar.cache, req_i.ar.prot, req_i.ar.qos});
         reads.push_back(b);
       end
 

@@ -114,7 +114,9 @@ module tb_width;
     .wide_req_i  (down256_master_req),
     .wide_rsp_o  (down256_master_rsp),
     .narrow_req_o(down256_slave_req),
-    .narrow_rsp_i(down256_slave_rsp)
+    .narrow_rsp_i(down256_slave_rsp),
+    .aw_cont_o   (),
+    .ar_cont_o   ()
   );
 
   tb_axi_mem_slave #(.req_t(ini128_req_t), .rsp_t(ini128_rsp_t), .DataW(128), .IdW(4),
@@ -148,7 +150,9 @@ module tb_width;
     .wide_req_i  (down128_master_req),
     .wide_rsp_o  (down128_master_rsp),
     .narrow_req_o(down128_slave_req),
-    .narrow_rsp_i(down128_slave_rsp)
+    .narrow_rsp_i(down128_slave_rsp),
+    .aw_cont_o   (),
+    .ar_cont_o   ()
   );
 
   tb_axi_mem_slave #(.req_t(tgt64_req_t), .rsp_t(tgt64_rsp_t), .DataW(64), .IdW(8),
