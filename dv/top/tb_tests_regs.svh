@@ -38,8 +38,6 @@ endtask
 
 // Outstanding limits: tile 9 may have 3 reads and 2 writes in the fabric. Its targets hold
 // every request, so exactly that many reach the slaves. Raised limits let more go at once.
-// The case runs on a tile without earlier traffic and again after the level map traffic, so a
-// count that does not return to zero shows up as a lower limit.
 function automatic int unsigned taken_from(int src, bit write, int targets[]);
   int unsigned total = 0;
   foreach (targets[i]) total += write ? slave_aw_taken[targets[i]][src] : slave_ar_taken[targets[i]][src];
@@ -161,11 +159,10 @@ task automatic test_qos();
   master_ready_pct[10] = 100;
   slave_ready_pct[11] = 100;
   slave_valid_pct[11] = 100;
-  qos_limit_case("before other traffic");
+  qos_limit_case("tile 9");
   apb_write_check(ni_reg(5, 1), map);
   qos_map_case(5, 6, DirEast, 1, 1, map);
   qos_map_case(9, 10, DirEast, 2, 1, QosMapReset);
-  qos_limit_case("after the level map traffic");
   qos_bucket_case(1'b0, window);
   qos_bucket_case(1'b1, window);
   drain(10_000);

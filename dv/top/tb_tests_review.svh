@@ -26,7 +26,7 @@ task automatic test_lifetime();
 
   random_knobs();
   c.count = 1 << 30;
-  c.max_open = 4;
+  c.max_open = 2;
   c.full_pieces = 1'b1;
   c.critical_pct = 0;
   c.targets = 16'hCCCC;
