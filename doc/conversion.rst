@@ -152,12 +152,21 @@ clock.
      - output, far clock
      - the same as ``slv_down_o`` for the far side
 
-A reset of either side raises both down flags at once, through a reset
-synchronizer of each clock. A FIFO half on the side that was not reset goes
-down only when the round reaches it, so each side also keeps its flag up until
-every one of its five FIFO halves has been seen down after the reset and is up
-again. Without this a side could report up, and take requests, while the round
-of a FIFO of the other side was still on its way.
+A side learns of a reset of the far side through a reset synchronizer, which
+stretches a short pulse over two edges, and then a two-flop synchronizer, so
+its down flag rises on an edge of its own clock two or three cycles after the
+far reset. A FIFO half on the side that was not reset goes down only when the
+round reaches it, so each side also keeps its flag up until every one of its
+five FIFO halves has been seen down after the reset and is up again. Without
+this a side could report up, and take requests, while the round of a FIFO of
+the other side was still on its way.
+
+In those first two or three cycles a side may still take a request. Such a
+request is cleared by the reset round and then ended like every other open
+one: with SLVERR by the initiator crossing after a fabric reset, and by the
+target interface after an endpoint reset. The flags are not raised
+asynchronously, because the interfaces and the crossing use them as
+synchronous inputs of many flops.
 
 In a tile, ``mst_down_o`` of the initiator crossing is ``ep_reset_i`` of
 ``tmw_ini_ni``, and ``slv_far_reset_o`` of the target crossing is
@@ -178,7 +187,8 @@ still owed.
 
 When the endpoint side goes down, the side enters flush:
 
-* no new address is taken, from the first cycle of a fabric reset on,
+* no new address is taken, from at most three endpoint cycles after a fabric
+  reset began,
 * write data still owed is taken and dropped,
 * responses offered by the B and R FIFOs before they went down are still
   delivered,
@@ -250,7 +260,8 @@ When the endpoint side goes down, the side enters drain:
 * the bursts already issued are finished, because the W FIFO keeps its entries
   while data is owed,
 * responses of the slave are taken and dropped,
-* no new request leaves, from the first cycle of a fabric reset on,
+* no new request leaves, from at most three endpoint cycles after a fabric
+  reset began,
 * after a fabric reset, requests still queued on the endpoint side and the
   write data of writes not issued are taken and dropped, so they cannot block
   the reset round.

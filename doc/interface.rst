@@ -179,7 +179,7 @@ Resets
    * - both
      - As a fabric reset, then as the endpoint reset until the later of the two is released.
 
-No port accepts a transfer while the logic behind it is in reset. At a target port this includes BREADY and RREADY, which are low while the endpoint reset of the tile is asserted. Every asynchronous FIFO between the domains is reset as a whole, so no transfer is replayed or lost by a reset of one side.
+No port accepts a transfer while the logic behind it is in reset. At a target port this includes BREADY and RREADY, which are low while the endpoint reset of the tile is asserted. A port learns of a reset of the other clock domain through synchronizers, within three cycles of its own clock. A transaction that it takes in that time ends like every other one open at the reset, with exactly one SLVERR. Every asynchronous FIFO between the domains is reset as a whole, so no transfer is replayed or lost by a reset of one side.
 
 Link and packet formats
 -----------------------

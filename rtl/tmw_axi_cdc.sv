@@ -84,10 +84,10 @@ module tmw_axi_cdc #(
   logic [4:0] mst_up;
   logic [4:0] slv_cycled_q;  // FIFO half seen down since the last reset of either side
   logic [4:0] mst_cycled_q;
-  logic       slv_any_rst_n;
-  logic       mst_any_rst_n;
   logic       slv_far_rst_n;   // reset of the far side, released in this side's clock
   logic       mst_far_rst_n;
+  logic       slv_far_up;      // far side out of reset, in this side's clock
+  logic       mst_far_up;
   logic       slv_far_gone_q;  // far side reset seen, this side not up again since
   logic       mst_far_gone_q;
   // Levels are used by the target flavour only
@@ -100,42 +100,12 @@ module tmw_axi_cdc #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // DOWN FLAGS
-  // A reset of either side reaches both sides at once through a synchronizer of each, and a
-  // side stays down until every FIFO half of it has gone through the round that follows. A
-  // half of the far side's FIFOs goes down only when that round reaches it, so without this
-  // a side would report up and take requests while the far side is still in reset.
-  tmw_rst_sync u_slv_any_rst_sync (
-    .clk_i (slv_clk_i),
-    .rst_ni(slv_rst_ni && mst_rst_ni),
-    .rst_no(slv_any_rst_n)
-  );
-
-  tmw_rst_sync u_mst_any_rst_sync (
-    .clk_i (mst_clk_i),
-    .rst_ni(slv_rst_ni && mst_rst_ni),
-    .rst_no(mst_any_rst_n)
-  );
-
-  always_ff @(posedge slv_clk_i or negedge slv_any_rst_n) begin
-    if (!slv_any_rst_n) begin
-      slv_cycled_q <= '0;
-    end else begin
-      slv_cycled_q <= slv_cycled_q | ~slv_up;
-    end
-  end
-
-  always_ff @(posedge mst_clk_i or negedge mst_any_rst_n) begin
-    if (!mst_any_rst_n) begin
-      mst_cycled_q <= '0;
-    end else begin
-      mst_cycled_q <= mst_cycled_q | ~mst_up;
-    end
-  end
-
-  assign slv_down_o = !(&slv_up) || !(&slv_cycled_q);
-  assign mst_down_o = !(&mst_up) || !(&mst_cycled_q);
-
-  // Which side was reset, for the rules of each flavour
+  // A reset of the far side reaches this side through a reset synchronizer, which stretches
+  // a short pulse over two edges, and then a two-flop synchronizer, so every flag below
+  // changes on an edge of this side's clock, two or three cycles after the far reset. A side
+  // stays down until every FIFO half of it has gone through the round that follows. A half
+  // goes down only when that round reaches it, so without this a side would report up and
+  // take requests while the far side is still in reset.
   tmw_rst_sync u_slv_far_rst_sync (
     .clk_i (slv_clk_i),
     .rst_ni(mst_rst_ni),
@@ -148,22 +118,56 @@ module tmw_axi_cdc #(
     .rst_no(mst_far_rst_n)
   );
 
-  always_ff @(posedge slv_clk_i or negedge slv_far_rst_n) begin
-    if (!slv_far_rst_n) begin
-      slv_far_gone_q <= 1'b1;
-    end else if (!slv_down_o) begin
+  tmw_sync #(
+    .ResetValue(1'b1)
+  ) u_slv_far_sync (
+    .clk_i (slv_clk_i),
+    .rst_ni(slv_rst_ni),
+    .d_i   (slv_far_rst_n),
+    .q_o   (slv_far_up)
+  );
+
+  tmw_sync #(
+    .ResetValue(1'b1)
+  ) u_mst_far_sync (
+    .clk_i (mst_clk_i),
+    .rst_ni(mst_rst_ni),
+    .d_i   (mst_far_rst_n),
+    .q_o   (mst_far_up)
+  );
+
+  always_ff @(posedge slv_clk_i or negedge slv_rst_ni) begin
+    if (!slv_rst_ni) begin
+      slv_cycled_q   <= '0;
       slv_far_gone_q <= 1'b0;
+    end else if (!slv_far_up) begin
+      slv_cycled_q   <= '0;
+      slv_far_gone_q <= 1'b1;
+    end else begin
+      slv_cycled_q <= slv_cycled_q | ~slv_up;
+      if (!slv_down_o) begin
+        slv_far_gone_q <= 1'b0;
+      end
     end
   end
 
-  always_ff @(posedge mst_clk_i or negedge mst_far_rst_n) begin
-    if (!mst_far_rst_n) begin
-      mst_far_gone_q <= 1'b1;
-    end else if (!mst_down_o) begin
+  always_ff @(posedge mst_clk_i or negedge mst_rst_ni) begin
+    if (!mst_rst_ni) begin
+      mst_cycled_q   <= '0;
       mst_far_gone_q <= 1'b0;
+    end else if (!mst_far_up) begin
+      mst_cycled_q   <= '0;
+      mst_far_gone_q <= 1'b1;
+    end else begin
+      mst_cycled_q <= mst_cycled_q | ~mst_up;
+      if (!mst_down_o) begin
+        mst_far_gone_q <= 1'b0;
+      end
     end
   end
 
+  assign slv_down_o = !(&slv_up) || !(&slv_cycled_q) || !slv_far_up;
+  assign mst_down_o = !(&mst_up) || !(&mst_cycled_q) || !mst_far_up;
   assign slv_far_reset_o = slv_far_gone_q;
 
   // FIFOS

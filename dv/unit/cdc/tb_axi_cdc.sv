@@ -60,11 +60,35 @@ module tb_axi_cdc;
 
   int errors = 0;
 
+  // Edges of each clock inside a reset of the other side. A side learns of that reset through
+  // a reset synchronizer and a two-flop synchronizer, so it may still take requests in the
+  // first edges.
+  localparam int unsigned SyncEdges = 3;
+  int fab_reset_edges = 0;  // endpoint clock edges in a fabric reset
+  int ep_reset_edges = 0;   // fabric clock edges in an endpoint reset
+
+  always @(posedge ep_clk) fab_reset_edges = fab_rst_raw_n ? 0 : fab_reset_edges + 1;
+  always @(posedge fab_clk) ep_reset_edges = ep_rst_raw_n ? 0 : ep_reset_edges + 1;
+
   // Reset count when each tagged request was taken by the crossing, per port pair and channel
   int reset_count = 0;
   int tag_epoch[3][2][2048];
+  int fabric_reset_count = 0;
+  int tag_fabric_epoch[3][2][2048];
+  longint last_reset_start = 0;
 
-  always @(posedge any_reset) reset_count++;
+  always @(posedge any_reset) begin
+    reset_count++;
+    last_reset_start = $time;
+  end
+
+  always @(negedge fab_rst_raw_n) fabric_reset_count++;
+
+  // A request taken while a reset is on, or until the other side has learnt of it, may be
+  // cleared by that reset without an answer from the far side
+  function automatic int taken_epoch();
+    return (any_reset || $time - last_reset_start < 4 * FabricPeriod) ? -1 : reset_count;
+  endfunction
 
   task automatic fail(string msg);
     errors++;
@@ -246,7 +270,7 @@ module tb_axi_cdc;
     if (ep_rst_n && u_wide_cdc.g_initiator.flush_q
         && (wide_mid_req.aw_valid && wide_mid_rsp.aw_ready || wide_mid_req.ar_valid && wide_mid_rsp.ar_ready))
       cut_pieces++;
-    if ($time > 30_000 && !fab_rst_n && (wide_ep_rsp.aw_ready || wide_ep_rsp.ar_ready))
+    if ($time > 30_000 && fab_reset_edges > SyncEdges && (wide_ep_rsp.aw_ready || wide_ep_rsp.ar_ready))
       fail("wide initiator port ready in the fabric reset");
   end
 
@@ -364,9 +388,9 @@ module tb_axi_cdc;
   bit tgt_aw_was_valid = 1'b0;
 
   always @(posedge ep_clk) begin
-    if ($time > 30_000 && !fab_rst_n && (ini_ep_rsp.aw_ready || ini_ep_rsp.ar_ready))
+    if ($time > 30_000 && fab_reset_edges > SyncEdges && (ini_ep_rsp.aw_ready || ini_ep_rsp.ar_ready))
       fail("initiator port ready in the fabric reset");
-    if ($time > 30_000 && !fab_rst_n && ((tgt_ep_req.ar_valid && !tgt_ar_was_valid)
+    if ($time > 30_000 && fab_reset_edges > SyncEdges && ((tgt_ep_req.ar_valid && !tgt_ar_was_valid)
                                          || (tgt_ep_req.aw_valid && !tgt_aw_was_valid)))
       fail("new request at the target slave in the fabric reset");
     tgt_ar_was_valid = tgt_ep_req.ar_valid && !tgt_ep_rsp.ar_ready;
@@ -383,9 +407,11 @@ module tb_axi_cdc;
   always @(posedge fab_clk) begin
     fab_since_ep_reset  = ep_rst_raw_n ? fab_since_ep_reset + 1 : 0;
     fab_since_own_reset = fab_rst_raw_n ? fab_since_own_reset + 1 : 0;
-    if ($time > 30_000 && !ep_rst_n && (tgt_fab_rsp.aw_ready || tgt_fab_rsp.ar_ready || tgt_fab_rsp.w_ready))
+    if ($time > 30_000 && ep_reset_edges > SyncEdges
+        && (tgt_fab_rsp.aw_ready || tgt_fab_rsp.ar_ready || tgt_fab_rsp.w_ready))
       fail("target port ready in the endpoint reset");
-    if ($time > 30_000 && !ep_rst_n && !u_tgt_cdc.slv_far_reset_o)
+    if ($time > 30_000 && ep_reset_edges > SyncEdges && fab_since_own_reset > 2 * SyncEdges
+        && !u_tgt_cdc.slv_far_reset_o)
       fail("endpoint reset not flagged to the target interface");
     if (fab_since_ep_reset > 200 && fab_since_own_reset > 50 && u_tgt_cdc.slv_far_reset_o)
       fail("endpoint reset flagged to the target interface long after it ended");

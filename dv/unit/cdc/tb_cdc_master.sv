@@ -240,7 +240,8 @@ module tb_cdc_master #(
       end
       // Write address, after all its data when the data goes first
       if (req_o.aw_valid && rsp_i.aw_ready) begin
-        tb_axi_cdc.tag_epoch[Channel][0][aw_current.tag] = tb_axi_cdc.reset_count;
+        tb_axi_cdc.tag_epoch[Channel][0][aw_current.tag] = tb_axi_cdc.taken_epoch();
+        tb_axi_cdc.tag_fabric_epoch[Channel][0][aw_current.tag] = tb_axi_cdc.fabric_reset_count;
         if (!DataFirst) w_queue.push_back(aw_current);
         b_expect[int'(aw_current.id)].push_back(aw_current);
       end
@@ -281,7 +282,8 @@ module tb_cdc_master #(
 
       // Read address
       if (req_o.ar_valid && rsp_i.ar_ready) begin
-        tb_axi_cdc.tag_epoch[Channel][1][ar_current.tag] = tb_axi_cdc.reset_count;
+        tb_axi_cdc.tag_epoch[Channel][1][ar_current.tag] = tb_axi_cdc.taken_epoch();
+        tb_axi_cdc.tag_fabric_epoch[Channel][1][ar_current.tag] = tb_axi_cdc.fabric_reset_count;
         r_expect[int'(ar_current.id)].push_back(ar_current);
       end
       if (!req_o.ar_valid || rsp_i.ar_ready) begin

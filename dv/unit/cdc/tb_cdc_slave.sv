@@ -6,7 +6,7 @@ module tb_cdc_slave #(
   parameter int unsigned IdW = 4,
   parameter bit CheckTags = 1'b0,      // requests carry a running tag, none may come back
   parameter bit CheckDataAtHand = 1'b0, // write data follows its address without a gap
-  parameter bit CheckEpoch = 1'b0,      // no request taken before a reset arrives after it
+  parameter bit CheckEpoch = 1'b0,      // no request taken before a fabric reset arrives after it
   parameter int unsigned Channel = 0,   // index of the port pair in the tag records
   parameter string Name = "slave"
 ) (
@@ -47,7 +47,8 @@ module tb_cdc_slave #(
 
   // TAGS
   // Each request carries the running count of its channel. Tags only grow, and one may be
-  // skipped only when it was never taken by the crossing or a reset came after it was.
+  // skipped only when it was never taken by the crossing, or taken while a reset was on or
+  // not yet known on both sides, or a reset came after it was taken.
   logic [10:0] aw_tag_seen = '1;
   logic [10:0] ar_tag_seen = '1;
 
@@ -68,8 +69,8 @@ module tb_cdc_slave #(
   endtask
 
   task automatic check_epoch(int kind, logic [10:0] tag);
-    if (tb_axi_cdc.tag_epoch[Channel][kind][tag] != tb_axi_cdc.reset_count) begin
-      fail($sformatf("%s tag %0d taken at the port before a reset arrived after it",
+    if (tb_axi_cdc.tag_fabric_epoch[Channel][kind][tag] != tb_axi_cdc.fabric_reset_count) begin
+      fail($sformatf("%s tag %0d taken at the port before a fabric reset arrived after it",
                      (kind == 0) ? "write" : "read", tag));
     end
   endtask
