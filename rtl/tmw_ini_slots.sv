@@ -353,6 +353,7 @@ module tmw_ini_slots
     fill_held = 1'b0;
     for (int s = 0; s < NumSlots; s++) begin
       logic e_rd_alloc;
+      logic e_rd_offer;
       logic e_rd_error;
       logic e_wr_alloc;
       logic e_fill;
@@ -367,6 +368,7 @@ module tmw_ini_slots
       slot_t n;
 
       e_rd_alloc = rd_alloc_i && rd_pick_o == SlotW'(s);
+      e_rd_offer = rd_pick_valid_o && rd_pick_o == SlotW'(s);
       e_rd_error = rd_error_i && rd_pick_o == SlotW'(s);
       e_wr_alloc = wr_alloc_i && wr_pick_o == SlotW'(s);
       e_fill = filled_i && filled_slot_i == SlotW'(s);
@@ -483,9 +485,22 @@ module tmw_ini_slots
       // its result opens again with the repeat's send
       if (n.state != SlotWait) n.open = 1'b0;
 
-      // A fresh read fills a free slot whatever its old contents, so its new
-      // state is ready before the late decision to send it picks it
-      slot_d[s] = e_rd_alloc ? fresh_read : n;
+      // The fresh read's fields go into the free slot a read would take, sent
+      // or not, because nothing reads them while the slot is free. Only the
+      // fields that make the slot live, or that an error or a write sets,
+      // wait for the late decision.
+      slot_d[s] = n;
+      if (e_rd_offer) begin
+        slot_d[s] = fresh_read;
+        if (!e_rd_alloc) begin
+          slot_d[s].state = n.state;
+          slot_d[s].copy = n.copy;
+          slot_d[s].has_seq = n.has_seq;
+          slot_d[s].open = n.open;
+          slot_d[s].resp = n.resp;
+          slot_d[s].error = n.error;
+        end
+      end
     end
   end
 
