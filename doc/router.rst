@@ -428,7 +428,8 @@ parts.
   (class switch included) and the lookahead port of every head against a
   dimension-order route written in the testbench.
 * Errors, on the same router: a packet with a single-bit error in every
-  control and flit word arrives intact with one correction counted per word, a double error in a body flit arrives poisoned, and a head with a
+  control and flit word arrives intact with one correction counted per
+  word, a double error in a body flit arrives poisoned, and a head with a
   double error is swallowed with its packet while two other VCs of that port
   keep the credit word busy. Every credit must come back and the swallowed
   VC must carry a later packet. Then the west link freezes on the codeword of
