@@ -1,4 +1,3 @@
 rtl/tmw_pkg.sv
 dv/gate/tmw_mesh.sv
-dv/router/tb_link_pkg.sv
 dv/gate/tb_mesh_reset.sv
