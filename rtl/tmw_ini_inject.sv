@@ -307,7 +307,8 @@ module tmw_ini_inject
   flit_bus_t              out_q;
   logic                   out_valid_q;
   logic [CreditCountW-1:0] credit_q;
-  flit_t                  head_q;
+  flit_t                  head_q;         // head kept for the second copy
+  logic                   go_q;           // out_q holds a head loaded in the cycle before
   ctrl_t [1:0]            copy_ctrl_q;    // head control of each copy
   logic                   second_q;       // the YX copy follows the XY one
   alg_e                   copy_alg_q;     // copy being sent
@@ -761,6 +762,7 @@ module tmw_ini_inject
       out_valid_q <= 1'b0;
       credit_q <= CreditCountW'(VcDepth);
       head_q <= '0;
+      go_q <= 1'b0;
       copy_ctrl_q <= '0;
       second_q <= 1'b0;
       copy_alg_q <= AlgXy;
@@ -776,10 +778,16 @@ module tmw_ini_inject
       // A dead router takes nothing, and it comes back with empty buffers
       out_valid_q <= 1'b0;
       credit_q <= CreditCountW'(VcDepth);
+      go_q <= 1'b0;
       second_q <= 1'b0;
       data_left_q <= '0;
       ram_valid_q <= 1'b0;
     end else begin
+      // The head is copied out of the output register a cycle after the
+      // decision, so the decision does not load both
+      go_q <= go;
+      if (go_q) head_q <= out_q.flit;
+
       credit_q <= credit_q - CreditCountW'(load) + CreditCountW'(inj_credit_i[0]);
       if (load) out_valid_q <= 1'b1;
       else if (inj_ready_i) out_valid_q <= 1'b0;
@@ -788,7 +796,6 @@ module tmw_ini_inject
       if (go) begin
         out_q.ctrl <= pkt_first_ctrl;
         out_q.flit <= '{check: crc_packet, payload: head};
-        head_q <= '{check: crc_packet, payload: head};
         copy_ctrl_q <= pkt_ctrl.copy;
         second_q <= pkt_plan.plan == 2'b11;
         copy_alg_q <= pkt_ctrl.first;
@@ -801,7 +808,7 @@ module tmw_ini_inject
         if (pkt_fresh) fresh_pref_write_q <= sel == CandRead;
       end else if (second_load) begin
         out_q.ctrl <= copy_ctrl_q[AlgYx];
-        out_q.flit <= head_q;
+        if (!go_q) out_q.flit <= head_q;
         second_q <= 1'b0;
         copy_alg_q <= AlgYx;
         data_left_q <= rows_q;
