@@ -111,12 +111,34 @@ test:
 	@$(RUN_TESTS) --out $(BUILD)/test/$(SIM) --results $(BUILD)/test/$(SIM)/results.json \
 	  --build '$(TEST_BUILD_$(SIM))' --run '$(TEST_RUN_$(SIM))'
 
+# COVERAGE
 # Line and branch figures of the RTL alone: points outside rtl/ are dropped
-# before the summary.
+# before the summary, and units.txt gives the figures of each RTL file. The
+# tests of the file lists in COVERAGE_SKIP are left out because they do not
+# build on Verilator in reasonable time: the whole fabric (dv/top) did not
+# finish building in 50 minutes, and the 4x4 mesh of routers (dv/mesh) takes
+# 15 to 27 minutes without coverage and has run past the runner's build limit.
+COVERAGE_SKIP ?= dv/top/tb_top.f dv/mesh/tb_mesh.f
+COVERAGE_TESTS ?= $(shell awk '!/^[[:space:]]*(\#|$$)/ && !index(" $(COVERAGE_SKIP) ", " " $$2 " ") \
+  { print $$1 }' $(TEST_LIST))
+COVERAGE_UNITS = BEGIN { FS = "\001" } \
+  /^C / { file = ""; type = ""; \
+    for (i = 2; i <= NF; i++) { split($$i, kv, "\002"); \
+      if (kv[1] == "f") file = kv[2]; if (kv[1] == "t") type = kv[2] } \
+    count = $$NF; sub(/^.*\047 /, "", count); files[file] = 1; total[file, type]++; \
+    if (count + 0 > 0) hit[file, type]++ } \
+  function figure(f, t) { \
+    if (!total[f, t]) return sprintf("%-22s", "none"); \
+    return sprintf("%5.1f%% (%5d/%5d)", 100 * hit[f, t] / total[f, t], hit[f, t], total[f, t]) } \
+  END { for (f in files) printf "%-32s line %s  branch %s\n", f, figure(f, "line"), figure(f, "branch") }
+
 coverage:
 	@rm -rf $(BUILD)/coverage
+	@test -n "$(strip $(or $(TESTS),$(COVERAGE_TESTS)))" || { echo "coverage: no test selected"; exit 1; }
 	@status=0; \
-	$(RUN_TESTS) --out $(BUILD)/coverage --results $(BUILD)/coverage/results.json \
+	$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --jobs $(JOBS) \
+	  --only "$(strip $(or $(TESTS),$(COVERAGE_TESTS)))" \
+	  --out $(BUILD)/coverage --results $(BUILD)/coverage/results.json \
 	  --build '$(COVERAGE_BUILD)' --run '$(COVERAGE_RUN)' || status=$$?; \
 	shopt -s nullglob; data=($(BUILD)/coverage/*/*.dat); \
 	if [ $${#data[@]} -eq 0 ]; then echo "coverage: no coverage data written"; exit 1; fi; \
@@ -126,6 +148,9 @@ coverage:
 	  | tee $(BUILD)/coverage/summary.txt; \
 	grep -Eq '^ *line *:' $(BUILD)/coverage/summary.txt || { echo "coverage: no line figure"; exit 1; }; \
 	grep -Eq '^ *branch *:' $(BUILD)/coverage/summary.txt || { echo "coverage: no branch figure"; exit 1; }; \
+	awk '$(COVERAGE_UNITS)' $(BUILD)/coverage/rtl.dat | sort > $(BUILD)/coverage/units.txt; \
+	test -s $(BUILD)/coverage/units.txt || { echo "coverage: no figures per file"; exit 1; }; \
+	cat $(BUILD)/coverage/units.txt; \
 	exit $$status
 
 synth:
@@ -239,19 +264,22 @@ mutants:
 	  --sim-build '$(TEST_BUILD_$(SIM))' --sim-run '$(TEST_RUN_$(SIM))'
 
 # FORMAL
-# Each dv/formal/<unit>/<proof>.sby is one proof. All run at once from the
-# repository root, each into build/formal/<proof>/ with its log beside it. A
-# proof passes only when it ends in PASS within FORMAL_TIMEOUT seconds. A
-# proof whose first line is "# xfail: <tag>" is a known failure: it must end
-# in FAIL, and passing or not finishing fails the target.
+# Each dv/formal/<unit>/<proof>.sby is one proof. Up to FORMAL_JOBS run at once
+# from the repository root, each into build/formal/<proof>/ with its log
+# beside it. A proof passes only when it ends in PASS within FORMAL_TIMEOUT
+# seconds. A proof whose first line is "# xfail: <tag>" is a known failure: it
+# must end in FAIL, and passing or not finishing fails the target.
 FORMAL_PROOFS ?= $(wildcard dv/formal/*/*.sby)
 FORMAL_TIMEOUT ?= 900
+FORMAL_JOBS ?= 3
 
 formal:
 	@test -n "$(FORMAL_PROOFS)" || { echo "formal: no proof in dv/formal"; exit 1; }
 	@mkdir -p $(BUILD)/formal
 	@for sby in $(FORMAL_PROOFS); do \
 	  name=$$(basename $$sby .sby); \
+	  rm -rf $(BUILD)/formal/$$name $(BUILD)/formal/$$name.seconds; \
+	  while [ $$(jobs -rp | wc -l) -ge $(FORMAL_JOBS) ]; do wait -n || true; done; \
 	  { start=$$(date +%s); \
 	    timeout --kill-after=30 $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$$name $$sby \
 	      > $(BUILD)/formal/$$name.log 2>&1 || true; \
