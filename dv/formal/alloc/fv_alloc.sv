@@ -1,0 +1,547 @@
+// Proof harness of the VC and switch allocators under the input unit contract.
+module fv_alloc
+  import tmw_pkg::*;
+#(
+  // Progress: an eligible front is granted within Bound cycles. The bound is
+  // the age threshold, two cycles to raise the front and the 20 cycles that
+  // the allocator test allows a front at the top level.
+  parameter int unsigned Threshold = 0,
+  parameter int unsigned Bound = Threshold + 2 + NumPorts * NumVcs
+) (
+  input  logic                                 clk_i,
+  input  logic                                 rst_ni,
+  input  vc_front_t [NumPorts-1:0][NumVcs-1:0] front_i,
+  input  logic      [NumPorts-1:0][NumVcs-1:0] has_credit_i,   // [output][out vc]
+  input  logic      [NumPorts-1:0]             out_dead_i,
+  input  logic      [NumPorts-1:0]             cfg_pending_i,
+  input  logic      [         7:0]             age_threshold_i,
+  output logic      [NumPorts-1:0][NumVcs-1:0] vc_grant_o      // [input][vc], front popped
+);
+
+  localparam int unsigned OwnerW = $bits(port_e) + VcW;
+  localparam int unsigned WaitW = $clog2(Bound + 1);
+
+  // DESIGN
+  logic  [NumPorts-1:0][NumVcs-1:0] vc_ready;
+  logic  [NumPorts-1:0]             in_grant;
+  logic  [NumPorts-1:0][   VcW-1:0] in_grant_vc;
+  logic  [NumPorts-1:0]             out_grant;
+  logic  [NumPorts-1:0][   VcW-1:0] out_grant_vc;
+  logic  [NumPorts-1:0]             xbar_sel_valid;
+  port_e [NumPorts-1:0]             xbar_sel;
+
+  tmw_vc_alloc u_vc_alloc (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .front_i   (front_i),
+    .vc_grant_i(vc_grant_o),
+    .vc_ready_o(vc_ready)
+  );
+
+  tmw_sw_alloc u_sw_alloc (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .front_i         (front_i),
+    .has_credit_i    (has_credit_i),
+    .out_dead_i      (out_dead_i),
+    .cfg_pending_i   (cfg_pending_i),
+    .age_threshold_i (age_threshold_i),
+    .vc_ready_i      (vc_ready),
+    .vc_grant_o      (vc_grant_o),
+    .in_grant_o      (in_grant),
+    .in_grant_vc_o   (in_grant_vc),
+    .out_grant_o     (out_grant),
+    .out_grant_vc_o  (out_grant_vc),
+    .xbar_sel_valid_o(xbar_sel_valid),
+    .xbar_sel_o      (xbar_sel)
+  );
+
+  // INPUT UNIT MODEL
+  // The packet state an input VC keeps: open between a granted head and its
+  // tail, with the output port and VC its head took.
+  logic  [NumPorts-1:0][NumVcs-1:0]          open_q;
+  port_e [NumPorts-1:0][NumVcs-1:0]          dest_port_q;
+  logic  [NumPorts-1:0][NumVcs-1:0][VcW-1:0] dest_vc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          if (vc_grant_o[p][v] && front_i[p][v].head && !front_i[p][v].tail) open_q[p][v] <= 1'b1;
+          if (vc_grant_o[p][v] && front_i[p][v].tail && !front_i[p][v].head) open_q[p][v] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (vc_grant_o[p][v] && front_i[p][v].head) begin
+          dest_port_q[p][v] <= front_i[p][v].out_port;
+          dest_vc_q[p][v]   <= front_i[p][v].out_vc;
+        end
+      end
+    end
+  end
+
+  // OWNERSHIP SCOREBOARD
+  // Output VC owner as the grants tell it: a granted head (not head-tail)
+  // takes the VC for its input VC, a granted tail (not head-tail) frees it.
+  logic [NumPorts-1:0][NumVcs-1:0]             own_q;
+  logic [NumPorts-1:0][NumVcs-1:0][OwnerW-1:0] owner_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          if (vc_grant_o[p][v] && front_i[p][v].head && !front_i[p][v].tail) begin
+            own_q[front_i[p][v].out_port][front_i[p][v].out_vc] <= 1'b1;
+          end
+          if (vc_grant_o[p][v] && front_i[p][v].tail && !front_i[p][v].head) begin
+            own_q[front_i[p][v].out_port][front_i[p][v].out_vc] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (vc_grant_o[p][v] && front_i[p][v].head && !front_i[p][v].tail) begin
+          owner_q[front_i[p][v].out_port][front_i[p][v].out_vc] <= OwnerW'({p[2:0], v[1:0]});
+        end
+      end
+    end
+  end
+
+  // GRANT VIEW
+  // Inputs granted toward each output, the last of them and its output VC.
+  logic  [NumPorts-1:0][NumPorts-1:0] to_out;        // [output][input]
+  port_e [NumPorts-1:0]               win_port;
+  logic  [NumPorts-1:0][VcW-1:0]      win_vc;
+  logic  [NumPorts-1:0][NumVcs-1:0]   own_ok;        // [input][vc]
+  logic  [NumPorts-1:0][NumVcs-1:0]   credit_ok;
+  logic  [NumPorts-1:0][NumVcs-1:0]   cfg_ok;
+  logic  [NumPorts-1:0][NumVcs-1:0]   eligible;
+
+  always_comb begin
+    to_out = '0;
+    win_port = {NumPorts{PortN}};
+    win_vc = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (vc_grant_o[p][v] && front_i[p][v].out_port <= PortL) begin
+          to_out[front_i[p][v].out_port][p] = 1'b1;
+          win_port[front_i[p][v].out_port] = port_e'(p);
+          win_vc[front_i[p][v].out_port] = front_i[p][v].out_vc;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        port_e          o;
+        logic [VcW-1:0] w;
+        o = front_i[p][v].out_port;
+        w = front_i[p][v].out_vc;
+        if (front_i[p][v].head) begin
+          own_ok[p][v] = !own_q[o][w];
+        end else begin
+          own_ok[p][v] = own_q[o][w] && owner_q[o][w] == OwnerW'({p[2:0], v[1:0]});
+        end
+        credit_ok[p][v] = out_dead_i[o] || has_credit_i[o][w];
+        cfg_ok[p][v] = !cfg_pending_i[o];
+        // A head is eligible with its output VC free, a body or tail flit always
+        // holds its VC under the contract.
+        eligible[p][v] = front_i[p][v].valid && (!front_i[p][v].head || !own_q[o][w])
+            && credit_ok[p][v] && cfg_ok[p][v];
+      end
+    end
+  end
+
+  // PREVIOUS CYCLE
+  // started_q is set from the second cycle after reset, when the previous
+  // cycle was out of reset.
+  logic                                 started_q;
+  vc_front_t [NumPorts-1:0][NumVcs-1:0] front_q;
+  logic      [NumPorts-1:0][NumVcs-1:0] grant_q;
+  logic      [NumPorts-1:0]             out_grant_q;
+  port_e     [NumPorts-1:0]             out_port_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    front_q     <= front_i;
+    grant_q     <= vc_grant_o;
+    out_grant_q <= out_grant;
+    for (int o = 0; o < NumPorts; o++) out_port_q[o] <= win_port[o];
+  end
+
+  // PROGRESS COUNTERS
+  // Consecutive cycles in which a front was eligible and not granted.
+  logic [NumPorts-1:0][NumVcs-1:0][WaitW-1:0] wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          if (eligible[p][v] && !vc_grant_o[p][v]) begin
+            if (wait_q[p][v] != WaitW'(Bound)) wait_q[p][v] <= wait_q[p][v] + 1'b1;
+          end else begin
+            wait_q[p][v] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  // FAIRNESS COUNTERS
+  // A front waits at the top level while it is eligible, raised or sent at
+  // level 3 and not granted. others_q counts the grants of its input to other
+  // VCs in the current wait, lost_q the cycles in a row in which its input
+  // offered it to the output and lost.
+  localparam int unsigned OthersW = $clog2(NumVcs + 1);
+  localparam int unsigned LostW = $clog2(NumPorts + 1);
+
+  logic [NumPorts-1:0][NumVcs-1:0]              top_wait;
+  logic [NumPorts-1:0][NumVcs-1:0]              offer_lost;
+  logic [NumPorts-1:0][NumVcs-1:0][OthersW-1:0] others_q;
+  logic [NumPorts-1:0][NumVcs-1:0][  LostW-1:0] lost_q;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        top_wait[p][v] = eligible[p][v] && u_sw_alloc.level[p][v] == QosW'(NumQos - 1)
+            && !vc_grant_o[p][v];
+        offer_lost[p][v] = top_wait[p][v] && u_sw_alloc.pick[p][v];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      others_q <= '0;
+      lost_q   <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          if (!top_wait[p][v]) begin
+            others_q[p][v] <= '0;
+          end else if (in_grant[p] && others_q[p][v] != OthersW'(NumVcs)) begin
+            others_q[p][v] <= others_q[p][v] + 1'b1;
+          end
+          if (!offer_lost[p][v]) begin
+            lost_q[p][v] <= '0;
+          end else if (lost_q[p][v] != LostW'(NumPorts)) begin
+            lost_q[p][v] <= lost_q[p][v] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Requesters ahead of a front in the top-level round robin of its input
+  // and of its output, read from the pointers of the arbiters. Only the
+  // induction of the fairness proof needs them.
+  logic [NumPorts-1:0][  NumVcs-1:0]             in_prio;
+  logic [NumPorts-1:0][NumPorts-1:0]             out_prio;
+  logic [NumPorts-1:0][  NumVcs-1:0][OthersW-1:0] in_ahead;
+  logic [NumPorts-1:0][  NumVcs-1:0][  LostW-1:0] out_ahead;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_prio
+    assign in_prio[p]  = u_sw_alloc.g_input[p].u_arbiter.prio_q[NumQos-1];
+    assign out_prio[p] = u_sw_alloc.g_output[p].u_arbiter.prio_q[NumQos-1];
+  end
+
+  function automatic int unsigned ahead(logic [7:0] prio, int unsigned index);
+    int unsigned set_below;
+    int unsigned set_all;
+    set_below = 0;
+    set_all = 0;
+    for (int unsigned i = 0; i < 8; i++) begin
+      if (prio[i]) set_all++;
+      if (prio[i] && i < index) set_below++;
+    end
+    return prio[index] ? set_below : set_all + index - set_below;
+  endfunction
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        in_ahead[p][v] = OthersW'(ahead(8'(in_prio[p]), v));
+        out_ahead[p][v] = '0;
+        if (front_i[p][v].out_port <= PortL) begin
+          out_ahead[p][v] = LostW'(ahead(8'(out_prio[front_i[p][v].out_port]), p));
+        end
+      end
+    end
+  end
+
+`ifdef FORMAL
+  // ENVIRONMENT
+  // Reset in the first cycle only.
+  logic init_q = 1'b1;
+  always_ff @(posedge clk_i) init_q <= 1'b0;
+
+  m_reset :
+  assume property (@(posedge clk_i) init_q != rst_ni);
+`ifdef FV_PROGRESS
+  // The progress proof fixes the threshold and narrows the contract: every
+  // flit is a head-tail flit at the top level, no output is dead and no
+  // config flit waits. A counterexample found here is one of the contract.
+  m_threshold :
+  assume property (@(posedge clk_i) age_threshold_i == 8'(Threshold));
+  m_no_dead :
+  assume property (@(posedge clk_i) out_dead_i == '0 && cfg_pending_i == '0);
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_env_narrow
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      m_top_head_tail :
+      assume property (@(posedge clk_i) !front_i[p][v].valid || (front_i[p][v].head
+          && front_i[p][v].tail && front_i[p][v].qos == QosW'(NumQos - 1)));
+    end
+  end
+`endif
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_env_input
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      m_port_legal :
+      assume property (@(posedge clk_i) !front_i[p][v].valid || front_i[p][v].out_port <= PortL);
+      m_front_stable :
+      assume property (@(posedge clk_i) !started_q || !front_q[p][v].valid || grant_q[p][v]
+          || (front_i[p][v].valid && front_i[p][v] == front_q[p][v]));
+      m_head_closed :
+      assume property (@(posedge clk_i) !rst_ni || !front_i[p][v].valid || !front_i[p][v].head
+          || !open_q[p][v]);
+      m_body_open :
+      assume property (@(posedge clk_i) !rst_ni || !front_i[p][v].valid || front_i[p][v].head
+          || (open_q[p][v] && front_i[p][v].out_port == dest_port_q[p][v]
+              && front_i[p][v].out_vc == dest_vc_q[p][v]));
+    end
+  end
+
+`ifdef FV_PROGRESS
+  // PROGRESS
+  for (genvar p = 0; p < NumPorts; p++) begin : g_prop_progress
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      a_progress :
+      assert property (@(posedge clk_i) !rst_ni || wait_q[p][v] < WaitW'(Bound));
+    end
+  end
+`else
+`ifdef FV_FAIRNESS
+  // FAIRNESS
+  // The bound of the round robin in grants: a waiting front lets at most the
+  // other three VCs of its input go first, and once offered it loses at most
+  // one grant to each other input. The two sums are invariants that close
+  // the induction.
+  for (genvar p = 0; p < NumPorts; p++) begin : g_prop_fairness
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      a_fair_input :
+      assert property (@(posedge clk_i) !rst_ni || !top_wait[p][v] || !in_grant[p]
+          || others_q[p][v] < OthersW'(NumVcs - 1));
+      a_fair_output :
+      assert property (@(posedge clk_i) !rst_ni || !offer_lost[p][v]
+          || lost_q[p][v] < LostW'(NumPorts - 1));
+      a_fair_input_sum :
+      assert property (@(posedge clk_i) !rst_ni
+          || 32'(others_q[p][v]) + 32'(in_ahead[p][v]) <= NumVcs - 1);
+      a_fair_output_sum :
+      assert property (@(posedge clk_i) !rst_ni || lost_q[p][v] == '0
+          || 32'(lost_q[p][v]) + 32'(out_ahead[p][v]) <= NumPorts - 1);
+    end
+  end
+
+  // An arbiter pointer marks the requesters above the last winner
+  for (genvar p = 0; p < NumPorts; p++) begin : g_prop_pointer
+    a_in_prio_above :
+    assert property (@(posedge clk_i) !rst_ni || ((in_prio[p] << 1) & ~in_prio[p]) == '0);
+    a_out_prio_above :
+    assert property (@(posedge clk_i) !rst_ni || ((out_prio[p] << 1) & ~out_prio[p]) == '0);
+  end
+`else
+  // PROPERTIES
+  for (genvar p = 0; p < NumPorts; p++) begin : g_prop_input
+    a_one_per_input :
+    assert property (@(posedge clk_i) !rst_ni || ((vc_grant_o[p] & (vc_grant_o[p] - 1'b1)) == '0
+        && in_grant[p] == (vc_grant_o[p] != '0)
+        && (!in_grant[p] || vc_grant_o[p][in_grant_vc[p]])));
+
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      a_grant_valid :
+      assert property (@(posedge clk_i) !rst_ni || !vc_grant_o[p][v] || front_i[p][v].valid);
+      a_exclusive :
+      assert property (@(posedge clk_i) !rst_ni || !vc_grant_o[p][v] || own_ok[p][v]);
+      a_credit :
+      assert property (@(posedge clk_i) !rst_ni || !vc_grant_o[p][v] || credit_ok[p][v]);
+      a_cfg_bypass :
+      assert property (@(posedge clk_i) !rst_ni || !vc_grant_o[p][v] || cfg_ok[p][v]);
+    end
+  end
+
+  for (genvar o = 0; o < NumPorts; o++) begin : g_prop_output
+    a_one_per_output :
+    assert property (@(posedge clk_i) !rst_ni || ((to_out[o] & (to_out[o] - 1'b1)) == '0
+        && out_grant[o] == (to_out[o] != '0)
+        && (!out_grant[o] || out_grant_vc[o] == win_vc[o])));
+    a_no_data_on_cfg :
+    assert property (@(posedge clk_i) !rst_ni || !cfg_pending_i[o] || !out_grant[o]);
+    a_xbar_select :
+    assert property (@(posedge clk_i) !started_q || (xbar_sel_valid[o] == out_grant_q[o]
+        && (!xbar_sel_valid[o] || xbar_sel[o] == out_port_q[o])));
+  end
+`endif
+
+  // Invariants that tie the ownership flops to the grant history, proved as
+  // well and needed by induction.
+  a_busy_owned :
+  assert property (@(posedge clk_i) !rst_ni || u_vc_alloc.busy_q == own_q);
+  a_held_open :
+  assert property (@(posedge clk_i) !rst_ni || u_vc_alloc.held_q == open_q);
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_inv_input
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      a_open_owns :
+      assert property (@(posedge clk_i) !rst_ni || !open_q[p][v]
+          || (dest_port_q[p][v] <= PortL && own_q[dest_port_q[p][v]][dest_vc_q[p][v]]
+              && owner_q[dest_port_q[p][v]][dest_vc_q[p][v]] == OwnerW'({p[2:0], v[1:0]})));
+    end
+  end
+
+  for (genvar o = 0; o < NumPorts; o++) begin : g_inv_output
+    for (genvar w = 0; w < NumVcs; w++) begin : g_vc
+      a_owner_open :
+      assert property (@(posedge clk_i) !rst_ni || !own_q[o][w]
+          || (owner_q[o][w][VcW+:3] < 3'(NumPorts)
+              && open_q[owner_q[o][w][VcW+:3]][owner_q[o][w][VcW-1:0]]
+              && dest_port_q[owner_q[o][w][VcW+:3]][owner_q[o][w][VcW-1:0]] == port_e'(o)
+              && dest_vc_q[owner_q[o][w][VcW+:3]][owner_q[o][w][VcW-1:0]] == VcW'(w)));
+    end
+  end
+`endif
+`else
+  // ENVIRONMENT
+  for (genvar p = 0; p < NumPorts; p++) begin : g_env_input
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      m_port_legal :
+      assume property (@(posedge clk_i) disable iff (!rst_ni)
+        front_i[p][v].valid |-> front_i[p][v].out_port inside {PortN, PortE, PortS, PortW, PortL});
+      m_front_stable :
+      assume property (@(posedge clk_i) disable iff (!rst_ni)
+        front_i[p][v].valid && !vc_grant_o[p][v] |=> front_i[p][v].valid
+            && $stable(front_i[p][v]));
+      m_head_closed :
+      assume property (@(posedge clk_i) disable iff (!rst_ni)
+        front_i[p][v].valid && front_i[p][v].head |-> !open_q[p][v]);
+      m_body_open :
+      assume property (@(posedge clk_i) disable iff (!rst_ni)
+        front_i[p][v].valid && !front_i[p][v].head |-> open_q[p][v]
+            && front_i[p][v].out_port == dest_port_q[p][v]
+            && front_i[p][v].out_vc == dest_vc_q[p][v]);
+    end
+  end
+
+  // PROPERTIES
+  for (genvar p = 0; p < NumPorts; p++) begin : g_prop_input
+    a_one_per_input :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $onehot0(vc_grant_o[p]) && in_grant[p] == (vc_grant_o[p] != '0));
+    a_in_grant_vc :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_grant[p] |-> vc_grant_o[p][in_grant_vc[p]]);
+
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      a_grant_valid :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        vc_grant_o[p][v] |-> front_i[p][v].valid);
+      a_exclusive_head :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        vc_grant_o[p][v] && front_i[p][v].head
+            |-> !own_q[front_i[p][v].out_port][front_i[p][v].out_vc]);
+      a_exclusive_body :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        vc_grant_o[p][v] && !front_i[p][v].head
+            |-> own_q[front_i[p][v].out_port][front_i[p][v].out_vc]
+            && owner_q[front_i[p][v].out_port][front_i[p][v].out_vc] == OwnerW'({p[2:0], v[1:0]}));
+      a_credit :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        vc_grant_o[p][v] |-> out_dead_i[front_i[p][v].out_port]
+            || has_credit_i[front_i[p][v].out_port][front_i[p][v].out_vc]);
+      a_cfg_bypass :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        vc_grant_o[p][v] |-> !cfg_pending_i[front_i[p][v].out_port]);
+      a_progress :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (eligible[p][v] && !vc_grant_o[p][v]) [* Bound - 1] ##1 eligible[p][v]
+            |-> vc_grant_o[p][v]);
+      a_fair_input :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        top_wait[p][v] && in_grant[p] |-> others_q[p][v] < OthersW'(NumVcs - 1));
+      a_fair_output :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        offer_lost[p][v] [* NumPorts - 1] |=> !offer_lost[p][v]);
+    end
+  end
+
+  for (genvar o = 0; o < NumPorts; o++) begin : g_prop_output
+    a_one_per_output :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $onehot0(to_out[o]) && out_grant[o] == (to_out[o] != '0));
+    a_out_grant_vc :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_grant[o] |-> out_grant_vc[o] == win_vc[o]);
+    a_no_data_on_cfg :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_pending_i[o] |-> !out_grant[o]);
+    a_xbar_select :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_grant[o] |=> xbar_sel_valid[o] && xbar_sel[o] == $past(win_port[o]));
+    a_xbar_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !out_grant[o] |=> !xbar_sel_valid[o]);
+  end
+
+  // Invariants that tie the ownership flops to the grant history.
+  a_busy_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_vc_alloc.busy_q == own_q);
+  a_held_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_vc_alloc.held_q == open_q);
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_inv_input
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      a_open_owns :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        open_q[p][v] |-> dest_port_q[p][v] inside {PortN, PortE, PortS, PortW, PortL}
+            && own_q[dest_port_q[p][v]][dest_vc_q[p][v]]
+            && owner_q[dest_port_q[p][v]][dest_vc_q[p][v]] == OwnerW'({p[2:0], v[1:0]}));
+    end
+  end
+
+  for (genvar o = 0; o < NumPorts; o++) begin : g_inv_output
+    for (genvar w = 0; w < NumVcs; w++) begin : g_vc
+      a_owner_open :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        own_q[o][w] |-> owner_q[o][w][VcW+:3] < 3'(NumPorts)
+            && open_q[owner_q[o][w][VcW+:3]][owner_q[o][w][VcW-1:0]]
+            && dest_port_q[owner_q[o][w][VcW+:3]][owner_q[o][w][VcW-1:0]] == port_e'(o)
+            && dest_vc_q[owner_q[o][w][VcW+:3]][owner_q[o][w][VcW-1:0]] == VcW'(w));
+    end
+  end
+`endif
+
+endmodule
