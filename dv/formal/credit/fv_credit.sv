@@ -1,0 +1,232 @@
+// Proof harness of one output port's credit accounting against a model receiver.
+module fv_credit
+  import tmw_pkg::*;
+#(
+  parameter bit LinkPort = 1'b1  // a mesh link, or the local port toward the NIs
+) (
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+  input  logic                   grant_i,
+  input  logic [      VcW-1:0]   grant_vc_i,
+  input  flit_type_e             ftype_i,      // type of the granted flit
+  input  logic                   cfg_valid_i,
+  input  logic [     NumVcs-1:0] ret_i,        // the receiver frees a slot of these VCs
+  input  logic [CreditCodeW-1:0] flip_i,       // error on the credit wire of a link
+  output logic [     NumVcs-1:0] has_credit_o,
+  output logic [     NumVcs-1:0] occupied_o    // the receiver holds a flit of these VCs
+);
+
+  typedef logic [CreditW-1:0] count_t;
+
+  localparam port_e Port = LinkPort ? PortE : PortL;
+
+  // CROSSBAR
+  // The granted flit reaches the output unit in the next cycle.
+  logic           grant_q;
+  logic [VcW-1:0] grant_vc_q;
+  flit_type_e     ftype_q;
+  flit_bus_t      xbar;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q <= 1'b0;
+    end else begin
+      grant_q <= grant_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    grant_vc_q <= grant_vc_i;
+    ftype_q    <= ftype_i;
+  end
+
+  always_comb begin
+    xbar = '0;
+    xbar.ctrl.valid = grant_q;
+    xbar.ctrl.vc = grant_vc_q;
+    xbar.ctrl.ftype = ftype_q;
+  end
+
+  // RECEIVER MODEL
+  // One buffer of VcDepth slots per VC. A flit takes a slot when the output
+  // unit sends it. Freed slots go back through a register: on a link as one
+  // credit word a cycle with a heartbeat that toggles in every cycle, on the
+  // local port as one pulse per VC.
+  count_t [NumVcs-1:0]    occ_q;
+  logic   [NumVcs-1:0]    arrive;
+  link_credit_t           word_q;
+  logic                   rx_hb_q;
+  logic   [NumVcs-1:0]    local_q;
+  logic [CreditCodeW-1:0] word_code;
+  link_bwd_t              bwd;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      arrive[v] = xbar.ctrl.valid && xbar.ctrl.vc == VcW'(v);
+      occupied_o[v] = occ_q[v] != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occ_q   <= '0;
+      word_q  <= '0;
+      rx_hb_q <= 1'b0;
+      local_q <= '0;
+    end else begin
+      for (int v = 0; v < NumVcs; v++) begin
+        occ_q[v] <= occ_q[v] + count_t'(arrive[v]) - count_t'(ret_i[v]);
+      end
+      word_q.valid <= ret_i != '0;
+      word_q.vc <= '0;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (ret_i[v]) word_q.vc <= VcW'(v);
+      end
+      word_q.heartbeat <= !rx_hb_q;
+      rx_hb_q <= !rx_hb_q;
+      local_q <= ret_i;
+    end
+  end
+
+  tmw_secded_enc #(
+    .DataW(CreditWordW)
+  ) u_enc (
+    .data_i(word_q),
+    .code_o(word_code)
+  );
+
+  assign bwd = word_code ^ flip_i;
+
+  // DESIGN
+  cfg_msg_t cfg;
+  logic     credit_ok;
+  logic     credit_fatal;
+
+  always_comb begin
+    cfg = '0;
+    cfg.valid = cfg_valid_i;
+  end
+
+  // Outputs toward the link, the mirror and the error manager have no part
+  // in the credit count.
+  /* verilator lint_off PINCONNECTEMPTY */
+  tmw_output_unit #(
+    .LinkPort(LinkPort),
+    .Port    (Port)
+  ) u_out (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .xbar_i        (xbar),
+    .grant_i       (grant_i),
+    .grant_vc_i    (grant_vc_i),
+    .has_credit_o  (has_credit_o),
+    .cfg_i         (cfg),
+    .cfg_sent_o    (),
+    .own_dr_i      ('0),
+    .fwd_o         (),
+    .bwd_i         (bwd),
+    .mirror_o      (),
+    .mirror_i      ('0),
+    .neighbor_dr_o (),
+    .local_o       (),
+    .local_credit_i(local_q),
+    .dead_i        (1'b0),
+    .credit_ok_o   (credit_ok),
+    .credit_fatal_o(credit_fatal),
+    .corrected_o   (),
+    .drained_o     (),
+    .vcs_empty_o   ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ACCOUNTING
+  // Every slot of a VC is a credit at the sender, a flit between grant and
+  // send, a flit in the receiver, or a credit on its way back.
+  // The sum is two bits wider than a count, so it cannot wrap.
+  typedef logic [CreditW+1:0] sum_t;
+
+  sum_t [NumVcs-1:0] total;
+  logic              words_ok;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      total[v] = sum_t'(u_out.count_q[v]) + sum_t'(arrive[v]) + sum_t'(occ_q[v]);
+      if (LinkPort) begin
+        total[v] += sum_t'(word_q.valid && word_q.vc == VcW'(v));
+      end else begin
+        total[v] += sum_t'(local_q[v]);
+      end
+    end
+  end
+
+  // Every credit word of the link is taken and none trips the fatal check.
+  assign words_ok = !LinkPort || (credit_ok && !credit_fatal);
+
+`ifdef FORMAL
+  // ENVIRONMENT
+  // Reset in the first cycle only. The switch allocator grants only with a
+  // credit and never beside a pending config flit, and the local port has
+  // no config flit. The receiver frees only slots it holds, one a cycle on a
+  // link, and the wire flips at most one bit of a word.
+  logic init_q = 1'b1;
+  always_ff @(posedge clk_i) init_q <= 1'b0;
+
+  m_reset :
+  assume property (@(posedge clk_i) init_q != rst_ni);
+  m_grant_credit :
+  assume property (@(posedge clk_i) !grant_i || has_credit_o[grant_vc_i]);
+  m_grant_no_cfg :
+  assume property (@(posedge clk_i) !grant_i || !cfg_valid_i);
+  m_cfg_link :
+  assume property (@(posedge clk_i) LinkPort || !cfg_valid_i);
+  m_ret_held :
+  assume property (@(posedge clk_i) (ret_i & ~occupied_o) == '0);
+  m_ret_one :
+  assume property (@(posedge clk_i) !LinkPort || (ret_i & (ret_i - 1'b1)) == '0);
+  m_one_flip :
+  assume property (@(posedge clk_i) (flip_i & (flip_i - 1'b1)) == '0);
+
+  // PROPERTIES
+  for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+    a_count_range :
+    assert property (@(posedge clk_i) !rst_ni || u_out.count_q[v] <= count_t'(VcDepth));
+    a_rx_no_overflow :
+    assert property (@(posedge clk_i) !rst_ni || occ_q[v] <= count_t'(VcDepth));
+    a_conserved :
+    assert property (@(posedge clk_i) !rst_ni || total[v] == sum_t'(VcDepth));
+  end
+
+  a_words_taken :
+  assert property (@(posedge clk_i) !rst_ni || words_ok);
+`else
+  // ENVIRONMENT
+  m_grant_credit :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) grant_i |-> has_credit_o[grant_vc_i]);
+  m_grant_no_cfg :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) grant_i |-> !cfg_valid_i);
+  m_cfg_link :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) cfg_valid_i |-> LinkPort);
+  m_ret_held :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) (ret_i & ~occupied_o) == '0);
+  m_ret_one :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) LinkPort |-> $onehot0(ret_i));
+  m_one_flip :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(flip_i));
+
+  // PROPERTIES
+  for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+    a_count_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_out.count_q[v] <= count_t'(VcDepth));
+    a_rx_no_overflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arrive[v] |-> occ_q[v] < count_t'(VcDepth) || ret_i[v]);
+    a_conserved :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) total[v] == sum_t'(VcDepth));
+  end
+
+  a_words_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) words_ok);
+`endif
+
+endmodule

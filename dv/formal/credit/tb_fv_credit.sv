@@ -1,0 +1,100 @@
+// Random run of the credit harness on a link and on the local port.
+module tb_fv_credit;
+  import tmw_pkg::*;
+
+  localparam int unsigned Cycles = 40000;
+  localparam int unsigned ResetAt = 20000;
+  localparam int unsigned MinGrants = 10000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned grants[2];
+  int unsigned starved[2];  // cycles with a VC out of credit
+
+  always #5 clk = ~clk;
+
+  // HARNESSES
+  // Index 0 is a mesh link, index 1 the local port. Inputs change on the
+  // falling edge. The receiver drains at a rate of its own, so the sender
+  // runs out of credit in some phases.
+  for (genvar i = 0; i < 2; i++) begin : g_port
+    logic                   grant;
+    logic [      VcW-1:0]   grant_vc;
+    flit_type_e             ftype;
+    logic                   cfg_valid;
+    logic [     NumVcs-1:0] ret;
+    logic [CreditCodeW-1:0] flip;
+    logic [     NumVcs-1:0] has_credit;
+    logic [     NumVcs-1:0] occupied;
+
+    fv_credit #(
+      .LinkPort(i == 0)
+    ) u_fv (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .grant_i     (grant),
+      .grant_vc_i  (grant_vc),
+      .ftype_i     (ftype),
+      .cfg_valid_i (cfg_valid),
+      .ret_i       (ret),
+      .flip_i      (flip),
+      .has_credit_o(has_credit),
+      .occupied_o  (occupied)
+    );
+
+    initial begin
+      int unsigned seed;
+      int unsigned drain;
+      if (!$value$plusargs("seed=%d", seed)) seed = 1;
+      void'($urandom(seed * 2 + i));
+      {grant, grant_vc, cfg_valid, ret, flip} = '0;
+      ftype = FlitBody;
+      grants[i] = 0;
+      starved[i] = 0;
+      drain = 50;
+      @(posedge rst_n);
+      for (int unsigned c = 0; c < Cycles; c++) begin
+        @(negedge clk);
+        if (c % 1000 == 0) drain = 10 + $urandom_range(80);
+        grant_vc = VcW'($urandom_range(NumVcs - 1));
+        grant = has_credit[grant_vc] && $urandom_range(99) < 70;
+        ftype = flit_type_e'($urandom_range(3));
+        cfg_valid = i == 0 && !grant && $urandom_range(99) < 20;
+        ret = '0;
+        if (i == 0) begin
+          int unsigned v;
+          v = $urandom_range(NumVcs - 1);
+          ret[v] = occupied[v] && $urandom_range(99) < drain;
+        end else begin
+          for (int v = 0; v < NumVcs; v++) ret[v] = occupied[v] && $urandom_range(99) < drain / 2;
+        end
+        flip = '0;
+        if (i == 0 && $urandom_range(99) < 10) flip[$urandom_range(CreditCodeW - 1)] = 1'b1;
+        if (grant) grants[i]++;
+        if (has_credit != '1) starved[i]++;
+      end
+      @(negedge clk);
+      {grant, cfg_valid, ret, flip} = '0;
+    end
+  end
+
+  // RESETS AND END
+  initial begin
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (ResetAt) @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (Cycles - ResetAt + 2) @(negedge clk);
+    $display("tb_fv_credit: link %0d grants, %0d cycles short of credit", grants[0], starved[0]);
+    $display("tb_fv_credit: local %0d grants, %0d cycles short of credit", grants[1], starved[1]);
+    if (grants[0] >= MinGrants && grants[1] >= MinGrants && starved[0] > 0 && starved[1] > 0) begin
+      $display("PASS tb_fv_credit");
+    end else begin
+      $error("tb_fv_credit: too little traffic");
+    end
+    $finish;
+  end
+
+endmodule
