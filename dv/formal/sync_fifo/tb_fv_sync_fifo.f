@@ -1,0 +1,3 @@
+rtl/tmw_sync_fifo.sv
+dv/formal/sync_fifo/fv_sync_fifo.sv
+dv/formal/sync_fifo/tb_fv_sync_fifo.sv
