@@ -1,0 +1,489 @@
+Initiator network interface
+===========================
+
+The initiator NI (``tmw_ini_ni``) is the AXI4 slave port of a tile toward the
+fabric. It takes the fabric-side 128-bit AXI port behind the clock crossing,
+splits every burst into pieces of at most 64 bytes, gives each piece one of 32
+slots, sends it as a packet through the local port of the tile's router, and
+puts the answers back on the AXI port in ID order. It implements the
+initiator side of the end-to-end protocol note: sequence numbers, span rule,
+confirmation cap and syncs, path choice, critical copies, timeouts, resends,
+NACKs and repeats. The reorder and merge unit (``tmw_reorder``) holds the
+response side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - module
+     - job
+   * - ``tmw_ini_split``
+     - AR and AW: address decode, burst split, error bursts (DECERR, local
+       router dead)
+   * - ``tmw_ini_wdata``
+     - W beats merged into flit rows, retention RAM writes, data CRC
+   * - ``tmw_ini_slots``
+     - slot table: life cycle, timers, failures, acceptance of responses and
+       NACKs, repeat rule, write queue, re-send scheduler
+   * - ``tmw_ini_dest``
+     - per destination: next sequence number, oldest live and oldest open
+       pointers, confirmed number and cap, syncs, current algorithm, path
+       health
+   * - ``tmw_ini_inject``
+     - injection point: gates, path plan, header, CRC, flit sender, credits
+   * - ``tmw_reorder``
+     - input register, response staging, commit into the response RAM
+   * - ``tmw_reorder_stage``
+     - staging buffer and CRC check of one response VC
+   * - ``tmw_reorder_release``
+     - per-ID slot lists, R and B release
+   * - ``tmw_ini_pkg``
+     - types shared by these modules
+
+Ports
+-----
+
+The ports are those of the tile interface, plus ``restore_i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - port
+     - dir
+     - use
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - fabric clock and reset
+   * - ``instance_id_i``
+     - in
+     - strap, put in every header and checked in every answer
+   * - ``axi_req_i``, ``axi_rsp_o``
+     - in, out
+     - ``ini128`` AXI4 port behind the clock crossing
+   * - ``ep_reset_i``
+     - in
+     - endpoint side in reset, synchronized
+   * - ``inj_o``, ``inj_ready_i``
+     - out, in
+     - request flits to the router's local input, taken when valid and ready
+   * - ``inj_credit_i``
+     - in
+     - credit pulses of ``VcReq0`` (bit 0). Bit 1 must stay low.
+   * - ``ej_i``, ``ej_credit_o``
+     - in, out
+     - router's local output; flits on ``VcRsp0`` and ``VcRsp1`` are taken
+   * - ``dr_i``
+     - in
+     - domain registers of the tile's router
+   * - ``local_dead_i``
+     - in
+     - the tile's router is dead
+   * - ``restore_i``
+     - in
+     - one-cycle pulse of a restore, clears the path health bits
+   * - ``ctrl_i``
+     - in
+     - timeout (also the lifetime), force-critical, QoS map and limits.
+       Taken a cycle late, like ``instance_id_i``.
+   * - ``events_o``
+     - out
+     - event pulses for the error manager, one cycle after the event
+
+The answer header carries the algorithm of the request copy answered in
+``head_t.copy_alg``. The NI uses it in NACKs.
+
+The one parameter beside ``Cfg`` and ``Tile`` is ``ConfirmCap``, the cap of
+the protocol note (``2**(SeqW-1) - 1``). Only a test build lowers it, so that
+``ini_late_sync`` reaches the cap with a few pieces.
+
+Slot life cycle
+---------------
+
+A slot belongs to one piece from its allocation until its release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - state
+     - meaning
+   * - free
+     - no piece
+   * - fill
+     - write piece allocated at AW time, its W data still arriving
+   * - held
+     - write piece complete, in the write queue, no sequence number yet
+   * - wait
+     - sent at least once and no final result yet, or marked for a repeat
+   * - done
+     - final result: an accepted response, SLVERR, or an error burst
+
+A read takes its slot in the cycle it is sent, and a read that cannot go at
+once waits in the AR register, not in a slot. An unmapped address, or any
+request while the local router is dead, takes one slot for the whole
+remaining burst and is done at once. For a write that slot stays in fill
+until the burst's W beats have been taken, because B may not come earlier.
+
+Every slot keeps per algorithm a copy state (idle, out, early), the tick of
+its latest send, its acceptance floor, the failure count, the attempt bit of
+its sends, the paths used since the floor, and an open bit. Open is set by
+every send and cleared by a final result. A slot marked for a repeat while it
+waits stays open. One marked after its result opens again with the repeat's
+send, and the destination's open pointer then moves back to it.
+
+Normal operation
+----------------
+
+Read path
+~~~~~~~~~
+
+AR is taken whenever its register is free, so ARREADY comes from flops. In
+the cycle of the handshake the first piece is decoded and split, checked
+against the gates and, when it may go, written into ``inj_o``: one fabric
+cycle from the AR handshake to the head flit at the router
+(``ini_latency``). Later pieces of a burst are split from the register, one a
+cycle. The gates are a free slot, the span rule and the confirmation cap of
+the destination, the path plan and the QoS regulator.
+
+To fit the cycle, the routes of both algorithms to every destination and the
+first-send plans are worked out from the router's registers ahead of any
+request, so a read only selects them after the address decode. The router's
+registers are taken one cycle late for this. The header CRC of a read is the
+sum of three shares: the fields known at once, the length and lock of the
+piece (worked out for both outcomes of the split and picked last), and dst,
+seq and base (worked out for every destination from flops).
+
+The decision to send the read is the latest signal of the cycle, so it is
+kept away from wide loads:
+
+- the span and cap gates are registers, each worked out for every outcome
+  of the cycle's draw and pointer step,
+- the next sequence number and its increment are both held in flops, and a
+  draw selects between them,
+- the read's slot fields are written into the free slot a read would take
+  every cycle, and the decision gates only the fields that make the slot
+  live,
+- every candidate's head control words are finished before the pick,
+- the head for a second critical copy is copied out of the output register
+  a cycle later, and the read joins its ID list a cycle later.
+
+Write path
+~~~~~~~~~~
+
+AW is registered first, then split into pieces, one slot each. Each piece
+gives the W path a work order. W beats are merged into flit rows with their
+strobes (only lanes the beat may use count, and bytes without a strobe are
+zero), each complete row is written into the retention RAM at
+``{slot, row}`` and fed to the data CRC, which runs from a zero register. A
+piece whose data is complete enters the write queue in AW order. At its send
+the header's CRC register is carried past the data bytes (16 payload bytes
+and 2 strobe bytes a flit) and the data CRC is added, which gives the CRC of
+the whole packet although seq, base and tick are only known then.
+
+Injection point
+~~~~~~~~~~~~~~~
+
+One decision a cycle: a re-send candidate first, then a sync, else the
+fresh read or the held write in turn. The sequence number is drawn only there, after every
+gate, so a read never overtakes a write that waits for its data (DR-6). A new
+piece to destination D draws ``next[D]`` only while
+``next[D] - oldest_live[D] < 32`` (DR-2). ``base_offset`` is
+``seq - oldest_open[D]``. Both pointers step over clear entries one a cycle,
+so they lag and only make the check stricter.
+
+A non-critical piece goes on the destination's current algorithm. XY is
+preferred, YX when the source's registers rule XY out or the XY health bit of
+D is set. The current algorithm changes only when no non-critical copy to D
+is out or early on it. A critical piece (AxUSER bit 0, or force-critical)
+goes on every algorithm the registers allow, the two copies with one header
+and one send tick. When no algorithm is allowed the piece ends at once with
+SLVERR and no sequence number.
+
+Confirmation cap
+~~~~~~~~~~~~~~~~
+
+Every answer with a good CRC from a target, younger than the lifetime,
+confirms a sequence number of its source: a response for ``s`` confirms
+``s + 1``, a lost NACK ``s`` and a sync acknowledge its base. The answer is
+registered with that value, and a cycle later the destination's confirmed
+number moves up to it when it is nearer to the next number than the one
+held. A new piece to D is held while ``next[D] - confirmed[D]`` is at least
+the cap, next to the span rule. In normal traffic the cap never binds.
+
+A new piece held by the cap asks for a sync of its destination. The request
+is registered, a candidate is picked, and the sync leaves ahead of new
+pieces: one head flit with opcode sync, ``seq`` the oldest open number to D
+(read when the sync leaves, as a request's base would be), a fresh tick and
+every other field zero, on D's algorithm or on the other one when the source
+registers rule it out. It takes no slot. One sync per destination is out at
+a time, and it is forgotten when its acknowledge (matched by the echoed tick)
+arrives or when it expires, so it goes at most once per lifetime. Sync
+acknowledges go to the confirmation only, never to the slot table.
+
+The read and the write candidate each keep the tick at which the cap first
+held them. One held for more than two timeouts ends with SLVERR without a
+sequence number, by the same path as a piece without a route, and raises
+the SLVERR event.
+
+Sender
+~~~~~~
+
+The sender owns ``inj_o``. It keeps a credit counter of ``VcReq0`` (6 at
+reset) and loads one flit a cycle: the head, then the data rows read from the
+retention RAM one cycle ahead, then the second copy of a critical piece.
+
+Response path
+~~~~~~~~~~~~~
+
+The local output is registered, then every response VC lands in its own
+staging buffer of 11 flits (six credits plus a whole packet), which runs the
+CRC as the flits arrive and keeps a verdict per packet. A credit goes back as
+soon as the buffer keeps room for six more flits, so a packet waits for its
+check while the next one streams in. A packet is taken into the commit engine
+when its tail has arrived. Its head goes into the offer register and is
+offered to the slot table in the next cycle, while its first data flit is
+taken. The slot table accepts a copy when its CRC checks, its instance ID and
+destination are ours, tag, seq and source match a waiting slot, it has not
+expired, and its tick is not below the slot's floor. Only then are its rows
+written into the response RAM at ``{slot, row}``, so two copies never mix in
+one slot (DR-11), and the first accepted copy makes the slot done. Every
+later copy is dropped and counted.
+
+Release
+~~~~~~~
+
+Every slot joins the list of its AXI ID at allocation, reads a cycle later,
+reads and writes in separate lists. The read release streams the beats of a done slot at the
+head of an ID list from the response RAM, one beat a cycle, with RLAST on the
+last beat of the burst's last piece. A burst keeps R while its next piece is
+ready. When that piece is still out, another ID takes R at the piece
+boundary, which AXI4 allows: holding R would deadlock, because the missing
+piece may wait for a slot or for span room that only a finished read of
+another ID frees. The write release frees one done slot a cycle, keeps the
+worst response of the burst's pieces, and sends B with the last one. A read
+and a write slot are never freed in the same cycle.
+
+Recovery
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - event
+     - action
+   * - timeout
+     - one slot a cycle is checked. Its age is compared in one cycle and the
+       timeout taken in the next if the slot has not been sent since, so a
+       timeout is seen up to 33 cycles after the lifetime. It is a failure
+       and sets the health bit of the copy's algorithm for a non-critical
+       piece.
+   * - NACK lost or unreachable
+     - taken when the copy it names is out. The copy goes idle, which is a
+       failure when no other copy is out or early. Unreachable sets the health
+       bit.
+   * - NACK early
+     - the copy goes early and is sent again on its algorithm, attempt bit
+       unchanged, once its sequence number is the oldest open one
+   * - first failure
+     - resend with attempt 1 on the other algorithm (the same one when the
+       registers rule the other out), a critical piece on both
+   * - second failure
+     - done with SLVERR
+   * - re-executed read response
+     - every younger read of the same ID to the same target that waits or is
+       done with data is marked for a repeat (below)
+   * - local router dead
+     - every held or waiting slot is done with SLVERR, and every new request
+       ends with SLVERR. A slot that holds its response already is released
+       with it. The sender is stopped and its credits restart at six.
+   * - endpoint reset
+     - results are dropped, held and filling writes end, waiting slots run on
+       and are freed when done. New requests wait until every slot is free.
+
+Re-sends (resends, repeats, early copies) need no gate. A scheduler picks a
+destination with work round robin, then its slot with the oldest sequence
+number, so re-sends to one destination leave in sequence order. It has four
+registered stages, and the candidate is checked against the table again when
+it is loaded and when it is taken.
+
+A repeat moves the acceptance floor to the current tick at once and to its
+own send tick when sent. Two points go beyond the protocol note:
+
+- A repeat of a read with a copy still out waits until that copy is
+  answered, refused or timed out. Its repeat then never finds the earlier
+  execution pending at the target, where it would be parked and answered with
+  data older than the re-execution. The protocol note drops the copy instead
+  and relies on same-ID completion order at the slave.
+- A younger read whose every acceptable copy left after the re-executed copy,
+  on the same single path, is not repeated again, because it ran after that
+  copy. Without this, every re-executed repeat repeats all younger reads
+  once more.
+
+A repeat costs one more round trip for every younger same-ID read in flight
+to that target, so a high loss rate with many same-ID reads in flight can
+push answers past the timeout.
+
+RAMs and buffers
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - store
+     - size
+     - kind
+   * - retention RAM (write data and strobes)
+     - 128 x 144 bits
+     - ``tmw_ram_1r1w``, register-file macros
+   * - response RAM
+     - 128 x 128 bits
+     - ``tmw_ram_1r1w``, register-file macros
+   * - response staging
+     - 2 x 11 x 130 bits
+     - flops
+   * - slot table, attributes and data CRC
+     - 32 slots
+     - flops
+   * - release information and ID lists
+     - 32 slots, 2 x 16 lists
+     - flops
+
+A row is ``{slot, row}``, where ``row`` is the flit's place in the piece's
+64-byte window (INCR), or the beat (FIXED). A WRAP burst is sent as INCR
+pieces, split at 64-byte boundaries and at the wrap point, so the target
+never sees WRAP.
+
+Timing
+------
+
+``make synth TOP=tmw_ini_ni`` synthesizes the NI at the ASAP7 slow corner
+against the team's constraints, which put 40 % of the period on every input.
+On commit ``362090f`` the block misses them by 26.7 ps (total negative slack
+45.1 ps). The worst path runs from the fabric-side AR input through the
+address decode and the read decision into the output register
+(``u_inject.out_q``), which the one-cycle AR to head latency puts in one
+cycle. With the input share lowered to 10 % in a copy of the constraints,
+every path meets, with 23.5 ps of slack at the worst one (from the AW
+register through the write split into the slot attributes). The fabric-side AR comes from the clock crossing's registers in the
+tile, so the input delay there is smaller than the block budget, but no
+exception has been agreed and the block is listed as failing.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - figure
+     - target
+     - measured (test)
+   * - AR handshake to head flit at the router, idle NI
+     - 1 cycle
+     - 1 cycle (``ini_latency``)
+   * - 64-byte reads at a 160-cycle fabric round trip
+     - 32 slots cover the round trip, one read every 5 cycles
+     - one read every 5.6 cycles; a slot lives for the round trip plus
+       about 19 cycles of the NI (``ini_throughput``)
+
+Tests
+-----
+
+The testbench ``tb_ini_ni`` drives the NI with an AXI master, a fabric model
+and target models. The targets decode every packet with their own CRC, check
+header fields against the issued transactions, apply writes to their memory
+and follow the target rules of the protocol note (window, early NACK, cache
+answers, parking, re-execution, refusal at non-idempotent targets, syncs). A
+reference memory checks every read beat's lanes and the final memory; the
+scoreboard checks ID order, RLAST, exactly one response per transaction,
+response codes and that every transaction ran exactly its beats. The fabric
+model checks that first sends draw their numbers in order, never the cap or
+more past what the answers it delivered confirm, that a sync goes only at the
+cap, at most once per lifetime without an acknowledge, and that its base
+passes no one-piece transaction that has not run. An assertion in the sender
+checks that no flit leaves with unknown bits. Every test has a cycle
+watchdog.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - test
+     - scenario
+   * - ``ini_smoke``, ``ini_random``
+     - every burst type, size, length, alignment and strobe pattern,
+       DECERR, backpressure on every channel, then a read back of every write
+   * - ``ini_order``
+     - two IDs, answers from targets with very different delays
+   * - ``ini_long``
+     - bursts of up to 256 beats over more pieces than slots
+   * - ``ini_exclusive``
+     - exclusive accesses up to 128 bytes
+   * - ``ini_dr6``
+     - a write with late data followed by reads to its target
+   * - ``ini_latency``, ``ini_throughput``
+     - the figures above
+   * - ``ini_drop``, ``ini_dr2``
+     - lost request and response copies, a lost response followed by many
+       pieces to the same target
+   * - ``ini_nack``
+     - poisoned write data and copies ejected on the way
+   * - ``ini_critical``
+     - critical pieces with a corrupted, a lost or a late copy (DR-3, DR-11)
+   * - ``ini_slow``, ``ini_late``
+     - answers after the timeout (DR-4), answers past the lifetime
+   * - ``ini_blackhole``
+     - a target that loses everything: one SLVERR each
+   * - ``ini_reexec``
+     - same-ID reads whose data carries its execution time, with lost answers
+   * - ``ini_local_dead``, ``ini_ep_reset``
+     - the local router dies, the endpoint is reset, under traffic
+   * - ``ini_path``
+     - the source's own registers rule XY out, then every path
+   * - ``ini_confirm_cap``
+     - every request to one target is lost while more than half the
+       sequence space is given up, then a write and a read of its data
+       (protocol case ``confirm_cap_sync``)
+   * - ``ini_late_sync``
+     - built with a cap of 8: held responses bring the cap, the first sync
+       waits in the fabric almost for its lifetime (protocol case
+       ``late_sync``)
+   * - ``ini_repeat_give_up``, ``ini_repeat_overtake``
+     - protocol cases ``repeat_then_give_up`` and
+       ``repeat_overtakes_original``, with copies lost, held and ejected by
+       directed fabric rules
+   * - ``ini_nack_copy``
+     - an unreachable NACK names one copy of a critical write
+   * - ``ini_repeat_waiting``
+     - a younger same-ID read that ran before a re-execution and whose
+       answer is still on its way is repeated, and that answer refused
+   * - ``ini_ep_reset_short``
+     - an endpoint reset of two cycles while every answer is still out: no
+       request is taken before the last old answer has come
+   * - ``ini_xfill``
+     - unknown values in every AXI field the master may leave open
+
+``tb_reorder`` tests the reorder unit alone against a slot-table model, with
+both copies of an answer on the two VCs, one of them corrupted
+(``reorder_copies``), and bursts over more pieces than slots
+(``reorder_long``).
+
+Not built, and known issues
+---------------------------
+
+- Timing at the block constraints fails, see "Timing".
+- One read every 5.6 cycles at a 160-cycle fabric round trip, against one
+  every 5: the NI adds about 19 cycles to a slot's life.
+- An exclusive write over 64 bytes is carried as a normal write and answered
+  OKAY, as the architecture says, although AXI expects a failed exclusive
+  write not to update memory.
+- An unmapped address gets DECERR also while the local router is dead.
+- A held read or write waits at the head of its queue for the span rule or a
+  path change of its destination, and the requests behind it wait with it.
+- The token bucket is charged for one copy of a critical piece.
+- A head sent in the cycle after a domain register fell may go toward a port
+  that has just died; the router drains it and the timeout recovers it.
+- Repeats can amplify traffic under heavy loss, see "Recovery".
