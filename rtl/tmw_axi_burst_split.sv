@@ -29,6 +29,7 @@ module tmw_axi_burst_split #(
   import tmw_conv_pkg::*;
 
   localparam int unsigned BeatsW = 9;  // up to 256 beats
+  localparam int unsigned IncrPieceBytes = 256 << NarrowSize;
 
   typedef logic [BeatsW-1:0] beats_t;
 
@@ -66,6 +67,9 @@ module tmw_axi_burst_split #(
   page_addr_t mask;
   page_addr_t wide_step;
   beats_t     first_beats;
+  beats_t     step_beats;   // wide beats of a piece that more pieces follow
+  beats_t     left_next;    // wide beats left after such a piece
+  logic [7:0] cur_beat;     // beat index of the piece's address in the burst's size
   beats_t     piece_beats;
   beats_t     to_top;
   beats_t     narrow_beats;
@@ -86,30 +90,42 @@ module tmw_axi_burst_split #(
     // Narrow beats in the first wide beat of the piece, fewer when its address is unaligned
     first_beats = beats_t'((wide_step - (cur & container & ~page_addr_t'((1 << NarrowSize) - 1)))
         >> NarrowSize);
-    to_top = beats_t'((((cur | mask) - cur) >> size) + page_addr_t'(1));
+    // A wrapping burst has a power of two beats, so the wrap top lies len minus the start
+    // beat away, and the beats below the start are len AND the start beat
+    cur_beat = 8'(cur >> size);
+    to_top = beats_t'(len & ~cur_beat) + beats_t'(1);
     wrap_whole = (total << ratio_log) <= beats_t'(16);
 
-    piece_beats = left;
+    // The next address and count matter only when more pieces follow, so they are taken for
+    // a full piece and need no comparison with what is left. A full INCR piece ends on a
+    // wide container boundary, a full WRAP piece at the top of the wrap.
+    step_beats = left;
+    left_next = '0;
     next = cur;
     pieces = beats_t'(1);
     case (burst)
       BurstFixed: begin
-        piece_beats = beats_t'(1);
+        step_beats = beats_t'(1);
+        left_next = left - beats_t'(1);
+        next = start[PageW-1:0];
         pieces = total;
       end
       BurstWrap: begin
         if (!wrap_whole) begin
-          piece_beats = (left < to_top) ? left : to_top;
-          next = (piece_beats == to_top) ? (cur & ~mask) : cur + (page_addr_t'(piece_beats) << size);
+          step_beats = to_top;
+          left_next = beats_t'(len & cur_beat);
+          next = cur & ~mask;
           pieces = ((start[PageW-1:0] & mask) == '0) ? beats_t'(1) : beats_t'(2);
         end
       end
       default: begin
-        piece_beats = (left < (beats_t'(256) >> ratio_log)) ? left : (beats_t'(256) >> ratio_log);
-        next = (cur & ~container) + (page_addr_t'(piece_beats) << size);
+        step_beats = beats_t'(256) >> ratio_log;
+        left_next = left - (beats_t'(256) >> ratio_log);
+        next = (cur & ~container) + page_addr_t'(IncrPieceBytes);
         pieces = (total + (beats_t'(256) >> ratio_log) - beats_t'(1)) >> (8 - ratio_log);
       end
     endcase
+    piece_beats = (left < step_beats) ? left : step_beats;
     narrow_beats = first_beats + ((piece_beats - beats_t'(1)) << ratio_log);
   end
 
@@ -150,8 +166,8 @@ module tmw_axi_burst_split #(
       lock_q  <= 1'b0;
     end else if (out_valid_o && out_ready_i) begin
       busy_q <= !out_last_o;
-      addr_q <= (burst == BurstFixed) ? start[PageW-1:0] : next;
-      left_q <= left - piece_beats;
+      addr_q <= next;
+      left_q <= left_next;
       if (!busy_q) begin
         start_q <= in_addr_i;
         len_q   <= in_len_i;
