@@ -73,11 +73,16 @@ def run_mutant(args, row):
     with open(target, encoding="utf-8") as handle:
         lines = handle.read().split("\n")
     if row["line"] > len(lines) or lines[row["line"] - 1].strip() != row["old"]:
-        # A line that only moved is still the drawn line, so it is found by its text
+        # A line that only moved is still the drawn line, so it is found by its
+        # text, the nearest to its drawn place where the text occurs more than once
         moved = [number for number, line in enumerate(lines, 1) if line.strip() == row["old"]]
-        if len(moved) != 1:
+        if not moved:
             return row, "not run: line gone or changed"
-        row = dict(row, line=moved[0])
+        nearest = min(abs(number - row["line"]) for number in moved)
+        closest = [number for number in moved if abs(number - row["line"]) == nearest]
+        if len(closest) != 1:
+            return row, "not run: line gone or changed"
+        row = dict(row, line=closest[0])
     old = lines[row["line"] - 1]
     lines[row["line"] - 1] = old[:len(old) - len(old.lstrip())] + row["new"]
     with open(target, "w", encoding="utf-8") as handle:
