@@ -116,15 +116,23 @@ module tmw_axi_downsize #(
   logic [$bits(wide_req_i.aw)-1:0] aw_hold_q;
   logic [2:0] aw_wide_size_q;
   logic [2:0] aw_wide_size;
+  page_addr_t aw_wide_mask_q;
+  page_addr_t aw_wide_mask;
 
   always_ff @(posedge clk_i) begin
     if (aw_fire && aw_first) begin
       aw_hold_q      <= wide_req_i.aw;
       aw_wide_size_q <= wide_req_i.aw.size;
+      aw_wide_mask_q <= aw_wide_mask;
     end
   end
 
   assign aw_wide_size = aw_first ? wide_req_i.aw.size : aw_wide_size_q;
+
+  // A piece that wraps covers the same bytes as its wide burst, so it takes the wide wrap
+  // mask, which does not wait for the piece length. INCR pieces do not use it.
+  assign aw_wide_mask = aw_first ? wrap_mask(wide_req_i.aw.len, wide_req_i.aw.size)
+      : aw_wide_mask_q;
 
   always_comb begin
     narrow_req_o.aw       = aw_first ? wide_req_i.aw : aw_hold_q;
@@ -153,7 +161,7 @@ module tmw_axi_downsize #(
         len: aw_len,
         size: aw_size,
         burst: aw_burst,
-        mask: wrap_mask(aw_len, aw_size),
+        mask: aw_wide_mask,
         wide_size: aw_wide_size,
         last_piece: aw_last
     }),
