@@ -488,6 +488,7 @@ endtask
 // the fault a sync lets a write and a read of its data through.
 task automatic test_confirm_cap();
   int   given_up;
+  txn_c capped_reads[$];
   txn_c w;
   txn_c r;
   ctrl.timeout = TimeoutW'(96);
@@ -503,8 +504,20 @@ task automatic test_confirm_cap();
     issue(t);
   end
   drain(400_000);
+
+  // Reads held by the cap end the same way
+  for (int i = 0; i < 3; i++) begin
+    txn_c t = make_txn(1'b0, 1);
+    t.exp_resp = RespSlvErr;
+    issue(t);
+    capped_reads.push_back(t);
+  end
+  drain();
   given_up = 0;
   foreach (all_txns[i]) if (all_txns[i].copies == 0 && all_txns[i].got_resp == RespSlvErr) given_up++;
+  foreach (capped_reads[i]) begin
+    if (capped_reads[i].copies != 0) fail($sformatf("%s was sent past the cap", capped_reads[i].text()));
+  end
   $display("confirm_cap: %0d drawn, %0d pieces ended at the cap, %0d syncs", tb_next[9], given_up, syncs_seen);
   if (tb_next[9] != SeqW'(Cap)) fail($sformatf("%0d sequence numbers drawn before the cap, %0d expected",
                                                tb_next[9], Cap));
