@@ -65,6 +65,8 @@ module tmw_ini_inject
   output logic                          qos_write_o,
   output logic [2:0]                    qos_flits_o,
   input  logic                          qos_allow_i,
+  input  logic                          qos_read_room_i,
+  input  logic                          qos_write_room_i,
   output logic                          qos_inject_o,
 
   // Outcomes
@@ -335,7 +337,8 @@ module tmw_ini_inject
   // waiting, not from whether the read passes its gates, so the gate works
   // while the read's destination is still being decoded. The queued packet's
   // decision thus never waits for the read's, and only the read's own send
-  // depends on the decode.
+  // depends on the decode. A kind at its outstanding limit is passed over,
+  // or a read held there would keep the writes back until it completes.
   logic   fresh_pref_write_q;
   cand_e  fresh_sel;
   logic   qd_go;
@@ -348,7 +351,8 @@ module tmw_ini_inject
 
   // A sync goes ahead of new pieces, a re-send ahead of both
   assign fresh_blocked = rs_ready || sync_ready;
-  assign fresh_sel = (wr_ready && (fresh_pref_write_q || !rd_valid_i)) ? CandWrite : CandRead;
+  assign fresh_sel = (wr_ready && qos_write_room_i && (fresh_pref_write_q || !rd_valid_i || !qos_read_room_i))
+      ? CandWrite : CandRead;
   assign qos_valid_o = !fresh_blocked && ((fresh_sel == CandWrite) ? wr_cand_valid_i : rd_valid_i);
   assign qos_write_o = fresh_sel == CandWrite;
   assign qos_flits_o = (fresh_sel == CandWrite) ? 3'd1 + 3'(wr_cand_i.piece.rows) : 3'd1;

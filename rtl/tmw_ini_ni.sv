@@ -164,6 +164,8 @@ module tmw_ini_ni
   logic                          qos_write;
   logic [2:0]                    qos_flits;
   logic                          qos_allow;
+  logic                          qos_read_room;
+  logic                          qos_write_room;
   logic                          qos_inject;
   // The splitter maps AxQOS itself, because the AR and AW paths need it at once
   /* verilator lint_off UNUSEDSIGNAL */
@@ -407,6 +409,8 @@ module tmw_ini_ni
     .req_write_i     (qos_write),
     .req_flits_i     (qos_flits),
     .allow_o         (qos_allow),
+    .read_room_o     (qos_read_room),
+    .write_room_o    (qos_write_room),
     .inject_i        (qos_inject),
     .complete_i      (complete_q),
     .complete_write_i(complete_write_q)
@@ -460,6 +464,8 @@ module tmw_ini_ni
     .qos_write_o    (qos_write),
     .qos_flits_o    (qos_flits),
     .qos_allow_i    (qos_allow),
+    .qos_read_room_i (qos_read_room),
+    .qos_write_room_i(qos_write_room),
     .qos_inject_o   (qos_inject),
     .send_valid_o   (send_valid),
     .send_o         (send),

@@ -15,6 +15,8 @@ module tmw_qos_reg
   input  logic                req_write_i,
   input  logic     [     2:0] req_flits_i,
   output logic                allow_o,
+  output logic                read_room_o,      // below the outstanding limit, from flops
+  output logic                write_room_o,
   input  logic                inject_i,
   input  logic                complete_i,
   input  logic                complete_write_i
@@ -91,7 +93,9 @@ module tmw_qos_reg
   logic limit_ok;
 
   assign tokens_ok = tokens_q >= TokenW'(req_flits_i);
-  assign limit_ok  = req_write_i ? writes_q < ctrl_i.wr_limit : reads_q < ctrl_i.rd_limit;
+  assign read_room_o  = reads_q < ctrl_i.rd_limit;
+  assign write_room_o = writes_q < ctrl_i.wr_limit;
+  assign limit_ok  = req_write_i ? write_room_o : read_room_o;
   assign allow_o   = req_valid_i && tokens_ok && limit_ok;
 
   // ASSERTIONS

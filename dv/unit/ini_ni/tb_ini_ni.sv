@@ -1354,6 +1354,16 @@ module tb_ini_ni;
     return n;
   endfunction
 
+  // Pieces sent a first time, by kind
+  task automatic count_first_sends(output int reads, output int writes);
+    reads = 0;
+    writes = 0;
+    foreach (seq_owner[k]) begin
+      if (seq_owner[k].write) writes++;
+      else reads++;
+    end
+  endtask
+
   task automatic drain(int limit = 200_000);
     longint start = cycle;
     while (outstanding() != 0 && cycle - start < limit) @(posedge clk);

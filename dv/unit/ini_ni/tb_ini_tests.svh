@@ -749,6 +749,44 @@ task automatic test_xfill();
   expect_clean();
 endtask
 
+// Outstanding limits of 3 reads and 2 writes while no target answers:
+// exactly that many pieces of each kind leave, whatever the order in which
+// the master offers them, and raising the limits lets exactly the difference
+// through.
+task automatic test_qos_limit();
+  int reads;
+  int writes;
+  ctrl.timeout = TimeoutW'(2000);
+  ctrl.rd_limit = 6'd3;
+  ctrl.wr_limit = 6'd2;
+  quiet_fabric();
+  blackhole_dst = 9;
+  mix.dst_mask = 16'h0001 << 9;
+  mix.id_count = 4;
+  for (int i = 0; i < 14; i++) begin
+    txn_c t = line_read(9, i, IdW'(i % 4));
+    if (i % 7 >= 4) begin
+      t = make_txn(1'b1, 1);
+      t.exp_resp = RespSlvErr;
+    end
+    t.exp_resp = RespSlvErr;
+    issue(t);
+  end
+  wait_cycles(300);
+  count_first_sends(reads, writes);
+  $display("qos_limit: limits 3 and 2, %0d reads and %0d writes sent", reads, writes);
+  if (reads != 3 || writes != 2) fail($sformatf("%0d reads and %0d writes sent, limits 3 and 2", reads, writes));
+  ctrl.rd_limit = 6'd5;
+  ctrl.wr_limit = 6'd4;
+  wait_cycles(200);
+  count_first_sends(reads, writes);
+  $display("qos_limit: limits 5 and 4, %0d reads and %0d writes sent", reads, writes);
+  if (reads != 5 || writes != 4) fail($sformatf("%0d reads and %0d writes sent, limits 5 and 4", reads, writes));
+  ctrl.rd_limit = 6'd63;
+  ctrl.wr_limit = 6'd63;
+  drain();
+endtask
+
 task automatic run_test();
   case (test_name)
     "ini_smoke": test_smoke();
@@ -778,6 +816,7 @@ task automatic run_test();
     "ini_repeat_waiting": test_repeat_waiting();
     "ini_ep_reset_short": test_ep_reset_short();
     "ini_xfill": test_xfill();
+    "ini_qos_limit": test_qos_limit();
     default: fail($sformatf("unknown test %s", test_name));
   endcase
 endtask

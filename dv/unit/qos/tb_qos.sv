@@ -38,6 +38,8 @@ module tb_qos;
     .req_write_i     (req_write),
     .req_flits_i     (req_flits),
     .allow_o         (allow),
+    .read_room_o     (),
+    .write_room_o    (),
     .inject_i        (inject),
     .complete_i      (complete),
     .complete_write_i(complete_write)
