@@ -71,8 +71,10 @@ module tmw_reorder_release
 
   // The offered read's release data is written a cycle later, which nothing
   // reads before the slot's release. A write append to the same free slot in
-  // that cycle comes after it and wins. The read's append to its ID list
-  // follows a cycle late too, so the late decision to send the read only
+  // the cycle after the offer comes after it and wins. A write append in the
+  // cycle of the offer never takes the offered slot, because the slot table
+  // keeps the last free slot for a waiting read. The read's append to its ID
+  // list follows a cycle late too, so the late decision to send the read only
   // reaches a register here.
   logic             offer_q;
   logic             append_q;
@@ -475,6 +477,9 @@ module tmw_reorder_release
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_release_o && wr_release_o));
   a_append_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_append_i |-> rd_offer_i);
+  a_offer_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_offer_i && wr_append_i |-> rd_append_slot_i != wr_append_slot_i);
   a_append_new_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_append && wr_append_i |-> rd_append_slot != wr_append_slot_i);
