@@ -185,7 +185,10 @@ Injection point
 ~~~~~~~~~~~~~~~
 
 One decision a cycle: a re-send candidate first, then a sync, else the
-fresh read or the held write in turn. The sequence number is drawn only there, after every
+fresh read or the held write in turn. The fresh candidate offered to the QoS
+regulator is picked from what waits, before the read's gates are known, and
+a kind at its outstanding limit is passed over, so a read held at its limit
+never keeps a write back. The sequence number is drawn only there, after every
 gate, so a read never overtakes a write that waits for its data (DR-6). A new
 piece to destination D draws ``next[D]`` only while
 ``next[D] - oldest_live[D] < 32`` (DR-2). ``base_offset`` is
@@ -465,6 +468,9 @@ watchdog.
        request is taken before the last old answer has come
    * - ``ini_xfill``
      - unknown values in every AXI field the master may leave open
+   * - ``ini_qos_limit``
+     - outstanding limits of 3 reads and 2 writes, then 5 and 4, with no
+       target answering: exactly that many of each kind leave
 
 ``tb_reorder`` tests the reorder unit alone against a slot-table model, with
 both copies of an answer on the two VCs, one of them corrupted
