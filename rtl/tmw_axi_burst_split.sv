@@ -66,12 +66,14 @@ module tmw_axi_burst_split #(
   page_addr_t container;
   page_addr_t mask;
   page_addr_t wide_step;
-  beats_t     first_beats;
-  beats_t     step_beats;   // wide beats of a piece that more pieces follow
+  beats_t     first_m1;     // narrow beats in the first wide beat of the piece, minus one
+  beats_t     left_m1;
+  beats_t     step_m1;
+  beats_t     piece_m1;     // wide beats of the piece, minus one
   beats_t     left_next;    // wide beats left after such a piece
   logic [7:0] cur_beat;     // beat index of the piece's address in the burst's size
-  beats_t     piece_beats;
-  beats_t     to_top;
+  logic [7:0] wrap_below;   // beats of a wrapping burst below its start
+  logic [7:0] wrap_above;   // beats of a wrapping burst above its start
   beats_t     narrow_beats;
   logic       wrap_whole;
   page_addr_t next;
@@ -87,46 +89,48 @@ module tmw_axi_burst_split #(
     container = wide_step - page_addr_t'(1);
     mask = wrap_mask(len, size);
 
-    // Narrow beats in the first wide beat of the piece, fewer when its address is unaligned
-    first_beats = beats_t'((wide_step - (cur & container & ~page_addr_t'((1 << NarrowSize) - 1)))
-        >> NarrowSize);
+    // Narrow beats in the first wide beat of the piece, fewer when its address is unaligned.
+    // Counts minus one are kept, so they come from masks instead of adders.
+    first_m1 = beats_t'((container >> NarrowSize) & ~(cur >> NarrowSize));
+    left_m1 = busy_q ? left_q - beats_t'(1) : beats_t'(len);
     // A wrapping burst has a power of two beats, so the wrap top lies len minus the start
     // beat away, and the beats below the start are len AND the start beat
     cur_beat = 8'(cur >> size);
-    to_top = beats_t'(len & ~cur_beat) + beats_t'(1);
+    wrap_below = len & cur_beat;
+    wrap_above = len & ~cur_beat;
     wrap_whole = (total << ratio_log) <= beats_t'(16);
 
     // The next address and count matter only when more pieces follow, so they are taken for
     // a full piece and need no comparison with what is left. A full INCR piece ends on a
     // wide container boundary, a full WRAP piece at the top of the wrap.
-    step_beats = left;
+    step_m1 = left_m1;
     left_next = '0;
     next = cur;
     pieces = beats_t'(1);
     case (burst)
       BurstFixed: begin
-        step_beats = beats_t'(1);
+        step_m1 = '0;
         left_next = left - beats_t'(1);
         next = start[PageW-1:0];
         pieces = total;
       end
       BurstWrap: begin
         if (!wrap_whole) begin
-          step_beats = to_top;
-          left_next = beats_t'(len & cur_beat);
+          step_m1 = beats_t'(wrap_above);
+          left_next = beats_t'(wrap_below);
           next = cur & ~mask;
           pieces = ((start[PageW-1:0] & mask) == '0) ? beats_t'(1) : beats_t'(2);
         end
       end
       default: begin
-        step_beats = beats_t'(256) >> ratio_log;
+        step_m1 = beats_t'(255) >> ratio_log;
         left_next = left - (beats_t'(256) >> ratio_log);
         next = (cur & ~container) + page_addr_t'(IncrPieceBytes);
         pieces = (total + (beats_t'(256) >> ratio_log) - beats_t'(1)) >> (8 - ratio_log);
       end
     endcase
-    piece_beats = (left < step_beats) ? left : step_beats;
-    narrow_beats = first_beats + ((piece_beats - beats_t'(1)) << ratio_log);
+    piece_m1 = (left_m1 < step_m1) ? left_m1 : step_m1;
+    narrow_beats = first_m1 + (piece_m1 << ratio_log) + beats_t'(1);
   end
 
   // OUTPUT
@@ -142,12 +146,12 @@ module tmw_axi_burst_split #(
       out_last_o      = 1'b1;
       out_pieces_m1_o = '0;
     end else begin
-      out_len_o       = 8'(narrow_beats - beats_t'(1));
+      out_len_o       = 8'(first_m1 + (piece_m1 << ratio_log));
       out_size_o      = 3'(NarrowSize);
       out_burst_o     = (burst == BurstWrap && wrap_whole) ? BurstWrap : BurstIncr;
       // A burst cut in several pieces can no longer be exclusive
       out_lock_o      = lock && pieces == beats_t'(1);
-      out_last_o      = (burst == BurstWrap && wrap_whole) || piece_beats == left;
+      out_last_o      = (burst == BurstWrap && wrap_whole) || piece_m1 == left_m1;
       out_pieces_m1_o = 8'(pieces - beats_t'(1));
     end
   end
