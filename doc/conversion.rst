@@ -230,7 +230,9 @@ bus with the data and strobes of the consecutive beats of one burst that fall
 in that row, at rising addresses. Each run entry also carries the beat size,
 the row offset of its first beat and its beat count. The endpoint side sends
 one beat per cycle from a run, with the strobes of the run cut to the lanes of
-that beat, so the slave sees the same beats the target interface sent.
+that beat, so every beat reaches the slave with the strobes and strobed bytes
+that the target interface sent. Unstrobed lanes may carry bytes of other beats
+of the run.
 
 .. list-table::
    :header-rows: 1
