@@ -67,6 +67,7 @@ module tmw_ini_inject
   input  logic                          qos_allow_i,
   input  logic                          qos_read_room_i,
   input  logic                          qos_write_room_i,
+  input  logic                          qos_read_allow_i,
   output logic                          qos_inject_o,
 
   // Outcomes
@@ -359,7 +360,11 @@ module tmw_ini_inject
 
   assign sy_go = start_ok && !rs_ready && sync_ready;
   assign qd_go = start_ok && (rs_ready || (!sync_ready && fresh_sel == CandWrite && wr_ready && qos_allow_i));
-  assign rd_go = start_ok && !fresh_blocked && fresh_sel == CandRead && rd_ready && qos_allow_i;
+  // The read's own send is the same condition written so that only its
+  // gates follow the decode: with the read ready, the pick and the QoS gate
+  // reduce to terms from flops
+  assign rd_go = start_ok && !fresh_blocked && rd_ready && qos_read_allow_i
+      && !(wr_ready && qos_write_room_i && fresh_pref_write_q);
   assign go = qd_go || rd_go || sy_go;
   assign sel = rd_go ? CandRead : rs_ready ? CandResend : sy_go ? CandSync : CandWrite;
 
@@ -880,6 +885,8 @@ module tmw_ini_inject
         && rd_piece_i.lock == (rd_last && rd_lock_last_i));
   a_read_crc :
   assert property (@(posedge clk_i) disable iff (!rst_ni) go && sel == CandRead |-> rd_crc == ~crc_read_full);
+  a_read_go_allowed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_go |-> fresh_sel == CandRead && qos_allow_i);
   a_fresh_span :
   assert property (@(posedge clk_i) disable iff (!rst_ni) go && pkt_fresh |-> span_ok_i[pkt_piece.dst]);
   a_write_row_read :

@@ -166,6 +166,7 @@ module tmw_ini_ni
   logic                          qos_allow;
   logic                          qos_read_room;
   logic                          qos_write_room;
+  logic                          qos_read_allow;
   logic                          qos_inject;
   // The splitter maps AxQOS itself, because the AR and AW paths need it at once
   /* verilator lint_off UNUSEDSIGNAL */
@@ -411,6 +412,7 @@ module tmw_ini_ni
     .allow_o         (qos_allow),
     .read_room_o     (qos_read_room),
     .write_room_o    (qos_write_room),
+    .read_allow_o    (qos_read_allow),
     .inject_i        (qos_inject),
     .complete_i      (complete_q),
     .complete_write_i(complete_write_q)
@@ -466,6 +468,7 @@ module tmw_ini_ni
     .qos_allow_i    (qos_allow),
     .qos_read_room_i (qos_read_room),
     .qos_write_room_i(qos_write_room),
+    .qos_read_allow_i(qos_read_allow),
     .qos_inject_o   (qos_inject),
     .send_valid_o   (send_valid),
     .send_o         (send),

@@ -17,6 +17,7 @@ module tmw_qos_reg
   output logic                allow_o,
   output logic                read_room_o,      // below the outstanding limit, from flops
   output logic                write_room_o,
+  output logic                read_allow_o,     // a one-flit read would be allowed, from flops
   input  logic                inject_i,
   input  logic                complete_i,
   input  logic                complete_write_i
@@ -95,6 +96,7 @@ module tmw_qos_reg
   assign tokens_ok = tokens_q >= TokenW'(req_flits_i);
   assign read_room_o  = reads_q < ctrl_i.rd_limit;
   assign write_room_o = writes_q < ctrl_i.wr_limit;
+  assign read_allow_o = read_room_o && tokens_q != '0;
   assign limit_ok  = req_write_i ? write_room_o : read_room_o;
   assign allow_o   = req_valid_i && tokens_ok && limit_ok;
 

@@ -40,6 +40,7 @@ module tb_qos;
     .allow_o         (allow),
     .read_room_o     (),
     .write_room_o    (),
+    .read_allow_o    (),
     .inject_i        (inject),
     .complete_i      (complete),
     .complete_write_i(complete_write)
