@@ -57,7 +57,7 @@ SYNTH_DIR = $(BUILD)/synth/$(TOP)
 SYNTH_PARAMS ?=
 
 .PHONY: ci ci-test ci-mutants check-tools lint elab test coverage synth model mutants formal tool-versions clean
-.PHONY: pnr pnr-block gate
+.PHONY: pnr pnr-block gate gate-netlists gate-run
 
 ci: lint elab ci-test ci-mutants
 
@@ -233,23 +233,40 @@ pnr-block:
 	  && echo "pnr $(PNR_TOP): PASS" || { echo "pnr $(PNR_TOP): FAIL"; exit 1; }
 
 # GATE-LEVEL SIMULATION
-# The synthesized netlist of each block of GATE_TOPS, renamed <top>_netlist,
-# takes the place of the RTL under the shells in dv/gate, and the runs of
-# dv/gate/tests.txt go as in make test. Every register starts unknown.
-GATE_TOPS ?= tmw_router tmw_mesh
+# Each block of GATE_BLOCKS is synthesized as in make synth, with the module
+# and parameters given for it, and its netlist module is renamed
+# <block>_netlist. The shells in dv/gate put the netlists in place of the RTL,
+# and the runs of dv/gate/tests.txt go as in make test, with every register
+# starting unknown. The router is built once a tile, for the top-level run.
+GATE_ROUTER_TILES ?= 0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15
+GATE_BLOCKS ?= $(addprefix tmw_router_tile,$(GATE_ROUTER_TILES)) tmw_mesh
+$(foreach tile,$(GATE_ROUTER_TILES),$(eval GATE_MODULE_tmw_router_tile$(tile) := tmw_router))
+$(foreach tile,$(GATE_ROUTER_TILES),$(eval GATE_PARAMS_tmw_router_tile$(tile) := Tile=$(tile)))
 GATE_DIR = $(BUILD)/gate
 GATE_TEST_LIST = dv/gate/tests.txt
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
-GATE_LIBRARY = $(foreach top,$(GATE_TOPS),$(abspath $(GATE_DIR)/$(top)/$(top)_netlist.v)) $(GATE_CELLS)
+GATE_NETLIST = $(abspath $(GATE_DIR)/$(1)/$(1)_netlist.v)
+GATE_LIBRARY = $(foreach block,$(GATE_BLOCKS),$(call GATE_NETLIST,$(block))) $(GATE_CELLS)
+GATE_MODULE = $(or $(GATE_MODULE_$(1)),$(1))
+GATE_SYNTH = $(MAKE) --no-print-directory synth TOP=$(call GATE_MODULE,$(1)) \
+  SYNTH_DIR=$(GATE_DIR)/$(1)/synth SYNTH_PARAMS="$(GATE_PARAMS_$(1))" \
+  && sed "s/^module $(call GATE_MODULE,$(1))(/module $(1)_netlist(/" \
+    $(GATE_DIR)/$(1)/synth/$(call GATE_MODULE,$(1)).v > $(call GATE_NETLIST,$(1)) \
+  && grep -q "^module $(1)_netlist(" $(call GATE_NETLIST,$(1))
 
+# The two halves can run apart, so that only the simulations wait for memory.
 gate:
+	@$(MAKE) --no-print-directory gate-netlists
+	@$(MAKE) --no-print-directory gate-run
+
+gate-netlists:
+	@$(foreach block,$(GATE_BLOCKS),$(call GATE_SYNTH,$(block)) \
+	  || { echo "gate: no netlist of $(block)"; exit 1; };)
+
+gate-run:
 	@test -n "$(GATE_CELLS)" || { echo "gate: cell models not found under FLOW_HOME"; exit 1; }
-	@for top in $(GATE_TOPS); do \
-	  $(MAKE) --no-print-directory synth TOP=$$top SYNTH_DIR=$(GATE_DIR)/$$top/synth || exit 1; \
-	  sed "s/^module $$top(/module $${top}_netlist(/" $(GATE_DIR)/$$top/synth/$$top.v \
-	    > $(GATE_DIR)/$$top/$${top}_netlist.v; \
-	  grep -q "^module $${top}_netlist(" $(GATE_DIR)/$$top/$${top}_netlist.v \
-	    || { echo "gate: no module $$top in the netlist"; exit 1; }; \
+	@for netlist in $(filter-out $(GATE_CELLS),$(GATE_LIBRARY)); do \
+	  test -f $$netlist || { echo "gate: $$netlist missing, run make gate-netlists"; exit 1; }; \
 	done
 	@$(PYTHON) dv/run_tests.py --list $(GATE_TEST_LIST) --jobs $(JOBS) $(if $(TESTS),--only "$(TESTS)") \
 	  --out $(GATE_DIR)/test --results $(GATE_DIR)/test/results.json \

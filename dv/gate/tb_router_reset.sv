@@ -11,10 +11,10 @@ module tb_router_reset;
   localparam int SilentCycles = 200;
 
   // CLOCK, RESET, DUT
-  // The reset falls at time 0, before the first edge, and every register of
-  // the netlist starts unknown.
+  // The reset falls at time 0, so that the asynchronous reset acts before
+  // the first edge. Every register of the netlist starts unknown.
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   int   cycle = 0;
   int   errors = 0;
   bit   checking = 1'b0;
@@ -132,6 +132,7 @@ module tb_router_reset;
 
   // SEQUENCE
   initial begin
+    rst_n = 1'b0;
     repeat (ResetCycles) @(negedge clk);
     rst_n = 1'b1;
     #1 check_known();

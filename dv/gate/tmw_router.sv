@@ -24,30 +24,55 @@ module tmw_router
   output router_events_t               events_o
 );
 
-  // Synthesis builds the router with its default parameters, so a bench
-  // that asks for another tile or configuration is stopped here.
-  if (Cfg != TmwCfgDefault || Tile != tile_t'(0)) begin : g_bad_parameters
-    $error("the router netlist is built for tile 0 and the default configuration");
+  // Synthesis builds one netlist a tile with the default configuration,
+  // named after its tile, so a bench that asks for another configuration is
+  // stopped here.
+  if (Cfg != TmwCfgDefault || int'(Tile) >= NumTiles) begin : g_bad_parameters
+    $error("the router netlists are built for the default configuration");
   end
 
-  tmw_router_netlist u_netlist (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .fwd_i             (fwd_i),
-    .fwd_o             (fwd_o),
-    .bwd_i             (bwd_i),
-    .bwd_o             (bwd_o),
-    .mirror_i          (mirror_i),
-    .mirror_o          (mirror_o),
-    .local_in_i        (local_in_i),
-    .local_in_credit_o (local_in_credit_o),
-    .local_out_o       (local_out_o),
-    .local_out_credit_i(local_out_credit_i),
-    .dr_o              (dr_o),
-    .local_dead_o      (local_dead_o),
-    .ctrl_i            (ctrl_i),
-    .status_o          (status_o),
-    .events_o          (events_o)
+`define TMW_GATE_ROUTER(netlist) \
+  netlist u_netlist ( \
+    .clk_i             (clk_i), \
+    .rst_ni            (rst_ni), \
+    .fwd_i             (fwd_i), \
+    .fwd_o             (fwd_o), \
+    .bwd_i             (bwd_i), \
+    .bwd_o             (bwd_o), \
+    .mirror_i          (mirror_i), \
+    .mirror_o          (mirror_o), \
+    .local_in_i        (local_in_i), \
+    .local_in_credit_o (local_in_credit_o), \
+    .local_out_o       (local_out_o), \
+    .local_out_credit_i(local_out_credit_i), \
+    .dr_o              (dr_o), \
+    .local_dead_o      (local_dead_o), \
+    .ctrl_i            (ctrl_i), \
+    .status_o          (status_o), \
+    .events_o          (events_o) \
   );
+
+  // NETLIST OF THE TILE
+  case (int'(Tile))
+    0:  begin : g_tile `TMW_GATE_ROUTER(tmw_router_tile0_netlist) end
+    1:  begin : g_tile `TMW_GATE_ROUTER(tmw_router_tile1_netlist) end
+    2:  begin : g_tile `TMW_GATE_ROUTER(tmw_router_tile2_netlist) end
+    3:  begin : g_tile `TMW_GATE_ROUTER(tmw_router_tile3_netlist) end
+    4:  begin : g_tile `TMW_GATE_ROUTER(tmw_router_tile4_netlist) end
+    5:  begin : g_tile `TMW_GATE_ROUTER(tmw_router_tile5_netlist) end
+    6:  begin : g_tile `TMW_GATE_ROUTER(tmw_router_tile6_netlist) end
+    7:  begin : g_tile `TMW_GATE_ROUTER(tmw_router_tile7_netlist) end
+    8:  begin : g_tile `TMW_GATE_ROUTER(tmw_router_tile8_netlist) end
+    9:  begin : g_tile `TMW_GATE_ROUTER(tmw_router_tile9_netlist) end
+    10: begin : g_tile `TMW_GATE_ROUTER(tmw_router_tile10_netlist) end
+    11: begin : g_tile `TMW_GATE_ROUTER(tmw_router_tile11_netlist) end
+    12: begin : g_tile `TMW_GATE_ROUTER(tmw_router_tile12_netlist) end
+    13: begin : g_tile `TMW_GATE_ROUTER(tmw_router_tile13_netlist) end
+    14: begin : g_tile `TMW_GATE_ROUTER(tmw_router_tile14_netlist) end
+    15: begin : g_tile `TMW_GATE_ROUTER(tmw_router_tile15_netlist) end
+    default: ;
+  endcase
+
+`undef TMW_GATE_ROUTER
 
 endmodule
