@@ -121,16 +121,23 @@ test:
 COVERAGE_SKIP ?= dv/top/tb_top.f dv/mesh/tb_mesh.f
 COVERAGE_TESTS ?= $(shell awk '!/^[[:space:]]*(\#|$$)/ && !index(" $(COVERAGE_SKIP) ", " " $$2 " ") \
   { print $$1 }' $(TEST_LIST))
+
+# The figures of each file count a source point once, covered when any
+# instance of any test covered it. Verilator's own summary counts a point once
+# for every parameter set and place in the hierarchy it appears in.
 COVERAGE_UNITS = BEGIN { FS = "\001" } \
-  /^C / { file = ""; type = ""; \
+  /^C / { file = ""; type = ""; where = ""; \
     for (i = 2; i <= NF; i++) { split($$i, kv, "\002"); \
-      if (kv[1] == "f") file = kv[2]; if (kv[1] == "t") type = kv[2] } \
-    count = $$NF; sub(/^.*\047 /, "", count); files[file] = 1; total[file, type]++; \
-    if (count + 0 > 0) hit[file, type]++ } \
+      if (kv[1] == "f") file = kv[2]; if (kv[1] == "t") type = kv[2]; \
+      if (kv[1] == "l" || kv[1] == "n" || kv[1] == "o") where = where "/" kv[2] } \
+    count = $$NF; sub(/^.*\047 /, "", count); files[file] = 1; key = file SUBSEP type SUBSEP where; \
+    if (!(key in seen)) { seen[key] = 1; total[file, type]++; total["all", type]++ } \
+    if (count + 0 > 0 && !(key in hit_key)) { hit_key[key] = 1; hit[file, type]++; hit["all", type]++ } } \
   function figure(f, t) { \
     if (!total[f, t]) return sprintf("%-22s", "none"); \
     return sprintf("%5.1f%% (%5d/%5d)", 100 * hit[f, t] / total[f, t], hit[f, t], total[f, t]) } \
-  END { for (f in files) printf "%-32s line %s  branch %s\n", f, figure(f, "line"), figure(f, "branch") }
+  END { for (f in files) printf "%-32s line %s  branch %s\n", f, figure(f, "line"), figure(f, "branch"); \
+    printf "%-32s line %s  branch %s\n", "total", figure("all", "line"), figure("all", "branch") }
 
 coverage:
 	@rm -rf $(BUILD)/coverage
@@ -148,7 +155,7 @@ coverage:
 	  | tee $(BUILD)/coverage/summary.txt; \
 	grep -Eq '^ *line *:' $(BUILD)/coverage/summary.txt || { echo "coverage: no line figure"; exit 1; }; \
 	grep -Eq '^ *branch *:' $(BUILD)/coverage/summary.txt || { echo "coverage: no branch figure"; exit 1; }; \
-	awk '$(COVERAGE_UNITS)' $(BUILD)/coverage/rtl.dat | sort > $(BUILD)/coverage/units.txt; \
+	awk '$(COVERAGE_UNITS)' $(BUILD)/coverage/rtl.dat | sort -k1,1 > $(BUILD)/coverage/units.txt; \
 	test -s $(BUILD)/coverage/units.txt || { echo "coverage: no figures per file"; exit 1; }; \
 	cat $(BUILD)/coverage/units.txt; \
 	exit $$status
