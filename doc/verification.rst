@@ -38,6 +38,11 @@ Testbench
        target, exclusive monitor, expected response under a fault map
    * - ``dv/top/tb_sb_pkg.sv``
      - scoreboard
+   * - ``dv/top/tb_top_links.svh``
+     - model of the link codes, a head monitor on every forward bundle of the
+       mesh, and the credit hold
+   * - ``dv/top/tb_top_regs.svh``
+     - register offsets and reset values of the register note, and APB helpers
    * - ``dv/top/tb_top.sv`` and ``tb_*.svh``
      - clocks, resets, the fabric, the models and the tests
 
@@ -46,6 +51,26 @@ The fabric clock runs at 2604 ps. Endpoint clock ``t`` runs at
 models on a tile take that tile's endpoint reset through a two-flop
 synchronizer, so a model drives its first request in the first endpoint cycle
 after its reset ends.
+
+Link observation and credit hold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The link nets of the mesh carry their data bits in the low bits of each
+codeword, so the testbench reads control words, credit words and head flits
+directly. It also encodes words with its own model of the link code, written
+from the interface note, and checks that model against every control and
+credit word of a bundle before it forces anything on it.
+
+A test can hold the packets of one VC in the router upstream of a link
+without killing the link. The testbench forces only the check bits of the
+credit word coming back over that link. For a credit of the held VC it forces
+the check bits of the same word with the valid bit clear, which is a single
+error on the valid bit that the receiving router corrects away, so the
+credit is lost and counted by the testbench. The heartbeat and every other
+credit pass unchanged. When the hold ends, each withheld credit is given back
+the same way, by turning an idle credit word of that VC into a credit. At the
+end the test checks that the sender again owns every credit of the VC. The
+corrections show up as correctable events of that router port.
 
 Every test seeds ``$urandom`` from ``+seed`` and selects itself with
 ``+test``. The fabric cycle count is kept in ``tb_axi_pkg::fabric_cycle``, and
@@ -104,7 +129,9 @@ and the fault map.
   algorithm its source allows and a response copy returns on an algorithm
   its target allows.
 - A read at a non-idempotent target whose first attempt executed but whose
-  response was lost ends in SLVERR.
+  response was lost ends in SLVERR. When the fault map changes under traffic,
+  every read to a non-idempotent target that the port had already taken may
+  therefore end in SLVERR, because its response may have been cut.
 - A source or target router that is dead ends every piece in SLVERR.
 
 Memory is updated when a response arrives. OKAY and EXOKAY writes are
@@ -231,20 +258,24 @@ image. Each prints ``PASS tb_top <test> seed <n>`` on success.
      - worst latency per hop count
    * - ``top_throughput``
      - uniform random 64-byte reads and writes from all sixteen masters with
-       no faults, zero slave latency and no backpressure; 3,000 cycles of
-       warm-up, then 10,000 measured cycles; fails below 0.5
+       no faults, zero slave latency and no backpressure; 1,000 cycles of
+       warm-up, then 4,000 measured cycles at the list settings (3,000 and
+       10,000 without ``+warmup`` and ``+window``); fails below 0.5
      - accepted flits per node per cycle
    * - ``top_read_stream``
      - DR-14: tile 5 keeps up to 48 64-byte reads to tile 6 in flight with a
        zero-latency slave for 4,000 cycles after 1,000 of warm-up
      - reads per cycle beside the limit of one every five cycles
    * - ``top_reset_fabric``
-     - two fabric resets under random traffic (20 transactions per master),
-       each with reads presented in its last and first cycles
+     - two fabric resets 250 to 375 cycles apart under random traffic (20
+       transactions per master), each with reads presented in its last and
+       first cycles; with seed 1 the first falls in mid-traffic (18
+       transactions open), the second after the traffic has ended
      -
    * - ``top_reset_ep``
-     - endpoint resets of tiles 5 and 12 under random traffic (20
-       transactions per master)
+     - endpoint resets of tiles 5 and 12, 250 to 375 cycles apart, under
+       random traffic (20 transactions per master); with seed 1 the first
+       falls in mid-traffic (18 transactions open), the second after it
      -
    * - ``top_reset_slow_slave``
      - SR-4: slave latency longer than the fabric reset, then a new read
@@ -272,11 +303,29 @@ image. Each prints ``PASS tb_top <test> seed <n>`` on success.
      - DR-13: a sparse-strobe write loses a data flit on (1,0)-(2,0) and is
        resent; the memory image shows the masked bytes untouched
      -
+   * - ``top_strobe_resend_narrow``
+     - DR-13 on a written window: a narrow, unaligned write with sparse
+       strobes loses a data flit and is resent, then a sparse full-width write
+       loses its response and is answered from the response cache; the
+       read-back and the memory image show exactly one execution of each
+     -
    * - ``top_reread_order``
      - SR-2: two same-ID reads of one location, the first response lost, a
        second master writes the location before the resend executes again;
        the second read must not return the old value after the first
        returned the new one
+     -
+   * - ``top_protocol_repeat_overtakes``
+     - the model-checking case of a repeat that overtakes the original copy
+       of a younger read: tile 0 reads a location of tile 6 twice with one
+       ID, the first response is lost, tile 10 writes the location, and the
+       second read's copy is held in router (1,0) by a credit hold while the
+       first read is resent and executes again. Both reads must return the
+       new data with one response each. The held copy is released within
+       its lifetime. If the repeat overtook it, the target must drop it as a
+       copy left behind (``dup_drop`` up by one), otherwise it executes first
+       and the repeat executes again; the target drops nothing as stale or
+       corrupt in either order
      -
    * - ``top_protocol_filter_reexec``
      - the model-checking case of a resend that reaches a target whose
@@ -284,6 +333,47 @@ image. Each prints ``PASS tb_top <test> seed <n>`` on success.
        response, sixty reads of the other tiles are held at tile 6's slave
        for the NI timeout plus 300 cycles, then released; every read ends
        OKAY with correct data and the target never stops
+     -
+   * - ``top_reset_first``
+     - each reset alone under 64-byte traffic from every tile: a fabric
+       reset with reads presented in its last and first cycles (they must
+       end OKAY, and no port may be dead after it); an endpoint reset of
+       tile 6 with transactions of its own and to its slave open, after which
+       its master presents two reads and a write in its first endpoint cycle
+       and tiles 1 and 14 write and read its slave, all OKAY; a second
+       fabric reset with an APB write whose setup phase falls in the first
+       cycle after it, which must overwrite the reset value
+     -
+   * - ``top_lifetime``
+     - DR-3: credits of request VC 0 on (1,1)-(2,1) are withheld while a
+       plain write from tile 4 to tile 10 and the Extended-YX copy of a
+       critical write from tile 0 to tile 6 wait behind them. The plain write
+       times out and is resent around, the critical write ends from its
+       other copy. Released after the lifetime, both copies must be dropped as
+       expired (target ``stale_drop`` up by 2, ``dup_drop`` unchanged, first
+       error record a target stale drop), and each write executes once.
+       Traffic among columns 2 and 3 goes on meanwhile
+     -
+   * - ``top_square``
+     - DR-1: tiles 5, 10, 6 and 9 around one 2x2 square send saturating
+       64-byte to 256-byte reads and writes to the opposite corner (5 to 10
+       and 10 to 5 on Extended-XY, 6 to 9 and 9 to 6 force-critical, so on
+       both algorithms, half of 5 and 10 critical); zero slave latency, no
+       backpressure; every transaction ends OKAY
+     -
+   * - ``top_qos``
+     - QoS through the registers: a random level map on tile 5 and the reset
+       map on tile 9, checked in the head of every packet on its first link
+       for all 16 AxQOS values; read and write outstanding limits of 3 and 2,
+       then 5 and 4, counted at held slaves; a token bucket of 32 flits per
+       256 cycles and 8 flits deep on a read stream and a write stream
+     - requests per window against the bucket
+   * - ``top_restore``
+     - link (1,1)-(2,1) killed by software under 64-byte traffic from every
+       tile, then its kill cleared and a restore written under the same
+       traffic; the domain registers of all routers against the routing
+       model after the kill and after the restore, dead-port bits,
+       ``irq_fault_o``, ``RESTORE.BUSY``, and packets on the link again
      -
    * - ``top_fault_link_mid``
      - DR-5 and a link killed mid-packet: long writes from tiles 0 and 1 to
@@ -377,15 +467,14 @@ Review cases
      - test
      - status
    * - DR-1
-     - ``tb_route_cdg`` (routing model); no top-level 2x2 saturation test yet
-     - the top-level part is not written
+     - ``tb_route_cdg`` (routing model) and ``top_square``
+     -
    * - DR-2
      - ``top_lost_response``
      -
    * - DR-3
-     - none at the top level yet (a copy held in the network past the
-       lifetime)
-     - not written
+     - ``top_lifetime``
+     -
    * - DR-4
      - ``top_hold_response``
      -
@@ -396,7 +485,7 @@ Review cases
      - ``top_late_wdata``
      -
    * - DR-7
-     - ``top_reset_fabric``, ``top_reset_ep``
+     - ``top_reset_fabric``, ``top_reset_ep``, ``top_reset_first``
      -
    * - DR-8
      - ``top_fault_frozen``, and the router unit test
@@ -414,7 +503,7 @@ Review cases
      - ``top_latency`` and the header budget assertion of the top
      -
    * - DR-13
-     - ``top_strobe_resend``
+     - ``top_strobe_resend``, ``top_strobe_resend_narrow``
      -
    * - DR-14
      - ``top_read_stream``
@@ -441,10 +530,11 @@ Review cases
 Results
 -------
 
-The figures below come from ``make test`` on the simulator, four jobs at a
-time, with the tests of this note at their list settings. Run times are wall
-clock on a shared machine under heavy load and only show the order of
-magnitude.
+The figures below come from ``make test`` on the simulator, one test at a
+time, with the tests of this note at their list settings, on the committed
+design after the fixes of the open cases that are closed below. Rows marked
+"earlier run" were not repeated on that design. Run times are wall clock on a
+shared machine under heavy load and only show the order of magnitude.
 
 .. list-table::
    :header-rows: 1
@@ -455,67 +545,98 @@ magnitude.
      - figure or first failure
    * - ``top_smoke``
      - pass
-     - 544 transactions, 16,384 bytes compared, 95 s
+     - 544 transactions, 16,384 bytes compared, 48 s
    * - ``top_random_s1``, ``_s2``
-     - fail
-     - router assertions, then SLVERR and hung transactions (case 4)
-   * - ``top_excl``
-     - fail
-     - case 1
-   * - ``top_late_wdata``
      - pass
+     - 400 transactions each, 384 and 391 OKAY, the rest SLVERR from the
+       slave error region and DECERR
+   * - ``top_excl``
+     - pass
+     - 23 EXOKAY, and the two OKAY of the spoiled pair
+   * - ``top_late_wdata``
+     - pass (earlier run)
      - reads done 65 to 115 cycles after their AR while the write data
        waited
    * - ``top_latency``
-     - fail
-     - see below, and case 2
-   * - ``top_throughput``
-     - fail
-     - 0.485 flits per node per cycle against 0.5 (5,171 transactions in
-       4,000 cycles)
-   * - ``top_read_stream``
      - pass
+     - see below
+   * - ``top_throughput``
+     - pass
+     - 0.514 flits per node per cycle against 0.5 (5,479 transactions in
+       4,000 cycles after 1,000 of warm-up)
+   * - ``top_read_stream``
+     - pass (earlier run)
      - one read every 5.00 cycles (800 reads in 4,000 cycles), at the limit
    * - ``top_hold_response``
-     - pass
+     - pass (earlier run)
      -
    * - ``top_protocol_filter_reexec``
-     - pass
+     - pass (earlier run)
      - 61 reads, 89 executions at the slave (resends of held reads
        executed again at an idempotent target)
-   * - ``top_crit_corrupt``
+   * - ``top_protocol_repeat_overtakes``
      - pass
+     - the repeat left on Extended-XY behind the held original, which
+       executed first; both reads returned the new data
+   * - ``top_crit_corrupt``
+     - pass (earlier run)
      - three corrupted response copies, three correct reads
    * - ``top_lost_response``
-     - pass
+     - pass (earlier run)
      -
    * - ``top_strobe_resend``
-     - pass
+     - pass (earlier run)
      -
-   * - ``top_reread_order``
-     - fail
-     - router assertions at (2,0), then every transaction SLVERR (case 4)
-   * - ``top_reset_fabric``
-     - fail
-     - cases 4 and 5
-   * - ``top_reset_ep``
-     - fail
-     - case 4
-   * - ``top_reset_slow_slave``
-     - fail
-     - case 3
-   * - ``top_fault_link_mid``, ``top_fault_frozen``
-     - fail
-     - case 6, before the fault is injected
-   * - ``top_kill_router``
-     - fail
-     - the 24 held reads of the killed tile all end with one SLVERR (SR-5
-       holds), then the traffic among the other tiles fails as in case 4
-   * - ``top_kill_link``
-     - fail
-     - case 4
-   * - ``top_fault_single_*``, ``top_fault_double_00``
+   * - ``top_strobe_resend_narrow``
      - pass
+     - four transactions, four executions: the lost-response write was
+       answered from the cache
+   * - ``top_reread_order``
+     - pass
+     - both reads returned the new value
+   * - ``top_reset_fabric``, ``top_reset_ep``
+     - pass
+     - 18 transactions open at the first reset, none at the second
+   * - ``top_reset_slow_slave``
+     - pass
+     - the old read ended SLVERR, the new read OKAY 444 cycles later, after
+       the slave's old response
+   * - ``top_reset_first``
+     - fail
+     - case 1; the AXI parts pass (128 transactions open at the fabric
+       reset, 8 of tile 6 open at its endpoint reset)
+   * - ``top_fault_link_mid``
+     - pass
+     - 60 writes and reads over the killed link, all OKAY
+   * - ``top_fault_frozen``
+     - pass
+     - 60 transactions, all OKAY
+   * - ``top_kill_router``
+     - pass
+     - the 24 held reads and 8 later reads of the killed tile each end with
+       one SLVERR, and the traffic among the other tiles completes
+   * - ``top_kill_link``
+     - pass
+     - 60 transactions, one SLVERR
+   * - ``top_lifetime``
+     - pass
+     - the held copies crossed 1,231 and 1,177 cycles after their requests;
+       target ``stale_drop`` 0 to 2, ``dup_drop`` 0 to 0; first error
+       record ``0600a223`` (target NI, tile 10, stale drop, overflow)
+   * - ``top_square``
+     - pass
+     - 240 transactions, 598 pieces, in 2,856 cycles, all OKAY
+   * - ``top_qos``
+     - pass
+     - 3 and 5 reads, 2 and 4 writes at the held slaves; 100 reads and 20
+       writes in 800 cycles, the refill exactly; every level as mapped
+   * - ``top_restore``
+     - pass
+     - the link came back at the first restore, 136 heads crossed it in the
+       next 800 cycles, domain registers equal to the model before and
+       after
+   * - ``top_fault_single_*``, ``top_fault_double_00``
+     - pass (earlier run)
      - see below
 
 Zero-load latency from AR to AR, worst of the pairs measured at each hop
@@ -524,18 +645,17 @@ count, against 10 plus 4 per hop (``make test TESTS=top_latency``):
 ======  =====  =====  ======================================================
 hops    worst  limit  note
 ======  =====  =====  ======================================================
-0       10     10     met, 9 or 10 on five pairs
+0       10     10     met, 9 on four pairs and 10 on one
 1       14     14     met, 13 or 14 on five pairs
-2       18     18     met on one pair, the other reads failed (case 2)
-3       21     22     met on one pair
-4       25     26     met on one pair
-5       1082   30     missed: 29 and 30 on two pairs, 1082 on 15 to 4
-6       1061   34     missed: 33 on 12 to 3, 1061 on 3 to 12
+2       18     18     met, 17 or 18 on five pairs
+3       21     22     met, 21 on five pairs
+4       26     26     met, 25 or 26 on five pairs
+5       30     30     met, 29 or 30 on five pairs
+6       33     34     met, 33 on the four pairs of that distance
 ======  =====  =====  ======================================================
 
-The two misses are reads that were answered only after the NI timeout of
-1024 cycles and a resend, so they are lost first attempts rather than slow
-pipelines. Reads from tile 0 ended in SLVERR and give no figure (case 2).
+Every read ended OKAY at its first attempt. Pairs of 0 to 2 hops meet the
+limit with no cycle to spare, as the architecture's budget has none.
 
 Fault maps. Each map takes about 950 fabric cycles, and 40 to 100 s of
 simulator time on the loaded machine, because a pair that the source's own
@@ -554,7 +674,7 @@ two faults, maps 0..19  16    3,396       3,262      3,262  0.9605 delivered
 In every map that ran, the pairs delivered equal the pairs the model
 predicts, with no corrupted or duplicated completion. Single maps 4, 5, 10,
 11, 16, 17, 20 and 21 and two-fault maps 6, 7, 14 and 15 were killed by the
-machine running out of memory (case 8) and give no figure. The other 180
+machine running out of memory (case 4) and give no figure. The other 180
 two-fault maps were not run. Four of the two-fault lines first failed on a
 fault of the scoreboard (a write that had ended in SLVERR and never executed
 still held its place in the expected order), which is fixed; the rerun of
@@ -565,60 +685,45 @@ Open cases
 
 Each case gives the stimulus, what the specification expects, and what the
 fabric did. The tag is the one the failing tests carry in the test list.
+The cases of earlier versions of this note (exclusive responses lost
+between ports of one width, single-beat reads of a 64-bit port ending in
+SLVERR, a new read after a fabric reset ending in SLVERR, router assertions
+under short packets, overflow of the target W FIFO by long writes, the
+throughput target, and a write outstanding limit that let one write fewer
+into the fabric) have no failing test left.
 
-1. ``top-exokay-lost``. Tile 14 (256-bit) runs exclusive pairs to tile 8
-   (256-bit), and tile 3 (64-bit) to tile 0 (64-bit): two-beat, 8-byte,
-   aligned exclusive reads and writes from two IDs, one at a time. Expected
-   EXOKAY for all four. Seen: the slave receives AxLOCK, answers EXOKAY and
-   executes the exclusive writes, but the master gets OKAY for the reads
-   and the writes. The master therefore takes a written exclusive for a
-   failed one, and the memory holds data the model does not expect. The
-   pairs 128 to 256 bits and 64 to 256 bits pass.
-2. ``top-single-beat-read-slverr``. At zero load, tile 0 (64-bit) reads 8
-   bytes (ARLEN 0, ARSIZE 3) from each target in turn. Expected OKAY with
-   data. Seen: SLVERR for every target. The reads to tiles 0, 1 and 4
-   reached their slaves and were still answered SLVERR, the later ones never
-   reached a slave, and reads from tiles 5, 10 and 15 to tile 0 failed the
-   same way. The error manager's assertions fire from cycle 147 on, and in a
-   second run router (0,0) fired ``a_slots_bounded`` on its east input, so
-   this may share its cause with case 4. Reads from 15 to 4 and from 3 to 12
-   were answered only after a resend.
-3. ``top-slverr-after-fabric-reset``. A slave holds a read of tile 6 while a
-   fabric reset of 40 cycles passes; tile 6 then issues a read with the
-   same ID to another address one cycle after the reset. Expected: the old
-   read ends SLVERR, the new one OKAY with its own data once the slave has
-   answered the old one. Seen: the port takes the new read in the first
-   cycle after the reset and answers it SLVERR seven cycles later.
-4. ``top-router-asserts``. Random traffic on all sixteen masters, no fault
-   injected. Expected: no assertion, no dead port, every transaction OKAY
-   (or the slave's own answer). Seen: within about 100 cycles router (2,0)
-   fires ``a_slots_bounded`` and the switch allocator's
-   ``a_grant_when_requested``, fault managers then report dying ports, and
-   transactions end in SLVERR or hang. The same family of assertions fires
-   in ``top_reread_order``, ``top_reset_*`` and ``top_kill_*``, always
-   between cycles 93 and 98. Every one of these tests sends pieces shorter
-   than 64 bytes, while ``top_throughput``, which loads the mesh far harder
-   but with 64-byte pieces only, fires none, so short packets are the likely
-   trigger.
-5. Found by ``top_reset_fabric`` behind case 4. A FIXED read of tile 12
-   (12 beats of 32 bytes) to tile 9 was open when the fabric reset began at
-   cycle 1246. Expected: none of its requests reaches the slave after the
-   reset has reached the target port. Seen: its three pieces were presented
-   at the slave from cycle 1332 on.
-6. ``top-long-write-w-gap``. Tiles 0 and 1 write INCR bursts of up to 64
-   beats to tiles 2 and 3, no fault yet. Expected: each target request is
-   one piece whose W beats follow its AW without a gap. Seen: the target
-   port of tile 3 fires ``a_burst_fits_w_fifo``, and the target port of
-   tile 2 takes eight AWs whose 32 W beats are not offered.
-7. No tag, reported by the slave model only in ``top_reset_ep``: the target
-   ports of 64-bit and 256-bit tiles drive BREADY and RREADY high while
-   their endpoint is in reset (the 128-bit ones hold them low). AXI allows
-   this, the interface note does not.
-8. No tag, a property of the run rather than a test: a simulator run of the
-   whole fabric starts at about 1.8 GB and grows by about 0.5 GB per
+1. ``top-apb-first-cycle`` (``top_reset_first``). The APB master drives the
+   setup phase of a write to ``NI_QOS_MAP`` of tile 3 so that the block
+   samples it in the first fabric cycle after ``rst_ni`` rises. Expected:
+   the write takes effect, since the register note gives the block no wait
+   states and the interface note lets no port take a transfer while the
+   logic behind it is in reset. Seen: ``PREADY`` never comes (the master
+   gives up after 256 cycles), the block's ``a_access_needs_setup`` fires
+   in every cycle of the access phase, and the register keeps its reset
+   value. The register note does not say how many cycles after ``rst_ni``
+   the first transfer may start, so this is open in the specification as
+   well as in the block.
+2. Not tagged, a weakness of two tests that is only partly mended: with
+   ``+count=20`` and the default gap of 800 to 1,200 cycles,
+   ``top_reset_fabric`` and ``top_reset_ep`` finished their traffic before
+   the first reset, so they passed without a reset in mid-traffic. With
+   ``+gap=250`` in the test list the first reset now has 18 transactions
+   open; the second still comes after the traffic. ``top_reset_first`` has
+   128 transactions open at its fabric reset and 8 of tile 6 open at its
+   endpoint reset.
+3. Not tagged, found by ``top_reset_fabric`` while case 4 of an earlier
+   version of this note still fired: a FIXED read of tile 12 (12 beats of 32
+   bytes) to tile 9 was open when the fabric reset began at cycle 1246, and
+   its three pieces were presented at the slave from cycle 1332 on, after
+   the reset had reached the target port. No run since has had a FIXED read
+   open at a fabric reset, so it is neither seen again nor shown fixed.
+4. Not tagged, a property of the run rather than a test: a simulator run of
+   the whole fabric starts at about 1.8 GB and grows by about 0.5 GB per
    thousand fabric cycles (4.3 GB after 5,000 cycles, 3.0 GB with
-   assertions off). With eight jobs at once the machine ran out of memory
-   and killed tests (exit 137), so the top-level tests are kept short.
+   assertions off), and a run with heavy traffic grows faster (6.6 GB after
+   6,300 cycles of ``top_lifetime`` before its traffic was lightened). With
+   eight jobs at once the machine ran out of memory and killed tests (exit
+   137), so the top-level tests are kept short.
 
 Limits of the testbench
 -----------------------
@@ -628,19 +733,41 @@ Limits of the testbench
 - The model does not cover exclusive accesses that a converter splits
   (exclusive bursts wider than the internal 128-bit bus); the exclusive test
   uses 64-bit beats only.
-- QoS levels, the token bucket, the outstanding limits, force-critical and
-  restore are not exercised at the top level.
+- QoS levels are checked in the head flits on the first link, not in
+  arbitration. No test shows that a higher level is served first, because the
+  specification gives no figure for it. The token bucket is checked over one
+  window per stream, at one rate and depth, and the outstanding limits on one
+  tile. Force-critical is used in ``top_square`` only, and restore runs once,
+  on one link.
 - The update time of the domain registers after a kill (4 cycles per hop) is
   not measured.
-- DR-1 (mixed XY and YX traffic around one 2x2 square at saturation) and
-  DR-3 (a copy held in the network past its lifetime) have no top-level test.
-- Of the protocol counterexamples in ``dv/tests/cases/protocol`` only the
-  full outstanding table case has a top-level form
-  (``+test=protocol +case=filter_reexec_no_entry``). The others need a copy
-  held inside the fabric, a repeat ejected as unreachable or 8,191 writes in
-  a row, which the testbench cannot yet produce, and they are left to the
-  unit testbenches. ``top_reread_order`` covers the part of SR-2 that the
-  ports can produce.
+- The credit hold has been used on request VC 0 only. A refund turns an
+  idle credit word of the held VC into a credit, so it needs idle words that
+  carry that VC number; on VC 0 every refund went through at once.
+- ``top_square`` loads the 2x2 square from its four corners only. It shows
+  that this traffic completes, not that the routing classes break every
+  cycle, which the channel dependency test of the routing model covers.
+- Of the protocol counterexamples in ``dv/tests/cases/protocol`` two have a
+  top-level form: the full outstanding table
+  (``+test=protocol +case=filter_reexec_no_entry``) and the repeat that
+  overtakes an original copy (``+case=repeat_overtakes_original``). In the
+  second, the design sends the repeat behind the held original rather than
+  past it, which the protocol note allows, so the drop rule of that case
+  (a copy left behind, dropped without a NACK) is not reached at the top
+  level.
+- ``completion_after_lap`` needs 8,191 writes from one source to one target
+  between two writes of one ID, ``confirm_cap_sync`` more than 4,096 pieces
+  that end while every copy to one target vanishes, and ``late_sync`` a sync,
+  which the initiator sends only at the confirmation cap, 4,095 sequence
+  numbers ahead of the confirmed one. At a write every five cycles each of
+  these takes 20,000 to 40,000 fabric cycles, which at 0.5 GB per thousand
+  cycles does not fit a whole-fabric run on the test machine. They are left
+  to the unit testbenches of the NIs.
+- ``repeat_then_give_up`` needs the repeat of a read ejected with the
+  unreachable verdict. It could be built from a credit hold on the repeat's
+  path and a link kill beyond it that leaves the next router without a
+  route, but it is not written. ``top_reread_order`` covers the part of SR-2
+  that the ports can produce.
 - The whole testbench compiles and runs in Verilator 5.052 against a
   behavioural model of the fabric. The Verilator build of the full fabric
   had not finished after 50 minutes on the loaded machine and was stopped,
