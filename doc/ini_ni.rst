@@ -219,9 +219,9 @@ is registered, a candidate is picked, and the sync leaves ahead of new
 pieces: one head flit with opcode sync, ``seq`` the oldest open number to D
 (read when the sync leaves, as a request's base would be), a fresh tick and
 every other field zero, on D's algorithm or on the other one when the source
-registers rule it out. It takes no slot. One sync per destination is out at
-a time, and it is forgotten when its acknowledge (matched by the echoed tick)
-arrives or when it expires, so it goes at most once per lifetime. Sync
+registers rule it out. It takes no slot. A destination gets at most one
+sync per lifetime: the acknowledge only confirms the base, and when that does
+not lift the cap the next sync waits until the last one has expired. Sync
 acknowledges go to the confirmation only, never to the slot table.
 
 The read and the write candidate each keep the tick at which the cap first
@@ -471,6 +471,9 @@ watchdog.
        request is taken before the last old answer has come
    * - ``ini_xfill``
      - unknown values in every AXI field the master may leave open
+   * - ``ini_sync_other``
+     - built with a cap of 8: the cap binds while the source registers rule
+       out the destination's algorithm, so the sync takes the other one
    * - ``ini_qos_limit``
      - outstanding limits of 3 reads and 2 writes, then 5 and 4, with no
        target answering: exactly that many of each kind leave

@@ -41,7 +41,6 @@ module tmw_ini_dest
   output tile_t                         sync_dst_o,
   output logic [SeqW-1:0]               sync_seq_o,
   input  logic                          sync_take_i,
-  output logic                          ack_o,
 
   output logic [NumTiles-1:0][SeqW-1:0] next_seq_o,
   output logic [NumTiles-1:0][SeqW-1:0] oldest_live_o,
@@ -140,11 +139,9 @@ module tmw_ini_dest
   logic             rsp_young;
   logic             confirms;
   logic [SeqW-1:0]  confirm_value;
-  logic             is_ack;
 
   assign rsp_age = tick_i - rsp_head_i.send_tick;
   assign rsp_young = rsp_age < TickW'(timeout_i);
-  assign is_ack = rsp_head_i.opcode == OpSyncAck;
 
   always_comb begin
     confirms = 1'b0;
@@ -161,10 +158,8 @@ module tmw_ini_dest
   end
 
   logic                          confirm_q;
-  logic                          ack_q;
   tile_t                         confirm_dst_q;
   logic [SeqW-1:0]               confirm_value_q;
-  logic [TickW-1:0]              ack_tick_q;
   logic [NumTiles-1:0][SeqW-1:0] confirmed_q;
   logic [SeqW-1:0]               confirm_next;
   logic [SeqW-1:0]               ahead_new;
@@ -173,16 +168,12 @@ module tmw_ini_dest
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       confirm_q <= 1'b0;
-      ack_q <= 1'b0;
       confirm_dst_q <= '0;
       confirm_value_q <= '0;
-      ack_tick_q <= '0;
     end else begin
       confirm_q <= rsp_valid_i && rsp_young && confirms;
-      ack_q <= rsp_valid_i && rsp_young && is_ack;
       confirm_dst_q <= rsp_head_i.src;
       confirm_value_q <= confirm_value;
-      ack_tick_q <= rsp_head_i.send_tick;
     end
   end
 
@@ -236,8 +227,9 @@ module tmw_ini_dest
   assign cap_ok_o = cap_ok_q;
 
   // SYNCS OUT
-  // One sync per destination is out at a time. It is forgotten once its
-  // acknowledge arrives or once it has expired, and then may go again.
+  // A destination gets at most one sync per lifetime. Its acknowledge only
+  // confirms the base, and when that does not lift the cap the next sync
+  // waits until the last one has expired.
   logic [NumTiles-1:0]              out_q;
   logic [NumTiles-1:0][TickW-1:0]   out_tick_q;
   logic [NumTiles-1:0]              want_q;
@@ -277,8 +269,6 @@ module tmw_ini_dest
         if (sync_take_i && cand_dst_q == tile_t'(d)) begin
           out_q[d] <= 1'b1;
           out_tick_q[d] <= tick_i;
-        end else if (ack_q && confirm_dst_q == tile_t'(d) && ack_tick_q == out_tick_q[d]) begin
-          out_q[d] <= 1'b0;
         end else if (age >= TickW'(timeout_i)) begin
           out_q[d] <= 1'b0;
         end
@@ -294,7 +284,6 @@ module tmw_ini_dest
   assign sync_valid_o = cand_live;
   assign sync_dst_o = cand_dst_q;
   assign sync_seq_o = open_q[cand_dst_q];
-  assign ack_o = ack_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

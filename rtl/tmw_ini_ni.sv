@@ -192,9 +192,6 @@ module tmw_ini_ni
   tile_t                         sync_dst;
   logic [SeqW-1:0]               sync_seq;
   logic                          sync_take;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                          sync_ack;  // seen in simulation only
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                          slot_rsp_valid;
 
   // SPLIT
@@ -373,7 +370,6 @@ module tmw_ini_ni
     .sync_dst_o   (sync_dst),
     .sync_seq_o   (sync_seq),
     .sync_take_i  (sync_take),
-    .ack_o        (sync_ack),
     .next_seq_o   (next_seq),
     .oldest_live_o(oldest_live),
     .oldest_open_o(oldest_open),

@@ -127,7 +127,6 @@ module tb_ini_ni;
   longint stale_after_sync;
   txn_c   seq_owner[logic [SeqW+TileW-1:0]];
   logic [TickW-1:0] last_sync_tick[NumTiles];
-  bit     sync_acked[NumTiles];
   logic [SeqW-1:0] conf_before[NumTiles][$];  // values replaced lately, with the cycle
   longint conf_changed[NumTiles][$];
   int     exec_count[logic [SeqW+TileW-1:0]];
@@ -155,6 +154,7 @@ module tb_ini_ni;
   alg_e   last_alg[NumTiles];  // of the latest request copy to each tile
   bit     dead_seen = 1'b0;
   longint last_old_answer = -1;  // an answer of a transaction cut by an endpoint reset
+  alg_e   first_sync_alg;
 
   always @(posedge clk) if (local_dead) dead_seen <= 1'b1;
 
@@ -724,14 +724,13 @@ module tb_ini_ni;
                        k[SeqW-1:0], seq_owner[k].text()));
       end
     end
-    if (last_sync[h.dst] >= 0 && h.send_tick - last_sync_tick[h.dst] < TickW'(ctrl.timeout)
-        && !sync_acked[h.dst]) begin
-      fail($sformatf("second sync to %0d after %0d ticks without an acknowledge", h.dst,
+    if (last_sync[h.dst] >= 0 && h.send_tick - last_sync_tick[h.dst] < TickW'(ctrl.timeout)) begin
+      fail($sformatf("second sync to %0d after %0d ticks, within one lifetime", h.dst,
                      h.send_tick - last_sync_tick[h.dst]));
     end
     last_sync[h.dst] = cycle;
     last_sync_tick[h.dst] = h.send_tick;
-    sync_acked[h.dst] = 1'b0;
+    if (syncs_seen == 1) first_sync_alg = p.alg;
     if (int'(h.dst) == blackhole_dst) return;
     p.due = cycle + latency();
     if (hold_sync_cycles != 0) begin
@@ -1202,10 +1201,7 @@ module tb_ini_ni;
     case (h.opcode)
       OpReadRsp, OpWriteRsp: value = h.seq + 1'b1;
       OpNack: confirms = h.status == NackLost;
-      OpSyncAck: begin
-        sync_acks++;
-        sync_acked[h.src] = 1'b1;
-      end
+      OpSyncAck: sync_acks++;
       default: confirms = 1'b0;
     endcase
     if (!confirms) return;

@@ -787,6 +787,30 @@ task automatic test_qos_limit();
   drain();
 endtask
 
+// Built with a cap of 8. Eight writes to tile 10 go on XY and their responses
+// are held, so the cap binds. The source's east register then falls, which
+// rules XY out while the destination's algorithm is still XY because copies
+// are out on it. The sync goes on YX, and every write ends OKAY.
+task automatic test_sync_other();
+  if (Cap > 64) fail("ini_sync_other needs the test build with a lowered cap");
+  ctrl.timeout = TimeoutW'(800);
+  quiet_fabric();
+  mix.dst_mask = 16'h0001 << 10;
+  mix.max_len = 0;
+  hold_rsp_dst = 10;
+  hold_rsp_cycles = 400;
+  hold_rsp_count = Cap;
+  for (int i = 0; i < Cap; i++) issue(make_txn(1'b1, 1));
+  wait_cycles(60);
+  if (tb_next[10] != SeqW'(Cap)) fail($sformatf("%0d pieces drawn before the fault, %0d expected", tb_next[10], Cap));
+  dr[PortE] <= '0;
+  wait_cycles(4);
+  issue(make_txn(1'b1, 1));
+  drain();
+  expect_events("syncs", syncs_seen);
+  if (first_sync_alg != AlgYx) fail("the sync did not take YX while XY was ruled out");
+endtask
+
 task automatic run_test();
   case (test_name)
     "ini_smoke": test_smoke();
@@ -817,6 +841,7 @@ task automatic run_test();
     "ini_ep_reset_short": test_ep_reset_short();
     "ini_xfill": test_xfill();
     "ini_qos_limit": test_qos_limit();
+    "ini_sync_other": test_sync_other();
     default: fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
