@@ -47,15 +47,38 @@ set input_min_share 0.05
 set output_max_share 0.40
 set output_min_share 0.05
 
-# Endpoint-side ports (AXI ports and endpoint resets) match these names. With
-# one clock a tile, the first index of such a port is its tile.
-if {![info exists endpoint_port_patterns]} {
-  set endpoint_port_patterns {ep_rst_ni* *axi*}
-}
+# Endpoint-side ports are the endpoint resets and the AXI ports of the NIs
+# (ini64_req_i, tgt256_rsp_i and the like). The tile has one endpoint clock.
+# The top has one a tile, indexed by tile on the resets, while its AXI ports
+# come in one array for each width. The entry of such a port bit is its index
+# over the entry width, and the table below gives the tile of each entry under
+# the default configuration.
+set axi_port_pattern {^(ini|tgt)(64|128|256)_(req|rsp)_[io]$}
+set group_tiles [dict create \
+  ini64  {0 1 2 3} \
+  ini128 {4 5 6 7 8 9 10 11} \
+  ini256 {12 13 14 15} \
+  tgt64  {0 3 12 15} \
+  tgt128 {1 2 5 6 9 10 13 14} \
+  tgt256 {4 7 8 11}]
 
 set clock_port_names [list]
 foreach port [concat [ports_of clk_i] [ports_of ep_clk_i]] {
   lappend clock_port_names [get_full_name $port]
+}
+
+proc port_base {port_name} {
+  regsub {\[\d+\]$} $port_name {} base
+  return $base
+}
+
+# Bits of each AXI port array, for the entry width
+set axi_port_bits [dict create]
+foreach port [concat [all_inputs] [all_outputs]] {
+  set base [port_base [get_full_name $port]]
+  if {[regexp $axi_port_pattern $base]} {
+    dict incr axi_port_bits $base
+  }
 }
 
 set ports_by_clock [dict create]
@@ -64,17 +87,19 @@ foreach port [concat [all_inputs] [all_outputs]] {
   if {[lsearch -exact $clock_port_names $port_name] >= 0} {
     continue
   }
+  set base [port_base $port_name]
   set clock_name clk
-  foreach pattern $endpoint_port_patterns {
-    if {[llength $endpoint_clocks] == 0 || ![string match $pattern $port_name]} {
-      continue
-    }
-    if {[llength $endpoint_clocks] == 1} {
-      set clock_name [lindex $endpoint_clocks 0]
-    } elseif {[regexp {^[^\[]+\[(\d+)\]} $port_name -> tile]} {
-      set clock_name ep_clk_$tile
-    }
-    break
+  if {[llength $endpoint_clocks] == 1 && ($base eq "ep_rst_ni" || [regexp $axi_port_pattern $base])} {
+    set clock_name [lindex $endpoint_clocks 0]
+  } elseif {[llength $endpoint_clocks] > 1 && $base eq "ep_rst_ni"} {
+    regexp {\[(\d+)\]$} $port_name -> tile
+    set clock_name ep_clk_$tile
+  } elseif {[llength $endpoint_clocks] > 1 && [regexp $axi_port_pattern $base -> side width]} {
+    set tiles [dict get $group_tiles $side$width]
+    set entry_bits [expr {[dict get $axi_port_bits $base] / [llength $tiles]}]
+    set bit 0
+    regexp {\[(\d+)\]$} $port_name -> bit
+    set clock_name ep_clk_[lindex $tiles [expr {$bit / $entry_bits}]]
   }
   dict lappend ports_by_clock $clock_name $port
 }
