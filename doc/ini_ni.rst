@@ -95,7 +95,7 @@ The answer header carries the algorithm of the request copy answered in
 
 The one parameter beside ``Cfg`` and ``Tile`` is ``ConfirmCap``, the cap of
 the protocol note (``2**(SeqW-1) - 1``). Only a test build lowers it, so that
-``ini_late_sync`` reaches the cap with a few pieces.
+``ini_late_sync`` and ``ini_sync_other`` reach the cap with a few pieces.
 
 Slot life cycle
 ---------------
@@ -499,3 +499,9 @@ Not built, and known issues
 - A head sent in the cycle after a domain register fell may go toward a port
   that has just died; the router drains it and the timeout recovers it.
 - Repeats can amplify traffic under heavy loss, see "Recovery".
+- Because a repeat waits for the copy it replaces, the held copies in
+  ``ini_repeat_give_up`` and ``ini_repeat_overtake`` reach the target after
+  their lifetime, so these tests do not reach the target rules for a late
+  read copy (window entry that never ran, attempt 0 in the window).
+- The protocol cases ``completion_after_lap`` and ``filter_reexec_no_entry``
+  concern the target NI alone and have no test here.
