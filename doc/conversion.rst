@@ -412,7 +412,7 @@ Verification
        memory slave at the other width; every burst type, size, length,
        alignment and strobe pattern, reordered and interleaved responses; one
        burst in ten exclusive, answered EXOKAY when the converter keeps it whole
-       and OKAY when it cuts it
+       and OKAY when it cuts it; every ready signal of both ports low in reset
 
 Known gaps:
 
