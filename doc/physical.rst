@@ -15,10 +15,10 @@ at the SS corner and reports the worst path of each clock. Its slack is
 timed with ideal clocks and wires estimated by fan-out.
 
 ``make pnr`` takes each block named in ``PNR_TOPS`` through four steps, with
-all outputs in ``build/pnr/<top>/``:
+all outputs in ``build/pnr/<block>/``:
 
-#. Synthesis as in ``make synth``, which also writes the inner stages that
-   guide the equivalence check.
+#. Synthesis as in ``make synth``, with the block's parameters, which also
+   writes the inner stages that guide the equivalence check.
 #. Floorplan, placement, clock tree, timing repair, global and detailed
    routing, fill and GDS merge under OpenROAD-flow-scripts, from
    ``syn/config.mk``, with the synthesized netlist given as
@@ -27,15 +27,42 @@ all outputs in ``build/pnr/<top>/``:
    counts unrouted nets, takes the violations of the detailed router's last
    report, runs a DRC check of the final layout with fill, and times setup
    and hold at both corners on the extracted wires and the propagated clock
-   tree. The figures go to ``reports/asap7/<top>/base/6_signoff.rpt``
+   tree. The figures go to ``reports/asap7/<module>/base/6_signoff.rpt``
    together with the worst paths of each clock and corner.
 #. An equivalence check of the routed netlist (``6_final.v``) against the
-   RTL.
+   RTL with the same parameters. The reference keeps the register-file
+   macros as black boxes, so they are compared at their pins.
 
 A block passes when no net is unrouted, both DRC counts are zero, setup and
 hold slack are not negative at either corner, and the equivalence check
 exits with status 0. ``summary.txt`` holds the figures and the run times of
 the three steps.
+
+Blocks
+------
+
+Every block is laid out from the same ``syn/config.mk`` and the same SDC.
+
+==================  ==============  =================================  ==========
+Block               Module          Parameters                         Clocks
+==================  ==============  =================================  ==========
+``tmw_router``      ``tmw_router``  defaults (tile 0)                  ``clk_i``
+``tmw_mesh_2x2``    ``tmw_mesh``    ``MeshCols=2 MeshRows=2``          ``clk_i``
+``tmw_tile``        ``tmw_tile``    defaults                           ``clk_i``,
+                                                                       ``ep_clk_i``
+==================  ==============  =================================  ==========
+
+The full 4x4 top is far past the size that the flow lays out in reasonable
+time (4.3 million cells in synthesis), so we lay it out unit by unit: the
+router and the tile whole, and the mesh at the reduced size of 2x2 routers.
+
+The mesh takes its size from the parameters ``MeshCols`` and ``MeshRows``,
+which default to ``Cfg.mesh_x`` and ``Cfg.mesh_y`` (the package's 4x4), and
+passes the size to its routers in their configuration. The routers keep the
+package's tile numbers (y * 4 + x), so the 2x2 mesh holds the routers of tiles
+0, 1, 4 and 5, and its local port y * 2 + x belongs to router (x, y). Link
+inputs at the edge of the smaller mesh are tied off as at the edge of the
+4x4.
 
 Settings
 --------
@@ -56,7 +83,9 @@ Variable                    Value             Reason
 ``TNS_END_PERCENT``         100               repair every failing end point
 ``HOLD_SLACK_MARGIN``       10 ps             margin between estimated and extracted
                                               wires
-``MACRO_PLACE_HALO``        2 2               spacing around register-file macros
+``MACRO_PLACE_HALO``        10 10             a channel of 20 um between macros,
+                                              which keep all pins on M4 along one
+                                              edge
 ``GDS_ALLOW_EMPTY``         ``fake.*``        the macros have no GDS of their own
 ``POST_FINAL_REPORT_TCL``   ``final_checks``  sign-off figures
 ==========================  ================  ==========================================
@@ -121,14 +150,70 @@ them. Its first line, ``// simulation only``, makes synthesis skip it and take
 the macros as cells of their libraries. ``syn/macros.mk`` names the macros;
 synthesis reads their libraries after the cell libraries, and the layout
 settings list their LEFs in ``ADDITIONAL_LEFS`` and libraries in
-``ADDITIONAL_LIBS``. No block with macros has been laid out: the equivalence
-step of ``make pnr`` reads the file list whole, models included, and would
-first need the macros as black boxes there.
+``ADDITIONAL_LIBS``. The equivalence step of ``make pnr`` keeps the macro
+models as black boxes in its reference.
 
 ``dv/unit/ram`` checks the wrapper at ten sizes (flops, each macro size, depth
 and width tiling, a depth that is no multiple of the macro's and an address
 narrower than the macro's) against a behavioural model under random traffic
 (tests ``ram_random_s1`` to ``ram_random_s3``).
+
+Gate-level simulation
+---------------------
+
+``make gate`` synthesizes each block of ``GATE_BLOCKS`` as ``make synth`` does
+(``make gate-netlists``) and runs the tests of ``dv/gate/tests.txt`` on the
+netlists in the simulator (``make gate-run``), with the cell models of the
+platform and no delays. Every register starts unknown. The blocks are the
+router, built once for each of the sixteen tiles, and the 4x4 mesh. Each
+netlist module is renamed ``<block>_netlist``, and a stand-in in ``dv/gate``
+with the name, parameters and ports of the RTL module holds it, so the RTL
+testbenches run on it unchanged. The router stand-in picks the netlist of
+its tile, and both stop elaboration at a configuration that the netlists
+were not built for.
+
+=========================  ============================  ====================================
+Run                        Design                        Check
+=========================  ============================  ====================================
+``gate_router_*``          router netlist of tile 0      thirteen tests of the router
+                                                         testbench at tile 0 (random traffic,
+                                                         credits, kills, faults, config
+                                                         flits, time-outs)
+``gate_router_reset``      router netlist of tile 0      control outputs known after reset
+``gate_mesh_reset``        4x4 mesh netlist              control outputs known after reset,
+                                                         no port dead, domain registers at
+                                                         their edge distances
+``gate_top_smoke``         RTL top, every router a       top-level smoke test
+                           netlist
+=========================  ============================  ====================================
+
+The reset checks hold the reset for 4 cycles from time 0 and then check in
+every cycle that no control output holds an unknown value, for 400 cycles on
+the router and 300 on the mesh. Control outputs are all outputs except the
+flit fields of the link and local outputs, which carry data. The local flit
+is checked whenever its control word is valid. On the router the live
+neighbours send idle words with heartbeats for 200 cycles and then fall
+silent, so the check also covers the heartbeat time-out and the fault
+manager, and the live ports must be dead by the end. We saw both checks fail
+on a copy of the netlist in which one register of the fault manager lost its
+reset.
+
+``make gate JOBS=2 SYNTH_THREADS=4`` (run as ``make gate-netlists`` and
+``make gate-run``) passed all 16 runs on the RTL of commit ``e69b62d``, with
+the benches and targets of commit ``70cd701``. The router runs took 1 to 5 s
+each, the mesh reset check 5.5 s, and the top-level smoke test 53.6 s, in
+which 544 transactions completed and the scoreboard compared 256 reads. The
+17 netlists took about 19 minutes to synthesize on a loaded machine.
+
+The same reset check runs on the RTL of the 2x2 mesh in the regular test list
+(``mesh_2x2_reset``, passing on both simulators), where it shows that the
+routers of the smaller mesh take its edges: no port dies after reset and the
+domain registers hold the distances to the edges of the 2x2.
+
+Not run at gate level: the full 4x4 top as one netlist (its synthesis takes
+14 GB, and a top-level test would run on 4.3 million cells with the macro
+models), the tile netlist (no tile testbench), and any test with delays from
+the layout.
 
 Results
 -------
@@ -184,14 +269,15 @@ the VC index and the sum that forms the write address (``write_addr``) into
 the flit buffer (``g_input[2].u_input.u_flit_ram.mem``). It has 37 cells,
 and about 530 ps of it is the write select, which fans out to 305, 161, 133
 and 29 loads.
-The router alone meets the clock at synthesis and after layout (below), but
-the mesh has not been laid out, so we count its report figure as a miss
-until a layout or a pipelined path shows otherwise.
+The router alone meets the clock at synthesis and after layout (below), and
+so does the 2x2 mesh after layout, but the 4x4 mesh has not been laid out,
+so we count its report figure as a miss until a layout or a pipelined path
+shows otherwise.
 
 Router layout
 ~~~~~~~~~~~~~
 
-Measured by ``make pnr`` (``PNR_TOPS=tmw_router``, the default). The router
+Measured by ``make pnr PNR_TOPS=tmw_router`` on commit ``a44b53f``. The router
 was laid out whole at 101,010 cells. The die is 186 um by 186 um.
 
 =====================================  =========================================
@@ -222,6 +308,83 @@ registers. The flit and control RAMs of the input unit are 24 entries deep,
 and a read past the end gives x in the RTL, so the check takes such an x as
 any value. An earlier run of the check on the router of commit ``1214cf3``
 took 191 s, so its run time depends on the load of the machine.
+
+2x2 mesh layout
+~~~~~~~~~~~~~~~
+
+Measured by ``make pnr PNR_TOPS=tmw_mesh_2x2 SYNTH_THREADS=4 NUM_CORES=4`` on
+commit ``811080b`` with the settings of commit ``0eaa001``. The four routers
+and their links were laid out whole. Synthesis gave 243,997 cells, 62,895 of
+them registers, and met the clock by 48 ps against its estimate of the
+layout. The die is 285 um by 285 um.
+
+=====================================  =========================================
+Figure                                 Value
+=====================================  =========================================
+cells after layout (no fill or taps)   278,990
+cell area after layout                 38,603.9
+unrouted nets                          0
+detailed router DRC violations         0
+final layout DRC violations            0
+setup slack, WC                        195.9
+hold slack, WC                         42.7
+setup slack, BC                        866.1
+hold slack, BC                         16.0
+equivalence with the RTL               equal (exit 0)
+run time, synthesis                    194 s
+run time, layout                       1,120 s
+run time, equivalence                  758 s
+=====================================  =========================================
+
+The worst setup path at WC runs from a VC front register of router (0,0)
+(``g_input[1].u_input.front_q``) to its status output (``status_o``), which
+has 40% of the period as output delay. The worst hold paths at both corners
+are links between two routers, from the flit code register of a west output
+unit into the received flit code of the neighbour's east input unit.
+
+Tile layout
+~~~~~~~~~~~
+
+Measured by ``make pnr PNR_TOPS=tmw_tile SYNTH_THREADS=4 NUM_CORES=4`` on
+commit ``bc8da2a`` with the layout settings of commit ``0eaa001`` and the SDC
+before commit ``ec8b78e``. That SDC timed the AXI ports of the NIs on the
+fabric clock, so the setup figure at WC below is that of a port path on the
+wrong clock. The tile was laid out whole with its 11 macros. Synthesis gave
+212,507 cells, 41,360 of them registers. The die is 279 um by 279 um.
+
+=====================================  =========================================
+Figure                                 Value
+=====================================  =========================================
+cells after layout (no fill or taps)   237,218
+cell area after layout                 36,103.6
+unrouted nets                          0
+detailed router DRC violations         0
+final layout DRC violations            0
+setup slack, WC                        -67.8 (miss, see above)
+hold slack, WC                         62.3
+setup slack, BC                        730.1
+hold slack, BC                         9.3
+equivalence with the RTL               equal (exit 0), 11 macros compared
+                                       at their pins
+run time, synthesis                    192 s
+run time, layout                       1,296 s
+run time, equivalence                  574 s
+=====================================  =========================================
+
+The worst setup path at WC runs from the storage of the AW clock crossing
+(``u_tgt_cdc.u_aw_fifo.storage``, written on ``clk``) to the 64-bit target
+port (``tgt64_req_o[177]``), which that SDC put on ``clk`` with 40% of the
+period as output delay. The report gives the worst path of each clock only,
+so we do not know whether register paths of ``clk`` missed behind it. The
+worst ``ep_clk`` path met with 202.0 ps to spare at WC (the AR crossing read
+pointer into the AR split of the downsizer). The worst hold path at BC is the
+write data register of the retention RAM into its first macro (9.3 ps).
+
+A first run with a macro halo of 2 um left 1,096 violations after detailed
+routing, all at macro pin columns that faced a neighbouring macro across a
+2 um channel. The macros keep all pins on M4 along one edge, between power
+stripes of M4 that start 48 nm inside the edge. With the halo of 10 um the
+tile routes clean.
 
 Initiator NI synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -276,36 +439,41 @@ the read assembly RAM) has 227 ps to spare, the worst one out of a macro
 Tile synthesis
 ~~~~~~~~~~~~~~
 
-Measured by ``make synth TOP=tmw_tile`` on commit ``3d40fe9``. The tile holds
-both NIs, their AXI converters and clock crossings, and 11 macros.
+Measured by ``make synth TOP=tmw_tile SYNTH_THREADS=4`` on commit
+``2957433`` with the SDC of commit ``ec8b78e``, which times the AXI ports of
+the NIs on the endpoint clock. The tile holds both NIs, their AXI converters
+and clock crossings, and 11 macros.
 
 =====================================  =========================================
 Figure                                 Value
 =====================================  =========================================
-cells                                  204,938, of them 11 macros
-registers                              40,728
-cell area                              32,716.2, of it 3,027.1 in macros
-worst slack, ``clk`` (SS)              -744.4 (miss)
-worst slack, ``ep_clk`` (SS)           -340.8 (miss)
-slack by the layout estimate           -540 at ``clk``, -167 at ``ep_clk`` (miss)
-run time                               68 s (8 threads, 1.5 GB)
+cells                                  220,217, of them 11 macros
+registers                              42,865
+cell area                              34,910.4, of it 3,027.1 in macros
+worst slack, ``clk`` (SS)              -169.2 (miss)
+worst slack, ``ep_clk`` (SS)           -219.8 (miss)
+slack by the layout estimate           -102 at ``clk``, -301 at ``ep_clk`` (miss)
+run time                               6 min 5 s (4 threads, on a loaded machine)
 =====================================  =========================================
 
 Both clocks miss. The worst ``clk`` path runs from the local port of the
-router (``local_out_i[178]``) into the input stage of the target NI
-(``u_tgt_ni.u_input.g_vc[0].meta_q[9]``), with 42 cells and 2,270 ps of logic
-after the input delay. The worst ``ep_clk`` path runs from the read pointer
-of the AR clock crossing (``u_tgt_cdc.u_ar_fifo.dst_rptr_bin_q[0]``) into
-the AR split of the downsizer (``g_tgt_down.u_downsize.u_ar_split.addr_q[11]``),
-with 42 cells, and arrives at 2,179 ps in the 1,876 ps period. The paths of the
-RAMs meet the clock: 160 ps to spare into a macro, 654 ps out of one. The
-tile has not been laid out.
+router (``local_out_i[110]``) into the AR stage of the target NI issue unit
+(``u_tgt_ni.u_issue.ar_wr_q[1]``), with 32 cells, six of them a carry chain,
+after the input delay of 1,042 ps. The worst ``ep_clk`` path runs inside the
+downsizer of the target port, from its read slice
+(``g_tgt_down.u_downsize.u_r_slice.main_data_q[67]``) into the lane data of
+its read queue (``u_read_queue.lane_data_q[253]``), with 32 cells and a
+select that fans out to 63 loads. Both are NI and converter paths, left to
+their units here.
 
 4x4 top synthesis
 ~~~~~~~~~~~~~~~~~
 
 Measured by ``make synth TOP=tmw_noc SYNTH_THREADS=4`` on commit
-``3d40fe9``: the full 4x4 mesh with its 16 tiles and 176 macros. Three
+``3d40fe9``: the full 4x4 mesh with its 16 tiles and 176 macros. This run
+used the SDC before commit ``ec8b78e``, which gave the AXI ports of the NIs
+to the fabric clock, so paths between those ports and the endpoint logic
+were cut as crossings and are not in the figures. Three
 earlier runs on the same commit were killed for want of memory while the
 machine ran other jobs; the run that finished peaked at 14.2 GB.
 
@@ -358,7 +526,10 @@ converter paths, left as they stand here. The top has not been laid out.
 Not run
 -------
 
-* 2x2 mesh layout. ``tmw_mesh`` supports only the 4x4 mesh of the package,
-  so a 2x2 layout would need a second mesh, and we lay out the router alone.
-* Gate-level simulation of the synthesized netlist and its start from
-  unknown values have not been run.
+* Layout of the 4x4 mesh and of the full 4x4 top. The mesh is laid out at
+  the reduced size of 2x2 and the tile whole.
+* A tile layout with the SDC of commit ``ec8b78e``, which times the AXI ports
+  on the endpoint clock.
+* A layout of the router on a commit after ``a44b53f``.
+* Gate-level simulation with delays from the layout, and any gate-level test
+  of the tile netlist.
