@@ -241,9 +241,27 @@ task automatic test_fault_frozen();
   wait_fabric(600);
   freeze_link = 1'b1;
   sb.fault_change(map_of(NumRouters + 1, -1));
+  wait_fabric(200);
+  check_frozen_ports();
   wait fork;
   drain(40_000);
   freeze_link = 1'b0;
+endtask
+
+// The receiver must have declared its west port dead for the missed heartbeat, a fatal
+// control error, and the sender its east port once the receiver went silent.
+task automatic check_frozen_ports();
+  logic [31:0] status;
+  logic [31:0] reason;
+  logic error;
+  u_apb.read(16'h1000 + 16'(16 * 2), status, error);
+  u_apb.read(16'h1004 + 16'(16 * 2), reason, error);
+  if (!status[3] || reason[14:12] != 3'd3) begin
+    test_error($sformatf("DR-8: router 2 status %h reason %h, expected its W port dead for a fatal control error",
+                         status, reason));
+  end
+  u_apb.read(16'h1000 + 16'(16 * 1), status, error);
+  if (!status[1]) test_error($sformatf("DR-8: router 1 status %h, expected its E port dead", status));
 endtask
 
 // A LINK KILLED MID-PACKET
@@ -379,4 +397,33 @@ task automatic test_kill_link();
   sb.fault_change(map);
   wait fork;
   drain(40_000);
+endtask
+
+// A RANDOM LINK DIES UNDER RANDOM TRAFFIC
+// Random bursts of every kind from every tile, 10 % critical, with slave latency and
+// backpressure. A link drawn from the seed is forced dead while the traffic runs, so packets
+// are cut on it in both directions. Every transaction must end once, as the model allows
+// under either map, with correct data.
+task automatic test_fault_random();
+  traffic_t c = traffic_default();
+  int unsigned count;
+  int site = NumRouters + $urandom_range(NumLinks - 1);
+  ref_fault_map_t map = map_of(site, -1);
+  watchdog_limit = fabric_cycle + 100_000;
+  c.count = 30;
+  c.max_open = 12;
+  if ($value$plusargs("count=%d", count)) c.count = count;
+  random_knobs();
+  traffic_stop = 1'b0;
+  fork
+    random_all(c, '1);
+  join_none
+  wait_fabric(200 + $urandom_range(200));
+  $display("fault_random: %s dies at cycle %0d with %0d transactions open", site_name(site),
+           fabric_cycle, sb.outstanding.size());
+  force_fault_map(map);
+  sb.fault_change(map);
+  wait fork;
+  drain(30_000);
+  release_faults();
 endtask

@@ -275,6 +275,7 @@ module tb_top;
       "kill_link": test_kill_link();
       "fault_single": test_fault_single();
       "fault_double": test_fault_double();
+      "fault_random": test_fault_random();
       "protocol": test_protocol();
       "lifetime": test_lifetime();
       "square": test_square();
