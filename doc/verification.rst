@@ -267,9 +267,9 @@ image. Each prints ``PASS tb_top <test> seed <n>`` on success.
        zero-latency slave for 4,000 cycles after 1,000 of warm-up
      - reads per cycle beside the limit of one every five cycles
    * - ``top_reset_fabric``
-     - two fabric resets 250 to 375 cycles apart under random traffic (20
+     - two fabric resets 150 to 225 cycles apart under random traffic (20
        transactions per master), each with reads presented in its last and
-       first cycles; with seed 1 the first falls in mid-traffic (18
+       first cycles; with seed 1 the first falls in mid-traffic (168
        transactions open), the second after the traffic has ended
      -
    * - ``top_reset_ep``
@@ -594,7 +594,11 @@ shared machine under heavy load and only show the order of magnitude.
    * - ``top_reread_order``
      - pass
      - both reads returned the new value
-   * - ``top_reset_fabric``, ``top_reset_ep``
+   * - ``top_reset_fabric``
+     - pass
+     - 168 transactions open at the first reset (162 of them ended SLVERR),
+       none at the second
+   * - ``top_reset_ep``
      - pass
      - 18 transactions open at the first reset, none at the second
    * - ``top_reset_slow_slave``
@@ -603,14 +607,17 @@ shared machine under heavy load and only show the order of magnitude.
        the slave's old response
    * - ``top_reset_first``
      - fail
-     - case 1; the AXI parts pass (128 transactions open at the fabric
-       reset, 8 of tile 6 open at its endpoint reset)
+     - case 1: the register block's ``a_access_answered`` fires once; the
+       APB write itself takes effect and the AXI parts pass (128
+       transactions open at the fabric reset, 8 of tile 6 open at its
+       endpoint reset)
    * - ``top_fault_link_mid``
      - pass
      - 60 writes and reads over the killed link, all OKAY
    * - ``top_fault_frozen``
      - pass
-     - 60 transactions, all OKAY
+     - 60 transactions, all OKAY; router (2,0) reports its W port dead for a
+       fatal control error and router (1,0) its E port dead
    * - ``top_kill_router``
      - pass
      - the 24 held reads and 8 later reads of the killed tile each end with
@@ -689,34 +696,38 @@ The cases of earlier versions of this note (exclusive responses lost
 between ports of one width, single-beat reads of a 64-bit port ending in
 SLVERR, a new read after a fabric reset ending in SLVERR, router assertions
 under short packets, overflow of the target W FIFO by long writes, the
-throughput target, and a write outstanding limit that let one write fewer
-into the fabric) have no failing test left.
+throughput target, a write outstanding limit that let one write fewer
+into the fabric, and a FIXED read that reached its slave after a fabric
+reset) have no failing test left. The last was found with ``top_reset_fabric``
+at ``+gap=150``, which is now its list setting and passes.
 
 1. ``top-apb-first-cycle`` (``top_reset_first``). The APB master drives the
    setup phase of a write to ``NI_QOS_MAP`` of tile 3 so that the block
    samples it in the first fabric cycle after ``rst_ni`` rises. Expected:
-   the write takes effect, since the register note gives the block no wait
-   states and the interface note lets no port take a transfer while the
-   logic behind it is in reset. Seen: ``PREADY`` never comes (the master
-   gives up after 256 cycles), the block's ``a_access_needs_setup`` fires
-   in every cycle of the access phase, and the register keeps its reset
-   value. The register note does not say how many cycles after ``rst_ni``
-   the first transfer may start, so this is open in the specification as
-   well as in the block.
+   the write takes effect, since the interface note lets no port take a
+   transfer while the logic behind it is in reset, and the register note
+   now allows one wait state for a setup that fell in the block's reset.
+   First seen: ``PREADY`` never came, ``a_access_needs_setup`` fired in
+   every cycle of the access phase, and the register kept its reset value.
+   Since the register block takes such a setup late, the write takes
+   effect, but its ``a_access_answered`` fires once in that access phase.
 2. Not tagged, a weakness of two tests that is only partly mended: with
    ``+count=20`` and the default gap of 800 to 1,200 cycles,
    ``top_reset_fabric`` and ``top_reset_ep`` finished their traffic before
-   the first reset, so they passed without a reset in mid-traffic. With
-   ``+gap=250`` in the test list the first reset now has 18 transactions
+   the first reset, so they passed without a reset in mid-traffic. With the
+   gaps now in the test list the first reset has 168 and 18 transactions
    open; the second still comes after the traffic. ``top_reset_first`` has
    128 transactions open at its fabric reset and 8 of tile 6 open at its
    endpoint reset.
-3. Not tagged, found by ``top_reset_fabric`` while case 4 of an earlier
-   version of this note still fired: a FIXED read of tile 12 (12 beats of 32
-   bytes) to tile 9 was open when the fabric reset began at cycle 1246, and
-   its three pieces were presented at the slave from cycle 1332 on, after
-   the reset had reached the target port. No run since has had a FIXED read
-   open at a fabric reset, so it is neither seen again nor shown fixed.
+3. Not tagged, found while writing ``top_lifetime``: when the credits of
+   request VC 0 are withheld on the first link of a tile's only path (link
+   alive, heartbeats untouched), the tile's write stays in its router's local
+   input VC and its resend queues behind it in the NI. The resend never
+   leaves, so the slot never times out a second time, and the master had no
+   response after 6,000 cycles. The protocol note times a slot from its
+   latest send, and credits that stop while a link stays alive are not a
+   fault the routers detect, so the specification does not bound this wait.
+   ``top_lifetime`` holds its copies one hop further, in a transit VC.
 4. Not tagged, a property of the run rather than a test: a simulator run of
    the whole fabric starts at about 1.8 GB and grows by about 0.5 GB per
    thousand fabric cycles (4.3 GB after 5,000 cycles, 3.0 GB with
