@@ -224,13 +224,15 @@ are backlogged. Letting XY packets start on the class 1 VCs
 Simulators
 ----------
 
-Every test of this note passes ``make test`` on the simulator, and every
-router test also passes ``make test SIM=verilator``. The mesh image is large
+Every test of this note passes ``make test`` on the simulator, except
+``mesh_throughput_rw`` (see Known issues), and every router test also passes
+``make test SIM=verilator``. The mesh image is large
 on Verilator: it took 15 to 27 minutes to build here, and one build on a
 loaded machine ran past the runner's build limit of 1800 s. Built by hand
 with the runner's options, it passed ``all2all``, ``dr1``, ``kill_link``,
 ``two_faults``, ``restore``, ``reroute`` and ``freeze`` on their first
-seeds.
+seeds. A later build by hand (875 s) passed ``short``, ``throughput`` (0.509
+backlogged, with Verilator's own random stream) and ``all2all`` on seed 1.
 
 Known issues
 ------------
