@@ -225,8 +225,12 @@ Simulators
 ----------
 
 Every test of this note passes ``make test`` on the simulator, except
-``mesh_throughput_rw`` (see Known issues), and every router test also passes
-``make test SIM=verilator``. The mesh image is large
+``mesh_throughput_rw`` (see Known issues). Every router test passed ``make
+test SIM=verilator`` before the event and buffer changes of the router note.
+After them we reran ``random_s1``, ``perf``, ``swallow``, ``kill``,
+``config``, ``local_credits``, ``hb_credit``, ``mirror_double``, both
+``corrected_burst`` seeds, ``corner_random_s1``, ``tb_router_smoke``,
+``tb_fault_mgr`` and ``tb_route_cmp`` there, and all passed. The mesh image is large
 on Verilator: it took 15 to 27 minutes to build here, and one build on a
 loaded machine ran past the runner's build limit of 1800 s. Built by hand
 with the runner's options, it passed ``all2all``, ``dr1``, ``kill_link``,
