@@ -549,7 +549,14 @@ module tmw_ini_ni
     events.dup_drop = slots_dup;
     events.unreachable = slots_unreachable || ejected_drop;
     events.seq = slots_seq;
-    events.addr = split_decerr ? split_decerr_addr : slots_addr;
+    events.addr = slots_addr;
+    if (split_decerr) begin
+      events.addr = split_decerr_addr;
+    end else if (inject_slverr) begin
+      // A read without a route or held by the cap ends without a sequence number
+      events.seq = '0;
+      events.addr = rd_piece.addr;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -773,8 +773,18 @@ module tmw_ini_slots
   assign unreachable_o = nack_take && rsp_i.head.status == NackUnreachable;
   assign stale_drop_o = rsp_valid_i && !rsp_accept_o && !nack_take && (!rsp_young || !rsp_above_floor);
   assign dup_drop_o = rsp_valid_i && !rsp_accept_o && !nack_take && rsp_young && rsp_above_floor;
-  assign event_seq_o = timeout_fire ? sweep_slot.seq : rsp_i.head.seq;
-  assign event_addr_o = timeout_fire ? piece_q[expired_slot_q].addr : rsp_piece.addr;
+  // A held write that ends without a sequence number reports its address
+  always_comb begin
+    event_seq_o = rsp_i.head.seq;
+    event_addr_o = rsp_piece.addr;
+    if (timeout_fire) begin
+      event_seq_o = sweep_slot.seq;
+      event_addr_o = piece_q[expired_slot_q].addr;
+    end else if (fail_valid_i) begin
+      event_seq_o = '0;
+      event_addr_o = piece_q[fail_slot_i].addr;
+    end
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -109,6 +109,7 @@ module tb_ini_ni;
   logic [AddrW-1:0] write_ptr[NumTiles];
   logic [AddrW-1:0] read_ptr[NumTiles];
   int     ev_timeout, ev_resend, ev_slverr, ev_decerr, ev_nack, ev_crc, ev_stale, ev_dup, ev_unreach;
+  bit     slverr_addr[logic [AddrW-1:0]];  // addresses the SLVERR events reported
   int     nacks_sent[3];
   int     resends_seen, copies_seen, executions, reexecutions, parked, cache_answers, drops_done;
   int     requests_taken;
@@ -1322,6 +1323,7 @@ module tb_ini_ni;
       ev_timeout += int'(events.timeout);
       ev_resend += int'(events.resend);
       ev_slverr += int'(events.slverr);
+      if (events.slverr) slverr_addr[events.addr] = 1'b1;
       ev_decerr += int'(events.decerr);
       ev_nack += int'(events.nack);
       ev_crc += int'(events.crc_drop);

@@ -518,6 +518,11 @@ task automatic test_confirm_cap();
   foreach (capped_reads[i]) begin
     if (capped_reads[i].copies != 0) fail($sformatf("%s was sent past the cap", capped_reads[i].text()));
   end
+  foreach (all_txns[i]) begin
+    if (all_txns[i].copies == 0 && !slverr_addr.exists(all_txns[i].addr)) begin
+      fail($sformatf("%s ended at the cap without an error record of its address", all_txns[i].text()));
+    end
+  end
   $display("confirm_cap: %0d drawn, %0d pieces ended at the cap, %0d syncs", tb_next[9], given_up, syncs_seen);
   if (tb_next[9] != SeqW'(Cap)) fail($sformatf("%0d sequence numbers drawn before the cap, %0d expected",
                                                tb_next[9], Cap));
