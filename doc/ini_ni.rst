@@ -227,7 +227,7 @@ acknowledges go to the confirmation only, never to the slot table.
 The read and the write candidate each keep the tick at which the cap first
 held them. One held for more than two timeouts ends with SLVERR without a
 sequence number, by the same path as a piece without a route, and raises
-the SLVERR event.
+the SLVERR event with the piece's address and a zero sequence number.
 
 Sender
 ~~~~~~
