@@ -312,8 +312,8 @@ module tmw_input_unit
   end
 
   // OUTGOING CONTROL
-  // A head keeps its algorithm and gets the next router's routing fields, the
-  // other flits carry only type, VC and poison.
+  // A head gets the next router's routing fields, the other flits carry type,
+  // VC, poison and the algorithm, with the routing fields zero.
   ctrl_t in_out_ctrl;
 
   always_comb begin

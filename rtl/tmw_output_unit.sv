@@ -339,6 +339,11 @@ module tmw_output_unit
   a_grant_has_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i |-> has_credit_o[grant_vc_i]);
 
+  a_body_routing_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    flit_valid && !is_head(xbar_i.ctrl.ftype) |-> xbar_i.ctrl.out_port == PortN
+        && !xbar_i.ctrl.unreachable && xbar_i.ctrl.route_state == '0);
+
   a_flit_follows_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flit_valid |-> $past(
       grant_i
