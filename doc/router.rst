@@ -140,7 +140,8 @@ the wide data multiplexers.
 
 The outgoing control word of a head carries the output VC, the algorithm and
 the lookahead result (output port, route state and unreachable flag). Body
-and tail flits carry type, VC and poison only.
+and tail flits carry type, VC, poison and the algorithm, and their routing
+fields are zero, which the output unit asserts (``a_body_routing_zero``).
 
 Output VC and class
 ~~~~~~~~~~~~~~~~~~~
