@@ -235,11 +235,11 @@ image. Each prints ``PASS tb_top <test> seed <n>`` on success.
        target (all nine width pairs), and one read and one write to an
        unmapped address from every initiator
      -
-   * - ``top_random_s1``, ``_s2``
-     - 25 transactions per master on all sixteen masters: INCR, WRAP and
-       FIXED bursts, every size, unaligned starts, random strobes, 10 %
-       critical, shared, error and unmapped regions, random slave latency and
-       backpressure, random B and R backpressure
+   * - ``top_random_s1``, ``_s2``, ``_s3``
+     - 25 transactions per master (60 in ``_s3``) on all sixteen masters:
+       INCR, WRAP and FIXED bursts, every size, unaligned starts, random
+       strobes, 10 % critical, shared, error and unmapped regions, random
+       slave latency and backpressure, random B and R backpressure
      -
    * - ``top_excl``
      - DR-10: two IDs of one initiator take turns with exclusive pairs on one
@@ -394,6 +394,12 @@ image. Each prints ``PASS tb_top <test> seed <n>`` on success.
      - link (1,0)-(2,0) is killed by software under long writes that cross
        it
      -
+   * - ``top_fault_random_s1``, ``_s2``
+     - random traffic as in ``top_random`` (30 transactions per master, up
+       to 12 open) while a link drawn from the seed is forced dead, 200 to
+       400 cycles in; every transaction ends once as the model allows under
+       either map, with correct data
+     -
    * - ``top_fault_single_00``, ``_07``, ``_12``, ``_17``
      - a write and its read-back between every live pair under a single dead
        router or link, two maps a line: routers 0 and 1, routers 14 and 15,
@@ -546,10 +552,10 @@ shared machine under heavy load and only show the order of magnitude.
    * - ``top_smoke``
      - pass
      - 544 transactions, 16,384 bytes compared, 48 s
-   * - ``top_random_s1``, ``_s2``
+   * - ``top_random_s1``, ``_s2``, ``_s3``
      - pass
-     - 400 transactions each, 384 and 391 OKAY, the rest SLVERR from the
-       slave error region and DECERR
+     - 400, 400 and 960 transactions, 384, 391 and 925 OKAY, the rest
+       SLVERR from the slave error region and DECERR
    * - ``top_excl``
      - pass
      - 23 EXOKAY, and the two OKAY of the spoiled pair
@@ -642,6 +648,10 @@ shared machine under heavy load and only show the order of magnitude.
      - the link came back at the first restore, 136 heads crossed it in the
        next 800 cycles, domain registers equal to the model before and
        after
+   * - ``top_fault_random_s1``, ``_s2``
+     - pass
+     - links (2,2)-(3,2) and (2,1)-(2,2) die with 145 and 163 transactions
+       open; 480 transactions each, 459 and 455 OKAY
    * - ``top_fault_single_*``, ``top_fault_double_00``
      - pass (earlier run)
      - see below
