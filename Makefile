@@ -77,33 +77,46 @@ CI_MUTANTS ?= m01 m02 m03 m04 m05 m06 m08 m09 m10 m11 m12 m13 m14 m15 m16 m17 m1
 ci-mutants:
 	@$(MAKE) --no-print-directory mutants MUTANT_IDS="$(CI_MUTANTS)"
 
+# Every shipped build is checked at once, each tool into its own log and exit
+# code file. A missing exit code file is a failure.
 lint:
 	@mkdir -p $(BUILD)/lint
 	@if [ -z "$(SHIPPED)" ]; then echo "lint: no shipped build in rtl/*.f"; exit 1; fi
-	@failed=0; \
+	@rm -f $(BUILD)/lint/*.rc; \
 	for build in $(SHIPPED); do \
-	  list=$${build%%:*}; top=$${build##*:}; \
-	  log=$(BUILD)/lint/$$top.verilator.log; \
-	  if verilator --lint-only -Wall --top-module $$top $(VLT_WAIVERS) -f $$list > $$log 2>&1; \
-	  then echo "lint verilator $$top: clean"; \
-	  else echo "lint verilator $$top: FAILED ($$log)"; sed -n '1,40p' $$log; failed=1; fi; \
-	  log=$(BUILD)/lint/$$top.slang.log; \
-	  if slang --top $$top -Werror $(if $(SLANG_WAIVERS),-f $(SLANG_WAIVERS)) -f $$list > $$log 2>&1; \
-	  then echo "lint slang $$top: clean"; \
-	  else echo "lint slang $$top: FAILED ($$log)"; sed -n '1,40p' $$log; failed=1; fi; \
+	  list=$${build%%:*}; top=$${build##*:}; out=$(BUILD)/lint/$$top; \
+	  { status=0; verilator --lint-only -Wall --top-module $$top $(VLT_WAIVERS) -f $$list \
+	      > $$out.verilator.log 2>&1 || status=$$?; echo $$status > $$out.verilator.rc; } & \
+	  { status=0; slang --top $$top -Werror $(if $(SLANG_WAIVERS),-f $(SLANG_WAIVERS)) -f $$list \
+	      > $$out.slang.log 2>&1 || status=$$?; echo $$status > $$out.slang.rc; } & \
+	done; \
+	wait; \
+	failed=0; \
+	for build in $(SHIPPED); do \
+	  top=$${build##*:}; \
+	  for tool in verilator slang; do \
+	    out=$(BUILD)/lint/$$top.$$tool; \
+	    if [ "$$(cat $$out.rc 2>/dev/null)" = 0 ]; then echo "lint $$tool $$top: clean"; \
+	    else echo "lint $$tool $$top: FAILED ($$out.log)"; sed -n '1,40p' $$out.log || true; failed=1; fi; \
+	  done; \
 	done; \
 	exit $$failed
 
 elab:
 	@mkdir -p $(BUILD)/elab
 	@if [ -z "$(SHIPPED)" ]; then echo "elab: no shipped build in rtl/*.f"; exit 1; fi
-	@failed=0; \
+	@rm -f $(BUILD)/elab/*.rc; \
 	for build in $(SHIPPED); do \
-	  list=$${build%%:*}; top=$${build##*:}; \
-	  log=$(BUILD)/elab/$$top.log; \
-	  if $(call ELAB_CHECK,$$top,$$list) > $$log 2>&1; \
-	  then echo "elab $$top: clean"; \
-	  else echo "elab $$top: FAILED ($$log)"; grep -E '^(ERROR|Warning)' $$log | head -40 || true; failed=1; fi; \
+	  list=$${build%%:*}; top=$${build##*:}; out=$(BUILD)/elab/$$top; \
+	  { status=0; $(call ELAB_CHECK,$$top,$$list) > $$out.log 2>&1 || status=$$?; \
+	    echo $$status > $$out.rc; } & \
+	done; \
+	wait; \
+	failed=0; \
+	for build in $(SHIPPED); do \
+	  top=$${build##*:}; out=$(BUILD)/elab/$$top; \
+	  if [ "$$(cat $$out.rc 2>/dev/null)" = 0 ]; then echo "elab $$top: clean"; \
+	  else echo "elab $$top: FAILED ($$out.log)"; grep -E '^(ERROR|Warning)' $$out.log | head -40 || true; failed=1; fi; \
 	done; \
 	exit $$failed
 
