@@ -307,7 +307,7 @@ mutants:
 # seconds. A proof whose first line is "# xfail: <tag>" is a known failure: it
 # must end in FAIL, and passing or not finishing fails the target.
 FORMAL_PROOFS ?= $(wildcard dv/formal/*/*.sby)
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS ?= 3
 
 formal:

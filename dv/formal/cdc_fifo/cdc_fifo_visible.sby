@@ -1,10 +1,9 @@
 [options]
-mode bmc
-depth 48
+mode prove
 multiclock on
 
 [engines]
-abc bmc3
+abc pdr
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL -D FV_VISIBLE tmw_sync.sv tmw_rst_sync.sv tmw_cdc_fifo.sv fv_cdc_fifo.sv -G Depth=2 --top fv_cdc_fifo
