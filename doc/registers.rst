@@ -267,7 +267,10 @@ Every other event is an error. An error sets its cause in ``IRQ_STATUS``,
 adds one to ``UNCORR_TOTAL`` and can be captured as the first error. A
 corrected event adds one to ``CORR_TOTAL``. A head flit with a double error
 is reported both as ``uncorrectable`` and as ``head_swallowed``, and counts
-as two events.
+as two events. A router's ``uncorrectable`` covers every link word it takes
+(flit, control, credit and domain mirror words), and its ``hb_missed`` covers
+control and credit words. Router events reach the error manager one cycle
+after their cause.
 
 Counters and totals
 ~~~~~~~~~~~~~~~~~~~
