@@ -218,8 +218,9 @@ the layout.
 Results
 -------
 
-The figures below were measured on commit ``a44b53f`` of the repository.
-Times are in picoseconds and areas in square micrometres.
+Each figure below names the make target and the commit it was measured on
+(``a44b53f`` where none is given). Times are in picoseconds and areas in
+square micrometres.
 
 Router synthesis
 ~~~~~~~~~~~~~~~~
@@ -384,7 +385,16 @@ A first run with a macro halo of 2 um left 1,096 violations after detailed
 routing, all at macro pin columns that faced a neighbouring macro across a
 2 um channel. The macros keep all pins on M4 along one edge, between power
 stripes of M4 that start 48 nm inside the edge. With the halo of 10 um the
-tile routes clean.
+tile above routed clean.
+
+A second run with the SDC of commit ``ec8b78e``, on commit ``2957433``
+(``make pnr PNR_TOPS=tmw_tile SYNTH_THREADS=4 NUM_CORES=4``), did not close:
+the detailed router stopped after its fifth pass with 688 violations, nearly
+all on M4 at the pin columns of two macros that face the back of another
+macro across a channel of about 10 um. Extraction then refused the layout for 82 shorts,
+so that run has no timing or equivalence figures. The same halo was enough
+on the earlier netlist, so pin access to these macros is marginal, and the
+tile layout stays open.
 
 Initiator NI synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -528,8 +538,9 @@ Not run
 
 * Layout of the 4x4 mesh and of the full 4x4 top. The mesh is laid out at
   the reduced size of 2x2 and the tile whole.
-* A tile layout with the SDC of commit ``ec8b78e``, which times the AXI ports
-  on the endpoint clock.
+* A clean tile layout with the SDC of commit ``ec8b78e``, which times the
+  AXI ports on the endpoint clock (the one run left DRC violations, see Tile
+  layout).
 * A layout of the router on a commit after ``a44b53f``.
 * Gate-level simulation with delays from the layout, and any gate-level test
   of the tile netlist.
