@@ -367,15 +367,17 @@ against the team's constraints, which put 40 % of the period on every input.
 On commit ``23c3880`` the block misses them by 50.3 ps (total negative slack
 250.1 ps). The worst paths run from the fabric-side AR input through the
 address decode and the read decision into the registers the decision loads
-(here the output register ``u_inject.out_q``), which the one-cycle AR to head
-latency puts in one cycle. The worst slack of these paths moved between -27 ps and -206 ps
-from one commit to the next while the decision was reworked, so a small
-change can move it either way. With the input share lowered to 10 % in a
-copy of the constraints, every path meets (106.3 ps of slack at the worst
-one on commit ``d0a5c85``) (from the AW register through the write split into the slot
-attributes). The fabric-side AR comes from the clock crossing's registers in
-the tile, so the input delay there is smaller than the block budget, but no
-exception has been agreed and the block is listed as failing.
+(here the output register ``u_inject.out_q``), which the one-cycle AR to
+head latency puts in one cycle. The worst slack of these paths moved between
+-27 ps and -206 ps from one commit to the next while the decision was
+reworked, so a small change can move it either way.
+
+With the input share lowered to 10 % in a copy of the constraints, every
+path met on commit ``d0a5c85``, with 106.3 ps of slack at the worst one (from
+the AW register through the write split into the slot attributes). The
+fabric-side AR comes from the clock crossing's registers in the tile, so the
+input delay there is smaller than the block budget, but no exception has
+been agreed and the block is listed as failing.
 
 Results
 -------
