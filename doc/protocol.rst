@@ -210,11 +210,11 @@ how far it draws ahead of what the target has confirmed.
   relative to the next sequence number).
 - A new piece to D stays held while ``next - confirmed >= CAP``, with
   ``CAP = 2**(SeqW-1) - 1``. In normal traffic this never binds.
-- While a piece to D is held by the cap and no sync to D is outstanding, the
-  source sends a sync: opcode sync, ``seq`` = the oldest open sequence number
-  to D (the next one when none is open), a fresh ``send_tick``, one copy on
-  the destination's current algorithm. It needs no slot. A sync that is not
-  acknowledged within the lifetime may be sent again.
+- While a piece to D is held by the cap, the source sends a sync: opcode
+  sync, ``seq`` = the oldest open sequence number to D (the next one when
+  none is open), a fresh ``send_tick``, one copy on the destination's current
+  algorithm. It needs no slot. At most one sync goes to D per lifetime,
+  whether or not it was acknowledged (case ``confirm_cap_sync``).
 - The target applies a sync's base exactly like the base of a request (move
   expected up, invalidate the skipped window entries), executes nothing and
   answers with a sync acknowledge that echoes ``seq`` and ``send_tick``.
@@ -815,5 +815,3 @@ Open items
 - Copies that wait upstream of a stalled target for longer than
   ``2**TickW`` minus the lifetime would alias their tick. Nothing in the
   architecture bounds that wait yet.
-- The package needs the sync and sync acknowledge opcodes and one header bit
-  for the copy algorithm of a NACK.
