@@ -164,6 +164,9 @@ def main():
             last_id = max(last_id, int(match.group(1)))
             taken.add(match.group(2))
         draws = len(re.findall(r"^Draw \d+", text, re.MULTILINE))
+        # Ids of rows that left the table are named in its text and never reused
+        for match in re.finditer(r"\bm(\d+)\b", text):
+            last_id = max(last_id, int(match.group(1)))
 
     control = []
     other = []
