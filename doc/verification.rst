@@ -560,8 +560,8 @@ shared machine under heavy load and only show the order of magnitude.
      - pass
      - 23 EXOKAY, and the two OKAY of the spoiled pair
    * - ``top_late_wdata``
-     - pass (earlier run)
-     - reads done 65 to 115 cycles after their AR while the write data
+     - pass
+     - reads done 65 to 108 cycles after their AR while the write data
        waited
    * - ``top_latency``
      - pass
@@ -571,27 +571,27 @@ shared machine under heavy load and only show the order of magnitude.
      - 0.514 flits per node per cycle against 0.5 (5,479 transactions in
        4,000 cycles after 1,000 of warm-up)
    * - ``top_read_stream``
-     - pass (earlier run)
+     - pass
      - one read every 5.00 cycles (800 reads in 4,000 cycles), at the limit
    * - ``top_hold_response``
-     - pass (earlier run)
+     - pass
      -
    * - ``top_protocol_filter_reexec``
-     - pass (earlier run)
-     - 61 reads, 89 executions at the slave (resends of held reads
+     - pass
+     - 61 reads, 90 executions at the slave (resends of held reads
        executed again at an idempotent target)
    * - ``top_protocol_repeat_overtakes``
      - pass
      - the repeat left on Extended-XY behind the held original, which
        executed first; both reads returned the new data
    * - ``top_crit_corrupt``
-     - pass (earlier run)
+     - pass
      - three corrupted response copies, three correct reads
    * - ``top_lost_response``
-     - pass (earlier run)
+     - pass
      -
    * - ``top_strobe_resend``
-     - pass (earlier run)
+     - pass
      -
    * - ``top_strobe_resend_narrow``
      - pass
@@ -652,7 +652,10 @@ shared machine under heavy load and only show the order of magnitude.
      - pass
      - links (2,2)-(3,2) and (2,1)-(2,2) die with 145 and 163 transactions
        open; 480 transactions each, 459 and 455 OKAY
-   * - ``top_fault_single_*``, ``top_fault_double_00``
+   * - ``top_fault_single_00``, ``top_fault_double_00``
+     - pass
+     - 420 of 420 and 386 of 392 live pairs delivered, equal to the model
+   * - ``top_fault_single_07``, ``_12``, ``_17``
      - pass (earlier run)
      - see below
 
