@@ -1,0 +1,589 @@
+Formal proofs
+=============
+
+``make formal`` proves, at small sizes, what simulation misses most easily:
+exclusive ownership and fairness in the allocators, order and no loss across
+the asynchronous FIFO, the synchronous FIFO and the per-ID queues, credit
+accounting of one output port, and the per-ID release order of the reorder
+unit. SymbiYosys runs every ``dv/formal/<unit>/<proof>.sby``, three at a time
+(``FORMAL_JOBS``), each into ``build/formal/<proof>/`` with its log in
+``build/formal/<proof>.log``.
+
+A proof passes only when it ends in PASS within 900 s (``FORMAL_TIMEOUT``).
+FAIL, UNKNOWN (an induction that does not close), ERROR and a time-out fail
+the target. A proof whose first line is ``# xfail: <tag>`` is a known
+failure: it is run, it must end in FAIL, and the target reports it as
+``XFAIL``. If it passes or does not finish, the target fails.
+
+Harnesses
+---------
+
+Each unit has one harness ``dv/formal/<unit>/fv_<unit>.sv``. It instantiates
+the RTL unchanged, models the environment, keeps a scoreboard of its own and
+states every property twice:
+
+* with ``FORMAL`` defined, as one-expression ``assert property`` or as
+  immediate assertions (the only forms the proof front end takes), with the
+  environment as ``assume``,
+* otherwise, as concurrent SVA with ``disable iff``, ``|->``, ``|=>`` and
+  repetition, with the environment rules as ``assume property``, which the
+  simulator checks like assertions.
+
+The RTL is read with ``SYNTHESIS`` defined, so the assertion sections of the
+RTL itself stay out of the proofs. They run in the simulation tests. A
+harness may read a flop or a net of the RTL by its hierarchical name, for an
+invariant or an accounting sum.
+
+The simulation side runs in a short random test per harness, listed in
+``dv/tests.txt`` and run by ``make test``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus
+   * - ``fv_alloc_s1``, ``fv_alloc_s2``
+     - one packet of 1 to 5 flits at a time on each of the 20 input VCs,
+       random output port, output VC and level, credits at a rate that changes
+       every 500 cycles, dead outputs and config flits, age threshold 0,
+       20,000 cycles
+   * - ``fv_cdc_fifo_s1``, ``fv_cdc_fifo_s2``
+     - depth 4, both clocks toggled at random rates on a global step as in the
+       proof, resets of either side lasting 1 to 20 edges of its clock, random
+       valid, ready and hold, 400,000 steps with over 20,000 pops and 100
+       resets
+   * - ``fv_credit_s1``, ``fv_credit_s2``
+     - a link and the local port side by side, grants on credit, a receiver
+       that drains at a rate that changes every 1,000 cycles, single-bit
+       errors on 10% of the credit words of the link, a reset in mid-run,
+       40,000 cycles
+   * - ``fv_sync_fifo_s1``, ``fv_sync_fifo_s2``
+     - depths 3 and 4 side by side, push and pop rates that change every
+       1,000 cycles, a clear in 0.2% of the cycles, a reset in mid-run,
+       50,000 cycles
+   * - ``fv_id_queue_s1``, ``fv_id_queue_s2``
+     - four IDs on two shared lanes and on one lane per ID, 4 entries, random
+       push ID and head ID, a reset in mid-run, 50,000 cycles
+   * - ``fv_reorder_s1``, ``fv_reorder_s2``
+     - all 32 slots and 16 IDs, a slot table model that gives reads the
+       lowest free slot and writes the highest, pieces of 1 to 4 beats,
+       random done, filling, sender and ready, flushes, a reset in mid-run,
+       40,000 cycles
+
+All twelve tests pass ``make test``. Each new harness was also run once on a
+copy of the RTL with a planted fault (section Planted faults), and its
+simulation test failed on the harness's assertions.
+
+Results
+-------
+
+Times are wall-clock seconds of one ``make formal`` run, three proofs at a
+time, on a shared machine with a load of about 30 on 8 cores, so they vary
+from run to run. The whole run took 10 minutes and passed.
+k-induction of depth k proves the property for every reachable state: the
+base case checks the first k cycles from reset and the step closes the
+induction. pdr is a full proof as well. A bounded proof (bmc) checks the
+stated number of steps from reset only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit
+     - Size
+     - Kind
+     - Engine
+     - Time (s)
+     - Result
+   * - ``alloc_safety``
+     - VC and switch allocators
+     - 5 ports, 4 VCs, 4 levels
+     - k-induction, depth 4
+     - smtbmc, bitwuzla
+     - 84
+     - PASS, full proof
+   * - ``alloc_fairness``
+     - VC and switch allocators
+     - 5 ports, 4 VCs, 4 levels
+     - k-induction, depth 4
+     - smtbmc, bitwuzla
+     - 78
+     - PASS, full proof
+   * - ``alloc_progress``
+     - VC and switch allocators
+     - 5 ports, 4 VCs, age threshold 0
+     - bmc, depth 26
+     - abc bmc3
+     - 133
+     - FAIL at step 24, known failure ``alloc-starvation``
+   * - ``cdc_fifo_order``
+     - asynchronous FIFO
+     - depth 2, 3-bit tags
+     - pdr
+     - abc pdr
+     - 513
+     - PASS, full proof
+   * - ``cdc_fifo_visible``
+     - asynchronous FIFO
+     - depth 2
+     - pdr
+     - abc pdr
+     - 341
+     - PASS, full proof
+   * - ``credit_link``
+     - output unit, link port
+     - 4 VCs of 6 flits
+     - k-induction, depth 8
+     - smtbmc, yices
+     - 14
+     - PASS, full proof
+   * - ``credit_local``
+     - output unit, local port
+     - 4 VCs of 6 flits
+     - k-induction, depth 8
+     - smtbmc, yices
+     - 1
+     - PASS, full proof
+   * - ``sync_fifo_depth3``
+     - synchronous FIFO
+     - depth 3
+     - pdr
+     - abc pdr
+     - 2
+     - PASS, full proof
+   * - ``sync_fifo_depth4``
+     - synchronous FIFO
+     - depth 4
+     - pdr
+     - abc pdr
+     - 7
+     - PASS, full proof
+   * - ``id_queue_shared``
+     - per-ID queues
+     - 4 IDs, 2 lanes, 3 entries
+     - pdr
+     - abc pdr
+     - 353
+     - PASS, full proof
+   * - ``id_queue_direct``
+     - per-ID queues
+     - 2 IDs, a lane per ID, 3 entries
+     - pdr
+     - abc pdr
+     - 29
+     - PASS, full proof
+   * - ``reorder_order``
+     - reorder release
+     - 32 slots, 16 IDs, slots 0 to 3 and IDs 0 and 1 used
+     - bmc, depth 8
+     - abc bmc3
+     - 60
+     - PASS, bounded
+
+Allocators
+----------
+
+``fv_alloc`` connects ``tmw_vc_alloc`` and ``tmw_sw_alloc`` as the router
+does. The allocators are not parameterized, so the proofs are at full size: 5
+ports, 4 VCs per port, 4 levels, 8-bit age counters. Fronts, credits, dead
+outputs, config flits and the age threshold are free inputs, constrained only
+by the input unit contract of the allocator note:
+
+* reset in the first cycle only,
+* a valid front stays valid and unchanged until it is granted,
+* ``out_port`` is one of the five ports,
+* a head is at the front only in an input VC with no open packet, and a body
+  or tail flit only in one whose head was granted, with the output port and
+  VC of that head. The harness keeps this packet state per input VC.
+
+The scoreboard records the owner of every output VC from the grants alone: a
+granted head (not head-tail) takes it for its input VC, a granted tail (not
+head-tail) frees it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Property
+     - Statement
+   * - ``a_exclusive``
+     - a granted head finds its output VC free, and a granted body or tail
+       flit finds it owned by its own input VC: two packets never interleave
+       on one output VC
+   * - ``a_grant_valid``
+     - only a valid front is granted
+   * - ``a_one_per_input``
+     - at most one VC of an input is granted in a cycle, and ``in_grant_o``
+       and ``in_grant_vc_o`` agree with it
+   * - ``a_one_per_output``
+     - at most one input is granted toward an output in a cycle, and
+       ``out_grant_o`` and ``out_grant_vc_o`` agree with it
+   * - ``a_credit``
+     - a granted front had a credit for its output VC, or its output is dead
+   * - ``a_cfg_bypass``, ``a_no_data_on_cfg``
+     - no front is granted toward an output with a pending config flit, and
+       ``out_grant_o`` is low there
+   * - ``a_xbar_select``
+     - the crossbar select of a cycle is the output grant and the winning
+       input of the cycle before
+   * - ``a_busy_owned``, ``a_held_open``, ``a_open_owns``, ``a_owner_open``
+     - invariants that the induction needs, proved as well: the ownership
+       flops of ``tmw_vc_alloc`` equal the scoreboard and the packet state,
+       and those two agree with each other
+   * - ``a_fair_input``
+     - a front that waits at the top level (eligible, at level 3 and not
+       granted, in consecutive cycles) lets at most three grants of its
+       input go to other VCs
+   * - ``a_fair_output``
+     - a waiting front that its input offers to the output in consecutive
+       cycles loses at most four of them, one to each other input
+   * - ``a_fair_input_sum``, ``a_fair_output_sum``, ``a_in_prio_above``,
+       ``a_out_prio_above``
+     - invariants for the fairness induction: the grants counted so far plus
+       the requesters ahead of the front in the top-level round robin never
+       exceed the bound, and every arbiter pointer marks the requesters above
+       its last winner
+   * - ``a_progress``
+     - a front that is eligible in every cycle is granted within 22 cycles
+       (known failure, below)
+
+The fairness proof reads the top-level pointers of the arbiters and the
+level and pick of each input VC inside ``tmw_sw_alloc``. It runs with the
+ownership invariants of ``alloc_safety``, since a front that the harness
+counts as eligible must also request in the design.
+
+Known failure ``alloc-starvation``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``alloc_progress`` asks for a bound in cycles: a front that is eligible in
+every cycle is granted within 22 cycles (the age threshold, 2 cycles to
+raise the front to the top level and the 20 cycles that the allocator test
+allows at the top level). It runs with the age threshold at 0 and a
+narrower contract: every flit is a head-tail flit at the top level, no output
+is dead and no config flit waits. It fails at step 24. The same proof run
+once with a bound of 30 failed as well.
+
+* Stimulus: input N, VC 2 holds a flit for output W whose credit is there in
+  every cycle. Input N's other VCs and the other inputs carry flits to other
+  outputs whose credits come and go.
+* Seen: whenever the credit of a VC ahead of the victim returns, input N
+  picks that VC, which loses at its own output, so input N's pointer does not
+  move. Meanwhile the other inputs move output W's pointer past N. The victim
+  is offered to output W only in cycles in which N comes last there.
+
+The specification gives no bound in cycles. The architecture raises a waiting
+front to the top level so that no level starves, and the allocator note
+(section Limits) states that a round robin whose other requesters come and go
+has a bound in grants, not in cycles, and that the 20-cycle limit of the
+allocator test is a check of the test. The bound of 22 is therefore not a
+guarantee of the specification, and the allocator does not break its
+specification. ``alloc_fairness`` proves the bound in grants that the
+round robin does give. The proof stays in as a known failure because it
+shows a real limit: under adversarial credit timing an eligible front can
+wait without a bound in cycles. The repeating pattern suggests that the wait
+can last forever, but that is argued, not proved.
+
+Asynchronous FIFO
+-----------------
+
+``fv_cdc_fifo`` proves ``tmw_cdc_fifo`` at depth 2 (the smallest it takes)
+with 3-bit tags. The source pushes a running tag, so every entry names its
+place in the push order.
+
+Both clocks are free inputs sampled on a global clock (``gclk_i``): a clock
+may rise, fall or stay in any step, so the proofs cover every ratio and phase
+of the two clocks. The harness registers run on the global clock,
+``formalff -clk2ff`` turns them into global-clock flops, and SymbiYosys's
+``multiclock`` mode does the rest. Both sides start in reset (power-up). After
+that the resets of both sides, valid, ready and hold are free: a reset may
+come at any time and last any number of steps, also shorter than a clock
+period.
+
+The scoreboard keeps the tags pushed and not yet popped. Tags pushed before a
+step in which the source was down or in reset may be lost, because a clear
+may drop them, and the destination may still pop them while the source is
+down (step 1 of a source reset in the conversion note). The source comes up
+only at the end of a round, after both sides cleared, so from then on popping
+one of those tags is a fault.
+
+========================  ========================================================
+Property                  Statement
+========================  ========================================================
+``a_no_phantom``          a popped tag was pushed and has not been popped or
+                          dropped: no phantom, stale or duplicated entry, also
+                          after a reset handshake
+``a_in_order``            a pop skips tags only if each of them may be lost: order
+                          is kept, and nothing is lost without a reset
+``a_within_depth``        tags pushed since the source last went down are never
+                          more than the depth
+``a_lossy_within_depth``  nor are the tags that may be lost
+``a_lossy_window``        scoreboard consistency
+``a_visible``             an entry pushed while both sides are up and out of
+                          reset is offered by the second rising edge of the
+                          destination clock: a third edge in a row before which
+                          an entry was outstanding and none offered fails
+========================  ========================================================
+
+Both are full proofs (pdr) and the slowest of the set. On the FIFO as it was
+before its reset handshake last changed, neither finished within 900 s (the
+order proof had reached frame 49, the visibility proof frame 44). With the
+present handshake they took 532 s and 771 s in a first run and 513 s and
+341 s in the run above, hence the time limit of 1,800 s. The planted faults
+below were run as bounded proofs of 80 global steps with the same harness,
+where the reset-round fault needs 51 steps. A clock changes at most once a
+step, so such a trace holds at most 40 rising edges of each clock.
+
+Depth 4, the sizes of the crossing's FIFOs (8) and the wider tags run in the
+simulation tests only.
+
+Credit accounting
+-----------------
+
+``fv_credit`` proves the credit counters of ``tmw_output_unit``, which are not
+a module of their own, in the whole output unit: a mesh link port
+(``credit_link``) and the local port (``credit_local``), with the package
+sizes (4 VCs of 6 flits). The harness plays the crossbar (the granted flit
+arrives in the next cycle) and a receiver with one buffer of 6 slots per VC.
+A flit takes a slot when the output unit sends it, and freed slots go back
+through a register: on a link as one credit word a cycle, coded by
+``tmw_secded_enc`` with a heartbeat that toggles every cycle, on the local
+port as one pulse per VC, several VCs in one cycle.
+
+The environment: reset in the first cycle only, a grant only with a credit
+and never beside a pending config flit (the switch allocator's rules), no
+config flit on the local port, a slot freed only when the receiver holds a
+flit of that VC, and at most one flipped bit in a credit word.
+
+=====================  ===========================================================
+Property               Statement
+=====================  ===========================================================
+``a_count_range``      a credit counter never exceeds 6 and never goes below 0
+                       (it would wrap to 7)
+``a_rx_no_overflow``   the receiver never holds more than 6 flits of a VC
+``a_conserved``        for every VC, counter + flit between grant and send +
+                       flits in the receiver + credits on the way back = 6: no
+                       credit is lost or made up
+``a_words_taken``      on a link, every credit word is taken and none trips the
+                       fatal check, also with a single-bit error
+=====================  ===========================================================
+
+Synchronous FIFO
+----------------
+
+``fv_sync_fifo`` proves ``tmw_sync_fifo`` at depth 3, where the pointers wrap
+before their range ends, and at depth 4. The source pushes a running tag.
+The environment pushes only when not full, pops only when not empty and does
+neither in a clear. A clear drops every entry, so the scoreboard then takes
+the next tag to be pushed as the oldest one.
+
+=====================  ===========================================================
+Property               Statement
+=====================  ===========================================================
+``a_head``             the head is the oldest tag pushed and not popped: order
+                       is kept, and nothing is lost or duplicated
+``a_count``            ``count_o`` is the number of tags held, never above the
+                       depth
+``a_flags``            ``empty_o`` and ``full_o`` follow that number
+=====================  ===========================================================
+
+ID queue
+--------
+
+``fv_id_queue`` proves ``tmw_id_queue`` in both of its forms: lanes shared by
+the IDs through a match on the ID (``id_queue_shared``, 4 IDs on 2 lanes)
+and one lane per ID (``id_queue_direct``, 2 IDs on 2 lanes), both with 3
+entries in the pool. Each pushed entry carries its ID and its place in the
+push order of that ID. The environment pushes only when not full and pops
+only an ID whose head is valid, with the push and head IDs free.
+
+=====================  ===========================================================
+Property               Statement
+=====================  ===========================================================
+``a_head_valid``       the head of an ID is valid exactly when the ID has an
+                       entry
+``a_head_order``       the head of an ID is its oldest entry not popped: order
+                       per ID, nothing lost or duplicated
+``a_head_lane``        the head lane holds the ID asked for
+``a_lanes``            every ID with entries is in exactly one lane, no lane is
+                       valid without entries, and a lane per ID holds its own
+                       ID
+``a_total``            the entries held are never more than the pool
+``a_full``             ``full_o`` is set exactly when the pool is used up or,
+                       with shared lanes, every lane holds an ID
+``a_empty``            ``empty_o`` is set exactly when nothing is held
+=====================  ===========================================================
+
+The pool of 4 entries and four IDs on shared lanes reached frame 10 of pdr
+in 10 minutes without an answer, so the proofs use 3 entries.
+
+Reorder release
+---------------
+
+``fv_reorder`` drives ``tmw_reorder_release``, the part of the reorder unit
+that keeps a list of slots per AXI ID and puts finished slots back on the R
+and B channels. Its sizes come from the package (32 slots, 16 IDs), so the
+proof is at full size with a narrowed environment. The harness records for
+every appended slot its ID, its place among the slots of that ID, its last
+flag and its beat count.
+
+The environment, as the slot table and the initiator NI behave:
+
+* reset in the first cycle only,
+* a read is appended only to the slot it is offered, and only a free slot is
+  offered to a read or appended by a write,
+* a write never takes the slot offered to a read in the same cycle, because
+  the slot table keeps the last free slot for a waiting read,
+* done, response, filling, data valid, sender, ready and flush are free.
+
+The proof narrows this further: pieces of at most 2 beats, read data held at
+zero (it has no part in the order), and slots 0 to 3 with IDs 0 and 1.
+
+=====================  ===========================================================
+Property               Statement
+=====================  ===========================================================
+``a_rd_release``       a released read slot is pending, it is the oldest
+                       pending read slot of its ID, and all its beats were put
+                       out: order per ID, nothing released twice or early
+``a_wr_release``       a released write slot is pending and the oldest pending
+                       write slot of its ID
+``a_b_push``           a B response is queued exactly when a write slot with
+                       the last flag of its burst is released, with that
+                       slot's ID
+``a_beat``             every R beat put out belongs to the pending slot being
+                       streamed, carries its ID, stays within its beat count
+                       and has the last flag only on the last beat of the last
+                       piece
+=====================  ===========================================================
+
+The proof is bounded at 8 cycles. A run at depth 10 had not finished cycle
+8 after six minutes on the loaded machine, and the solver time grows steeply
+with depth, so a deeper run does not fit the time limit.
+8 cycles hold a few appends, completions and releases of up to two slots per
+ID, which is where the planted list faults fail (steps 5 and 7).
+
+With the rule on a read's offered slot left out, the proof fails at step 4:
+a write appended to the slot offered to a read in the same cycle has its
+release data overwritten a cycle later by the delayed write of the read's
+data, and its B response is lost. The slot table never does this, so the
+rule is part of the environment, but the release unit itself only asserts
+that a read and a write never append the same slot.
+
+Mutant m21
+----------
+
+Mutant m21 of the mutant table sets the control word of a synthesized
+poisoned tail in ``tmw_input_unit`` to all ones before its valid, type,
+poison and VC fields are written, so the tail leaves with its routing fields
+(``alg``, ``out_port``, ``unreachable``, ``route_state``) all ones instead of
+zero. We checked it with three miters in SymbiYosys, run on copies of the
+RTL in the build folder. Both copies of a miter start from the same all-zero
+state, and a grant is given only to a valid front.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Miter
+     - Compared
+     - Result
+   * - input unit against m21, local port, dead input free
+     - every output; crossbar word and fronts only when valid
+     - FAIL at step 5: a valid poisoned tail on the crossbar with
+       ``out_port`` 7, ``unreachable`` 1 and ``route_state`` all ones
+   * - input unit against m21, local port
+     - every output, with the routing fields of a non-head flit masked
+     - no difference within 16 cycles (bmc, abc bmc3, 1,420 s)
+   * - two receiving input units (link port), whose link words differ only
+       in the routing fields of non-head flits
+     - every output, with the same mask
+     - no difference within 10 cycles; the run (bmc, abc bmc3) was stopped
+       at its limit of 40 minutes in cycle 11
+
+So m21 is not equivalent at the input unit, nor at the router, whose link
+words carry the changed fields. It changes only the routing fields of a
+non-head flit, which a receiving input unit reads only for a head (it copies
+``alg`` of every flit on, and drops the other three fields). The NI receivers
+read ``alg`` and ``unreachable`` only with a head, which we read in their
+code and did not prove. m21 is thus not proved equivalent, and the miters
+above are bounded. A check that the routing fields of a non-head flit are
+zero, or that its ``out_port`` is a legal port, would kill it.
+
+Planted faults
+--------------
+
+Every proof except the known failure was run once on a copy of the RTL with
+a planted fault, in the build folder, and failed with a trace from reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Proof
+     - Planted fault
+     - Result
+   * - ``alloc_safety``
+     - ``tmw_vc_alloc``: a head is ready whatever ``busy_q`` says
+     - FAIL, ``a_exclusive`` at step 3
+   * - ``alloc_fairness``
+     - ``tmw_arbiter``: the pointer never moves
+     - FAIL, ``a_fair_input_sum`` at step 3; without the invariants, as bmc,
+       ``a_fair_input`` at step 5
+   * - ``cdc_fifo_order``
+     - ``tmw_cdc_fifo``: the source clears its pointer only while it
+       acknowledges, not in a round of its own
+     - FAIL, ``a_no_phantom`` and ``a_in_order`` at step 51 (bmc)
+   * - ``cdc_fifo_order``
+     - ``tmw_cdc_fifo``: the source never sees the FIFO full
+     - FAIL, ``a_in_order`` and ``a_within_depth`` at step 35 (bmc)
+   * - ``cdc_fifo_visible``
+     - ``tmw_cdc_fifo``: a single entry is never offered
+     - FAIL, ``a_visible`` at step 37 (bmc)
+   * - ``credit_link``
+     - ``tmw_output_unit``: a credit that returns in the cycle of a grant of
+       its VC is dropped
+     - FAIL, ``a_conserved`` at step 6
+   * - ``sync_fifo_depth3``
+     - ``tmw_sync_fifo``: the read pointer stays when a push and a pop come
+       together
+     - FAIL, ``a_head`` at step 8
+   * - ``sync_fifo_depth4``
+     - ``tmw_sync_fifo``: a clear leaves the read pointer
+     - FAIL, ``a_head`` at step 7
+   * - ``id_queue_shared``
+     - ``tmw_id_queue``: popping the last entry of an ID while the same ID
+       pushes frees the lane
+     - FAIL, ``a_lanes`` and ``a_empty`` at step 5
+   * - ``id_queue_direct``
+     - ``tmw_id_queue``: a pop moves the lane head to its tail
+     - FAIL, ``a_empty`` at step 7
+   * - ``reorder_order``
+     - ``tmw_reorder_release``: a pop moves the read list head to its tail
+     - FAIL, ``a_rd_release`` at step 7
+   * - ``reorder_order``
+     - ``tmw_reorder_release``: popping the only write slot of an ID drops
+       an append of that ID in the same cycle
+     - FAIL, ``a_wr_release`` at step 5
+
+The simulation tests of the new harnesses failed on the same kind of fault:
+``tb_fv_sync_fifo`` on ``a_head``, ``tb_fv_id_queue`` on ``a_lanes`` and
+``tb_fv_reorder`` on ``a_rd_release``.
+
+Not covered
+-----------
+
+* The window of the target NI filter (exclusive ownership of window entries,
+  in-order execution) has no proof yet.
+* The reorder release is proved bounded only. The asynchronous FIFO is
+  proved at depth 2 only, and its synchronizers are plain flops here as in
+  simulation, never metastable, so the one-cycle settle rule of its reset
+  handshake is not proved.
+* The reorder proof covers the release lists, the R beat stream and the B
+  queue, not the staging and commit of response packets in ``tmw_reorder``.
+* Dead ports are not part of the credit proof (``dead_i`` is held low), nor
+  are double errors on a credit word.
+* The allocator proofs take the input unit contract as given. The input unit
+  itself, the route unit, the crossbar and the router as a whole are not
+  proved.
+* The concurrent SVA of the RTL itself is not proved. It is checked in
+  simulation only.
