@@ -21,6 +21,7 @@ Target                       What it does                                       
 ``make synth TOP=<top>``     synthesis at the ASAP7 slow corner                   no
 ``make model``               the protocol models in ``dv/model``                  no
 ``make mutants``             the mutant table against its catching tests          no
+``make formal``              the proofs of ``dv/formal`` with SymbiYosys          no
 ===========================  ===================================================  ===
 
 ``JOBS`` sets the number of parallel jobs (all cores by default) and
@@ -95,12 +96,15 @@ Coverage
 --------
 
 ``make coverage`` builds every image with ``--coverage-line`` and runs the
-whole list. Verilator counts branches (both arms of every ``if`` and each
-``case`` item) as part of its line coverage. The data of all tests is
-merged, every point outside ``rtl/`` is dropped, and ``verilator_coverage``
-reports the line and branch figures into ``build/coverage/summary.txt`` with
-an annotated copy of the sources in ``build/coverage/annotated``. Toggle
-coverage is off. An exclusion is made in the RTL with a Verilator
+list without the tests of the file lists in ``COVERAGE_SKIP`` (the whole
+fabric and the 4x4 mesh, whose Verilator builds are too slow). Verilator
+counts branches (both arms of every ``if`` and each ``case`` item) as part of
+its line coverage. The data of all tests is merged, every point outside
+``rtl/`` is dropped, and ``verilator_coverage`` reports the line and branch
+figures into ``build/coverage/summary.txt`` with an annotated copy of the
+sources in ``build/coverage/annotated``, and the figures of each RTL file into
+``build/coverage/units.txt``. The note Coverage gives the measured figures.
+Toggle coverage is off. An exclusion is made in the RTL with a Verilator
 ``coverage_off`` comment and a reason beside it.
 
 Synthesis
@@ -169,6 +173,15 @@ error text. A build error, a crash without error text or a wall-clock time
 out is no kill. A catching test cell that begins with ``waived`` holds the
 reason for a waiver, and the target fails while any other row is not
 killed.
+
+Formal proofs
+-------------
+
+``make formal`` runs every ``dv/formal/<unit>/<proof>.sby`` with SymbiYosys,
+``FORMAL_JOBS`` (3) at a time, each into ``build/formal/<proof>/``. A proof
+passes when it ends in PASS within ``FORMAL_TIMEOUT`` seconds (1800). A first
+line ``# xfail: <tag>`` marks a known failure, which must still end in FAIL.
+The proofs, their sizes, depths and results are in the note Formal proofs.
 
 Continuous integration
 ----------------------
