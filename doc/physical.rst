@@ -225,23 +225,25 @@ square micrometres.
 Router synthesis
 ~~~~~~~~~~~~~~~~
 
-Measured by ``make synth TOP=tmw_router``.
+Measured by the synthesis step of ``make pnr PNR_TOPS=tmw_router`` (the same
+as ``make synth TOP=tmw_router``) on commit ``2957433``.
 
 =====================================  =========================================
 Figure                                 Value
 =====================================  =========================================
-cells                                  101,010
-registers                              25,906
-cell area                              14,911.5
-worst slack, ``clk`` (SS)              155.9
-slack by the layout estimate           9
-run time                               18 s
+cells                                  99,893
+registers                              25,976
+cell area                              14,910.9
+worst slack, ``clk`` (SS)              106.9
+slack by the layout estimate           26
+run time                               19 s
 =====================================  =========================================
 
-The worst path is the combinational path from the mirror input
-(``mirror_i``) to the event outputs (``events_o``), with 365 ps of logic in
-the 20% of the period that its input and output delays leave. Registers take about half of the cell area, most of them
-in the input buffers, which are flops.
+The worst path runs from the router-dead register of the fault manager
+(``u_fault_mgr.router_dead_q``) into a VC front register of the east input
+unit (``g_input[1].u_input.front_q[30]``), with 41 cells. Registers take
+about half of the cell area, most of them in the input buffers, which are
+flops.
 
 4x4 mesh synthesis
 ~~~~~~~~~~~~~~~~~~
@@ -278,37 +280,40 @@ shows otherwise.
 Router layout
 ~~~~~~~~~~~~~
 
-Measured by ``make pnr PNR_TOPS=tmw_router`` on commit ``a44b53f``. The router
-was laid out whole at 101,010 cells. The die is 186 um by 186 um.
+Measured by ``make pnr PNR_TOPS=tmw_router SYNTH_THREADS=4 NUM_CORES=4`` on
+commit ``2957433`` with the layout settings of commit ``0eaa001`` and the SDC
+of commit ``ec8b78e``. The router was laid out whole at 99,893 cells. The die
+is 186 um by 186 um.
 
 =====================================  =========================================
 Figure                                 Value
 =====================================  =========================================
-cells after layout (no fill or taps)   117,997
-cell area after layout                 16,378.8
+cells after layout (no fill or taps)   117,612
+cell area after layout                 16,482.3
 unrouted nets                          0
 detailed router DRC violations         0
 final layout DRC violations            0
-setup slack, WC                        125.3
-hold slack, WC                         45.5
-setup slack, BC                        329.9
-hold slack, BC                         32.6
+setup slack, WC                        86.3
+hold slack, WC                         45.2
+setup slack, BC                        814.3
+hold slack, BC                         28.7
 equivalence with the RTL               equal (exit 0)
-run time, synthesis                    31 s
-run time, layout                       471 s
-run time, equivalence                  1,883 s
+run time, synthesis                    19 s
+run time, layout                       336 s
+run time, equivalence                  101 s
 =====================================  =========================================
 
-The worst setup path at both corners is the combinational path from the
-mirror input (``mirror_i``) to the event outputs (``events_o``), which has
-20% of the period between its input and output delays. The worst hold paths
-are a local input into the flit buffer at WC and a buffer read at BC.
+The worst setup path at both corners runs from the router-dead register of
+the fault manager (``u_fault_mgr.router_dead_q``) to the status output
+(``status_o``), which has 40% of the period as output delay. The worst hold
+paths are a local input into the flit buffer at WC and the died register of
+the fault manager into the event output register at BC.
 
 The equivalence check compares the routed netlist with the RTL with free
 registers. The flit and control RAMs of the input unit are 24 entries deep,
 and a read past the end gives x in the RTL, so the check takes such an x as
-any value. An earlier run of the check on the router of commit ``1214cf3``
-took 191 s, so its run time depends on the load of the machine.
+any value. Its run time depends on the load of the machine: an earlier run
+on commit ``a44b53f`` took 1,883 s.
 
 2x2 mesh layout
 ~~~~~~~~~~~~~~~
@@ -541,6 +546,5 @@ Not run
 * A clean tile layout with the SDC of commit ``ec8b78e``, which times the
   AXI ports on the endpoint clock (the one run left DRC violations, see Tile
   layout).
-* A layout of the router on a commit after ``a44b53f``.
 * Gate-level simulation with delays from the layout, and any gate-level test
   of the tile netlist.
