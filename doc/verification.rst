@@ -272,10 +272,12 @@ image. Each prints ``PASS tb_top <test> seed <n>`` on success.
        first cycles; with seed 1 the first falls in mid-traffic (168
        transactions open), the second after the traffic has ended
      -
-   * - ``top_reset_ep``
+   * - ``top_reset_ep``, ``_s2``
      - endpoint resets of tiles 5 and 12, 250 to 375 cycles apart, under
        random traffic (20 transactions per master); with seed 1 the first
-       falls in mid-traffic (18 transactions open), the second after it
+       falls in mid-traffic (18 transactions open), the second after it.
+       ``_s2`` has 30 transactions per master and resets 150 to 225 cycles
+       apart, both in mid-traffic (343 and 146 open)
      -
    * - ``top_reset_slow_slave``
      - SR-4: slave latency longer than the fabric reset, then a new read
@@ -604,9 +606,10 @@ shared machine under heavy load and only show the order of magnitude.
      - pass
      - 168 transactions open at the first reset (162 of them ended SLVERR),
        none at the second
-   * - ``top_reset_ep``
+   * - ``top_reset_ep``, ``_s2``
      - pass
-     - 18 transactions open at the first reset, none at the second
+     - 18 and 0 transactions open at the two resets, and 343 and 146 in
+       ``_s2`` (30 of tile 5's and 12's own abandoned)
    * - ``top_reset_slow_slave``
      - pass
      - the old read ended SLVERR, the new read OKAY 444 cycles later, after
@@ -729,7 +732,8 @@ at ``+gap=150``, which is now its list setting and passes.
    ``top_reset_fabric`` and ``top_reset_ep`` finished their traffic before
    the first reset, so they passed without a reset in mid-traffic. With the
    gaps now in the test list the first reset has 168 and 18 transactions
-   open; the second still comes after the traffic. ``top_reset_first`` has
+   open; the second still comes after the traffic. ``top_reset_ep_s2`` has
+   both of its resets in mid-traffic. ``top_reset_first`` has
    128 transactions open at its fabric reset and 8 of tile 6 open at its
    endpoint reset.
 3. Not tagged, found while writing ``top_lifetime``: when the credits of
