@@ -799,6 +799,9 @@ Limits of the testbench
 - The whole testbench compiles and runs in Verilator 5.052 against a
   behavioural model of the fabric. The Verilator build of the full fabric
   had not finished after 50 minutes on the loaded machine and was stopped,
-  so ``make test SIM=verilator`` has not been run on these tests.
+  so ``make test SIM=verilator`` has not been run on these tests. The link
+  model, the credit hold and the tests added with them have been compiled
+  and run on the simulator only; their forces on parts of the link nets
+  have not been tried in Verilator.
 - The fabric reset check allows 4 fabric cycles between the reset and the
   last request of a cut transaction at a slave, for the reset synchronizer.
