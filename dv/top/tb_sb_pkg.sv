@@ -48,6 +48,7 @@ package tb_sb_pkg;
     int unsigned  resp_count[4];
     longint       hang_limit = 6000;    // fabric cycles without a response
     bit           reset_allow = 1'b0;   // a fabric reset is in progress
+    bit           restore_allow = 1'b0; // a restore is reviving dead ports
     bit [NumTiles-1:0] ep_reset_allow = '0;
     longint       fabric_cut = -1;      // fabric cycle at which the last fabric reset began
     longint       cut_margin = 4;
@@ -90,7 +91,7 @@ package tb_sb_pkg;
         e.excl_holds = excl.holds(e.target, t.tile, int'(t.id), e.span_lo, e.span_hi);
       end
       e.allowed = expected_resp(fabric, t, e.excl_holds);
-      if (reset_allow) e.allowed |= AllowSlvErr;
+      if (reset_allow || restore_allow) e.allowed |= AllowSlvErr;
       if (e.target >= 0 && ep_reset_allow[e.target]) e.allowed |= AllowSlvErr;
       if (e.target >= 0) streams[stream_key(e.target, t.tile, int'(t.id), t.write)].push_back(e);
       if (t.shared && t.write) begin

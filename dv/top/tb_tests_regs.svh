@@ -178,9 +178,10 @@ function automatic bit domains_match(ref_dr_table_t want, int router, logic [31:
   return 1'b1;
 endfunction
 
-task automatic check_domains(string when, ref_dr_table_t want);
+task automatic check_domains(string when, ref_dr_table_t want, int skip = -1);
   for (int r = 0; r < NumTiles; r++) begin
     logic [31:0] seen;
+    if (r == skip) continue;
     apb_read(router_reg(r, 2), seen);
     if (!domains_match(want, r, seen)) begin
       test_error($sformatf("%s: router %0d domain registers %h, model N %0d E %0d S %0d W %0d",
@@ -226,6 +227,7 @@ task automatic test_restore();
   // that still held flits wait for the next restore.
   apb_write(RegLinkKillH, 32'h0);
   do begin
+    sb.fault_change('0);
     apb_write(RegRestore, 32'h1);
     apb_read(RegRestore, restore);
     if (!restore[1]) test_error($sformatf("RESTORE reads %h right after a restore, BUSY clear", restore));
@@ -241,7 +243,6 @@ task automatic test_restore();
   restored = fabric_cycle;
   $display("restore: link alive again after %0d restores, cycle %0d", attempts, restored);
   if (status[3:0] != '0) test_error($sformatf("the link is still dead after %0d restores", attempts));
-  sb.fault_change('0);
   want = compute_dr('0);
   check_domains("after the restore", want);
   check_no_dead_ports();
@@ -253,6 +254,93 @@ task automatic test_restore();
   foreach (link_heads[i]) if (link_heads[i].cycle > restored) crossings++;
   $display("restore: %0d heads crossed (1,1)-(2,1) after the restore", crossings);
   if (crossings == 0) test_error("no packet crossed the restored link");
+  traffic_stop = 1'b1;
+  wait fork;
+  drain(20_000);
+endtask
+
+// RESTORE OF A KILLED ROUTER UNDER TRAFFIC
+// Router 9 is killed by software under random 64-byte traffic from every tile. Its own tile's
+// transactions end in SLVERR and the others go around it. Then its kill is cleared and a
+// restore is written; the router and its four neighbours' facing ports must come back, the
+// domain registers must return to the edge distances, and tile 9 must be served again.
+task automatic test_restore_router();
+  traffic_t c = traffic_default();
+  int victim = 9;
+  int neighbour[4] = '{13, 10, 5, 8};  // north, east, south, west of (1,2)
+  int facing[4] = '{2, 3, 0, 1};       // their port toward router 9: S, W, N, E
+  ref_fault_map_t map = map_of(victim, -1);
+  ref_dr_table_t want;
+  logic [31:0] status;
+  logic [31:0] reason;
+  int attempts = 0;
+  bit alive;
+  axi_txn after[$];
+  watchdog_limit = fabric_cycle + 60_000;
+  random_knobs();
+  c.count = 1 << 30;
+  c.max_open = 4;
+  c.full_pieces = 1'b1;
+  traffic_stop = 1'b0;
+  fork
+    random_all(c, '1);
+  join_none
+  wait_fabric(400);
+
+  apb_write(RegRouterKill, 32'(1) << victim);
+  sb.fault_change(map);
+  wait_fabric(200);
+  want = compute_dr(map);
+  check_domains("after the router kill", want, victim);
+  apb_read(router_reg(victim, 0), status);
+  if (!status[4]) test_error($sformatf("router %0d status %h after its kill, ROUTER_DEAD clear", victim, status));
+  foreach (neighbour[i]) begin
+    apb_read(router_reg(neighbour[i], 0), status);
+    apb_read(router_reg(neighbour[i], 1), reason);
+    if (!status[facing[i]] || reason[4*facing[i]+:3] != 3'd5) begin
+      test_error($sformatf("router %0d status %h reason %h, expected port %0d dead for a killed neighbour",
+                           neighbour[i], status, reason, facing[i]));
+    end
+  end
+  wait_fabric(300);
+
+  // The model takes the restore from the write on. Transactions open across it, and those that
+  // start before the router is seen alive again, may end either way.
+  apb_write(RegRouterKill, 32'h0);
+  sb.restore_allow = 1'b1;
+  do begin
+    sb.fault_change('0);
+    apb_write(RegRestore, 32'h1);
+    attempts++;
+    wait_fabric(60);
+    alive = 1'b1;
+    for (int r = 0; r < NumTiles; r++) begin
+      apb_read(router_reg(r, 0), status);
+      if (status[4:0] != '0) alive = 1'b0;
+    end
+  end while (!alive && attempts < 2);
+  sb.restore_allow = 1'b0;
+  $display("restore_router: router %0d alive again after %0d restores, cycle %0d", victim, attempts,
+           fabric_cycle);
+  if (!alive) test_error($sformatf("dead ports remain after %0d restores", attempts));
+  want = compute_dr('0);
+  check_domains("after the restore", want);
+
+  for (int i = 0; i < 4; i++) begin
+    int unsigned bus = ini_bytes(victim);
+    int dst = (i < 2) ? 2 : 14;
+    after.push_back(make_txn(victim, i % 2 == 0, private_base(victim, dst) + addr_t'('h7000 + 64 * (i / 2)),
+                             PieceBytes / bus - 1, log2_bytes(bus), BurstIncr, 8));
+  end
+  foreach (after[i]) begin
+    issue(after[i]);
+    wait_txn(after[i]);
+    if (after[i].resp != RespOkay) begin
+      test_error($sformatf("%s after the restore of its router: %s", after[i].describe(),
+                           resp_name(after[i].resp)));
+    end
+  end
+  wait_fabric(300);
   traffic_stop = 1'b1;
   wait fork;
   drain(20_000);

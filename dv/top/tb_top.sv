@@ -281,6 +281,7 @@ module tb_top;
       "square": test_square();
       "qos": test_qos();
       "restore": test_restore();
+      "restore_router": test_restore_router();
       "reset_first": test_reset_first();
       default: $error("tb_top: unknown test %s", test_name);
     endcase
