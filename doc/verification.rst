@@ -377,6 +377,15 @@ image. Each prints ``PASS tb_top <test> seed <n>`` on success.
        model after the kill and after the restore, dead-port bits,
        ``irq_fault_o``, ``RESTORE.BUSY``, and packets on the link again
      -
+   * - ``top_restore_router``
+     - router 9 killed by software under 64-byte traffic from every tile,
+       then its kill cleared and a restore written: ``ROUTER_DEAD`` and the
+       four neighbours' facing ports dead for a killed neighbour, the domain
+       registers against the routing model before and after, every port
+       alive after the restore, and tile 9 served again. Transactions that
+       start between the restore write and the first status read showing
+       every port alive may end either way
+     -
    * - ``top_fault_link_mid``
      - DR-5 and a link killed mid-packet: long writes from tiles 0 and 1 to
        tiles 2 and 3 over link (1,0)-(2,0), which dies under them
@@ -655,6 +664,10 @@ shared machine under heavy load and only show the order of magnitude.
      - pass
      - links (2,2)-(3,2) and (2,1)-(2,2) die with 145 and 163 transactions
        open; 480 transactions each, 459 and 455 OKAY
+   * - ``top_restore_router``
+     - pass
+     - 1,239 transactions, 177 SLVERR from tile 9 and to it while the
+       router was dead; alive after the first restore
    * - ``top_fault_single_00``, ``top_fault_double_00``
      - pass
      - 420 of 420 and 386 of 392 live pairs delivered, equal to the model
@@ -765,8 +778,8 @@ Limits of the testbench
   arbitration. No test shows that a higher level is served first, because the
   specification gives no figure for it. The token bucket is checked over one
   window per stream, at one rate and depth, and the outstanding limits on one
-  tile. Force-critical is used in ``top_square`` only, and restore runs once,
-  on one link.
+  tile. Force-critical is used in ``top_square`` only, and restore runs
+  once on one link and once on one router.
 - The update time of the domain registers after a kill (4 cycles per hop) is
   not measured.
 - The credit hold has been used on request VC 0 only. A refund turns an
