@@ -131,7 +131,11 @@ and the fault map.
 - A read at a non-idempotent target whose first attempt executed but whose
   response was lost ends in SLVERR. When the fault map changes under traffic,
   every read to a non-idempotent target that the port had already taken may
-  therefore end in SLVERR, because its response may have been cut.
+  therefore end in SLVERR, because its response may have been cut. A
+  restore is such a change too, taken into the model at its write.
+  Transactions that start after that write but before the status registers
+  show every port alive may still end in SLVERR, because the note gives no
+  cycle at which a revived router serves its tile again.
 - A source or target router that is dead ends every piece in SLVERR.
 
 Memory is updated when a response arrives. OKAY and EXOKAY writes are
