@@ -27,9 +27,10 @@ export PLACE_DENSITY = 0.60
 include $(SYN_DIR)/macros.mk
 export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-# The macros keep their pins on M4 along one edge, so two macros that face
-# each other across a narrow channel leave no room to reach the pins. A halo
-# of 10 um keeps a channel of 20 um between any two of them.
+# The macros keep their pins on M4 along one edge, between power stripes of
+# their own. With a halo of 2 um the pins that faced a neighbouring macro
+# could not be reached. A halo of 10 um routed the tile clean once, but pin
+# access stays marginal (the physical design note has the runs).
 export MACRO_PLACE_HALO = 10 10
 export GDS_ALLOW_EMPTY = fake.*
 
