@@ -83,9 +83,8 @@ Variable                    Value             Reason
 ``TNS_END_PERCENT``         100               repair every failing end point
 ``HOLD_SLACK_MARGIN``       10 ps             margin between estimated and extracted
                                               wires
-``MACRO_PLACE_HALO``        10 10             a channel of 20 um between macros,
-                                              which keep all pins on M4 along one
-                                              edge
+``MACRO_PLACE_HALO``        10 10             room at the macro pins, which lie on
+                                              M4 along one edge (see Tile layout)
 ``GDS_ALLOW_EMPTY``         ``fake.*``        the macros have no GDS of their own
 ``POST_FINAL_REPORT_TCL``   ``final_checks``  sign-off figures
 ==========================  ================  ==========================================
@@ -397,9 +396,12 @@ A second run with the SDC of commit ``ec8b78e``, on commit ``2957433``
 the detailed router stopped after its fifth pass with 688 violations, nearly
 all on M4 at the pin columns of two macros that face the back of another
 macro across a channel of about 10 um. Extraction then refused the layout for 82 shorts,
-so that run has no timing or equivalence figures. The same halo was enough
-on the earlier netlist, so pin access to these macros is marginal, and the
-tile layout stays open.
+so that run has no timing or equivalence figures. A third run on commit
+``a757686`` with ``MACRO_PLACE_HALO = 20 5`` (a copy of the settings, not
+committed) left 1,082 violations, again on M4 at macro pin columns, this
+time also at pins that faced open rows, and ended with unrouted nets. The
+halo is therefore not the cure. Pin access to these macros is marginal, and
+the tile layout stays open.
 
 Initiator NI synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
