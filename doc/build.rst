@@ -141,12 +141,14 @@ output, maximum        0.40
 output, minimum        0.05
 =====================  =====
 
-Ports whose names match ``ep_rst_ni*`` or ``*axi*`` belong to the endpoint
-domain, and all others to the fabric clock. In the top, with one endpoint
-clock a tile, the first index of such a port picks its tile, so endpoint
-ports of the top must be arrays indexed by tile. Paths from the reset ports
-are false paths because every reset is released through a reset
-synchronizer.
+The endpoint reset ``ep_rst_ni`` and the AXI ports, whose names follow
+``(ini|tgt)(64|128|256)_(req|rsp)_[io]``, belong to the endpoint domain, and
+all others to the fabric clock. The tile has one endpoint clock. In the top,
+``ep_rst_ni[t]`` takes the clock of tile ``t``, and a bit of an AXI port array
+takes the clock of the tile of its entry (bit index divided by the entry
+width), from a table of the default configuration's tiles in the SDC. Paths
+from the reset ports are false paths because every reset is released through
+a reset synchronizer.
 
 Mutants
 -------

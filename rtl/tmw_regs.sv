@@ -431,9 +431,18 @@ module tmw_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     psel_i && !penable_i |=> psel_i && penable_i);
 
+  // Checked from the second cycle after reset, because the flops still hold
+  // their reset values at the edge that releases it
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+
   a_access_answered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    psel_i && penable_i && !access_q |=> pready_o);
+    live_q && psel_i && penable_i && !access_q |=> pready_o);
 
   a_stable_in_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
