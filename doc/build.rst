@@ -12,7 +12,7 @@ Targets
 ===========================  ===================================================  ===
 Target                       What it does                                         CI
 ===========================  ===================================================  ===
-``make ci``                  ``lint``, ``elab`` and ``test``, in that order       yes
+``make ci``                  ``lint``, ``elab``, ``test`` and the CI mutants      yes
 ``make lint``                Verilator ``-Wall`` and slang on each shipped build  yes
 ``make elab``                elaboration check of each shipped build              yes
 ``make test``                the test list on the simulator                       yes
@@ -20,7 +20,9 @@ Target                       What it does                                       
 ``make coverage``            the test list on Verilator with line coverage        no
 ``make synth TOP=<top>``     synthesis at the ASAP7 slow corner                   no
 ``make model``               the protocol models in ``dv/model``                  no
-``make mutants``             the mutant table against its catching tests          no
+``make mutants``             the mutant table against its catching tests          yes
+``make pnr``                 layout of the router, the 2x2 mesh and the tile      no
+``make gate``                gate-level runs of the router and mesh netlists      no
 ``make formal``              the proofs of ``dv/formal`` with SymbiYosys          no
 ===========================  ===================================================  ===
 
