@@ -815,3 +815,10 @@ Open items
 - Copies that wait upstream of a stalled target for longer than
   ``2**TickW`` minus the lifetime would alias their tick. Nothing in the
   architecture bounds that wait yet.
+- A link that stays alive but stops returning the credits of one VC is not
+  a fault the routers detect. When the held copy sits in the source router's
+  local input VC, the resend queues behind it and never leaves, and a slot
+  without a send has no running timer, so the master waits as long as the
+  VC stays blocked. A copy held one hop further times out and is resent on
+  the other algorithm as specified. The fault model does not cover the first
+  case yet.
