@@ -80,11 +80,11 @@ Results
 
 Times are wall-clock seconds of one ``make formal`` run, three proofs at a
 time, on a shared machine with a load of about 30 on 8 cores, so they vary
-from run to run. The whole run took 10 minutes and passed.
-k-induction of depth k proves the property for every reachable state: the
-base case checks the first k cycles from reset and the step closes the
-induction. pdr is a full proof as well. A bounded proof (bmc) checks the
-stated number of steps from reset only.
+from run to run. The whole run took 8 minutes and passed. k-induction of depth
+k proves the property for every reachable state: the base case checks the
+first k cycles from reset and the step closes the induction. pdr is a full
+proof as well. A bounded proof (bmc) checks the stated number of steps from
+reset only.
 
 .. list-table::
    :header-rows: 1
@@ -101,84 +101,84 @@ stated number of steps from reset only.
      - 5 ports, 4 VCs, 4 levels
      - k-induction, depth 4
      - smtbmc, bitwuzla
-     - 84
+     - 29
      - PASS, full proof
    * - ``alloc_fairness``
      - VC and switch allocators
      - 5 ports, 4 VCs, 4 levels
      - k-induction, depth 4
      - smtbmc, bitwuzla
-     - 78
+     - 30
      - PASS, full proof
    * - ``alloc_progress``
      - VC and switch allocators
      - 5 ports, 4 VCs, age threshold 0
      - bmc, depth 26
      - abc bmc3
-     - 133
+     - 52
      - FAIL at step 24, known failure ``alloc-starvation``
    * - ``cdc_fifo_order``
      - asynchronous FIFO
      - depth 2, 3-bit tags
      - pdr
      - abc pdr
-     - 513
+     - 325
      - PASS, full proof
    * - ``cdc_fifo_visible``
      - asynchronous FIFO
      - depth 2
      - pdr
      - abc pdr
-     - 341
+     - 351
      - PASS, full proof
    * - ``credit_link``
      - output unit, link port
      - 4 VCs of 6 flits
      - k-induction, depth 8
      - smtbmc, yices
-     - 14
+     - 9
      - PASS, full proof
    * - ``credit_local``
      - output unit, local port
      - 4 VCs of 6 flits
      - k-induction, depth 8
      - smtbmc, yices
-     - 1
+     - 0
      - PASS, full proof
    * - ``sync_fifo_depth3``
      - synchronous FIFO
      - depth 3
      - pdr
      - abc pdr
-     - 2
+     - 1
      - PASS, full proof
    * - ``sync_fifo_depth4``
      - synchronous FIFO
      - depth 4
      - pdr
      - abc pdr
-     - 7
+     - 3
      - PASS, full proof
    * - ``id_queue_shared``
      - per-ID queues
      - 4 IDs, 2 lanes, 3 entries
      - pdr
      - abc pdr
-     - 353
+     - 203
      - PASS, full proof
    * - ``id_queue_direct``
      - per-ID queues
      - 2 IDs, a lane per ID, 3 entries
      - pdr
      - abc pdr
-     - 29
+     - 16
      - PASS, full proof
    * - ``reorder_order``
      - reorder release
      - 32 slots, 16 IDs, slots 0 to 3 and IDs 0 and 1 used
-     - bmc, depth 8
+     - bmc, depth 9
      - abc bmc3
-     - 60
+     - 209
      - PASS, bounded
 
 Allocators
@@ -328,11 +328,11 @@ Property                  Statement
 Both are full proofs (pdr) and the slowest of the set. On the FIFO as it was
 before its reset handshake last changed, neither finished within 900 s (the
 order proof had reached frame 49, the visibility proof frame 44). With the
-present handshake they took 532 s and 771 s in a first run and 513 s and
-341 s in the run above, hence the time limit of 1,800 s. The planted faults
-below were run as bounded proofs of 80 global steps with the same harness,
-where the reset-round fault needs 51 steps. A clock changes at most once a
-step, so such a trace holds at most 40 rising edges of each clock.
+present handshake they took between 325 s and 771 s in four runs, hence the
+time limit of 1,800 s. The planted faults below were run as bounded proofs of
+80 global steps with the same harness, where the reset-round fault needs 51
+steps. A clock changes at most once a step, so such a trace holds at most 40
+rising edges of each clock.
 
 Depth 4, the sizes of the crossing's FIFOs (8) and the wider tags run in the
 simulation tests only.
@@ -456,18 +456,19 @@ Property               Statement
                        piece
 =====================  ===========================================================
 
-The proof is bounded at 8 cycles. A run at depth 10 had not finished cycle
-8 after six minutes on the loaded machine, and the solver time grows steeply
-with depth, so a deeper run does not fit the time limit.
-8 cycles hold a few appends, completions and releases of up to two slots per
-ID, which is where the planted list faults fail (steps 5 and 7).
+The proof is bounded at 9 cycles. A read joins its ID's list a cycle after
+its append, so the planted read-list fault first fails at step 8, and the
+bound is 9 to catch it. A run at depth 10 had not finished cycle 9 after
+eight minutes, and the solver time grows steeply with depth. 9 cycles hold a
+few appends, completions and releases of up to three slots of one ID, which
+is where the planted list faults fail (steps 5 and 8).
 
-With the rule on a read's offered slot left out, the proof fails at step 4:
-a write appended to the slot offered to a read in the same cycle has its
-release data overwritten a cycle later by the delayed write of the read's
-data, and its B response is lost. The slot table never does this, so the
-rule is part of the environment, but the release unit itself only asserts
-that a read and a write never append the same slot.
+With the rule on a read's offered slot left out, the proof fails at step 4: a
+write appended to the slot offered to a read in the same cycle has its release
+data overwritten a cycle later by the delayed write of the read's data, and
+its B response is lost. The slot table never does this, so the rule is part of
+the environment, and the release unit now asserts it (``a_offer_apart``) in
+simulation.
 
 Mutant m21
 ----------
@@ -556,10 +557,10 @@ a planted fault, in the build folder, and failed with a trace from reset.
      - FAIL, ``a_lanes`` and ``a_empty`` at step 5
    * - ``id_queue_direct``
      - ``tmw_id_queue``: a pop moves the lane head to its tail
-     - FAIL, ``a_empty`` at step 7
+     - FAIL, ``a_empty``, ``a_head_valid`` and ``a_lanes`` at step 8
    * - ``reorder_order``
      - ``tmw_reorder_release``: a pop moves the read list head to its tail
-     - FAIL, ``a_rd_release`` at step 7
+     - FAIL, ``a_rd_release`` at step 8
    * - ``reorder_order``
      - ``tmw_reorder_release``: popping the only write slot of an ID drops
        an append of that ID in the same cycle
