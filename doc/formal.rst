@@ -328,7 +328,7 @@ Property                  Statement
 Both are full proofs (pdr) and the slowest of the set. On the FIFO as it was
 before its reset handshake last changed, neither finished within 900 s (the
 order proof had reached frame 49, the visibility proof frame 44). With the
-present handshake they took between 325 s and 771 s in four runs, hence the
+present handshake they took between 325 s and 771 s in three runs, hence the
 time limit of 1,800 s. The planted faults below were run as bounded proofs of
 80 global steps with the same harness, where the reset-round fault needs 51
 steps. A clock changes at most once a step, so such a trace holds at most 40
