@@ -507,8 +507,9 @@ non-head flit, which a receiving input unit reads only for a head (it copies
 ``alg`` of every flit on, and drops the other three fields). The NI receivers
 read ``alg`` and ``unreachable`` only with a head, which we read in their
 code and did not prove. m21 is thus not proved equivalent, and the miters
-above are bounded. A check that the routing fields of a non-head flit are
-zero, or that its ``out_port`` is a legal port, would kill it.
+above are bounded. The output unit now asserts that a non-head flit leaves
+with its routing fields zero (``a_body_routing_zero``), and
+``router_kill_router`` kills m21 through that assertion.
 
 Planted faults
 --------------
