@@ -628,11 +628,10 @@ shared machine under heavy load and only show the order of magnitude.
      - the old read ended SLVERR, the new read OKAY 444 cycles later, after
        the slave's old response
    * - ``top_reset_first``
-     - fail
-     - case 1: the register block's ``a_access_answered`` fires once; the
-       APB write itself takes effect and the AXI parts pass (128
-       transactions open at the fabric reset, 8 of tile 6 open at its
-       endpoint reset)
+     - pass
+     - the APB write in the first cycle after the fabric reset takes effect
+       with the register block's late setup; 128 transactions open at the
+       fabric reset and 8 of tile 6 open at its endpoint reset
    * - ``top_fault_link_mid``
      - pass
      - 60 writes and reads over the killed link, all OKAY
@@ -714,7 +713,7 @@ two faults, maps 0..19  16    3,396       3,262      3,262  0.9605 delivered
 In every map that ran, the pairs delivered equal the pairs the model
 predicts, with no corrupted or duplicated completion. Single maps 4, 5, 10,
 11, 16, 17, 20 and 21 and two-fault maps 6, 7, 14 and 15 were killed by the
-machine running out of memory (case 4) and give no figure. The other 180
+machine running out of memory (case 3) and give no figure. The other 180
 two-fault maps were not run. Four of the two-fault lines first failed on a
 fault of the scoreboard (a write that had ended in SLVERR and never executed
 still held its place in the expected order), which is fixed; the rerun of
@@ -730,21 +729,12 @@ between ports of one width, single-beat reads of a 64-bit port ending in
 SLVERR, a new read after a fabric reset ending in SLVERR, router assertions
 under short packets, overflow of the target W FIFO by long writes, the
 throughput target, a write outstanding limit that let one write fewer
-into the fabric, and a FIXED read that reached its slave after a fabric
-reset) have no failing test left. The last was found with ``top_reset_fabric``
+into the fabric, a FIXED read that reached its slave after a fabric reset,
+and an APB write lost in the first cycle after a fabric reset) have no
+failing test left. The last was found with ``top_reset_fabric``
 at ``+gap=150``, which is now its list setting and passes.
 
-1. ``top-apb-first-cycle`` (``top_reset_first``). The APB master drives the
-   setup phase of a write to ``NI_QOS_MAP`` of tile 3 so that the block
-   samples it in the first fabric cycle after ``rst_ni`` rises. Expected:
-   the write takes effect, since the interface note lets no port take a
-   transfer while the logic behind it is in reset, and the register note
-   now allows one wait state for a setup that fell in the block's reset.
-   First seen: ``PREADY`` never came, ``a_access_needs_setup`` fired in
-   every cycle of the access phase, and the register kept its reset value.
-   Since the register block takes such a setup late, the write takes
-   effect, but its ``a_access_answered`` fires once in that access phase.
-2. Not tagged, a weakness of two tests that is only partly mended: with
+1. Not tagged, a weakness of two tests that is only partly mended: with
    ``+count=20`` and the default gap of 800 to 1,200 cycles,
    ``top_reset_fabric`` and ``top_reset_ep`` finished their traffic before
    the first reset, so they passed without a reset in mid-traffic. With the
@@ -753,16 +743,18 @@ at ``+gap=150``, which is now its list setting and passes.
    both of its resets in mid-traffic. ``top_reset_first`` has
    128 transactions open at its fabric reset and 8 of tile 6 open at its
    endpoint reset.
-3. Not tagged, found while writing ``top_lifetime``: when the credits of
+2. Not tagged, found while writing ``top_lifetime``: when the credits of
    request VC 0 are withheld on the first link of a tile's only path (link
    alive, heartbeats untouched), the tile's write stays in its router's local
    input VC and its resend queues behind it in the NI. The resend never
    leaves, so the slot never times out a second time, and the master had no
    response after 6,000 cycles. The protocol note times a slot from its
    latest send, and credits that stop while a link stays alive are not a
-   fault the routers detect, so the specification does not bound this wait.
-   ``top_lifetime`` holds its copies one hop further, in a transit VC.
-4. Not tagged, a property of the run rather than a test: a simulator run of
+   fault the routers detect, so the specification does not bound this wait;
+   the End-to-end protocol note lists it under its open items as outside the
+   fault model. ``top_lifetime`` holds its copies one hop further, in a
+   transit VC.
+3. Not tagged, a property of the run rather than a test: a simulator run of
    the whole fabric starts at about 1.8 GB and grows by about 0.5 GB per
    thousand fabric cycles (4.3 GB after 5,000 cycles, 3.0 GB with
    assertions off), and a run with heavy traffic grows faster (6.6 GB after
