@@ -723,16 +723,16 @@ Open cases
 ----------
 
 Each case gives the stimulus, what the specification expects, and what the
-fabric did. The tag is the one the failing tests carry in the test list.
-The cases of earlier versions of this note (exclusive responses lost
+fabric did. No top-level test in the list carries an expected-failure tag
+now. The cases of earlier versions of this note (exclusive responses lost
 between ports of one width, single-beat reads of a 64-bit port ending in
 SLVERR, a new read after a fabric reset ending in SLVERR, router assertions
 under short packets, overflow of the target W FIFO by long writes, the
-throughput target, a write outstanding limit that let one write fewer
-into the fabric, a FIXED read that reached its slave after a fabric reset,
-and an APB write lost in the first cycle after a fabric reset) have no
-failing test left. The last was found with ``top_reset_fabric``
-at ``+gap=150``, which is now its list setting and passes.
+throughput target, a write outstanding limit that let one write fewer into
+the fabric, a FIXED read that reached its slave after a fabric reset, and an
+APB write lost in the first cycle after a fabric reset) have no failing test
+left. The FIXED read was found with ``top_reset_fabric`` at ``+gap=150``,
+which is now its list setting and passes. The cases below remain.
 
 1. Not tagged, a weakness of two tests that is only partly mended: with
    ``+count=20`` and the default gap of 800 to 1,200 cycles,
