@@ -141,11 +141,11 @@ The cases above are run by these tests of the test list. Where a row names no te
    * - Id
      - Tests
    * - DR-1
-     - ``tb_route_cdg``, ``mesh_dr1``
+     - ``tb_route_cdg``, ``mesh_dr1``, ``top_square``
    * - DR-2
-     - ``ini_dr2``, ``tgt_window``, ``tgt_dr4``
+     - ``ini_dr2``, ``tgt_window``, ``tgt_dr4``, ``ini_confirm_cap``, ``ini_late_sync``, ``tgt_sync``
    * - DR-3
-     - ``tgt_window``, ``tgt_stall_expiry``
+     - ``tgt_window``, ``tgt_stall_expiry``, ``top_lifetime``
    * - DR-4
      - ``tgt_dr4``, ``tgt_dr4_nonidem``
    * - DR-5
@@ -153,19 +153,19 @@ The cases above are run by these tests of the test list. Where a row names no te
    * - DR-6
      - ``ini_dr6``
    * - DR-7
-     - ``tb_cdc_fifo_ep_to_fabric``, ``tb_cdc_fifo_fabric_to_ep``, ``tb_cdc_fifo_random_clocks``, ``tb_axi_cdc_s1``, ``tb_axi_cdc_s2``
+     - ``tb_cdc_fifo_ep_to_fabric``, ``tb_cdc_fifo_fabric_to_ep``, ``tb_cdc_fifo_random_clocks``, ``tb_axi_cdc_s1``, ``tb_axi_cdc_s2``, ``top_reset_first``, ``top_reset_ep_s2``, and the proofs ``cdc_fifo_order`` and ``cdc_fifo_visible``
    * - DR-8
      - ``router_freeze``, ``router_corner_freeze``, ``mesh_freeze_s1``, ``mesh_freeze_s2``
    * - DR-9
      - ``alloc_dr9``
    * - DR-10
-     - ``ini_exclusive``, and every target NI test checks the {source, ID} slave ID
+     - ``ini_exclusive``, ``top_excl``, and every target NI test checks the {source, ID} slave ID
    * - DR-11
      - ``ini_critical``, ``ini_critical_s2``
    * - DR-12
      - the header elaboration check in ``tmw_noc`` (run by ``lint`` and ``elab``), ``router_perf``
    * - DR-13
-     -
+     - ``top_strobe_resend``, ``top_strobe_resend_narrow``
    * - DR-14
      - ``ini_throughput`` prints the read stream of one initiator
    * - DR-15
@@ -173,10 +173,10 @@ The cases above are run by these tests of the test list. Where a row names no te
    * - SR-1
      - ``tgt_route``
    * - SR-2
-     - ``ini_reexec``, ``ini_reexec_s2``
+     - ``ini_reexec``, ``ini_reexec_s2``, ``top_reread_order``
    * - SR-3
      - ``router_hb_ctrl``, ``router_hb_credit``
    * - SR-4
-     - ``tb_axi_cdc_s1``, ``tb_axi_cdc_s2``
+     - ``tb_axi_cdc_s1``, ``tb_axi_cdc_s2``, ``top_reset_slow_slave``
    * - SR-5
-     - ``ini_local_dead``, ``tgt_local_dead``, ``router_kill_router``
+     - ``ini_local_dead``, ``tgt_local_dead``, ``router_kill_router``, ``top_kill_router``
