@@ -53,11 +53,11 @@ The test command is
 make ci
 ```
 
-which runs `lint` (Verilator `-Wall` and slang on every shipped build), `elab` (the elaboration check for latches, loops and undriven or multiply driven nets) `test` (every test of `dv/tests.txt` on the simulator, in parallel) and the rows of the mutant table that their tests kill or that are waived. `.ci/run` installs what is missing and calls it. Other targets are `make coverage`, `make synth TOP=<top>`, `make pnr`, `make model`, `make mutants` and `make formal`. `doc/build.rst` describes them, and `tools/README.rst` says which tool runs each step.
+which runs `lint` (Verilator `-Wall` and slang on every shipped build), `elab` (the elaboration check for latches, loops and undriven or multiply driven nets) `test` (every test of `dv/tests.txt` on the simulator, in parallel) and the rows of the mutant table that their tests kill or that are waived. `.ci/run` installs what is missing and calls it. Other targets are `make coverage`, `make synth TOP=<top>`, `make pnr`, `make gate`, `make model`, `make mutants` and `make formal`. `doc/build.rst` describes them, and `tools/README.rst` says which tool runs each step.
 
 ## Measured results
 
-Every figure below was printed by the named make target on this repository.
+Every figure below was printed by the named make target on this repository. `doc/physical.rst` gives the commit of each synthesis and layout run, and some of those runs predate the last RTL change of their block.
 
 | figure | measured | requirement | make target |
 | --- | --- | --- | --- |
@@ -65,50 +65,55 @@ Every figure below was printed by the named make target on this repository.
 | zero-load, local input to link (source router) | 3 cycles | 3 | `make test TESTS=router_perf` |
 | one VC, accepted flits per cycle | 1.000 | 1.0 (credit loop) | `make test TESTS=router_perf` |
 | domain registers after a link kill, worst cycles per hop | 4.00 | 4 | `make test TESTS="mesh_kill_link_s1 mesh_kill_link_s2 mesh_kill_link_s3"` |
-| one initiator's 64-byte read stream (NI with a modelled fabric) | one read per 5.54 cycles | one per 5 cycles (architectural limit) | `make test TESTS=ini_throughput` |
+| zero-load AR-to-AR latency, worst pair, 0 to 6 hops | 10, 14, 18, 21, 26, 30, 33 cycles | 10 + 4 per hop | `make test TESTS=top_latency` |
+| accepted throughput, uniform random 64-byte reads and writes, 16 masters | 0.514 flits per node per cycle | at least 0.5 | `make test TESTS=top_throughput` |
+| accepted throughput of the 4x4 mesh, 64-byte packets, every source backlogged | 0.507 flits per node per cycle | at least 0.5 | `make test TESTS=mesh_throughput` |
+| one initiator's read stream through the fabric | one read per 5.00 cycles | one per 5 cycles | `make test TESTS=top_read_stream` |
+| one initiator's 64-byte read stream (NI with a modelled fabric) | one read per 5.59 cycles | one per 5 cycles (architectural limit) | `make test TESTS=ini_throughput` |
 | live pairs delivered by either algorithm, single faults (routing model) | 1.0000 | printed against the model | `make test TESTS=tb_route_cdg` |
 | live pairs delivered by either algorithm, double faults (routing model) | 0.9727 | printed against the model | `make test TESTS=tb_route_cdg` |
-| router synthesis, worst slack at the slow corner | +155.9 ps at 2604 ps | no negative slack | `make synth TOP=tmw_router` |
-| router layout, setup slack WC / BC | +125.3 ps / +329.9 ps | no negative slack | `make pnr` |
-| router layout, hold slack WC / BC | +45.5 ps / +32.6 ps | no negative slack | `make pnr` |
-| router layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr` |
-| 4x4 mesh of routers, synthesis worst slack | -116.6 ps at 2604 ps | no negative slack | `make synth TOP=tmw_mesh` |
-| full 4x4 top with macros, synthesis worst slack, fabric clock | -580.6 ps at 2604 ps | no negative slack | `make synth TOP=tmw_noc` |
-| mutants | 23 killed, 2 waived, 4 survive | every row killed or waived (at most two waivers) | `make mutants` |
-| zero-load AR-to-AR latency, worst pair, 0 to 4 hops | 10, 14, 18, 21, 25 cycles | 10 + 4 per hop | `make test TESTS=top_latency` |
-| zero-load AR-to-AR latency, worst pair, 5 and 6 hops | 1082, 1061 cycles (lost first attempts, answered after a resend) | 30, 34 | `make test TESTS=top_latency` |
-| accepted throughput, uniform random, 64-byte pieces | 0.485 flits per node per cycle | at least 0.5 | `make test TESTS=top_throughput` |
-| one initiator's read stream through the fabric | one read per 5.00 cycles | one per 5 cycles | `make test TESTS=top_read_stream` |
-| fault maps run at the top level: single (32 of 40), double (16 of 200) | 1.0000 and 0.9605 of live pairs delivered, equal to the model, no corrupted or duplicated completion | as the model | `make test TEST_LIST=dv/tests_sweep.txt` |
+| router synthesis, worst slack at the slow corner | +106.9 ps at 2604 ps | no negative slack | `make synth TOP=tmw_router` |
+| 4x4 mesh of routers, synthesis worst slack | +35.6 ps at 2604 ps | no negative slack | `make synth TOP=tmw_mesh` |
+| initiator NI with macros, synthesis worst slack | -50.3 ps at 2604 ps | no negative slack | `make synth TOP=tmw_ini_ni` |
+| target NI with macros, synthesis worst slack | -46.3 ps at 2604 ps | no negative slack | `make synth TOP=tmw_tgt_ni` |
+| tile, synthesis worst slack, fabric / endpoint clock | -169.2 ps / -219.8 ps | no negative slack | `make synth TOP=tmw_tile` |
+| router layout, setup slack WC / BC | +86.3 ps / +814.3 ps | no negative slack | `make pnr PNR_TOPS=tmw_router` |
+| router layout, hold slack WC / BC | +45.2 ps / +28.7 ps | no negative slack | `make pnr PNR_TOPS=tmw_router` |
+| router layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr PNR_TOPS=tmw_router` |
+| 2x2 mesh layout, setup slack WC / BC | +195.9 ps / +866.1 ps | no negative slack | `make pnr PNR_TOPS=tmw_mesh_2x2` |
+| 2x2 mesh layout, hold slack WC / BC | +42.7 ps / +16.0 ps | no negative slack | `make pnr PNR_TOPS=tmw_mesh_2x2` |
+| 2x2 mesh layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr PNR_TOPS=tmw_mesh_2x2` |
+| gate-level runs (router and mesh netlists, reset from unknown values, top smoke test with every router at gate level) | 16 of 16 pass | pass | `make gate` |
+| formal proofs | 11 pass, 1 known failure | every proof passes | `make formal` |
+| line / branch coverage, each RTL source point once, without the whole-fabric and 4x4 mesh tests | 96.6% / 98.7% | 90% / 90% of the whole design | `make coverage` |
+| mutants | 27 killed, 2 waived, 1 survives | every row killed or waived (at most two waivers) | `make mutants` |
+| fault maps at the top level on an earlier commit: single (32 of 40), double (16 of 200) | 1.0000 and 0.9605 of live pairs delivered, equal to the model, no corrupted or duplicated completion | as the model | `make test TEST_LIST=dv/tests_sweep.txt` |
 
-The top-level figures come from `doc/verification.rst`, which lists every test with its result.
+The top-level tests and their results are listed in `doc/verification.rst`, the proofs in `doc/formal.rst` and the coverage by unit in `doc/coverage.rst`.
 
 ## Known issues
 
-Each line is a test that fails, a target that is missed, a feature that is not built, or a weakness found by a test or by reading.
+Each line is a test that fails, a target that is missed, a feature that is not built, or a weakness found by a test or by reading. No top-level test is an expected failure.
 
-- The 4x4 mesh of routers misses the fabric clock in synthesis by 116.6 ps (`make synth TOP=tmw_mesh`). The path runs from a local input port, which the constraints give 40% of the period as input delay, into the write enable of an input buffer, where one select fans out to over a hundred loads. A first fix (buffer addresses from per-VC registers) moved the miss from -130.7 ps on the control-word path to this one. The router alone meets the clock after layout.
-- The initiator NI, target NI, tile and full top miss the fabric clock in synthesis with the RAMs on the register-file macros: -678.1 ps (`make synth TOP=tmw_ini_ni`), -289.9 ps (`TOP=tmw_tgt_ni`), -744.4 ps (`TOP=tmw_tile`) and -580.6 ps (`TOP=tmw_noc`), and every endpoint clock of the top misses by 40.9 to 342.5 ps, mostly in the initiator read table of the clock crossing. The worst paths are in NI and converter logic, not through a macro, and are listed in `doc/physical.rst`. No block with macros has been laid out. The macros' write-mask polarity is assumed active high, and their libraries have one typical corner only.
-- `make pnr` lays out the router only. The 2x2 mesh is not laid out because `tmw_mesh` supports only the 4x4 mesh of the package, and the tile is not laid out.
-- Gate-level simulation of a synthesized netlist, and its start from unknown values, have not been run.
-- Top-level tests that fail and stay in the list as expected failures (each case is written out in `doc/verification.rst`, section Open cases):
-  - `top-router-asserts` (`top_random_s1`, `top_random_s2`, `top_reread_order`, `top_reset_fabric`, `top_reset_ep`, `top_kill_router`, `top_kill_link`): under random traffic with pieces shorter than 64 bytes a router fires its VC overrun and grant assertions within about 100 cycles, ports are declared dead and transactions end in SLVERR or hang. This is a data-path fault of the fabric and the most important open item. Tracing `top_random_s1` showed that the first failure is unknown values, not a credit count: a narrow read beat is merged in the target NI into a row of the read assembly buffer that was never written, so the unwritten lanes are unknown in simulation (and stale bytes of an earlier response in silicon), the head CRC over them is unknown, and the next router's SECDED decode turns that into an unknown swallow decision and VC count. Zeroing a row on its first beat moved the first router assertion later but broke the target NI unit tests' expected data, so it is not applied, and a second source of unknown values in request packets remains. `a_burst_fits_w_fifo` in the target clock crossing fires first, at cycle 93.
-  - `top-exokay-lost` (`top_excl`): exclusive accesses between 64-bit or 256-bit ports of the same width reach the slave, which answers EXOKAY, but the master sees OKAY.
-  - `top-single-beat-read-slverr` (`top_latency`): single-beat 8-byte reads from the 64-bit tile 0 end in SLVERR, and the 5- and 6-hop latency figures above are lost first attempts.
-  - `top-throughput-below-target` (`top_throughput`): 0.485 against 0.5 flits per node per cycle.
-  - `top-slverr-after-fabric-reset` (`top_reset_slow_slave`): after a fabric reset with a slow slave, a new read with the same ID is answered SLVERR instead of waiting for the old response to drain, so the second-review case on fabric resets is not yet met at the top level.
-  - `top-long-write-w-gap` (`top_fault_link_mid`, `top_fault_frozen`): long INCR writes to 64-bit targets overflow the W FIFO of the target port.
-  - A FIXED read open at a fabric reset was still presented at the slave after the reset reached the target port, and the 64-bit and 256-bit target ports drive BREADY and RREADY high during an endpoint reset.
-- The fault sweep at the top level has run 32 of the 40 single maps and 16 of the 200 double maps; the others were stopped by memory or not run, because one map takes 40 to 100 s of simulation and a full-fabric simulation grows by about 0.5 GB per thousand cycles.
-- The covering tests of DR-13 (resent partial-strobe write) and DR-15 (run time of the full fault sweep) are not in the suite.
-- Mutant m01 (`rtl/tmw_ini_ni.sv`, the held flush after an endpoint reset) survives `ini_ep_reset` since the initiator NI was pipelined, and is out of CI until a test kills it again. Mutants m09 (`rtl/tmw_ini_slots.sv`), m21 (`rtl/tmw_input_unit.sv`) and m29 (`rtl/tmw_tgt_issue.sv`) survive every test they were run against. m21 changes the routing fields of a synthesized poisoned tail, which no receiver reads, and has not been proved equivalent.
-- `make model` runs the rumur models of the end-to-end protocol, and all ten variants pass (results in the End-to-end protocol note, section Model checking). The rules they added (the confirmation cap with sync packets, window clearing on a base jump, the filter reservations) are not yet in the NI RTL, and the counterexample cases in `dv/tests/cases/protocol/` are not yet directed tests. Line and branch coverage of the whole suite has not been measured (`make coverage` not run).
-- `make formal` has one known failure, `alloc-starvation` (`alloc_progress`): a front that is eligible at the top level in every cycle was passed over for 30 cycles in a trace, past the bound of 22, while the credits of other VCs came and went. The round robin bounds the wait in grants, not in cycles. The case is in the note Formal proofs. The asynchronous FIFO is proved at depth 2 only, without metastability, and the credit proof leaves dead ports out.
-- A copy whose age passes 2^16 cycles would look young again. The target NI checks the age of the copy at the head of its filter every cycle, but nothing bounds how long a copy can wait further upstream.
-- Copies behind the head of a target NI request VC are age-checked only when they reach the head.
-- Event counts in the target NI saturate at 15 when two sources raise one event in one cycle, and NI events leave one cycle late.
-- Several corrected words of one router port in one cycle raise one `corrected` pulse. A missed heartbeat on a credit word raises `credit_fatal` but no `hb_missed` event. A double error on a mirror word is not counted.
+- `mesh-throughput-mix` (`mesh_throughput_rw`, expected failure): with every source backlogged, 64-byte reads and writes (one-flit and five-flit packets in opposite directions) reach only 0.369 flits per node per cycle in the 4x4 mesh, against 0.5. 64-byte packets alone reach 0.507, and the whole fabric with its NIs reaches 0.514 with 32 transactions outstanding per master. The loss is flow control, since each packet has exactly one VC per hop for its message and routing class; the four VCs per port of the requirement leave no spare class.
+- The initiator NI misses the fabric clock in synthesis by 50.3 ps (`make synth TOP=tmw_ini_ni`), on the path from the AR input through the one-cycle read decision. Every path meets with 10% input delay, and registering AR would cost the one-cycle margin that the 0- and 1-hop latencies have.
+- The target NI misses the fabric clock in synthesis by 46.3 ps (`make synth TOP=tmw_tgt_ni`, 45 endpoints). Every failing path runs from the router's local output, which the constraints give 40% of the period as input delay, through the single-flit path into the filter. The router drives that output from flops, so the budget is pessimistic, and a register there would cost a cycle of read latency.
+- The tile misses in synthesis by 169.2 ps on the fabric clock (local port into the target NI AR stage) and 219.8 ps on the endpoint clock (target downsizer read queue) (`make synth TOP=tmw_tile`). Before the constraints placed the AXI ports on the endpoint clock, every AXI port was timed on the fabric clock, so the earlier tile and top figures leave out paths between the ports and the endpoint logic. The full top has not been synthesized with the current constraints and RTL; its last figure was -580.6 ps on the fabric clock.
+- `make pnr` lays out the router, the 2x2 mesh and the tile. The router and the 2x2 mesh pass. The tile routed clean and proved equal once, but with the old constraints and a setup miss of 67.8 ps at the slow corner; with the current constraints two tile layouts left 688 and 1,082 routing violations at the M4 pins of the register-file macros, so the tile layout is open. The macros' write-mask polarity is assumed active high, and their libraries have one typical corner only.
+- Gate-level runs (`make gate`) cover the router and 4x4 mesh netlists and a top-level smoke test with every router at gate level. The full top netlist, the tile netlist and runs with layout delays are not run.
+- A link that stays alive but stops returning the credits of one VC is not a fault the routers detect. When the held copy sits in the source router's own local input VC, the resend queues behind it and the master waits as long as the VC stays blocked (End-to-end protocol note, Open items).
+- A port learns of a reset of the other clock domain through synchronizers, so it may accept a transaction in the first three cycles of that reset. Such a transaction ends with exactly one SLVERR.
+- Mutant m29 (`rtl/tmw_tgt_issue.sv`) survives every test. It differs from the design only on an R beat that matches no waiting read, which a legal slave never sends and the assertion `a_r_known` flags, so it is argued equivalent for legal slaves but not proved.
+- Event counts in the target NI saturate at 15 when two sources raise one event in one cycle. Drops found in its filter leave two cycles after their cause, other NI events one.
+- `make formal` has one known failure, `alloc-starvation` (`alloc_progress`): a front eligible in every cycle was passed over for more than 22 cycles while the credits of other VCs came and went. The allocator note bounds the wait in grants, which `alloc_fairness` proves, not in cycles. The reorder release is proved bounded only (9 cycles, slots 0 to 3, IDs 0 and 1), the asynchronous FIFO at depth 2 without metastability, and the credit proof leaves dead ports out. The target NI window has no proof.
+- Coverage (`make coverage`) leaves out the whole-fabric and 4x4 mesh tests, whose Verilator builds do not finish in reasonable time, so the 90% requirement is not shown for the design as a whole. Counted as Verilator counts per instance, the measured RTL reaches 85.3% of lines and 87.6% of branches. Most missed lines are constant functions without an exclusion, and the initiator slots' no-route event is never driven. The test plan's cover points are not measured.
+- The top-level testbench, its link code model and credit hold have run on the simulator only; the Verilator build of the whole fabric is too slow.
+- Four protocol counterexamples have no top-level form: `completion_after_lap`, `confirm_cap_sync` and `late_sync` need tens of thousands of cycles, more than a whole-fabric run fits in memory, and `repeat_then_give_up` is not written. Each has directed unit tests in the NI testbenches.
+- The second reset of `top_reset_fabric` and `top_reset_ep` comes after their traffic has ended; `top_reset_ep_s2` has both endpoint resets in mid-traffic.
+- The fault sweep at the top level (`dv/tests_sweep.txt`) last ran 32 of the 40 single maps and 16 of the 200 double maps on an earlier commit, and DR-15 (the run time of the full sweep) has no covering run. One map takes 40 to 100 s of simulation and a whole-fabric simulation grows by about 0.5 GB per thousand cycles.
+- A copy whose age passes 2^16 cycles would look young again. The target NI checks the age of copies in its filter, but nothing bounds how long a copy can wait further upstream.
+- A router port that has more than one corrected word a cycle for over 15 cycles fills its event backlog, and the excess is not counted. Router events reach the error manager one cycle after their cause.
 - The one-cycle settle rule of the asynchronous FIFO's reset handshake is argued, not tested, because simulated synchronizers are never metastable.
-- The downsizer clears AxLOCK when it splits one burst into several, so such an exclusive access fails as exclusive. The upsizer keeps narrow beats, so 256-bit slaves run at half bus width.
+- An exclusive burst that the downsizer must cut (a multi-beat FIXED burst of wide beats) goes through as normal accesses and the master sees OKAY. The upsizer keeps narrow beats, so 256-bit slaves run at half bus width. The width testbench's slave answers every exclusive EXOKAY and has no exclusive monitor.
 - The channel dependency test covers the mesh links only. Injection and ejection channels, and dependencies between requests and responses, are outside it.
-- Counters in the error manager count each event kind for the whole fabric, not per tile, and the first-error record has no time stamp.
+- Counters in the error manager count each event kind for the whole fabric, not per tile, and the first-error record has no time stamp. A read copy left behind by a repeat is counted as `stale_drop`, which the error manager treats as an error.
