@@ -193,4 +193,6 @@ Continuous integration
 ``.ci/run`` installs ``python3``, ``make`` and the core utilities from Debian
 when they are missing, checks that the simulator, synthesis, Verilator and
 slang are on the path, and then runs ``make ci``. It needs no home folder and
-no input.
+no input. A run of ``.ci/run`` from a fresh clone with an empty home folder, on an
+8-core machine with little other load, took 11 min 39 s for 211 tests and 29
+mutant rows, with three tests at a time.
