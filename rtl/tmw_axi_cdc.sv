@@ -82,14 +82,7 @@ module tmw_axi_cdc #(
 
   logic [4:0] slv_up;  // AW, W, AR, B, R
   logic [4:0] mst_up;
-  logic [4:0] slv_cycled_q;  // FIFO half seen down since the last reset of either side
-  logic [4:0] mst_cycled_q;
-  logic       slv_far_rst_n;   // reset of the far side, released in this side's clock
-  logic       mst_far_rst_n;
-  logic       slv_far_up;      // far side out of reset, in this side's clock
-  logic       mst_far_up;
-  logic       slv_far_gone_q;  // far side reset seen, this side not up again since
-  logic       mst_far_gone_q;
+  logic       mst_far_reset;  // slave side reset, master side not up again since
   // Levels are used by the target flavour only
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(WDepth):0] w_dst_level;
@@ -100,75 +93,23 @@ module tmw_axi_cdc #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // DOWN FLAGS
-  // A reset of the far side reaches this side through a reset synchronizer, which stretches
-  // a short pulse over two edges, and then a two-flop synchronizer, so every flag below
-  // changes on an edge of this side's clock, two or three cycles after the far reset. A side
-  // stays down until every FIFO half of it has gone through the round that follows. A half
-  // goes down only when that round reaches it, so without this a side would report up and
-  // take requests while the far side is still in reset.
-  tmw_rst_sync u_slv_far_rst_sync (
-    .clk_i (slv_clk_i),
-    .rst_ni(mst_rst_ni),
-    .rst_no(slv_far_rst_n)
+  tmw_cdc_side_down u_slv_down (
+    .clk_i      (slv_clk_i),
+    .rst_ni     (slv_rst_ni),
+    .far_rst_ni (mst_rst_ni),
+    .up_i       (slv_up),
+    .down_o     (slv_down_o),
+    .far_reset_o(slv_far_reset_o)
   );
 
-  tmw_rst_sync u_mst_far_rst_sync (
-    .clk_i (mst_clk_i),
-    .rst_ni(slv_rst_ni),
-    .rst_no(mst_far_rst_n)
+  tmw_cdc_side_down u_mst_down (
+    .clk_i      (mst_clk_i),
+    .rst_ni     (mst_rst_ni),
+    .far_rst_ni (slv_rst_ni),
+    .up_i       (mst_up),
+    .down_o     (mst_down_o),
+    .far_reset_o(mst_far_reset)
   );
-
-  tmw_sync #(
-    .ResetValue(1'b1)
-  ) u_slv_far_sync (
-    .clk_i (slv_clk_i),
-    .rst_ni(slv_rst_ni),
-    .d_i   (slv_far_rst_n),
-    .q_o   (slv_far_up)
-  );
-
-  tmw_sync #(
-    .ResetValue(1'b1)
-  ) u_mst_far_sync (
-    .clk_i (mst_clk_i),
-    .rst_ni(mst_rst_ni),
-    .d_i   (mst_far_rst_n),
-    .q_o   (mst_far_up)
-  );
-
-  always_ff @(posedge slv_clk_i or negedge slv_rst_ni) begin
-    if (!slv_rst_ni) begin
-      slv_cycled_q   <= '0;
-      slv_far_gone_q <= 1'b0;
-    end else if (!slv_far_up) begin
-      slv_cycled_q   <= '0;
-      slv_far_gone_q <= 1'b1;
-    end else begin
-      slv_cycled_q <= slv_cycled_q | ~slv_up;
-      if (!slv_down_o) begin
-        slv_far_gone_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge mst_clk_i or negedge mst_rst_ni) begin
-    if (!mst_rst_ni) begin
-      mst_cycled_q   <= '0;
-      mst_far_gone_q <= 1'b0;
-    end else if (!mst_far_up) begin
-      mst_cycled_q   <= '0;
-      mst_far_gone_q <= 1'b1;
-    end else begin
-      mst_cycled_q <= mst_cycled_q | ~mst_up;
-      if (!mst_down_o) begin
-        mst_far_gone_q <= 1'b0;
-      end
-    end
-  end
-
-  assign slv_down_o = !(&slv_up) || !(&slv_cycled_q) || !slv_far_up;
-  assign mst_down_o = !(&mst_up) || !(&mst_cycled_q) || !mst_far_up;
-  assign slv_far_reset_o = slv_far_gone_q;
 
   // FIFOS
   tmw_cdc_fifo #(
@@ -500,7 +441,7 @@ module tmw_axi_cdc #(
     // After a fabric reset alone the entries are newer than the reset and wait instead.
     logic drop;
 
-    assign drop = mst_far_gone_q && mst_down_o;
+    assign drop = mst_far_reset && mst_down_o;
 
     assign mst_req_o.aw       = aw_dst_data;
     assign mst_req_o.aw_valid = aw_dst_valid && !mst_down_o;
@@ -753,7 +694,7 @@ module tmw_axi_cdc #(
     // issued writes is sent.
     logic drop;
 
-    assign drop = mst_far_gone_q && mst_down_o;
+    assign drop = mst_far_reset && mst_down_o;
 
     assign mst_req_o.aw       = aw_out.ax;
     assign mst_req_o.aw_valid = aw_dst_valid && aw_allowed;
