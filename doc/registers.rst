@@ -5,7 +5,7 @@ The register block ``tmw_regs`` is an APB4 slave on the fabric clock. It holds
 the global fault settings, the software kill bits of every link and router,
 the restore command, the status and domain registers of every router, the
 settings of every network interface, and the error manager ``tmw_err_mgr``.
-The error manager counts the event pulses of all routers and interfaces,
+The error manager counts the events of all routers and interfaces,
 captures the first error and drives the two interrupts ``irq_fault_o`` and
 ``irq_corr_o``. Both modules take the configuration struct ``Cfg``, and every
 programmable limit resets to its value in ``Cfg.limits``.
@@ -25,11 +25,11 @@ APB4 ``p*``              in   ``psel``, ``penable``, ``pwrite``, ``paddr[15:0]``
 ``pslverr_o``            out  error response, valid with ``pready_o``
 ``router_ctrl_o[t]``     out  thresholds, kill bits and restore of router ``t``
 ``router_status_i[t]``   in   dead ports, reasons, domain registers, epoch, empty VCs
-``router_events_i[t]``   in   one-cycle event pulses of router ``t``
+``router_events_i[t]``   in   event counts of router ``t`` in this cycle
 ``ni_ctrl_o[t]``         out  settings of the initiator NI of tile ``t``
 ``restore_o``            out  the restore pulse, for the NIs
-``ini_events_i[t]``      in   event pulses of the initiator NI of tile ``t``
-``tgt_events_i[t]``      in   event pulses of the target NI of tile ``t``
+``ini_events_i[t]``      in   events of the initiator NI of tile ``t`` in this cycle
+``tgt_events_i[t]``      in   events of the target NI of tile ``t`` in this cycle
 ``irq_fault_o``          out  fault interrupt, level
 ``irq_corr_o``           out  correctable interrupt, level
 =======================  ===  ====================================================
@@ -216,7 +216,7 @@ Offset                      Name                      Access    Reset
 ``0x3014``                  ``UNCORR_TOTAL``          RW        ``0x00000000``
 ``0x3018``                  ``CORR_IRQ_THRESHOLD``    RW        ``0x00000010``
 ``0x3020``                  ``IRQ_STATUS``            W1C       ``0x00000000``
-``0x3024``                  ``IRQ_ENABLE``            RW        ``0x0000013F``
+``0x3024``                  ``IRQ_ENABLE``            RW        ``0x0000017F``
 ``0x3100 + 4k``             ``CNT_ROUTER_<event>``    RW        ``0x00000000``
 ``0x3140 + 4k``             ``CNT_INI_<event>``       RW        ``0x00000000``
 ``0x3180 + 4k``             ``CNT_TGT_<event>``       RW        ``0x00000000``
@@ -227,8 +227,9 @@ fields ``INSTANCE[5:4]``, ``UNIT[9:8]``, ``TILE[15:12]``, ``PORT[18:16]`` and
 ``CODE[27:24]``. ``ERR_FIRST_SEQ`` holds ``SEQ[12:0]``, and the two address
 registers hold ``ADDR[39:0]``. ``CORR_IRQ_THRESHOLD`` is 16 bits wide. The
 status and enable registers have ``UE[0]``, ``DEAD[1]``, ``TIMEOUT[2]``,
-``SLVERR[3]``, ``UNREACHABLE[4]``, ``DROP[5]`` and ``CORR[8]``. The counters
-are 16 bits wide and the totals 32 bits.
+``SLVERR[3]``, ``UNREACHABLE[4]``, ``DROP[5]``, ``SLAVE[6]`` and ``CORR[8]``.
+The counters are 16 bits wide and the totals 32 bits. ``k`` runs from 0 to 6
+for the router and from 0 to 11 for each NI.
 
 Error manager
 -------------
@@ -236,10 +237,13 @@ Error manager
 Events
 ~~~~~~
 
-Every event input is a one-cycle pulse, and each set bit counts as one
-event. A router reports per port, so one router can report several events of
-one kind in a cycle. The code of an event is its counter slot ``k`` inside
-its unit.
+The event inputs carry, in every cycle, how many events of each kind
+happened. A router reports per port, and its ``corrected`` field holds up to
+4 events of a port and its ``uncorrectable`` and ``hb_missed`` fields up to 2,
+one for each word of the link that can carry the fault. An NI raises each kind
+at most twice in a cycle: its flag counts one, and the bit of the same code in
+``second`` counts another. ``second`` is set only with its flag. The code of
+an event is its counter slot ``k`` inside its unit.
 
 ====  ==================  ===========  ====  ==================  ===========
 Code  Router event        Cause        Code  NI event            Cause
@@ -254,18 +258,31 @@ Code  Router event        Cause        Code  NI event            Cause
                                        7     ``dup_drop``        counted
                                        8     ``unreachable``     UNREACHABLE
                                        9     ``non_idempotent``  SLVERR
+                                       10    ``unexpected_rsp``  SLAVE
+                                       11    ``late_drop``       counted
 ====  ==================  ===========  ====  ==================  ===========
 
-The initiator and the target NI of every tile report the same ten events.
+The initiator and the target NI of every tile report the same twelve events,
+and the initiator NI never raises ``unexpected_rsp`` or ``late_drop``.
 Events marked counted are normal operation or are answered to the master
 directly: a resend follows a timeout or NACK that is already counted, a
 second copy of a critical packet is always dropped, an early NACK is flow
-control, and DECERR is a master's own addressing error. They have their
-counters but raise no interrupt and are never captured.
+control, and DECERR is a master's own addressing error. A late drop is a
+request copy whose sequence number has already finished, which the
+end-to-end protocol allows (a read copy left behind by a repeat, or any copy
+older than the window). These events have their counters but raise no
+interrupt and are never captured.
+
+``stale_drop`` keeps the drops that the protocol logs as errors, an expired
+copy and a write copy whose window entry never executed. ``unexpected_rsp``
+is a B or an R beat from the slave that matches no request waiting at the
+slave. It is a slave protocol error, and its record holds the response's AXI
+ID in ``SEQ`` and zero in the address.
 
 Every other event is an error. An error sets its cause in ``IRQ_STATUS``,
 adds one to ``UNCORR_TOTAL`` and can be captured as the first error. A
-corrected event adds one to ``CORR_TOTAL``. A head flit with a double error
+corrected event adds one to ``CORR_TOTAL``. Several events of a kind in one
+cycle add as many. A head flit with a double error
 is reported both as ``uncorrectable`` and as ``head_swallowed``, and counts
 as two events. A router's ``uncorrectable`` covers every link word it takes
 (flit, control, credit and domain mirror words), and its ``hb_missed`` covers
@@ -310,7 +327,7 @@ Interrupts
 way to the outputs. Both outputs are levels.
 
 * ``irq_fault_o`` is high while any of ``UE``, ``DEAD``, ``TIMEOUT``,
-  ``SLVERR``, ``UNREACHABLE`` or ``DROP`` is set and enabled.
+  ``SLVERR``, ``UNREACHABLE``, ``DROP`` or ``SLAVE`` is set and enabled.
 * ``irq_corr_o`` is high while ``CORR`` is set and enabled.
 * ``CORR`` is set when ``CORR_TOTAL > CORR_IRQ_THRESHOLD`` becomes true,
   whether by an event or by a write of either register. It is not set again
@@ -325,7 +342,7 @@ software has set the block up.
 Latency
 ~~~~~~~
 
-A pulse in cycle ``n`` appears as follows. A read sees a value in the cycle
+An event in cycle ``n`` appears as follows. A read sees a value in the cycle
 after it was written, because its data is taken in the setup phase.
 
 ============================================  ==========================
@@ -384,10 +401,12 @@ Test                       What it checks
                            counted-only events not captured; a held record and
                            ``OVERFLOW``; a clear that lands in the capture cycle
                            of a new error; 300 random sets of simultaneous events
-``regs_counters_s<n>``     random traffic on every counter, saturation of every
-                           counter and both totals with several events a cycle, a
-                           counter write during traffic
-``regs_irq``               each fault cause alone, counted-only events, W1C with
+``regs_counters_s<n>``     random traffic on every counter; 40 cycles with the
+                           largest count of one source in each input field;
+                           saturation of every counter and both totals with
+                           several events a cycle; a counter write during traffic
+``regs_irq``               each fault cause alone, counted-only events (late
+                           drops among them), W1C with
                            zeros and unwritten bytes, a W1C that lands in the
                            cycle its bit is set again, masks on both interrupts,
                            the correctable threshold passed by one and by several
@@ -406,10 +425,7 @@ records, rising counters and the interrupt levels.
 Known gaps
 ~~~~~~~~~~
 
-* The block is not yet wired into the fabric top, so no test drives it from
-  real routers and NIs.
-* Line and branch coverage and formal proofs have not been run on it, and
-  it has no rows in the mutant table yet.
+* No formal proof covers the block.
 * The counters are kept per event kind for the whole fabric, not per tile.
   Only the first-error record tells where an error was.
 * The record has no time stamp, and ``OVERFLOW`` does not tell how many

@@ -24,7 +24,9 @@ module tmw_err_mgr
 
   localparam int unsigned PopW = 128;
   localparam int unsigned PopLevels = $clog2(PopW);
-  localparam int unsigned IncW = PopLevels + 1;
+  localparam int unsigned SourceW = CorrectedW;  // events of one kind from one source and cycle
+  localparam int unsigned NiSourceW = 2;
+  localparam int unsigned IncW = SourceW + PopLevels;
   localparam int unsigned SumSlots = 32;
   localparam int unsigned SumLevels = $clog2(SumSlots);
   localparam int unsigned UncorrIncW = IncW + SumLevels;
@@ -34,7 +36,7 @@ module tmw_err_mgr
 
   // Record slots of one tile, lowest first: router events in code order and
   // port order, then the initiator NI and the target NI in code order
-  localparam int unsigned NiFaultSlots = 6;
+  localparam int unsigned NiFaultSlots = 7;
   localparam int unsigned RouterSlots = 4 * NumDirs + NumPorts + 1;
   localparam int unsigned TileSlots = RouterSlots + 2 * NiFaultSlots;
   localparam int unsigned FieldsW = $bits(unit_e) + $bits(port_e) + CodeW;
@@ -43,12 +45,15 @@ module tmw_err_mgr
   typedef logic [CounterW-1:0] counter_t;
   typedef logic [TotalW-1:0] total_t;
   typedef logic [NumFaultCauses-1:0] causes_t;
-  typedef logic [NumRouterEvents-1:0][NumPorts-1:0] router_flags_t;
+  typedef logic [SourceW-1:0] source_count_t;
+  typedef source_count_t [NumRouterEvents-1:0][NumPorts-1:0] router_counts_t;
+  typedef logic [NumNiEvents-1:0][NiSourceW-1:0] ni_counts_t;
   typedef logic [NumNiEvents-1:0] ni_flags_t;
 
   if (NumTiles * NumPorts > PopW || NumCounters > SumSlots
-      || NumRouterEvents > (1 << CounterSlotW) || NumNiEvents > (1 << CounterSlotW)) begin : g_bad_cfg
-    $error("error manager counts at most %0d event bits of one kind", PopW);
+      || NumRouterEvents > (1 << CounterSlotW) || NumNiEvents > (1 << CounterSlotW)
+      || NiSourceW > SourceW || WordEventW > SourceW) begin : g_bad_cfg
+    $error("error manager counts at most %0d event sources of one kind", PopW);
   end
 
   // EVENT TABLES
@@ -72,7 +77,9 @@ module tmw_err_mgr
       CauseDrop,  // stale_drop
       CauseNone,  // dup_drop
       CauseUnreachable,  // unreachable
-      CauseSlverr  // non_idempotent
+      CauseSlverr,  // non_idempotent
+      CauseSlave,  // unexpected_rsp
+      CauseNone  // late_drop
   };
   localparam ni_event_e NiFaultCode[NiFaultSlots] = '{
       NiTimeout,
@@ -80,12 +87,13 @@ module tmw_err_mgr
       NiCrcDrop,
       NiStaleDrop,
       NiUnreachable,
-      NiNonIdempotent
+      NiNonIdempotent,
+      NiUnexpectedRsp
   };
 
-  function automatic inc_t count_ones(logic [PopW-1:0] bits);
+  function automatic inc_t add_sources(source_count_t [PopW-1:0] counts);
     inc_t partial[PopW];
-    for (int i = 0; i < PopW; i++) partial[i] = inc_t'(bits[i]);
+    for (int i = 0; i < PopW; i++) partial[i] = inc_t'(counts[i]);
     // Pairwise, so the sum is a balanced tree
     for (int level = 0; level < PopLevels; level++) begin
       for (int i = 0; i < (PopW >> (level + 1)); i++) begin
@@ -107,51 +115,63 @@ module tmw_err_mgr
   endfunction
 
   // INPUT REGISTERS
-  // Event flags in code order, with the sequence number and address of each NI
-  router_flags_t [NumTiles-1:0]            router_flags;
-  ni_flags_t     [NumTiles-1:0]            ini_flags;
-  ni_flags_t     [NumTiles-1:0]            tgt_flags;
-  router_flags_t [NumTiles-1:0]            router_q;
-  ni_flags_t     [NumTiles-1:0]            ini_q;
-  ni_flags_t     [NumTiles-1:0]            tgt_q;
-  logic          [NumTiles-1:0][ SeqW-1:0] ini_seq_q;
-  logic          [NumTiles-1:0][AddrW-1:0] ini_addr_q;
-  logic          [NumTiles-1:0][ SeqW-1:0] tgt_seq_q;
-  logic          [NumTiles-1:0][AddrW-1:0] tgt_addr_q;
+  // Event counts in code order, with the sequence number and address of each NI
+  router_counts_t [NumTiles-1:0]            router_counts;
+  ni_flags_t      [NumTiles-1:0]            ini_first;
+  ni_flags_t      [NumTiles-1:0]            tgt_first;
+  ni_counts_t     [NumTiles-1:0]            ini_counts;
+  ni_counts_t     [NumTiles-1:0]            tgt_counts;
+  router_counts_t [NumTiles-1:0]            router_q;
+  ni_counts_t     [NumTiles-1:0]            ini_q;
+  ni_counts_t     [NumTiles-1:0]            tgt_q;
+  logic           [NumTiles-1:0][ SeqW-1:0] ini_seq_q;
+  logic           [NumTiles-1:0][AddrW-1:0] ini_addr_q;
+  logic           [NumTiles-1:0][ SeqW-1:0] tgt_seq_q;
+  logic           [NumTiles-1:0][AddrW-1:0] tgt_addr_q;
 
-  for (genvar t = 0; t < NumTiles; t++) begin : g_flags
-    assign router_flags[t][EvCorrected] = NumPorts'(router_events_i[t].corrected);
-    assign router_flags[t][EvUncorrectable] = NumPorts'(router_events_i[t].uncorrectable);
-    assign router_flags[t][EvHbMissed] = NumPorts'(router_events_i[t].hb_missed);
-    assign router_flags[t][EvHeadSwallowed] = NumPorts'(router_events_i[t].head_swallowed);
-    assign router_flags[t][EvPortDied] = NumPorts'(router_events_i[t].port_died);
-    assign router_flags[t][EvDrained] = router_events_i[t].drained;
-    assign router_flags[t][EvUnreachable] = NumPorts'(router_events_i[t].unreachable);
+  // Reads the flags alone, seq and addr are taken apart
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ni_flags_t first_flags(ni_events_t events);
+    return {
+      events.late_drop,
+      events.unexpected_rsp,
+      events.non_idempotent,
+      events.unreachable,
+      events.dup_drop,
+      events.stale_drop,
+      events.crc_drop,
+      events.nack,
+      events.decerr,
+      events.slverr,
+      events.resend,
+      events.timeout
+    };
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    assign ini_flags[t] = {
-      ini_events_i[t].non_idempotent,
-      ini_events_i[t].unreachable,
-      ini_events_i[t].dup_drop,
-      ini_events_i[t].stale_drop,
-      ini_events_i[t].crc_drop,
-      ini_events_i[t].nack,
-      ini_events_i[t].decerr,
-      ini_events_i[t].slverr,
-      ini_events_i[t].resend,
-      ini_events_i[t].timeout
-    };
-    assign tgt_flags[t] = {
-      tgt_events_i[t].non_idempotent,
-      tgt_events_i[t].unreachable,
-      tgt_events_i[t].dup_drop,
-      tgt_events_i[t].stale_drop,
-      tgt_events_i[t].crc_drop,
-      tgt_events_i[t].nack,
-      tgt_events_i[t].decerr,
-      tgt_events_i[t].slverr,
-      tgt_events_i[t].resend,
-      tgt_events_i[t].timeout
-    };
+  for (genvar t = 0; t < NumTiles; t++) begin : g_counts
+    always_comb begin
+      router_counts[t] = '0;
+      for (int d = 0; d < NumDirs; d++) begin
+        router_counts[t][EvCorrected][d] = SourceW'(router_events_i[t].corrected[d]);
+        router_counts[t][EvUncorrectable][d] = SourceW'(router_events_i[t].uncorrectable[d]);
+        router_counts[t][EvHbMissed][d] = SourceW'(router_events_i[t].hb_missed[d]);
+        router_counts[t][EvHeadSwallowed][d] = SourceW'(router_events_i[t].head_swallowed[d]);
+        router_counts[t][EvPortDied][d] = SourceW'(router_events_i[t].port_died[d]);
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        router_counts[t][EvDrained][p] = SourceW'(router_events_i[t].drained[p]);
+      end
+      router_counts[t][EvUnreachable][0] = SourceW'(router_events_i[t].unreachable);
+    end
+
+    assign ini_first[t] = first_flags(ini_events_i[t]);
+    assign tgt_first[t] = first_flags(tgt_events_i[t]);
+
+    for (genvar e = 0; e < NumNiEvents; e++) begin : g_ni_kind
+      assign ini_counts[t][e] = NiSourceW'(ini_first[t][e]) + NiSourceW'(ini_events_i[t].second[e]);
+      assign tgt_counts[t][e] = NiSourceW'(tgt_first[t][e]) + NiSourceW'(tgt_events_i[t].second[e]);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -164,16 +184,16 @@ module tmw_err_mgr
       tgt_seq_q <= '0;
       tgt_addr_q <= '0;
     end else begin
-      router_q <= router_flags;
-      ini_q <= ini_flags;
-      tgt_q <= tgt_flags;
-      // Read only with a flag of the same cycle, so loaded only with one
+      router_q <= router_counts;
+      ini_q <= ini_counts;
+      tgt_q <= tgt_counts;
+      // Read only with an event of the same cycle, so loaded only with one
       for (int t = 0; t < NumTiles; t++) begin
-        if (|ini_flags[t]) begin
+        if (|ini_first[t]) begin
           ini_seq_q[t]  <= ini_events_i[t].seq;
           ini_addr_q[t] <= ini_events_i[t].addr;
         end
-        if (|tgt_flags[t]) begin
+        if (|tgt_first[t]) begin
           tgt_seq_q[t]  <= tgt_events_i[t].seq;
           tgt_addr_q[t] <= tgt_events_i[t].addr;
         end
@@ -190,22 +210,24 @@ module tmw_err_mgr
   for (genvar k = 0; k < NumCounters; k++) begin : g_count
     localparam int unsigned Cause = (k < NumRouterEvents) ? RouterCause[k%NumRouterEvents]
         : NiCause[(k - NumRouterEvents) % NumNiEvents];
-    logic [PopW-1:0] bits;
+    source_count_t [PopW-1:0] sources;
 
     always_comb begin
-      bits = '0;
+      sources = '0;
       for (int t = 0; t < NumTiles; t++) begin
         if (k < NumRouterEvents) begin
-          bits[t*NumPorts+:NumPorts] = router_q[t][k%NumRouterEvents];
+          for (int p = 0; p < NumPorts; p++) begin
+            sources[t*NumPorts+p] = router_q[t][k%NumRouterEvents][p];
+          end
         end else if (k < FirstTgtCounter) begin
-          bits[t] = ini_q[t][(k-FirstIniCounter)%NumNiEvents];
+          sources[t] = SourceW'(ini_q[t][(k-FirstIniCounter)%NumNiEvents]);
         end else begin
-          bits[t] = tgt_q[t][(k-FirstTgtCounter)%NumNiEvents];
+          sources[t] = SourceW'(tgt_q[t][(k-FirstTgtCounter)%NumNiEvents]);
         end
       end
     end
 
-    assign count_d[k] = count_ones(bits);
+    assign count_d[k] = add_sources(sources);
 
     if (Cause == CauseNone) begin : g_info
       assign fault_count[k] = '0;
@@ -238,17 +260,19 @@ module tmw_err_mgr
     logic [CodeW-1:0] code;
 
     for (genvar d = 0; d < NumDirs; d++) begin : g_dir
-      assign slots[d] = router_q[t][EvUncorrectable][d];
-      assign slots[NumDirs+d] = router_q[t][EvHbMissed][d];
-      assign slots[2*NumDirs+d] = router_q[t][EvHeadSwallowed][d];
-      assign slots[3*NumDirs+d] = router_q[t][EvPortDied][d];
+      assign slots[d] = router_q[t][EvUncorrectable][d] != '0;
+      assign slots[NumDirs+d] = router_q[t][EvHbMissed][d] != '0;
+      assign slots[2*NumDirs+d] = router_q[t][EvHeadSwallowed][d] != '0;
+      assign slots[3*NumDirs+d] = router_q[t][EvPortDied][d] != '0;
     end
-    assign slots[4*NumDirs+:NumPorts] = router_q[t][EvDrained];
-    assign slots[RouterSlots-1] = router_q[t][EvUnreachable][0];
+    for (genvar p = 0; p < NumPorts; p++) begin : g_port
+      assign slots[4*NumDirs+p] = router_q[t][EvDrained][p] != '0;
+    end
+    assign slots[RouterSlots-1] = router_q[t][EvUnreachable][0] != '0;
 
     for (genvar s = 0; s < NiFaultSlots; s++) begin : g_ni_slot
-      assign slots[RouterSlots+s] = ini_q[t][NiFaultCode[s]];
-      assign slots[RouterSlots+NiFaultSlots+s] = tgt_q[t][NiFaultCode[s]];
+      assign slots[RouterSlots+s] = ini_q[t][NiFaultCode[s]] != '0;
+      assign slots[RouterSlots+NiFaultSlots+s] = tgt_q[t][NiFaultCode[s]] != '0;
     end
 
     assign first = slots & (~slots + 1'b1);
@@ -551,6 +575,15 @@ module tmw_err_mgr
   // Lint takes the reset in disable iff for a synchronous use of it
   /* verilator lint_off SYNCASYNCNET */
   // verilog_format: off
+  for (genvar t = 0; t < NumTiles; t++) begin : g_input_assert
+    a_ini_second_with_first :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ini_events_i[t].second & ~ini_first[t]) == '0);
+    a_tgt_second_with_first :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (tgt_events_i[t].second & ~tgt_first[t]) == '0);
+  end
+
   a_candidate_matches_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cand_valid_q == (uncorr_inc_d != '0));

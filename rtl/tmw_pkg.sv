@@ -323,12 +323,18 @@ package tmw_pkg;
     cfg_flit_t cfg;
   } cfg_msg_t;
 
-  // Event pulses, one cycle each, counted by the error manager
+  // Events of one cycle, counted by the error manager. A link port can fix
+  // four words in one cycle (control, flit, credit, mirror), lose two (flit,
+  // mirror) and miss two heartbeats (control, credit), so those three are
+  // counts and the rest are flags.
+  localparam int unsigned CorrectedW = 3;
+  localparam int unsigned WordEventW = 2;
+
   typedef struct packed {
-    logic [NumDirs-1:0] corrected;     // single-bit error fixed on a word
-    logic [NumDirs-1:0] uncorrectable; // double error on a flit
-    logic [NumDirs-1:0] hb_missed;
-    logic [NumDirs-1:0] head_swallowed;
+    logic [NumDirs-1:0][CorrectedW-1:0] corrected;      // single-bit errors fixed
+    logic [NumDirs-1:0][WordEventW-1:0] uncorrectable;  // double errors on flit or mirror
+    logic [NumDirs-1:0][WordEventW-1:0] hb_missed;
+    logic [NumDirs-1:0]                 head_swallowed;
     logic [NumDirs-1:0] port_died;
     logic [NumPorts-1:0] drained;      // flit discarded toward a dead port
     logic               unreachable;   // verdict taken at this router
@@ -347,6 +353,25 @@ package tmw_pkg;
     logic [5:0]                           wr_limit;
   } ni_ctrl_t;
 
+  // An NI raises each event kind at most twice in one cycle. The count of a
+  // kind is its flag plus its bit in second, which is indexed by event code.
+  localparam int unsigned NiEventKinds = 12;
+
+  typedef enum logic [3:0] {
+    NiTimeout       = 4'd0,
+    NiResend        = 4'd1,
+    NiSlverr        = 4'd2,
+    NiDecerr        = 4'd3,
+    NiNack          = 4'd4,
+    NiCrcDrop       = 4'd5,
+    NiStaleDrop     = 4'd6,
+    NiDupDrop       = 4'd7,
+    NiUnreachable   = 4'd8,
+    NiNonIdempotent = 4'd9,
+    NiUnexpectedRsp = 4'd10,
+    NiLateDrop      = 4'd11
+  } ni_event_e;
+
   typedef struct packed {
     logic              timeout;        // an attempt timed out
     logic              resend;
@@ -354,10 +379,13 @@ package tmw_pkg;
     logic              decerr;
     logic              nack;           // NACK received or sent
     logic              crc_drop;
-    logic              stale_drop;     // older than the lifetime or the window
+    logic              stale_drop;     // expired, or a write copy whose entry never executed
     logic              dup_drop;       // second copy dropped
     logic              unreachable;    // unreachable verdict seen
     logic              non_idempotent; // resent read refused at a non-idempotent target
+    logic              unexpected_rsp; // B or R beat from the slave with no request waiting
+    logic              late_drop;      // copy of a finished sequence number, normal operation
+    logic [NiEventKinds-1:0] second;   // a second event of the kind in this cycle
     logic [SeqW-1:0]   seq;            // of the first event this cycle
     logic [AddrW-1:0]  addr;
   } ni_events_t;

@@ -70,9 +70,10 @@ package tmw_regs_pkg;
   localparam logic [OffsetW-CounterSlotW-1:0] GroupTgtCounters = 6'h06;
 
   // EVENTS
-  // The code of an event is its counter slot inside its unit's group
+  // The code of an event is its counter slot inside its unit's group. The NI
+  // codes (ni_event_e) are in tmw_pkg, because the NIs index by them.
   localparam int unsigned NumRouterEvents = 7;
-  localparam int unsigned NumNiEvents = 10;
+  localparam int unsigned NumNiEvents = NiEventKinds;
   localparam int unsigned NumCounters = NumRouterEvents + 2 * NumNiEvents;
   localparam int unsigned CodeW = 4;
   localparam int unsigned CounterW = 16;
@@ -88,19 +89,6 @@ package tmw_regs_pkg;
     EvUnreachable   = 4'd6
   } router_event_e;
 
-  typedef enum logic [CodeW-1:0] {
-    NiTimeout       = 4'd0,
-    NiResend        = 4'd1,
-    NiSlverr        = 4'd2,
-    NiDecerr        = 4'd3,
-    NiNack          = 4'd4,
-    NiCrcDrop       = 4'd5,
-    NiStaleDrop     = 4'd6,
-    NiDupDrop       = 4'd7,
-    NiUnreachable   = 4'd8,
-    NiNonIdempotent = 4'd9
-  } ni_event_e;
-
   typedef enum logic [1:0] {
     UnitRouter = 2'd0,
     UnitIni    = 2'd1,
@@ -109,13 +97,14 @@ package tmw_regs_pkg;
 
   // INTERRUPT CAUSES
   // Bit positions in the status and enable registers
-  localparam int unsigned NumFaultCauses = 6;
+  localparam int unsigned NumFaultCauses = 7;
   localparam int unsigned CauseUe = 0;
   localparam int unsigned CauseDead = 1;
   localparam int unsigned CauseTimeout = 2;
   localparam int unsigned CauseSlverr = 3;
   localparam int unsigned CauseUnreachable = 4;
   localparam int unsigned CauseDrop = 5;
+  localparam int unsigned CauseSlave = 6;  // slave protocol error
   localparam int unsigned CorrIrqBit = 8;
   localparam int unsigned CauseNone = NumFaultCauses;
 

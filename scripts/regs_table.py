@@ -21,7 +21,7 @@ ROUTER_EVENTS = [
 ]
 NI_EVENTS = [
     "TIMEOUT", "RESEND", "SLVERR", "DECERR", "NACK", "CRC_DROP", "STALE_DROP",
-    "DUP_DROP", "UNREACHABLE", "NON_IDEMPOTENT",
+    "DUP_DROP", "UNREACHABLE", "NON_IDEMPOTENT", "UNEXPECTED_RSP", "LATE_DROP",
 ]
 
 # Register fields: (name, lsb, width, access, reset). A reset of LIVE means the
@@ -120,6 +120,7 @@ REGISTERS = [
         field("SLVERR", 3, 1, "W1C"),
         field("UNREACHABLE", 4, 1, "W1C"),
         field("DROP", 5, 1, "W1C"),
+        field("SLAVE", 6, 1, "W1C"),
         field("CORR", 8, 1, "W1C"),
     ]),
     register("IRQ_ENABLE", 0x3024, [
@@ -129,6 +130,7 @@ REGISTERS = [
         field("SLVERR", 3, 1, "RW", 1),
         field("UNREACHABLE", 4, 1, "RW", 1),
         field("DROP", 5, 1, "RW", 1),
+        field("SLAVE", 6, 1, "RW", 1),
         field("CORR", 8, 1, "RW", 1),
     ]),
 ]

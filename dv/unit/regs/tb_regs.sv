@@ -13,13 +13,13 @@ module tb_regs;
   localparam int CounterMax = 16'hFFFF;
   localparam logic [31:0] TotalMax = 32'hFFFF_FFFF;
   localparam int NumRouterEvents = 7;
-  localparam int NumNiEvents = 10;
+  localparam int NumNiEvents = 12;
   localparam int NumCounters = NumRouterEvents + 2 * NumNiEvents;
   localparam int UnitRouter = 0;
   localparam int UnitIni = 1;
   localparam int UnitTgt = 2;
   localparam int CorrBit = 8;
-  localparam int NumCauses = 6;
+  localparam int NumCauses = 7;
   localparam int CauseNone = -1;
   localparam int NorthPort = 0;
   localparam int EastPort = 1;
@@ -32,7 +32,7 @@ module tb_regs;
 
   // Interrupt cause of each event, -1 for events that are only counted
   localparam int RouterCause[NumRouterEvents] = '{-1, 0, 0, 0, 1, 5, 4};
-  localparam int NiCause[NumNiEvents] = '{2, -1, 3, -1, -1, 5, 5, -1, 4, 3};
+  localparam int NiCause[NumNiEvents] = '{2, -1, 3, -1, -1, 5, 5, -1, 4, 3, 6, -1};
 
   // CLOCK, RESET, WATCHDOG
   logic  clk = 1'b0;
@@ -192,8 +192,8 @@ module tb_regs;
 
   function automatic int counter_reg(int k);
     if (k < NumRouterEvents) return find_offset(16'h3100 + 16'(4 * k));
-    if (k < NumRouterEvents + NumNiEvents) return find_offset(16'h3140 + 16'(4 * (k - 7)));
-    return find_offset(16'h3180 + 16'(4 * (k - 17)));
+    if (k < NumRouterEvents + NumNiEvents) return find_offset(16'h3140 + 16'(4 * (k - NumRouterEvents)));
+    return find_offset(16'h3180 + 16'(4 * (k - NumRouterEvents - NumNiEvents)));
   endfunction
 
   task automatic model_reset();
@@ -447,88 +447,67 @@ module tb_regs;
     return NumDirs;
   endfunction
 
-  // Sets the input bit of one event and tells whether it was already set
+  // Adds one event to the inputs of this cycle and tells whether its field
+  // was already full. A router field holds a count per port (three bits for
+  // corrected words, two for uncorrectable words and missed heartbeats, one
+  // for the rest). An NI kind holds its flag and its second bit.
+  function automatic logic add_event(ref int field, input int max_count);
+    if (field >= max_count) return 1'b1;
+    field++;
+    return 1'b0;
+  endfunction
+
   function automatic logic set_event(event_t ev);
-    logic was;
+    logic full;
+    int   value;
     if (ev.unit == UnitRouter) begin
       case (ev.code)
         0: begin
-          was = router_events[ev.tile].corrected[ev.port];
-          router_events[ev.tile].corrected[ev.port] = 1'b1;
+          value = int'(router_events[ev.tile].corrected[ev.port]);
+          full = add_event(value, (1 << CorrectedW) - 1);
+          router_events[ev.tile].corrected[ev.port] = CorrectedW'(value);
         end
         1: begin
-          was = router_events[ev.tile].uncorrectable[ev.port];
-          router_events[ev.tile].uncorrectable[ev.port] = 1'b1;
+          value = int'(router_events[ev.tile].uncorrectable[ev.port]);
+          full = add_event(value, (1 << WordEventW) - 1);
+          router_events[ev.tile].uncorrectable[ev.port] = WordEventW'(value);
         end
         2: begin
-          was = router_events[ev.tile].hb_missed[ev.port];
-          router_events[ev.tile].hb_missed[ev.port] = 1'b1;
+          value = int'(router_events[ev.tile].hb_missed[ev.port]);
+          full = add_event(value, (1 << WordEventW) - 1);
+          router_events[ev.tile].hb_missed[ev.port] = WordEventW'(value);
         end
         3: begin
-          was = router_events[ev.tile].head_swallowed[ev.port];
+          full = router_events[ev.tile].head_swallowed[ev.port];
           router_events[ev.tile].head_swallowed[ev.port] = 1'b1;
         end
         4: begin
-          was = router_events[ev.tile].port_died[ev.port];
+          full = router_events[ev.tile].port_died[ev.port];
           router_events[ev.tile].port_died[ev.port] = 1'b1;
         end
         5: begin
-          was = router_events[ev.tile].drained[ev.port];
+          full = router_events[ev.tile].drained[ev.port];
           router_events[ev.tile].drained[ev.port] = 1'b1;
         end
         default: begin
-          was = router_events[ev.tile].unreachable;
+          full = router_events[ev.tile].unreachable;
           router_events[ev.tile].unreachable = 1'b1;
         end
       endcase
     end else begin
       ni_events_t ni = (ev.unit == UnitIni) ? ini_events[ev.tile] : tgt_events[ev.tile];
-      case (ev.code)
-        0: begin
-          was = ni.timeout;
-          ni.timeout = 1'b1;
-        end
-        1: begin
-          was = ni.resend;
-          ni.resend = 1'b1;
-        end
-        2: begin
-          was = ni.slverr;
-          ni.slverr = 1'b1;
-        end
-        3: begin
-          was = ni.decerr;
-          ni.decerr = 1'b1;
-        end
-        4: begin
-          was = ni.nack;
-          ni.nack = 1'b1;
-        end
-        5: begin
-          was = ni.crc_drop;
-          ni.crc_drop = 1'b1;
-        end
-        6: begin
-          was = ni.stale_drop;
-          ni.stale_drop = 1'b1;
-        end
-        7: begin
-          was = ni.dup_drop;
-          ni.dup_drop = 1'b1;
-        end
-        8: begin
-          was = ni.unreachable;
-          ni.unreachable = 1'b1;
-        end
-        default: begin
-          was = ni.non_idempotent;
-          ni.non_idempotent = 1'b1;
-        end
-      endcase
+      logic [NumNiEvents-1:0] first;
+      first = {ni.late_drop, ni.unexpected_rsp, ni.non_idempotent, ni.unreachable, ni.dup_drop,
+               ni.stale_drop, ni.crc_drop, ni.nack, ni.decerr, ni.slverr, ni.resend, ni.timeout};
+      full = first[ev.code] && ni.second[ev.code];
+      if (first[ev.code]) ni.second[ev.code] = 1'b1;
+      first[ev.code] = 1'b1;
+      {ni.late_drop, ni.unexpected_rsp, ni.non_idempotent, ni.unreachable, ni.dup_drop,
+       ni.stale_drop, ni.crc_drop, ni.nack, ni.decerr, ni.slverr, ni.resend, ni.timeout} = first;
       if (ev.unit == UnitIni) ini_events[ev.tile] = ni;
       else tgt_events[ev.tile] = ni;
     end
-    return was;
+    return full;
   endfunction
 
   function automatic event_t random_event(int fault_only = 0);
@@ -563,7 +542,7 @@ module tb_regs;
   event_t last_pick;
 
   // Drives one cycle of events at the negedge and clears them one cycle later.
-  // The model counts each set bit once.
+  // The model counts every event that found room in its input field.
   int     fire_cycle;  // cycle of the last pulse
 
   task automatic fire_now(event_t events[$]);
@@ -1087,6 +1066,21 @@ module tb_regs;
       check_event_regs("traffic");
     end
 
+    // Several events of one kind from one source in every cycle, at the most
+    // that each input field carries
+    repeat (40) begin
+      events.delete();
+      repeat (7) events.push_back(event_of(9, UnitRouter, 0, 2));
+      repeat (3) events.push_back(event_of(9, UnitRouter, 1, 1));
+      repeat (3) events.push_back(event_of(9, UnitRouter, 2, 3));
+      repeat (2) events.push_back(event_of(12, UnitTgt, 5, 0));
+      repeat (2) events.push_back(event_of(12, UnitTgt, 10, 0));
+      repeat (2) events.push_back(event_of(3, UnitIni, 11, 0));
+      repeat ($urandom_range(0, 10)) events.push_back(random_event());
+      fire(events);
+    end
+    check_event_regs("several events of one source a cycle");
+
     // Saturation of every counter and both totals, with several events a cycle
     for (int k = 0; k < NumCounters; k++) preset_counter(k, CounterMax - $urandom_range(3));
     preset_totals(longint'(TotalMax) - $urandom_range(3), longint'(TotalMax) - $urandom_range(3));
@@ -1182,7 +1176,7 @@ module tb_regs;
       write_with_events(reg_irq_status, 32'(1) << cause, {ev}, CaptureLatency);
       check_event_regs($sformatf("clear with a new cause %0d", cause));
       if (!irq_fault) fail("a cause set while cleared left irq_fault_o low");
-      reg_write(reg_irq_status, 32'h3F);
+      reg_write(reg_irq_status, (32'(1) << NumCauses) - 1);
       clear_record();
     end
 
@@ -1192,7 +1186,9 @@ module tb_regs;
          event_of(3, UnitTgt, 3, 0),
          event_of(4, UnitIni, 4, 0),
          event_of(5, UnitTgt, 7, 0),
-         event_of(6, UnitRouter, 0, 1)
+         event_of(6, UnitRouter, 0, 1),
+         event_of(7, UnitTgt, 11, 0),
+         event_of(7, UnitTgt, 11, 0)
          });
     check_event_regs("counted only");
     if (irq_fault || irq_corr) fail("counted-only events raised an interrupt");
@@ -1202,10 +1198,10 @@ module tb_regs;
     fire({event_of(7, UnitRouter, 4, 2)});
     check_event_regs("masked fault");
     if (irq_fault) fail("masked fault raised irq_fault_o");
-    reg_write(reg_irq_enable, 32'h13F);
+    reg_write(reg_irq_enable, 32'h17F);
     check_outputs("fault unmasked");
     if (!irq_fault) fail("unmasked fault left irq_fault_o low");
-    reg_write(reg_irq_status, 32'h3F);
+    reg_write(reg_irq_status, 32'h7F);
     check_outputs("fault cleared");
     clear_record();
 
@@ -1247,12 +1243,12 @@ module tb_regs;
 
     // Masked: status set, output low
     reg_write(reg_irq_status, 32'h100);
-    reg_write(reg_irq_enable, 32'h03F);
+    reg_write(reg_irq_enable, 32'h07F);
     preset_totals(0, uncorr_total);
     repeat (threshold + 1) fire({event_of(3, UnitRouter, 0, 3)});
     check_event_regs("corr masked");
     if (irq_corr) fail("masked corr raised irq_corr_o");
-    reg_write(reg_irq_enable, 32'h13F);
+    reg_write(reg_irq_enable, 32'h17F);
     check_outputs("corr unmasked");
 
     // A threshold written below the total passes it too

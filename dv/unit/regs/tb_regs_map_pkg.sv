@@ -11,7 +11,7 @@ package tb_regs_map_pkg;
     logic        live;
   } reg_info_t;
 
-  localparam int unsigned NumRegs = 156;
+  localparam int unsigned NumRegs = 160;
 
   localparam logic [15:0] IdOffset = 16'h0000;
   localparam int unsigned IdValueLsb = 0;
@@ -177,6 +177,8 @@ package tb_regs_map_pkg;
   localparam int unsigned IrqStatusUnreachableWidth = 1;
   localparam int unsigned IrqStatusDropLsb = 5;
   localparam int unsigned IrqStatusDropWidth = 1;
+  localparam int unsigned IrqStatusSlaveLsb = 6;
+  localparam int unsigned IrqStatusSlaveWidth = 1;
   localparam int unsigned IrqStatusCorrLsb = 8;
   localparam int unsigned IrqStatusCorrWidth = 1;
   localparam logic [15:0] IrqEnableOffset = 16'h3024;
@@ -192,6 +194,8 @@ package tb_regs_map_pkg;
   localparam int unsigned IrqEnableUnreachableWidth = 1;
   localparam int unsigned IrqEnableDropLsb = 5;
   localparam int unsigned IrqEnableDropWidth = 1;
+  localparam int unsigned IrqEnableSlaveLsb = 6;
+  localparam int unsigned IrqEnableSlaveWidth = 1;
   localparam int unsigned IrqEnableCorrLsb = 8;
   localparam int unsigned IrqEnableCorrWidth = 1;
   localparam logic [15:0] CntRouterCorrectedOffset = 16'h3100;
@@ -245,6 +249,12 @@ package tb_regs_map_pkg;
   localparam logic [15:0] CntIniNonIdempotentOffset = 16'h3164;
   localparam int unsigned CntIniNonIdempotentCountLsb = 0;
   localparam int unsigned CntIniNonIdempotentCountWidth = 16;
+  localparam logic [15:0] CntIniUnexpectedRspOffset = 16'h3168;
+  localparam int unsigned CntIniUnexpectedRspCountLsb = 0;
+  localparam int unsigned CntIniUnexpectedRspCountWidth = 16;
+  localparam logic [15:0] CntIniLateDropOffset = 16'h316C;
+  localparam int unsigned CntIniLateDropCountLsb = 0;
+  localparam int unsigned CntIniLateDropCountWidth = 16;
   localparam logic [15:0] CntTgtTimeoutOffset = 16'h3180;
   localparam int unsigned CntTgtTimeoutCountLsb = 0;
   localparam int unsigned CntTgtTimeoutCountWidth = 16;
@@ -275,6 +285,12 @@ package tb_regs_map_pkg;
   localparam logic [15:0] CntTgtNonIdempotentOffset = 16'h31A4;
   localparam int unsigned CntTgtNonIdempotentCountLsb = 0;
   localparam int unsigned CntTgtNonIdempotentCountWidth = 16;
+  localparam logic [15:0] CntTgtUnexpectedRspOffset = 16'h31A8;
+  localparam int unsigned CntTgtUnexpectedRspCountLsb = 0;
+  localparam int unsigned CntTgtUnexpectedRspCountWidth = 16;
+  localparam logic [15:0] CntTgtLateDropOffset = 16'h31AC;
+  localparam int unsigned CntTgtLateDropCountLsb = 0;
+  localparam int unsigned CntTgtLateDropCountWidth = 16;
 
   localparam reg_info_t RegInfo[NumRegs] = '{
     '{16'h0000, 32'h544D574E, 32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 1'b0},  // ID
@@ -404,8 +420,8 @@ package tb_regs_map_pkg;
     '{16'h3010, 32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // CORR_TOTAL
     '{16'h3014, 32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // UNCORR_TOTAL
     '{16'h3018, 32'h00000010, 32'h0000FFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // CORR_IRQ_THRESHOLD
-    '{16'h3020, 32'h00000000, 32'h00000000, 32'h00000000, 32'h0000013F, 32'h00000000, 1'b0},  // IRQ_STATUS
-    '{16'h3024, 32'h0000013F, 32'h0000013F, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // IRQ_ENABLE
+    '{16'h3020, 32'h00000000, 32'h00000000, 32'h00000000, 32'h0000017F, 32'h00000000, 1'b0},  // IRQ_STATUS
+    '{16'h3024, 32'h0000017F, 32'h0000017F, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // IRQ_ENABLE
     '{16'h3100, 32'h00000000, 32'h0000FFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // CNT_ROUTER_CORRECTED
     '{16'h3104, 32'h00000000, 32'h0000FFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // CNT_ROUTER_UNCORRECTABLE
     '{16'h3108, 32'h00000000, 32'h0000FFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // CNT_ROUTER_HB_MISSED
@@ -423,6 +439,8 @@ package tb_regs_map_pkg;
     '{16'h315C, 32'h00000000, 32'h0000FFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // CNT_INI_DUP_DROP
     '{16'h3160, 32'h00000000, 32'h0000FFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // CNT_INI_UNREACHABLE
     '{16'h3164, 32'h00000000, 32'h0000FFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // CNT_INI_NON_IDEMPOTENT
+    '{16'h3168, 32'h00000000, 32'h0000FFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // CNT_INI_UNEXPECTED_RSP
+    '{16'h316C, 32'h00000000, 32'h0000FFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // CNT_INI_LATE_DROP
     '{16'h3180, 32'h00000000, 32'h0000FFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // CNT_TGT_TIMEOUT
     '{16'h3184, 32'h00000000, 32'h0000FFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // CNT_TGT_RESEND
     '{16'h3188, 32'h00000000, 32'h0000FFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // CNT_TGT_SLVERR
@@ -432,7 +450,9 @@ package tb_regs_map_pkg;
     '{16'h3198, 32'h00000000, 32'h0000FFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // CNT_TGT_STALE_DROP
     '{16'h319C, 32'h00000000, 32'h0000FFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // CNT_TGT_DUP_DROP
     '{16'h31A0, 32'h00000000, 32'h0000FFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // CNT_TGT_UNREACHABLE
-    '{16'h31A4, 32'h00000000, 32'h0000FFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0}  // CNT_TGT_NON_IDEMPOTENT
+    '{16'h31A4, 32'h00000000, 32'h0000FFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // CNT_TGT_NON_IDEMPOTENT
+    '{16'h31A8, 32'h00000000, 32'h0000FFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // CNT_TGT_UNEXPECTED_RSP
+    '{16'h31AC, 32'h00000000, 32'h0000FFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0}  // CNT_TGT_LATE_DROP
   };
 
   function automatic string reg_name(int unsigned index);
@@ -583,16 +603,20 @@ package tb_regs_map_pkg;
       143: return "CNT_INI_DUP_DROP";
       144: return "CNT_INI_UNREACHABLE";
       145: return "CNT_INI_NON_IDEMPOTENT";
-      146: return "CNT_TGT_TIMEOUT";
-      147: return "CNT_TGT_RESEND";
-      148: return "CNT_TGT_SLVERR";
-      149: return "CNT_TGT_DECERR";
-      150: return "CNT_TGT_NACK";
-      151: return "CNT_TGT_CRC_DROP";
-      152: return "CNT_TGT_STALE_DROP";
-      153: return "CNT_TGT_DUP_DROP";
-      154: return "CNT_TGT_UNREACHABLE";
-      155: return "CNT_TGT_NON_IDEMPOTENT";
+      146: return "CNT_INI_UNEXPECTED_RSP";
+      147: return "CNT_INI_LATE_DROP";
+      148: return "CNT_TGT_TIMEOUT";
+      149: return "CNT_TGT_RESEND";
+      150: return "CNT_TGT_SLVERR";
+      151: return "CNT_TGT_DECERR";
+      152: return "CNT_TGT_NACK";
+      153: return "CNT_TGT_CRC_DROP";
+      154: return "CNT_TGT_STALE_DROP";
+      155: return "CNT_TGT_DUP_DROP";
+      156: return "CNT_TGT_UNREACHABLE";
+      157: return "CNT_TGT_NON_IDEMPOTENT";
+      158: return "CNT_TGT_UNEXPECTED_RSP";
+      159: return "CNT_TGT_LATE_DROP";
       default: return "";
     endcase
   endfunction
