@@ -48,7 +48,7 @@ Port                         Dir  Meaning
 ``local_dead_o``             out  the router is killed, for both NIs of the tile
 ``ctrl_i``                   in   thresholds, kill bits and the restore pulse
 ``status_o``                 out  dead ports, reasons, DRs, epoch, VCs empty
-``events_o``                 out  one-cycle event pulses for the counters
+``events_o``                 out  event counts of one cycle for the error manager
 ===========================  ===  ===============================================
 
 ``Tile`` is a parameter. An edge port (distance 0 to the mesh edge) is built
@@ -314,28 +314,29 @@ Status and events
 ``status_o.vcs_empty[p]`` is the AND of the input and output unit flags of
 port ``p``, the same value the fault manager sees for link ports.
 
-========================  ===================================================
-Event                     Pulse
-========================  ===================================================
-``corrected[d]``          a corrected control, flit, credit or mirror word on
-                          port ``d``
-``uncorrectable[d]``      a flit or mirror word with a double error (flits
-                          are also fed to the fault manager's threshold)
-``hb_missed[d]``          a control or credit word without a toggle
-``head_swallowed[d]``     a head with a double error, its packet swallowed
-``port_died[d]``          from the fault manager
-``drained[p]``            a flit discarded toward dead port ``p``
-``unreachable``           a head with the unreachable verdict left on the
-                          local port
-========================  ===================================================
+========================  =====  =============================================
+Event                     Range  Counts
+========================  =====  =============================================
+``corrected[d]``          0-4    corrected control, flit, credit and mirror
+                                 words on port ``d``
+``uncorrectable[d]``      0-2    flit and mirror words with a double error
+                                 (flits are also fed to the fault manager's
+                                 threshold)
+``hb_missed[d]``          0-2    control and credit words without a toggle
+``head_swallowed[d]``     0-1    a head with a double error, its packet
+                                 swallowed
+``port_died[d]``          0-1    from the fault manager
+``drained[p]``            0-1    a flit discarded toward dead port ``p``
+``unreachable``           0-1    a head with the unreachable verdict left on
+                                 the local port
+========================  =====  =============================================
 
-Events leave from a register, one cycle after their cause, because the
-credit and mirror words are decoded straight from the link. One port can
-correct four words in one cycle, lose a flit and a mirror word, or miss the
-heartbeat of its control and credit words, while each event has one pulse per
-port and cycle. The extra events of a kind wait in a 4-bit backlog per port
-and leave one a cycle. The backlog saturates at 15, so counts are lost only
-when a port has more than one such word a cycle for longer than that.
+The three word events are counts (``CorrectedW`` and ``WordEventW`` bits in
+``tmw_pkg``), because one port takes four words in every cycle and each can
+be corrected or lost on its own. Every event is reported in the cycle after
+its cause, so nothing waits and nothing is lost however long a port keeps
+failing. Events leave from a register because the credit and mirror words
+are decoded straight from the link.
 
 Mesh
 ----
@@ -451,9 +452,6 @@ full router testbench and the mesh tests cover the specification as a whole.
 Known limits
 ------------
 
-* A port that keeps more than one corrected word a cycle for over 15
-  cycles fills its event backlog, and the excess corrections are not
-  counted.
 * While credits are owed after a swallowed packet, the credit of a granted
   flit can be deferred, which slows that port below one flit a cycle until
   the owed credits are paid.

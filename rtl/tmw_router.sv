@@ -329,65 +329,20 @@ module tmw_router
     end
   end
 
-  // EVENT BACKLOG
-  // A port can correct four words in one cycle (control, flit, credit and
-  // mirror), lose two (flit and mirror) and miss two heartbeats (control and
-  // credit), but an event has one pulse per port and cycle. Events beyond the
-  // first wait in a backlog that sends one pulse a cycle. The backlog
-  // saturates, so counts are lost only on a port that has more than one such
-  // word a cycle for over BacklogMax cycles.
-  localparam int unsigned NumEventKinds = 3;
-  localparam int unsigned KindCorrected = 0;
-  localparam int unsigned KindUncorrectable = 1;
-  localparam int unsigned KindHbMissed = 2;
-  localparam int unsigned SourceW = 3;
-  localparam int unsigned BacklogW = 4;
-
-  typedef logic [BacklogW-1:0] backlog_t;
-  localparam backlog_t BacklogMax = '1;
-
-  logic     [NumDirs-1:0][NumEventKinds-1:0][SourceW-1:0] raised;
-  backlog_t [NumDirs-1:0][NumEventKinds-1:0]              backlog_q;
-  logic     [NumDirs-1:0][NumEventKinds-1:0]              pulse;
-
-  always_comb begin
-    for (int d = 0; d < NumDirs; d++) begin
-      raised[d][KindCorrected] = SourceW'(ctrl_corrected[d]) + SourceW'(flit_corrected[d])
-          + SourceW'(credit_corrected[d]) + SourceW'(mirror_corrected[d]);
-      raised[d][KindUncorrectable] = SourceW'(uncorrectable[d])
-          + SourceW'(mirror_uncorrectable[d]);
-      raised[d][KindHbMissed] = SourceW'(hb_missed[d]) + SourceW'(credit_hb_missed[d]);
-      for (int k = 0; k < NumEventKinds; k++) begin
-        pulse[d][k] = raised[d][k] != '0 || backlog_q[d][k] != '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      backlog_q <= '0;
-    end else begin
-      for (int d = 0; d < NumDirs; d++) begin
-        for (int k = 0; k < NumEventKinds; k++) begin
-          logic [BacklogW:0] waiting;
-          waiting = (BacklogW + 1)'(backlog_q[d][k]) + (BacklogW + 1)'(raised[d][k])
-              - (BacklogW + 1)'(pulse[d][k]);
-          backlog_q[d][k] <= (waiting > (BacklogW + 1)'(BacklogMax)) ? BacklogMax
-              : backlog_t'(waiting);
-        end
-      end
-    end
-  end
-
-  // The credit and mirror words are decoded straight from the link, so the
-  // events leave from a register and hold still for the whole cycle.
+  // EVENT COUNTS
+  // Every word of a port is counted in its own cycle, so a port reports up to
+  // four corrected words, two uncorrectable words and two missed heartbeats
+  // at once. The credit and mirror words are decoded straight from the link,
+  // so the events leave from a register and hold still for the whole cycle.
   router_events_t events;
 
   always_comb begin
     for (int d = 0; d < NumDirs; d++) begin
-      events.corrected[d] = pulse[d][KindCorrected];
-      events.uncorrectable[d] = pulse[d][KindUncorrectable];
-      events.hb_missed[d] = pulse[d][KindHbMissed];
+      events.corrected[d] = CorrectedW'(ctrl_corrected[d]) + CorrectedW'(flit_corrected[d])
+          + CorrectedW'(credit_corrected[d]) + CorrectedW'(mirror_corrected[d]);
+      events.uncorrectable[d] = WordEventW'(uncorrectable[d])
+          + WordEventW'(mirror_uncorrectable[d]);
+      events.hb_missed[d] = WordEventW'(hb_missed[d]) + WordEventW'(credit_hb_missed[d]);
     end
     events.head_swallowed = head_swallowed;
     events.port_died = port_died;

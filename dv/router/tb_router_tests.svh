@@ -285,6 +285,34 @@
     $display("%0d cycles with several corrected words on %s", multi_corrected_cycles, dir_name(d));
   endtask
 
+  // Three or four corrected words on one port in each of 40 cycles in a row,
+  // longer than any buffer of single pulses would hold them
+  task automatic test_corrected_storm();
+    int d;
+    int first_count;
+    loaded_port(d, 60);
+    first_count = multi_corrected_cycles;
+    for (int n = 0; n < 40; n++) begin
+      inj_ctrl_on_flit[d] = 0;
+      inj_ctrl_bits[d] = 1;
+      inj_credit_bits[d] = 1;
+      inj_mirror_bits[d] = 1;
+      if (n % 3 == 0) begin
+        inj_flit_kind[d] = 0;
+        inj_flit_bits[d] = 1;
+      end
+      wait_cycles(1);
+    end
+    wait_taken(d, "single-bit errors");
+    drain(30000);
+    if (multi_corrected_cycles - first_count < 40) begin
+      fail($sformatf("only %0d cycles carried several corrected words on one port",
+                     multi_corrected_cycles - first_count));
+    end
+    $display("%0d cycles with several corrected words on %s", multi_corrected_cycles - first_count,
+             dir_name(d));
+  endtask
+
   // Pick a live link that carries flits in, and start traffic toward every output
   task automatic loaded_port(output int d, input int count);
     ref_dr_table_t world = current_world();
@@ -577,6 +605,7 @@
       "timeout":          test_timeout();
       "mirror_double":    test_mirror_double();
       "corrected_burst":  test_corrected_burst();
+      "corrected_storm":  test_corrected_storm();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask
