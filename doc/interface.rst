@@ -139,6 +139,11 @@ Target ports
 
 Each target port is an AXI4 master. It issues AW only once every W beat of the piece is held in the port, so W follows AW without a gap. The ID is {source tile (4 bits), master ID (4 bits)}. Each request is at most 64 bytes (one piece). A target marked non-idempotent never sees a read executed twice, and a resent read that would need it is answered SLVERR and logged.
 
+Responses that match no request
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A B, or an R beat, that matches no request waiting at the slave on its channel and ID is accepted with BREADY or RREADY as usual and dropped. It never completes another request, never reaches the read data of another request and is never sent into the network, so no master sees it. Each such B and each such R beat is counted in ``CNT_TGT_UNEXPECTED_RSP``, sets ``IRQ_STATUS.SLAVE``, adds one to ``UNCORR_TOTAL`` and can be captured as the first error (code 10 of the target NI), as the note "Registers" describes. A slave sends such a response only when it breaks the AXI protocol, for example after a reset of its own that the fabric did not see.
+
 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -308,3 +313,5 @@ Registers
 ---------
 
 The register block sits on the APB4 port in the fabric clock domain. The register map, access types, reset values and the interrupt rules are in the note "Registers". The C header ``sw/tmw_regs.h`` gives the same map to software.
+
+Every counter of the error manager counts each event, also when several events of one kind happen in one cycle, and stops at its own maximum. A request copy whose sequence number has already finished, which the end-to-end protocol allows, is counted in ``CNT_TGT_LATE_DROP`` and raises no interrupt.

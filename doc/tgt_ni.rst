@@ -46,7 +46,7 @@ Port                   Dir  Meaning
 ``dr_i``               in   domain registers of the local router
 ``local_dead_i``       in   the local router is killed or dead
 ``ctrl_i``             in   NI settings; only ``timeout`` is used here
-``events_o``           out  event pulses, one or two cycles after the event
+``events_o``           out  events of one cycle, one or two cycles after them
 =====================  ===  =====================================================
 
 The NI keeps its own tick counter, reset by ``rst_ni`` and advanced every
@@ -210,6 +210,14 @@ The slave answers one ID in issue order, and reads may interleave between IDs.
 A B or R beat therefore belongs to the oldest entry of its ID and channel that
 still waits, found with an age matrix over the entries.
 
+A broken slave, or one reset on its own side without the fabric knowing, can
+send a B or an R beat that no entry waits for: an unknown ID, a B for an ID
+with only reads outstanding, or a beat after the last one of its burst. Such a
+response is taken like any other, then dropped. It completes no entry, is
+never placed in the assembly buffer and never leads to a response packet. It
+is reported as ``unexpected_rsp``, a slave protocol error, one event for each
+B and each R beat.
+
 AXI master side
 ---------------
 
@@ -311,21 +319,30 @@ Field                  Raised for
 ``crc_drop``           bad verdict, foreign instance, wrong destination,
                        a sync ejected here as unreachable, a flit outside
                        a packet, buffers emptied by a dead router
-``stale_drop``         expired, stale, window entry not owned
+``stale_drop``         expired, window entry not owned by a write
+``late_drop``          stale, window entry not owned by a read
 ``dup_drop``           second copy (window, attempt 0)
 ``nack``               every NACK queued
 ``unreachable``        NACK unreachable, response dropped without a path
 ``slverr``             SLVERR made here (slave reset, refused resend)
 ``non_idempotent``     resent read refused at a non-idempotent target
+``unexpected_rsp``     B or R beat from the slave that no entry waits for
 =====================  =====================================================
+
+A late drop is a copy of a sequence number that has finished, which the
+protocol allows: the copy of a read that its repeat left behind, or any copy
+older than the window. It is counted apart from ``stale_drop`` so that it
+raises no error.
 
 Drops in F are registered once more before the merge, so they leave two
 cycles after the copy, and every other event one cycle after it.
 
-``seq`` and ``addr`` are those of the first event of the cycle. Two sources
-raise ``crc_drop``, ``stale_drop`` and ``unreachable``. A second event of the
-same cycle is held in a count that saturates at 15 and is given out in later
-cycles.
+Two sources can raise one kind in the same cycle: ``crc_drop`` (F and the
+request buffers), ``stale_drop`` and ``late_drop`` (F and W), ``unreachable``
+(W and the injector) and ``unexpected_rsp`` (B and R). Both are reported in
+that cycle, the second as the kind's bit in ``second``, so the error manager
+adds two. ``seq`` and ``addr`` are those of the first event of the cycle, and
+for an unexpected response they are its AXI ID and zero.
 
 Memories
 --------
@@ -389,7 +406,22 @@ Test                          Checks
 ``tgt_route``                 response paths with dead links and an isolated
                               router
 ``tgt_random*``               several sources, every kind of copy, random slave
+``tgt_crc_pairs``             60 bad packets on one VC and 60 flits outside a
+                              packet on the other, with at least 16 cycles that
+                              carry two CRC drops
+``tgt_late_drop``             a read and a write whose window entries never
+                              executed, a copy older than the window and an
+                              expired copy, late and stale drops counted apart
+``tgt_unexpected_rsp``        120 B and R beats with an ID that no request
+                              carries, alone and in the same cycles, while a read
+                              waits at the slave in the first entry and around
+                              new requests; all dropped and counted, every real
+                              response intact
 ============================  ====================================================
+
+The model counts every event of the unit, and each test compares the counts
+of the unit's events with it. Outside ``tgt_late_drop`` the late and stale
+drops are compared as one sum.
 
 Each test runs on tile 6 (idempotent) and, with the ``_nonidem`` name, on tile
 5 (non-idempotent). Every check also runs in Verilator.
@@ -409,8 +441,11 @@ Open items
   the zero-load latency target has no room for.
 * Copies behind the head of a request VC are age-checked only when they reach
   the head. A VC holds at most six flits.
-* Events leave one or two cycles late, and a saturated event count loses
-  events.
+* Events leave one or two cycles late.
+* ``tgt_late_drop`` and ``tgt_unexpected_rsp`` are marked expected failures.
+  The filter still reports every age and window drop as ``stale_drop``, and
+  the outstanding table neither tells a B that matches nothing apart nor
+  accepts an unmatched B or R beat without an assertion failure.
 * No test reaches the second copy of a response that loses its path after
   the first copy left, nor a write whose last data flit is poisoned into a
   shorter packet than its header describes.

@@ -269,64 +269,47 @@ module tmw_tgt_ni
   );
 
   // EVENTS
-  // Three fields can be raised by two sources in one cycle: CRC drops by F
-  // and by the request buffers, stale drops by F and W, unreachable by W and
-  // the injector. The second one of a cycle waits in a small saturating
-  // count, so a counter behind this port misses nothing in normal operation.
-  localparam int unsigned PendW = 4;
+  // Two sources can raise one kind in the same cycle: CRC drops by F and by
+  // the request buffers, stale and late drops by F and W, unreachable by W and
+  // the injector, unexpected responses on B and R. Both are reported in that
+  // cycle, the second in its bit of the second field.
+  logic unexpected_r;
 
-  typedef enum int unsigned {
-    MergeCrc     = 0,
-    MergeStale   = 1,
-    MergeUnreach = 2
-  } merge_e;
-
-  localparam int unsigned NumMerged = 3;
-
-  logic [NumMerged-1:0][      1:0] merge_in;
-  logic [NumMerged-1:0]            merge_out;
-  logic [NumMerged-1:0][PendW-1:0] pend_q;
-
-  assign merge_in[MergeCrc] = {f_events.crc_drop, input_discard};
-  assign merge_in[MergeStale] = {f_events.stale_drop, w_events.stale_drop};
-  assign merge_in[MergeUnreach] = {w_events.unreachable, rsp_drop};
-
-  for (genvar m = 0; m < NumMerged; m++) begin : g_merge
-    logic [PendW:0] total;
-
-    assign total = (PendW + 1)'(pend_q[m]) + (PendW + 1)'(merge_in[m][0])
-        + (PendW + 1)'(merge_in[m][1]);
-    assign merge_out[m] = total != '0;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        pend_q[m] <= '0;
-      end else if (merge_out[m]) begin
-        pend_q[m] <= (total > (PendW + 1)'({PendW{1'b1}})) ? '1 : PendW'(total - 1'b1);
-      end
-    end
-  end
+  // An R beat that no read waits for is dropped by the match, never placed
+  assign unexpected_r = r_valid && !r_found;
 
   logic w_any;
   logic f_any;
 
-  assign w_any = w_events.stale_drop || w_events.dup_drop || w_events.slverr || w_events.nack
-      || w_events.unreachable;
-  assign f_any = f_events.crc_drop || f_events.stale_drop;
+  assign w_any = w_events.stale_drop || w_events.late_drop || w_events.dup_drop
+      || w_events.slverr || w_events.nack || w_events.unreachable;
+  assign f_any = f_events.crc_drop || f_events.stale_drop || f_events.late_drop;
 
   ni_events_t events;
 
   always_comb begin
     events = w_events;
-    events.crc_drop = merge_out[MergeCrc];
-    events.stale_drop = merge_out[MergeStale];
-    events.unreachable = merge_out[MergeUnreach];
+    events.crc_drop = f_events.crc_drop || input_discard;
+    events.stale_drop = f_events.stale_drop || w_events.stale_drop;
+    events.late_drop = f_events.late_drop || w_events.late_drop;
+    events.unreachable = w_events.unreachable || rsp_drop;
+    events.unexpected_rsp = unexpected_r;
+    events.second = '0;
+    events.second[NiCrcDrop] = f_events.crc_drop && input_discard;
+    events.second[NiStaleDrop] = f_events.stale_drop && w_events.stale_drop;
+    events.second[NiLateDrop] = f_events.late_drop && w_events.late_drop;
+    events.second[NiUnreachable] = w_events.unreachable && rsp_drop;
     if (!w_any && f_any) begin
       events.seq  = f_events.seq;
       events.addr = f_events.addr;
     end else if (!w_any && rsp_drop) begin
       events.seq  = rsp_drop_seq;
       events.addr = rsp_drop_addr;
+    end else if (!w_any && !f_any && unexpected_r) begin
+      // The record of an unexpected response holds its AXI ID in place of a
+      // sequence number
+      events.seq  = SeqW'(r_id);
+      events.addr = '0;
     end
   end
 
@@ -346,8 +329,6 @@ module tmw_tgt_ni
   a_response_vc :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     inj_o.ctrl.valid |-> inj_o.ctrl.vc == VcRsp0);
-  a_pending_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pend_q[MergeStale] <= PendW'(1));
   /* verilator lint_on SYNCASYNCNET */
   // verilog_format: on
 `endif

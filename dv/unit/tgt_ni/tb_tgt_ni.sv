@@ -134,10 +134,15 @@ module tb_tgt_ni #(
   bit        hold_next;
   int        force_resp_next;
 
-  // Model event counts
-  int m_crc, m_stale, m_dup, m_nack, m_slverr, m_nonidem, m_unreach;
+  // Model event counts. m_stale counts every drop of a request copy for its
+  // age or window entry, and m_late those of them that are normal operation
+  // (a read whose entry never executed, a copy older than the window).
+  int m_crc, m_stale, m_late, m_dup, m_nack, m_slverr, m_nonidem, m_unreach, m_unexpected;
   // DUT event counts
-  int d_crc, d_stale, d_dup, d_nack, d_slverr, d_nonidem, d_unreach;
+  int d_crc, d_stale, d_late, d_dup, d_nack, d_slverr, d_nonidem, d_unreach, d_unexpected;
+  int crc_pairs;     // cycles with two CRC drops
+  int unexpected_pairs;
+  bit strict_drops;  // late drops checked apart from stale drops
 
   // COPIES
   typedef struct {
@@ -182,6 +187,10 @@ module tb_tgt_ni #(
   txn_t   wr_txns[$];
   txn_t   rd_txns[$];
   int     p_slave_ready;
+  // Responses that match no request, offered ahead of the real ones
+  int                  rogue_b;
+  int                  rogue_r;
+  logic [SlaveIdW-1:0] rogue_id;
   int     max_latency;
   int     p_long_latency;
   bit     b_busy;
@@ -565,6 +574,7 @@ module tb_tgt_ni #(
         e = window[c.src][c.seq % WinSize];
         if (!e.written || e.seq != c.seq) begin
           m_stale++;
+          if (h.opcode != OpWrite) m_late++;
         end else if (!h.attempt) begin
           m_dup++;
         end else if (e.pending) begin
@@ -582,6 +592,7 @@ module tb_tgt_ni #(
         end
       end else begin
         m_stale++;
+        m_late++;
       end
     endfunction
 
@@ -807,7 +818,15 @@ module tb_tgt_ni #(
 
     function void check_events();
       if (d_crc != m_crc) fail($sformatf("crc_drop events %0d, model %0d", d_crc, m_crc));
-      if (d_stale != m_stale) fail($sformatf("stale_drop events %0d, model %0d", d_stale, m_stale));
+      if (strict_drops) begin
+        if (d_stale != m_stale - m_late) fail($sformatf("stale_drop events %0d, model %0d", d_stale, m_stale - m_late));
+        if (d_late != m_late) fail($sformatf("late_drop events %0d, model %0d", d_late, m_late));
+      end else if (d_stale + d_late != m_stale) begin
+        fail($sformatf("stale_drop and late_drop events %0d and %0d, model %0d together", d_stale, d_late, m_stale));
+      end
+      if (d_unexpected != m_unexpected) begin
+        fail($sformatf("unexpected_rsp events %0d, model %0d", d_unexpected, m_unexpected));
+      end
       if (d_dup != m_dup) fail($sformatf("dup_drop events %0d, model %0d", d_dup, m_dup));
       if (d_nack != m_nack) fail($sformatf("nack events %0d, model %0d", d_nack, m_nack));
       if (d_slverr != m_slverr) fail($sformatf("slverr events %0d, model %0d", d_slverr, m_slverr));
@@ -944,7 +963,11 @@ module tb_tgt_ni #(
       next.w_ready = $urandom_range(99) < p_slave_ready;
 
       // B
-      if (axi_rsp.b_valid && axi_req.b_ready) begin
+      if (axi_rsp.b_valid && axi_req.b_ready && b_exec < 0) begin
+        m_unexpected++;
+        b_busy = 1'b0;
+        next.b_valid = 1'b0;
+      end else if (axi_rsp.b_valid && axi_req.b_ready) begin
         int i;
         for (i = 0; i < wr_txns.size(); i++) if (wr_txns[i].exec == b_exec) break;
         tb.release_exec(b_exec, axi_rsp.b.resp, 1'b0);
@@ -952,7 +975,14 @@ module tb_tgt_ni #(
         b_busy = 1'b0;
         next.b_valid = 1'b0;
       end
-      if (!b_busy && $urandom_range(99) < p_slave_ready) begin
+      if (!b_busy && rogue_b > 0) begin
+        rogue_b--;
+        b_busy = 1'b1;
+        b_exec = -1;
+        next.b_valid = 1'b1;
+        next.b.id = rogue_id;
+        next.b.resp = 2'($urandom_range(3));
+      end else if (!b_busy && $urandom_range(99) < p_slave_ready) begin
         int i;
         i = tb.pick_txn(1'b1);
         if (i >= 0) begin
@@ -966,7 +996,11 @@ module tb_tgt_ni #(
       end
 
       // R, one beat of any ready burst at a time
-      if (axi_rsp.r_valid && axi_req.r_ready) begin
+      if (axi_rsp.r_valid && axi_req.r_ready && r_exec < 0) begin
+        m_unexpected++;
+        r_busy = 1'b0;
+        next.r_valid = 1'b0;
+      end else if (axi_rsp.r_valid && axi_req.r_ready) begin
         int i;
         for (i = 0; i < rd_txns.size(); i++) if (rd_txns[i].exec == r_exec) break;
         tb.record_beat(r_exec, rd_txns[i].beats, axi_rsp.r.data);
@@ -984,7 +1018,16 @@ module tb_tgt_ni #(
         r_busy = 1'b0;
         next.r_valid = 1'b0;
       end
-      if (!r_busy && $urandom_range(99) < p_slave_ready) begin
+      if (!r_busy && rogue_r > 0) begin
+        rogue_r--;
+        r_busy = 1'b1;
+        r_exec = -1;
+        next.r_valid = 1'b1;
+        next.r.id = rogue_id;
+        next.r.data = {$urandom(), $urandom(), $urandom(), $urandom()};
+        next.r.resp = 2'($urandom_range(3));
+        next.r.last = 1'($urandom_range(1));
+      end else if (!r_busy && $urandom_range(99) < p_slave_ready) begin
         int i;
         i = tb.pick_txn(1'b0);
         if (i >= 0) begin
@@ -1036,14 +1079,21 @@ module tb_tgt_ni #(
   // EVENTS
   always @(posedge clk) begin
     if (rst_n) begin
-      d_crc += int'(events.crc_drop);
-      d_stale += int'(events.stale_drop);
-      d_dup += int'(events.dup_drop);
-      d_nack += int'(events.nack);
-      d_slverr += int'(events.slverr);
-      d_nonidem += int'(events.non_idempotent);
-      d_unreach += int'(events.unreachable);
+      d_crc += int'(events.crc_drop) + int'(events.second[NiCrcDrop]);
+      d_stale += int'(events.stale_drop) + int'(events.second[NiStaleDrop]);
+      d_late += int'(events.late_drop) + int'(events.second[NiLateDrop]);
+      d_dup += int'(events.dup_drop) + int'(events.second[NiDupDrop]);
+      d_nack += int'(events.nack) + int'(events.second[NiNack]);
+      d_slverr += int'(events.slverr) + int'(events.second[NiSlverr]);
+      d_nonidem += int'(events.non_idempotent) + int'(events.second[NiNonIdempotent]);
+      d_unreach += int'(events.unreachable) + int'(events.second[NiUnreachable]);
+      d_unexpected += int'(events.unexpected_rsp) + int'(events.second[NiUnexpectedRsp]);
+      crc_pairs += int'(events.second[NiCrcDrop]);
+      unexpected_pairs += int'(events.second[NiUnexpectedRsp]);
       if (events.timeout || events.resend || events.decerr) tb.fail("initiator event from the target NI");
+      if (events.second[NiTimeout] || events.second[NiResend] || events.second[NiDecerr]) begin
+        tb.fail("initiator event from the target NI");
+      end
     end
   end
 
@@ -1154,6 +1204,10 @@ module tb_tgt_ni #(
     local_dead = 1'b0;
     hold_next = 1'b0;
     force_resp_next = -1;
+    strict_drops = 1'b0;
+    rogue_b = 0;
+    rogue_r = 0;
+    rogue_id = '0;
     p_inject_idle = 10;
     p_slave_ready = 75;
     max_latency = 30;

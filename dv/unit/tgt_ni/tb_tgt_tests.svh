@@ -782,6 +782,101 @@ task automatic test_repeat_give_up();
   tb.check_count("executions", execs.size(), NonIdempotent ? 2 : 3);
 endtask
 
+// Late drops: a read whose window entry never executed and a copy older than
+// the window are counted apart from the stale drops, which keep the expired
+// copies and the write whose entry never executed
+task automatic test_late_drop();
+  int s;
+  int id;
+  s = 6;
+  strict_drops = 1'b1;
+  tb.define_piece(s, 0, 1'b0, TbIncr, 3'd4, 0, 0, 1'b0);
+  void'(tb.send(s, 0, 1'b0, 0, AlgXy));
+  drain(3000);
+  tb.define_piece(s, 10, 1'b0, TbIncr, 3'd4, 0, 0, 1'b0);
+  void'(tb.send(s, 10, 1'b0, 2, AlgXy));                       // base moves expected to 8, early
+  tb.define_piece(s, 5, 1'b0, TbIncr, 3'd4, 0, 0, 1'b0);
+  void'(tb.send(s, 5, 1'b1, 0, AlgXy));                        // read skipped, never executed
+  tb.define_piece(s, 6, 1'b1, TbIncr, 3'd4, 0, 0, 1'b0);
+  void'(tb.send(s, 6, 1'b1, 0, AlgYx));                        // write skipped, never executed
+  tb.define_piece(s, SeqMod - 40, 1'b0, TbIncr, 3'd4, 0, 0, 1'b0);
+  void'(tb.send(s, SeqMod - 40, 1'b0, 0, AlgXy));              // older than the window
+  tb.define_piece(s, 8, 1'b0, TbIncr, 3'd4, 0, 0, 1'b0);
+  id = tb.make_copy(s, 8, 1'b0, 0, AlgXy, tick - TickW'(ctrl.timeout) - 16'd3);
+  tb.send_copy(id);                                            // expired
+  drain(3000);
+  tb.check_count("drops for age or window", m_stale, 4);
+  tb.check_count("late drops", m_late, 2);
+  tb.check_count("executions", execs.size(), 1);
+endtask
+
+// CRC drops by stage F and by the request buffers in the same cycles: bad
+// single-flit packets on one VC and flits outside a packet on the other
+task automatic test_crc_pairs();
+  int s;
+  int id;
+  flit_bus_t f;
+  s = 2;
+  p_inject_idle = 0;
+  f = '0;
+  f.ctrl.valid = 1'b1;
+  f.ctrl.vc = VcReq1;
+  f.ctrl.ftype = FlitBody;
+  for (int n = 0; n < 60; n++) begin
+    tb.define_piece(s, n, 1'b0, TbIncr, 3'd4, 0, 0, 1'b0);
+    id = tb.make_copy(s, n, 1'b0, 0, AlgXy, tick);
+    copies[id].corrupt = 1'b1;
+    tb.send_copy(id);
+    raw_flit(1, f);
+  end
+  m_crc += 60;
+  drain(5000);
+  tb.check_count("CRC drops", m_crc, 120);
+  if (crc_pairs < 16) tb.fail($sformatf("only %0d cycles carried two CRC drops", crc_pairs));
+  $display("%0d cycles with two CRC drops", crc_pairs);
+endtask
+
+// Slave responses that match no request: R beats and B alone and in the
+// same cycles, while a read waits at the slave in the first outstanding
+// entry, then around new requests. They are dropped and counted, and every
+// real response keeps its data.
+task automatic test_unexpected_rsp();
+  int s;
+  int x;
+  s = 4;
+  p_slave_ready = 100;
+  rogue_id = {tile_t'(15), IdW'(15)};
+  tb.define_piece(s, 0, 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
+  hold_next = 1'b1;
+  void'(tb.send(s, 0, 1'b0, 0, AlgXy));
+  x = exec_of(s, 0);
+  hold_next = 1'b0;
+  wait_issued(x);
+  rogue_r = 20;
+  negedges(40);
+  rogue_b = 20;
+  negedges(40);
+  rogue_b = 30;
+  rogue_r = 30;
+  negedges(60);
+  execs[x].hold = 1'b0;
+  wait_done(x);
+  tb.define_piece(s, 1, 1'b1, TbIncr, 3'd4, 3, 0, 1'b0);
+  tb.define_piece(s, 2, 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
+  tb.define_piece(s, 3, 1'b0, TbFixed, 3'd4, 3, 0, 1'b0);
+  void'(tb.send(s, 1, 1'b0, 0, AlgXy));
+  void'(tb.send(s, 2, 1'b0, 0, AlgXy));
+  rogue_b = 10;
+  rogue_r = 10;
+  void'(tb.send(s, 3, 1'b0, 0, AlgYx));
+  drain(5000);
+  tb.check_count("unexpected responses", m_unexpected, 120);
+  tb.check_count("executions", execs.size(), 4);
+  if (unexpected_pairs < 16) begin
+    tb.fail($sformatf("only %0d cycles carried an unexpected B and R together", unexpected_pairs));
+  end
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic":        test_basic();
@@ -797,6 +892,9 @@ task automatic run_test(string name);
     "reexec_no_entry": test_reexec_no_entry();
     "repeat_overtakes": test_repeat_overtakes();
     "repeat_give_up": test_repeat_give_up();
+    "late_drop":    test_late_drop();
+    "crc_pairs":    test_crc_pairs();
+    "unexpected_rsp": test_unexpected_rsp();
     "random":       test_random();
     default:        tb.fail($sformatf("unknown test %s", name));
   endcase
