@@ -360,9 +360,9 @@ Timing
 Every path starts at a register or at an APB input, and the error manager
 is pipelined in four stages: input registers, event counts and the first
 error candidate, counters and capture, totals. The counts are balanced adder
-trees. ``make synth TOP=tmw_regs`` meets the fabric clock (2604 ps) at the
-ASAP7 slow corner with a worst slack of 172 ps, in about 19,800 cells of
-which 5,068 are registers. Synthesis spends spare time on area, so this
+trees over the per-source counts. ``make synth TOP=tmw_regs`` meets the fabric
+clock (2604 ps) at the ASAP7 slow corner with a worst slack of 104.6 ps, in
+23,463 cells of which 5,888 are registers. Synthesis spends spare time on area, so this
 slack is not the margin of a build for speed. The worst path is the 32-bit
 saturating add of a total after a write.
 
