@@ -442,7 +442,8 @@ Open items
 * Copies behind the head of a request VC are age-checked only when they reach
   the head. A VC holds at most six flits.
 * Events leave one or two cycles late.
-* ``tgt_late_drop`` and ``tgt_unexpected_rsp`` are marked expected failures.
+* ``tgt_late_drop`` and ``tgt_unexpected_rsp`` (and their ``_nonidem``
+  runs) are marked expected failures.
   The filter still reports every age and window drop as ``stale_drop``, and
   the outstanding table neither tells a B that matches nothing apart nor
   accepts an unmatched B or R beat without an assertion failure.
