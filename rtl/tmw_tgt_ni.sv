@@ -271,8 +271,8 @@ module tmw_tgt_ni
   // EVENTS
   // Two sources can raise one kind in the same cycle: CRC drops by F and by
   // the request buffers, stale and late drops by F and W, unreachable by W and
-  // the injector, unexpected responses on B and R. Both are reported in that
-  // cycle, the second in its bit of the second field.
+  // the injector. Both are reported in that cycle, the second in its bit of
+  // the second field.
   logic unexpected_r;
 
   // An R beat that no read waits for is dropped by the match, never placed
