@@ -83,6 +83,8 @@ module tmw_axi_cdc #(
   logic [4:0] slv_up;  // AW, W, AR, B, R
   logic [4:0] mst_up;
   logic       mst_far_reset;  // slave side reset, master side not up again since
+  logic       slv_far_live;   // far side out of reset, falls at once with its reset
+  logic       mst_far_live;
   // Levels are used by the target flavour only
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(WDepth):0] w_dst_level;
@@ -99,7 +101,8 @@ module tmw_axi_cdc #(
     .far_rst_ni (mst_rst_ni),
     .up_i       (slv_up),
     .down_o     (slv_down_o),
-    .far_reset_o(slv_far_reset_o)
+    .far_reset_o(slv_far_reset_o),
+    .far_live_o (slv_far_live)
   );
 
   tmw_cdc_side_down u_mst_down (
@@ -108,7 +111,8 @@ module tmw_axi_cdc #(
     .far_rst_ni (slv_rst_ni),
     .up_i       (mst_up),
     .down_o     (mst_down_o),
-    .far_reset_o(mst_far_reset)
+    .far_reset_o(mst_far_reset),
+    .far_live_o (mst_far_live)
   );
 
   // FIFOS
@@ -265,24 +269,28 @@ module tmw_axi_cdc #(
     logic [IdW-1:0] r_gen_id_q;
 
     // Requests
-    assign aw_ok = !slv_down_o && !flush_q && write_total_q != write_count_t'(MaxWrites);
-    assign ar_ok = !slv_down_o && !flush_q && !rq_full;
+    // Every request handshake of the port stops from the first edge of a fabric reset. The
+    // down flag follows two or three cycles later, and the flush after it.
+    assign aw_ok = slv_far_live && !slv_down_o && !flush_q
+        && write_total_q != write_count_t'(MaxWrites);
+    assign ar_ok = slv_far_live && !slv_down_o && !flush_q && !rq_full;
 
     // A piece that continues a burst of a width converter is taken during a flush and ended
     // with SLVERR like the earlier pieces of its burst, so no part of a burst that a fabric
     // reset cut reaches the fabric after the reset. The flush lasts until the burst's last
     // piece has been taken.
-    assign aw_cut_ok = flush_q && slv_aw_cont_i && write_total_q != write_count_t'(MaxWrites);
-    assign ar_cut_ok = flush_q && slv_ar_cont_i && !rq_full;
+    assign aw_cut_ok = slv_far_live && flush_q && slv_aw_cont_i
+        && write_total_q != write_count_t'(MaxWrites);
+    assign ar_cut_ok = slv_far_live && flush_q && slv_ar_cont_i && !rq_full;
 
     assign aw_src_valid = slv_req_i.aw_valid && aw_ok;
     assign ar_src_valid = slv_req_i.ar_valid && ar_ok;
     // Data is taken only for an accepted write, so a flush always knows which beats it owes
-    assign w_src_valid  = slv_req_i.w_valid && w_owed_q != '0 && !flush_q;
+    assign w_src_valid  = slv_req_i.w_valid && w_owed_q != '0 && !flush_q && slv_far_live;
 
     assign slv_rsp_o.aw_ready = (aw_src_ready && aw_ok) || aw_cut_ok;
     assign slv_rsp_o.ar_ready = (ar_src_ready && ar_ok) || ar_cut_ok;
-    assign slv_rsp_o.w_ready  = (w_owed_q != '0) && (flush_q || w_src_ready);
+    assign slv_rsp_o.w_ready  = slv_far_live && (w_owed_q != '0) && (flush_q || w_src_ready);
 
     assign aw_fire = slv_req_i.aw_valid && slv_rsp_o.aw_ready;
     assign w_fire  = slv_req_i.w_valid && slv_rsp_o.w_ready;
@@ -453,10 +461,11 @@ module tmw_axi_cdc #(
     assign mst_req_o.ar       = ar_dst_data;
     assign mst_req_o.ar_valid = ar_dst_valid && !mst_down_o;
     assign ar_dst_ready       = drop || (mst_rsp_i.ar_ready && !mst_down_o);
-    assign b_src_valid        = mst_rsp_i.b_valid;
-    assign mst_req_o.b_ready  = b_src_ready;
-    assign r_src_valid        = mst_rsp_i.r_valid;
-    assign mst_req_o.r_ready  = r_src_ready;
+    // Responses for an endpoint in reset are not taken, from the first edge of its reset
+    assign b_src_valid        = mst_rsp_i.b_valid && mst_far_live;
+    assign mst_req_o.b_ready  = b_src_ready && mst_far_live;
+    assign r_src_valid        = mst_rsp_i.r_valid && mst_far_live;
+    assign mst_req_o.r_ready  = r_src_ready && mst_far_live;
 
     // Assertions of this flavour
 `ifndef SYNTHESIS
@@ -557,7 +566,8 @@ module tmw_axi_cdc #(
     logic [$clog2(PendDepth+1)-1:0] pend_count;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign slv_rsp_o.aw_ready = !pend_full && !slv_down_o;
+    // Every request handshake of the port stops from the first edge of an endpoint reset
+    assign slv_rsp_o.aw_ready = slv_far_live && !pend_full && !slv_down_o;
 
     tmw_sync_fifo #(
       .data_t(ax_bits_t),
@@ -592,7 +602,7 @@ module tmw_axi_cdc #(
         || beat_next[tmw_conv_pkg::PageW-1:RowOffW] != beat_addr[tmw_conv_pkg::PageW-1:RowOffW]
         || beat_next[RowOffW-1:0] <= beat_addr[RowOffW-1:0];
 
-    assign slv_rsp_o.w_ready = !pend_empty && !slv_down_o
+    assign slv_rsp_o.w_ready = slv_far_live && !pend_empty && !slv_down_o
         && (!run_end || (w_src_ready && (!burst_end || aw_src_ready)));
     assign w_take = slv_req_i.w_valid && slv_rsp_o.w_ready;
     assign w_src_valid = w_take && run_end;
@@ -678,8 +688,11 @@ module tmw_axi_cdc #(
 
     assign aw_room = owed_t'(w_dst_level) >= w_owed_q + owed_t'(aw_out.runs);
     assign halt = drain_q || mst_down_o;
-    assign aw_allowed = aw_shown_q || (!halt && aw_room && writes_open_q != open_t'(MaxWrites));
-    assign ar_allowed = ar_shown_q || (!halt && reads_open_q != open_t'(MaxReads));
+    // A new request is not offered from the first edge of a fabric reset. One already on
+    // offer stays, as AXI requires.
+    assign aw_allowed = aw_shown_q
+        || (mst_far_live && !halt && aw_room && writes_open_q != open_t'(MaxWrites));
+    assign ar_allowed = ar_shown_q || (mst_far_live && !halt && reads_open_q != open_t'(MaxReads));
 
     always_comb begin
       row_off_t step;
@@ -757,8 +770,8 @@ module tmw_axi_cdc #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Port side toward the target NI, write channels above
-    assign ar_src_valid       = slv_req_i.ar_valid && !slv_down_o;
-    assign slv_rsp_o.ar_ready = ar_src_ready && !slv_down_o;
+    assign ar_src_valid       = slv_req_i.ar_valid && !slv_down_o && slv_far_live;
+    assign slv_rsp_o.ar_ready = ar_src_ready && !slv_down_o && slv_far_live;
     assign slv_rsp_o.b        = b_dst_data;
     assign slv_rsp_o.b_valid  = b_dst_valid;
     assign b_dst_ready        = slv_req_i.b_ready;

@@ -7,7 +7,8 @@ module tmw_cdc_side_down #(
   input  logic              far_rst_ni,   // reset of the far side, asynchronous here
   input  logic [Halves-1:0] up_i,         // FIFO halves of this side out of their round
   output logic              down_o,       // either side in reset, or this side not up again since
-  output logic              far_reset_o   // the far side was reset, and this side is not up again
+  output logic              far_reset_o,  // the far side was reset, and this side is not up again
+  output logic              far_live_o    // far side out of reset, falls at once on its reset
 );
 
   logic              far_rst_n;  // reset of the far side, released in this clock
@@ -21,6 +22,10 @@ module tmw_cdc_side_down #(
   // stays down until every FIFO half of it has gone through the round that follows. A half
   // goes down only when that round reaches it, so without this the side would report up
   // and take requests while the far side is still in reset.
+  //
+  // The output of the reset synchronizer also leaves as far_live_o. It falls with the far
+  // reset, between two edges of this clock, and rises on an edge. The crossing gates the
+  // handshakes of its ports with it, so they stop from the first edge of the far reset.
   tmw_rst_sync u_far_rst_sync (
     .clk_i (clk_i),
     .rst_ni(far_rst_ni),
@@ -53,5 +58,6 @@ module tmw_cdc_side_down #(
 
   assign down_o = !(&up_i) || !(&cycled_q) || !far_up;
   assign far_reset_o = far_gone_q;
+  assign far_live_o  = far_rst_n;
 
 endmodule

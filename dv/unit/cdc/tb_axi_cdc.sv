@@ -60,9 +60,8 @@ module tb_axi_cdc;
 
   int errors = 0;
 
-  // Edges of each clock inside a reset of the other side. A side learns of that reset through
-  // a reset synchronizer and a two-flop synchronizer, so it may still take requests in the
-  // first edges.
+  // Edges of each clock inside a reset of the other side. The down flags follow a reset of the
+  // other side after up to three edges, and the ports stop their handshakes at once.
   localparam int unsigned SyncEdges = 3;
   int fab_reset_edges = 0;  // endpoint clock edges in a fabric reset
   int ep_reset_edges = 0;   // fabric clock edges in an endpoint reset
@@ -424,19 +423,72 @@ module tb_axi_cdc;
       fail("target port valid in its own reset");
   end
 
+  // NO HANDSHAKE WHILE THE OTHER SIDE IS IN RESET
+  // From the first edge of a reset of the other side until its release, no port takes a
+  // request and the initiator fabric side takes no response. The target slave sees no new
+  // request, though one offered before the reset may still be taken.
+  logic ep_aw_shown;
+  logic ep_ar_shown;
+
+  always @(posedge ep_clk) begin
+    ep_aw_shown <= tgt_ep_req.aw_valid && !tgt_ep_rsp.aw_ready;
+    ep_ar_shown <= tgt_ep_req.ar_valid && !tgt_ep_rsp.ar_ready;
+  end
+
+  int ep_quiet_edges = 0;   // endpoint edges checked in a fabric reset
+  int fab_quiet_edges = 0;  // fabric edges checked in an endpoint reset
+
+  always @(posedge ep_clk) if (!fab_rst_raw_n) ep_quiet_edges++;
+  always @(posedge fab_clk) if (!ep_rst_raw_n) fab_quiet_edges++;
+
+  // verilog_format: off
+  a_ini_port_quiet :
+  assert property (@(posedge ep_clk) disable iff (!ep_rst_n) !fab_rst_raw_n |->
+      !(ini_ep_req.aw_valid && ini_ep_rsp.aw_ready) && !(ini_ep_req.w_valid && ini_ep_rsp.w_ready)
+      && !(ini_ep_req.ar_valid && ini_ep_rsp.ar_ready))
+  else fail("initiator port took a request in the fabric reset");
+  a_wide_port_quiet :
+  assert property (@(posedge ep_clk) disable iff (!ep_rst_n) !fab_rst_raw_n |->
+      !(wide_ep_req.aw_valid && wide_ep_rsp.aw_ready) && !(wide_ep_req.w_valid && wide_ep_rsp.w_ready)
+      && !(wide_ep_req.ar_valid && wide_ep_rsp.ar_ready)
+      && !(wide_mid_req.aw_valid && wide_mid_rsp.aw_ready) && !(wide_mid_req.w_valid && wide_mid_rsp.w_ready)
+      && !(wide_mid_req.ar_valid && wide_mid_rsp.ar_ready))
+  else fail("wide initiator port took a request in the fabric reset");
+  a_tgt_slave_no_new_request :
+  assert property (@(posedge ep_clk) disable iff (!ep_rst_n) !fab_rst_raw_n |->
+      !(tgt_ep_req.aw_valid && tgt_ep_rsp.aw_ready && !ep_aw_shown)
+      && !(tgt_ep_req.ar_valid && tgt_ep_rsp.ar_ready && !ep_ar_shown))
+  else fail("target slave took a new request in the fabric reset");
+  a_tgt_port_quiet :
+  assert property (@(posedge fab_clk) disable iff (!fab_rst_n) !ep_rst_raw_n |->
+      !(tgt_fab_req.aw_valid && tgt_fab_rsp.aw_ready) && !(tgt_fab_req.w_valid && tgt_fab_rsp.w_ready)
+      && !(tgt_fab_req.ar_valid && tgt_fab_rsp.ar_ready))
+  else fail("target port took a request in the endpoint reset");
+  a_ini_fabric_no_response :
+  assert property (@(posedge fab_clk) disable iff (!fab_rst_n) !ep_rst_raw_n |->
+      !(ini_fab_rsp.b_valid && ini_fab_req.b_ready) && !(ini_fab_rsp.r_valid && ini_fab_req.r_ready)
+      && !(wide_fab_rsp.b_valid && wide_fab_req.b_ready) && !(wide_fab_rsp.r_valid && wide_fab_req.r_ready))
+  else fail("initiator fabric side took a response in the endpoint reset");
+  // verilog_format: on
+
   // RESET GENERATORS
   bit resets_on = 1'b0;
   int ep_resets = 0;
   int fabric_resets = 0;
 
+  // Each reset starts at a random phase of the other clock
   task automatic pulse(bit endpoint);
     int period = endpoint ? EpPeriod : FabricPeriod;
+    int other_period = endpoint ? FabricPeriod : EpPeriod;
     int length;
     case ($urandom_range(2))
       0: length = 1 + $urandom_range(period - 1);
       1: length = period * (1 + $urandom_range(6));
       default: length = period * (10 + $urandom_range(200));
     endcase
+    if (endpoint) @(posedge fab_clk);
+    else @(posedge ep_clk);
+    #(1 + $urandom_range(other_period - 2));
     if (endpoint) begin
       ep_rst_raw_n = 1'b0;
       ep_resets++;
@@ -499,6 +551,8 @@ module tb_axi_cdc;
     errors += ini_master_errors + ini_slave_errors + tgt_master_errors + tgt_slave_errors
         + wide_master_errors + wide_slave_errors;
     $display("tb_axi_cdc: %0d endpoint and %0d fabric resets", ep_resets, fabric_resets);
+    $display("tb_axi_cdc: %0d endpoint edges in a fabric reset, %0d fabric edges in an endpoint reset",
+             ep_quiet_edges, fab_quiet_edges);
     $display("tb_axi_cdc: initiator %0d completed, %0d with SLVERR, %0d given up by a reset",
              ini_completed, u_ini_master.slverr, u_ini_master.abandoned);
     $display("tb_axi_cdc: target %0d completed, %0d given up, %0d drain checks, %0d first-cycle accepts",
@@ -514,6 +568,7 @@ module tb_axi_cdc;
     if (wide_completed < 2000) fail("too few wide transactions");
     if (cut_pieces == 0) fail("no burst was cut between its pieces by a fabric reset");
     if (first_accepts < 10) fail("too few requests in the first cycle after a reset");
+    if (ep_quiet_edges < 100 || fab_quiet_edges < 100) fail("too few edges checked in a reset of the other side");
     if (errors == 0) $display("PASS tb_axi_cdc");
     $finish;
   end
