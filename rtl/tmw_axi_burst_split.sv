@@ -1,7 +1,8 @@
 // Splits one wide burst into the narrow bursts that carry the same bytes in the same order.
 module tmw_axi_burst_split #(
   parameter int unsigned AddrW = tmw_pkg::AddrW,
-  parameter int unsigned NarrowSize = 3  // log2 of the narrow port's bytes
+  parameter int unsigned NarrowSize = 3,  // log2 of the narrow port's bytes
+  parameter bit DropCutLock = 1'b0       // a locked burst that needs pieces leaves as one, flagged
 ) (
   input  logic             clk_i,
   input  logic             rst_ni,
@@ -23,7 +24,8 @@ module tmw_axi_burst_split #(
   output logic             out_lock_o,
   output logic             out_first_o,      // first piece of its burst
   output logic             out_last_o,       // last piece of its burst
-  output logic [7:0]       out_pieces_m1_o   // pieces of the burst minus one, valid on the first
+  output logic [7:0]       out_pieces_m1_o,  // pieces of the burst minus one, valid on the first
+  output logic             out_cut_lock_o    // locked burst that needs pieces, valid on the first
 );
 
   import tmw_conv_pkg::*;
@@ -134,10 +136,17 @@ module tmw_axi_burst_split #(
   end
 
   // OUTPUT
+  // A locked burst that needs several pieces can no longer be exclusive. With DropCutLock set
+  // it leaves as its first piece alone, flagged, so the user can end it as a failed exclusive.
+  logic cut_lock;
+
+  assign cut_lock = split && lock && pieces != beats_t'(1);
+
   always_comb begin
     out_valid_o = busy_q || in_valid_i;
     out_addr_o  = {start[AddrW-1:PageW], cur};
     out_first_o = !busy_q;
+    out_cut_lock_o = cut_lock;
     if (!split) begin
       out_len_o       = len;
       out_size_o      = size;
@@ -149,9 +158,9 @@ module tmw_axi_burst_split #(
       out_len_o       = 8'(first_m1 + (piece_m1 << ratio_log));
       out_size_o      = 3'(NarrowSize);
       out_burst_o     = (burst == BurstWrap && wrap_whole) ? BurstWrap : BurstIncr;
-      // A burst cut in several pieces can no longer be exclusive
-      out_lock_o      = lock && pieces == beats_t'(1);
-      out_last_o      = (burst == BurstWrap && wrap_whole) || piece_m1 == left_m1;
+      out_lock_o      = lock && !cut_lock;
+      out_last_o      = (burst == BurstWrap && wrap_whole) || piece_m1 == left_m1
+          || (DropCutLock && cut_lock);
       out_pieces_m1_o = 8'(pieces - beats_t'(1));
     end
   end

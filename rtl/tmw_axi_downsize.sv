@@ -82,14 +82,22 @@ module tmw_axi_downsize #(
   logic       wq_pop;
   wpiece_t    wq_head;
   logic       aw_fire;
+  logic       aw_cut_lock;
+  logic       aw_drop;       // failed exclusive on offer, ended here
+  logic       aw_drop_take;
+  logic       drop_w_q;      // taking and dropping the data of a failed exclusive
+  logic       drop_b_q;      // its OKAY is owed
+  logic [IdW-1:0] drop_id_q;
+  logic       bq_empty;
   // The piece count is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(MaxPieces+1)-1:0] wq_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   tmw_axi_burst_split #(
-    .AddrW     (AddrW),
-    .NarrowSize(NarrowSize)
+    .AddrW      (AddrW),
+    .NarrowSize (NarrowSize),
+    .DropCutLock(1'b1)
   ) u_aw_split (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -109,7 +117,8 @@ module tmw_axi_downsize #(
     .out_lock_o     (aw_lock),
     .out_first_o    (aw_first),
     .out_last_o     (aw_last),
-    .out_pieces_m1_o(aw_pieces_m1)
+    .out_pieces_m1_o(aw_pieces_m1),
+    .out_cut_lock_o (aw_cut_lock)
   );
 
   // Fields that pass unchanged come from the held burst after its first piece
@@ -143,9 +152,38 @@ module tmw_axi_downsize #(
     narrow_req_o.aw.lock  = aw_lock;
   end
 
-  assign narrow_req_o.aw_valid = aw_valid && !wq_full && !(aw_first && bq_full);
+  // FAILED EXCLUSIVE WRITE
+  // An exclusive write that must be cut is ended here and never reaches the slave, because
+  // AXI forbids a failed exclusive write to change memory. It waits until every earlier write
+  // has been answered, so its data is next on the W channel and its OKAY keeps the order of
+  // its ID. Later writes wait until that OKAY has left.
+  assign aw_drop = aw_first && aw_cut_lock;
+  assign aw_drop_take = aw_valid && aw_drop && !drop_w_q && !drop_b_q && bq_empty && wq_empty;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_w_q  <= 1'b0;
+      drop_b_q  <= 1'b0;
+      drop_id_q <= '0;
+    end else begin
+      if (aw_drop_take) begin
+        drop_w_q  <= 1'b1;
+        drop_id_q <= wide_req_i.aw.id;
+      end else if (drop_w_q && wide_req_i.w_valid && wide_req_i.w.last) begin
+        drop_w_q <= 1'b0;
+        drop_b_q <= 1'b1;
+      end
+      if (drop_b_q && wide_req_i.b_ready) begin
+        drop_b_q <= 1'b0;
+      end
+    end
+  end
+
+  assign narrow_req_o.aw_valid = aw_valid && !aw_drop && !drop_w_q && !drop_b_q && !wq_full
+      && !(aw_first && bq_full);
   assign aw_cont_o = !aw_first;
-  assign aw_ready = narrow_rsp_i.aw_ready && !wq_full && !(aw_first && bq_full);
+  assign aw_ready = aw_drop ? aw_drop_take
+      : narrow_rsp_i.aw_ready && !drop_w_q && !drop_b_q && !wq_full && !(aw_first && bq_full);
   assign aw_fire  = narrow_req_o.aw_valid && narrow_rsp_i.aw_ready;
 
   tmw_sync_fifo #(
@@ -191,7 +229,7 @@ module tmw_axi_downsize #(
   assign narrow_req_o.w.strb  = wide_req_i.w.strb[w_group*NarrowBytes+:NarrowBytes];
   assign narrow_req_o.w.last  = w_piece_end;
   assign narrow_req_o.w_valid = wide_req_i.w_valid && !wq_empty;
-  assign wide_rsp_o.w_ready   = narrow_rsp_i.w_ready && !wq_empty && w_wide_end;
+  assign wide_rsp_o.w_ready   = drop_w_q || (narrow_rsp_i.w_ready && !wq_empty && w_wide_end);
   assign w_fire = narrow_req_o.w_valid && narrow_rsp_i.w_ready;
   assign wq_pop = w_fire && w_piece_end;
 
@@ -232,7 +270,6 @@ module tmw_axi_downsize #(
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NumIdLanes-1:0] bq_lane_valid;
   logic [NumIdLanes-1:0][IdW-1:0] bq_lane_id;
-  logic bq_empty;
   logic [NumIdLanes-1:0] rq_lane_valid;
   logic [NumIdLanes-1:0][IdW-1:0] rq_lane_id;
   logic rq_empty;
@@ -278,9 +315,10 @@ module tmw_axi_downsize #(
 
   assign b_final = b_count_q[bq_lane] == bq_head;
   assign b_resp  = merge_resp(b_resp_q[bq_lane], b_slice.resp);
-  assign wide_rsp_o.b.id    = b_slice.id;
-  assign wide_rsp_o.b.resp  = b_resp;
-  assign wide_rsp_o.b_valid = b_slice_valid && b_final;
+  // No write is open at the slave while the OKAY of a failed exclusive is owed
+  assign wide_rsp_o.b.id    = drop_b_q ? drop_id_q : b_slice.id;
+  assign wide_rsp_o.b.resp  = drop_b_q ? RespOkay : b_resp;
+  assign wide_rsp_o.b_valid = drop_b_q || (b_slice_valid && b_final);
   assign b_slice_ready = b_final ? wide_req_i.b_ready : 1'b1;
   assign b_fire = b_slice_valid && b_slice_ready;
 
@@ -309,6 +347,7 @@ module tmw_axi_downsize #(
   /* verilator lint_off UNUSEDSIGNAL */
   logic       ar_last;
   logic [7:0] ar_pieces_m1;
+  logic       ar_cut_lock;  // a cut exclusive read runs as normal reads and ends OKAY
   /* verilator lint_on UNUSEDSIGNAL */
 
   tmw_axi_burst_split #(
@@ -333,7 +372,8 @@ module tmw_axi_downsize #(
     .out_lock_o     (ar_lock),
     .out_first_o    (ar_first),
     .out_last_o     (ar_last),
-    .out_pieces_m1_o(ar_pieces_m1)
+    .out_pieces_m1_o(ar_pieces_m1),
+    .out_cut_lock_o (ar_cut_lock)
   );
 
   logic [$bits(wide_req_i.ar)-1:0] ar_hold_q;
@@ -511,7 +551,13 @@ module tmw_axi_downsize #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && r_slice.last |-> r_wide_end);
   a_wide_w_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wide_req_i.w_valid && wide_rsp_o.w_ready |-> wide_req_i.w.last == (w_piece_end && wq_head.last_piece));
+      wide_req_i.w_valid && wide_rsp_o.w_ready && !drop_w_q |-> wide_req_i.w.last == (w_piece_end && wq_head.last_piece));
+  a_failed_exclusive_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drop_w_q || drop_b_q |-> !narrow_req_o.aw_valid && !narrow_req_o.w_valid && !b_slice_valid && bq_empty);
+  a_no_cut_lock_at_slave :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(narrow_req_o.aw_valid && aw_cut_lock) && !(narrow_req_o.ar_valid && narrow_req_o.ar.lock && ar_cut_lock));
   a_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       narrow_req_o.aw_valid && !narrow_rsp_i.aw_ready |=> narrow_req_o.aw_valid && $stable(narrow_req_o.aw));

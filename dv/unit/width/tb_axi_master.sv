@@ -1,4 +1,4 @@
-// AXI4 master with a byte-level reference memory: random bursts, checked responses.
+// AXI4 master with a byte-level reference memory and exclusive monitor: random bursts, checked responses.
 module tb_axi_master #(
   parameter type req_t = logic,
   parameter type rsp_t = logic,
@@ -34,6 +34,7 @@ module tb_axi_master #(
     int                   burst;
     bit                   lock;
     bit                   whole;     // the converter keeps it one burst, so it stays exclusive
+    bit                   exclusive_ok;  // an exclusive write expected to succeed
     logic [DataW-1:0]     data[$];   // write data, or expected read data
     logic [Bytes-1:0]     strb[$];   // write strobes, or lanes to check
     int                   beat;
@@ -54,6 +55,9 @@ module tb_axi_master #(
   int outstanding = 0;
   int exclusive_whole = 0;  // exclusive bursts the slave must see with AxLOCK
   int exclusive_split = 0;
+  int exclusive_passed = 0;  // exclusive writes expected to succeed
+  int exclusive_failed = 0;
+  int exclusive_cut_writes = 0;
   assign errors_o = errors;
   assign done_o = completed == NumTxns;
 
@@ -84,6 +88,43 @@ module tb_axi_master #(
     endcase
   endfunction
 
+  // EXCLUSIVE MONITOR OF THE REFERENCE
+  // One reservation per ID, as AXI defines it: an exclusive read sets it, any write that
+  // updates a byte of it clears it, and an exclusive write passes only with a reservation of
+  // its own ID for the same address, size, length and burst type. A burst that the converter
+  // cuts reaches the slave as normal accesses, or not at all for a write, so it neither sets,
+  // uses nor clears a reservation. The model runs in issue order, which is the order at the
+  // slave because overlapping bursts never run at once and an ID has one exclusive open.
+  typedef struct {
+    bit              valid;
+    longint unsigned addr;
+    int              size;
+    int              len;
+    int              burst;
+    longint unsigned low;
+    longint unsigned high;
+  } reservation_t;
+
+  reservation_t reservation[int];
+  int           exclusive_open[int];
+  txn_t         pair_reads[$];  // completed exclusive reads waiting for their write
+
+  function automatic bit same_shape(reservation_t r, txn_t t);
+    return r.valid && r.addr == t.addr && r.size == t.size && r.len == t.len && r.burst == t.burst;
+  endfunction
+
+  // Exclusive bursts follow the AXI rules: a power of two bytes up to 128, aligned to that
+  // total, at most 16 beats
+  function automatic void make_exclusive_shape(txn_t t);
+    int beats_log;
+    int choice = $urandom_range(2);
+    t.size = $urandom_range(MaxSize);
+    beats_log = $urandom_range(((7 - t.size) < 4) ? (7 - t.size) : 4);
+    t.len = (1 << beats_log) - 1;
+    t.burst = (choice == 0) ? BurstFixed : (choice == 1 && t.len > 0) ? BurstWrap : BurstIncr;
+    t.addr = (t.addr >> (t.size + beats_log)) << (t.size + beats_log);
+  endfunction
+
   // GENERATOR
   function automatic txn_t make_txn();
     txn_t t = new();
@@ -104,14 +145,34 @@ module tb_axi_master #(
     else if ($urandom_range(3) == 0) t.addr = (t.addr >> t.size) << t.size;
     while (crosses_page(t.addr, t.size, t.len, t.burst)) t.len = t.len / 2;
     t.lock = $urandom_range(9) == 0;
+    if (t.lock) make_exclusive_shape(t);
+    fill_txn(t);
+    return t;
+  endfunction
+
+  function automatic void fill_txn(txn_t t);
     t.whole = kept_whole(t);
     t.beat = 0;
+    t.touched.delete();
     for (int n = 0; n <= t.len; n++) begin
       longint unsigned first;
       longint unsigned last;
       beat_bytes(t.addr, t.size, t.len, t.burst, n, first, last);
       for (longint unsigned a = first; a <= last; a++) t.touched.push_back(a);
     end
+  endfunction
+
+  // The exclusive write of a pair, or a normal write that may spoil its reservation
+  function automatic txn_t make_pair_write(txn_t read, bit spoiler);
+    txn_t t = new();
+    t.write = 1'b1;
+    t.id = spoiler ? IdW'($urandom_range(NumIds - 1) * 3 + 1) : read.id;
+    t.addr = read.addr;
+    t.size = read.size;
+    t.len = read.len;
+    t.burst = read.burst;
+    t.lock = !spoiler;
+    fill_txn(t);
     return t;
   endfunction
 
@@ -126,6 +187,25 @@ module tb_axi_master #(
 
   // Fills write data and applies it to the reference, or computes the expected read data
   function automatic void prepare(txn_t t);
+    bit executes = 1'b1;  // the write updates memory
+    if (t.lock && t.whole) begin
+      if (t.write) begin
+        t.exclusive_ok = reservation.exists(int'(t.id)) && same_shape(reservation[int'(t.id)], t);
+        executes = t.exclusive_ok;
+        reservation[int'(t.id)].valid = 1'b0;
+      end else begin
+        reservation_t r;
+        r = '{valid: 1'b1, addr: t.addr, size: t.size, len: t.len, burst: t.burst,
+              low: t.touched[0], high: t.touched[0]};
+        foreach (t.touched[i]) begin
+          if (t.touched[i] < r.low) r.low = t.touched[i];
+          if (t.touched[i] > r.high) r.high = t.touched[i];
+        end
+        reservation[int'(t.id)] = r;
+      end
+    end else if (t.lock && t.write) begin
+      executes = 1'b0;
+    end
     for (int n = 0; n <= t.len; n++) begin
       longint unsigned first;
       longint unsigned last;
@@ -141,7 +221,12 @@ module tb_axi_master #(
         int lane = int'(a % Bytes);
         if (t.write) begin
           strb[lane] = !silent && $urandom_range(4) != 0;
-          if (strb[lane]) ref_mem[a] = data[8*lane+:8];
+          if (strb[lane] && executes) begin
+            ref_mem[a] = data[8*lane+:8];
+            foreach (reservation[id]) begin
+              if (a >= reservation[id].low && a <= reservation[id].high) reservation[id].valid = 1'b0;
+            end
+          end
         end else begin
           strb[lane] = 1'b1;
           data[8*lane+:8] = ref_byte(a);
@@ -161,14 +246,17 @@ module tb_axi_master #(
       if (t.write) busy_write[t.touched[i]]--;
       else busy_read[t.touched[i]]--;
     end
+    if (t.lock) exclusive_open[int'(t.id)]--;
+    if (t.lock && !t.write && $urandom_range(9) < 7) pair_reads.push_back(t);
     completed++;
     outstanding--;
   endfunction
 
-  // The slave answers EXOKAY to every exclusive burst it sees and OKAY to all others, so an
-  // exclusive burst that the converter splits ends OKAY: a failed exclusive.
+  // An exclusive read that reaches the slave whole ends EXOKAY, an exclusive write EXOKAY when
+  // its reservation holds. Every other burst ends OKAY, a cut exclusive as a failed one.
   function automatic logic [1:0] expected_resp(txn_t t);
-    return (t.lock && t.whole) ? 2'b01 : 2'b00;
+    if (!t.lock || !t.whole) return 2'b00;
+    return (!t.write || t.exclusive_ok) ? 2'b01 : 2'b00;
   endfunction
 
   txn_t aw_queue[$];
@@ -183,13 +271,28 @@ module tb_axi_master #(
     seed_process({Name, " generator"});
     wait (rst_ni);
     while (issued < NumTxns) begin
+      int pick = -1;
       @(posedge clk_i);
       if (outstanding >= MaxOutstanding || $urandom_range(3) == 0) continue;
-      t = make_txn();
+      // The write of a pair follows its read, sometimes after a write to the same bytes
+      if (pair_reads.size() > 0 && $urandom_range(2) != 0) begin
+        pick = $urandom_range(pair_reads.size() - 1);
+        t = make_pair_write(pair_reads[pick], $urandom_range(3) == 0);
+      end else begin
+        t = make_txn();
+      end
       if (conflicts(t)) continue;
+      if (t.lock && exclusive_open.exists(int'(t.id)) && exclusive_open[int'(t.id)] > 0) continue;
+      if (pick >= 0 && t.lock) pair_reads.delete(pick);
       prepare(t);
+      if (t.lock) exclusive_open[int'(t.id)] = exclusive_open.exists(int'(t.id)) ? exclusive_open[int'(t.id)] + 1 : 1;
       if (t.lock && t.whole) exclusive_whole++;
       if (t.lock && !t.whole) exclusive_split++;
+      if (t.lock && t.write && t.whole) begin
+        if (t.exclusive_ok) exclusive_passed++;
+        else exclusive_failed++;
+      end
+      if (t.lock && t.write && !t.whole) exclusive_cut_writes++;
       outstanding++;
       issued++;
       if (t.write) aw_queue.push_back(t);

@@ -1,5 +1,5 @@
-// AXI4 memory slave with random stalls, out-of-order responses across IDs and interleaved reads.
-// Every exclusive burst succeeds: it is executed and answered EXOKAY.
+// AXI4 memory slave with random stalls, out-of-order responses across IDs, interleaved reads and
+// an exclusive monitor per ID.
 module tb_axi_mem_slave #(
   parameter type req_t = logic,
   parameter type rsp_t = logic,
@@ -27,7 +27,48 @@ module tb_axi_mem_slave #(
     int              burst;
     bit              lock;
     int              beat;
+    bit              exclusive_ok;  // exclusive write with its reservation held
   } burst_t;
+
+  // EXCLUSIVE MONITOR
+  // An exclusive read sets the reservation of its ID over the bytes of its beats. A write
+  // clears every reservation that holds a byte it updates. An exclusive write passes, updates
+  // memory and ends EXOKAY only with a reservation of its ID for the same address, size,
+  // length and burst type when its first beat executes. Either way the reservation of its ID
+  // is spent. A failed exclusive write updates nothing and ends OKAY.
+  typedef struct {
+    bit              valid;
+    longint unsigned addr;
+    int              len;
+    int              size;
+    int              burst;
+    longint unsigned low;
+    longint unsigned high;
+  } reservation_t;
+
+  reservation_t reservation[int];
+  int exclusive_passed = 0;
+  int exclusive_failed = 0;
+
+  function automatic reservation_t reservation_of(burst_t b);
+    reservation_t r;
+    longint unsigned first;
+    longint unsigned last;
+    r = '{valid: 1'b1, addr: b.addr, len: b.len, size: b.size, burst: b.burst, low: '1, high: 0};
+    for (int n = 0; n <= b.len; n++) begin
+      beat_bytes(b.addr, b.size, b.len, b.burst, n, first, last);
+      if (first < r.low) r.low = first;
+      if (last > r.high) r.high = last;
+    end
+    return r;
+  endfunction
+
+  function automatic void write_byte(longint unsigned addr, byte unsigned value);
+    mem[addr] = value;
+    foreach (reservation[id]) begin
+      if (addr >= reservation[id].low && addr <= reservation[id].high) reservation[id].valid = 1'b0;
+    end
+  endfunction
 
   byte unsigned mem[longint unsigned];
 
@@ -95,6 +136,7 @@ module tb_axi_mem_slave #(
         b.burst = req_i.aw.burst;
         b.lock = req_i.aw.lock;
         b.beat = 0;
+        b.exclusive_ok = 1'b0;
         if (b.lock) locked_seen++;
         check_burst("write", b);
         aw_queue.push_back(b);
@@ -109,17 +151,28 @@ module tb_axi_mem_slave #(
           longint unsigned last;
           automatic logic [Bytes-1:0] lanes = '0;
           automatic burst_t b = aw_queue[0];
+          if (b.lock && b.beat == 0) begin
+            automatic reservation_t r = reservation_of(b);
+            automatic int id = int'(b.id);
+            b.exclusive_ok = reservation.exists(id) && reservation[id].valid
+                && reservation[id].addr == r.addr && reservation[id].len == r.len
+                && reservation[id].size == r.size && reservation[id].burst == r.burst;
+            reservation[id].valid = 1'b0;
+            aw_queue[0].exclusive_ok = b.exclusive_ok;
+            if (b.exclusive_ok) exclusive_passed++;
+            else exclusive_failed++;
+          end
           beat_bytes(b.addr, b.size, b.len, b.burst, b.beat, first, last);
           for (longint unsigned a = first; a <= last; a++) begin
             lanes[a%Bytes] = 1'b1;
-            if (req_i.w.strb[a%Bytes]) mem[a] = req_i.w.data[8*(a%Bytes)+:8];
+            if (req_i.w.strb[a%Bytes] && (!b.lock || b.exclusive_ok)) write_byte(a, req_i.w.data[8*(a%Bytes)+:8]);
           end
           if ((req_i.w.strb & ~lanes) != '0) fail($sformatf("strobes %h outside lanes %h", req_i.w.strb, lanes));
           if (req_i.w.last != (b.beat == b.len)) fail($sformatf("WLAST wrong on beat %0d of %0d", b.beat, b.len + 1));
           aw_queue[0].beat++;
           if (req_i.w.last) begin
             b_pending.push_back(b.id);
-            b_pending_resp.push_back(b.lock ? 2'b01 : 2'b00);
+            b_pending_resp.push_back((b.lock && b.exclusive_ok) ? 2'b01 : 2'b00);
             void'(aw_queue.pop_front());
           end
         end
@@ -153,7 +206,10 @@ module tb_axi_mem_slave #(
         b.burst = req_i.ar.burst;
         b.lock = req_i.ar.lock;
         b.beat = 0;
-        if (b.lock) locked_seen++;
+        if (b.lock) begin
+          locked_seen++;
+          reservation[int'(b.id)] = reservation_of(b);
+        end
         check_burst("read", b);
         reads.push_back(b);
       end

@@ -1,5 +1,5 @@
 // Width converters against a byte-level reference: every burst type, size, length and strobe,
-// and exclusive bursts kept whole or split.
+// and exclusive pairs that pass, fail, or are cut.
 module tb_width;
   timeunit 1ns; timeprecision 1ps;
 
@@ -180,15 +180,25 @@ module tb_width;
     return mismatches;
   endfunction
 
-  // Every exclusive burst kept whole reaches the slave with AxLOCK, and no other burst does
-  function automatic int check_locks(string name, int whole, int split, int seen, bit splits);
+  // Every exclusive burst kept whole reaches the slave with AxLOCK, and no other burst does.
+  // Exclusive writes pass and fail at the slave as the reference monitor of the master says.
+  function automatic int check_locks(string name, int whole, int split, int seen, bit splits,
+                                     int passed, int failed, int cut_writes, int slave_passed,
+                                     int slave_failed);
     int mismatches = 0;
     $display("tb_width: %s %0d exclusive bursts kept whole, %0d split", name, whole, split);
+    $display("tb_width: %s %0d exclusive writes passed, %0d failed at the slave, %0d cut", name,
+             passed, failed, cut_writes);
     if (seen != whole) begin
       mismatches++;
       $error("%s: slave saw %0d exclusive bursts, expected %0d", name, seen, whole);
     end
-    if (whole < 50 || (splits && split < 20)) begin
+    if (slave_passed != passed || slave_failed != failed) begin
+      mismatches++;
+      $error("%s: slave passed %0d and failed %0d exclusive writes, expected %0d and %0d", name,
+             slave_passed, slave_failed, passed, failed);
+    end
+    if (whole < 50 || passed < 20 || failed < 20 || (splits && (split < 20 || cut_writes < 10))) begin
       mismatches++;
       $error("%s: too few exclusive bursts", name);
     end
@@ -205,14 +215,26 @@ module tb_width;
     memory_errors += compare_images("up128", u_up128_master.ref_mem, u_up128_slave.mem);
     memory_errors += compare_images("down256", u_down256_master.ref_mem, u_down256_slave.mem);
     memory_errors += compare_images("down128", u_down128_master.ref_mem, u_down128_slave.mem);
-    memory_errors += check_locks("up64", u_up64_master.exclusive_whole, u_up64_master.exclusive_split,
-                                 u_up64_slave.locked_seen, 1'b0);
+    memory_errors += check_locks("up64", u_up64_master.exclusive_whole,
+                                 u_up64_master.exclusive_split, u_up64_slave.locked_seen, 1'b0,
+                                 u_up64_master.exclusive_passed, u_up64_master.exclusive_failed,
+                                 u_up64_master.exclusive_cut_writes, u_up64_slave.exclusive_passed,
+                                 u_up64_slave.exclusive_failed);
     memory_errors += check_locks("up128", u_up128_master.exclusive_whole,
-                                 u_up128_master.exclusive_split, u_up128_slave.locked_seen, 1'b0);
+                                 u_up128_master.exclusive_split, u_up128_slave.locked_seen, 1'b0,
+                                 u_up128_master.exclusive_passed, u_up128_master.exclusive_failed,
+                                 u_up128_master.exclusive_cut_writes, u_up128_slave.exclusive_passed,
+                                 u_up128_slave.exclusive_failed);
     memory_errors += check_locks("down256", u_down256_master.exclusive_whole,
-                                 u_down256_master.exclusive_split, u_down256_slave.locked_seen, 1'b1);
+                                 u_down256_master.exclusive_split, u_down256_slave.locked_seen, 1'b1,
+                                 u_down256_master.exclusive_passed, u_down256_master.exclusive_failed,
+                                 u_down256_master.exclusive_cut_writes, u_down256_slave.exclusive_passed,
+                                 u_down256_slave.exclusive_failed);
     memory_errors += check_locks("down128", u_down128_master.exclusive_whole,
-                                 u_down128_master.exclusive_split, u_down128_slave.locked_seen, 1'b1);
+                                 u_down128_master.exclusive_split, u_down128_slave.locked_seen, 1'b1,
+                                 u_down128_master.exclusive_passed, u_down128_master.exclusive_failed,
+                                 u_down128_master.exclusive_cut_writes, u_down128_slave.exclusive_passed,
+                                 u_down128_slave.exclusive_failed);
     errors = memory_errors;
     if (reset_checks < 3) begin
       errors++;
