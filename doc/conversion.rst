@@ -161,12 +161,63 @@ five FIFO halves has been seen down after the reset and is up again. Without
 this a side could report up, and take requests, while the round of a FIFO of
 the other side was still on its way.
 
-In those first two or three cycles a side may still take a request. Such a
-request is cleared by the reset round and then ended like every other open
-one: with SLVERR by the initiator crossing after a fabric reset, and by the
-target interface after an endpoint reset. The flags are not raised
-asynchronously, because the interfaces and the crossing use them as
-synchronous inputs of many flops.
+The flags are not raised asynchronously, because the interfaces and the
+crossing use them as synchronous inputs of many flops. The handshakes of the
+ports stop earlier, as described below.
+
+Reset of the far side at the ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The output of the far reset synchronizer of each side falls together with the
+far reset and rises on an edge of its own clock two edges after the release.
+The crossing gates these handshakes with it, so they stop from the first edge
+at which the far reset is asserted:
+
+.. list-table::
+   :header-rows: 1
+
+   * - flavour and side
+     - far reset
+     - gated signals
+   * - initiator, endpoint side
+     - fabric
+     - AWREADY, WREADY and ARREADY toward the master
+   * - initiator, fabric side
+     - endpoint
+     - BREADY and RREADY toward ``tmw_ini_ni``
+   * - target, fabric side
+     - endpoint
+     - AWREADY, WREADY and ARREADY toward ``tmw_tgt_ni``
+   * - target, endpoint side
+     - fabric
+     - AWVALID and ARVALID of a request not yet on offer
+
+The push of the FIFO behind each gated ready takes the same gate, so the FIFO
+and the peer see the same handshake. The down flag follows two or three cycles
+later and takes over, and the gate opens again before the flag falls.
+
+A handshake is decided at a clock edge, so a ready that falls between two
+edges only removes the handshake at the next one, which AXI allows at any
+time. A valid is different, because AXI forbids withdrawing it. We therefore
+gate only a valid that no edge has seen: a request on offer at the last edge
+is not gated and stays until it is taken. A valid that rose at one edge and
+falls before the next is never sampled high, so the slave sees no request.
+This holds only because the far side is then in reset and the near side is
+held, first by the gate and then by its down flag, so no new request can rise
+in its place.
+
+The remaining hazard is metastability. The far reset is asynchronous to the
+port clock, and when it falls inside the setup and hold window of an edge
+while valid and the gated signal are both high, the flops at the two ends of
+the handshake can resolve it differently. The FIFO pointer on the near side is
+harmless, because the reset round clears it while its peer is isolated. The
+bookkeeping of the crossing and the peer's own state are not: the master can
+see a request taken that the crossing never counted, and then waits for a
+response that never comes, or the crossing counts one that the master never
+sent and ends it with an extra SLVERR. The window is a few tens of
+picoseconds in an endpoint period of 1.876 ns, and it opens once per far
+reset. The simulation models resolve every edge cleanly, so no test exercises
+it.
 
 In a tile, ``mst_down_o`` of the initiator crossing is ``ep_reset_i`` of
 ``tmw_ini_ni``, and ``slv_far_reset_o`` of the target crossing is
@@ -187,9 +238,9 @@ still owed.
 
 When the endpoint side goes down, the side enters flush:
 
-* no new address is taken, from at most three endpoint cycles after a fabric
-  reset began,
-* write data still owed is taken and dropped,
+* no new address is taken, from the first endpoint edge of a fabric reset,
+* write data still owed is taken and dropped once the fabric reset is
+  released,
 * responses offered by the B and R FIFOs before they went down are still
   delivered,
 * once the B FIFO is down and no data is owed, every open write ends with one
@@ -262,8 +313,7 @@ When the endpoint side goes down, the side enters drain:
 * the bursts already issued are finished, because the W FIFO keeps its entries
   while data is owed,
 * responses of the slave are taken and dropped,
-* no new request leaves, from at most three endpoint cycles after a fabric
-  reset began,
+* no new request leaves, from the first endpoint edge of a fabric reset,
 * after a fabric reset, requests still queued on the endpoint side and the
   write data of writes not issued are taken and dropped, so they cannot block
   the reset round.
@@ -341,15 +391,23 @@ worst response, and RLAST comes with the last wide beat. The slave may reorder
 and interleave responses of different IDs.
 
 The merge of piece responses starts from EXOKAY, so a burst carried as one
-piece keeps the response of its slave, EXOKAY included. A burst cut in several
-pieces loses AxLOCK on every piece, because no exclusive monitor can pair the
-pieces with one reservation. Its pieces are normal accesses, the slave answers
-OKAY, and the master sees OKAY: the read of an exclusive pair returns its data
-with OKAY, and the write is executed as a normal write and answered OKAY, as at
-a slave without exclusive support. Among the bursts that AXI allows as
-exclusive (a power of two up to 128 bytes, aligned to its size), only a FIXED
-burst of more than one beat wider than the narrow port is cut. Others keep
-AxLOCK.
+piece keeps the response of its slave, EXOKAY included. An exclusive burst
+that must be cut in several pieces can no longer be exclusive, because no
+exclusive monitor can pair the pieces with one reservation. The downsizer ends
+it as a failed exclusive:
+
+* A read runs as normal reads without AxLOCK, and the master gets its data
+  with OKAY.
+* A write never reaches the slave, because AXI forbids a failed exclusive
+  write to update memory. The splitter hands the burst over whole, and the
+  downsizer takes it once every earlier write has been answered. It then takes
+  and drops the write data up to WLAST and answers OKAY with the ID of the
+  burst. Later writes wait until that OKAY has left.
+
+Among the bursts that AXI allows as exclusive (a power of two up to 128 bytes,
+aligned to that total, at most 16 beats), only a FIXED burst of more than one
+beat wider than the narrow port is cut. Others keep AxLOCK. Waiting for the
+earlier writes costs throughput only on this failed case.
 
 The downsizer tracks reads and writes per ID in 8 lanes. When all lanes are in
 use, a new address waits even when its ID has a lane, because the full flag
@@ -369,10 +427,13 @@ What each reset does at the ports
      - ready low during the reset and its round, nothing open survives
      - valid and ready low during the reset and its round, BREADY and RREADY
        included
-     - ``ep_reset_i`` and ``slave_reset_i`` high, requests and responses in
+     - no request taken at the target crossing and no response at the
+       initiator crossing from the first fabric edge of the reset,
+       ``ep_reset_i`` and ``slave_reset_i`` high, requests and responses in
        the FIFOs are cleared
    * - fabric reset alone
-     - no new address, owed write data dropped, every open transaction ends
+     - no address or write data taken from the first edge of the reset, owed
+       write data taken and dropped after it, every open transaction ends
        with exactly one SLVERR response
      - issued bursts finish, responses are taken and dropped, no new request
        until the slave has answered all
@@ -396,7 +457,8 @@ Verification
        clock without resets
    * - ``tb_axi_cdc_*``
      - initiator and target crossing at 533/384 MHz with endpoint and fabric
-       resets in mid-traffic, the target side with every piece shape of the
+       resets in mid-traffic, each started at a random phase of the other
+       clock, the target side with every piece shape of the
        target interface (at least 100 writes of 9 to 64 beats), and a 256-bit
        initiator through the downsizer with bursts cut by a fabric reset
        between their pieces (no request taken before a reset reaches the
@@ -405,14 +467,20 @@ Verification
        against a byte-level reference, SLVERR only after a fabric reset, no
        request replayed or lost across the crossing, write data at hand after
        every address at the slave, no new request at the slave while older
-       ones are open after a fabric reset
+       ones are open after a fabric reset; concurrent assertions that no
+       handshake of the table in section Reset of the far side at the ports
+       completes from the first edge of the other side's reset to its release;
+       requests taken in the first cycle a port is up again
    * - ``tb_width_*``
      - 64 to 128 and 128 to 256 bits up, 256 to 128 and 128 to 64 bits down,
        10,000 bursts each against a byte-level reference of the master and a
        memory slave at the other width; every burst type, size, length,
        alignment and strobe pattern, reordered and interleaved responses; one
-       burst in ten exclusive, answered EXOKAY when the converter keeps it whole
-       and OKAY when it cuts it; every ready signal of both ports low in reset
+       burst in ten exclusive, in AXI shapes, with an exclusive monitor per ID
+       in the slave and an independent reference monitor in the master;
+       exclusive pairs that pass, fail after another write, and, at the
+       downsizers, are cut (read OKAY, write OKAY with memory unchanged); every
+       ready signal of both ports low in reset
 
 Known gaps:
 
@@ -423,6 +491,5 @@ Known gaps:
   fails only because some writes of the test leave their address before their
   data.
 * The crossing latency figures are derived, not measured.
-* The width test has a slave that answers every exclusive burst EXOKAY. It
-  checks the response the master sees and that exactly the bursts kept whole
-  reach the slave with AxLOCK, but it has no exclusive monitor.
+* The metastability hazard of the far reset at the ports (section Reset of the
+  far side at the ports) is argued, not tested.
