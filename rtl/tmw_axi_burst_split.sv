@@ -78,6 +78,7 @@ module tmw_axi_burst_split #(
   logic [7:0] wrap_above;   // beats of a wrapping burst above its start
   beats_t     narrow_beats;
   logic       wrap_whole;
+  logic       incr_full;    // an INCR piece of the most narrow beats, more pieces follow
   page_addr_t next;
   beats_t     pieces;
 
@@ -100,18 +101,25 @@ module tmw_axi_burst_split #(
     cur_beat = 8'(cur >> size);
     wrap_below = len & cur_beat;
     wrap_above = len & ~cur_beat;
-    wrap_whole = (total << ratio_log) <= beats_t'(16);
+    wrap_whole = int'(ratio_log) <= 4 && (len >> (3'd4 - ratio_log)) == '0;
+    incr_full = (left_m1 >> (4'd8 - 4'(ratio_log))) != '0;
 
     // The next address and count matter only when more pieces follow, so they are taken for
     // a full piece and need no comparison with what is left. A full INCR piece ends on a
-    // wide container boundary, a full WRAP piece at the top of the wrap.
+    // wide container boundary, a full WRAP piece at the top of the wrap. The piece length
+    // reaches the port in the same cycle as the address, so it is built without a comparator
+    // or an adder: an INCR piece saturates at the most beats, the first piece of a split WRAP
+    // ends at the wrap top and the second takes the rest, and the narrow beats of a partial
+    // first wide beat fill the low bits that the shift leaves free.
     step_m1 = left_m1;
+    piece_m1 = left_m1;
     left_next = '0;
     next = cur;
     pieces = beats_t'(1);
     case (burst)
       BurstFixed: begin
         step_m1 = '0;
+        piece_m1 = '0;
         left_next = left - beats_t'(1);
         next = start[PageW-1:0];
         pieces = total;
@@ -119,6 +127,7 @@ module tmw_axi_burst_split #(
       BurstWrap: begin
         if (!wrap_whole) begin
           step_m1 = beats_t'(wrap_above);
+          piece_m1 = busy_q ? left_m1 : beats_t'(wrap_above);
           left_next = beats_t'(wrap_below);
           next = cur & ~mask;
           pieces = ((start[PageW-1:0] & mask) == '0) ? beats_t'(1) : beats_t'(2);
@@ -126,12 +135,12 @@ module tmw_axi_burst_split #(
       end
       default: begin
         step_m1 = beats_t'(255) >> ratio_log;
+        piece_m1 = incr_full ? step_m1 : left_m1;
         left_next = left - (beats_t'(256) >> ratio_log);
         next = (cur & ~container) + page_addr_t'(IncrPieceBytes);
         pieces = (total + (beats_t'(256) >> ratio_log) - beats_t'(1)) >> (8 - ratio_log);
       end
     endcase
-    piece_m1 = (left_m1 < step_m1) ? left_m1 : step_m1;
     narrow_beats = first_m1 + (piece_m1 << ratio_log) + beats_t'(1);
   end
 
@@ -140,7 +149,15 @@ module tmw_axi_burst_split #(
   // it leaves as its first piece alone, flagged, so the user can end it as a failed exclusive.
   logic cut_lock;
 
-  assign cut_lock = split && lock && pieces != beats_t'(1);
+  // The same test as pieces > 1, without the division of the INCR count
+  always_comb begin
+    case (burst)
+      BurstFixed: cut_lock = len != '0;
+      BurstWrap:  cut_lock = !wrap_whole && (start[PageW-1:0] & mask) != '0;
+      default:    cut_lock = (len >> (4'd8 - 4'(ratio_log))) != '0;
+    endcase
+    cut_lock = cut_lock && split && lock;
+  end
 
   always_comb begin
     out_valid_o = busy_q || in_valid_i;
@@ -155,11 +172,13 @@ module tmw_axi_burst_split #(
       out_last_o      = 1'b1;
       out_pieces_m1_o = '0;
     end else begin
-      out_len_o       = 8'(first_m1 + (piece_m1 << ratio_log));
+      out_len_o       = 8'((piece_m1 << ratio_log) | first_m1);
       out_size_o      = 3'(NarrowSize);
       out_burst_o     = (burst == BurstWrap && wrap_whole) ? BurstWrap : BurstIncr;
       out_lock_o      = lock && !cut_lock;
-      out_last_o      = (burst == BurstWrap && wrap_whole) || piece_m1 == left_m1
+      out_last_o      = (burst == BurstWrap && (wrap_whole || busy_q || wrap_above == len))
+          || (burst == BurstFixed && left_m1 == '0)
+          || (burst != BurstFixed && burst != BurstWrap && !incr_full)
           || (DropCutLock && cut_lock);
       out_pieces_m1_o = 8'(pieces - beats_t'(1));
     end
@@ -196,6 +215,12 @@ module tmw_axi_burst_split #(
   // Lint takes the reset in disable iff for a synchronous use of it
   /* verilator lint_off SYNCASYNCNET */
   // verilog_format: off
+  a_piece_within_left :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && split |-> piece_m1 == ((left_m1 < step_m1) ? left_m1 : step_m1));
+  a_cut_lock_is_pieces :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && split && lock |-> cut_lock == (pieces != beats_t'(1)));
   a_narrow_len_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && split |-> narrow_beats <= beats_t'(256) && narrow_beats != '0);

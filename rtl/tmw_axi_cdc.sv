@@ -116,9 +116,12 @@ module tmw_axi_cdc #(
   );
 
   // FIFOS
+  // The target flavour offers its addresses to the slave from registers, because the
+  // converter behind it and the port leave little of the endpoint cycle.
   tmw_cdc_fifo #(
-    .data_t(aw_entry_t),
-    .Depth (AxDepth)
+    .data_t      (aw_entry_t),
+    .Depth       (AxDepth),
+    .HeadRegister(Target)
   ) u_aw_fifo (
     .src_clk_i  (slv_clk_i),
     .src_rst_ni (slv_rst_ni),
@@ -157,8 +160,9 @@ module tmw_axi_cdc #(
   );
 
   tmw_cdc_fifo #(
-    .data_t(ax_bits_t),
-    .Depth (AxDepth)
+    .data_t      (ax_bits_t),
+    .Depth       (AxDepth),
+    .HeadRegister(Target)
   ) u_ar_fifo (
     .src_clk_i  (slv_clk_i),
     .src_rst_ni (slv_rst_ni),
@@ -252,7 +256,9 @@ module tmw_axi_cdc #(
     /* verilator lint_off UNUSEDSIGNAL */
     logic [IdW-1:0] rq_head_lane;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [IdW-1:0] rq_head_id;
+    logic [IdW-1:0] rq_head_id_q;  // the ID looked up in the table, a register
+    logic [IdW-1:0] r_gen_id_next;
+    logic           r_gen_arm;
     logic           rq_pop_q;     // a read ended last cycle, its entry leaves the table now
     logic [IdW-1:0] rq_pop_id_q;
     logic [7:0]     rq_pop_beats_q;
@@ -328,7 +334,7 @@ module tmw_axi_cdc #(
         end
         if (r_gen_valid && slv_req_i.r_ready && slv_rsp_o.r.last) begin
           r_gen_armed_q <= 1'b0;
-        end else if (!r_gen_armed_q && r_flush_q && !rq_empty && !rq_pop_q) begin
+        end else if (r_gen_arm) begin
           r_gen_armed_q <= 1'b1;
           r_gen_id_q    <= r_gen_id;
         end
@@ -364,7 +370,19 @@ module tmw_axi_cdc #(
     // A read leaves the table a cycle after its last beat, which keeps the table lookup out of
     // the R path. Its head is then read for the pop, and otherwise for the completion made
     // here, which waits for the pop. IDs map straight to lanes.
-    assign rq_head_id = rq_pop_q ? rq_pop_id_q : r_gen_id_q;
+    // The looked-up ID is registered from the next values of both, so the pop inside the
+    // table starts from a flop.
+    assign r_gen_arm = !(r_gen_valid && slv_req_i.r_ready && slv_rsp_o.r.last) && !r_gen_armed_q
+        && r_flush_q && !rq_empty && !rq_pop_q;
+    assign r_gen_id_next = r_gen_arm ? r_gen_id : r_gen_id_q;
+
+    always_ff @(posedge slv_clk_i or negedge slv_rst_ni) begin
+      if (!slv_rst_ni) begin
+        rq_head_id_q <= '0;
+      end else begin
+        rq_head_id_q <= (r_fire && slv_rsp_o.r.last) ? slv_rsp_o.r.id : r_gen_id_next;
+      end
+    end
 
     always_ff @(posedge slv_clk_i or negedge slv_rst_ni) begin
       if (!slv_rst_ni) begin
@@ -390,7 +408,7 @@ module tmw_axi_cdc #(
       .push_id_i   (slv_req_i.ar.id),
       .push_data_i (slv_req_i.ar.len),
       .full_o      (rq_full),
-      .head_id_i   (rq_head_id),
+      .head_id_i   (rq_head_id_q),
       .head_valid_o(rq_head_valid),
       .head_lane_o (rq_head_lane),
       .head_data_o (rq_head),
@@ -478,6 +496,9 @@ module tmw_axi_cdc #(
     a_r_open :
     assert property (@(posedge slv_clk_i) disable iff (!slv_rst_ni)
         slv_rsp_o.r_valid |-> rq_lane_valid[slv_rsp_o.r.id]);
+    a_head_id_registered :
+    assert property (@(posedge slv_clk_i) disable iff (!slv_rst_ni)
+        rq_head_id_q == (rq_pop_q ? rq_pop_id_q : r_gen_id_q));
     a_r_last_on_length :
     assert property (@(posedge slv_clk_i) disable iff (!slv_rst_ni)
         rq_pop_q |-> rq_head_valid && rq_pop_beats_q == rq_head);

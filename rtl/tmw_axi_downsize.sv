@@ -51,6 +51,8 @@ module tmw_axi_downsize #(
     logic [2:0] size;
     logic [1:0] burst;
     page_addr_t mask;
+    logic       first_end;    // the first narrow beat ends a wide beat
+    logic       first_final;  // and the burst
   } rwalk_t;
 
   typedef logic [GroupW-1:0] group_t;
@@ -260,11 +262,14 @@ module tmw_axi_downsize #(
   logic       b_slice_ready;
   logic       bq_head_valid;
   logic [LaneW-1:0] bq_lane;
-  logic [7:0] bq_head;
+  logic [8:0] bq_head;       // pieces minus one, and whether there is one piece
   logic       b_final;
+  logic       b_next_final;
   logic       b_fire;
   logic [1:0] b_resp;
   logic [NumIdLanes-1:0][7:0] b_count_q;
+  logic [NumIdLanes-1:0]      b_started_q;  // a response of the lane's head write was taken
+  logic [NumIdLanes-1:0]      b_final_q;    // the next one is its last
   logic [NumIdLanes-1:0][1:0] b_resp_q;
   // Status outputs of the queues that this converter does not need
   /* verilator lint_off UNUSEDSIGNAL */
@@ -295,13 +300,13 @@ module tmw_axi_downsize #(
     .IdW     (IdW),
     .NumLanes(NumIdLanes),
     .Depth   (MaxWrites),
-    .data_t  (logic [7:0])
+    .data_t  (logic [8:0])
   ) u_write_queue (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .push_i      (aw_fire && aw_first),
     .push_id_i   (wide_req_i.aw.id),
-    .push_data_i (aw_pieces_m1),
+    .push_data_i ({aw_pieces_m1, aw_pieces_m1 == '0}),
     .full_o      (bq_full),
     .head_id_i   (b_slice.id),
     .head_valid_o(bq_head_valid),
@@ -313,7 +318,10 @@ module tmw_axi_downsize #(
     .empty_o     (bq_empty)
   );
 
-  assign b_final = b_count_q[bq_lane] == bq_head;
+  // Whether a response is the last of its write is known a response ahead, so the pop of the
+  // write queue does not wait for a count comparison
+  assign b_final = b_started_q[bq_lane] ? b_final_q[bq_lane] : bq_head[0];
+  assign b_next_final = b_count_q[bq_lane] + 8'd1 == bq_head[8:1];
   assign b_resp  = merge_resp(b_resp_q[bq_lane], b_slice.resp);
   // No write is open at the slave while the OKAY of a failed exclusive is owed
   assign wide_rsp_o.b.id    = drop_b_q ? drop_id_q : b_slice.id;
@@ -325,9 +333,13 @@ module tmw_axi_downsize #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_count_q <= '0;
+      b_started_q <= '0;
+      b_final_q <= '0;
       b_resp_q  <= {NumIdLanes{RespExOkay}};
     end else if (b_fire) begin
       b_count_q[bq_lane] <= b_final ? '0 : b_count_q[bq_lane] + 1'b1;
+      b_started_q[bq_lane] <= !b_final;
+      b_final_q[bq_lane] <= b_next_final;
       b_resp_q[bq_lane]  <= b_final ? RespExOkay : b_resp;
     end
   end
@@ -410,6 +422,7 @@ module tmw_axi_downsize #(
 
   narrow_r_t  r_in;
   narrow_r_t  r_slice;
+  logic       ar_first_end;
   logic       r_slice_valid;
   logic       r_slice_ready;
   logic       rq_head_valid;
@@ -426,6 +439,10 @@ module tmw_axi_downsize #(
   logic [NumIdLanes-1:0]              r_first_q;
   page_addr_t [NumIdLanes-1:0]        r_addr_q;
   logic [NumIdLanes-1:0][7:0]         r_beat_q;
+  logic [NumIdLanes-1:0]              r_end_q;    // the next narrow beat ends a wide beat
+  logic [NumIdLanes-1:0]              r_final_q;  // and the burst
+  logic                               r_next_end;
+  logic                               r_next_final;
   logic [NumIdLanes-1:0][1:0]         r_resp_q;
   logic [NumIdLanes-1:0][WideW-1:0]   r_buffer_q;
   logic [WideW-1:0]                   r_data;
@@ -463,7 +480,9 @@ module tmw_axi_downsize #(
         len: wide_req_i.ar.len,
         size: wide_req_i.ar.size,
         burst: wide_req_i.ar.burst,
-        mask: wrap_mask(wide_req_i.ar.len, wide_req_i.ar.size)
+        mask: wrap_mask(wide_req_i.ar.len, wide_req_i.ar.size),
+        first_end: ar_first_end,
+        first_final: ar_first_end && wide_req_i.ar.len == '0
     }),
     .full_o      (rq_full),
     .head_id_i   (r_slice.id),
@@ -476,12 +495,18 @@ module tmw_axi_downsize #(
     .empty_o     (rq_empty)
   );
 
+  // Whether a narrow beat ends its wide beat and the burst is worked out a beat ahead, at the
+  // push for the first beat and on each beat for the next, because the pop of the read queue
+  // follows from it and must not wait for the address arithmetic of the lane.
+  assign ar_first_end = int'(wide_req_i.ar.size) <= NarrowSize
+      || ends_container(wide_req_i.ar.addr[PageW-1:0], wide_req_i.ar.size);
+
   always_comb begin
     r_split    = int'(rq_head.size) > NarrowSize;
     r_addr     = r_first_q[rq_lane] ? rq_head.addr : r_addr_q[rq_lane];
     r_group    = r_addr[WideOffW-1:NarrowSize];
-    r_wide_end = !r_split || ends_container(r_addr, rq_head.size);
-    r_final    = r_wide_end && r_beat_q[rq_lane] == rq_head.len;
+    r_wide_end = r_first_q[rq_lane] ? rq_head.first_end : r_end_q[rq_lane];
+    r_final    = r_first_q[rq_lane] ? rq_head.first_final : r_final_q[rq_lane];
     r_resp     = merge_resp(r_resp_q[rq_lane], r_slice.resp);
 
     // A fixed burst restarts every wide beat at its own address
@@ -492,6 +517,10 @@ module tmw_axi_downsize #(
     end else begin
       r_next = next_addr(r_addr, 3'(NarrowSize), rq_head.burst, rq_head.mask);
     end
+
+    r_next_end   = !r_split || ends_container(r_next, rq_head.size);
+    r_next_final = r_next_end
+        && (r_wide_end ? r_beat_q[rq_lane] + 8'd1 : r_beat_q[rq_lane]) == rq_head.len;
 
     r_data = r_buffer_q[rq_lane];
     if (r_split) begin
@@ -514,10 +543,14 @@ module tmw_axi_downsize #(
       r_first_q <= '1;
       r_addr_q  <= '0;
       r_beat_q  <= '0;
+      r_end_q   <= '0;
+      r_final_q <= '0;
       r_resp_q  <= {NumIdLanes{RespExOkay}};
     end else if (r_fire) begin
       r_first_q[rq_lane] <= r_final;
       r_addr_q[rq_lane]  <= r_next;
+      r_end_q[rq_lane]   <= r_next_end;
+      r_final_q[rq_lane] <= r_next_final;
       if (r_wide_end) begin
         r_beat_q[rq_lane] <= r_final ? '0 : r_beat_q[rq_lane] + 1'b1;
         r_resp_q[rq_lane] <= RespExOkay;
@@ -543,10 +576,17 @@ module tmw_axi_downsize #(
     else $fatal(1, "tmw_axi_downsize: widths must differ by a power of two");
   end
 
+  a_b_final_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_slice_valid |-> b_final == (b_count_q[bq_lane] == bq_head[8:1]));
   a_b_known_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_slice_valid |-> bq_head_valid);
   a_r_known_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid |-> rq_head_valid);
+  a_r_flags_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid |->
+      r_wide_end == (!r_split || ends_container(r_addr, rq_head.size))
+      && r_final == (r_wide_end && r_beat_q[rq_lane] == rq_head.len));
   a_r_last_on_wide_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && r_slice.last |-> r_wide_end);
   a_wide_w_last :

@@ -2,6 +2,7 @@
 module tmw_cdc_fifo #(
   parameter type data_t = logic,
   parameter int unsigned Depth = 8,
+  parameter bit HeadRegister = 1'b0,  // offer the head entry from a register of the destination
   localparam int unsigned IdxW = $clog2(Depth),
   localparam int unsigned PtrW = IdxW + 1
 ) (
@@ -262,8 +263,30 @@ module tmw_cdc_fifo #(
   assign dst_empty   = dst_rptr_gray_q == dst_wptr_gray;
   assign dst_valid_o = dst_up_o && !dst_empty;
   assign dst_pop     = dst_valid_o && dst_ready_i;
-  assign dst_data_o  = storage[dst_rptr_bin_q[IdxW-1:0]];
   assign dst_level_o = dst_up_o ? gray_to_bin(dst_wptr_gray) - dst_rptr_bin_q : '0;
+
+  // The head register loads the entry at the next read pointer on every edge. An entry
+  // becomes visible only on the edge at which its synchronized write pointer arrives, and
+  // its storage was written at least one destination cycle before, so the register holds
+  // it from the first cycle it is offered and no cycle is added. Loads of entries not yet
+  // written are never offered.
+  // The entry after the head is read beside it, so the pop only selects between the two.
+  if (HeadRegister) begin : g_head_register
+    logic [IdxW-1:0] next_index;
+    data_t           head_q;
+
+    assign next_index = dst_rptr_bin_q[IdxW-1:0] + 1'b1;
+
+    always_ff @(posedge dst_clk_i) begin
+      if (dst_clear) head_q <= storage[0];
+      else if (dst_pop) head_q <= storage[next_index];
+      else head_q <= storage[dst_rptr_bin_q[IdxW-1:0]];
+    end
+
+    assign dst_data_o = head_q;
+  end else begin : g_head_read
+    assign dst_data_o = storage[dst_rptr_bin_q[IdxW-1:0]];
+  end
 
   always_ff @(posedge dst_clk_i) begin
     if (dst_clear) begin
@@ -304,6 +327,11 @@ module tmw_cdc_fifo #(
   assert property (@(posedge src_clk_i) disable iff (!src_rst_ni) !src_up_o |-> !src_ready_o);
   a_dst_down_quiet :
   assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni) !dst_up_o |-> !dst_valid_o);
+  if (HeadRegister) begin : g_head_assertions
+    a_head_is_storage :
+    assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni)
+        dst_valid_o |-> dst_data_o == storage[dst_rptr_bin_q[IdxW-1:0]]);
+  end
   a_dst_valid_stable :
   assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni)
       dst_valid_o && !dst_ready_i |=> dst_valid_o && $stable(dst_data_o));

@@ -3,6 +3,11 @@ module tb_cdc_fifo;
   timeunit 1ps; timeprecision 1ps;
 
   localparam int unsigned Depth = 8;
+`ifdef TB_CDC_FIFO_HEAD_REGISTER
+  localparam bit HeadRegister = 1'b1;
+`else
+  localparam bit HeadRegister = 1'b0;
+`endif
   localparam int unsigned ThroughputCycles = 3000;
   localparam int unsigned TrafficTime = 400_000_000; // ps of random traffic with resets
   localparam int unsigned WatchdogTime = 800_000_000; // ps
@@ -85,8 +90,9 @@ module tb_cdc_fifo;
   logic [$clog2(Depth):0] dst_level;
 
   tmw_cdc_fifo #(
-      .data_t(word_t),
-      .Depth (Depth)
+      .data_t      (word_t),
+      .Depth       (Depth),
+      .HeadRegister(HeadRegister)
   ) u_dut (
       .src_clk_i  (src_clk),
       .src_rst_ni (src_rst_n),
