@@ -10,6 +10,7 @@ module tb_axi_master #(
   parameter longint unsigned Base = 64'h1_0000,
   parameter longint unsigned Span = 64'h4000,
   parameter int unsigned SlaveW = DataW,  // data width at the converter's slave port
+  parameter int unsigned PackBytes = 64,  // most bytes of a burst packed for a wider slave
   parameter string Name = "master"
 ) (
   input  logic clk_i,
@@ -33,6 +34,7 @@ module tb_axi_master #(
     int                   size;
     int                   burst;
     bit                   lock;
+    logic [3:0]           cache;
     bit                   whole;     // the converter keeps it one burst, so it stays exclusive
     bit                   exclusive_ok;  // an exclusive write expected to succeed
     logic [DataW-1:0]     data[$];   // write data, or expected read data
@@ -58,6 +60,8 @@ module tb_axi_master #(
   int exclusive_passed = 0;  // exclusive writes expected to succeed
   int exclusive_failed = 0;
   int exclusive_cut_writes = 0;
+  int packed_bursts = 0;     // modifiable INCR bursts for a wider slave
+  int slave_beats = 0;       // beats expected at a wider slave, W and R
   assign errors_o = errors;
   assign done_o = completed == NumTxns;
 
@@ -145,9 +149,30 @@ module tb_axi_master #(
     else if ($urandom_range(3) == 0) t.addr = (t.addr >> t.size) << t.size;
     while (crosses_page(t.addr, t.size, t.len, t.burst)) t.len = t.len / 2;
     t.lock = $urandom_range(9) == 0;
+    t.cache = 4'($urandom());
     if (t.lock) make_exclusive_shape(t);
     fill_txn(t);
     return t;
+  endfunction
+
+  // A wider slave sees a modifiable INCR burst that is not exclusive in full beats of its own
+  // width, from the one holding the first byte to the one holding the last, when those beats
+  // span at most PackBytes. Other bursts keep their beats.
+  function automatic int full_beats(txn_t t);
+    longint unsigned slave_bytes = SlaveW / 8;
+    longint unsigned first;
+    longint unsigned last;
+    beat_bytes(t.addr, t.size, t.len, t.burst, t.len, first, last);
+    return int'(last / slave_bytes - t.addr / slave_bytes) + 1;
+  endfunction
+
+  function automatic bit packs(txn_t t);
+    return SlaveW > DataW && t.cache[1] && t.burst == BurstIncr && !t.lock
+        && full_beats(t) * (SlaveW / 8) <= PackBytes;
+  endfunction
+
+  function automatic int beats_at_slave(txn_t t);
+    return packs(t) ? full_beats(t) : t.len + 1;
   endfunction
 
   function automatic void fill_txn(txn_t t);
@@ -172,6 +197,7 @@ module tb_axi_master #(
     t.len = read.len;
     t.burst = read.burst;
     t.lock = !spoiler;
+    t.cache = 4'($urandom());
     fill_txn(t);
     return t;
   endfunction
@@ -293,6 +319,8 @@ module tb_axi_master #(
         else exclusive_failed++;
       end
       if (t.lock && t.write && !t.whole) exclusive_cut_writes++;
+      if (packs(t)) packed_bursts++;
+      slave_beats += beats_at_slave(t);
       outstanding++;
       issued++;
       if (t.write) aw_queue.push_back(t);
@@ -331,7 +359,7 @@ module tb_axi_master #(
         req_o.aw.size <= 3'(aw_current.size);
         req_o.aw.burst <= 2'(aw_current.burst);
         req_o.aw.lock <= aw_current.lock;
-        req_o.aw.cache <= 4'($urandom());
+        req_o.aw.cache <= aw_current.cache;
         req_o.aw.prot <= 3'($urandom());
         req_o.aw.qos <= 4'($urandom());
         req_o.aw.user <= 1'($urandom());
@@ -368,7 +396,7 @@ module tb_axi_master #(
         req_o.ar.size <= 3'(ar_current.size);
         req_o.ar.burst <= 2'(ar_current.burst);
         req_o.ar.lock <= ar_current.lock;
-        req_o.ar.cache <= 4'($urandom());
+        req_o.ar.cache <= ar_current.cache;
         req_o.ar.prot <= 3'($urandom());
         req_o.ar.qos <= 4'($urandom());
         req_o.ar.user <= 1'($urandom());

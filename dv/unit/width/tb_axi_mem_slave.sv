@@ -5,6 +5,7 @@ module tb_axi_mem_slave #(
   parameter type rsp_t = logic,
   parameter int unsigned DataW = 64,
   parameter int unsigned IdW = 4,
+  parameter int unsigned PackBytes = 0,  // modifiable INCR bursts that fit come in full beats
   parameter string Name = "slave"
 ) (
   input  logic clk_i,
@@ -28,6 +29,7 @@ module tb_axi_mem_slave #(
     bit              lock;
     int              beat;
     bit              exclusive_ok;  // exclusive write with its reservation held
+    bit              full;          // modifiable INCR in full beats
   } burst_t;
 
   // EXCLUSIVE MONITOR
@@ -78,6 +80,7 @@ module tb_axi_mem_slave #(
 
   int errors = 0;
   int locked_seen = 0;
+  int beats_seen = 0;  // W and R
   assign errors_o = errors;
 
   task automatic fail(string msg);
@@ -85,7 +88,16 @@ module tb_axi_mem_slave #(
     if (errors <= 10) $error("%s: %s", Name, msg);
   endtask
 
-  task automatic check_burst(string kind, burst_t b);
+  task automatic check_burst(string kind, burst_t b, logic [3:0] cache);
+    if (PackBytes != 0 && cache[1] && b.burst == BurstIncr && !b.lock) begin
+      longint unsigned first;
+      longint unsigned last;
+      beat_bytes(b.addr, b.size, b.len, b.burst, b.len, first, last);
+      if (b.size != MaxSize && (last / Bytes - b.addr / Bytes + 1) * Bytes <= PackBytes)
+        fail($sformatf("modifiable %s at %0h in beats of %0d bytes", kind, b.addr, 1 << b.size));
+      if (b.size == MaxSize && (b.len + 1) * Bytes > PackBytes)
+        fail($sformatf("modifiable %s at %0h of %0d full beats", kind, b.addr, b.len + 1));
+    end
     if (b.size > MaxSize) fail($sformatf("%s size %0d wider than the port", kind, b.size));
     if (b.burst == BurstWrap) begin
       if (!(b.len inside {1, 3, 7, 15})) fail($sformatf("%s wrap of %0d beats", kind, b.len + 1));
@@ -126,6 +138,10 @@ module tb_axi_mem_slave #(
       seeded = 1'b1;
     end
     if (rst_ni) begin
+      // The data of a packed write follows its address without a gap
+      if (PackBytes != 0 && aw_queue.size() > 0 && aw_queue[0].full && !req_i.w_valid)
+        fail($sformatf("gap in the data of the packed write at %0h", aw_queue[0].addr));
+
       // Write address
       if (req_i.aw_valid && rsp_o.aw_ready) begin
         burst_t b;
@@ -137,13 +153,15 @@ module tb_axi_mem_slave #(
         b.lock = req_i.aw.lock;
         b.beat = 0;
         b.exclusive_ok = 1'b0;
+        b.full = req_i.aw.cache[1] && b.burst == BurstIncr && !b.lock && b.size == MaxSize;
         if (b.lock) locked_seen++;
-        check_burst("write", b);
+        check_burst("write", b, req_i.aw.cache);
         aw_queue.push_back(b);
       end
 
       // Write data
       if (req_i.w_valid && rsp_o.w_ready) begin
+        beats_seen++;
         if (aw_queue.size() == 0) begin
           fail("write data before its address");
         end else begin
@@ -210,12 +228,13 @@ module tb_axi_mem_slave #(
           locked_seen++;
           reservation[int'(b.id)] = reservation_of(b);
         end
-        check_burst("read", b);
+        check_burst("read", b, req_i.ar.cache);
         reads.push_back(b);
       end
 
       // Read data, one beat of a random ID at a time
       if (rsp_o.r_valid && req_i.r_ready) begin
+        beats_seen++;
         reads[read_pick].beat++;
         if (rsp_o.r.last) reads.delete(read_pick);
       end

@@ -27,13 +27,14 @@ module tb_width;
   ini128_rsp_t up64_slave_rsp;
 
   tb_axi_master #(.req_t(ini64_req_t), .rsp_t(ini64_rsp_t), .DataW(64), .IdW(4), .NumIds(6),
-                  .NumTxns(NumTxns), .Name("up64 master")) u_up64_master (
+                  .NumTxns(NumTxns), .SlaveW(128), .Name("up64 master")) u_up64_master (
     .clk_i(clk), .rst_ni(rst_n), .req_o(up64_master_req), .rsp_i(up64_master_rsp),
     .done_o(done[0]), .errors_o(master_errors[0]));
 
   tmw_axi_upsize #(
     .NarrowW     (64),
     .WideW       (128),
+    .PackBytes   (64),
     .IdW         (4),
     .NumIdLanes  (16),
     .narrow_req_t(ini64_req_t),
@@ -50,7 +51,7 @@ module tb_width;
   );
 
   tb_axi_mem_slave #(.req_t(ini128_req_t), .rsp_t(ini128_rsp_t), .DataW(128), .IdW(4),
-                     .Name("up64 slave")) u_up64_slave (
+                     .PackBytes(64), .Name("up64 slave")) u_up64_slave (
     .clk_i(clk), .rst_ni(rst_n), .req_i(up64_slave_req), .rsp_o(up64_slave_rsp),
     .errors_o(slave_errors[0]));
 
@@ -61,7 +62,7 @@ module tb_width;
   tgt256_rsp_t up128_slave_rsp;
 
   tb_axi_master #(.req_t(tgt128_req_t), .rsp_t(tgt128_rsp_t), .DataW(128), .IdW(8), .NumIds(10),
-                  .NumTxns(NumTxns), .Name("up128 master")) u_up128_master (
+                  .NumTxns(NumTxns), .SlaveW(256), .Name("up128 master")) u_up128_master (
     .clk_i(clk), .rst_ni(rst_n), .req_o(up128_master_req), .rsp_i(up128_master_rsp),
     .done_o(done[1]), .errors_o(master_errors[1]));
 
@@ -84,7 +85,7 @@ module tb_width;
   );
 
   tb_axi_mem_slave #(.req_t(tgt256_req_t), .rsp_t(tgt256_rsp_t), .DataW(256), .IdW(8),
-                     .Name("up128 slave")) u_up128_slave (
+                     .PackBytes(64), .Name("up128 slave")) u_up128_slave (
     .clk_i(clk), .rst_ni(rst_n), .req_i(up128_slave_req), .rsp_o(up128_slave_rsp),
     .errors_o(slave_errors[1]));
 
@@ -205,6 +206,20 @@ module tb_width;
     return mismatches;
   endfunction
 
+  // A wider slave sees the beats that packing gives
+  function automatic int check_packing(string name, int packed_bursts, int expected, int seen);
+    $display("tb_width: %s %0d bursts packed, %0d beats at the slave", name, packed_bursts, seen);
+    if (seen != expected) begin
+      $error("%s: slave saw %0d beats, expected %0d", name, seen, expected);
+      return 1;
+    end
+    if (packed_bursts < 1000) begin
+      $error("%s: too few packed bursts", name);
+      return 1;
+    end
+    return 0;
+  endfunction
+
   initial begin
     int errors;
     repeat (5) @(posedge clk);
@@ -235,6 +250,10 @@ module tb_width;
                                  u_down128_master.exclusive_passed, u_down128_master.exclusive_failed,
                                  u_down128_master.exclusive_cut_writes, u_down128_slave.exclusive_passed,
                                  u_down128_slave.exclusive_failed);
+    memory_errors += check_packing("up64", u_up64_master.packed_bursts, u_up64_master.slave_beats,
+                                   u_up64_slave.beats_seen);
+    memory_errors += check_packing("up128", u_up128_master.packed_bursts, u_up128_master.slave_beats,
+                                   u_up128_slave.beats_seen);
     errors = memory_errors;
     if (reset_checks < 3) begin
       errors++;
