@@ -32,6 +32,13 @@ are gray coded and cross through ``tmw_sync``. The storage is a flop array
 written in the source clock and read by the destination. Every FIFO of the
 crossing is 8 entries deep.
 
+The AW and AR FIFOs of the target flavour offer their head entry from a
+register, which leaves the endpoint cycle to the converter and the port. The
+register loads the entry at the next read pointer on every edge. An entry is
+offered only from the edge at which its synchronized write pointer arrives, and
+its storage was written at least one destination cycle before that edge, so the
+register already holds it and the crossing takes no extra cycle.
+
 The depth covers the pointer round trip at full rate. A push is seen by the
 reader after at most three of its edges, and the freed entry is seen by the
 writer after at most three of its edges, so one entry returns after
@@ -214,10 +221,10 @@ harmless, because the reset round clears it while its peer is isolated. The
 bookkeeping of the crossing and the peer's own state are not: the master can
 see a request taken that the crossing never counted, and then waits for a
 response that never comes, or the crossing counts one that the master never
-sent and ends it with an extra SLVERR. The window is a few tens of
-picoseconds in an endpoint period of 1.876 ns, and it opens once per far
-reset. The simulation models resolve every edge cleanly, so no test exercises
-it.
+sent and ends it with an extra SLVERR. The window is the setup and hold window
+of the flops, a small fraction of the 1.876 ns endpoint period, and it opens at
+most once per far reset. The simulation models resolve every edge cleanly, so
+no test exercises it.
 
 In a tile, ``mst_down_o`` of the initiator crossing is ``ep_reset_i`` of
 ``tmw_ini_ni``, and ``slv_far_reset_o`` of the target crossing is
@@ -343,19 +350,64 @@ order.
 Upsizer
 ~~~~~~~
 
-``tmw_axi_upsize`` takes a narrow master to a wide slave. Every burst passes
-with the same address, length, size and burst type, so each narrow beat is one
-beat of the wide side. A full-width beat of the narrow side becomes a narrow
-beat of the wide side. Write data is copied into every lane group of the wide
-bus, and the strobes are moved to the group of the beat address. Read data is
-taken from the group of the beat address. The beat addresses follow the AXI
-rules for FIXED, INCR and WRAP, and the first beat of an unaligned burst keeps
-its own lanes.
+``tmw_axi_upsize`` takes a narrow master to a wide slave. On a 64-bit initiator
+port it sits between the master and the crossing, and on a 256-bit target port
+(the four memory targets) between the crossing and the slave.
+
+Packing serves the memory targets, so it is on by default only where the wide
+side is wider than the 128-bit AXI of the fabric. At a 64-bit initiator port it
+would only add logic to the address path from the port, which has no time to
+spare. The width test turns it on for 64 to 128 bits as well.
+
+A modifiable INCR burst (AxCACHE bit 1 set) that is not exclusive is packed
+when the wide rows that it touches span at most 64 bytes (``PackBytes``, one
+piece). It keeps its address and leaves at the wide size, in one beat for every
+wide row from the row of its first byte to the row of its last. The limit keeps
+every request of a target port within one piece, as the specification
+requires, and bounds the gather buffer.
+
+The narrow beats of a packed write gather by row in a buffer of 64 bytes with
+their strobes. The write address waits in a register until the last narrow
+beat has arrived and then leaves, and the wide beats follow it without a gap,
+because a target port issues AW only with all W beats at hand. Later writes
+wait behind it, so AW and W keep their order. Read data comes back in wide
+beats and leaves as the narrow beats of the burst, each taken from the group of
+its address. A wide read may hold bytes around the burst that the master did
+not ask for, which AXI allows for a modifiable read.
+
+Every other burst passes with the same address, length, size and burst type,
+so each narrow beat is one beat of the wide side. Write data is copied into
+every lane group of the wide bus, the strobes are moved to the group of the
+beat address, and read data is taken from that group. Exclusive bursts are
+never packed, because the exclusive monitor of the slave pairs a read and a
+write by their shape.
+
+A 64-byte INCR burst reaches a 256-bit memory target in these beats:
+
+.. list-table::
+   :header-rows: 1
+
+   * - burst at the target crossing
+     - not modifiable
+     - modifiable, start aligned to 32 bytes
+     - modifiable, start 16 bytes into a row
+   * - 4 beats of 16 bytes
+     - 4 beats, half of the strobes each
+     - 2 beats, all strobes
+     - 4 beats, half of the strobes each (three rows span 96 bytes, so the
+       burst is not packed)
+
+The width test computes the beats of every burst at the wider slave from this
+rule, independently of the RTL, and checks their sum against the beats that
+its slave counts. Its slave also checks that every modifiable INCR burst within
+the limit comes in full beats and that the data of a packed write has no gap.
 
 Write beat addresses come from a queue of the accepted write bursts in order.
 Read beat addresses come from a per-ID queue of open reads, so the slave may
 answer reads of different IDs out of order and interleave their beats. A
-register slice sits in front of the read lookup.
+register slice sits in front of the read lookup. Whether a narrow read beat
+ends its wide beat or its burst is kept per ID a beat ahead, so the pop of the
+read queue waits for no address arithmetic.
 
 The register slices of both converters hold their input ready low while their
 reset is asserted and in the first cycle after it, so a target port never
@@ -409,6 +461,14 @@ aligned to that total, at most 16 beats), only a FIXED burst of more than one
 beat wider than the narrow port is cut. Others keep AxLOCK. Waiting for the
 earlier writes costs throughput only on this failed case.
 
+The length of the first piece reaches the port in the cycle the address
+arrives, so the splitter builds it without a comparator or an adder: an INCR
+piece saturates at the most narrow beats, a split WRAP ends its first piece at
+the wrap top, and the narrow beats of a partial first wide beat fill the low
+bits that the shift leaves free. Whether a read beat ends its wide beat or its
+burst, and whether a write response is the last of its burst, is kept per ID a
+beat ahead, so the pops of the read and write queues wait for no arithmetic.
+
 The downsizer tracks reads and writes per ID in 8 lanes. When all lanes are in
 use, a new address waits even when its ID has a lane, because the full flag
 does not look at the incoming ID and so no path runs from an AXI ID to a ready.
@@ -455,6 +515,8 @@ Verification
        mid-traffic; no phantom, stale, duplicated or lost entry; an access in
        the first cycle after each reset; one entry per cycle of the slower
        clock without resets
+   * - ``tb_cdc_fifo_head_*``
+     - the same three runs with the head entry offered from a register
    * - ``tb_axi_cdc_*``
      - initiator and target crossing at 533/384 MHz with endpoint and fabric
        resets in mid-traffic, each started at a random phase of the other
@@ -479,8 +541,11 @@ Verification
        burst in ten exclusive, in AXI shapes, with an exclusive monitor per ID
        in the slave and an independent reference monitor in the master;
        exclusive pairs that pass, fail after another write, and, at the
-       downsizers, are cut (read OKAY, write OKAY with memory unchanged); every
-       ready signal of both ports low in reset
+       downsizers, are cut (read OKAY, write OKAY with memory unchanged); at
+       the upsizers, modifiable INCR bursts in full beats and the beat count
+       of the packing rule, with unaligned starts, narrow sizes, sparse
+       strobes and bursts that end inside a wide beat; every ready signal of
+       both ports low in reset
 
 Known gaps:
 
@@ -493,3 +558,8 @@ Known gaps:
 * The crossing latency figures are derived, not measured.
 * The metastability hazard of the far reset at the ports (section Reset of the
   far side at the ports) is argued, not tested.
+* The upsizer has one gather buffer, so packed writes pass one at a time: a
+  64-byte write of 16-byte beats holds the narrow side for about 7 endpoint
+  cycles (4 beats in, the address, 2 beats out) instead of 4. A second buffer
+  would overlap the gathering of one write with the beats of the one before.
+  No test measures the write throughput of a memory target.
