@@ -354,10 +354,11 @@ Upsizer
 port it sits between the master and the crossing, and on a 256-bit target port
 (the four memory targets) between the crossing and the slave.
 
-Packing serves the memory targets, so it is on by default only where the wide
-side is wider than the 128-bit AXI of the fabric. At a 64-bit initiator port it
-would only add logic to the address path from the port, which has no time to
-spare. The width test turns it on for 64 to 128 bits as well.
+Packing is set by the parameter ``PackBytes``, whose default of 0 turns it
+off. It serves the memory targets, whose upsizer is meant to run with 64 bytes
+(one piece). At a 64-bit initiator port it would only add logic to the address
+path from the port, which has no time to spare. The width test runs both
+upsizers with 64 bytes.
 
 A modifiable INCR burst (AxCACHE bit 1 set) that is not exclusive is packed
 when the wide rows that it touches span at most 64 bytes (``PackBytes``, one
@@ -382,7 +383,8 @@ beat address, and read data is taken from that group. Exclusive bursts are
 never packed, because the exclusive monitor of the slave pairs a read and a
 write by their shape.
 
-A 64-byte INCR burst reaches a 256-bit memory target in these beats:
+With packing on, a 64-byte INCR burst reaches a 256-bit memory target in these
+beats:
 
 .. list-table::
    :header-rows: 1
@@ -558,6 +560,13 @@ Known gaps:
 * The crossing latency figures are derived, not measured.
 * The metastability hazard of the far reset at the ports (section Reset of the
   far side at the ports) is argued, not tested.
+* ``tmw_tile`` does not yet set ``PackBytes`` on the upsizer of a memory
+  target, so the fabric does not pack. With packing on, ``top_reset_ep_s2``
+  fails in its scoreboard, which expects the pieces of one write to execute in
+  order: the second piece of a write of tile 11 that crosses a 64-byte
+  boundary executed at tile 5 right after the endpoint reset of tile 5, while
+  its first piece had not executed. Tiles 5 and 11 have no converter, so
+  packing at other tiles only moved the timing into that case.
 * The upsizer has one gather buffer, so packed writes pass one at a time: a
   64-byte write of 16-byte beats holds the narrow side for about 7 endpoint
   cycles (4 beats in, the address, 2 beats out) instead of 4. A second buffer

@@ -6,10 +6,10 @@ module tmw_axi_upsize #(
   parameter int unsigned NumIdLanes = 16,  // IDs with reads in flight at once
   parameter int unsigned MaxReads = 48,
   parameter int unsigned MaxWrites = 4,    // write bursts accepted ahead of their data
-  // Most bytes of a packed burst, 0 for none. Only a memory target is wider than the 128-bit
-  // AXI of the fabric, and an initiator port gains nothing from packing but logic on the
-  // address path from its port.
-  parameter int unsigned PackBytes = (WideW > 128) ? tmw_pkg::PieceBytes : 0,
+  // Most bytes of a packed burst, 0 for none. A memory target's upsizer packs up to one piece
+  // (64 bytes). An initiator port gains nothing from packing but logic on the address path
+  // from its port.
+  parameter int unsigned PackBytes = 0,
   parameter type narrow_req_t = tmw_axi_pkg::ini64_req_t,
   parameter type narrow_rsp_t = tmw_axi_pkg::ini64_rsp_t,
   parameter type wide_req_t = tmw_axi_pkg::ini128_req_t,

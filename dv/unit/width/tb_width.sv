@@ -69,6 +69,7 @@ module tb_width;
   tmw_axi_upsize #(
     .NarrowW     (128),
     .WideW       (256),
+    .PackBytes   (64),
     .IdW         (8),
     .NumIdLanes  (8),
     .narrow_req_t(tgt128_req_t),
