@@ -1,10 +1,11 @@
-// AXI4 memory slave with random stalls, out-of-order responses across IDs and interleaved reads.
-// Every exclusive burst succeeds: it is executed and answered EXOKAY.
+// AXI4 memory slave with random stalls, out-of-order responses across IDs, interleaved reads and
+// an exclusive monitor per ID.
 module tb_axi_mem_slave #(
   parameter type req_t = logic,
   parameter type rsp_t = logic,
   parameter int unsigned DataW = 64,
   parameter int unsigned IdW = 4,
+  parameter int unsigned PackBytes = 0,  // modifiable INCR bursts that fit come in full beats
   parameter string Name = "slave"
 ) (
   input  logic clk_i,
@@ -27,7 +28,49 @@ module tb_axi_mem_slave #(
     int              burst;
     bit              lock;
     int              beat;
+    bit              exclusive_ok;  // exclusive write with its reservation held
+    bit              full;          // modifiable INCR in full beats
   } burst_t;
+
+  // EXCLUSIVE MONITOR
+  // An exclusive read sets the reservation of its ID over the bytes of its beats. A write
+  // clears every reservation that holds a byte it updates. An exclusive write passes, updates
+  // memory and ends EXOKAY only with a reservation of its ID for the same address, size,
+  // length and burst type when its first beat executes. Either way the reservation of its ID
+  // is spent. A failed exclusive write updates nothing and ends OKAY.
+  typedef struct {
+    bit              valid;
+    longint unsigned addr;
+    int              len;
+    int              size;
+    int              burst;
+    longint unsigned low;
+    longint unsigned high;
+  } reservation_t;
+
+  reservation_t reservation[int];
+  int exclusive_passed = 0;
+  int exclusive_failed = 0;
+
+  function automatic reservation_t reservation_of(burst_t b);
+    reservation_t r;
+    longint unsigned first;
+    longint unsigned last;
+    r = '{valid: 1'b1, addr: b.addr, len: b.len, size: b.size, burst: b.burst, low: '1, high: 0};
+    for (int n = 0; n <= b.len; n++) begin
+      beat_bytes(b.addr, b.size, b.len, b.burst, n, first, last);
+      if (first < r.low) r.low = first;
+      if (last > r.high) r.high = last;
+    end
+    return r;
+  endfunction
+
+  function automatic void write_byte(longint unsigned addr, byte unsigned value);
+    mem[addr] = value;
+    foreach (reservation[id]) begin
+      if (addr >= reservation[id].low && addr <= reservation[id].high) reservation[id].valid = 1'b0;
+    end
+  endfunction
 
   byte unsigned mem[longint unsigned];
 
@@ -37,6 +80,7 @@ module tb_axi_mem_slave #(
 
   int errors = 0;
   int locked_seen = 0;
+  int beats_seen = 0;  // W and R
   assign errors_o = errors;
 
   task automatic fail(string msg);
@@ -44,7 +88,16 @@ module tb_axi_mem_slave #(
     if (errors <= 10) $error("%s: %s", Name, msg);
   endtask
 
-  task automatic check_burst(string kind, burst_t b);
+  task automatic check_burst(string kind, burst_t b, logic [3:0] cache);
+    if (PackBytes != 0 && cache[1] && b.burst == BurstIncr && !b.lock) begin
+      longint unsigned first;
+      longint unsigned last;
+      beat_bytes(b.addr, b.size, b.len, b.burst, b.len, first, last);
+      if (b.size != MaxSize && (last / Bytes - b.addr / Bytes + 1) * Bytes <= PackBytes)
+        fail($sformatf("modifiable %s at %0h in beats of %0d bytes", kind, b.addr, 1 << b.size));
+      if (b.size == MaxSize && (b.len + 1) * Bytes > PackBytes)
+        fail($sformatf("modifiable %s at %0h of %0d full beats", kind, b.addr, b.len + 1));
+    end
     if (b.size > MaxSize) fail($sformatf("%s size %0d wider than the port", kind, b.size));
     if (b.burst == BurstWrap) begin
       if (!(b.len inside {1, 3, 7, 15})) fail($sformatf("%s wrap of %0d beats", kind, b.len + 1));
@@ -85,6 +138,10 @@ module tb_axi_mem_slave #(
       seeded = 1'b1;
     end
     if (rst_ni) begin
+      // The data of a packed write follows its address without a gap
+      if (PackBytes != 0 && aw_queue.size() > 0 && aw_queue[0].full && !req_i.w_valid)
+        fail($sformatf("gap in the data of the packed write at %0h", aw_queue[0].addr));
+
       // Write address
       if (req_i.aw_valid && rsp_o.aw_ready) begin
         burst_t b;
@@ -95,13 +152,16 @@ module tb_axi_mem_slave #(
         b.burst = req_i.aw.burst;
         b.lock = req_i.aw.lock;
         b.beat = 0;
+        b.exclusive_ok = 1'b0;
+        b.full = req_i.aw.cache[1] && b.burst == BurstIncr && !b.lock && b.size == MaxSize;
         if (b.lock) locked_seen++;
-        check_burst("write", b);
+        check_burst("write", b, req_i.aw.cache);
         aw_queue.push_back(b);
       end
 
       // Write data
       if (req_i.w_valid && rsp_o.w_ready) begin
+        beats_seen++;
         if (aw_queue.size() == 0) begin
           fail("write data before its address");
         end else begin
@@ -109,17 +169,28 @@ module tb_axi_mem_slave #(
           longint unsigned last;
           automatic logic [Bytes-1:0] lanes = '0;
           automatic burst_t b = aw_queue[0];
+          if (b.lock && b.beat == 0) begin
+            automatic reservation_t r = reservation_of(b);
+            automatic int id = int'(b.id);
+            b.exclusive_ok = reservation.exists(id) && reservation[id].valid
+                && reservation[id].addr == r.addr && reservation[id].len == r.len
+                && reservation[id].size == r.size && reservation[id].burst == r.burst;
+            reservation[id].valid = 1'b0;
+            aw_queue[0].exclusive_ok = b.exclusive_ok;
+            if (b.exclusive_ok) exclusive_passed++;
+            else exclusive_failed++;
+          end
           beat_bytes(b.addr, b.size, b.len, b.burst, b.beat, first, last);
           for (longint unsigned a = first; a <= last; a++) begin
             lanes[a%Bytes] = 1'b1;
-            if (req_i.w.strb[a%Bytes]) mem[a] = req_i.w.data[8*(a%Bytes)+:8];
+            if (req_i.w.strb[a%Bytes] && (!b.lock || b.exclusive_ok)) write_byte(a, req_i.w.data[8*(a%Bytes)+:8]);
           end
           if ((req_i.w.strb & ~lanes) != '0) fail($sformatf("strobes %h outside lanes %h", req_i.w.strb, lanes));
           if (req_i.w.last != (b.beat == b.len)) fail($sformatf("WLAST wrong on beat %0d of %0d", b.beat, b.len + 1));
           aw_queue[0].beat++;
           if (req_i.w.last) begin
             b_pending.push_back(b.id);
-            b_pending_resp.push_back(b.lock ? 2'b01 : 2'b00);
+            b_pending_resp.push_back((b.lock && b.exclusive_ok) ? 2'b01 : 2'b00);
             void'(aw_queue.pop_front());
           end
         end
@@ -153,13 +224,17 @@ module tb_axi_mem_slave #(
         b.burst = req_i.ar.burst;
         b.lock = req_i.ar.lock;
         b.beat = 0;
-        if (b.lock) locked_seen++;
-        check_burst("read", b);
+        if (b.lock) begin
+          locked_seen++;
+          reservation[int'(b.id)] = reservation_of(b);
+        end
+        check_burst("read", b, req_i.ar.cache);
         reads.push_back(b);
       end
 
       // Read data, one beat of a random ID at a time
       if (rsp_o.r_valid && req_i.r_ready) begin
+        beats_seen++;
         reads[read_pick].beat++;
         if (rsp_o.r.last) reads.delete(read_pick);
       end
