@@ -70,10 +70,10 @@ head:
   trusted and the CRC is not,
 * bad: everything else, including a poisoned head.
 
-A single-flit packet that finds its buffer empty is offered to the filter in
-the cycle it arrives, with its verdict from the same CRC logic. This keeps a
-read at one cycle from the head on the local output to AR valid at the
-crossing. A data flit that belongs to no packet is dropped. A packet that
+A single-flit packet that finds its buffer empty is also offered to the
+filter in the cycle it arrives, with its verdict from the same CRC logic.
+This keeps a read at one cycle from the head on the local output to AR valid
+at the crossing. A data flit that belongs to no packet is dropped. A packet that
 passes four data flits is closed as bad at its fifth, and its remaining flits
 are dropped up to the tail.
 
@@ -103,14 +103,27 @@ completion.
 Stage F
 ~~~~~~~
 
-A completion goes first. Otherwise F looks at the front packet of one VC,
-chosen round robin. When that packet is held, the other VC is looked at in the
-next cycle, so the head of each VC has its age checked while F stalls. The
-front of each VC is classified on its own and the choice picks the result, so
-a single-flit packet that arrives in the cycle meets the choice only at the
-end. Both differences to ``expected`` are taken against every source and the
-source picks them. A new ``expected`` waits one cycle in an update register,
-and the lookup sees the array with the update applied.
+A completion goes first. Otherwise F looks at a complete packet in one of
+the buffers, chosen round robin between the VCs. When that packet is held,
+the other VC is looked at in the next cycle, so the head of each VC has its
+age checked while F stalls. The choice is made from registers, and only the
+chosen packet is classified. Both differences to ``expected`` are taken
+against the ``expected`` of its source. A new ``expected`` waits one cycle in
+an update register, and the lookup sees the array with the update applied.
+
+Only when neither buffer holds a complete packet does F look at a
+single-flit packet in its arrival cycle. Its header comes straight from the
+local output, late in the cycle, so F does not classify it in full. F
+executes it at once when it is a good read of this instance and tile, not
+ejected as unreachable, alive, and its ``seq`` equals the ``expected`` of its
+source, and when the slave is out of reset and W, an outstanding entry and AR
+room are free. Such a copy is next whatever its ``base_offset``, and its base
+never moves ``expected``. The check uses one equality per source and two
+comparisons of the send tick against bounds taken from registers (the copy is
+alive while its send tick lies in the last lifetime ticks up to the current
+one). Every other single-flit packet stays in its buffer and is classified
+in full in the next cycle, so a sync, a NACK, a drop or a read that must wait
+costs one cycle more.
 
 For a request F takes the verdict, checks the instance ID, the opcode and the
 destination (any destination when the router ejected the packet as

@@ -13,9 +13,13 @@ module tmw_tgt_filter
   input logic [TimeoutW-1:0] lifetime_i,
   input logic                slave_reset_i,
 
-  // Request packets
-  input  logic     [NumReqVcs-1:0] pkt_valid_i,
-  input  req_pkt_t [NumReqVcs-1:0] pkt_i,
+  // Request packets: complete ones in the buffers, and a single-flit one
+  // arriving at an empty buffer
+  input  logic     [NumReqVcs-1:0] front_valid_i,
+  input  req_pkt_t [NumReqVcs-1:0] front_i,
+  input  logic                     single_valid_i,
+  input  logic                     single_vc_i,
+  input  req_pkt_t                 single_i,
   output logic     [NumReqVcs-1:0] take_o,
 
   // Outstanding table
@@ -192,10 +196,54 @@ module tmw_tgt_filter
   assign w_free = !w_valid_q || !w_hold;
   assign w_pass = w_free && !w_reexec;
 
-  // STAGE F: VERDICT AND CLASS
-  // The front of each VC is classified on its own, and the choice between
-  // the VCs picks the result. A single-flit packet that arrives in this
-  // cycle then meets the choice only at the end of its classification.
+  // LIFETIME
+  // A copy is alive while its send tick lies in the last lifetime ticks, up
+  // to the current one. The bounds come from registers, so a late header
+  // meets two comparisons rather than a subtraction and a comparison.
+  logic [TickW:0] alive_low;  // one bit more, for a window that wraps below zero
+
+  assign alive_low = {1'b0, tick_i} - (TickW + 1)'(lifetime_i) + 1'b1;
+
+  function automatic logic alive(logic [TickW-1:0] send_tick, logic [TickW-1:0] now,
+                                 logic [TickW:0] low, logic [TimeoutW-1:0] lifetime);
+    logic above;
+    logic below;
+    above = send_tick >= low[TickW-1:0];
+    below = send_tick <= now;
+    return lifetime != '0 && (low[TickW] ? above || below : above && below);
+  endfunction
+
+  // STAGE F: CHOICE
+  // A complete packet in a buffer goes first, chosen round robin between the
+  // VCs from registers alone, and is classified in full. Only when neither
+  // buffer has one does F look at a single-flit packet arriving in this
+  // cycle, and it takes that packet only as a plain execution (below).
+  logic     rr_q;
+  logic     any_front;
+  logic     front_sel;
+  logic     sel;
+  logic     req_valid;
+  logic     both_valid;
+  // The class reads the fields it needs of the front packet and its header
+  /* verilator lint_off UNUSEDSIGNAL */
+  req_pkt_t front;
+  req_pkt_t pkt;
+  head_t    front_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  head_t    hdr;
+
+  assign any_front = |front_valid_i;
+  assign front_sel = front_valid_i[rr_q] ? rr_q : !rr_q;
+  assign sel = any_front ? front_sel : single_vc_i;
+  assign req_valid = any_front || single_valid_i;
+  assign both_valid = (front_valid_i[0] || (single_valid_i && !single_vc_i))
+      && (front_valid_i[1] || (single_valid_i && single_vc_i));
+  assign front = front_i[front_sel];
+  assign front_hdr = head_t'(front.head.payload);
+  assign pkt = any_front ? front : single_i;
+  assign hdr = head_t'(pkt.head.payload);
+
+  // STAGE F: CLASS OF A BUFFERED PACKET
   typedef enum logic [3:0] {
     FateDropBad     = 4'd0,
     FateDropExpired = 4'd1,
@@ -209,139 +257,136 @@ module tmw_tgt_filter
     FateSync        = 4'd9
   } fate_e;
 
-  // go: F can finish the copy in this cycle, a drop or a copy whose stage W,
-  // outstanding entry and queue room are at hand
-  typedef struct packed {
-    fate_e           fate;
-    logic            go;
-    logic            base_moves;
-    logic [SeqW-1:0] floor;
-    logic [SeqW-1:0] lead;
-    logic [SeqW-1:0] expected;
-  } class_t;
+  logic             expired;
+  logic             sync;
+  logic             bad;
+  logic [BaseW-1:0] base_offset;
+  logic [ SeqW-1:0] low;
+  logic [ SeqW-1:0] front_expected;
+  logic [ SeqW-1:0] front_floor;
+  logic             front_moves;
+  logic             is_next;
+  logic             is_early;
+  logic             is_window;
+  fate_e            front_fate;
 
-  class_t [NumReqVcs-1:0] class_vc;
+  assign expired = !alive(front_hdr.send_tick, tick_i, alive_low, lifetime_i);
+  assign sync = front_hdr.opcode == OpSync;
 
-  for (genvar v = 0; v < NumReqVcs; v++) begin : g_class
-    /* verilator lint_off UNUSEDSIGNAL */
-    head_t            h;  // the fields of the class alone
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic [TickW-1:0] age;
-    logic             expired;
-    logic             sync;
-    logic             bad;
-    logic [BaseW-1:0] base_offset;
-    logic [ SeqW-1:0] expected;
-    logic [ SeqW-1:0] low;
-    logic [ SeqW-1:0] ahead;
-    logic [ SeqW-1:0] lead;
-    logic             base_moves;
-    logic [ SeqW-1:0] distance;
-    logic             is_next;
-    logic             is_early;
-    logic             is_window;
-    fate_e            fate;
+  // A sync ejected here as unreachable was meant for another tile, so it
+  // is dropped like a copy with a foreign destination. Its source sends it
+  // again.
+  assign bad = front.status == PktBad || front_hdr.instance_id != instance_id_i
+      || !(front_hdr.opcode == OpRead || front_hdr.opcode == OpWrite || sync)
+      || (!front.unreachable && front_hdr.dst != Tile) || (sync && front.unreachable);
 
-    assign h = head_t'(pkt_i[v].head.payload);
-    assign age = tick_i - h.send_tick;
-    assign expired = age >= TickW'(lifetime_i);
-    assign sync = h.opcode == OpSync;
+  // The base (seq - base_offset) moves expected up to it when it lies
+  // ahead. The distance to the moved value is then base_offset itself. A
+  // sync carries its base in seq. The class bits below are that rule
+  // written out, so the opcode and the offset only select between results.
+  // With no offset the base is seq itself, and a copy at or ahead of
+  // expected is next. With an offset the base stays behind seq, and only an
+  // equal seq is next. A window copy lies 1 to 32 behind, so its base never
+  // moves.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SeqW-1:0] ahead;  // its low bits decide the window alone
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SeqW-1:0] lead;
+  logic [SeqW-1:0] lead_offset;
+  logic            no_offset;
+  logic            ahead_up;
+  logic            offset_moves;
 
-    // A sync ejected here as unreachable was meant for another tile, so it
-    // is dropped like a copy with a foreign destination. Its source sends it
-    // again.
-    assign bad = pkt_i[v].status == PktBad || h.instance_id != instance_id_i
-        || !(h.opcode == OpRead || h.opcode == OpWrite || sync)
-        || (!pkt_i[v].unreachable && h.dst != Tile) || (sync && pkt_i[v].unreachable);
+  assign base_offset = sync ? '0 : front_hdr.base_offset;
+  assign no_offset = sync || front_hdr.base_offset == '0;
+  assign low = front_hdr.seq - SeqW'(base_offset);
+  assign front_expected = expected_now[front_hdr.src];
+  assign ahead = front_hdr.seq - front_expected;
+  assign lead_offset = front_hdr.seq - SeqW'(front_hdr.base_offset) - front_expected;
+  assign lead = sync ? ahead : lead_offset;
+  assign ahead_up = !ahead[SeqW-1] && ahead != '0;
+  assign offset_moves = !lead_offset[SeqW-1] && lead_offset != '0;
+  assign front_moves = sync ? ahead_up : offset_moves;
+  assign is_next = no_offset ? !ahead[SeqW-1] : front_hdr.seq == front_expected;
+  assign is_early = !no_offset && (offset_moves || ahead_up);
+  assign is_window = &ahead[SeqW-1:BaseW];  // -32 to -1
+  assign front_floor = front_moves ? low : front_expected;
 
-    // The base (seq - base_offset) moves expected up to it when it lies
-    // ahead. The distance to the moved value is then base_offset itself. A
-    // sync carries its base in seq. Both differences are taken against every
-    // source and the source then picks them, so the lookup of expected runs
-    // beside the subtractions.
-    logic [NumTiles-1:0][SeqW-1:0] ahead_of;
-    logic [NumTiles-1:0][SeqW-1:0] lead_of;
-
-    assign base_offset = sync ? '0 : h.base_offset;
-    assign low = h.seq - SeqW'(base_offset);
-
-    for (genvar t = 0; t < NumTiles; t++) begin : g_source
-      assign ahead_of[t] = h.seq - expected_now[t];
-      assign lead_of[t]  = low - expected_now[t];
-    end
-
-    assign expected = expected_now[h.src];
-    assign ahead = ahead_of[h.src];
-    assign lead = lead_of[h.src];
-    assign base_moves = !lead[SeqW-1] && lead != '0;
-    assign distance = base_moves ? SeqW'(base_offset) : ahead;
-    assign is_next = distance == '0;
-    assign is_early = !distance[SeqW-1] && !is_next;
-    assign is_window = !base_moves && &ahead[SeqW-1:BaseW];  // -32 to -1
-
-    always_comb begin
-      if (bad) fate = FateDropBad;
-      else if (expired) fate = FateDropExpired;
-      else if (sync) fate = FateSync;
-      else if (pkt_i[v].unreachable) fate = FateNackUnreach;
-      else if (is_next && pkt_i[v].status == PktPoisoned) fate = FateNackLost;
-      else if (is_next && slave_reset_i) fate = FateRefuse;
-      else if (is_next) fate = FateExec;
-      else if (is_early) fate = FateNackEarly;
-      else if (is_window) fate = FateWindow;
-      else fate = FateDropStale;
-    end
-
-    // A resent read at an idempotent target may be executed again in W. F
-    // takes it only when an entry and AR room are free, and nothing else
-    // allocates before W, so W never waits for them.
-    logic needs_entry;
-    logic room;
-    logic drop;
-
-    assign needs_entry = fate == FateExec
-        || (fate == FateWindow && h.opcode == OpRead && h.attempt && !NonIdempotent);
-    assign room = (h.opcode == OpWrite && fate == FateExec) ? wr_room_i : ar_room_i;
-    assign drop = fate == FateDropBad || fate == FateDropExpired || fate == FateDropStale;
-
-    assign class_vc[v].fate = fate;
-    assign class_vc[v].go = drop || (w_pass && (!needs_entry || (free_valid_i && room)));
-    assign class_vc[v].base_moves = base_moves;
-    assign class_vc[v].floor = base_moves ? low : expected;
-    assign class_vc[v].lead = lead;
-    assign class_vc[v].expected = expected;
+  always_comb begin
+    if (bad) front_fate = FateDropBad;
+    else if (expired) front_fate = FateDropExpired;
+    else if (sync) front_fate = FateSync;
+    else if (front.unreachable) front_fate = FateNackUnreach;
+    else if (is_next && front.status == PktPoisoned) front_fate = FateNackLost;
+    else if (is_next && slave_reset_i) front_fate = FateRefuse;
+    else if (is_next) front_fate = FateExec;
+    else if (is_early) front_fate = FateNackEarly;
+    else if (is_window) front_fate = FateWindow;
+    else front_fate = FateDropStale;
   end
 
-  // OPERATION CHOICE
-  logic                              rr_q;
-  logic                              sel;
-  logic                              req_valid;
+  // The take is built from the class bits rather than from the fate, which
+  // would put the priority of every class in front of it. A resent read at
+  // an idempotent target may be executed again in W. F takes it only when an
+  // entry and AR room are free, and nothing else allocates before W, so W
+  // never waits for them.
+  logic request;  // trusted, alive, neither a sync nor ejected as unreachable
+  logic needs_entry;
+  logic room;
+  logic front_drop;
+  logic front_go;
+
+  assign request = !bad && !expired && !sync && !front.unreachable;
+  assign needs_entry = request && ((is_next && front.status != PktPoisoned && !slave_reset_i)
+      || (is_window && front_hdr.opcode == OpRead && front_hdr.attempt && !NonIdempotent));
+  assign room = (front_hdr.opcode == OpWrite) ? wr_room_i : ar_room_i;
+  assign front_drop = bad || expired || (request && !is_next && !is_early && !is_window);
+  assign front_go = front_drop || (w_pass && (!needs_entry || (free_valid_i && room)));
+
+  // STAGE F: SINGLE-FLIT PACKET IN ITS ARRIVAL CYCLE
+  // F executes a read at once when it is good, alive and exactly the
+  // expected sequence number of its source, and the slave, W, an entry and
+  // AR room are ready. Such a copy is next whatever its offset, and its base
+  // never moves. Every other single-flit packet stays in its buffer and is
+  // classified in full in the next cycle. The header comes straight from the
+  // local output, so this check is kept to equalities and two comparisons.
   /* verilator lint_off UNUSEDSIGNAL */
-  req_pkt_t                          pkt;  // its status and ejection flag are read by the class
+  head_t                single_hdr;  // the fields of the check alone
   /* verilator lint_on UNUSEDSIGNAL */
-  head_t                             hdr;
-  class_t                            chosen;
-  fate_e                             fate;
-  logic                              fate_drop;
-  logic                              fate_drop_bad;  // header not trusted, or expired
-  logic [SeqW-1:0]                   floor;
-  logic [SeqW-1:0]                   lead;
-  logic [SeqW-1:0]                   expected;
-  logic                              base_moves;
+  logic  [  SeqW-1:0]   single_expected;
+  logic  [NumTiles-1:0] single_match_of;
+  logic                 single_exec;
+  logic                 single_go;
 
-  assign sel = pkt_valid_i[rr_q] ? rr_q : !rr_q;
-  assign req_valid = |pkt_valid_i;
-  assign pkt = pkt_i[sel];
-  assign hdr = head_t'(pkt.head.payload);
-  assign chosen = class_vc[sel];
-  assign fate = chosen.fate;
-  assign floor = chosen.floor;
-  assign lead = chosen.lead;
-  assign expected = chosen.expected;
-  assign base_moves = chosen.base_moves;
+  assign single_hdr = head_t'(single_i.head.payload);
+  assign single_expected = expected_now[single_hdr.src];
 
-  assign fate_drop = fate == FateDropBad || fate == FateDropExpired || fate == FateDropStale;
-  assign fate_drop_bad = fate == FateDropBad || fate == FateDropExpired;
+  for (genvar t = 0; t < NumTiles; t++) begin : g_single_match
+    assign single_match_of[t] = single_hdr.seq == expected_now[t];
+  end
+
+  assign single_exec = single_i.status == PktGood && !single_i.unreachable
+      && single_hdr.instance_id == instance_id_i && single_hdr.opcode == OpRead
+      && single_hdr.dst == Tile && single_match_of[single_hdr.src] && !slave_reset_i
+      && alive(single_hdr.send_tick, tick_i, alive_low, lifetime_i);
+  assign single_go = single_exec && w_pass && free_valid_i && ar_room_i;
+
+  // STAGE F: RESULT
+  fate_e           fate;
+  logic            go;
+  logic            fate_drop;
+  logic            fate_drop_bad;  // header not trusted, or expired
+  logic            base_moves;
+  logic [SeqW-1:0] floor;
+  logic [SeqW-1:0] expected;
+
+  assign fate = any_front ? front_fate : FateExec;
+  assign go = any_front ? front_go : single_go;
+  assign fate_drop = any_front && front_drop;
+  assign fate_drop_bad = any_front && (front_fate == FateDropBad || front_fate == FateDropExpired);
+  assign base_moves = any_front && front_moves;
+  assign floor = any_front ? front_floor : single_expected;
+  assign expected = any_front ? front_expected : single_expected;
 
   // F OUTCOME
   logic  pick_cpl;
@@ -351,7 +396,7 @@ module tmw_tgt_filter
   work_t f_work_q;
 
   assign pick_cpl = cpl_valid_i && w_pass;
-  assign req_go = req_valid && !pick_cpl && chosen.go;
+  assign req_go = req_valid && !pick_cpl && go;
   assign f_exec = req_go && fate == FateExec;
   assign f_work = pick_cpl || (req_go && !fate_drop);
 
@@ -438,7 +483,7 @@ module tmw_tgt_filter
     end else begin
       // A held request gives way to the other VC in the next cycle, so the
       // head of each VC has its age checked while F stalls
-      if (req_go || (req_valid && !pick_cpl && &pkt_valid_i)) rr_q <= !sel;
+      if (req_go || (req_valid && !pick_cpl && both_valid)) rr_q <= !sel;
       expected_q <= expected_now;
       update_q <= req_go && !fate_drop_bad && fate != FateNackUnreach;
       update_src_q <= hdr.src;

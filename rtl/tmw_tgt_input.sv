@@ -12,9 +12,17 @@ module tmw_tgt_input
   input  flit_bus_t                 ej_i,
   output logic      [NumReqVcs-1:0] ej_credit_o,
 
-  output logic     [NumReqVcs-1:0] pkt_valid_o,
-  output req_pkt_t [NumReqVcs-1:0] pkt_o,
-  input  logic     [NumReqVcs-1:0] take_i,
+  // Complete packets at the front of the buffers, from registers alone
+  output logic     [NumReqVcs-1:0] front_valid_o,
+  output req_pkt_t [NumReqVcs-1:0] front_o,
+
+  // Single-flit packet arriving at an empty buffer, offered in its arrival cycle
+  output logic                     single_valid_o,
+  output logic                     single_vc_o,
+  output req_pkt_t                 single_o,
+
+  // Taken: the front packet of the VC, or the single packet when the VC has none
+  input logic [NumReqVcs-1:0] take_i,
 
   output logic discard_o  // flit or packet thrown away here
 );
@@ -94,6 +102,7 @@ module tmw_tgt_input
   // PER VC
   logic [NumReqVcs-1:0][31:0] crc_vc;
   logic [NumReqVcs-1:0]       vc_discard;
+  logic [NumReqVcs-1:0]       bypass_vc;
 
   assign crc_prev = crc_vc[arrive_vc];
 
@@ -192,20 +201,15 @@ module tmw_tgt_input
     end
 
     always_comb begin
-      pkt_o[v].head = front_head;
-      pkt_o[v].alg = front.alg;
-      pkt_o[v].unreachable = front.unreachable;
-      pkt_o[v].status = front.status;
-      pkt_o[v].data = front_data;
-      pkt_valid_o[v] = count_q != '0 && front.complete;
-      if (count_q == '0) begin
-        pkt_o[v].head = ej_i.flit;
-        pkt_o[v].alg = ej_i.ctrl.alg;
-        pkt_o[v].unreachable = ej_i.ctrl.unreachable;
-        pkt_o[v].status = single_good ? PktGood : PktBad;
-        pkt_valid_o[v] = bypass;
-      end
+      front_o[v].head = front_head;
+      front_o[v].alg = front.alg;
+      front_o[v].unreachable = front.unreachable;
+      front_o[v].status = front.status;
+      front_o[v].data = front_data;
     end
+
+    assign front_valid_o[v] = count_q != '0 && front.complete;
+    assign bypass_vc[v] = bypass;
 
     // The take is the last input of the pointer and count updates
     assign front_size = CountW'(front.flits) + 1'b1;
@@ -316,7 +320,8 @@ module tmw_tgt_input
     assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
       push |-> count_q != CountW'(Depth) || popped != '0);
     a_take_valid :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) take_i[v] |-> pkt_valid_o[v]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      take_i[v] |-> front_valid_o[v] || bypass);
     a_pop_within :
     assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) popped <= count_q);
     a_credit_bound :
@@ -327,5 +332,17 @@ module tmw_tgt_input
   end
 
   assign discard_o = |vc_discard;
+
+  // SINGLE-FLIT PACKET
+  assign single_valid_o = |bypass_vc;
+  assign single_vc_o = arrive_vc;
+
+  always_comb begin
+    single_o = '0;
+    single_o.head = ej_i.flit;
+    single_o.alg = ej_i.ctrl.alg;
+    single_o.unreachable = ej_i.ctrl.unreachable;
+    single_o.status = single_good ? PktGood : PktBad;
+  end
 
 endmodule

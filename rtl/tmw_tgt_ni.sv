@@ -51,21 +51,27 @@ module tmw_tgt_ni
   end
 
   // REQUEST BUFFERS
-  logic     [NumReqVcs-1:0] pkt_valid;
-  req_pkt_t [NumReqVcs-1:0] pkt;
+  logic     [NumReqVcs-1:0] front_valid;
+  req_pkt_t [NumReqVcs-1:0] front;
+  logic                     single_valid;
+  logic                     single_vc;
+  req_pkt_t                 single;
   logic     [NumReqVcs-1:0] pkt_take;
   logic                     input_discard;
 
   tmw_tgt_input u_input (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (local_dead_i),
-    .ej_i       (ej_i),
-    .ej_credit_o(ej_credit_o),
-    .pkt_valid_o(pkt_valid),
-    .pkt_o      (pkt),
-    .take_i     (pkt_take),
-    .discard_o  (input_discard)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .flush_i       (local_dead_i),
+    .ej_i          (ej_i),
+    .ej_credit_o   (ej_credit_o),
+    .front_valid_o (front_valid),
+    .front_o       (front),
+    .single_valid_o(single_valid),
+    .single_vc_o   (single_vc),
+    .single_o      (single),
+    .take_i        (pkt_take),
+    .discard_o     (input_discard)
   );
 
   // FILTER
@@ -111,8 +117,11 @@ module tmw_tgt_ni
     .instance_id_i (instance_id_i),
     .lifetime_i    (lifetime_q),
     .slave_reset_i (slave_reset_i),
-    .pkt_valid_i   (pkt_valid),
-    .pkt_i         (pkt),
+    .front_valid_i (front_valid),
+    .front_i       (front),
+    .single_valid_i(single_valid),
+    .single_vc_i   (single_vc),
+    .single_i      (single),
     .take_o        (pkt_take),
     .free_valid_i  (free_valid),
     .free_entry_i  (free_entry),
