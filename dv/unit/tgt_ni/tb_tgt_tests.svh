@@ -782,12 +782,58 @@ task automatic test_repeat_give_up();
   tb.check_count("executions", execs.size(), NonIdempotent ? 2 : 3);
 endtask
 
+// AGE WRAP: a read waits at the head of F for AR room while the slave takes
+// no AR for longer than a whole tick period. The slave comes back while the
+// copy's tick would look young again, so a copy still held then would be
+// issued. It must leave the NI once expired and never reach the AR port.
+task automatic test_age_wrap();
+  int lifetime;
+  int held;
+  longint sent_at;
+  longint dropped_at;
+  lifetime = 400;
+  ctrl.timeout = TimeoutW'(lifetime);
+  negedges(2);
+  p_slave_ready = 0;
+
+  // Four reads fill the AR queue
+  for (int seq = 0; seq < 4; seq++) begin
+    tb.define_piece(2, seq, 1'b0, TbIncr, 3'd4, 0, 0, 1'b0);
+    void'(tb.send(2, seq, 1'b0, 0, AlgXy));
+  end
+  wait_processed();
+  negedges(5);
+
+  tb.define_piece(2, 4, 1'b0, TbIncr, 3'd4, 0, 0, 1'b0);
+  held = tb.make_copy(2, 4, 1'b0, 0, AlgXy, tick);
+  copies[held].expire = 1'b1;
+  tb.send_copy(held);
+  sent_at = cycle;
+  dropped_at = -1;
+
+  // The slave returns 100 cycles into the second tick period of the copy
+  while (cycle < sent_at + (longint'(1) << TickW) + 100) begin
+    negedges(1);
+    if (dropped_at < 0 && d_stale == 1) dropped_at = cycle;
+  end
+  if (dropped_at < 0) tb.fail("the held copy never left the NI");
+  else if (dropped_at - sent_at > lifetime + 20) begin
+    tb.fail($sformatf("the held copy left the NI %0d cycles after it was sent, lifetime %0d",
+                      dropped_at - sent_at, lifetime));
+  end
+  p_slave_ready = 75;
+  drain(5000);
+  tb.check_count("executions", execs.size(), 4);
+  tb.check_count("expired copy dropped", m_stale, 1);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic":        test_basic();
     "window":       test_window();
     "dr4":          test_dr4();
     "stall_expiry": test_stall_expiry();
+    "age_wrap":     test_age_wrap();
     "slave_reset":  test_slave_reset();
     "local_dead":   test_local_dead();
     "route":        test_route();
