@@ -154,7 +154,53 @@ module tmw_tgt_table
     end
     for (int i = 0; i < NumEntries; i++) begin
       b_oldest[i] = b_match[i] && (b_match & older_q[i]) == '0;
-      r_oldest[i] = r_match[i] && (r_match & older_q[i]) == '0;
+    end
+  end
+
+  // READ HEADS
+  // An R beat arrives behind the slave's register stage and its match feeds
+  // the beat placement and the assembly buffer in the same cycle. The oldest
+  // waiting read of every ID is therefore kept in a register, built from the
+  // state of the next cycle, and a beat needs only the ID comparison. Row i
+  // of same_older_q has a one for every entry of the same ID allocated before
+  // entry i.
+  logic [NumEntries-1:0]                 read_head_q;
+  logic [NumEntries-1:0][NumEntries-1:0] same_older_q;
+  logic [NumEntries-1:0]                 reading;
+  logic [NumEntries-1:0]                 reading_next;
+  logic [NumEntries-1:0]                 read_head_next;
+  logic [NumEntries-1:0]                 same_new;  // the ID of the entry being applied
+  logic [NumEntries-1:0]                 r_last_now;
+
+  assign reading = awaiting & ~write_q;
+  assign r_oldest = r_match & read_head_q;
+  assign r_last_now = (r_valid_i && r_last_i) ? r_oldest : '0;
+
+  always_comb begin
+    for (int j = 0; j < NumEntries; j++) begin
+      same_new[j] = busy_q[j] && id_q[j] == {apply_ctx_q.src, apply_ctx_q.axi_id};
+    end
+    reading_next = slave_reset_i ? '0 : reading & ~r_last_now;
+    if (apply_q) reading_next[apply_entry_q] = !slave_reset_i && !apply_ctx_q.write;
+    for (int i = 0; i < NumEntries; i++) begin
+      logic [NumEntries-1:0] earlier;
+      earlier = same_older_q[i];
+      if (apply_q) earlier[apply_entry_q] = 1'b0;
+      if (apply_q && apply_entry_q == EntryW'(i)) earlier = same_new;
+      read_head_next[i] = reading_next[i] && (earlier & reading_next) == '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_head_q  <= '0;
+      same_older_q <= '0;
+    end else begin
+      read_head_q <= read_head_next;
+      if (apply_q) begin
+        same_older_q[apply_entry_q] <= same_new;
+        for (int i = 0; i < NumEntries; i++) same_older_q[i][apply_entry_q] <= 1'b0;
+      end
     end
   end
 
@@ -255,6 +301,13 @@ module tmw_tgt_table
   // ASSERTIONS
 `ifndef SYNTHESIS
   // verilog_format: off
+  // The registered heads pick the same entry as the age matrix
+  logic [NumEntries-1:0] r_oldest_ref;
+  always_comb begin
+    for (int i = 0; i < NumEntries; i++) r_oldest_ref[i] = r_match[i] && (r_match & older_q[i]) == '0;
+  end
+  a_read_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> r_oldest == r_oldest_ref);
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_i |-> !busy_q[alloc_entry_i] && !reserved[alloc_entry_i]);
