@@ -118,12 +118,41 @@ checks it. The rule covers syncs as well as request copies. A model run
 with one sequence bit less than the rule asks for finds a live sync whose
 base looks ahead of expected after the window has moved past it.
 
-Ages are taken modulo ``2**TickW``. A copy whose real age passes
-``2**TickW`` would look young again. The target NI bounds the wait of a copy
-at its own input by checking the age of the copy at the head of its filter
-in every cycle, also while the filter is stalled, and dropping it once
-expired. The models assume that no copy stays in the fabric longer than
-``2**TickW`` minus the lifetime (see "Open items").
+Ages are taken modulo ``2**TickW``, so an age check is exact only while the
+real age of the copy is below ``2**TickW``. A copy that is first checked
+later can look young again and execute long after its slot gave up on it.
+We therefore require that every copy enters the NI at its destination
+within ``2**TickW - 2**(TimeoutW+1)`` cycles of its send (61,440 cycles with
+the default widths). The wait is bounded in two places.
+
+- Inside the target NI. Stage F checks the copy at the head of each request
+  VC in every cycle it waits there, also while it waits for the slave, for
+  an outstanding entry or for W, and drops it once expired. A held copy
+  therefore leaves by the time it expires. Every copy behind it in the same
+  buffer was sent before it arrived, so each copy reaches the head of F
+  within one lifetime and a few cycles of entering the NI, and is checked
+  there in every cycle until it leaves. With the rule above its real age is
+  then below ``2**TickW - 2**TimeoutW`` at every check. The unit test
+  ``tgt_age_wrap`` holds a read at the head of F for want of AR room while
+  the slave takes no AR for a whole tick period and a hundred cycles more,
+  and checks that the read leaves once expired and is never issued.
+- Upstream, in the routers. A router holds a copy while its output VC has no
+  credit or loses allocation, and a target whose slave stalls holds its
+  input, so copies can wait behind it, including copies for other
+  destinations that share a VC with them. Nothing in the routers limits
+  that wait today. The rule we adopt is that each router input VC slot
+  keeps a two-bit saturating count of the epoch pulses seen since its flit
+  was written, with one pulse every ``2**TimeoutW`` cycles from a tick
+  counter reset with the fabric. A head flit that leaves the slot with a
+  count of two or more is sent on with its poison bit set, so the NI at its
+  destination drops the copy as bad. Such a flit has spent more than one
+  lifetime in that router, so no live copy is lost, and a copy that is not
+  poisoned has spent less than ``2 * 2**TimeoutW`` cycles in each router.
+  The longest route, eight hops with a detour, crosses nine routers, which
+  bounds the wait of an unpoisoned copy to 36,864 cycles, inside the rule.
+  The rule is not in the router RTL yet (see "Open items").
+
+The same rule protects the age check of response copies at the initiator.
 
 Sequence comparison
 -------------------
@@ -812,9 +841,16 @@ reset are not part of these models.
 Open items
 ----------
 
-- Copies that wait upstream of a stalled target for longer than
-  ``2**TickW`` minus the lifetime would alias their tick. Nothing in the
-  architecture bounds that wait yet.
+- The routers do not yet hold the wait bound of section "Widths and
+  lifetime". Until they keep the per-slot epoch count, a copy that waits
+  upstream of a stalled target, or behind one in a shared VC, for longer
+  than ``2**TickW - 2**(TimeoutW+1)`` cycles can alias its tick and execute
+  after its slot gave up on it. The target NI holds its own part of the
+  bound.
+- The initiator NI stamps ``send_tick`` when it builds the header, before
+  the local input of its router takes the packet. How long it can hold a
+  stamped packet when that input gives no credit has not been examined
+  against the bound.
 - A link that stays alive but stops returning the credits of one VC is not
   a fault the routers detect. When the held copy sits in the source router's
   local input VC, the resend queues behind it and never leaves, and a slot

@@ -221,7 +221,11 @@ answers it. A read entry stays until the injector has copied its data out.
 
 The slave answers one ID in issue order, and reads may interleave between IDs.
 A B or R beat therefore belongs to the oldest entry of its ID and channel that
-still waits, found with an age matrix over the entries.
+still waits. For B it is found with an age matrix over the entries. An R beat
+feeds the beat placement and the assembly buffer in the cycle it is matched,
+so the oldest waiting read of every ID is kept in a register, built from the
+state of the next cycle with a matrix of the older entries of the same ID,
+and a beat needs only its ID comparison.
 
 AXI master side
 ---------------
@@ -351,7 +355,8 @@ read assembly      128 x 128 bits      ``tmw_ram_1r1w``
 request buffers    2 x 6 flits         flops
 write queue        2 pieces            flops
 staging            2 packets           flops
-outstanding table  32 entries          flops, with a 32 x 32 age matrix
+outstanding table  32 entries          flops, with a 32 x 32 age matrix and
+                                       a 32 x 32 same-ID matrix
 =================  ==================  ======================================
 
 Verification
@@ -393,6 +398,9 @@ Test                          Checks
                               answered once on both paths with the slave's status;
                               cached answers after; read re-executed or refused
 ``tgt_stall_expiry``          a copy at the head of F expires while F stalls
+``tgt_age_wrap``              a read held at the head of F for AR room while the
+                              slave takes no AR for a tick period and 100
+                              cycles: dropped within the lifetime, never issued
 ``tgt_slave_reset``           SLVERR for requests at the slave and arriving during
                               the reset; B taken across the reset edge; requests in
                               the first cycles after it; a one-cycle reset in the
@@ -410,18 +418,20 @@ Each test runs on tile 6 (idempotent) and, with the ``_nonidem`` name, on tile
 Open items
 ----------
 
-* The unit misses the fabric clock in synthesis by 46.3 ps at 2604 ps
-  (``make synth TOP=tmw_tgt_ni``, RAMs on the register-file macros, 45
-  failing endpoints). Every failing path starts at the local output of the
-  router (``ej_i``, which the constraints give 40% of the period as input
-  delay) and runs through the single-flit path into stage F: the source
-  select of ``expected``, the class, the take. It ends in the credit count,
-  pointers and count of a request buffer, the ``expected`` update register,
-  the AR and write queue counts and the window RAM's hold register.
-  Removing the single-flit path would cost a cycle of read latency, which
-  the zero-load latency target has no room for.
+* The constraints give the local output of the router (``ej_i``, and
+  ``local_out_i`` of the tile) 40% of the period as input delay. The router
+  drives it straight from the output register of its local port, about 100
+  ps after the clock edge in the router's own synthesis, so that budget is
+  pessimistic by about 800 ps. The unit meets the fabric clock against it:
+  ``make synth TOP=tmw_tgt_ni`` ends with 44.9 ps to spare at 2604 ps, on the
+  path from ``ej_i`` through the CRC of a data flit into the status of its
+  packet. In ``make synth TOP=tmw_tile`` every target NI path meets, the
+  worst from the local port with 96.8 ps to spare, and the fabric clock
+  misses by 8.5 ps in the slot table of the initiator NI.
 * Copies behind the head of a request VC are age-checked only when they reach
-  the head. A VC holds at most six flits.
+  the head. A VC holds at most six flits, and each of them reaches the head
+  within one lifetime of arriving, which the wait bound of the protocol note
+  ("Widths and lifetime") allows for.
 * Events leave one or two cycles late, and a saturated event count loses
   events.
 * No test reaches the second copy of a response that loses its path after
