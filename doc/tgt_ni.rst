@@ -421,13 +421,15 @@ Open items
 * The constraints give the local output of the router (``ej_i``, and
   ``local_out_i`` of the tile) 40% of the period as input delay. The router
   drives it straight from the output register of its local port, about 100
-  ps after the clock edge in the router's own synthesis, so that budget is
-  pessimistic by about 800 ps. The unit meets the fabric clock against it:
-  ``make synth TOP=tmw_tgt_ni`` ends with 44.9 ps to spare at 2604 ps, on the
-  path from ``ej_i`` through the CRC of a data flit into the status of its
-  packet. In ``make synth TOP=tmw_tile`` every target NI path meets, the
-  worst from the local port with 96.8 ps to spare, and the fabric clock
-  misses by 8.5 ps in the slot table of the initiator NI.
+  ps after the clock edge (``report_checks`` on the netlist of ``make synth
+  TOP=tmw_router``, not a make target), so that budget is pessimistic by
+  about 800 ps. The unit meets the fabric clock against it: ``make synth
+  TOP=tmw_tgt_ni`` ends with 44.9 ps to spare at 2604 ps, on the path from
+  ``ej_i`` through the CRC of a data flit into the status of its packet.
+  ``make synth TOP=tmw_tile`` misses the fabric clock by 8.5 ps in the slot
+  table of the initiator NI. A report of every failing endpoint of that
+  netlist (not a make target) has no target NI path, and its worst path from
+  the local port into the target NI has 96.8 ps to spare.
 * Copies behind the head of a request VC are age-checked only when they reach
   the head. A VC holds at most six flits, and each of them reaches the head
   within one lifetime of arriving, which the wait bound of the protocol note
