@@ -70,10 +70,10 @@ head:
   trusted and the CRC is not,
 * bad: everything else, including a poisoned head.
 
-A single-flit packet that finds its buffer empty is offered to the filter in
-the cycle it arrives, with its verdict from the same CRC logic. This keeps a
-read at one cycle from the head on the local output to AR valid at the
-crossing. A data flit that belongs to no packet is dropped. A packet that
+A single-flit packet that finds its buffer empty is also offered to the
+filter in the cycle it arrives, with its verdict from the same CRC logic.
+This keeps a read at one cycle from the head on the local output to AR valid
+at the crossing. A data flit that belongs to no packet is dropped. A packet that
 passes four data flits is closed as bad at its fifth, and its remaining flits
 are dropped up to the tail.
 
@@ -103,14 +103,27 @@ completion.
 Stage F
 ~~~~~~~
 
-A completion goes first. Otherwise F looks at the front packet of one VC,
-chosen round robin. When that packet is held, the other VC is looked at in the
-next cycle, so the head of each VC has its age checked while F stalls. The
-front of each VC is classified on its own and the choice picks the result, so
-a single-flit packet that arrives in the cycle meets the choice only at the
-end. Both differences to ``expected`` are taken against every source and the
-source picks them. A new ``expected`` waits one cycle in an update register,
-and the lookup sees the array with the update applied.
+A completion goes first. Otherwise F looks at a complete packet in one of
+the buffers, chosen round robin between the VCs. When that packet is held,
+the other VC is looked at in the next cycle, so the head of each VC has its
+age checked while F stalls. The choice is made from registers, and only the
+chosen packet is classified. Both differences to ``expected`` are taken
+against the ``expected`` of its source. A new ``expected`` waits one cycle in
+an update register, and the lookup sees the array with the update applied.
+
+Only when neither buffer holds a complete packet does F look at a
+single-flit packet in its arrival cycle. Its header comes straight from the
+local output, late in the cycle, so F does not classify it in full. F
+executes it at once when it is a good read of this instance and tile, not
+ejected as unreachable, alive, and its ``seq`` equals the ``expected`` of its
+source, and when the slave is out of reset and W, an outstanding entry and AR
+room are free. Such a copy is next whatever its ``base_offset``, and its base
+never moves ``expected``. The check uses one equality per source and two
+comparisons of the send tick against bounds taken from registers (the copy is
+alive while its send tick lies in the last lifetime ticks up to the current
+one). Every other single-flit packet stays in its buffer and is classified
+in full in the next cycle, so a sync, a NACK, a drop or a read that must wait
+costs one cycle more.
 
 For a request F takes the verdict, checks the instance ID, the opcode and the
 destination (any destination when the router ejected the packet as
@@ -208,7 +221,11 @@ answers it. A read entry stays until the injector has copied its data out.
 
 The slave answers one ID in issue order, and reads may interleave between IDs.
 A B or R beat therefore belongs to the oldest entry of its ID and channel that
-still waits, found with an age matrix over the entries.
+still waits. For B it is found with an age matrix over the entries. An R beat
+feeds the beat placement and the assembly buffer in the cycle it is matched,
+so the oldest waiting read of every ID is kept in a register, built from the
+state of the next cycle with a matrix of the older entries of the same ID,
+and a beat needs only its ID comparison.
 
 A broken slave, or one reset on its own side without the fabric knowing, can
 send a B or an R beat that no entry waits for: an unknown ID, a B for an ID
@@ -355,7 +372,8 @@ read assembly      128 x 128 bits      ``tmw_ram_1r1w``
 request buffers    2 x 6 flits         flops
 write queue        2 pieces            flops
 staging            2 packets           flops
-outstanding table  32 entries          flops, with a 32 x 32 age matrix
+outstanding table  32 entries          flops, with a 32 x 32 age matrix and
+                                       a 32 x 32 same-ID matrix
 =================  ==================  ======================================
 
 Verification
@@ -397,6 +415,9 @@ Test                          Checks
                               answered once on both paths with the slave's status;
                               cached answers after; read re-executed or refused
 ``tgt_stall_expiry``          a copy at the head of F expires while F stalls
+``tgt_age_wrap``              a read held at the head of F for AR room while the
+                              slave takes no AR for a tick period and 100
+                              cycles: dropped within the lifetime, never issued
 ``tgt_slave_reset``           SLVERR for requests at the slave and arriving during
                               the reset; B taken across the reset edge; requests in
                               the first cycles after it; a one-cycle reset in the
@@ -429,24 +450,23 @@ Each test runs on tile 6 (idempotent) and, with the ``_nonidem`` name, on tile
 Open items
 ----------
 
-* The unit misses the fabric clock in synthesis by 46.3 ps at 2604 ps
-  (``make synth TOP=tmw_tgt_ni``, RAMs on the register-file macros, 45
-  failing endpoints). Every failing path starts at the local output of the
-  router (``ej_i``, which the constraints give 40% of the period as input
-  delay) and runs through the single-flit path into stage F: the source
-  select of ``expected``, the class, the take. It ends in the credit count,
-  pointers and count of a request buffer, the ``expected`` update register,
-  the AR and write queue counts and the window RAM's hold register.
-  Removing the single-flit path would cost a cycle of read latency, which
-  the zero-load latency target has no room for.
+* The constraints give the local output of the router (``ej_i``, and
+  ``local_out_i`` of the tile) 40% of the period as input delay. The router
+  drives it straight from the output register of its local port, about 100
+  ps after the clock edge (``report_checks`` on the netlist of ``make synth
+  TOP=tmw_router``, not a make target), so that budget is pessimistic by
+  about 800 ps. The unit meets the fabric clock against it: ``make synth
+  TOP=tmw_tgt_ni`` ends with 44.9 ps to spare at 2604 ps, on the path from
+  ``ej_i`` through the CRC of a data flit into the status of its packet.
+  ``make synth TOP=tmw_tile`` misses the fabric clock by 8.5 ps in the slot
+  table of the initiator NI. A report of every failing endpoint of that
+  netlist (not a make target) has no target NI path, and its worst path from
+  the local port into the target NI has 96.8 ps to spare.
 * Copies behind the head of a request VC are age-checked only when they reach
-  the head. A VC holds at most six flits.
+  the head. A VC holds at most six flits, and each of them reaches the head
+  within one lifetime of arriving, which the wait bound of the protocol note
+  ("Widths and lifetime") allows for.
 * Events leave one or two cycles late.
-* ``tgt_late_drop`` and ``tgt_unexpected_rsp`` (and their ``_nonidem``
-  runs) are marked expected failures.
-  The filter still reports every age and window drop as ``stale_drop``, and
-  the outstanding table neither tells a B that matches nothing apart nor
-  accepts an unmatched B or R beat without an assertion failure.
 * No test reaches the second copy of a response that loses its path after
   the first copy left, nor a write whose last data flit is poisoned into a
   shorter packet than its header describes.
