@@ -758,9 +758,11 @@ module tmw_tgt_filter
   // EVENTS
   logic f_crc_drop;
   logic f_stale_drop;
+  logic f_late_drop;
 
   assign f_crc_drop   = req_go && fate == FateDropBad;
-  assign f_stale_drop = req_go && (fate == FateDropExpired || fate == FateDropStale);
+  assign f_stale_drop = req_go && fate == FateDropExpired;
+  assign f_late_drop  = req_go && fate == FateDropStale;
 
   // Registered here, because the drop decision is the last of F's cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -770,6 +772,7 @@ module tmw_tgt_filter
       f_events_o <= '0;
       f_events_o.crc_drop <= f_crc_drop;
       f_events_o.stale_drop <= f_stale_drop;
+      f_events_o.late_drop <= f_late_drop;
       f_events_o.seq <= hdr.seq;
       f_events_o.addr <= hdr.addr;
     end
@@ -778,7 +781,9 @@ module tmw_tgt_filter
   always_comb begin
     w_events_o = '0;
     if (w_valid_q && !w_hold) begin
-      w_events_o.stale_drop = ev_stale;
+      // A skipped write is an error, a skipped read copy normal operation
+      w_events_o.stale_drop = ev_stale && w_q.head.opcode == OpWrite;
+      w_events_o.late_drop = ev_stale && w_q.head.opcode != OpWrite;
       w_events_o.dup_drop = ev_dup;
       w_events_o.slverr = ev_slverr;
       w_events_o.non_idempotent = ev_nonidem;

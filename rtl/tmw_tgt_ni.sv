@@ -161,6 +161,7 @@ module tmw_tgt_ni
   logic                      r_valid;
   logic       [SlaveIdW-1:0] r_id;
   logic                      r_last;
+  logic                      b_found;
   logic                      r_found;
   logic       [  EntryW-1:0] r_entry;
   entry_ctx_t                r_ctx;
@@ -200,6 +201,7 @@ module tmw_tgt_ni
     .r_valid_i      (r_valid),
     .r_id_i         (r_id),
     .r_last_i       (r_last),
+    .b_found_o      (b_found),
     .r_found_o      (r_found),
     .r_entry_o      (r_entry),
     .r_ctx_o        (r_ctx),
@@ -282,9 +284,11 @@ module tmw_tgt_ni
   // the request buffers, stale and late drops by F and W, unreachable by W and
   // the injector. Both are reported in that cycle, the second in its bit of
   // the second field.
+  logic unexpected_b;
   logic unexpected_r;
 
-  // An R beat that no read waits for is dropped by the match, never placed
+  // A B or R beat that nothing waits for is dropped by the match, never placed
+  assign unexpected_b = b_valid && !b_found;
   assign unexpected_r = r_valid && !r_found;
 
   logic w_any;
@@ -302,22 +306,23 @@ module tmw_tgt_ni
     events.stale_drop = f_events.stale_drop || w_events.stale_drop;
     events.late_drop = f_events.late_drop || w_events.late_drop;
     events.unreachable = w_events.unreachable || rsp_drop;
-    events.unexpected_rsp = unexpected_r;
+    events.unexpected_rsp = unexpected_b || unexpected_r;
     events.second = '0;
     events.second[NiCrcDrop] = f_events.crc_drop && input_discard;
     events.second[NiStaleDrop] = f_events.stale_drop && w_events.stale_drop;
     events.second[NiLateDrop] = f_events.late_drop && w_events.late_drop;
     events.second[NiUnreachable] = w_events.unreachable && rsp_drop;
+    events.second[NiUnexpectedRsp] = unexpected_b && unexpected_r;
     if (!w_any && f_any) begin
       events.seq  = f_events.seq;
       events.addr = f_events.addr;
     end else if (!w_any && rsp_drop) begin
       events.seq  = rsp_drop_seq;
       events.addr = rsp_drop_addr;
-    end else if (!w_any && !f_any && unexpected_r) begin
+    end else if (!w_any && !f_any && (unexpected_b || unexpected_r)) begin
       // The record of an unexpected response holds its AXI ID in place of a
       // sequence number
-      events.seq  = SeqW'(r_id);
+      events.seq  = SeqW'(unexpected_b ? b_id : r_id);
       events.addr = '0;
     end
   end

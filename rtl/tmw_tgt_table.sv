@@ -40,6 +40,7 @@ module tmw_tgt_table
   input  logic                      r_valid_i,
   input  logic       [SlaveIdW-1:0] r_id_i,
   input  logic                      r_last_i,
+  output logic                      b_found_o,
   output logic                      r_found_o,
   output logic       [  EntryW-1:0] r_entry_o,
   output entry_ctx_t                r_ctx_o,
@@ -205,6 +206,7 @@ module tmw_tgt_table
   end
 
   assign r_found_o = r_valid_i && r_match != '0;
+  assign b_found_o = b_valid_i && b_match != '0;
 
   always_comb begin
     r_entry_o = '0;
@@ -326,10 +328,6 @@ module tmw_tgt_table
   a_release_not_retire :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     release_i && retire_i |-> release_entry_i != retire_entry_i);
-  a_b_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || slave_reset_i) b_valid_i |-> b_match != '0);
-  a_r_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || slave_reset_i) r_valid_i |-> r_found_o);
   a_r_done_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni || slave_reset_i)
     r_done_i |-> busy_q[r_done_entry_i] && last_q[r_done_entry_i] && !done_q[r_done_entry_i]);
