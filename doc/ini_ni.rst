@@ -294,6 +294,12 @@ Recovery
        registers rule the other out), a critical piece on both
    * - second failure
      - done with SLVERR
+   * - re-send without a route
+     - a resend, repeat or early copy whose destination the source's
+       registers rule out on both algorithms idles the copies it would have
+       sent. That is a failure when no copy of the slot is left out or early,
+       so the piece ends with SLVERR on its second failure at the latest, and
+       the SLVERR event reports its sequence number and address.
    * - re-executed read response
      - every younger read of the same ID to the same target that waits or is
        done with data is marked for a repeat (below)
@@ -479,6 +485,11 @@ watchdog.
    * - ``ini_qos_limit``
      - outstanding limits of 3 reads and 2 writes, then 5 and 4, with no
        target answering: exactly that many of each kind leave
+   * - ``ini_noroute``
+     - the source's registers rule out both algorithms to a destination
+       after a read copy was NACKed early and after a write copy was lost:
+       each piece ends with one SLVERR, reported with its own sequence number
+       and address, and no copy leaves again
 
 ``tb_reorder`` tests the reorder unit alone against a slot-table model, with
 both copies of an answer on the two VCs, one of them corrupted

@@ -773,7 +773,8 @@ module tmw_ini_slots
   assign unreachable_o = nack_take && rsp_i.head.status == NackUnreachable;
   assign stale_drop_o = rsp_valid_i && !rsp_accept_o && !nack_take && (!rsp_young || !rsp_above_floor);
   assign dup_drop_o = rsp_valid_i && !rsp_accept_o && !nack_take && rsp_young && rsp_above_floor;
-  // A held write that ends without a sequence number reports its address
+  // A held write that ends without a sequence number reports its address. A
+  // re-send without a route reports its own slot, which it may end.
   always_comb begin
     event_seq_o = rsp_i.head.seq;
     event_addr_o = rsp_piece.addr;
@@ -783,6 +784,9 @@ module tmw_ini_slots
     end else if (fail_valid_i) begin
       event_seq_o = '0;
       event_addr_o = piece_q[fail_slot_i].addr;
+    end else if (noroute_valid_i) begin
+      event_seq_o = slot_q[noroute_slot_i].seq;
+      event_addr_o = piece_q[noroute_slot_i].addr;
     end
   end
 

@@ -110,6 +110,22 @@ module tb_ini_ni;
   logic [AddrW-1:0] read_ptr[NumTiles];
   int     ev_timeout, ev_resend, ev_slverr, ev_decerr, ev_nack, ev_crc, ev_stale, ev_dup, ev_unreach;
   bit     slverr_addr[logic [AddrW-1:0]];  // addresses the SLVERR events reported
+
+  // What the NI reports with an event, and the first error as the error
+  // manager would capture it for this NI: the lowest code of the first cycle
+  // with an event whose cause is an error
+  typedef struct {
+    longint           cycle;
+    logic [SeqW-1:0]  seq;
+    logic [AddrW-1:0] addr;
+  } event_report_t;
+
+  event_report_t    timeout_reports[$];
+  event_report_t    slverr_reports[$];
+  bit               record_valid;
+  int               record_code;
+  logic [SeqW-1:0]  record_seq;
+  logic [AddrW-1:0] record_addr;
   int     nacks_sent[3];
   int     resends_seen, copies_seen, executions, reexecutions, parked, cache_answers, drops_done;
   int     requests_taken;
@@ -1324,6 +1340,19 @@ module tb_ini_ni;
       ev_resend += int'(events.resend);
       ev_slverr += int'(events.slverr);
       if (events.slverr) slverr_addr[events.addr] = 1'b1;
+      if (events.timeout) timeout_reports.push_back('{cycle, events.seq, events.addr});
+      if (events.slverr) slverr_reports.push_back('{cycle, events.seq, events.addr});
+      if (!record_valid) begin
+        int code;
+        code = events.timeout ? 0 : events.slverr ? 2 : events.crc_drop ? 5 : events.stale_drop ? 6
+            : events.unreachable ? 8 : events.non_idempotent ? 9 : -1;
+        if (code >= 0) begin
+          record_valid = 1'b1;
+          record_code = code;
+          record_seq = events.seq;
+          record_addr = events.addr;
+        end
+      end
       ev_decerr += int'(events.decerr);
       ev_nack += int'(events.nack);
       ev_crc += int'(events.crc_drop);

@@ -816,6 +816,105 @@ task automatic test_sync_other();
   if (first_sync_alg != AlgYx) fail("the sync did not take YX while XY was ruled out");
 endtask
 
+// A re-send to a destination that the source's own registers rule out on both
+// algorithms. Each such re-send is a failure, and the slot that fails twice is
+// answered with SLVERR and reported once, with its own sequence number and
+// address. An early copy runs into it first (R1, ended by two re-sends without
+// a route), then the resend of a write whose copy was lost (W, a timeout and
+// one re-send without a route).
+function automatic logic [SeqW-1:0] seq_of(txn_c t);
+  foreach (seq_owner[k]) if (seq_owner[k] == t) return k[SeqW-1:0];
+  fail($sformatf("%s never drew a sequence number", t.text()));
+  return '0;
+endfunction
+
+task automatic set_links(bit alive);
+  for (int d = 0; d < 4; d++) dr[d] <= alive ? edge_distance(tile_coord(Tile), port_e'(d)) : '0;
+  wait_cycles(4);
+endtask
+
+function automatic void expect_report(string what, event_report_t reports[$], txn_c t);
+  if (reports.size() != 1) begin
+    fail($sformatf("%0d %s events for %s, one expected", reports.size(), what, t.text()));
+  end else if (reports[0].seq != seq_of(t) || reports[0].addr != t.addr) begin
+    fail($sformatf("%s event reports seq %0d addr %h, expected seq %0d addr %h of %s", what, reports[0].seq,
+                   reports[0].addr, seq_of(t), t.addr, t.text()));
+  end
+endfunction
+
+function automatic void expect_record(int code, txn_c t);
+  if (!record_valid) fail("no error captured");
+  else if (record_code != code || record_seq != seq_of(t) || record_addr != t.addr) begin
+    fail($sformatf("first error code %0d seq %0d addr %h, expected code %0d seq %0d addr %h", record_code,
+                   record_seq, record_addr, code, seq_of(t), t.addr));
+  end
+endfunction
+
+task automatic test_noroute();
+  txn_c r0;
+  txn_c r1;
+  txn_c w;
+  int   nacks;
+  int   resends;
+  longint start;
+  ctrl.timeout = TimeoutW'(300);
+  quiet_fabric();
+  mix.dst_mask = 16'h0001 << 9;
+  mix.max_len = 0;
+  mix.strobe_mode = 1;
+
+  // R0's copy is held, so R1 arrives first and is NACKed early. The links die
+  // before R0 completes, and R1's early copy is due only then.
+  void'(add_rule(1'b0, 9, 0, 0, RuleHold, 200));
+  r0 = line_read(9, 0, 1);
+  r1 = line_read(9, 1, 2);
+  r1.exp_resp = RespSlvErr;
+  issue(r0);
+  issue(r1);
+  start = cycle;
+  while (ev_nack == 0 && cycle - start < 1000) @(posedge clk);
+  if (ev_nack == 0) fail("R1 was never NACKed early");
+  if (r0.completed) fail("R0 completed before the links died");
+  set_links(1'b0);
+  wait_done(r0, 2000);
+  wait_done(r1, 2000);
+  if (r0.got_resp != RespOkay) fail("R0 not OKAY");
+  if (r1.got_resp != RespSlvErr) fail("R1 not SLVERR");
+  if (nacks_sent[NackEarly] != 1 || ev_nack != 1) fail("one early NACK expected");
+  if (ev_timeout != 0 || ev_resend != 0) fail("a timeout or resend for R1");
+  if (r1.copies != 1) fail($sformatf("R1 left %0d times, once expected", r1.copies));
+  expect_report("SLVERR", slverr_reports, r1);
+  expect_record(2, r1);
+
+  // W's copy is lost. It times out, and its resend finds no route.
+  set_links(1'b1);
+  restore <= 1'b1;
+  @(posedge clk);
+  restore <= 1'b0;
+  record_valid = 1'b0;
+  slverr_reports.delete();
+  timeout_reports.delete();
+  nacks = ev_nack;
+  resends = ev_resend;
+  void'(add_rule(1'b0, 9, int'(tb_next[9]), 0, RuleDrop));
+  w = make_txn(1'b1, 1);
+  w.exp_resp = RespSlvErr;
+  issue(w);
+  start = cycle;
+  while (w.copies == 0 && cycle - start < 1000) @(posedge clk);
+  if (w.copies == 0) fail("W never left");
+  set_links(1'b0);
+  wait_done(w, 2000);
+  if (w.got_resp != RespSlvErr) fail("W not SLVERR");
+  if (!rules[1].used) fail("W's copy was not dropped");
+  if (w.copies != 1) fail($sformatf("W left %0d times, once expected", w.copies));
+  if (ev_resend != resends || ev_nack != nacks) fail("a resend or NACK for W");
+  expect_report("timeout", timeout_reports, w);
+  expect_report("SLVERR", slverr_reports, w);
+  expect_record(0, w);
+  set_links(1'b1);
+endtask
+
 task automatic run_test();
   case (test_name)
     "ini_smoke": test_smoke();
@@ -847,6 +946,7 @@ task automatic run_test();
     "ini_xfill": test_xfill();
     "ini_qos_limit": test_qos_limit();
     "ini_sync_other": test_sync_other();
+    "ini_noroute": test_noroute();
     default: fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
