@@ -88,7 +88,8 @@ The ports are those of the tile interface, plus ``restore_i``.
        Taken a cycle late, like ``instance_id_i``.
    * - ``events_o``
      - out
-     - event pulses for the error manager, one cycle after the event
+     - event pulses for the error manager, one cycle after the event, two
+       for an AR or AW burst that ends at once (see "Events")
 
 The answer header carries the algorithm of the request copy answered in
 ``head_t.copy_alg``. The NI uses it in NACKs.
@@ -154,6 +155,16 @@ sum of three shares: the fields known at once, the length and lock of the
 piece (worked out for both outcomes of the split and picked last), and dst,
 seq and base (worked out for every destination from flops).
 
+The address decode is one-hot, and every value of the read's destination is
+selected from it by an AND-OR. The AR register keeps the decode of the burst
+it holds, so the arriving AR is decoded without passing the register's
+address select. The gates of each destination (span, cap and plan, for both
+values of the critical bit) are combined ahead of the decode and selected
+apart for the arriving AR and for the register, so the decode of the
+arriving AR drives only these few gates on its way to the decision. Target
+windows must not overlap, which elaboration checks, because the one-hot
+decode then equals the encoded destination.
+
 The decision to send the read is the latest signal of the cycle, so it is
 kept away from wide loads:
 
@@ -164,9 +175,23 @@ kept away from wide loads:
 - the read's slot fields are written into the free slot a read would take
   every cycle, and the decision gates only the fields that make the slot
   live,
-- every candidate's head control words are finished before the pick,
+- every candidate's head control words are finished before the pick, and
+  the control word of a read's first copy for every destination and
+  critical value,
+- whenever the sender could start a packet, the output register and the
+  sender's packet fields take the winner, or else the read whether it goes
+  or not, so the decision reaches only the valid bit, the credit count and
+  the state of a second copy or of data flits. A head loaded without a
+  decision is never valid,
+- a draw reaches the destination table as a one-hot vector, and the number
+  after next is counted from ``next`` itself, so synthesis cannot fold the
+  draw's select into an increment,
+- the progress registers of a burst follow every first piece, taken or not,
+  and the decision only holds them for a later piece that waits,
 - the head for a second critical copy is copied out of the output register
-  a cycle later, and the read joins its ID list a cycle later.
+  a cycle later, and the read joins its ID list a cycle later,
+- the errors of a burst that ends at once are reported a cycle later than
+  other events (see "Events").
 
 Write path
 ~~~~~~~~~~
@@ -333,6 +358,36 @@ own send tick when sent. Two points go beyond the protocol note:
 A repeat costs one more round trip for every younger same-ID read in flight
 to that target, so a high loss rate with many same-ID reads in flight can
 push answers past the timeout.
+
+Events
+------
+
+The NI reports the events of the error manager on ``events_o`` from flops,
+one cycle after the event. With them it reports one sequence number and one
+address, which the error manager keeps in its first-error record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - event
+     - sequence number and address reported
+   * - timeout, and SLVERR after a timeout
+     - those of the expired slot
+   * - SLVERR after a re-send without a route
+     - those of the slot
+   * - SLVERR after a NACK, NACK, unreachable
+     - the sequence number of the answer, the address of its slot
+   * - SLVERR of a held write without a route or held too long by the cap
+     - zero, the address of the piece
+   * - SLVERR of a read without a route or held too long by the cap
+     - zero, the address of the piece, a cycle later than other events
+   * - DECERR
+     - the address of the burst, a cycle later than other events
+
+The errors of an AR or AW burst that ends at once follow the address decode
+of the arriving AR, so they are registered once more before they are
+reported, and only flops select the reported address.
 
 RAMs and buffers
 ----------------

@@ -14,7 +14,7 @@ module tmw_ini_dest
   // First send of a piece draws the next sequence number. Index 0 is the
   // fresh read, 1 the held write; at most one is set.
   input  logic  [1:0]                   fresh_i,
-  input  tile_t [1:0]                   fresh_dst_i,
+  input  logic  [1:0][NumTiles-1:0]     fresh_at_i,     // one-hot destination of each
   input  logic  [1:0]                   switch_i,       // the destination's algorithm changes
   input  alg_e  [1:0]                   switch_alg_i,
 
@@ -67,10 +67,17 @@ module tmw_ini_dest
   logic [NumTiles-1:0][SeqW-1:0] open_d;
   alg_e [NumTiles-1:0]           alg_q;
   logic [NumTiles-1:0][1:0]      health_q;
+  logic [NumTiles-1:0]           draw;      // a new piece draws the destination's next number
 
-  // A draw only selects between values ready from flops
   always_comb begin
-    for (int d = 0; d < NumTiles; d++) next_plus_two[d] = next_plus_q[d] + 1'b1;
+    for (int d = 0; d < NumTiles; d++) draw[d] = (fresh_i[0] && fresh_at_i[0][d]) || (fresh_i[1] && fresh_at_i[1][d]);
+  end
+
+  // A draw only selects between values ready from flops. The number after
+  // next is counted from next_q, not next_plus_q, so that synthesis cannot
+  // fold the select into an increment that carries the late draw.
+  always_comb begin
+    for (int d = 0; d < NumTiles; d++) next_plus_two[d] = next_q[d] + SeqW'(2);
   end
 
   always_comb begin
@@ -91,7 +98,7 @@ module tmw_ini_dest
         open_d[d] = open_q[d] + 1'b1;
       end
 
-      if ((fresh_i[0] && fresh_dst_i[0] == tile_t'(d)) || (fresh_i[1] && fresh_dst_i[1] == tile_t'(d))) begin
+      if (draw[d]) begin
         next_d[d] = next_plus_q[d];
         next_plus_d[d] = next_plus_two[d];
       end
@@ -113,7 +120,7 @@ module tmw_ini_dest
       open_q <= open_d;
       for (int d = 0; d < NumTiles; d++) begin
         for (int k = 0; k < 2; k++) begin
-          if (fresh_i[k] && switch_i[k] && fresh_dst_i[k] == tile_t'(d)) alg_q[d] <= switch_alg_i[k];
+          if (fresh_i[k] && switch_i[k] && fresh_at_i[k][d]) alg_q[d] <= switch_alg_i[k];
         end
         if (restore_i) health_q[d] <= '0;
         else health_q[d] <= health_q[d] | health_set_i[d];
@@ -207,18 +214,16 @@ module tmw_ini_dest
       for (int d = 0; d < NumTiles; d++) begin
         logic [SeqW-1:0] span;
         logic [SeqW-1:0] drawn;
-        logic            draw;
         logic            step;
         span = next_q[d] - live_q[d];
         drawn = next_q[d] - confirmed_q[d];
-        draw = (fresh_i[0] && fresh_dst_i[0] == tile_t'(d)) || (fresh_i[1] && fresh_dst_i[1] == tile_t'(d));
         step = live_d[d] != live_q[d];
-        unique case ({draw, step})
+        unique case ({draw[d], step})
           2'b10:   span_ok_q[d] <= span < SeqW'(WindowDepth - 1);
           2'b01:   span_ok_q[d] <= span < SeqW'(WindowDepth + 1);
           default: span_ok_q[d] <= span < SeqW'(WindowDepth);
         endcase
-        cap_ok_q[d] <= draw ? drawn < SeqW'(Cap - 1) : drawn < SeqW'(Cap);
+        cap_ok_q[d] <= draw[d] ? drawn < SeqW'(Cap - 1) : drawn < SeqW'(Cap);
       end
     end
   end
@@ -289,6 +294,9 @@ module tmw_ini_dest
 `ifndef SYNTHESIS
   a_one_fresh :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fresh_i != 2'b11);
+  a_fresh_one_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fresh_i[0] |-> $onehot(fresh_at_i[0])) and (fresh_i[1] |-> $onehot(fresh_at_i[1])));
   a_take_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sync_take_i |-> sync_valid_o);
   for (genvar d = 0; d < NumTiles; d++) begin : g_dest_checks
@@ -306,8 +314,7 @@ module tmw_ini_dest
     assert property (@(posedge clk_i) disable iff (!rst_ni) open_ahead <= span_live);
     a_fresh_within_span :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (fresh_i[0] && fresh_dst_i[0] == tile_t'(d)) || (fresh_i[1] && fresh_dst_i[1] == tile_t'(d))
-      |-> span_ok_o[d] && cap_ok_o[d]);
+      draw[d] |-> span_ok_o[d] && cap_ok_o[d]);
     a_cap_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni) drawn <= SeqW'(Cap));
   end

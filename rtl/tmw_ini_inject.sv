@@ -15,8 +15,13 @@ module tmw_ini_inject
   input  logic                          local_dead_i,
 
   // Fresh read from the splitter
+  input  logic                          rd_wants_i,     // a read piece or error burst is on offer
   input  logic                          rd_valid_i,
   input  piece_t                        rd_piece_i,
+  input  logic [NumTiles-1:0]           rd_hit_i,       // one-hot destination, zero if unmapped
+  input  logic                          rd_held_i,      // the piece comes from the AR register
+  input  logic [NumTiles-1:0]           rd_hit_held_i,  // its two sources, for the gates
+  input  logic [NumTiles-1:0]           rd_hit_port_i,
   input  logic [7:0]                    rd_len_last_i,
   input  logic [7:0]                    rd_len_more_i,
   input  logic                          rd_lock_last_i,
@@ -79,7 +84,7 @@ module tmw_ini_inject
   output logic [SlotW-1:0]              noroute_slot_o,
   output logic [1:0]                    noroute_plan_o,
   output logic  [1:0]                   fresh_o,        // index 0 the read, 1 the write
-  output tile_t [1:0]                   fresh_dst_o,
+  output logic  [1:0][NumTiles-1:0]     fresh_at_o,     // one-hot destination of each
   output logic  [1:0]                   switch_o,
   output alg_e  [1:0]                   switch_alg_o,
   output logic                          reopen_o,
@@ -225,6 +230,62 @@ module tmw_ini_inject
     end
   end
 
+  // READ DESTINATION
+  // Every per-destination value the read needs is selected by the one-hot
+  // decode, an AND-OR of flops behind the address compare. The gates of each
+  // destination are combined ahead of the decode for both critical values,
+  // and they are selected apart for the arriving AR and the AR register, so
+  // the port's decode drives only these few gates on its way to the decision.
+  function automatic logic at_dst(logic held, logic [NumTiles-1:0] hit_held, logic [NumTiles-1:0] hit_port,
+                                  logic [NumTiles-1:0] flags);
+    return held ? |(hit_held & flags) : |(hit_port & flags);
+  endfunction
+
+  plan_t [1:0]      rd_plan_by;    // index critical
+  logic  [1:0][NumTiles-1:0] dst_go;    // gates passed, index critical
+  logic  [1:0][NumTiles-1:0] dst_fail;  // no route
+  logic  [NumTiles-1:0]      dst_capped;
+  logic  [1:0]      rd_dst_go;     // index critical
+  logic  [1:0]      rd_dst_fail;
+  logic             rd_dst_capped;
+  route_t [1:0]     rd_route;
+  logic [SeqW-1:0]  rd_seq;
+  logic [BaseW-1:0] rd_base;
+  logic [31:0]      rd_crc_late;
+  logic [NumTiles-1:0][31:0] dst_share;
+
+  always_comb begin
+    for (int d = 0; d < NumTiles; d++) begin
+      for (int c = 0; c < 2; c++) begin
+        dst_go[c][d] = plan_pre[d][c].go && span_ok_i[d] && cap_ok_i[d];
+        dst_fail[c][d] = plan_pre[d][c].fail;
+      end
+      dst_capped[d] = !cap_ok_i[d];
+    end
+    for (int c = 0; c < 2; c++) begin
+      rd_dst_go[c] = at_dst(rd_held_i, rd_hit_held_i, rd_hit_port_i, dst_go[c]);
+      rd_dst_fail[c] = at_dst(rd_held_i, rd_hit_held_i, rd_hit_port_i, dst_fail[c]);
+    end
+    rd_dst_capped = at_dst(rd_held_i, rd_hit_held_i, rd_hit_port_i, dst_capped);
+  end
+
+  always_comb begin
+    rd_plan_by = '0;
+    rd_route = '0;
+    rd_seq = '0;
+    rd_base = '0;
+    rd_crc_late = '0;
+    for (int d = 0; d < NumTiles; d++) begin
+      if (rd_hit_i[d]) begin
+        for (int c = 0; c < 2; c++) rd_plan_by[c] |= plan_pre[d][c];
+        rd_route |= route[d];
+        rd_seq |= next_seq_i[d];
+        rd_base |= fresh_base_i[d];
+        rd_crc_late |= dst_share[d];
+      end
+    end
+  end
+
   // GATES
   plan_t rd_plan;
   plan_t wr_plan;
@@ -233,12 +294,13 @@ module tmw_ini_inject
   logic  wr_ready;
   logic  rs_ready;
 
-  assign rd_plan = plan_pre[rd_piece_i.dst][rd_piece_i.critical];
+  assign rd_plan = rd_plan_by[rd_piece_i.critical];
   assign wr_plan = plan_pre[wr_cand_i.piece.dst][wr_cand_i.piece.critical];
   assign rs_plan = resend_plan(rs_cand_i, route_ok[rs_cand_i.piece.dst], cur_alg_i[rs_cand_i.piece.dst]);
 
-  assign rd_ready = rd_valid_i && rd_pick_valid_i && rd_plan.go && span_ok_i[rd_piece_i.dst]
-      && cap_ok_i[rd_piece_i.dst];
+  // A destination's gates pass only for a mapped address, so the read is
+  // valid when they pass and the local router is alive
+  assign rd_ready = rd_wants_i && !local_dead_i && rd_pick_valid_i && rd_dst_go[rd_piece_i.critical];
   // A re-send candidate takes the queued packet path, so the write waits for it
   assign wr_ready = wr_cand_valid_i && !rs_cand_held_i && wr_plan.go && span_ok_i[wr_cand_i.piece.dst]
       && cap_ok_i[wr_cand_i.piece.dst];
@@ -260,7 +322,7 @@ module tmw_ini_inject
   logic                 rd_give_up;
   logic                 wr_give_up;
 
-  assign rd_capped = rd_valid_i && !cap_ok_i[rd_piece_i.dst];
+  assign rd_capped = rd_wants_i && !local_dead_i && rd_dst_capped;
   assign wr_capped = wr_cand_valid_i && !cap_ok_i[wr_cand_i.piece.dst];
   assign rd_cap_age = tick_i - rd_cap_since_q;
   assign wr_cap_age = tick_i - wr_cap_since_q;
@@ -271,7 +333,7 @@ module tmw_ini_inject
 
   always_comb begin
     cap_want_o = '0;
-    if (rd_capped) cap_want_o[rd_piece_i.dst] = 1'b1;
+    if (rd_capped) cap_want_o = rd_hit_i;
     if (wr_capped) cap_want_o[wr_cand_i.piece.dst] = 1'b1;
   end
 
@@ -326,12 +388,14 @@ module tmw_ini_inject
   logic                   credit_ok;
   logic                   load;
   logic                   start_ok;
+  logic                   start_free;     // start_ok without the dead router, which holds the sender anyway
   logic                   continuing;
 
   assign out_free = !out_valid_q || inj_ready_i;
   assign credit_ok = credit_q != '0;
   assign continuing = data_left_q != '0 || second_q;
-  assign start_ok = out_free && credit_ok && !continuing && !local_dead_i;
+  assign start_free = out_free && credit_ok && !continuing;
+  assign start_ok = start_free && !local_dead_i;
 
   // DECISION
   // The fresh candidate offered to the QoS gate is chosen from what is
@@ -349,24 +413,37 @@ module tmw_ini_inject
 
   logic   sy_go;
   logic   fresh_blocked;
+  logic   other_go;     // a winner other than the read
+  logic   other_wins;   // the same while the sender could start
+  logic   qd_wins;
+  logic   sy_wins;
+  cand_e  other_sel;
 
   // A sync goes ahead of new pieces, a re-send ahead of both
   assign fresh_blocked = rs_ready || sync_ready;
-  assign fresh_sel = (wr_ready && qos_write_room_i && (fresh_pref_write_q || !rd_valid_i || !qos_read_room_i))
+  // A read burst that ends in an error counts as waiting here, which costs a
+  // write at most the cycle in which the burst ends, and keeps the decode of
+  // the arriving AR out of the write's decision
+  assign fresh_sel = (wr_ready && qos_write_room_i && (fresh_pref_write_q || !rd_wants_i || !qos_read_room_i))
       ? CandWrite : CandRead;
-  assign qos_valid_o = !fresh_blocked && ((fresh_sel == CandWrite) ? wr_cand_valid_i : rd_valid_i);
+  assign qos_valid_o = !fresh_blocked && ((fresh_sel == CandWrite) ? wr_cand_valid_i : rd_wants_i);
   assign qos_write_o = fresh_sel == CandWrite;
   assign qos_flits_o = (fresh_sel == CandWrite) ? 3'd1 + 3'(wr_cand_i.piece.rows) : 3'd1;
 
-  assign sy_go = start_ok && !rs_ready && sync_ready;
-  assign qd_go = start_ok && (rs_ready || (!sync_ready && fresh_sel == CandWrite && wr_ready && qos_allow_i));
+  assign sy_wins = !rs_ready && sync_ready;
+  assign qd_wins = rs_ready || (!sync_ready && fresh_sel == CandWrite && wr_ready && qos_allow_i);
+  assign sy_go = start_ok && sy_wins;
+  assign qd_go = start_ok && qd_wins;
   // The read's own send is the same condition written so that only its
   // gates follow the decode: with the read ready, the pick and the QoS gate
   // reduce to terms from flops
   assign rd_go = start_ok && !fresh_blocked && rd_ready && qos_read_allow_i
       && !(wr_ready && qos_write_room_i && fresh_pref_write_q);
   assign go = qd_go || rd_go || sy_go;
-  assign sel = rd_go ? CandRead : rs_ready ? CandResend : sy_go ? CandSync : CandWrite;
+  assign other_go = qd_go || sy_go;
+  assign other_wins = qd_wins || sy_wins;
+  assign other_sel = rs_ready ? CandResend : sy_wins ? CandSync : CandWrite;
+  assign sel = rd_go ? CandRead : other_sel;
 
   // PACKET OF THE WINNER
   // The fresh read and the queued candidate (a re-send, or else the held
@@ -403,8 +480,6 @@ module tmw_ini_inject
   endfunction
 
   // Fresh read
-  logic [SeqW-1:0]  rd_seq;
-  logic [BaseW-1:0] rd_base;
   head_t            rd_head;
   head_t            rd_head_early;
   logic             rd_last;
@@ -413,12 +488,9 @@ module tmw_ini_inject
   logic [31:0]      rd_crc_early;
   logic [31:0]      rd_crc_last;
   logic [31:0]      rd_crc_more;
-  logic [31:0]      rd_crc_late;
   logic [31:0]      rd_crc;
 
   assign rd_last = rd_last_i;
-  assign rd_seq = next_seq_i[rd_piece_i.dst];
-  assign rd_base = fresh_base_i[rd_piece_i.dst];
   assign rd_head = build_head(rd_piece_i, rd_pick_i, rd_seq, rd_base, 1'b0, tick_i, instance_id_i);
 
   // Three shares of its CRC, so that each field passes through a small tree:
@@ -465,7 +537,6 @@ module tmw_ini_inject
 
   // The share of dst, seq and base is worked out for every destination from
   // flops, so only a select follows the decode
-  logic [NumTiles-1:0][31:0] dst_share;
 
   for (genvar d = 0; d < NumTiles; d++) begin : g_share
     head_t part;
@@ -483,8 +554,6 @@ module tmw_ini_inject
       .crc_o (dst_share[d])
     );
   end
-
-  assign rd_crc_late = dst_share[rd_piece_i.dst];
 
   assign rd_crc = ~(rd_crc_early ^ (rd_last ? rd_crc_last : rd_crc_more) ^ rd_crc_late);
 
@@ -571,6 +640,14 @@ module tmw_ini_inject
   );
 
   // Winner
+  // The queued packet and the sync are picked first, and the read's decision
+  // selects over them last, because it settles last
+  logic [SlotW-1:0] other_slot;
+  piece_t           other_piece;
+  plan_t            other_plan;
+  logic             other_fresh;
+  head_t            other_head;
+  logic [31:0]      other_crc;
   logic [SlotW-1:0] pkt_slot;
   /* verilator lint_off UNUSEDSIGNAL */
   piece_t           pkt_piece;  // the header was built per candidate
@@ -579,47 +656,42 @@ module tmw_ini_inject
   plan_t            pkt_plan;  // its verdict bits are used per candidate
   /* verilator lint_on UNUSEDSIGNAL */
   logic             pkt_fresh;
-  head_t            head;
-  logic [31:0]      crc_packet;
 
   always_comb begin
-    unique case (sel)
-      CandRead: begin
-        pkt_slot = rd_pick_i;
-        pkt_piece = rd_piece_i;
-        pkt_plan = rd_plan;
-        pkt_fresh = 1'b1;
-        head = rd_head;
-        crc_packet = rd_crc;
-      end
+    unique case (other_sel)
       CandWrite: begin
-        pkt_slot = qd_slot;
-        pkt_piece = qd_piece;
-        pkt_plan = wr_plan;
-        pkt_fresh = 1'b1;
-        head = qd_head;
-        crc_packet = qd_crc;
+        other_slot = qd_slot;
+        other_piece = qd_piece;
+        other_plan = wr_plan;
+        other_fresh = 1'b1;
+        other_head = qd_head;
+        other_crc = qd_crc;
       end
       CandSync: begin
-        pkt_slot = '0;
-        pkt_piece = sy_piece;
-        pkt_plan = '0;
-        pkt_plan.go = 1'b1;
-        pkt_plan.plan = one_alg(sync_alg);
-        pkt_fresh = 1'b0;
-        head = sy_head;
-        crc_packet = ~sy_crc_reg;
+        other_slot = '0;
+        other_piece = sy_piece;
+        other_plan = '0;
+        other_plan.go = 1'b1;
+        other_plan.plan = one_alg(sync_alg);
+        other_fresh = 1'b0;
+        other_head = sy_head;
+        other_crc = ~sy_crc_reg;
       end
       default: begin
-        pkt_slot = qd_slot;
-        pkt_piece = qd_piece;
-        pkt_plan = rs_plan;
-        pkt_fresh = 1'b0;
-        head = qd_head;
-        crc_packet = qd_crc;
+        other_slot = qd_slot;
+        other_piece = qd_piece;
+        other_plan = rs_plan;
+        other_fresh = 1'b0;
+        other_head = qd_head;
+        other_crc = qd_crc;
       end
     endcase
   end
+
+  assign pkt_slot = rd_go ? rd_pick_i : other_slot;
+  assign pkt_piece = rd_go ? rd_piece_i : other_piece;
+  assign pkt_plan = rd_go ? rd_plan : other_plan;
+  assign pkt_fresh = rd_go || other_fresh;
 
   // OUTCOMES
   logic   wr_go;
@@ -630,7 +702,7 @@ module tmw_ini_inject
 
   assign wr_go = qd_go && !rs_ready;
   assign rs_go = qd_go && rs_ready;
-  assign rd_no_route = rd_valid_i && rd_pick_valid_i && rd_plan.fail && !local_dead_i;
+  assign rd_no_route = rd_wants_i && rd_pick_valid_i && rd_dst_fail[rd_piece_i.critical] && !local_dead_i;
   assign wr_no_route = wr_cand_valid_i && wr_plan.fail && !local_dead_i;
   assign rs_no_route = rs_cand_valid_i && rs_plan.fail && !local_dead_i;
 
@@ -669,7 +741,7 @@ module tmw_ini_inject
   assign noroute_plan_o = rs_cand_i.kind.early;
 
   assign fresh_o = {wr_go, rd_go};
-  assign fresh_dst_o = {wr_cand_i.piece.dst, rd_piece_i.dst};
+  assign fresh_at_o = {NumTiles'(1) << wr_cand_i.piece.dst, rd_hit_i};
   assign switch_o = {wr_plan.switch_alg, rd_plan.switch_alg};
   assign switch_alg_o = {wr_plan.alg, rd_plan.alg};
   assign reopen_o = rs_go && rs_cand_i.kind.repeat_rd;
@@ -714,21 +786,35 @@ module tmw_ini_inject
   head_ctrl_t rd_ctrl;
   head_ctrl_t qd_ctrl;
   head_ctrl_t sy_ctrl;
-  head_ctrl_t pkt_ctrl;
-  ctrl_t      pkt_first_ctrl;
+  head_ctrl_t other_ctrl;
+  ctrl_t [NumTiles-1:0][1:0] rd_first_pre;  // index critical
+  ctrl_t [1:0] rd_first_by;
+  ctrl_t      rd_first_ctrl;
+  ctrl_t      other_first_ctrl;
 
-  assign rd_ctrl = head_ctrls(route[rd_piece_i.dst], rd_plan.plan[AlgXy], 1'b1);
+  assign rd_ctrl = head_ctrls(rd_route, rd_plan.plan[AlgXy], 1'b1);
   assign qd_ctrl = head_ctrls(route[qd_piece.dst], rs_ready ? rs_plan.plan[AlgXy] : wr_plan.plan[AlgXy],
                               !qd_piece.write);
   assign sy_ctrl = head_ctrls(route[sync_dst_i], sync_alg == AlgXy, 1'b1);
 
+  // The control word of a read's first copy is finished for every destination
+  // and critical value, so the decode only selects it
   always_comb begin
-    unique case (sel)
-      CandRead: pkt_ctrl = rd_ctrl;
-      CandSync: pkt_ctrl = sy_ctrl;
-      default:  pkt_ctrl = qd_ctrl;
-    endcase
-    pkt_first_ctrl = pkt_ctrl.copy[pkt_ctrl.first];
+    rd_first_by = '0;
+    for (int d = 0; d < NumTiles; d++) begin
+      for (int c = 0; c < 2; c++) begin
+        alg_e first;
+        first = plan_pre[d][c].plan[AlgXy] ? AlgXy : AlgYx;
+        rd_first_pre[d][c] = head_ctrl(first, route[d][first], 1'b1);
+        if (rd_hit_i[d]) rd_first_by[c] |= rd_first_pre[d][c];
+      end
+    end
+  end
+
+  always_comb begin
+    other_ctrl = (other_sel == CandSync) ? sy_ctrl : qd_ctrl;
+    rd_first_ctrl = rd_first_by[rd_piece_i.critical];
+    other_first_ctrl = other_ctrl.copy[other_ctrl.first];
   end
 
   // SENDER
@@ -737,6 +823,12 @@ module tmw_ini_inject
   logic                 second_load;
   logic [RowCountW-1:0] pkt_rows;
   ctrl_t                data_ctrl;
+  flit_bus_t            out_next;
+  head_ctrl_t           start_ctrl;
+  logic [SlotW-1:0]     start_slot;
+  logic                 start_write;
+  logic [RowCountW-1:0] start_rows;
+  logic [RowW-1:0]      start_first_row;
 
   assign pkt_rows = pkt_piece.write ? pkt_piece.rows : '0;
   assign data_load = data_left_q != '0 && ram_valid_q && out_free && credit_ok;
@@ -746,6 +838,40 @@ module tmw_ini_inject
   always_comb begin
     data_ctrl = copy_ctrl_q[copy_alg_q];
     data_ctrl.ftype = (data_left_q == RowCountW'(1)) ? FlitTail : FlitBody;
+  end
+
+  // Output register
+  // Whenever the sender could start a packet, the output register and the
+  // packet's sender fields take the winner, or the read when nothing else
+  // wins, whether the read goes or not. The read's late decision then only
+  // reaches the valid bit, the credit count and the state that follows the
+  // head (second copy, data flits), and a head loaded without it is never
+  // valid. The other loads happen only while a packet continues, so they
+  // exclude a start.
+  assign start_ctrl = other_wins ? other_ctrl : rd_ctrl;
+  assign start_slot = other_wins ? other_slot : rd_pick_i;
+  assign start_write = other_wins && other_piece.write;
+  assign start_rows = start_write ? other_piece.rows : '0;
+  assign start_first_row = other_wins ? other_piece.first_row : rd_piece_i.first_row;
+
+  always_comb begin
+    out_next = out_q;
+    if (start_free) begin
+      if (other_wins) begin
+        out_next.ctrl = other_first_ctrl;
+        out_next.flit = '{check: other_crc, payload: other_head};
+      end else begin
+        out_next.ctrl = rd_first_ctrl;
+        out_next.flit = '{check: rd_crc, payload: rd_head};
+      end
+    end else if (second_load) begin
+      out_next.ctrl = copy_ctrl_q[AlgYx];
+      if (!go_q) out_next.flit = head_q;
+    end else if (data_load) begin
+      out_next.ctrl = data_ctrl;
+      out_next.flit.payload = ram_data_i[PayloadW-1:0];
+      out_next.flit.check = CheckW'(ram_data_i[RetainW-1:PayloadW]);
+    end
   end
 
   // Retention RAM reads run one cycle ahead of the flit they feed. The first
@@ -801,32 +927,31 @@ module tmw_ini_inject
       if (load) out_valid_q <= 1'b1;
       else if (inj_ready_i) out_valid_q <= 1'b0;
       ram_valid_q <= ram_read_o || (ram_valid_q && !data_load);
+      out_q <= out_next;
 
       if (go) begin
-        out_q.ctrl <= pkt_first_ctrl;
-        out_q.flit <= '{check: crc_packet, payload: head};
-        copy_ctrl_q <= pkt_ctrl.copy;
         second_q <= pkt_plan.plan == 2'b11;
-        copy_alg_q <= pkt_ctrl.first;
-        slot_q <= pkt_slot;
-        write_q <= pkt_piece.write;
-        first_row_q <= pkt_piece.first_row;
-        rows_q <= pkt_rows;
         data_left_q <= pkt_rows;
-        read_row_q <= pkt_piece.first_row + 1'b1;
         if (pkt_fresh) fresh_pref_write_q <= sel == CandRead;
       end else if (second_load) begin
-        out_q.ctrl <= copy_ctrl_q[AlgYx];
-        if (!go_q) out_q.flit <= head_q;
         second_q <= 1'b0;
-        copy_alg_q <= AlgYx;
         data_left_q <= rows_q;
+      end else if (data_load) begin
+        data_left_q <= data_left_q - 1'b1;
+      end
+
+      if (start_free) begin
+        copy_ctrl_q <= start_ctrl.copy;
+        copy_alg_q <= start_ctrl.first;
+        slot_q <= start_slot;
+        write_q <= start_write;
+        first_row_q <= start_first_row;
+        rows_q <= start_rows;
+        read_row_q <= start_first_row + 1'b1;
+      end else if (second_load) begin
+        copy_alg_q <= AlgYx;
         read_row_q <= first_row_q + 1'b1;
       end else if (data_load) begin
-        out_q.ctrl <= data_ctrl;
-        out_q.flit.payload <= ram_data_i[PayloadW-1:0];
-        out_q.flit.check <= CheckW'(ram_data_i[RetainW-1:PayloadW]);
-        data_left_q <= data_left_q - 1'b1;
         read_row_q <= read_row_q + 1'b1;
       end
     end
@@ -842,6 +967,11 @@ module tmw_ini_inject
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctrl_t pkt_first_ctrl;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign pkt_first_ctrl = rd_go ? rd_first_ctrl : other_first_ctrl;
+
   logic [31:0] crc_read_full;
   tmw_crc32 #(
     .Bytes(PayloadW / 8)
@@ -892,6 +1022,34 @@ module tmw_ini_inject
   a_write_row_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     go && pkt_piece.write |-> ram_read_o && ram_addr_o == ram_row(pkt_slot, pkt_piece.first_row));
+  // A packet leaves whole: a head only outside a packet, a body or tail only
+  // inside one, on the request VC
+  logic in_packet_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) in_packet_q <= 1'b0;
+    else if (local_dead_i) in_packet_q <= 1'b0;
+    else if (inj_o.ctrl.valid && inj_ready_i) in_packet_q <= !is_tail(inj_o.ctrl.ftype);
+  end
+
+  a_packet_framing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || local_dead_i)
+    inj_o.ctrl.valid |-> inj_o.ctrl.vc == VcReq0 && is_head(inj_o.ctrl.ftype) == !in_packet_q);
+  a_one_winner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(rd_go && other_go) && !(go && (second_load || data_load)));
+  a_read_gates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_ready == (rd_valid_i && rd_pick_valid_i && rd_plan.go && span_ok_i[rd_piece_i.dst] && cap_ok_i[rd_piece_i.dst])
+    && rd_no_route == (rd_valid_i && rd_pick_valid_i && rd_plan.fail && !local_dead_i)
+    && rd_capped == (rd_valid_i && !cap_ok_i[rd_piece_i.dst]));
+  a_read_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_wants_i |-> rd_hit_i == (rd_held_i ? rd_hit_held_i : rd_hit_port_i)
+                   && (!rd_valid_i || rd_hit_i == NumTiles'(1) << rd_piece_i.dst));
+  a_read_first_ctrl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_valid_i |-> rd_first_ctrl == rd_ctrl.copy[rd_ctrl.first]);
   a_write_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     go && pkt_piece.write |-> pkt_piece.rows != '0 && pkt_piece.rows <= RowCountW'(MaxDataFlits));

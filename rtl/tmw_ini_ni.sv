@@ -84,6 +84,10 @@ module tmw_ini_ni
   logic [SlotW-1:0]              wr_pick;
   logic                          rd_wants;
   logic                          rd_valid;
+  logic [NumTiles-1:0]           rd_hit;
+  logic                          rd_held;
+  logic [NumTiles-1:0]           rd_hit_held;
+  logic [NumTiles-1:0]           rd_hit_port;
   piece_t                        rd_piece;
   logic [7:0]                    rd_len_last;
   logic [7:0]                    rd_len_more;
@@ -130,7 +134,7 @@ module tmw_ini_ni
   logic [SlotW-1:0]              noroute_slot;
   logic [1:0]                    noroute_plan;
   logic  [1:0]                   fresh;
-  tile_t [1:0]                   fresh_dst;
+  logic  [1:0][NumTiles-1:0]     fresh_at;
   logic  [1:0]                   switch_alg;
   alg_e  [1:0]                   switch_to;
   logic                          reopen;
@@ -216,6 +220,10 @@ module tmw_ini_ni
     .wr_pick_i       (wr_pick),
     .rd_wants_o      (rd_wants),
     .rd_valid_o      (rd_valid),
+    .rd_hit_o        (rd_hit),
+    .rd_held_o       (rd_held),
+    .rd_hit_held_o   (rd_hit_held),
+    .rd_hit_port_o   (rd_hit_port),
     .rd_piece_o      (rd_piece),
     .rd_len_last_o   (rd_len_last),
     .rd_len_more_o   (rd_len_more),
@@ -354,7 +362,7 @@ module tmw_ini_ni
     .tick_i       (tick_q),
     .timeout_i    (ctrl.timeout),
     .fresh_i      (fresh),
-    .fresh_dst_i  (fresh_dst),
+    .fresh_at_i   (fresh_at),
     .switch_i     (switch_alg),
     .switch_alg_i (switch_to),
     .reopen_i     (reopen),
@@ -426,8 +434,13 @@ module tmw_ini_ni
     .instance_id_i  (instance_id),
     .dr_i           (dr_i),
     .local_dead_i   (local_dead_i),
+    .rd_wants_i     (rd_wants),
     .rd_valid_i     (rd_valid),
     .rd_piece_i     (rd_piece),
+    .rd_hit_i       (rd_hit),
+    .rd_held_i      (rd_held),
+    .rd_hit_held_i  (rd_hit_held),
+    .rd_hit_port_i  (rd_hit_port),
     .rd_len_last_i  (rd_len_last),
     .rd_len_more_i  (rd_len_more),
     .rd_lock_last_i (rd_lock_last),
@@ -474,7 +487,7 @@ module tmw_ini_ni
     .noroute_slot_o (noroute_slot),
     .noroute_plan_o (noroute_plan),
     .fresh_o        (fresh),
-    .fresh_dst_o    (fresh_dst),
+    .fresh_at_o     (fresh_at),
     .switch_o       (switch_alg),
     .switch_alg_o   (switch_to),
     .reopen_o       (reopen),
@@ -532,17 +545,41 @@ module tmw_ini_ni
   );
 
   // EVENTS
-  // Registered, a cycle after the event, so the port is driven from flops
-  ni_events_t events;
+  // Registered, a cycle after the event, so the port is driven from flops.
+  // The errors of an AR or AW burst that ends at once (DECERR, a read without
+  // a route, held too long by the cap or cut by a dead router) follow the
+  // address decode, so they are registered first and reported a cycle later
+  // than the other events. Only flops then select the reported address.
+  logic             burst_decerr_q;
+  logic [AddrW-1:0] burst_decerr_addr_q;
+  logic             burst_slverr_q;
+  logic             read_no_seq_q;    // the read SLVERR carries no sequence number
+  logic [AddrW-1:0] read_addr_q;
+  ni_events_t       events;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_decerr_q <= 1'b0;
+      burst_slverr_q <= 1'b0;
+      read_no_seq_q <= 1'b0;
+    end else begin
+      burst_decerr_q <= split_decerr;
+      burst_slverr_q <= inject_slverr || (split_rd_error && split_rd_error_resp == RespSlvErr);
+      read_no_seq_q <= inject_slverr;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    burst_decerr_addr_q <= split_decerr_addr;
+    read_addr_q <= rd_piece.addr;
+  end
 
   always_comb begin
     events = '0;
     events.timeout = slots_timeout;
     events.resend = resend_event;
-    events.slverr = slots_slverr || inject_slverr
-        || (split_rd_error && split_rd_error_resp == RespSlvErr)
-        || (wr_alloc && wr_error && wr_error_resp == RespSlvErr);
-    events.decerr = split_decerr;
+    events.slverr = slots_slverr || burst_slverr_q || (wr_alloc && wr_error && wr_error_resp == RespSlvErr);
+    events.decerr = burst_decerr_q;
     events.nack = slots_nack;
     events.crc_drop = crc_drop;
     events.stale_drop = slots_stale;
@@ -550,12 +587,11 @@ module tmw_ini_ni
     events.unreachable = slots_unreachable || ejected_drop;
     events.seq = slots_seq;
     events.addr = slots_addr;
-    if (split_decerr) begin
-      events.addr = split_decerr_addr;
-    end else if (inject_slverr) begin
-      // A read without a route or held by the cap ends without a sequence number
+    if (burst_decerr_q) begin
+      events.addr = burst_decerr_addr_q;
+    end else if (read_no_seq_q) begin
       events.seq = '0;
-      events.addr = rd_piece.addr;
+      events.addr = read_addr_q;
     end
   end
 
@@ -571,6 +607,17 @@ module tmw_ini_ni
     flush |-> !(axi_req_i.ar_valid && axi_rsp_o.ar_ready) && !(axi_req_i.aw_valid && axi_rsp_o.aw_ready));
   a_no_response_in_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush |-> !axi_rsp_o.r_valid && !axi_rsp_o.b_valid);
+  // The pulses are always known, and a timeout or DECERR reports a known
+  // sequence number and address
+  logic [9:0] event_flags;
+
+  assign event_flags = {events_o.timeout, events_o.resend, events_o.slverr, events_o.decerr, events_o.nack,
+                        events_o.crc_drop, events_o.stale_drop, events_o.dup_drop, events_o.unreachable,
+                        events_o.non_idempotent};
+
+  a_events_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !$isunknown(event_flags) && (!(events_o.timeout || events_o.decerr) || !$isunknown({events_o.seq, events_o.addr})));
   a_read_slot_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_send && rd_error));
 `endif

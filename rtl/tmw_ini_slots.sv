@@ -569,6 +569,13 @@ module tmw_ini_slots
   logic                                  queue_clear;
 
   assign queue_clear = flush_i || local_dead_i;
+  // The pointers and the count take a complete write in a form without the
+  // flush and the dead router, which clear the queue anyway, so the endpoint
+  // reset input does not time into the count
+  logic queue_push;
+
+  assign queue_push = filled_i && !filled_discard_i && slot_q[filled_slot_i].state == SlotFill
+      && !slot_q[filled_slot_i].error;
   // The next write loads a cycle after a take, so the load does not wait for
   // the decision at the injection point
   assign wr_cand_load = queue_count_q != '0 && (!wr_cand_q || (!wr_cand_valid_o && !wr_take_i));
@@ -589,9 +596,10 @@ module tmw_ini_slots
       queue_count_q <= '0;
       wr_cand_q <= 1'b0;
     end else begin
-      if (fill_held) queue_tail_q <= queue_tail_q + 1'b1;
+      if (queue_push) queue_tail_q <= queue_tail_q + 1'b1;
       if (queue_pop) queue_head_q <= queue_head_q + 1'b1;
-      queue_count_q <= queue_count_q + (QueuePtrW + 1)'(fill_held) - (QueuePtrW + 1)'(queue_pop);
+      if (queue_push && !queue_pop) queue_count_q <= queue_count_q + 1'b1;
+      else if (queue_pop && !queue_push) queue_count_q <= queue_count_q - 1'b1;
       if (wr_cand_load) begin
         wr_cand_q <= 1'b1;
         wr_cand_slot_q <= queue_q[queue_head_q];
@@ -627,6 +635,7 @@ module tmw_ini_slots
   tile_t                   dst_pick;
   logic                    dst_pick_valid;
   tile_t                   dst_sel_q;
+  logic [NumTiles-1:0]     dst_sel_hot_q;  // the same, one-hot
   logic                    dst_sel_valid_q;
   tile_t                   dst_last_q;
 
@@ -658,6 +667,10 @@ module tmw_ini_slots
   end
 
   // Stage two
+  // The pending sequence numbers are marked by their low bits, and the marks
+  // are rotated by the oldest live number, which gives them by distance
+  // without a subtraction for every slot.
+  logic [WindowDepth-1:0] seq_used;
   logic [WindowDepth-1:0] rel_used;
   logic [BaseW-1:0]       rel_first;
   logic [BaseW-1:0]       rel_first_q;
@@ -665,14 +678,18 @@ module tmw_ini_slots
   logic                   rel_valid_q;
 
   always_comb begin
-    logic [BaseW-1:0] live;
-    logic [BaseW-1:0] rel;
-    live = oldest_live_i[dst_sel_q][BaseW-1:0];
-    rel_used = '0;
-    for (int s = 0; s < NumSlots; s++) begin
-      rel = slot_q[s].seq[BaseW-1:0] - live;
-      if (need[s] && piece_q[s].dst == dst_sel_q) rel_used[rel] = 1'b1;
+    logic [BaseW-1:0]         live;
+    logic [2*WindowDepth-1:0] twice;
+    live = '0;
+    for (int d = 0; d < NumTiles; d++) begin
+      if (dst_sel_hot_q[d]) live |= oldest_live_i[d][BaseW-1:0];
     end
+    seq_used = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (need[s] && dst_sel_hot_q[piece_q[s].dst]) seq_used[slot_q[s].seq[BaseW-1:0]] = 1'b1;
+    end
+    twice = {seq_used, seq_used};
+    rel_used = twice[{1'b0, live}+:WindowDepth];
     rel_first = '0;
     for (int i = WindowDepth - 1; i >= 0; i--) begin
       if (rel_used[i]) rel_first = BaseW'(i);
@@ -716,6 +733,7 @@ module tmw_ini_slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dst_sel_q <= '0;
+      dst_sel_hot_q <= '0;
       dst_sel_valid_q <= 1'b0;
       dst_last_q <= '0;
       rel_first_q <= '0;
@@ -734,7 +752,10 @@ module tmw_ini_slots
     end else begin
       // A load restarts the stages, so they see the table after it
       dst_sel_valid_q <= dst_pick_valid && !rs_cand_load;
-      if (dst_pick_valid && !rs_cand_load) dst_sel_q <= dst_pick;
+      if (dst_pick_valid && !rs_cand_load) begin
+        dst_sel_q <= dst_pick;
+        dst_sel_hot_q <= NumTiles'(1) << dst_pick;
+      end
       rel_valid_q <= dst_sel_valid_q && rel_used != '0 && !rs_cand_load;
       rel_first_q <= rel_first;
       dst_rel_q <= dst_sel_q;
@@ -819,12 +840,29 @@ module tmw_ini_slots
   a_one_release_each :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_release_i && wr_release_i |-> rd_release_slot_i != wr_release_slot_i);
+  a_queue_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !queue_clear |-> queue_push == fill_held);
   a_queue_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     queue_count_q <= (QueuePtrW + 1)'(WriteQueueDepth));
   a_take_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (wr_take_i |-> wr_cand_valid_o) and (rs_take_i |-> rs_cand_valid_o));
+  // Distances of the pending sequence numbers, by subtraction
+  logic [WindowDepth-1:0] rel_used_sub;
+
+  always_comb begin
+    logic [BaseW-1:0] rel;
+    rel_used_sub = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      rel = slot_q[s].seq[BaseW-1:0] - oldest_live_i[dst_sel_q][BaseW-1:0];
+      if (need[s] && piece_q[s].dst == dst_sel_q) rel_used_sub[rel] = 1'b1;
+    end
+  end
+
+  a_rel_used :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dst_sel_valid_q |-> dst_sel_hot_q == NumTiles'(1) << dst_sel_q && rel_used == rel_used_sub);
   a_rd_alloc_sends :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_alloc_i |-> !send_valid_i && rd_send_i.slot == rd_pick_o && rd_pick_valid_o && rd_valid_i);

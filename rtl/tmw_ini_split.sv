@@ -34,6 +34,10 @@ module tmw_ini_split
   // Read piece toward the injection point
   output logic                    rd_wants_o,     // the read side may take a slot this cycle
   output logic                    rd_valid_o,
+  output logic [NumTiles-1:0]     rd_hit_o,       // one-hot destination of the read piece, zero if unmapped
+  output logic                    rd_held_o,      // the piece comes from the AR register
+  output logic [NumTiles-1:0]     rd_hit_held_o,  // decode of the AR register
+  output logic [NumTiles-1:0]     rd_hit_port_o,  // decode of the arriving AR
   output piece_t                  rd_piece_o,
   output logic [7:0]              rd_len_last_o,   // length and lock of the piece either way, ahead
   output logic [7:0]              rd_len_more_o,   // of the comparison that picks one
@@ -72,6 +76,30 @@ module tmw_ini_split
     logic          mapped;
   } split_t;
 
+  // ADDRESS DECODE
+  // The read decision selects its destination's state with the one-hot hits,
+  // which equals the encoded destination only while no two windows overlap
+  function automatic logic [NumTiles-1:0] decode(logic [AddrW-1:0] addr);
+    logic [NumTiles-1:0] hit;
+    for (int t = 0; t < NumTiles; t++) begin
+      hit[t] = (addr & Cfg.tgt_mask[t]) == Cfg.tgt_base[t];
+    end
+    return hit;
+  endfunction
+
+  function automatic bit windows_overlap();
+    for (int a = 0; a < NumTiles; a++) begin
+      for (int b = a + 1; b < NumTiles; b++) begin
+        if (((Cfg.tgt_base[a] ^ Cfg.tgt_base[b]) & Cfg.tgt_mask[a] & Cfg.tgt_mask[b]) == '0) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  if (windows_overlap()) begin : g_window_check
+    $error("target windows overlap");
+  end
+
   // PIECE OF A BURST
   // A piece never holds more than one 64-byte window. Its beats are the room
   // to the window end or to the wrap point, capped by what the burst still
@@ -79,7 +107,7 @@ module tmw_ini_split
   // the comparison.
   function automatic split_t split_piece(tmw_axi_pkg::ini128_ax_t ax, logic busy,
                                          logic [PageW-1:0] addr_q, logic [BeatsW-1:0] left_q,
-                                         logic write, logic force_critical,
+                                         logic [NumTiles-1:0] hit, logic write, logic force_critical,
                                          logic [AxQosLevels-1:0][QosW-1:0] qos_map);
     split_t            result;
     logic [PageW-1:0]  current;
@@ -93,7 +121,6 @@ module tmw_ini_split
     logic [BeatsW-1:0] beats;
     logic [PageW-1:0]  finish;
     logic [PageW-1:0]  wrap_base;
-    logic [NumTiles-1:0] hit;
 
     current = busy ? addr_q : ax.addr[PageW-1:0];
     left_m1 = busy ? left_q - 1'b1 : BeatsW'(ax.len);
@@ -129,10 +156,7 @@ module tmw_ini_split
       result.next_addr = finish;
     end
 
-    // Decode
-    for (int t = 0; t < NumTiles; t++) begin
-      hit[t] = (ax.addr & Cfg.tgt_mask[t]) == Cfg.tgt_base[t];
-    end
+    // Destination from the one-hot decode
     result.mapped = |hit;
     result.piece.dst = '0;
     for (int t = 0; t < NumTiles; t++) begin
@@ -170,10 +194,18 @@ module tmw_ini_split
   // AR is taken whenever its register is free, so ARREADY comes from flops.
   // A read that can go at once leaves in the cycle of its handshake; one that
   // waits, and the rest of a burst, are split from the register.
+  // The decode of the arriving AR is selected after the compare, and the
+  // register keeps its own decode, so the port does not pass the register's
+  // address select on its way to the read decision.
   logic                    ar_full_q;   // ar_q holds a burst
   logic                    ar_first_q;  // no piece of it was taken yet
   tmw_axi_pkg::ini128_ax_t ar_q;
   tmw_axi_pkg::ini128_ax_t ar;
+  logic [NumTiles-1:0]     ar_hit_q;
+  logic [NumTiles-1:0]     ar_hit_port;
+  logic [NumTiles-1:0]     ar_hit;
+  logic                    ar_mapped_q;  // the decode of the register hit a window
+  logic                    ar_mapped;
   logic [PageW-1:0]        ar_addr_q;
   logic [BeatsW-1:0]       ar_left_q;
   logic                    ar_take;
@@ -192,16 +224,25 @@ module tmw_ini_split
   assign ar_take = ar_valid_i && ar_ready_o;
   assign ar = ar_full_q ? ar_q : ar_i;
   assign ar_busy = ar_full_q && !ar_first_q;
-  assign ar_split = split_piece(ar, ar_busy, ar_addr_q, ar_left_q, 1'b0,
+  assign ar_hit_port = decode(ar_i.addr);
+  assign ar_hit = ar_full_q ? ar_hit_q : ar_hit_port;
+  assign ar_split = split_piece(ar, ar_busy, ar_addr_q, ar_left_q, ar_hit, 1'b0,
                                 ctrl_i.force_critical, ctrl_i.qos_map);
   assign ar_active = !flush_i && (ar_full_q || ar_take);
-  assign ar_error = !ar_split.mapped || local_dead_i;
+  // Taken from its own register, so it does not share the wide load of the
+  // selected decode
+  assign ar_mapped = ar_full_q ? ar_mapped_q : |ar_hit_port;
+  assign ar_error = !ar_mapped || local_dead_i;
   assign ar_error_take = ar_active && ar_error && rd_pick_valid_i;
   assign ar_piece_take = rd_take_i;
   assign ar_done = ar_error_take || (ar_piece_take && ar_split.last);
 
   assign rd_wants_o = ar_active;
   assign rd_valid_o = ar_active && !ar_error;
+  assign rd_hit_o = ar_hit;
+  assign rd_held_o = ar_full_q;
+  assign rd_hit_held_o = ar_hit_q;
+  assign rd_hit_port_o = ar_hit_port;
   assign rd_piece_o = ar_split.piece;
   assign rd_len_last_o = ar_split.len_last;
   assign rd_len_more_o = ar_split.len_more;
@@ -210,7 +251,7 @@ module tmw_ini_split
 
   // The error slot stands for every beat still owed
   assign rd_error_o = ar_error_take;
-  assign rd_error_resp_o = !ar_split.mapped ? RespDecErr : RespSlvErr;
+  assign rd_error_resp_o = !ar_mapped ? RespDecErr : RespSlvErr;
   always_comb begin
     rd_error_info_o = ar_split.info;
     rd_error_info_o.beats_m1 = 8'((ar_busy ? ar_left_q : BeatsW'(ar.len) + 1'b1) - 1'b1);
@@ -222,19 +263,30 @@ module tmw_ini_split
       ar_full_q <= 1'b0;
       ar_first_q <= 1'b0;
       ar_q <= '0;
+      ar_hit_q <= '0;
+      ar_mapped_q <= 1'b0;
       ar_addr_q <= '0;
       ar_left_q <= '0;
     end else if (flush_i) begin
       ar_full_q <= 1'b0;
     end else begin
-      if (ar_take) ar_q <= ar_i;
+      if (ar_take) begin
+        ar_q <= ar_i;
+        ar_hit_q <= ar_hit_port;
+        ar_mapped_q <= |ar_hit_port;
+      end
+      // The progress of a burst is read only once a piece of it was taken, so
+      // it follows every first piece, taken or not, and the late decision
+      // only holds it for a later piece that waits
+      if (ar_piece_take || !ar_busy) begin
+        ar_addr_q <= ar_split.next_addr;
+        ar_left_q <= ar_split.left_next;
+      end
       if (ar_done) begin
         ar_full_q <= 1'b0;
       end else if (ar_piece_take) begin
         ar_full_q <= 1'b1;
         ar_first_q <= 1'b0;
-        ar_addr_q <= ar_split.next_addr;
-        ar_left_q <= ar_split.left_next;
       end else if (ar_take) begin
         ar_full_q <= 1'b1;
         ar_first_q <= 1'b1;
@@ -260,7 +312,7 @@ module tmw_ini_split
 
   assign aw_ready_o = !aw_full_q && !flush_i && accept_i;
   assign aw_take = aw_valid_i && aw_ready_o;
-  assign aw_split = split_piece(aw_q, !aw_first_q, aw_addr_q, aw_left_q, 1'b1,
+  assign aw_split = split_piece(aw_q, !aw_first_q, aw_addr_q, aw_left_q, decode(aw_q.addr), 1'b1,
                                 ctrl_i.force_critical, ctrl_i.qos_map);
   assign aw_error = !aw_split.mapped || local_dead_i;
   assign aw_owed = aw_first_q ? BeatsW'(aw_q.len) + 1'b1 : aw_left_q;
@@ -286,7 +338,7 @@ module tmw_ini_split
     end
   end
 
-  assign decerr_o = (ar_error_take && !ar_split.mapped) || (wr_alloc_o && !aw_split.mapped);
+  assign decerr_o = (ar_error_take && !ar_mapped) || (wr_alloc_o && !aw_split.mapped);
   assign decerr_addr_o = ar_error_take ? ar.addr : aw_q.addr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -324,6 +376,8 @@ module tmw_ini_split
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_ready_o |-> !ar_full_q);
   a_aw_ready_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_ready_o |-> !aw_full_q);
+  a_order_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_alloc_o |-> wr_order_ready_i && wr_pick_valid_i);
   a_aw_split_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_take |-> !wr_alloc_o);
   a_ar_size :
@@ -344,6 +398,14 @@ module tmw_ini_split
   a_one_slot_each :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (ar_error_take || rd_take_i) && wr_alloc_o |-> rd_pick_i != wr_pick_i);
+  a_ar_hit_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_full_q |-> ar_hit_q == decode(ar_q.addr) && ar_mapped_q == |ar_hit_q);
+  a_ar_mapped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_active |-> ar_mapped == ar_split.mapped);
+  a_rd_hit_dst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_valid_o |-> rd_hit_o == NumTiles'(1) << rd_piece_o.dst);
 `endif
 
 endmodule

@@ -199,7 +199,11 @@ module tmw_reorder_release
   logic               rd_data_q;
   logic [IdW-1:0]     rd_last_id_q;
   logic [NumIds-1:0]  rd_ready;
+  logic [NumIds-1:0]  rd_cand;
+  logic [NumIds-1:0]  rd_after_last;  // IDs above the last one picked
+  logic [NumIds-1:0]  rd_pick_one;    // one-hot pick
   logic [IdW-1:0]     rd_pick;
+  logic [SlotW-1:0]   rd_pick_slot;
   logic               rd_pick_valid;
   logic               rd_more;
   logic [SlotW-1:0]   rd_next_slot;
@@ -216,19 +220,32 @@ module tmw_reorder_release
   logic [RowW-1:0]    rd_row;
   logic               rd_piece_end;
 
+  // Round robin from the ID after the last one picked. The pick is one-hot,
+  // the lowest ready ID above the last one or else the lowest ready ID, and
+  // it selects the head slot by an AND-OR, because the slot's release data
+  // is loaded in the same cycle.
+  function automatic logic [NumIds-1:0] lowest_one(logic [NumIds-1:0] ids);
+    logic [NumIds-1:0] below;
+    below[0] = 1'b0;
+    for (int i = 1; i < NumIds; i++) below[i] = below[i-1] || ids[i-1];
+    return ids & ~below;
+  endfunction
+
   always_comb begin
     for (int i = 0; i < NumIds; i++) begin
       rd_ready[i] = rd_busy_q[i] && done_i[rd_head_q[i]] && !filling_i[rd_head_q[i]]
           && !(offer_q && offer_slot_q == rd_head_q[i]);
+      rd_cand[i] = rd_ready[i] && !(rd_state_q == RdStream && IdW'(i) == rd_id_q);
+      rd_after_last[i] = IdW'(i) > rd_last_id_q;
     end
+    rd_pick_one = (|(rd_cand & rd_after_last)) ? lowest_one(rd_cand & rd_after_last) : lowest_one(rd_cand);
+    rd_pick_valid = |rd_cand;
     rd_pick = '0;
-    rd_pick_valid = 1'b0;
-    for (int i = NumIds; i >= 1; i--) begin
-      logic [IdW-1:0] id;
-      id = rd_last_id_q + IdW'(i);
-      if (rd_ready[id] && !(rd_state_q == RdStream && id == rd_id_q)) begin
-        rd_pick = id;
-        rd_pick_valid = 1'b1;
+    rd_pick_slot = '0;
+    for (int i = 0; i < NumIds; i++) begin
+      if (rd_pick_one[i]) begin
+        rd_pick |= IdW'(i);
+        rd_pick_slot |= rd_head_q[i];
       end
     end
   end
@@ -242,7 +259,7 @@ module tmw_reorder_release
   assign rd_new = (rd_state_q == RdIdle || rd_piece_end) && !rd_cont && rd_pick_valid;
   assign rd_load = rd_cont || rd_new;
   assign rd_load_id = rd_cont ? rd_id_q : rd_pick;
-  assign rd_load_slot = rd_cont ? rd_next_slot : rd_head_q[rd_pick];
+  assign rd_load_slot = rd_cont ? rd_next_slot : rd_pick_slot;
   assign rd_step = OffsetW'(1) << rd_info_q.size;
   assign rd_aligned = rd_offset_q & ~(rd_step - 1'b1);
   assign rd_row = rd_info_q.fixed ? RowW'(rd_beat_q) : rd_offset_q[OffsetW-1:OffsetW-RowW];
@@ -470,6 +487,21 @@ module tmw_reorder_release
     b_valid_o && !b_ready_i |=> b_valid_o && $stable(b_o));
   a_release_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_release_o |-> done_i[rd_release_slot_o]);
+  // Round robin as a search from the ID after the last one picked
+  logic [IdW-1:0] rd_pick_search;
+
+  always_comb begin
+    rd_pick_search = '0;
+    for (int i = NumIds; i >= 1; i--) begin
+      logic [IdW-1:0] id;
+      id = rd_last_id_q + IdW'(i);
+      if (rd_cand[id]) rd_pick_search = id;
+    end
+  end
+
+  a_pick_round_robin :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_pick_valid |-> $onehot(rd_pick_one) && rd_pick == rd_pick_search);
   a_stream_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_state_q == RdStream |-> rd_busy_q[rd_id_q] && rd_head_q[rd_id_q] == rd_slot_q);
