@@ -319,6 +319,8 @@ module tmw_ini_inject
   logic [TickW-1:0]     rd_cap_age;
   logic [TickW-1:0]     wr_cap_age;
   logic [TimeoutW:0]    give_up_age;
+  logic                 rd_overdue_q;   // held past two timeouts in the cycle before
+  logic                 wr_overdue_q;
   logic                 rd_give_up;
   logic                 wr_give_up;
 
@@ -327,9 +329,10 @@ module tmw_ini_inject
   assign rd_cap_age = tick_i - rd_cap_since_q;
   assign wr_cap_age = tick_i - wr_cap_since_q;
   assign give_up_age = {timeout_i, 1'b0};
-  assign rd_give_up = rd_capped && rd_cap_timing_q && rd_cap_age > TickW'(give_up_age) && rd_pick_valid_i
-      && !local_dead_i;
-  assign wr_give_up = wr_capped && wr_cap_timing_q && wr_cap_age > TickW'(give_up_age) && !local_dead_i;
+  // The age is compared a cycle ahead, so a piece gives up a cycle later and
+  // the subtraction does not time into the decision
+  assign rd_give_up = rd_capped && rd_cap_timing_q && rd_overdue_q && rd_pick_valid_i && !local_dead_i;
+  assign wr_give_up = wr_capped && wr_cap_timing_q && wr_overdue_q && !local_dead_i;
 
   always_comb begin
     cap_want_o = '0;
@@ -343,7 +346,11 @@ module tmw_ini_inject
       wr_cap_timing_q <= 1'b0;
       rd_cap_since_q <= '0;
       wr_cap_since_q <= '0;
+      rd_overdue_q <= 1'b0;
+      wr_overdue_q <= 1'b0;
     end else begin
+      rd_overdue_q <= rd_cap_timing_q && rd_cap_age > TickW'(give_up_age);
+      wr_overdue_q <= wr_cap_timing_q && wr_cap_age > TickW'(give_up_age);
       if (!rd_capped || rd_take_o) begin
         rd_cap_timing_q <= 1'b0;
       end else if (!rd_cap_timing_q) begin

@@ -365,14 +365,17 @@ module tmw_ini_slots
       logic e_answered;
       logic e_timeout;
       logic e_release;
+      logic send_here;
       slot_t n;
+      slot_t [1:0] n_by;       // index: a send event to this slot, or none
+      logic  [1:0] slverr_by;
 
       e_rd_alloc = rd_alloc_i && rd_pick_o == SlotW'(s);
       e_rd_offer = rd_pick_valid_o && rd_pick_o == SlotW'(s);
       e_rd_error = rd_error_i && rd_pick_o == SlotW'(s);
       e_wr_alloc = wr_alloc_i && wr_pick_o == SlotW'(s);
       e_fill = filled_i && filled_slot_i == SlotW'(s);
-      e_send = send_valid_i && send_i.slot == SlotW'(s);
+      send_here = send_i.slot == SlotW'(s);
       e_fail = fail_valid_i && fail_slot_i == SlotW'(s);
       e_noroute = noroute_valid_i && noroute_slot_i == SlotW'(s);
       e_accept = rsp_accept_o && rsp_tag == SlotW'(s);
@@ -381,109 +384,116 @@ module tmw_ini_slots
       e_timeout = timeout_fire && expired_slot_q == SlotW'(s);
       e_release = (rd_release_i && rd_release_slot_i == SlotW'(s))
           || (wr_release_i && wr_release_slot_i == SlotW'(s));
-      n = slot_q[s];
 
-      unique case (slot_q[s].state)
-        SlotFree: begin
-          n.has_seq = 1'b0;
-          n.data = 1'b0;
-          n.failed = 1'b0;
-          n.resend = 1'b0;
-          n.repeat_rd = 1'b0;
-          n.copy = {CopyIdle, CopyIdle};
-          if (e_rd_error) begin
-            n.state = SlotDone;
-            n.resp = rd_error_resp_i;
-          end else if (e_wr_alloc) begin
-            n.state = SlotFill;
-            n.error = wr_error_i;
-            n.resp = wr_error_i ? wr_error_resp_i : RespOkay;
-          end
-        end
+      // The send of the queued packet is decided late, so the next state is
+      // worked out for both outcomes and the decision picks one last
+      for (int v = 0; v < 2; v++) begin
+        e_send = v == 1 && send_here;
+        slverr_by[v] = 1'b0;
+        n = slot_q[s];
 
-        SlotFill: begin
-          if (local_dead_i && !n.error) begin
-            n.error = 1'b1;
-            n.resp = RespSlvErr;
-            slverr_set[s] = 1'b1;
-          end
-          if (flush_i) begin
-            n.state = SlotDone;
-            n.resp = RespSlvErr;
-          end else if (e_fill) begin
-            if (n.error || filled_discard_i) begin
-              n.state = SlotDone;
-            end else begin
-              n.state = SlotHeld;
-              fill_held = 1'b1;
-            end
-          end
-        end
-
-        SlotHeld: begin
-          if (flush_i || local_dead_i || e_fail) begin
-            n.state = SlotDone;
-            n.resp = RespSlvErr;
-            slverr_set[s] = !flush_i;
-          end else if (e_send) begin
-            n = apply_send(n, send_i);
-          end
-        end
-
-        SlotWait: begin
-          if (local_dead_i) begin
-            n.state = SlotDone;
-            n.resp = RespSlvErr;
-            n.data = 1'b0;
-            n.copy = {CopyIdle, CopyIdle};
-            n.resend = 1'b0;
-            n.repeat_rd = 1'b0;
-            slverr_set[s] = 1'b1;
-          end else if (e_accept) begin
-            n.state = SlotDone;
-            n.resp = rsp_i.head.status;
-            n.data = 1'b1;
-            n.copy = {CopyIdle, CopyIdle};
-            n.resend = 1'b0;
-            n.repeat_rd = 1'b0;
-          end else begin
-            if (e_send) begin
-              n = apply_send(n, send_i);
-            end else if (e_nack) begin
-              n.copy[rsp_i.copy_alg] = (rsp_i.head.status == NackEarly) ? CopyEarly : CopyIdle;
-              if (rsp_i.head.status != NackEarly && !copies_live(n.copy) && !n.repeat_rd) n = fail(n);
-            end else if (e_answered) begin
-              n.copy[rsp_i.copy_alg] = CopyIdle;
-            end else if (e_timeout) begin
-              // With a repeat due, the lost copy is no failure: the repeat replaces it
-              if (n.repeat_rd) n.copy = {CopyIdle, CopyIdle};
-              else n = fail(n);
-            end else if (e_noroute) begin
-              for (int a = 0; a < 2; a++) begin
-                if (noroute_plan_i[a]) n.copy[a] = CopyIdle;
-              end
-              if (!copies_out(n.copy) && n.copy[0] != CopyEarly && n.copy[1] != CopyEarly) n = fail(n);
-            end
-            if (repeat_mark[s]) n = mark_repeat(n, tick_i);
-            slverr_set[s] = n.state == SlotDone;
-          end
-        end
-
-        SlotDone: begin
-          if (e_release) begin
-            n.state = SlotFree;
+        unique case (slot_q[s].state)
+          SlotFree: begin
             n.has_seq = 1'b0;
-          end else if (repeat_mark[s]) begin
-            n = mark_repeat(n, tick_i);
+            n.data = 1'b0;
+            n.failed = 1'b0;
+            n.resend = 1'b0;
+            n.repeat_rd = 1'b0;
+            n.copy = {CopyIdle, CopyIdle};
+            if (e_wr_alloc) begin
+              n.state = SlotFill;
+              n.error = wr_error_i;
+              n.resp = wr_error_i ? wr_error_resp_i : RespOkay;
+            end
           end
-        end
 
-        default: n.state = SlotFree;
-      endcase
+          SlotFill: begin
+            if (local_dead_i && !n.error) begin
+              n.error = 1'b1;
+              n.resp = RespSlvErr;
+              slverr_by[v] = 1'b1;
+            end
+            if (flush_i) begin
+              n.state = SlotDone;
+              n.resp = RespSlvErr;
+            end else if (e_fill) begin
+              if (n.error || filled_discard_i) begin
+                n.state = SlotDone;
+              end else begin
+                n.state = SlotHeld;
+                fill_held = 1'b1;
+              end
+            end
+          end
 
-      // A slot marked for a repeat while it waits stays open; one marked after
-      // its result opens again with the repeat's send
-      if (n.state != SlotWait) n.open = 1'b0;
+          SlotHeld: begin
+            if (flush_i || local_dead_i || e_fail) begin
+              n.state = SlotDone;
+              n.resp = RespSlvErr;
+              slverr_by[v] = !flush_i;
+            end else if (e_send) begin
+              n = apply_send(n, send_i);
+            end
+          end
+
+          SlotWait: begin
+            if (local_dead_i) begin
+              n.state = SlotDone;
+              n.resp = RespSlvErr;
+              n.data = 1'b0;
+              n.copy = {CopyIdle, CopyIdle};
+              n.resend = 1'b0;
+              n.repeat_rd = 1'b0;
+              slverr_by[v] = 1'b1;
+            end else if (e_accept) begin
+              n.state = SlotDone;
+              n.resp = rsp_i.head.status;
+              n.data = 1'b1;
+              n.copy = {CopyIdle, CopyIdle};
+              n.resend = 1'b0;
+              n.repeat_rd = 1'b0;
+            end else begin
+              if (e_send) begin
+                n = apply_send(n, send_i);
+              end else if (e_nack) begin
+                n.copy[rsp_i.copy_alg] = (rsp_i.head.status == NackEarly) ? CopyEarly : CopyIdle;
+                if (rsp_i.head.status != NackEarly && !copies_live(n.copy) && !n.repeat_rd) n = fail(n);
+              end else if (e_answered) begin
+                n.copy[rsp_i.copy_alg] = CopyIdle;
+              end else if (e_timeout) begin
+                // With a repeat due, the lost copy is no failure: the repeat replaces it
+                if (n.repeat_rd) n.copy = {CopyIdle, CopyIdle};
+                else n = fail(n);
+              end else if (e_noroute) begin
+                for (int a = 0; a < 2; a++) begin
+                  if (noroute_plan_i[a]) n.copy[a] = CopyIdle;
+                end
+                if (!copies_out(n.copy) && n.copy[0] != CopyEarly && n.copy[1] != CopyEarly) n = fail(n);
+              end
+              if (repeat_mark[s]) n = mark_repeat(n, tick_i);
+              slverr_by[v] = n.state == SlotDone;
+            end
+          end
+
+          SlotDone: begin
+            if (e_release) begin
+              n.state = SlotFree;
+              n.has_seq = 1'b0;
+            end else if (repeat_mark[s]) begin
+              n = mark_repeat(n, tick_i);
+            end
+          end
+
+          default: n.state = SlotFree;
+        endcase
+
+        // A slot marked for a repeat while it waits stays open; one marked after
+        // its result opens again with the repeat's send
+        if (n.state != SlotWait) n.open = 1'b0;
+        n_by[v] = n;
+      end
+      n = send_valid_i ? n_by[1] : n_by[0];
+      slverr_set[s] = send_valid_i ? slverr_by[1] : slverr_by[0];
 
       // The fresh read's fields go into the free slot a read would take, sent
       // or not, because nothing reads them while the slot is free. Only the
@@ -499,6 +509,11 @@ module tmw_ini_slots
           slot_d[s].open = n.open;
           slot_d[s].resp = n.resp;
           slot_d[s].error = n.error;
+        end
+        // A read burst that ends at once leaves its slot done
+        if (e_rd_error) begin
+          slot_d[s].state = SlotDone;
+          slot_d[s].resp = rd_error_resp_i;
         end
       end
     end
