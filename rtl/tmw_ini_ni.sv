@@ -512,6 +512,8 @@ module tmw_ini_ni
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .instance_id_i    (instance_id),
+    .tick_i           (tick_q),
+    .timeout_i        (ctrl.timeout),
     .flush_i          (flush),
     .ej_i             (ej_i),
     .ej_credit_o      (ej_credit_o),

@@ -90,6 +90,7 @@ package tmw_ini_pkg;
     head_t               head;
     alg_e                copy_alg;  // algorithm of the request copy answered
     logic [RowCountW-1:0] data_flits;
+    logic                young;     // younger than the lifetime in the cycle of the offer
   } rsp_offer_t;
 
   // HELPERS

@@ -245,7 +245,6 @@ module tmw_ini_slots
   logic            rsp_kind_ok;
   logic            rsp_flits_ok;
   logic            nack_take;
-  logic [TickW-1:0] rsp_age;
   logic [TickW-1:0] floor_diff;
 
   assign rsp_tag = rsp_i.head.tag;
@@ -253,8 +252,7 @@ module tmw_ini_slots
   assign rsp_piece = piece_q[rsp_tag];
   assign rsp_match = rsp_slot.state == SlotWait && rsp_slot.has_seq && rsp_i.head.seq == rsp_slot.seq
       && rsp_i.head.src == rsp_piece.dst;
-  assign rsp_age = tick_i - rsp_i.head.send_tick;
-  assign rsp_young = rsp_age < TickW'(timeout_i);
+  assign rsp_young = rsp_i.young;
   assign floor_diff = rsp_i.head.send_tick - rsp_slot.floor;
   assign rsp_above_floor = !floor_diff[TickW-1];
   assign rsp_is_nack = rsp_i.head.opcode == OpNack;
@@ -855,6 +853,13 @@ module tmw_ini_slots
   a_one_release_each :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_release_i && wr_release_i |-> rd_release_slot_i != wr_release_slot_i);
+  // The reorder unit takes the answer's age a cycle ahead
+  logic [TickW-1:0] rsp_age;
+
+  assign rsp_age = tick_i - rsp_i.head.send_tick;
+
+  a_young_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i |-> rsp_i.young == (rsp_age < TickW'(timeout_i)));
   a_queue_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !queue_clear |-> queue_push == fill_held);
   a_queue_bound :

@@ -8,6 +8,8 @@ module tmw_reorder
   input  logic                       clk_i,
   input  logic                       rst_ni,
   input  logic [InstW-1:0]           instance_id_i,
+  input  logic [TickW-1:0]           tick_i,
+  input  logic [TimeoutW-1:0]        timeout_i,       // the packet lifetime
   input  logic                       flush_i,
 
   // Router local output
@@ -113,6 +115,7 @@ module tmw_reorder
     logic                 tail;   // the head is the whole packet
     logic                 vc;
     logic [RowCountW-1:0] flits;
+    logic                 young;  // by the tick of the cycle it is offered in
   } offer_t;
 
   logic                 offer_valid_q;
@@ -154,6 +157,7 @@ module tmw_reorder
   assign rsp_o.head = offer_q.head;
   assign rsp_o.copy_alg = offer_q.head.copy_alg;
   assign rsp_o.data_flits = offer_q.flits;
+  assign rsp_o.young = offer_q.young;
   assign decide_pop = offer_valid_q && !offer_q.tail;
   assign decide_write = rsp_accept_i && offer_q.flits != '0;
 
@@ -216,6 +220,8 @@ module tmw_reorder
         offer_q.tail <= front_tail[pick_vc];
         offer_q.vc <= pick_vc;
         offer_q.flits <= packet_flits[pick_vc];
+        // The age is taken a cycle ahead, since the offer is seen at the next tick
+        offer_q.young <= TickW'(tick_i + 1'b1 - head.send_tick) < TickW'(timeout_i);
         last_vc_q <= pick_vc;
       end
       if (decide_pop) begin

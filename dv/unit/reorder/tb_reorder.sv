@@ -48,6 +48,8 @@ module tb_reorder;
     .clk_i            (clk),
     .rst_ni           (rst_n),
     .instance_id_i    (2'd1),
+    .tick_i           ('0),
+    .timeout_i        ('1),
     .flush_i          (flush),
     .ej_i             (ej),
     .ej_credit_o      (ej_credit),
