@@ -212,6 +212,8 @@ module tmw_ini_split
   // The beat count of a read piece travels in its length field
   /* verilator lint_off UNUSEDSIGNAL */
   split_t                  ar_split;
+  split_t                  ar_split_port;  // the arriving AR's first piece
+  split_t                  ar_split_held;  // a piece of the burst in the register
   /* verilator lint_on UNUSEDSIGNAL */
   logic                    ar_busy;     // later pieces come from the progress registers
   logic                    ar_active;
@@ -226,8 +228,14 @@ module tmw_ini_split
   assign ar_busy = ar_full_q && !ar_first_q;
   assign ar_hit_port = decode(ar_i.addr);
   assign ar_hit = ar_full_q ? ar_hit_q : ar_hit_port;
-  assign ar_split = split_piece(ar, ar_busy, ar_addr_q, ar_left_q, ar_hit, 1'b0,
-                                ctrl_i.force_critical, ctrl_i.qos_map);
+  // The arriving AR is split on its own and the register's burst apart, and
+  // the register selects between the results, so the port's fields reach the
+  // split arithmetic without the select and its load
+  assign ar_split_port = split_piece(ar_i, 1'b0, ar_addr_q, ar_left_q, ar_hit_port, 1'b0,
+                                     ctrl_i.force_critical, ctrl_i.qos_map);
+  assign ar_split_held = split_piece(ar_q, !ar_first_q, ar_addr_q, ar_left_q, ar_hit_q, 1'b0,
+                                     ctrl_i.force_critical, ctrl_i.qos_map);
+  assign ar_split = ar_full_q ? ar_split_held : ar_split_port;
   assign ar_active = !flush_i && (ar_full_q || ar_take);
   // Taken from its own register, so it does not share the wide load of the
   // selected decode
@@ -401,6 +409,10 @@ module tmw_ini_split
   a_ar_hit_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ar_full_q |-> ar_hit_q == decode(ar_q.addr) && ar_mapped_q == |ar_hit_q);
+  a_ar_split_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_active |-> ar_split == split_piece(ar, ar_busy, ar_addr_q, ar_left_q, ar_hit, 1'b0, ctrl_i.force_critical,
+                                          ctrl_i.qos_map));
   a_ar_mapped :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_active |-> ar_mapped == ar_split.mapped);
   a_rd_hit_dst :
