@@ -206,8 +206,13 @@ module tmw_ini_split
   logic [NumTiles-1:0]     ar_hit;
   logic                    ar_mapped_q;  // the decode of the register hit a window
   logic                    ar_mapped;
-  logic [PageW-1:0]        ar_addr_q;
-  logic [BeatsW-1:0]       ar_left_q;
+  logic                    ar_moved_q;      // a piece was taken in the cycle before
+  logic [PageW-1:0]        ar_addr_next_q;  // progress after the piece of the cycle before
+  logic [PageW-1:0]        ar_addr_kept_q;  // progress ahead of that piece
+  logic [BeatsW-1:0]       ar_left_next_q;
+  logic [BeatsW-1:0]       ar_left_kept_q;
+  logic [PageW-1:0]        ar_addr;         // progress of a burst in the register
+  logic [BeatsW-1:0]       ar_left;
   logic                    ar_take;
   // The beat count of a read piece travels in its length field
   /* verilator lint_off UNUSEDSIGNAL */
@@ -231,9 +236,9 @@ module tmw_ini_split
   // The arriving AR is split on its own and the register's burst apart, and
   // the register selects between the results, so the port's fields reach the
   // split arithmetic without the select and its load
-  assign ar_split_port = split_piece(ar_i, 1'b0, ar_addr_q, ar_left_q, ar_hit_port, 1'b0,
+  assign ar_split_port = split_piece(ar_i, 1'b0, ar_addr, ar_left, ar_hit_port, 1'b0,
                                      ctrl_i.force_critical, ctrl_i.qos_map);
-  assign ar_split_held = split_piece(ar_q, !ar_first_q, ar_addr_q, ar_left_q, ar_hit_q, 1'b0,
+  assign ar_split_held = split_piece(ar_q, !ar_first_q, ar_addr, ar_left, ar_hit_q, 1'b0,
                                      ctrl_i.force_critical, ctrl_i.qos_map);
   assign ar_split = ar_full_q ? ar_split_held : ar_split_port;
   assign ar_active = !flush_i && (ar_full_q || ar_take);
@@ -262,7 +267,7 @@ module tmw_ini_split
   assign rd_error_resp_o = !ar_mapped ? RespDecErr : RespSlvErr;
   always_comb begin
     rd_error_info_o = ar_split.info;
-    rd_error_info_o.beats_m1 = 8'((ar_busy ? ar_left_q : BeatsW'(ar.len) + 1'b1) - 1'b1);
+    rd_error_info_o.beats_m1 = 8'((ar_busy ? ar_left : BeatsW'(ar.len) + 1'b1) - 1'b1);
     rd_error_info_o.last = 1'b1;
   end
 
@@ -273,8 +278,6 @@ module tmw_ini_split
       ar_q <= '0;
       ar_hit_q <= '0;
       ar_mapped_q <= 1'b0;
-      ar_addr_q <= '0;
-      ar_left_q <= '0;
     end else if (flush_i) begin
       ar_full_q <= 1'b0;
     end else begin
@@ -282,13 +285,6 @@ module tmw_ini_split
         ar_q <= ar_i;
         ar_hit_q <= ar_hit_port;
         ar_mapped_q <= |ar_hit_port;
-      end
-      // The progress of a burst is read only once a piece of it was taken, so
-      // it follows every first piece, taken or not, and the late decision
-      // only holds it for a later piece that waits
-      if (ar_piece_take || !ar_busy) begin
-        ar_addr_q <= ar_split.next_addr;
-        ar_left_q <= ar_split.left_next;
       end
       if (ar_done) begin
         ar_full_q <= 1'b0;
@@ -299,6 +295,28 @@ module tmw_ini_split
         ar_full_q <= 1'b1;
         ar_first_q <= 1'b1;
       end
+    end
+  end
+
+  // The progress of a burst is registered every cycle both ways, after the
+  // piece on offer and ahead of it, and only a flop records whether the piece
+  // was taken, so the late decision loads one bit here
+  assign ar_addr = ar_moved_q ? ar_addr_next_q : ar_addr_kept_q;
+  assign ar_left = ar_moved_q ? ar_left_next_q : ar_left_kept_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_moved_q <= 1'b0;
+      ar_addr_next_q <= '0;
+      ar_addr_kept_q <= '0;
+      ar_left_next_q <= '0;
+      ar_left_kept_q <= '0;
+    end else begin
+      ar_moved_q <= ar_piece_take;
+      ar_addr_next_q <= ar_split.next_addr;
+      ar_addr_kept_q <= ar_addr;
+      ar_left_next_q <= ar_split.left_next;
+      ar_left_kept_q <= ar_left;
     end
   end
 
@@ -411,7 +429,7 @@ module tmw_ini_split
     ar_full_q |-> ar_hit_q == decode(ar_q.addr) && ar_mapped_q == |ar_hit_q);
   a_ar_split_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ar_active |-> ar_split == split_piece(ar, ar_busy, ar_addr_q, ar_left_q, ar_hit, 1'b0, ctrl_i.force_critical,
+    ar_active |-> ar_split == split_piece(ar, ar_busy, ar_addr, ar_left, ar_hit, 1'b0, ctrl_i.force_critical,
                                           ctrl_i.qos_map));
   a_ar_mapped :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_active |-> ar_mapped == ar_split.mapped);
