@@ -186,8 +186,15 @@ kept away from wide loads:
 - a draw reaches the destination table as a one-hot vector, and the number
   after next is counted from ``next`` itself, so synthesis cannot fold the
   draw's select into an increment,
-- the progress registers of a burst follow every first piece, taken or not,
-  and the decision only holds them for a later piece that waits,
+- the arriving AR and the burst in the AR register are split by two copies
+  of the split logic, and the register selects between the results,
+- the progress of a burst is registered every cycle both after and ahead of
+  the piece on offer, and only a flop records whether the piece was taken,
+- the slot table works out each slot's next state for both outcomes of the
+  queued packet's send, and the send picks one last,
+- an answer's age is taken in the reorder unit a cycle before the slot
+  table checks it, and a piece held by the cap is found overdue a cycle
+  ahead, so it gives up a cycle later,
 - the head for a second critical copy is copied out of the output register
   a cycle later, and the read joins its ID list a cycle later,
 - the errors of a burst that ends at once are reported a cycle later than
@@ -425,20 +432,24 @@ Timing
 
 ``make synth TOP=tmw_ini_ni`` synthesizes the NI at the ASAP7 slow corner
 against the team's constraints, which put 40 % of the period on every input.
-On commit ``23c3880`` the block misses them by 50.3 ps (total negative slack
-250.1 ps). The worst paths run from the fabric-side AR input through the
-address decode and the read decision into the registers the decision loads
-(here the output register ``u_inject.out_q``), which the one-cycle AR to
-head latency puts in one cycle. The worst slack of these paths moved between
--27 ps and -206 ps from one commit to the next while the decision was
-reworked, so a small change can move it either way.
+Every path meets them, with 66.1 ps of slack at the worst one (from the AW
+register through the write split into the slot attributes).
 
-With the input share lowered to 10 % in a copy of the constraints, every
-path met on commit ``d0a5c85``, with 106.3 ps of slack at the worst one (from
-the AW register through the write split into the slot attributes). The
-fabric-side AR comes from the clock crossing's registers in the tile, so the
-input delay there is smaller than the block budget, but no exception has
-been agreed and the block is listed as failing.
+The read decision, the header and the state the decision loads follow the
+fabric-side AR, which these constraints let arrive 1041.6 ps into the cycle.
+The structure of "Read path" keeps the decision a few gates behind the
+address compare, and much of the rest of the cycle goes to the buffers of
+the decision's fanout. The worst slack moved by up to about 100 ps between
+runs of nearly equal designs while this was reworked, as each change moves
+that buffering, so the figure has little margin.
+
+The block budget is pessimistic for the NI's inputs from inside the tile.
+The AR payload comes from the crossing FIFO's read select and ARVALID from
+its pointer compare, and ``inj_ready_i`` from the tile's local-port arbiter,
+which works on flops. In ``make synth TOP=tmw_tile``, which has no budget
+at this boundary, a report of the paths into the NI gives 296.9 ps of slack
+on the worst one from the crossing's AR read pointer, and every path into
+the NI meets (worst 155.5 ps, inside the slot table).
 
 Results
 -------
@@ -554,7 +565,7 @@ both copies of an answer on the two VCs, one of them corrupted
 Not built, and known issues
 ---------------------------
 
-- Timing at the block constraints fails, see "Timing".
+- Timing at the block constraints is met with little margin, see "Timing".
 - One read every 5.6 cycles at a 160-cycle fabric round trip, against one
   every 5: the NI adds about 19 cycles to a slot's life.
 - An exclusive write over 64 bytes is carried as a normal write and answered
@@ -564,6 +575,12 @@ Not built, and known issues
 - A held read or write waits at the head of its queue for the span rule or a
   path change of its destination, and the requests behind it wait with it.
 - The token bucket is charged for one copy of a critical piece.
+- ``events_o`` has one SLVERR bit, so SLVERR events of several slots in one
+  cycle (a dead local router, or a slot and a burst that ends at once) count
+  as one.
+- The SLVERR events of slots ended by a dead local router, and of bursts
+  that end at once while it is dead, report the sequence number and address
+  of the latest answer, not their own.
 - A head sent in the cycle after a domain register fell may go toward a port
   that has just died; the router drains it and the timeout recovers it.
 - Repeats can amplify traffic under heavy loss, see "Recovery".
