@@ -88,7 +88,8 @@ The ports are those of the tile interface, plus ``restore_i``.
        Taken a cycle late, like ``instance_id_i``.
    * - ``events_o``
      - out
-     - event pulses for the error manager, one cycle after the event
+     - event pulses for the error manager, one cycle after the event, two
+       for an AR or AW burst that ends at once (see "Events")
 
 The answer header carries the algorithm of the request copy answered in
 ``head_t.copy_alg``. The NI uses it in NACKs.
@@ -154,6 +155,16 @@ sum of three shares: the fields known at once, the length and lock of the
 piece (worked out for both outcomes of the split and picked last), and dst,
 seq and base (worked out for every destination from flops).
 
+The address decode is one-hot, and every value of the read's destination is
+selected from it by an AND-OR. The AR register keeps the decode of the burst
+it holds, so the arriving AR is decoded without passing the register's
+address select. The gates of each destination (span, cap and plan, for both
+values of the critical bit) are combined ahead of the decode and selected
+apart for the arriving AR and for the register, so the decode of the
+arriving AR drives only these few gates on its way to the decision. Target
+windows must not overlap, which elaboration checks, because the one-hot
+decode then equals the encoded destination.
+
 The decision to send the read is the latest signal of the cycle, so it is
 kept away from wide loads:
 
@@ -164,9 +175,30 @@ kept away from wide loads:
 - the read's slot fields are written into the free slot a read would take
   every cycle, and the decision gates only the fields that make the slot
   live,
-- every candidate's head control words are finished before the pick,
+- every candidate's head control words are finished before the pick, and
+  the control word of a read's first copy for every destination and
+  critical value,
+- whenever the sender could start a packet, the output register and the
+  sender's packet fields take the winner, or else the read whether it goes
+  or not, so the decision reaches only the valid bit, the credit count and
+  the state of a second copy or of data flits. A head loaded without a
+  decision is never valid,
+- a draw reaches the destination table as a one-hot vector, and the number
+  after next is counted from ``next`` itself, so synthesis cannot fold the
+  draw's select into an increment,
+- the arriving AR and the burst in the AR register are split by two copies
+  of the split logic, and the register selects between the results,
+- the progress of a burst is registered every cycle both after and ahead of
+  the piece on offer, and only a flop records whether the piece was taken,
+- the slot table works out each slot's next state for both outcomes of the
+  queued packet's send, and the send picks one last,
+- an answer's age is taken in the reorder unit a cycle before the slot
+  table checks it, and a piece held by the cap is found overdue a cycle
+  ahead, so it gives up a cycle later,
 - the head for a second critical copy is copied out of the output register
-  a cycle later, and the read joins its ID list a cycle later.
+  a cycle later, and the read joins its ID list a cycle later,
+- the errors of a burst that ends at once are reported a cycle later than
+  other events (see "Events").
 
 Write path
 ~~~~~~~~~~
@@ -294,6 +326,12 @@ Recovery
        registers rule the other out), a critical piece on both
    * - second failure
      - done with SLVERR
+   * - re-send without a route
+     - a resend, repeat or early copy whose destination the source's
+       registers rule out on both algorithms idles the copies it would have
+       sent. That is a failure when no copy of the slot is left out or early,
+       so the piece ends with SLVERR on its second failure at the latest, and
+       the SLVERR event reports its sequence number and address.
    * - re-executed read response
      - every younger read of the same ID to the same target that waits or is
        done with data is marked for a repeat (below)
@@ -327,6 +365,36 @@ own send tick when sent. Two points go beyond the protocol note:
 A repeat costs one more round trip for every younger same-ID read in flight
 to that target, so a high loss rate with many same-ID reads in flight can
 push answers past the timeout.
+
+Events
+------
+
+The NI reports the events of the error manager on ``events_o`` from flops,
+one cycle after the event. With them it reports one sequence number and one
+address, which the error manager keeps in its first-error record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - event
+     - sequence number and address reported
+   * - timeout, and SLVERR after a timeout
+     - those of the expired slot
+   * - SLVERR after a re-send without a route
+     - those of the slot
+   * - SLVERR after a NACK, NACK, unreachable
+     - the sequence number of the answer, the address of its slot
+   * - SLVERR of a held write without a route or held too long by the cap
+     - zero, the address of the piece
+   * - SLVERR of a read without a route or held too long by the cap
+     - zero, the address of the piece, a cycle later than other events
+   * - DECERR
+     - the address of the burst, a cycle later than other events
+
+The errors of an AR or AW burst that ends at once follow the address decode
+of the arriving AR, so they are registered once more before they are
+reported, and only flops select the reported address.
 
 RAMs and buffers
 ----------------
@@ -364,20 +432,24 @@ Timing
 
 ``make synth TOP=tmw_ini_ni`` synthesizes the NI at the ASAP7 slow corner
 against the team's constraints, which put 40 % of the period on every input.
-On commit ``23c3880`` the block misses them by 50.3 ps (total negative slack
-250.1 ps). The worst paths run from the fabric-side AR input through the
-address decode and the read decision into the registers the decision loads
-(here the output register ``u_inject.out_q``), which the one-cycle AR to
-head latency puts in one cycle. The worst slack of these paths moved between
--27 ps and -206 ps from one commit to the next while the decision was
-reworked, so a small change can move it either way.
+Every path meets them, with 66.1 ps of slack at the worst one (from the AW
+register through the write split into the slot attributes).
 
-With the input share lowered to 10 % in a copy of the constraints, every
-path met on commit ``d0a5c85``, with 106.3 ps of slack at the worst one (from
-the AW register through the write split into the slot attributes). The
-fabric-side AR comes from the clock crossing's registers in the tile, so the
-input delay there is smaller than the block budget, but no exception has
-been agreed and the block is listed as failing.
+The read decision, the header and the state the decision loads follow the
+fabric-side AR, which these constraints let arrive 1041.6 ps into the cycle.
+The structure of "Read path" keeps the decision a few gates behind the
+address compare, and much of the rest of the cycle goes to the buffers of
+the decision's fanout. The worst slack moved by up to about 100 ps between
+runs of nearly equal designs while this was reworked, as each change moves
+that buffering, so the figure has little margin.
+
+The block budget is pessimistic for the NI's inputs from inside the tile.
+The AR payload comes from the crossing FIFO's read select and ARVALID from
+its pointer compare, and ``inj_ready_i`` from the tile's local-port arbiter,
+which works on flops. In ``make synth TOP=tmw_tile``, which has no budget
+at this boundary, a report of the paths into the NI gives 296.9 ps of slack
+on the worst one from the crossing's AR read pointer, and every path into
+the NI meets (worst 155.5 ps, inside the slot table).
 
 Results
 -------
@@ -479,6 +551,11 @@ watchdog.
    * - ``ini_qos_limit``
      - outstanding limits of 3 reads and 2 writes, then 5 and 4, with no
        target answering: exactly that many of each kind leave
+   * - ``ini_noroute``
+     - the source's registers rule out both algorithms to a destination
+       after a read copy was NACKed early and after a write copy was lost:
+       each piece ends with one SLVERR, reported with its own sequence number
+       and address, and no copy leaves again
 
 ``tb_reorder`` tests the reorder unit alone against a slot-table model, with
 both copies of an answer on the two VCs, one of them corrupted
@@ -488,7 +565,7 @@ both copies of an answer on the two VCs, one of them corrupted
 Not built, and known issues
 ---------------------------
 
-- Timing at the block constraints fails, see "Timing".
+- Timing at the block constraints is met with little margin, see "Timing".
 - One read every 5.6 cycles at a 160-cycle fabric round trip, against one
   every 5: the NI adds about 19 cycles to a slot's life.
 - An exclusive write over 64 bytes is carried as a normal write and answered
@@ -498,6 +575,12 @@ Not built, and known issues
 - A held read or write waits at the head of its queue for the span rule or a
   path change of its destination, and the requests behind it wait with it.
 - The token bucket is charged for one copy of a critical piece.
+- ``events_o`` has one SLVERR bit, so SLVERR events of several slots in one
+  cycle (a dead local router, or a slot and a burst that ends at once) count
+  as one.
+- The SLVERR events of slots ended by a dead local router, and of bursts
+  that end at once while it is dead, report the sequence number and address
+  of the latest answer, not their own.
 - A head sent in the cycle after a domain register fell may go toward a port
   that has just died; the router drains it and the timeout recovers it.
 - Repeats can amplify traffic under heavy loss, see "Recovery".

@@ -245,7 +245,6 @@ module tmw_ini_slots
   logic            rsp_kind_ok;
   logic            rsp_flits_ok;
   logic            nack_take;
-  logic [TickW-1:0] rsp_age;
   logic [TickW-1:0] floor_diff;
 
   assign rsp_tag = rsp_i.head.tag;
@@ -253,8 +252,7 @@ module tmw_ini_slots
   assign rsp_piece = piece_q[rsp_tag];
   assign rsp_match = rsp_slot.state == SlotWait && rsp_slot.has_seq && rsp_i.head.seq == rsp_slot.seq
       && rsp_i.head.src == rsp_piece.dst;
-  assign rsp_age = tick_i - rsp_i.head.send_tick;
-  assign rsp_young = rsp_age < TickW'(timeout_i);
+  assign rsp_young = rsp_i.young;
   assign floor_diff = rsp_i.head.send_tick - rsp_slot.floor;
   assign rsp_above_floor = !floor_diff[TickW-1];
   assign rsp_is_nack = rsp_i.head.opcode == OpNack;
@@ -365,14 +363,17 @@ module tmw_ini_slots
       logic e_answered;
       logic e_timeout;
       logic e_release;
+      logic send_here;
       slot_t n;
+      slot_t [1:0] n_by;       // index: a send event to this slot, or none
+      logic  [1:0] slverr_by;
 
       e_rd_alloc = rd_alloc_i && rd_pick_o == SlotW'(s);
       e_rd_offer = rd_pick_valid_o && rd_pick_o == SlotW'(s);
       e_rd_error = rd_error_i && rd_pick_o == SlotW'(s);
       e_wr_alloc = wr_alloc_i && wr_pick_o == SlotW'(s);
       e_fill = filled_i && filled_slot_i == SlotW'(s);
-      e_send = send_valid_i && send_i.slot == SlotW'(s);
+      send_here = send_i.slot == SlotW'(s);
       e_fail = fail_valid_i && fail_slot_i == SlotW'(s);
       e_noroute = noroute_valid_i && noroute_slot_i == SlotW'(s);
       e_accept = rsp_accept_o && rsp_tag == SlotW'(s);
@@ -381,109 +382,116 @@ module tmw_ini_slots
       e_timeout = timeout_fire && expired_slot_q == SlotW'(s);
       e_release = (rd_release_i && rd_release_slot_i == SlotW'(s))
           || (wr_release_i && wr_release_slot_i == SlotW'(s));
-      n = slot_q[s];
 
-      unique case (slot_q[s].state)
-        SlotFree: begin
-          n.has_seq = 1'b0;
-          n.data = 1'b0;
-          n.failed = 1'b0;
-          n.resend = 1'b0;
-          n.repeat_rd = 1'b0;
-          n.copy = {CopyIdle, CopyIdle};
-          if (e_rd_error) begin
-            n.state = SlotDone;
-            n.resp = rd_error_resp_i;
-          end else if (e_wr_alloc) begin
-            n.state = SlotFill;
-            n.error = wr_error_i;
-            n.resp = wr_error_i ? wr_error_resp_i : RespOkay;
-          end
-        end
+      // The send of the queued packet is decided late, so the next state is
+      // worked out for both outcomes and the decision picks one last
+      for (int v = 0; v < 2; v++) begin
+        e_send = v == 1 && send_here;
+        slverr_by[v] = 1'b0;
+        n = slot_q[s];
 
-        SlotFill: begin
-          if (local_dead_i && !n.error) begin
-            n.error = 1'b1;
-            n.resp = RespSlvErr;
-            slverr_set[s] = 1'b1;
-          end
-          if (flush_i) begin
-            n.state = SlotDone;
-            n.resp = RespSlvErr;
-          end else if (e_fill) begin
-            if (n.error || filled_discard_i) begin
-              n.state = SlotDone;
-            end else begin
-              n.state = SlotHeld;
-              fill_held = 1'b1;
-            end
-          end
-        end
-
-        SlotHeld: begin
-          if (flush_i || local_dead_i || e_fail) begin
-            n.state = SlotDone;
-            n.resp = RespSlvErr;
-            slverr_set[s] = !flush_i;
-          end else if (e_send) begin
-            n = apply_send(n, send_i);
-          end
-        end
-
-        SlotWait: begin
-          if (local_dead_i) begin
-            n.state = SlotDone;
-            n.resp = RespSlvErr;
-            n.data = 1'b0;
-            n.copy = {CopyIdle, CopyIdle};
-            n.resend = 1'b0;
-            n.repeat_rd = 1'b0;
-            slverr_set[s] = 1'b1;
-          end else if (e_accept) begin
-            n.state = SlotDone;
-            n.resp = rsp_i.head.status;
-            n.data = 1'b1;
-            n.copy = {CopyIdle, CopyIdle};
-            n.resend = 1'b0;
-            n.repeat_rd = 1'b0;
-          end else begin
-            if (e_send) begin
-              n = apply_send(n, send_i);
-            end else if (e_nack) begin
-              n.copy[rsp_i.copy_alg] = (rsp_i.head.status == NackEarly) ? CopyEarly : CopyIdle;
-              if (rsp_i.head.status != NackEarly && !copies_live(n.copy) && !n.repeat_rd) n = fail(n);
-            end else if (e_answered) begin
-              n.copy[rsp_i.copy_alg] = CopyIdle;
-            end else if (e_timeout) begin
-              // With a repeat due, the lost copy is no failure: the repeat replaces it
-              if (n.repeat_rd) n.copy = {CopyIdle, CopyIdle};
-              else n = fail(n);
-            end else if (e_noroute) begin
-              for (int a = 0; a < 2; a++) begin
-                if (noroute_plan_i[a]) n.copy[a] = CopyIdle;
-              end
-              if (!copies_out(n.copy) && n.copy[0] != CopyEarly && n.copy[1] != CopyEarly) n = fail(n);
-            end
-            if (repeat_mark[s]) n = mark_repeat(n, tick_i);
-            slverr_set[s] = n.state == SlotDone;
-          end
-        end
-
-        SlotDone: begin
-          if (e_release) begin
-            n.state = SlotFree;
+        unique case (slot_q[s].state)
+          SlotFree: begin
             n.has_seq = 1'b0;
-          end else if (repeat_mark[s]) begin
-            n = mark_repeat(n, tick_i);
+            n.data = 1'b0;
+            n.failed = 1'b0;
+            n.resend = 1'b0;
+            n.repeat_rd = 1'b0;
+            n.copy = {CopyIdle, CopyIdle};
+            if (e_wr_alloc) begin
+              n.state = SlotFill;
+              n.error = wr_error_i;
+              n.resp = wr_error_i ? wr_error_resp_i : RespOkay;
+            end
           end
-        end
 
-        default: n.state = SlotFree;
-      endcase
+          SlotFill: begin
+            if (local_dead_i && !n.error) begin
+              n.error = 1'b1;
+              n.resp = RespSlvErr;
+              slverr_by[v] = 1'b1;
+            end
+            if (flush_i) begin
+              n.state = SlotDone;
+              n.resp = RespSlvErr;
+            end else if (e_fill) begin
+              if (n.error || filled_discard_i) begin
+                n.state = SlotDone;
+              end else begin
+                n.state = SlotHeld;
+                fill_held = 1'b1;
+              end
+            end
+          end
 
-      // A slot marked for a repeat while it waits stays open; one marked after
-      // its result opens again with the repeat's send
-      if (n.state != SlotWait) n.open = 1'b0;
+          SlotHeld: begin
+            if (flush_i || local_dead_i || e_fail) begin
+              n.state = SlotDone;
+              n.resp = RespSlvErr;
+              slverr_by[v] = !flush_i;
+            end else if (e_send) begin
+              n = apply_send(n, send_i);
+            end
+          end
+
+          SlotWait: begin
+            if (local_dead_i) begin
+              n.state = SlotDone;
+              n.resp = RespSlvErr;
+              n.data = 1'b0;
+              n.copy = {CopyIdle, CopyIdle};
+              n.resend = 1'b0;
+              n.repeat_rd = 1'b0;
+              slverr_by[v] = 1'b1;
+            end else if (e_accept) begin
+              n.state = SlotDone;
+              n.resp = rsp_i.head.status;
+              n.data = 1'b1;
+              n.copy = {CopyIdle, CopyIdle};
+              n.resend = 1'b0;
+              n.repeat_rd = 1'b0;
+            end else begin
+              if (e_send) begin
+                n = apply_send(n, send_i);
+              end else if (e_nack) begin
+                n.copy[rsp_i.copy_alg] = (rsp_i.head.status == NackEarly) ? CopyEarly : CopyIdle;
+                if (rsp_i.head.status != NackEarly && !copies_live(n.copy) && !n.repeat_rd) n = fail(n);
+              end else if (e_answered) begin
+                n.copy[rsp_i.copy_alg] = CopyIdle;
+              end else if (e_timeout) begin
+                // With a repeat due, the lost copy is no failure: the repeat replaces it
+                if (n.repeat_rd) n.copy = {CopyIdle, CopyIdle};
+                else n = fail(n);
+              end else if (e_noroute) begin
+                for (int a = 0; a < 2; a++) begin
+                  if (noroute_plan_i[a]) n.copy[a] = CopyIdle;
+                end
+                if (!copies_out(n.copy) && n.copy[0] != CopyEarly && n.copy[1] != CopyEarly) n = fail(n);
+              end
+              if (repeat_mark[s]) n = mark_repeat(n, tick_i);
+              slverr_by[v] = n.state == SlotDone;
+            end
+          end
+
+          SlotDone: begin
+            if (e_release) begin
+              n.state = SlotFree;
+              n.has_seq = 1'b0;
+            end else if (repeat_mark[s]) begin
+              n = mark_repeat(n, tick_i);
+            end
+          end
+
+          default: n.state = SlotFree;
+        endcase
+
+        // A slot marked for a repeat while it waits stays open; one marked after
+        // its result opens again with the repeat's send
+        if (n.state != SlotWait) n.open = 1'b0;
+        n_by[v] = n;
+      end
+      n = send_valid_i ? n_by[1] : n_by[0];
+      slverr_set[s] = send_valid_i ? slverr_by[1] : slverr_by[0];
 
       // The fresh read's fields go into the free slot a read would take, sent
       // or not, because nothing reads them while the slot is free. Only the
@@ -499,6 +507,11 @@ module tmw_ini_slots
           slot_d[s].open = n.open;
           slot_d[s].resp = n.resp;
           slot_d[s].error = n.error;
+        end
+        // A read burst that ends at once leaves its slot done
+        if (e_rd_error) begin
+          slot_d[s].state = SlotDone;
+          slot_d[s].resp = rd_error_resp_i;
         end
       end
     end
@@ -569,6 +582,13 @@ module tmw_ini_slots
   logic                                  queue_clear;
 
   assign queue_clear = flush_i || local_dead_i;
+  // The pointers and the count take a complete write in a form without the
+  // flush and the dead router, which clear the queue anyway, so the endpoint
+  // reset input does not time into the count
+  logic queue_push;
+
+  assign queue_push = filled_i && !filled_discard_i && slot_q[filled_slot_i].state == SlotFill
+      && !slot_q[filled_slot_i].error;
   // The next write loads a cycle after a take, so the load does not wait for
   // the decision at the injection point
   assign wr_cand_load = queue_count_q != '0 && (!wr_cand_q || (!wr_cand_valid_o && !wr_take_i));
@@ -589,9 +609,10 @@ module tmw_ini_slots
       queue_count_q <= '0;
       wr_cand_q <= 1'b0;
     end else begin
-      if (fill_held) queue_tail_q <= queue_tail_q + 1'b1;
+      if (queue_push) queue_tail_q <= queue_tail_q + 1'b1;
       if (queue_pop) queue_head_q <= queue_head_q + 1'b1;
-      queue_count_q <= queue_count_q + (QueuePtrW + 1)'(fill_held) - (QueuePtrW + 1)'(queue_pop);
+      if (queue_push && !queue_pop) queue_count_q <= queue_count_q + 1'b1;
+      else if (queue_pop && !queue_push) queue_count_q <= queue_count_q - 1'b1;
       if (wr_cand_load) begin
         wr_cand_q <= 1'b1;
         wr_cand_slot_q <= queue_q[queue_head_q];
@@ -627,6 +648,7 @@ module tmw_ini_slots
   tile_t                   dst_pick;
   logic                    dst_pick_valid;
   tile_t                   dst_sel_q;
+  logic [NumTiles-1:0]     dst_sel_hot_q;  // the same, one-hot
   logic                    dst_sel_valid_q;
   tile_t                   dst_last_q;
 
@@ -658,6 +680,10 @@ module tmw_ini_slots
   end
 
   // Stage two
+  // The pending sequence numbers are marked by their low bits, and the marks
+  // are rotated by the oldest live number, which gives them by distance
+  // without a subtraction for every slot.
+  logic [WindowDepth-1:0] seq_used;
   logic [WindowDepth-1:0] rel_used;
   logic [BaseW-1:0]       rel_first;
   logic [BaseW-1:0]       rel_first_q;
@@ -665,14 +691,18 @@ module tmw_ini_slots
   logic                   rel_valid_q;
 
   always_comb begin
-    logic [BaseW-1:0] live;
-    logic [BaseW-1:0] rel;
-    live = oldest_live_i[dst_sel_q][BaseW-1:0];
-    rel_used = '0;
-    for (int s = 0; s < NumSlots; s++) begin
-      rel = slot_q[s].seq[BaseW-1:0] - live;
-      if (need[s] && piece_q[s].dst == dst_sel_q) rel_used[rel] = 1'b1;
+    logic [BaseW-1:0]         live;
+    logic [2*WindowDepth-1:0] twice;
+    live = '0;
+    for (int d = 0; d < NumTiles; d++) begin
+      if (dst_sel_hot_q[d]) live |= oldest_live_i[d][BaseW-1:0];
     end
+    seq_used = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (need[s] && dst_sel_hot_q[piece_q[s].dst]) seq_used[slot_q[s].seq[BaseW-1:0]] = 1'b1;
+    end
+    twice = {seq_used, seq_used};
+    rel_used = twice[{1'b0, live}+:WindowDepth];
     rel_first = '0;
     for (int i = WindowDepth - 1; i >= 0; i--) begin
       if (rel_used[i]) rel_first = BaseW'(i);
@@ -716,6 +746,7 @@ module tmw_ini_slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dst_sel_q <= '0;
+      dst_sel_hot_q <= '0;
       dst_sel_valid_q <= 1'b0;
       dst_last_q <= '0;
       rel_first_q <= '0;
@@ -734,7 +765,10 @@ module tmw_ini_slots
     end else begin
       // A load restarts the stages, so they see the table after it
       dst_sel_valid_q <= dst_pick_valid && !rs_cand_load;
-      if (dst_pick_valid && !rs_cand_load) dst_sel_q <= dst_pick;
+      if (dst_pick_valid && !rs_cand_load) begin
+        dst_sel_q <= dst_pick;
+        dst_sel_hot_q <= NumTiles'(1) << dst_pick;
+      end
       rel_valid_q <= dst_sel_valid_q && rel_used != '0 && !rs_cand_load;
       rel_first_q <= rel_first;
       dst_rel_q <= dst_sel_q;
@@ -773,7 +807,8 @@ module tmw_ini_slots
   assign unreachable_o = nack_take && rsp_i.head.status == NackUnreachable;
   assign stale_drop_o = rsp_valid_i && !rsp_accept_o && !nack_take && (!rsp_young || !rsp_above_floor);
   assign dup_drop_o = rsp_valid_i && !rsp_accept_o && !nack_take && rsp_young && rsp_above_floor;
-  // A held write that ends without a sequence number reports its address
+  // A held write that ends without a sequence number reports its address. A
+  // re-send without a route reports its own slot, which it may end.
   always_comb begin
     event_seq_o = rsp_i.head.seq;
     event_addr_o = rsp_piece.addr;
@@ -783,6 +818,9 @@ module tmw_ini_slots
     end else if (fail_valid_i) begin
       event_seq_o = '0;
       event_addr_o = piece_q[fail_slot_i].addr;
+    end else if (noroute_valid_i) begin
+      event_seq_o = slot_q[noroute_slot_i].seq;
+      event_addr_o = piece_q[noroute_slot_i].addr;
     end
   end
 
@@ -815,12 +853,36 @@ module tmw_ini_slots
   a_one_release_each :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_release_i && wr_release_i |-> rd_release_slot_i != wr_release_slot_i);
+  // The reorder unit takes the answer's age a cycle ahead
+  logic [TickW-1:0] rsp_age;
+
+  assign rsp_age = tick_i - rsp_i.head.send_tick;
+
+  a_young_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i |-> rsp_i.young == (rsp_age < TickW'(timeout_i)));
+  a_queue_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !queue_clear |-> queue_push == fill_held);
   a_queue_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     queue_count_q <= (QueuePtrW + 1)'(WriteQueueDepth));
   a_take_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (wr_take_i |-> wr_cand_valid_o) and (rs_take_i |-> rs_cand_valid_o));
+  // Distances of the pending sequence numbers, by subtraction
+  logic [WindowDepth-1:0] rel_used_sub;
+
+  always_comb begin
+    logic [BaseW-1:0] rel;
+    rel_used_sub = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      rel = slot_q[s].seq[BaseW-1:0] - oldest_live_i[dst_sel_q][BaseW-1:0];
+      if (need[s] && piece_q[s].dst == dst_sel_q) rel_used_sub[rel] = 1'b1;
+    end
+  end
+
+  a_rel_used :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dst_sel_valid_q |-> dst_sel_hot_q == NumTiles'(1) << dst_sel_q && rel_used == rel_used_sub);
   a_rd_alloc_sends :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_alloc_i |-> !send_valid_i && rd_send_i.slot == rd_pick_o && rd_pick_valid_o && rd_valid_i);
