@@ -47,6 +47,27 @@ set input_min_share 0.05
 set output_max_share 0.40
 set output_min_share 0.05
 
+# Inputs whose driver is known get the share that driver takes. The router
+# drives the tile's local port, its credits, the domain register and the dead
+# flag straight from registers (local_ctrl_q and local_flit_q of the local
+# output unit, local_credit_q of the local input unit, dr_q and
+# router_dead_q of the fault manager), and the tile passes them on to the
+# NIs as wires (ej_i, inj_credit_i). Their share covers the clock to output
+# delay of the register and the wire from the router to the tile.
+# Inside the tile the NIs take their AXI side from the clock crossing, whose
+# request and response words leave the read multiplexer of a crossing FIFO
+# of eight entries, and whose handshake bits come from its empty and full
+# compares, a few gates after the pointer registers.
+set input_max_share_of [dict create \
+  local_out_i       0.10 \
+  local_in_credit_i 0.10 \
+  ej_i              0.10 \
+  inj_credit_i      0.10 \
+  dr_i              0.10 \
+  local_dead_i      0.10 \
+  axi_req_i         0.15 \
+  axi_rsp_i         0.15]
+
 # Endpoint-side ports are the endpoint resets and the AXI ports of the NIs
 # (ini64_req_i, tgt256_rsp_i and the like). The tile has one endpoint clock.
 # The top has one a tile, indexed by tile on the resets, while its AXI ports
@@ -120,8 +141,19 @@ dict for {clock_name ports} $ports_by_clock {
     }
   }
   if {[llength $inputs] > 0} {
-    set_input_delay -clock $clock_name -max [expr {$input_max_share * $period}] $inputs
     set_input_delay -clock $clock_name -min [expr {$input_min_share * $period}] $inputs
+  }
+  set inputs_by_share [dict create]
+  foreach port $inputs {
+    set base [port_base [get_full_name $port]]
+    set share $input_max_share
+    if {[dict exists $input_max_share_of $base]} {
+      set share [dict get $input_max_share_of $base]
+    }
+    dict lappend inputs_by_share $share $port
+  }
+  dict for {share shared_inputs} $inputs_by_share {
+    set_input_delay -clock $clock_name -max [expr {$share * $period}] $shared_inputs
   }
   if {[llength $outputs] > 0} {
     set_output_delay -clock $clock_name -max [expr {$output_max_share * $period}] $outputs
