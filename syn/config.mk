@@ -27,11 +27,21 @@ export PLACE_DENSITY = 0.60
 include $(SYN_DIR)/macros.mk
 export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-# The macros keep their pins on M4 along one edge, between power stripes of
-# their own. With a halo of 2 um the pins that faced a neighbouring macro
-# could not be reached. A halo of 10 um routed the tile clean once, but pin
-# access stays marginal (the physical design note has the runs).
+# The macros keep all their pins on M4 along one long edge, at a pitch of
+# three M4 tracks, with M1 to M4 blocked over the rest of the macro. A pin
+# can only be left westward on M4 (eastward when mirrored) and then taken up
+# to M5 or down to M3, so the ground in front of the pin edge must be free.
+# The macros are placed by hand in two columns at the core edges, pins
+# towards the core, and no pin edge faces another macro.
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
 export MACRO_PLACE_HALO = 10 10
+# No rows within 5 um of a macro, so the strip in front of the pins holds no
+# cells, no M1 and M2 rails and no rail vias up to M5, whose M3 and M4
+# landings would block the escapes of the pins.
+export MACRO_ROWS_HALO_X = 5
+export MACRO_ROWS_HALO_Y = 2
+# Pins stay off the edge behind the macro columns.
+export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/io_exclude.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
 # TIMING REPAIR
