@@ -258,15 +258,23 @@ pnr-block:
 # <block>_netlist. The shells in dv/gate put the netlists in place of the RTL,
 # and the runs of dv/gate/tests.txt go as in make test, with every register
 # starting unknown. The router is built once a tile, for the top-level run.
+# The tile is built for tile 0 only, and its stand-in keeps the RTL of the
+# other tiles under the name <module>_rtl, a copy that gate-run makes of each
+# module of GATE_RTL_COPIES.
 GATE_ROUTER_TILES ?= 0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15
-GATE_BLOCKS ?= $(addprefix tmw_router_tile,$(GATE_ROUTER_TILES)) tmw_mesh
+GATE_BLOCKS ?= $(addprefix tmw_router_tile,$(GATE_ROUTER_TILES)) tmw_mesh tmw_tile_tile0
 $(foreach tile,$(GATE_ROUTER_TILES),$(eval GATE_MODULE_tmw_router_tile$(tile) := tmw_router))
 $(foreach tile,$(GATE_ROUTER_TILES),$(eval GATE_PARAMS_tmw_router_tile$(tile) := Tile=$(tile)))
+GATE_MODULE_tmw_tile_tile0 := tmw_tile
+GATE_PARAMS_tmw_tile_tile0 := Tile=0
+GATE_RTL_COPIES ?= tmw_tile
 GATE_DIR = $(BUILD)/gate
 GATE_TEST_LIST = dv/gate/tests.txt
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 GATE_NETLIST = $(abspath $(GATE_DIR)/$(1)/$(1)_netlist.v)
-GATE_LIBRARY = $(foreach block,$(GATE_BLOCKS),$(call GATE_NETLIST,$(block))) $(GATE_CELLS)
+GATE_RTL_COPY = $(abspath $(GATE_DIR)/rtl/$(1)_rtl.sv)
+GATE_LIBRARY = $(foreach block,$(GATE_BLOCKS),$(call GATE_NETLIST,$(block))) \
+  $(foreach module,$(GATE_RTL_COPIES),$(call GATE_RTL_COPY,$(module))) $(GATE_CELLS)
 GATE_MODULE = $(or $(GATE_MODULE_$(1)),$(1))
 GATE_SYNTH = $(MAKE) --no-print-directory synth TOP=$(call GATE_MODULE,$(1)) \
   SYNTH_DIR=$(GATE_DIR)/$(1)/synth SYNTH_PARAMS="$(GATE_PARAMS_$(1))" \
@@ -285,6 +293,11 @@ gate-netlists:
 
 gate-run:
 	@test -n "$(GATE_CELLS)" || { echo "gate: cell models not found under FLOW_HOME"; exit 1; }
+	@mkdir -p $(GATE_DIR)/rtl
+	@$(foreach module,$(GATE_RTL_COPIES),sed "s/^module $(module)\b/module $(module)_rtl/" \
+	  rtl/$(module).sv > $(call GATE_RTL_COPY,$(module)) \
+	  && grep -q "^module $(module)_rtl\b" $(call GATE_RTL_COPY,$(module)) \
+	  || { echo "gate: no RTL copy of $(module)"; exit 1; };)
 	@for netlist in $(filter-out $(GATE_CELLS),$(GATE_LIBRARY)); do \
 	  test -f $$netlist || { echo "gate: $$netlist missing, run make gate-netlists"; exit 1; }; \
 	done
