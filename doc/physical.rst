@@ -67,31 +67,68 @@ inputs at the edge of the smaller mesh are tied off as at the edge of the
 Settings
 --------
 
-The layout settings are flow variables in ``syn/config.mk``.
+The layout settings are flow variables in ``syn/config.mk``, and three
+scripts of OpenROAD commands in ``syn/`` that the flow runs at its hooks.
 
-==========================  ================  ==========================================
-Variable                    Value             Reason
-==========================  ================  ==========================================
-``CORNERS``                 ``WC BC``         repair and sign-off at the slow (SS,
-                                              0.63 V, 100 C) and fast (FF, 0.77 V,
-                                              25 C) corner
-``CORNER``                  ``WC``            the slow corner is the primary one
-``WC_LIB_FILES``            WC cells, macros  macro libraries join both corners
-``BC_LIB_FILES``            BC cells, macros
-``CORE_UTILIZATION``        45                room for clock tree and repair buffers
-``PLACE_DENSITY``           0.60              platform default
-``TNS_END_PERCENT``         100               repair every failing end point
-``HOLD_SLACK_MARGIN``       10 ps             margin between estimated and extracted
-                                              wires
-``MACRO_PLACE_HALO``        10 10             room at the macro pins, which lie on
-                                              M4 along one edge (see Tile layout)
-``GDS_ALLOW_EMPTY``         ``fake.*``        the macros have no GDS of their own
-``POST_FINAL_REPORT_TCL``   ``final_checks``  sign-off figures
-==========================  ================  ==========================================
+============================  ==================  ==========================================
+Variable                      Value               Reason
+============================  ==================  ==========================================
+``CORNERS``                   ``WC BC``           repair and sign-off at the slow (SS,
+                                                  0.63 V, 100 C) and fast (FF, 0.77 V,
+                                                  25 C) corner
+``CORNER``                    ``WC``              the slow corner is the primary one
+``WC_LIB_FILES``              WC cells, macros    macro libraries join both corners
+``BC_LIB_FILES``              BC cells, macros
+``CORE_UTILIZATION``          45                  room for clock tree and repair buffers
+``PLACE_DENSITY``             0.60                platform default
+``TNS_END_PERCENT``           100                 repair every failing end point
+``HOLD_SLACK_MARGIN``         10 ps               margin between estimated and extracted
+                                                  wires
+``MACRO_PLACEMENT_TCL``       ``macro_place``     macros in two columns at the core edges,
+                                                  pins towards the core (see Tile layout)
+``MACRO_ROWS_HALO_X``         5 um                no rows, rails or rail vias in front of
+                                                  the macro pins
+``MACRO_ROWS_HALO_Y``         2 um                platform default
+``MACRO_PLACE_HALO``          10 10               spacing of the macro placer, which has
+                                                  no macro left to place
+``PRE_IO_PLACEMENT_TCL``      ``io_exclude``      no pins on the edge behind a macro column
+``GDS_ALLOW_EMPTY``           ``fake.*``          the macros have no GDS of their own
+``POST_FINAL_REPORT_TCL``     ``final_checks``    sign-off figures
+============================  ==================  ==========================================
 
 The clocks are the stated ones, 2604 ps for the fabric and 1876 ps for
 each endpoint clock. Every data port has separate minimum and maximum
 delays. There is no timing exception beyond the reset false paths.
+
+Port budgets
+~~~~~~~~~~~~
+
+A port's delay is the share of the period that the logic beyond it takes.
+By default that is 40% for the maximum and 5% for the minimum, because the
+far side of a port is unknown to the block. Where the driver of an input is
+known, its maximum delay is the share that this driver takes, so that a block
+run does not spend its own time on a margin that the neighbour never uses.
+
+=====================================  ======  ==========================================
+Inputs                                 Share   Driver
+=====================================  ======  ==========================================
+tile ``local_out_i``,                  10%     router registers (``local_ctrl_q``,
+``local_in_credit_i``, ``dr_i``,               ``local_flit_q``, ``local_credit_q``,
+``local_dead_i``; NI ``ej_i``,                 ``dr_q``, ``router_dead_q``) and the wire
+``inj_credit_i``, ``dr_i``,                    from the router to the tile
+``local_dead_i``
+initiator NI ``axi_req_i``,            15%     read multiplexer of a crossing FIFO of
+target NI ``axi_rsp_i``                        eight entries, and its empty and full
+                                               compares, after the pointer registers
+every other input                      40%     unknown or long logic beyond the port
+=====================================  ======  ==========================================
+
+The minimum share stays at 5% for every input, since it also stands for the
+clock tree of the driving block, which the ideal clock at the port leaves
+out. The tile's outputs to the router keep 40%, because the router decodes
+the local flit and adds the returned credits before its registers. Inside
+the tile and the top these paths are timed from register to register, so
+those runs check the budgets.
 
 RAM macros
 ----------
@@ -164,12 +201,17 @@ Gate-level simulation
 (``make gate-netlists``) and runs the tests of ``dv/gate/tests.txt`` on the
 netlists in the simulator (``make gate-run``), with the cell models of the
 platform and no delays. Every register starts unknown. The blocks are the
-router, built once for each of the sixteen tiles, and the 4x4 mesh. Each
-netlist module is renamed ``<block>_netlist``, and a stand-in in ``dv/gate``
-with the name, parameters and ports of the RTL module holds it, so the RTL
-testbenches run on it unchanged. The router stand-in picks the netlist of
-its tile, and both stop elaboration at a configuration that the netlists
-were not built for.
+router, built once for each of the sixteen tiles, the 4x4 mesh and the tile
+of tile 0. Each netlist module is renamed ``<block>_netlist``, and a stand-in
+in ``dv/gate`` with the name, parameters and ports of the RTL module holds
+it, so the RTL testbenches run on it unchanged. The router stand-in picks the
+netlist of its tile. The tile stand-in holds the netlist at tile 0 and the
+RTL of the tile at the other fifteen, under the name ``tmw_tile_rtl``, a
+copy of ``rtl/tmw_tile.sv`` that ``make gate-run`` makes in
+``build/gate/rtl/``. The stand-ins stop elaboration at a configuration that
+the netlists were not built for. The register-file macros of the tile
+netlist run on the project's own models in ``rtl/macros/``, which every list
+that holds a tile reads.
 
 =========================  ============================  ====================================
 Run                        Design                        Check
@@ -184,6 +226,10 @@ Run                        Design                        Check
                                                          their edge distances
 ``gate_top_smoke``         RTL top, every router a       top-level smoke test
                            netlist
+``gate_tile_reset``        tile netlist of tile 0        control outputs known after reset
+                                                         and after a second endpoint reset
+``gate_top_tile_smoke``    RTL top, the tile of tile 0   top-level smoke test
+                           a netlist
 =========================  ============================  ====================================
 
 The reset checks hold the reset for 4 cycles from time 0 and then check in
@@ -196,6 +242,32 @@ silent, so the check also covers the heartbeat time-out and the fault
 manager, and the live ports must be dead by the end. We saw both checks fail
 on a copy of the netlist in which one register of the fault manager lost its
 reset.
+
+The tile reset check holds both resets from time 0 and releases the fabric
+reset after 4 cycles and the endpoint reset after 6 cycles of the endpoint
+clock, which runs unrelated to the fabric clock. It then checks for 300
+fabric cycles, asserts the endpoint reset again for 5 of its cycles, and
+checks 200 more. The router, the endpoints and the control inputs are idle
+at the reset values of the register block. Control outputs are the AXI
+handshake bits, the local control word, the credits and the event flags,
+each checked at every edge of its own clock. Payloads (AXI channels, the
+local flit, the sequence number and address of an event) are checked beside
+their valid bit. The same check runs on the RTL of the tile in the regular
+test list (``tile_reset``).
+
+``make gate-netlists GATE_BLOCKS=tmw_tile_tile0 SYNTH_THREADS=2`` and
+``make gate-run GATE_BLOCKS=tmw_tile_tile0 TESTS="gate_tile_reset
+gate_top_tile_smoke"`` passed both tile runs on commit ``7185af0``. The
+reset check took 4.2 s. The smoke test took 273 s and 2.8 GB, and completed
+544 transactions, of which the scoreboard compared 256 reads. We saw each
+check fail on a copy of the netlist: the reset check where the write count
+of the initiator crossing (``u_ini_cdc.g_initiator.write_total_q[0]``) lost
+its reset (``ini64_rsp_o`` handshake unknown from cycle 8), and the smoke
+test where bit 6 of the read data at the initiator port of tile 0 was
+inverted (the scoreboard saw 0x53 for 0x13). The reset check did not catch a
+copy in which the flush flag of the same crossing (``flush_q``) lost its
+set. An idle bench sees only a register whose unknown value lasts and
+reaches an output, so it is no proof that every register is reset.
 
 ``make gate JOBS=2 SYNTH_THREADS=4`` (run as ``make gate-netlists`` and
 ``make gate-run``) passed all 16 runs on the RTL of commit ``e69b62d``, with
@@ -211,8 +283,8 @@ domain registers hold the distances to the edges of the 2x2.
 
 Not run at gate level: the full 4x4 top as one netlist (its synthesis takes
 14 GB, and a top-level test would run on 4.3 million cells with the macro
-models), the tile netlist (no tile testbench), and any test with delays from
-the layout.
+models), the tile netlists of the other fifteen tiles, and any test with
+delays from the layout.
 
 Results
 -------
@@ -400,8 +472,42 @@ so that run has no timing or equivalence figures. A third run on commit
 ``a757686`` with ``MACRO_PLACE_HALO = 20 5`` (a copy of the settings, not
 committed) left 1,082 violations, again on M4 at macro pin columns, this
 time also at pins that faced open rows, and ended with unrouted nets. The
-halo is therefore not the cure. Pin access to these macros is marginal, and
-the tile layout stays open.
+halo is therefore not the cure.
+
+The cause lies in the macro and the grid around it. A ``fakeregfile_128x64``
+keeps all 210 signal pins on M4 along its west edge, 24 nm deep, one every
+three M4 tracks, and blocks M1 to M4 over the rest of its outline. Its own
+M4 supply stripes start 48 nm inside the edge, between the pins. A pin can
+therefore only be left westward on M4, and then taken up to M5 or down to
+M3 within a few microns. The placer had put the pin edges where this ground
+was taken:
+
+* The platform grid runs M5 straps (a VSS and a VDD strap, 0.312 um in all)
+  every 5.4 um across the whole die, macros included, and connects them to
+  the M4 supply stripes of each macro they cross. Where a strap pair lies
+  over a pin column it blocks the M5 via of every pin below it, and its own
+  vias down to M4 sit beside the pins. Which columns this hits depends on
+  where the placer puts each macro.
+* Rows were cut only 2 um from a macro, so at 2 um from the pin edge began
+  M1 and M2 rails with stacked vias up to every M5 strap, whose M3 and M4
+  landings block the escape tracks, and standard cells whose own pins need
+  the same tracks.
+* A pin edge facing another macro has to take all its wires up and down a
+  channel that holds nothing else, and a wider halo only moved the problem
+  to pins that faced the rows.
+
+The layout settings now take each cause away. ``syn/macro_place.tcl`` places
+the macros by hand in two columns at the left and right core edges, the
+macros of one NI in one column, with the pin edge towards the core (MY on
+the left, R0 on the right), so no pin edge faces a macro or the die edge.
+Each macro's origin lies on the M4 pitch, so every pin sits on an M4 track,
+and a column moves away from the core edge until its pin edge is 1.5 um or
+more from the nearest M5 strap pair. Rows stop 5 um from a macro
+(``MACRO_ROWS_HALO_X``), so the strip in front of the pins holds no cells,
+rails or rail vias. ``syn/io_exclude.tcl`` keeps the pins of the block off
+the die edge behind a column, where M4 and the layers below it are blocked.
+The routing layers stay at the platform's M2 to M7, and no routing blockage
+is added.
 
 Initiator NI synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -548,5 +654,5 @@ Not run
 * A clean tile layout with the SDC of commit ``ec8b78e``, which times the
   AXI ports on the endpoint clock (the one run left DRC violations, see Tile
   layout).
-* Gate-level simulation with delays from the layout, and any gate-level test
-  of the tile netlist.
+* Gate-level simulation with delays from the layout, and the tile netlists of
+  tiles 1 to 15.
