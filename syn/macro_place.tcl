@@ -48,6 +48,21 @@ proc strap_distance {x_low x_high strap_first strap_pitch strap_pair} {
   return $distance
 }
 
+# The via from a pin up to M5 has an M4 pad 46 nm wide, which reaches to
+# within 13 nm of the macro's own M4 supply stripes where these lie in line
+# with the pin, and the M5 pads of one pin column stack on one track. A
+# strip of M5 blockage over each pin edge, from inside the macro to past the
+# pin, keeps these vias off the pins, so every pin is left on M4 first.
+set m5 [[[ord::get_db] getTech] findLayer M5]
+set strip_inside 0.1
+set strip_outside 0.3
+
+proc block_pin_strip {block layer dbu x_low x_high y_low y_high} {
+  odb::dbObstruction_create $block $layer \
+    [expr {round($x_low * $dbu)}] [expr {round($y_low * $dbu)}] \
+    [expr {round($x_high * $dbu)}] [expr {round($y_high * $dbu)}]
+}
+
 # MACROS BY OWNER
 set groups [dict create]
 foreach inst [$block getInsts] {
@@ -127,6 +142,15 @@ foreach side {left right} {
     puts "macro [$inst getName]: $orientation at [format {%.3f %.3f} $x_origin $y_origin]"
     place_macro -macro_name [$inst getName] -location [list $x_origin $y_origin] \
       -orientation $orientation -exact
+    set y_top [expr {$y_origin + $macro_height}]
+    if {$side eq "left"} {
+      set pin_edge [expr {$x_origin + $width}]
+      block_pin_strip $block $m5 $dbu [expr {$pin_edge - $strip_inside}] \
+        [expr {$pin_edge + $strip_outside}] $y_origin $y_top
+    } else {
+      block_pin_strip $block $m5 $dbu [expr {$x_origin - $strip_outside}] \
+        [expr {$x_origin + $strip_inside}] $y_origin $y_top
+    }
     set y [expr {$y_origin + $macro_height + $macro_gap}]
   }
 }
