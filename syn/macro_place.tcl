@@ -16,8 +16,20 @@ set core_top [expr {double([$core yMax]) / $dbu}]
 set macro_gap 2.0
 
 # Pins and their M4 tracks repeat at this pitch, so a macro origin on it puts
-# every pin on a track. The M5 tracks have the same pitch.
+# every pin on a track.
 set track_pitch 0.048
+
+# The pin edge sits at the same place in the M3 and M5 tracks on both sides
+# (x modulo 0.144 um, where both track grids repeat): the nearest M3 track
+# 9 nm outside the pin edge on the left. An M4 wire that ends on that track
+# overlaps the pin by 3 nm, so its corner stays 0.04 um from the corner of a
+# supply stripe in line with the pin. On the right, with the edge on the M5
+# track phase of the left, the nearest M3 track was 3 nm outside the edge and
+# the routes left spacing faults at nearly every pin. The right edge takes
+# the M3 phase of the left instead, and its nearest M5 track lies 18 nm
+# outside.
+set edge_pitch 0.144
+set edge_phase [dict create left 0.072 right 0.126]
 
 # M5 straps of the platform's power grid, a VSS and a VDD strap 0.12 um wide
 # with 0.072 um between them, every 5.4 um from 0.3 um past the core edge
@@ -103,9 +115,7 @@ foreach owner $owners {
 }
 
 # PLACEMENT
-# Pins lie on the west edge in R0, so the left column is mirrored (MY). A
-# pin centre is 12 nm inside the edge, and a mirrored macro needs an origin
-# 16 nm past the pitch to put its pins on the M5 tracks.
+# Pins lie on the west edge in R0, so the left column is mirrored (MY).
 foreach side {left right} {
   set insts [dict get $column_insts $side]
   if {[llength $insts] == 0} {
@@ -121,14 +131,16 @@ foreach side {left right} {
     set width [expr {double([$master getWidth]) / $dbu}]
     set macro_height [expr {double([$master getHeight]) / $dbu}]
     set y_origin [expr {ceil($y / $track_pitch) * $track_pitch}]
+    set phase [dict get $edge_phase $side]
     if {$side eq "left"} {
-      set x_origin [expr {ceil(($core_left - 0.016) / $track_pitch) * $track_pitch + 0.016}]
+      set edge [expr {ceil(($core_left + $width - $phase) / $edge_pitch) * $edge_pitch + $phase}]
+      set x_origin [expr {$edge - $width}]
       set orientation MY
-      set step $track_pitch
+      set step $edge_pitch
     } else {
-      set x_origin [expr {floor(($core_right - $width) / $track_pitch) * $track_pitch}]
+      set x_origin [expr {floor(($core_right - $width - $phase) / $edge_pitch) * $edge_pitch + $phase}]
       set orientation R0
-      set step [expr {-$track_pitch}]
+      set step [expr {-$edge_pitch}]
     }
     for {set tries 0} {$tries < 200} {incr tries} {
       set pin_edge [expr {$side eq "left" ? $x_origin + $width : $x_origin}]
