@@ -85,7 +85,9 @@ Variable                      Value               Reason
 ``HOLD_SLACK_MARGIN``         10 ps               margin between estimated and extracted
                                                   wires
 ``MACRO_PLACEMENT_TCL``       ``macro_place``     macros in two columns at the core edges,
-                                                  pins towards the core (see Tile layout)
+                                                  pins towards the core, and an M5
+                                                  blockage over each pin edge (see Tile
+                                                  layout)
 ``MACRO_ROWS_HALO_X``         5 um                no rows, rails or rail vias in front of
                                                   the macro pins
 ``MACRO_ROWS_HALO_Y``         2 um                platform default
@@ -506,8 +508,32 @@ more from the nearest M5 strap pair. Rows stop 5 um from a macro
 (``MACRO_ROWS_HALO_X``), so the strip in front of the pins holds no cells,
 rails or rail vias. ``syn/io_exclude.tcl`` keeps the pins of the block off
 the die edge behind a column, where M4 and the layers below it are blocked.
-The routing layers stay at the platform's M2 to M7, and no routing blockage
-is added.
+The routing layers stay at the platform's M2 to M7.
+
+The first layout with these settings (commit ``b52e6e1``) showed one more
+cause. After the fourth pass of its detailed router 2,275 violations were
+left, 1,530 of them M4 spacing to fixed shapes at the pins of both columns
+(684 left, 846 right) and most of the rest M5 shorts and spacing at the same
+pins, and we stopped the run there. The router took each pin
+straight up to M5. The M4 pad of that via is 46 nm wide, so it reaches 11 nm
+into the macro and comes within 13 nm of the macro's supply stripe where one
+lies in line with the pin (24 nm is the rule), and the M5 pads of one pin
+column stack on one M5 track. ``syn/macro_place.tcl`` therefore also places
+an M5 routing blockage over each pin edge, from 0.1 um inside the macro to
+0.3 um past it, so every pin is left on M4 and taken up or down outside the
+macro. This is the only blockage we add.
+
+A detailed route of that run's global routes with the strips added (a
+script outside the make targets, stopped after its fifth pass) cleared every
+pin of the left column, and left about 500 M4 spacing faults at the pins of
+the right column. The two columns are mirror images, and the only
+difference lay in the tracks: the nearest M3 track was 9 nm outside the pin
+edge on the left and 3 nm outside it on the right. An M4 wire that ends on
+the track outside the pin overlaps the pin by 3 nm on the left and by 9 nm
+on the right, which brings its corner within 0.04 um of the corner of a
+supply stripe in line with the pin (the corner rule of M4). The script now
+puts the pin edge of both columns on the same M3 phase (x modulo 0.144 um,
+where the M3 and M5 tracks repeat together).
 
 Initiator NI synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
