@@ -132,6 +132,36 @@ the local flit and adds the returned credits before its registers. Inside
 the tile and the top these paths are timed from register to register, so
 those runs check the budgets.
 
+The table gives the worst slack of each block run before (SDC of commit
+``dd185c5``) and after the change (commit ``aa08d6d``), on the RTL of commit
+``dd185c5``, measured by ``make synth TOP=<block> SYNTH_THREADS=2``. The tile
+figures after the change come from the synthesis step of ``make pnr
+PNR_TOPS=tmw_tile`` on commit ``b52e6e1``, which has the same SDC and RTL.
+
+==================  ===========  ======================================  ===========  ======================================
+Block and clock     Before (ps)  Worst path before                       After (ps)   Worst path after
+==================  ===========  ======================================  ===========  ======================================
+target NI, ``clk``  -46.3        ``ej_i[116]`` to                        48.9         ``u_input.g_vc[0].rd_ptr_q[0]`` to
+                                 ``u_input.g_vc[0].owed_q[0]``                        ``u_filter.update_seq_q[3]``
+initiator NI,       -50.3        ``axi_req_i[62]`` to                    -68.6        ``u_reorder.u_release.rd_head_q[62]``
+``clk``                          ``u_inject.out_q[145]``                              to ``rd_offset_q[0]``
+tile, ``clk``       -274.1       ``local_out_i[112]`` to                 12.4         met
+                                 ``u_tgt_ni.u_issue.ar_wr_q[1]``
+tile, ``ep_clk``    -255.9       ``u_tgt_cdc.u_ar_fifo.dst_rptr_bin_q``  -274.3       the same path
+                                 to ``tgt64_req_o``
+==================  ===========  ======================================  ===========  ======================================
+
+The paths that remain are NI and converter logic. The worst one of the
+initiator NI after the change runs through 40 cells of the reorder release
+(the read head fans out to 36 and then 31 loads). The endpoint path of the
+tile runs from the read pointer of the AR crossing FIFO of the target port
+through the FIFO's read multiplexer and the AR split of the 64-bit
+downsizer straight to the AR channel of the target port (``tgt64_req_o[27]``
+is ``ar.len[7]``), which has 40% of the endpoint period as output delay, with
+no register between the crossing FIFO and the port. Separate synthesis runs differ by
+a few percent in their worst path, so a change of some tens of picoseconds
+between two runs is no trend.
+
 RAM macros
 ----------
 
@@ -671,6 +701,14 @@ path is that of the tile alone (``u_tgt_cdc.u_aw_fifo.dst_rptr_bin_q[0]`` to
 ``g_tgt_down.u_downsize.u_aw_split.addr_q[11]`` in tile 15, 2,176 ps in the
 1,876 ps period). None of the worst paths passes a macro. These are NI and
 converter paths, left as they stand here. The top has not been laid out.
+
+Two later runs of ``make synth TOP=tmw_noc SYNTH_THREADS=2`` on the RTL of
+commit ``dd185c5`` gave no figure. The first was killed by the kernel for
+want of memory after 51 minutes, at 5.2 GB and still in word-level
+optimisation, while the machine ran other jobs. The second was stopped after
+43 minutes, again in word-level optimisation, to leave the machine to the
+tile layout. The port budgets of commit ``aa08d6d`` change no port of the
+top, so they do not bear on its figures.
 
 Not run
 -------
