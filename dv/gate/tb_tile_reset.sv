@@ -115,11 +115,12 @@ module tb_tile_reset;
     if (errors <= 20) $display("ERROR: cycle %0d: %s holds an unknown value", cycle, name);
   endfunction
 
+  // Every field of the events but the sequence number and address is a flag
   function automatic void check_events(string name, ni_events_t events);
-    logic [9:0] flags;
-    flags = {events.timeout, events.resend, events.slverr, events.decerr, events.nack,
-             events.crc_drop, events.stale_drop, events.dup_drop, events.unreachable,
-             events.non_idempotent};
+    ni_events_t flags;
+    flags = events;
+    flags.seq = '0;
+    flags.addr = '0;
     if ($isunknown(flags)) report_unknown({name, " flags"});
     else if (flags != '0 && $isunknown({events.seq, events.addr})) begin
       report_unknown({name, " seq or addr beside an event"});
