@@ -565,6 +565,45 @@ supply stripe in line with the pin (the corner rule of M4). The script now
 puts the pin edge of both columns on the same M3 phase (x modulo 0.144 um,
 where the M3 and M5 tracks repeat together).
 
+With these settings the tile routes clean. Measured by ``make pnr
+PNR_TOPS=tmw_tile NUM_CORES=3 SYNTH_THREADS=2``, started on commit
+``e6e25fa``, whose synthesis inputs (RTL and SDC) are those of commit
+``197d79d``, from which the layout read its settings. The die is 282.7 um by
+282.7 um, with the 11 macros in a column of six on the left (target NI) and
+one of five on the right (initiator NI).
+
+=====================================  =========================================
+Figure                                 Value
+=====================================  =========================================
+synthesis cells                        220,062, of them 42,848 registers
+cells after layout (no fill or taps)   249,840
+cell area after layout                 37,578.2
+unrouted nets                          0
+detailed router DRC violations         0 (the fifth pass reached 0)
+final layout DRC violations            0
+setup slack, WC                        -286.3 (miss, ``ep_clk``)
+hold slack, WC                         51.0
+setup slack, BC                        398.7
+hold slack, BC                         14.2
+equivalence with the RTL               EQUIV_RESULT
+run time, synthesis                    859 s
+run time, layout                       1,942 s
+run time, equivalence                  EQUIV_TIME
+=====================================  =========================================
+
+The one setup miss is the endpoint path of the tile synthesis (see Port
+budgets): from the read pointer of the target crossing's AR FIFO
+(``u_tgt_cdc.u_ar_fifo.dst_rptr_bin_q[1]``) through 31 cells of the FIFO's
+read multiplexer and the AR split of the 64-bit downsizer to
+``tgt64_req_o[27]``. Of its 1,412 ps, 274 ps are the clock tree of
+``ep_clk`` up to the pointer register and 1,138 ps the logic and wire, against
+1,126 ps that the output delay of 750 ps leaves. This is converter logic and
+is left to its unit. Every ``clk`` path meets at WC, the worst by 699.1 ps
+(``local_out_i[21]`` into ``u_tgt_ni.u_issue.job_wr_q``). The worst hold
+path at BC is a word of the window RAM's write buffer
+(``u_tgt_ni.u_filter.u_window.g_macros.pend_data_q[17]``) into its first
+macro.
+
 Initiator NI synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -715,8 +754,12 @@ Not run
 
 * Layout of the 4x4 mesh and of the full 4x4 top. The mesh is laid out at
   the reduced size of 2x2 and the tile whole.
-* A clean tile layout with the SDC of commit ``ec8b78e``, which times the
-  AXI ports on the endpoint clock (the one run left DRC violations, see Tile
+* A tile layout without a setup miss at WC. The layout routes clean, and
+  the one failing path is the AR output of the 64-bit downsizer (see Tile
   layout).
+* The router and the 2x2 mesh were not laid out again with the new settings.
+  They hold no macro, so the macro placement, the pin strips and the pin
+  exclusion do nothing there, and no port of theirs has a new budget.
+* A figure of the full 4x4 top synthesis today (see 4x4 top synthesis).
 * Gate-level simulation with delays from the layout, and the tile netlists of
   tiles 1 to 15.
