@@ -585,10 +585,11 @@ setup slack, WC                        -286.3 (miss, ``ep_clk``)
 hold slack, WC                         51.0
 setup slack, BC                        398.7
 hold slack, BC                         14.2
-equivalence with the RTL               EQUIV_RESULT
+equivalence with the RTL               equal (exit 0), 11 macros compared
+                                       at their pins
 run time, synthesis                    859 s
 run time, layout                       1,942 s
-run time, equivalence                  EQUIV_TIME
+run time, equivalence                  553 s
 =====================================  =========================================
 
 The one setup miss is the endpoint path of the tile synthesis (see Port
