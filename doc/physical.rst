@@ -301,6 +301,16 @@ copy in which the flush flag of the same crossing (``flush_q``) lost its
 set. An idle bench sees only a register whose unknown value lasts and
 reaches an output, so it is no proof that every register is reset.
 
+On the RTL of the merge commit ``c099318`` both reset checks fail
+(``tile_reset`` and ``gate_tile_reset``, marked
+``xfail=ini_inject_ctrl_unknown``). From the first cycle after reset the
+initiator NI drives its local output (``u_ini_ni.u_inject.out_q``) with the valid
+bit low and the other fields of the control word unknown, and the tile's
+arbiter passes them on to ``local_in_o.ctrl``. The NI's own assertions ask
+for a known word only beside a high valid bit, while the router keeps its
+local control word at reset. The tile netlist of that commit was built by
+``make gate-netlists GATE_BLOCKS=tmw_tile_tile0 SYNTH_THREADS=2``.
+
 ``make gate JOBS=2 SYNTH_THREADS=4`` (run as ``make gate-netlists`` and
 ``make gate-run``) passed all 16 runs on the RTL of commit ``e69b62d``, with
 the benches and targets of commit ``70cd701``. The router runs took 1 to 5 s
@@ -604,6 +614,16 @@ is left to its unit. Every ``clk`` path meets at WC, the worst by 699.1 ps
 path at BC is a word of the window RAM's write buffer
 (``u_tgt_ni.u_filter.u_window.g_macros.pend_data_q[17]``) into its first
 macro.
+
+After the merge of commit ``c099318``, which brings the converter and NI
+timing changes, the tile synthesis (the synthesis step of ``make
+gate-netlists GATE_BLOCKS=tmw_tile_tile0``, the same module and parameters)
+meets ``clk`` by 129.5 ps and misses ``ep_clk`` by 138.3 ps. Its worst
+endpoint path now runs inside the 64-bit downsizer, from the R slice
+(``g_tgt_down.u_downsize.u_r_slice.main_data_q[73]``) into the lane data of
+its read queue (``u_read_queue.lane_data_q[180]``), and the AR output path
+is off the top of the report. The tile has not been laid out on that
+commit.
 
 Initiator NI synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
