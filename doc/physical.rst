@@ -621,9 +621,9 @@ gate-netlists GATE_BLOCKS=tmw_tile_tile0``, the same module and parameters)
 meets ``clk`` by 129.5 ps and misses ``ep_clk`` by 138.3 ps. Its worst
 endpoint path now runs inside the 64-bit downsizer, from the R slice
 (``g_tgt_down.u_downsize.u_r_slice.main_data_q[73]``) into the lane data of
-its read queue (``u_read_queue.lane_data_q[180]``), and the AR output path
-is off the top of the report. The tile has not been laid out on that
-commit.
+its read queue (``u_read_queue.lane_data_q[180]``). The report gives the
+worst path of each clock only, so the slack of the AR output path on that
+commit is not known. The tile has not been laid out on that commit.
 
 Initiator NI synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
