@@ -309,7 +309,9 @@ bit low and the other fields of the control word unknown, and the tile's
 arbiter passes them on to ``local_in_o.ctrl``. The NI's own assertions ask
 for a known word only beside a high valid bit, while the router keeps its
 local control word at reset. The tile netlist of that commit was built by
-``make gate-netlists GATE_BLOCKS=tmw_tile_tile0 SYNTH_THREADS=2``.
+``make gate-netlists GATE_BLOCKS=tmw_tile_tile0 SYNTH_THREADS=2``, and
+``gate_top_tile_smoke`` passed on it in 112 s, with the same 544
+transactions and 256 compared reads.
 
 ``make gate JOBS=2 SYNTH_THREADS=4`` (run as ``make gate-netlists`` and
 ``make gate-run``) passed all 16 runs on the RTL of commit ``e69b62d``, with
