@@ -67,31 +67,100 @@ inputs at the edge of the smaller mesh are tied off as at the edge of the
 Settings
 --------
 
-The layout settings are flow variables in ``syn/config.mk``.
+The layout settings are flow variables in ``syn/config.mk``, and three
+scripts of OpenROAD commands in ``syn/`` that the flow runs at its hooks.
 
-==========================  ================  ==========================================
-Variable                    Value             Reason
-==========================  ================  ==========================================
-``CORNERS``                 ``WC BC``         repair and sign-off at the slow (SS,
-                                              0.63 V, 100 C) and fast (FF, 0.77 V,
-                                              25 C) corner
-``CORNER``                  ``WC``            the slow corner is the primary one
-``WC_LIB_FILES``            WC cells, macros  macro libraries join both corners
-``BC_LIB_FILES``            BC cells, macros
-``CORE_UTILIZATION``        45                room for clock tree and repair buffers
-``PLACE_DENSITY``           0.60              platform default
-``TNS_END_PERCENT``         100               repair every failing end point
-``HOLD_SLACK_MARGIN``       10 ps             margin between estimated and extracted
-                                              wires
-``MACRO_PLACE_HALO``        10 10             room at the macro pins, which lie on
-                                              M4 along one edge (see Tile layout)
-``GDS_ALLOW_EMPTY``         ``fake.*``        the macros have no GDS of their own
-``POST_FINAL_REPORT_TCL``   ``final_checks``  sign-off figures
-==========================  ================  ==========================================
+============================  ==================  ==========================================
+Variable                      Value               Reason
+============================  ==================  ==========================================
+``CORNERS``                   ``WC BC``           repair and sign-off at the slow (SS,
+                                                  0.63 V, 100 C) and fast (FF, 0.77 V,
+                                                  25 C) corner
+``CORNER``                    ``WC``              the slow corner is the primary one
+``WC_LIB_FILES``              WC cells, macros    macro libraries join both corners
+``BC_LIB_FILES``              BC cells, macros
+``CORE_UTILIZATION``          45                  room for clock tree and repair buffers
+``PLACE_DENSITY``             0.60                platform default
+``TNS_END_PERCENT``           100                 repair every failing end point
+``HOLD_SLACK_MARGIN``         10 ps               margin between estimated and extracted
+                                                  wires
+``MACRO_PLACEMENT_TCL``       ``macro_place``     macros in two columns at the core edges,
+                                                  pins towards the core, and an M5
+                                                  blockage over each pin edge (see Tile
+                                                  layout)
+``MACRO_ROWS_HALO_X``         5 um                no rows, rails or rail vias in front of
+                                                  the macro pins
+``MACRO_ROWS_HALO_Y``         2 um                platform default
+``MACRO_PLACE_HALO``          10 10               spacing of the macro placer, which has
+                                                  no macro left to place
+``PRE_IO_PLACEMENT_TCL``      ``io_exclude``      no pins on the edge behind a macro column
+``GDS_ALLOW_EMPTY``           ``fake.*``          the macros have no GDS of their own
+``POST_FINAL_REPORT_TCL``     ``final_checks``    sign-off figures
+============================  ==================  ==========================================
 
 The clocks are the stated ones, 2604 ps for the fabric and 1876 ps for
 each endpoint clock. Every data port has separate minimum and maximum
 delays. There is no timing exception beyond the reset false paths.
+
+Port budgets
+~~~~~~~~~~~~
+
+A port's delay is the share of the period that the logic beyond it takes.
+By default that is 40% for the maximum and 5% for the minimum, because the
+far side of a port is unknown to the block. Where the driver of an input is
+known, its maximum delay is the share that this driver takes, so that a block
+run does not spend its own time on a margin that the neighbour never uses.
+
+=====================================  ======  ==========================================
+Inputs                                 Share   Driver
+=====================================  ======  ==========================================
+tile ``local_out_i``,                  10%     router registers (``local_ctrl_q``,
+``local_in_credit_i``, ``dr_i``,               ``local_flit_q``, ``local_credit_q``,
+``local_dead_i``; NI ``ej_i``,                 ``dr_q``, ``router_dead_q``) and the wire
+``inj_credit_i``, ``dr_i``,                    from the router to the tile
+``local_dead_i``
+initiator NI ``axi_req_i``,            15%     read multiplexer of a crossing FIFO of
+target NI ``axi_rsp_i``                        eight entries, and its empty and full
+                                               compares, after the pointer registers
+every other input                      40%     unknown or long logic beyond the port
+=====================================  ======  ==========================================
+
+The minimum share stays at 5% for every input, since it also stands for the
+clock tree of the driving block, which the ideal clock at the port leaves
+out. The tile's outputs to the router keep 40%, because the router decodes
+the local flit and adds the returned credits before its registers. Inside
+the tile and the top these paths are timed from register to register, so
+those runs check the budgets.
+
+The table gives the worst slack of each block run before (SDC of commit
+``dd185c5``) and after the change (commit ``aa08d6d``), on the RTL of commit
+``dd185c5``, measured by ``make synth TOP=<block> SYNTH_THREADS=2``. The tile
+figures after the change come from the synthesis step of ``make pnr
+PNR_TOPS=tmw_tile`` on commit ``b52e6e1``, which has the same SDC and RTL.
+
+==================  ===========  ======================================  ===========  ======================================
+Block and clock     Before (ps)  Worst path before                       After (ps)   Worst path after
+==================  ===========  ======================================  ===========  ======================================
+target NI, ``clk``  -46.3        ``ej_i[116]`` to                        48.9         ``u_input.g_vc[0].rd_ptr_q[0]`` to
+                                 ``u_input.g_vc[0].owed_q[0]``                        ``u_filter.update_seq_q[3]``
+initiator NI,       -50.3        ``axi_req_i[62]`` to                    -68.6        ``u_reorder.u_release.rd_head_q[62]``
+``clk``                          ``u_inject.out_q[145]``                              to ``rd_offset_q[0]``
+tile, ``clk``       -274.1       ``local_out_i[112]`` to                 12.4         met
+                                 ``u_tgt_ni.u_issue.ar_wr_q[1]``
+tile, ``ep_clk``    -255.9       ``u_tgt_cdc.u_ar_fifo.dst_rptr_bin_q``  -274.3       the same path
+                                 to ``tgt64_req_o``
+==================  ===========  ======================================  ===========  ======================================
+
+The paths that remain are NI and converter logic. The worst one of the
+initiator NI after the change runs through 40 cells of the reorder release
+(the read head fans out to 36 and then 31 loads). The endpoint path of the
+tile runs from the read pointer of the AR crossing FIFO of the target port
+through the FIFO's read multiplexer and the AR split of the 64-bit
+downsizer straight to the AR channel of the target port (``tgt64_req_o[27]``
+is ``ar.len[7]``), which has 40% of the endpoint period as output delay, with
+no register between the crossing FIFO and the port. Separate synthesis runs differ by
+a few percent in their worst path, so a change of some tens of picoseconds
+between two runs is no trend.
 
 RAM macros
 ----------
@@ -164,12 +233,17 @@ Gate-level simulation
 (``make gate-netlists``) and runs the tests of ``dv/gate/tests.txt`` on the
 netlists in the simulator (``make gate-run``), with the cell models of the
 platform and no delays. Every register starts unknown. The blocks are the
-router, built once for each of the sixteen tiles, and the 4x4 mesh. Each
-netlist module is renamed ``<block>_netlist``, and a stand-in in ``dv/gate``
-with the name, parameters and ports of the RTL module holds it, so the RTL
-testbenches run on it unchanged. The router stand-in picks the netlist of
-its tile, and both stop elaboration at a configuration that the netlists
-were not built for.
+router, built once for each of the sixteen tiles, the 4x4 mesh and the tile
+of tile 0. Each netlist module is renamed ``<block>_netlist``, and a stand-in
+in ``dv/gate`` with the name, parameters and ports of the RTL module holds
+it, so the RTL testbenches run on it unchanged. The router stand-in picks the
+netlist of its tile. The tile stand-in holds the netlist at tile 0 and the
+RTL of the tile at the other fifteen, under the name ``tmw_tile_rtl``, a
+copy of ``rtl/tmw_tile.sv`` that ``make gate-run`` makes in
+``build/gate/rtl/``. The stand-ins stop elaboration at a configuration that
+the netlists were not built for. The register-file macros of the tile
+netlist run on the project's own models in ``rtl/macros/``, which every list
+that holds a tile reads.
 
 =========================  ============================  ====================================
 Run                        Design                        Check
@@ -184,6 +258,10 @@ Run                        Design                        Check
                                                          their edge distances
 ``gate_top_smoke``         RTL top, every router a       top-level smoke test
                            netlist
+``gate_tile_reset``        tile netlist of tile 0        control outputs known after reset
+                                                         and after a second endpoint reset
+``gate_top_tile_smoke``    RTL top, the tile of tile 0   top-level smoke test
+                           a netlist
 =========================  ============================  ====================================
 
 The reset checks hold the reset for 4 cycles from time 0 and then check in
@@ -196,6 +274,44 @@ silent, so the check also covers the heartbeat time-out and the fault
 manager, and the live ports must be dead by the end. We saw both checks fail
 on a copy of the netlist in which one register of the fault manager lost its
 reset.
+
+The tile reset check holds both resets from time 0 and releases the fabric
+reset after 4 cycles and the endpoint reset after 6 cycles of the endpoint
+clock, which runs unrelated to the fabric clock. It then checks for 300
+fabric cycles, asserts the endpoint reset again for 5 of its cycles, and
+checks 200 more. The router, the endpoints and the control inputs are idle
+at the reset values of the register block. Control outputs are the AXI
+handshake bits, the local control word, the credits and the event flags,
+each checked at every edge of its own clock. Payloads (AXI channels, the
+local flit, the sequence number and address of an event) are checked beside
+their valid bit. The same check runs on the RTL of the tile in the regular
+test list (``tile_reset``).
+
+``make gate-netlists GATE_BLOCKS=tmw_tile_tile0 SYNTH_THREADS=2`` and
+``make gate-run GATE_BLOCKS=tmw_tile_tile0 TESTS="gate_tile_reset
+gate_top_tile_smoke"`` passed both tile runs on commit ``7185af0``. The
+reset check took 4.2 s. The smoke test took 273 s and 2.8 GB, and completed
+544 transactions, of which the scoreboard compared 256 reads. We saw each
+check fail on a copy of the netlist: the reset check where the write count
+of the initiator crossing (``u_ini_cdc.g_initiator.write_total_q[0]``) lost
+its reset (``ini64_rsp_o`` handshake unknown from cycle 8), and the smoke
+test where bit 6 of the read data at the initiator port of tile 0 was
+inverted (the scoreboard saw 0x53 for 0x13). The reset check did not catch a
+copy in which the flush flag of the same crossing (``flush_q``) lost its
+set. An idle bench sees only a register whose unknown value lasts and
+reaches an output, so it is no proof that every register is reset.
+
+On the RTL of the merge commit ``c099318`` both reset checks fail
+(``tile_reset`` and ``gate_tile_reset``, marked
+``xfail=ini_inject_ctrl_unknown``). From the first cycle after reset the
+initiator NI drives its local output (``u_ini_ni.u_inject.out_q``) with the valid
+bit low and the other fields of the control word unknown, and the tile's
+arbiter passes them on to ``local_in_o.ctrl``. The NI's own assertions ask
+for a known word only beside a high valid bit, while the router keeps its
+local control word at reset. The tile netlist of that commit was built by
+``make gate-netlists GATE_BLOCKS=tmw_tile_tile0 SYNTH_THREADS=2``, and
+``gate_top_tile_smoke`` passed on it in 112 s, with the same 544
+transactions and 256 compared reads.
 
 ``make gate JOBS=2 SYNTH_THREADS=4`` (run as ``make gate-netlists`` and
 ``make gate-run``) passed all 16 runs on the RTL of commit ``e69b62d``, with
@@ -211,8 +327,8 @@ domain registers hold the distances to the edges of the 2x2.
 
 Not run at gate level: the full 4x4 top as one netlist (its synthesis takes
 14 GB, and a top-level test would run on 4.3 million cells with the macro
-models), the tile netlist (no tile testbench), and any test with delays from
-the layout.
+models), the tile netlists of the other fifteen tiles, and any test with
+delays from the layout.
 
 Results
 -------
@@ -400,8 +516,116 @@ so that run has no timing or equivalence figures. A third run on commit
 ``a757686`` with ``MACRO_PLACE_HALO = 20 5`` (a copy of the settings, not
 committed) left 1,082 violations, again on M4 at macro pin columns, this
 time also at pins that faced open rows, and ended with unrouted nets. The
-halo is therefore not the cure. Pin access to these macros is marginal, and
-the tile layout stays open.
+halo is therefore not the cure.
+
+The cause lies in the macro and the grid around it. A ``fakeregfile_128x64``
+keeps all 210 signal pins on M4 along its west edge, 24 nm deep, one every
+three M4 tracks, and blocks M1 to M4 over the rest of its outline. Its own
+M4 supply stripes start 48 nm inside the edge, between the pins. A pin can
+therefore only be left westward on M4, and then taken up to M5 or down to
+M3 within a few microns. The placer had put the pin edges where this ground
+was taken:
+
+* The platform grid runs M5 straps (a VSS and a VDD strap, 0.312 um in all)
+  every 5.4 um across the whole die, macros included, and connects them to
+  the M4 supply stripes of each macro they cross. Where a strap pair lies
+  over a pin column it blocks the M5 via of every pin below it, and its own
+  vias down to M4 sit beside the pins. Which columns this hits depends on
+  where the placer puts each macro.
+* Rows were cut only 2 um from a macro, so at 2 um from the pin edge began
+  M1 and M2 rails with stacked vias up to every M5 strap, whose M3 and M4
+  landings block the escape tracks, and standard cells whose own pins need
+  the same tracks.
+* A pin edge facing another macro has to take all its wires up and down a
+  channel that holds nothing else, and a wider halo only moved the problem
+  to pins that faced the rows.
+
+The layout settings now take each cause away. ``syn/macro_place.tcl`` places
+the macros by hand in two columns at the left and right core edges, the
+macros of one NI in one column, with the pin edge towards the core (MY on
+the left, R0 on the right), so no pin edge faces a macro or the die edge.
+Each macro's origin lies on the M4 pitch, so every pin sits on an M4 track,
+and a column moves away from the core edge until its pin edge is 1.5 um or
+more from the nearest M5 strap pair. Rows stop 5 um from a macro
+(``MACRO_ROWS_HALO_X``), so the strip in front of the pins holds no cells,
+rails or rail vias. ``syn/io_exclude.tcl`` keeps the pins of the block off
+the die edge behind a column, where M4 and the layers below it are blocked.
+The routing layers stay at the platform's M2 to M7.
+
+The first layout with these settings (commit ``b52e6e1``) showed one more
+cause. After the fourth pass of its detailed router 2,275 violations were
+left, 1,530 of them M4 spacing to fixed shapes at the pins of both columns
+(684 left, 846 right) and most of the rest M5 shorts and spacing at the same
+pins, and we stopped the run there. The router took each pin
+straight up to M5. The M4 pad of that via is 46 nm wide, so it reaches 11 nm
+into the macro and comes within 13 nm of the macro's supply stripe where one
+lies in line with the pin (24 nm is the rule), and the M5 pads of one pin
+column stack on one M5 track. ``syn/macro_place.tcl`` therefore also places
+an M5 routing blockage over each pin edge, from 0.1 um inside the macro to
+0.3 um past it, so every pin is left on M4 and taken up or down outside the
+macro. This is the only blockage we add.
+
+A detailed route of that run's global routes with the strips added (a
+script outside the make targets, stopped after its fifth pass) cleared every
+pin of the left column, and left about 500 M4 spacing faults at the pins of
+the right column. The two columns are mirror images, and the only
+difference lay in the tracks: the nearest M3 track was 9 nm outside the pin
+edge on the left and 3 nm outside it on the right. An M4 wire that ends on
+the track outside the pin overlaps the pin by 3 nm on the left and by 9 nm
+on the right, which brings its corner within 0.04 um of the corner of a
+supply stripe in line with the pin (the corner rule of M4). The script now
+puts the pin edge of both columns on the same M3 phase (x modulo 0.144 um,
+where the M3 and M5 tracks repeat together).
+
+With these settings the tile routes clean. Measured by ``make pnr
+PNR_TOPS=tmw_tile NUM_CORES=3 SYNTH_THREADS=2``, started on commit
+``e6e25fa``, whose synthesis inputs (RTL and SDC) are those of commit
+``197d79d``, from which the layout read its settings. The die is 282.7 um by
+282.7 um, with the 11 macros in a column of six on the left (target NI) and
+one of five on the right (initiator NI).
+
+=====================================  =========================================
+Figure                                 Value
+=====================================  =========================================
+synthesis cells                        220,062, of them 42,848 registers
+cells after layout (no fill or taps)   249,840
+cell area after layout                 37,578.2
+unrouted nets                          0
+detailed router DRC violations         0 (the fifth pass reached 0)
+final layout DRC violations            0
+setup slack, WC                        -286.3 (miss, ``ep_clk``)
+hold slack, WC                         51.0
+setup slack, BC                        398.7
+hold slack, BC                         14.2
+equivalence with the RTL               equal (exit 0), 11 macros compared
+                                       at their pins
+run time, synthesis                    859 s
+run time, layout                       1,942 s
+run time, equivalence                  553 s
+=====================================  =========================================
+
+The one setup miss is the endpoint path of the tile synthesis (see Port
+budgets): from the read pointer of the target crossing's AR FIFO
+(``u_tgt_cdc.u_ar_fifo.dst_rptr_bin_q[1]``) through 31 cells of the FIFO's
+read multiplexer and the AR split of the 64-bit downsizer to
+``tgt64_req_o[27]``. Of its 1,412 ps, 274 ps are the clock tree of
+``ep_clk`` up to the pointer register and 1,138 ps the logic and wire, against
+1,126 ps that the output delay of 750 ps leaves. This is converter logic and
+is left to its unit. Every ``clk`` path meets at WC, the worst by 699.1 ps
+(``local_out_i[21]`` into ``u_tgt_ni.u_issue.job_wr_q``). The worst hold
+path at BC is a word of the window RAM's write buffer
+(``u_tgt_ni.u_filter.u_window.g_macros.pend_data_q[17]``) into its first
+macro.
+
+After the merge of commit ``c099318``, which brings the converter and NI
+timing changes, the tile synthesis (the synthesis step of ``make
+gate-netlists GATE_BLOCKS=tmw_tile_tile0``, the same module and parameters)
+meets ``clk`` by 129.5 ps and misses ``ep_clk`` by 138.3 ps. Its worst
+endpoint path now runs inside the 64-bit downsizer, from the R slice
+(``g_tgt_down.u_downsize.u_r_slice.main_data_q[73]``) into the lane data of
+its read queue (``u_read_queue.lane_data_q[180]``). The report gives the
+worst path of each clock only, so the slack of the AR output path on that
+commit is not known. The tile has not been laid out on that commit.
 
 Initiator NI synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -540,13 +764,25 @@ path is that of the tile alone (``u_tgt_cdc.u_aw_fifo.dst_rptr_bin_q[0]`` to
 1,876 ps period). None of the worst paths passes a macro. These are NI and
 converter paths, left as they stand here. The top has not been laid out.
 
+Two later runs of ``make synth TOP=tmw_noc SYNTH_THREADS=2`` on the RTL of
+commit ``dd185c5`` gave no figure. The first was killed by the kernel for
+want of memory after 51 minutes, at 5.2 GB and still in word-level
+optimisation, while the machine ran other jobs. The second was stopped after
+43 minutes, again in word-level optimisation, to leave the machine to the
+tile layout. The port budgets of commit ``aa08d6d`` change no port of the
+top, so they do not bear on its figures.
+
 Not run
 -------
 
 * Layout of the 4x4 mesh and of the full 4x4 top. The mesh is laid out at
   the reduced size of 2x2 and the tile whole.
-* A clean tile layout with the SDC of commit ``ec8b78e``, which times the
-  AXI ports on the endpoint clock (the one run left DRC violations, see Tile
+* A tile layout without a setup miss at WC. The layout routes clean, and
+  the one failing path is the AR output of the 64-bit downsizer (see Tile
   layout).
-* Gate-level simulation with delays from the layout, and any gate-level test
-  of the tile netlist.
+* The router and the 2x2 mesh were not laid out again with the new settings.
+  They hold no macro, so the macro placement, the pin strips and the pin
+  exclusion do nothing there, and no port of theirs has a new budget.
+* A figure of the full 4x4 top synthesis today (see 4x4 top synthesis).
+* Gate-level simulation with delays from the layout, and the tile netlists of
+  tiles 1 to 15.
