@@ -9,7 +9,7 @@ module tmw_arbiter
   input  logic                        rst_ni,
   input  logic [NumReq-1:0]           req_i,
   input  logic [NumReq-1:0][QosW-1:0] level_i,
-  input  logic                        advance_i,      // the grant was taken
+  input  logic                        taken_i,        // the grant was taken
   output logic                        valid_o,
   output logic [NumReq-1:0]           grant_o,        // one-hot
   output logic [IndexW-1:0]           grant_index_o,
@@ -90,7 +90,14 @@ module tmw_arbiter
   end
 
   // POINTER UPDATE
+  // The pointer of the top level present moves in every cycle with a request:
+  // past a winner whose grant was taken, onto one whose grant was not. The
+  // loser thus stays first while it requests, and a requester that was idle
+  // when it was skipped falls behind it. Leaving the pointer in place on a
+  // loss would let requesters that come and go ahead of the loser take its
+  // turn forever, and the allocator would have no bound in cycles.
   logic [NumReq-1:0] after_grant;
+  logic [NumReq-1:0] from_grant;
 
   always_comb begin
     logic seen;
@@ -98,15 +105,17 @@ module tmw_arbiter
     for (int i = 0; i < NumReq; i++) begin
       after_grant[i] = seen;
       seen = seen || grant_o[i];
+      from_grant[i] = seen;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prio_q <= '0;
-    end else if (advance_i) begin
+    end else if (valid_o) begin
       for (int l = 0; l < NumQos; l++) begin
-        if (level_top[l]) prio_q[l] <= after_grant;
+        if (level_top[l] && taken_i) prio_q[l] <= after_grant;
+        else if (level_top[l]) prio_q[l] <= from_grant;
       end
     end
   end
@@ -134,8 +143,8 @@ module tmw_arbiter
   a_grant_top_level :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_o |-> grant_level_o == max_level && level_i[grant_index_o] == max_level);
-  a_advance_granted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) advance_i |-> valid_o);
+  a_taken_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) taken_i |-> valid_o);
   // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -9,9 +9,9 @@ module tb_alloc;
   localparam int DrainCycles = 20000;
   localparam int WatchdogCycles = 1000000;
   localparam int MaxErrors = 10;
-  // Longest wait of a front that is eligible and at the top level; a waiting
-  // front reaches the top level after threshold + 1 cycles
-  localparam int ProgressSlack = NumPorts * NumVcs;
+  // Cycles that a front eligible at the top level may go without a grant, the
+  // bound of the allocator note
+  localparam int ProgressSlack = NumPorts * NumVcs - 1;
 
   typedef struct {
     bit head;
@@ -400,11 +400,15 @@ module tb_alloc;
     for (int o = 0; o < NumPorts; o++) begin
       last_out_grant[o] = out_grant[o];
       last_out_input[o] = taker[o];
-      if (win[o] >= 0) begin
-        last_out[o][win_top[o]] = win[o];
-        last_in[win[o]][pick_top[win[o]]] = pick[win[o]];
-      end
+      if (win[o] >= 0) last_out[o][win_top[o]] = win[o];
       if (cfg[o]) cfg_blocks++;
+    end
+
+    // an input pick that lost stays first at its level
+    for (int p = 0; p < NumPorts; p++) begin
+      if (pick[p] < 0) continue;
+      last_in[p][pick_top[p]] = pick[p] - 1;
+      for (int o = 0; o < NumPorts; o++) if (win[o] == p) last_in[p][pick_top[p]] = pick[p];
     end
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) begin
