@@ -1,10 +1,9 @@
-# xfail: alloc-starvation
 [options]
-mode bmc
-depth 26
+mode prove
+depth 4
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL -D FV_PROGRESS tmw_pkg.sv tmw_arbiter.sv tmw_vc_alloc.sv tmw_sw_alloc.sv fv_alloc.sv --top fv_alloc

@@ -2,11 +2,10 @@
 module fv_alloc
   import tmw_pkg::*;
 #(
-  // Progress: an eligible front is granted within Bound cycles. The bound is
-  // the age threshold, two cycles to raise the front and the 20 cycles that
-  // the allocator test allows a front at the top level.
+  // Progress: a front eligible in every cycle is granted within Bound cycles,
+  // the bound of the allocator note
   parameter int unsigned Threshold = 0,
-  parameter int unsigned Bound = Threshold + 2 + NumPorts * NumVcs
+  parameter int unsigned Bound = Threshold + 1 + NumPorts * NumVcs
 ) (
   input  logic                                 clk_i,
   input  logic                                 rst_ni,
@@ -256,9 +255,29 @@ module fv_alloc
     end
   end
 
+  // Consecutive cycles in which a front waited at the top level, for the
+  // progress induction
+  logic [NumPorts-1:0][NumVcs-1:0][WaitW-1:0] top_waited_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      top_waited_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          if (!top_wait[p][v]) begin
+            top_waited_q[p][v] <= '0;
+          end else if (top_waited_q[p][v] != WaitW'(Bound)) begin
+            top_waited_q[p][v] <= top_waited_q[p][v] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // Requesters ahead of a front in the top-level round robin of its input
   // and of its output, read from the pointers of the arbiters. Only the
-  // induction of the fairness proof needs them.
+  // inductions of the fairness and progress proofs need them.
   logic [NumPorts-1:0][  NumVcs-1:0]             in_prio;
   logic [NumPorts-1:0][NumPorts-1:0]             out_prio;
   logic [NumPorts-1:0][  NumVcs-1:0][OthersW-1:0] in_ahead;
@@ -281,6 +300,18 @@ module fv_alloc
     return prio[index] ? set_below : set_all + index - set_below;
   endfunction
 
+  // The VC at the top-level pointer of each input, first in its round robin
+  logic [NumPorts-1:0][VcW-1:0] in_first;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      in_first[p] = '0;
+      for (int v = NumVcs - 1; v >= 0; v--) begin
+        if (in_prio[p][v]) in_first[p] = VcW'(v);
+      end
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) begin
@@ -302,21 +333,9 @@ module fv_alloc
   m_reset :
   assume property (@(posedge clk_i) init_q != rst_ni);
 `ifdef FV_PROGRESS
-  // The progress proof fixes the threshold and narrows the contract: every
-  // flit is a head-tail flit at the top level, no output is dead and no
-  // config flit waits. A counterexample found here is one of the contract.
+  // The progress proof fixes the threshold, since the bound depends on it
   m_threshold :
   assume property (@(posedge clk_i) age_threshold_i == 8'(Threshold));
-  m_no_dead :
-  assume property (@(posedge clk_i) out_dead_i == '0 && cfg_pending_i == '0);
-
-  for (genvar p = 0; p < NumPorts; p++) begin : g_env_narrow
-    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-      m_top_head_tail :
-      assume property (@(posedge clk_i) !front_i[p][v].valid || (front_i[p][v].head
-          && front_i[p][v].tail && front_i[p][v].qos == QosW'(NumQos - 1)));
-    end
-  end
 `endif
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_env_input
@@ -338,10 +357,37 @@ module fv_alloc
 
 `ifdef FV_PROGRESS
   // PROGRESS
+  // With FV_REACH the bound is shown to be reached: a front waits Bound - 1
+  // cycles.
   for (genvar p = 0; p < NumPorts; p++) begin : g_prop_progress
     for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+`ifdef FV_REACH
+      c_longest_wait :
+      cover property (@(posedge clk_i) rst_ni && wait_q[p][v] == WaitW'(Bound - 1));
+`else
       a_progress :
       assert property (@(posedge clk_i) !rst_ni || wait_q[p][v] < WaitW'(Bound));
+`endif
+
+      // Invariants of the induction, the steps of the bound in the
+      // allocator note. A front that waited more than the threshold is
+      // raised, and every later cycle of its wait is at the top level. At the top level each
+      // VC ahead of it at its input costs at most NumPorts cycles, and the
+      // first of them has used up its losses so far at its output.
+      a_wait_raised :
+      assert property (@(posedge clk_i) !rst_ni || 32'(wait_q[p][v]) <= Threshold
+          || (u_sw_alloc.aged_q[p][v]
+              && 32'(wait_q[p][v]) <= 32'(top_waited_q[p][v]) + Threshold + 1));
+      a_age_wait :
+      assert property (@(posedge clk_i) !rst_ni
+          || 32'(u_sw_alloc.age_q[p][v]) >= 32'(wait_q[p][v]));
+      a_top_budget :
+      assert property (@(posedge clk_i) !rst_ni
+          || 32'(top_waited_q[p][v]) <= NumPorts * (NumVcs - 1 - 32'(in_ahead[p][v]))
+              + 32'(lost_q[p][in_first[p]]));
+      a_fair_output_sum :
+      assert property (@(posedge clk_i) !rst_ni || lost_q[p][v] == '0
+          || 32'(lost_q[p][v]) + 32'(out_ahead[p][v]) <= NumPorts - 1);
     end
   end
 `else
@@ -366,14 +412,6 @@ module fv_alloc
       assert property (@(posedge clk_i) !rst_ni || lost_q[p][v] == '0
           || 32'(lost_q[p][v]) + 32'(out_ahead[p][v]) <= NumPorts - 1);
     end
-  end
-
-  // An arbiter pointer marks the requesters above the last winner
-  for (genvar p = 0; p < NumPorts; p++) begin : g_prop_pointer
-    a_in_prio_above :
-    assert property (@(posedge clk_i) !rst_ni || ((in_prio[p] << 1) & ~in_prio[p]) == '0);
-    a_out_prio_above :
-    assert property (@(posedge clk_i) !rst_ni || ((out_prio[p] << 1) & ~out_prio[p]) == '0);
   end
 `else
   // PROPERTIES
@@ -407,9 +445,17 @@ module fv_alloc
         && (!xbar_sel_valid[o] || xbar_sel[o] == out_port_q[o])));
   end
 `endif
+`endif
 
-  // Invariants that tie the ownership flops to the grant history, proved as
-  // well and needed by induction.
+  // Invariants that tie the ownership flops to the grant history and fix the
+  // form of the arbiter pointers, proved as well and needed by induction
+  for (genvar p = 0; p < NumPorts; p++) begin : g_prop_pointer
+    a_in_prio_above :
+    assert property (@(posedge clk_i) !rst_ni || ((in_prio[p] << 1) & ~in_prio[p]) == '0);
+    a_out_prio_above :
+    assert property (@(posedge clk_i) !rst_ni || ((out_prio[p] << 1) & ~out_prio[p]) == '0);
+  end
+
   a_busy_owned :
   assert property (@(posedge clk_i) !rst_ni || u_vc_alloc.busy_q == own_q);
   a_held_open :
@@ -434,7 +480,6 @@ module fv_alloc
               && dest_vc_q[owner_q[o][w][VcW+:3]][owner_q[o][w][VcW-1:0]] == VcW'(w)));
     end
   end
-`endif
 `else
   // ENVIRONMENT
   for (genvar p = 0; p < NumPorts; p++) begin : g_env_input
