@@ -12,6 +12,7 @@ module fv_credit
   input  logic                   cfg_valid_i,
   input  logic [     NumVcs-1:0] ret_i,        // the receiver frees a slot of these VCs
   input  logic [CreditCodeW-1:0] flip_i,       // error on the credit wire of a link
+  input  logic                   dead_i,
   output logic [     NumVcs-1:0] has_credit_o,
   output logic [     NumVcs-1:0] occupied_o    // the receiver holds a flit of these VCs
 );
@@ -49,9 +50,11 @@ module fv_credit
 
   // RECEIVER MODEL
   // One buffer of VcDepth slots per VC. A flit takes a slot when the output
-  // unit sends it. Freed slots go back through a register: on a link as one
-  // credit word a cycle with a heartbeat that toggles in every cycle, on the
-  // local port as one pulse per VC.
+  // unit sends it, which a dead port does not. Freed slots go back through a
+  // register: on a link as one credit word a cycle with a heartbeat that
+  // toggles in every cycle, on the local port as one pulse per VC. The
+  // receiver goes on freeing slots while the port is dead, as the far end
+  // drains its buffers.
   count_t [NumVcs-1:0]    occ_q;
   logic   [NumVcs-1:0]    arrive;
   link_credit_t           word_q;
@@ -62,7 +65,7 @@ module fv_credit
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      arrive[v] = xbar.ctrl.valid && xbar.ctrl.vc == VcW'(v);
+      arrive[v] = xbar.ctrl.valid && !dead_i && xbar.ctrl.vc == VcW'(v);
       occupied_o[v] = occ_q[v] != '0;
     end
   end
@@ -98,9 +101,12 @@ module fv_credit
   assign bwd = word_code ^ flip_i;
 
   // DESIGN
-  cfg_msg_t cfg;
-  logic     credit_ok;
-  logic     credit_fatal;
+  cfg_msg_t    cfg;
+  logic        credit_ok;
+  logic        credit_fatal;
+  link_fwd_t   fwd;
+  flit_bus_t   local_flit;
+  logic        vcs_empty;
 
   always_comb begin
     cfg = '0;
@@ -123,14 +129,14 @@ module fv_credit
     .cfg_i                 (cfg),
     .cfg_sent_o            (),
     .own_dr_i              ('0),
-    .fwd_o                 (),
+    .fwd_o                 (fwd),
     .bwd_i                 (bwd),
     .mirror_o              (),
     .mirror_i              ('0),
     .neighbor_dr_o         (),
-    .local_o               (),
+    .local_o               (local_flit),
     .local_credit_i        (local_q),
-    .dead_i                (1'b0),
+    .dead_i                (dead_i),
     .credit_ok_o           (credit_ok),
     .credit_fatal_o        (credit_fatal),
     .corrected_o           (),
@@ -138,7 +144,7 @@ module fv_credit
     .mirror_corrected_o    (),
     .mirror_uncorrectable_o(),
     .drained_o             (),
-    .vcs_empty_o           ()
+    .vcs_empty_o           (vcs_empty)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -162,8 +168,47 @@ module fv_credit
     end
   end
 
-  // Every credit word of the link is taken and none trips the fatal check.
-  assign words_ok = !LinkPort || (credit_ok && !credit_fatal);
+  // Every credit word of a live link is taken and none trips the fatal check.
+  assign words_ok = !LinkPort || dead_i || (credit_ok && !credit_fatal);
+
+  // DEATH AND REVIVAL
+  // The fault manager revives a port in the cycle after a restore that found
+  // both ends empty: the output unit reports its VCs empty, and the receiver
+  // holds no flit and has no credit on the way back.
+  logic dead_q;
+  logic revive_ok;
+  logic revive_ok_q;
+  logic silent;
+
+  assign revive_ok = vcs_empty && occ_q == '0 && ret_i == '0
+      && (LinkPort ? !word_q.valid : local_q == '0);
+  assign silent = LinkPort ? fwd == '0 : !local_flit.ctrl.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dead_q      <= 1'b0;
+      revive_ok_q <= 1'b0;
+    end else begin
+      dead_q      <= dead_i;
+      revive_ok_q <= revive_ok;
+    end
+  end
+
+  // A port that died with credits out and came back, for the cover
+  logic died_owing_q;
+  logic back_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      died_owing_q <= 1'b0;
+      back_q <= 1'b0;
+    end else begin
+      if (dead_i && !dead_q && u_out.count_q != {NumVcs{count_t'(VcDepth)}} && occ_q != '0) begin
+        died_owing_q <= 1'b1;
+      end
+      if (!dead_i && dead_q && died_owing_q) back_q <= 1'b1;
+    end
+  end
 
 `ifdef FORMAL
   // ENVIRONMENT
@@ -188,6 +233,8 @@ module fv_credit
   assume property (@(posedge clk_i) !LinkPort || (ret_i & (ret_i - 1'b1)) == '0);
   m_one_flip :
   assume property (@(posedge clk_i) (flip_i & (flip_i - 1'b1)) == '0);
+  m_revive :
+  assume property (@(posedge clk_i) !rst_ni || !dead_q || dead_i || revive_ok_q);
 
   // PROPERTIES
   for (genvar v = 0; v < NumVcs; v++) begin : g_vc
@@ -196,11 +243,20 @@ module fv_credit
     a_rx_no_overflow :
     assert property (@(posedge clk_i) !rst_ni || occ_q[v] <= count_t'(VcDepth));
     a_conserved :
-    assert property (@(posedge clk_i) !rst_ni || total[v] == sum_t'(VcDepth));
+    assert property (@(posedge clk_i) !rst_ni || dead_i || total[v] == sum_t'(VcDepth));
+    a_dead_full :
+    assert property (@(posedge clk_i) !rst_ni || !dead_q || u_out.count_q[v] == count_t'(VcDepth));
   end
 
+  a_dead_credit :
+  assert property (@(posedge clk_i) !rst_ni || !dead_i || has_credit_o == '1);
+  a_dead_silent :
+  assert property (@(posedge clk_i) !rst_ni || !dead_q || silent);
   a_words_taken :
   assert property (@(posedge clk_i) !rst_ni || words_ok);
+
+  c_back_in_use :
+  cover property (@(posedge clk_i) rst_ni && back_q && !dead_i && occ_q != '0);
 `else
   // ENVIRONMENT
   m_grant_credit :
@@ -215,6 +271,8 @@ module fv_credit
   assume property (@(posedge clk_i) disable iff (!rst_ni) LinkPort |-> $onehot0(ret_i));
   m_one_flip :
   assume property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(flip_i));
+  m_revive :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) dead_i ##1 !dead_i |-> $past(revive_ok));
 
   // PROPERTIES
   for (genvar v = 0; v < NumVcs; v++) begin : g_vc
@@ -225,8 +283,16 @@ module fv_credit
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       arrive[v] |-> occ_q[v] < count_t'(VcDepth) || ret_i[v]);
     a_conserved :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) total[v] == sum_t'(VcDepth));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !dead_i |-> total[v] == sum_t'(VcDepth));
+    a_dead_full :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dead_i |=> u_out.count_q[v] == count_t'(VcDepth));
   end
+
+  a_dead_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dead_i |-> has_credit_o == '1);
+  a_dead_silent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dead_i |=> silent);
 
   a_words_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) words_ok);

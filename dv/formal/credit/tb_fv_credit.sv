@@ -5,11 +5,14 @@ module tb_fv_credit;
   localparam int unsigned Cycles = 40000;
   localparam int unsigned ResetAt = 20000;
   localparam int unsigned MinGrants = 10000;
+  localparam int unsigned DeadEvery = 3000;  // a death in each such period
+  localparam int unsigned MinDeadCycles = 20;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   int unsigned grants[2];
   int unsigned starved[2];  // cycles with a VC out of credit
+  int unsigned revivals[2];
 
   always #5 clk = ~clk;
 
@@ -26,6 +29,7 @@ module tb_fv_credit;
     logic [CreditCodeW-1:0] flip;
     logic [     NumVcs-1:0] has_credit;
     logic [     NumVcs-1:0] occupied;
+    logic                   dead;
 
     fv_credit #(
       .LinkPort(i == 0)
@@ -38,27 +42,56 @@ module tb_fv_credit;
       .cfg_valid_i (cfg_valid),
       .ret_i       (ret),
       .flip_i      (flip),
+      .dead_i      (dead),
       .has_credit_o(has_credit),
       .occupied_o  (occupied)
     );
+
+    // DEATH AND REVIVAL
+    // The port dies once in every DeadEvery cycles, with credits out. After
+    // MinDeadCycles it stops the grants except tails of open packets, and it
+    // revives in the cycle after one in which the harness finds both ends
+    // empty.
+    int unsigned death_at;
+    int unsigned dead_for;
+    logic        closing;
+    logic        revive;
 
     initial begin
       int unsigned seed;
       int unsigned drain;
       if (!$value$plusargs("seed=%d", seed)) seed = 1;
       void'($urandom(seed * 2 + i));
-      {grant, grant_vc, cfg_valid, ret, flip} = '0;
+      {grant, grant_vc, cfg_valid, ret, flip, dead, revive} = '0;
       ftype = FlitBody;
       grants[i] = 0;
       starved[i] = 0;
+      revivals[i] = 0;
       drain = 50;
+      death_at = 500 + $urandom_range(DeadEvery - 1000);
       @(posedge rst_n);
       for (int unsigned c = 0; c < Cycles; c++) begin
         @(negedge clk);
         if (c % 1000 == 0) drain = 10 + $urandom_range(80);
+        if (revive) begin
+          dead = 1'b0;
+          revive = 1'b0;
+          revivals[i]++;
+          death_at = (c / DeadEvery + 1) * DeadEvery + 500 + $urandom_range(DeadEvery - 1000);
+        end else if (!dead && c == death_at) begin
+          dead = 1'b1;
+          dead_for = 0;
+        end else if (dead) begin
+          dead_for++;
+        end
+        closing = dead && dead_for >= MinDeadCycles;
         grant_vc = VcW'($urandom_range(NumVcs - 1));
         grant = has_credit[grant_vc] && $urandom_range(99) < 70;
         ftype = flit_type_e'($urandom_range(3));
+        if (closing) begin
+          grant = u_fv.u_out.open_q[grant_vc] && $urandom_range(99) < 50;
+          ftype = FlitTail;
+        end
         cfg_valid = i == 0 && !grant && $urandom_range(99) < 20;
         ret = '0;
         if (i == 0) begin
@@ -72,6 +105,11 @@ module tb_fv_credit;
         if (i == 0 && $urandom_range(99) < 10) flip[$urandom_range(CreditCodeW - 1)] = 1'b1;
         if (grant) grants[i]++;
         if (has_credit != '1) starved[i]++;
+        if (closing && !grant && $urandom_range(99) < 50) begin
+          ret = '0;
+          #1;
+          revive = u_fv.revive_ok;
+        end
       end
       @(negedge clk);
       {grant, cfg_valid, ret, flip} = '0;
@@ -89,7 +127,10 @@ module tb_fv_credit;
     repeat (Cycles - ResetAt + 2) @(negedge clk);
     $display("tb_fv_credit: link %0d grants, %0d cycles short of credit", grants[0], starved[0]);
     $display("tb_fv_credit: local %0d grants, %0d cycles short of credit", grants[1], starved[1]);
-    if (grants[0] >= MinGrants && grants[1] >= MinGrants && starved[0] > 0 && starved[1] > 0) begin
+    $display("tb_fv_credit: %0d revivals of the link, %0d of the local port", revivals[0],
+             revivals[1]);
+    if (grants[0] >= MinGrants && grants[1] >= MinGrants && starved[0] > 0 && starved[1] > 0
+        && revivals[0] >= Cycles / DeadEvery - 2 && revivals[1] >= Cycles / DeadEvery - 2) begin
       $display("PASS tb_fv_credit");
     end else begin
       $error("tb_fv_credit: too little traffic");
