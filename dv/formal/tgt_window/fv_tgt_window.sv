@@ -469,7 +469,7 @@ module fv_tgt_window
   end
 
   m_write_held :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) $stable(write_i));
+  assume property (@(posedge clk_i) rst_ni && $past(rst_ni) |-> $stable(write_i));
 
   // PROPERTIES
   a_exec_next :

@@ -75,7 +75,9 @@ module tb_fv_tgt_window;
       int unsigned seed;
       if (!$value$plusargs("seed=%d", seed)) seed = 1;
       void'($urandom(seed * 2 + i));
-      {new_valid, cpl_start} = '0;
+      {new_valid, new_source, new_seq, new_base, new_attempt, new_poisoned, new_alg} = '0;
+      {cpl_start, cpl_pick, cpl_resp, ar_pop, wr_pop, rsp_pop} = '0;
+      for (int s = 0; s < 2; s++) for (int q = 0; q < SeqRange; q++) write[s][q] = $urandom_range(1);
       execs[i] = 0;
       parks[i] = 0;
       cached[i] = 0;
@@ -118,15 +120,17 @@ module tb_fv_tgt_window;
   end
 
   // RESETS AND END
+  // The reset changes just after a falling edge, so the stimulus of that
+  // edge sees its old value in every simulator.
   initial begin
     repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+    #1 rst_n = 1'b1;
     for (int unsigned c = 1; c <= Cycles; c++) begin
       @(negedge clk);
       if (c % ResetEvery == 0) begin
-        rst_n = 1'b0;
+        #1 rst_n = 1'b0;
         @(negedge clk);
-        rst_n = 1'b1;
+        #1 rst_n = 1'b1;
       end
     end
     for (int i = 0; i < 2; i++) begin
