@@ -56,7 +56,7 @@ SYNTH_FILELIST ?= rtl/$(TOP).f
 SYNTH_DIR = $(BUILD)/synth/$(TOP)
 SYNTH_PARAMS ?=
 
-.PHONY: ci ci-test ci-mutants check-tools lint elab test coverage synth model mutants formal tool-versions clean
+.PHONY: ci ci-test ci-mutants check-tools lint elab test coverage synth model mutants formal formal-long tool-versions clean
 .PHONY: pnr pnr-block gate gate-netlists gate-run
 
 ci: lint elab ci-test ci-mutants
@@ -305,10 +305,18 @@ mutants:
 # from the repository root, each into build/formal/<proof>/ with its log
 # beside it. A proof passes only when it ends in PASS within FORMAL_TIMEOUT
 # seconds. A proof whose first line is "# xfail: <tag>" is a known failure: it
-# must end in FAIL, and passing or not finishing fails the target.
-FORMAL_PROOFS ?= $(wildcard dv/formal/*/*.sby)
+# must end in FAIL, and passing or not finishing fails the target. A proof
+# whose first line is "# long: <reason>" runs in formal-long only, to keep
+# the CI run short.
+FORMAL_ALL := $(wildcard dv/formal/*/*.sby)
+FORMAL_LONG := $(shell for sby in $(FORMAL_ALL); do \
+  head -n 1 $$sby | grep -q '^\# long:' && echo $$sby; done)
+FORMAL_PROOFS ?= $(filter-out $(FORMAL_LONG),$(FORMAL_ALL))
 FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS ?= 3
+
+formal-long:
+	@$(MAKE) --no-print-directory formal FORMAL_PROOFS="$(FORMAL_LONG)"
 
 formal:
 	@test -n "$(FORMAL_PROOFS)" || { echo "formal: no proof in dv/formal"; exit 1; }

@@ -357,13 +357,15 @@ module fv_alloc
 
 `ifdef FV_PROGRESS
   // PROGRESS
-  // With FV_REACH the bound is shown to be reached: a front waits Bound - 1
-  // cycles.
+  // With FV_REACH the bound is shown to be reached: the last VC of the local
+  // input, last in both round robins after reset, waits Bound - 1 cycles.
   for (genvar p = 0; p < NumPorts; p++) begin : g_prop_progress
     for (genvar v = 0; v < NumVcs; v++) begin : g_vc
 `ifdef FV_REACH
-      c_longest_wait :
-      cover property (@(posedge clk_i) rst_ni && wait_q[p][v] == WaitW'(Bound - 1));
+      if (p == NumPorts - 1 && v == NumVcs - 1) begin : g_reach
+        c_longest_wait :
+        cover property (@(posedge clk_i) rst_ni && wait_q[p][v] == WaitW'(Bound - 1));
+      end
 `else
       a_progress :
       assert property (@(posedge clk_i) !rst_ni || wait_q[p][v] < WaitW'(Bound));
