@@ -35,8 +35,10 @@ An input VC requests the switch when all of these hold:
 
 Allocation is separable and input first. Each input port picks one of its
 requesting VCs. Each output port then picks one of the inputs whose pick
-targets it. An input's arbiter pointer moves only when its pick is granted at
-the output, so a pick that loses is offered again in the next cycle.
+targets it. An input's arbiter pointer moves past its pick when the pick is
+granted at the output, and onto the pick when it loses. A pick that loses is
+therefore first in the next cycle and is offered again for as long as it
+requests, and a VC that was idle when the pick passed it falls behind it.
 
 Both stages arbitrate by level first and round robin within a level. An
 arbiter keeps one pointer per level, resolves all four levels in parallel and
@@ -105,6 +107,60 @@ A raised front competes at the top level in round robin. A packet whose body
 flits lose every cycle to a top-level stream thus advances by one flit every
 ``age_threshold_i + 1`` cycles plus its wait in the top-level round robin.
 
+Bound in cycles
+---------------
+
+A front that is eligible in every cycle (valid, VC side settled, credit or
+dead output, no config flit pending at its output) is granted within
+
+    T + 1 + NumPorts × NumVcs = T + 21 cycles
+
+of the first of them, where T is ``age_threshold_i``, held constant during
+the wait. It thus goes at most T + 20 cycles without a grant: 20 with a
+threshold of 0, 84 at the reset value of 64 and 275 at 255. The bound holds
+whatever the other fronts, credits, dead outputs and config flits do. We
+derive it in four steps.
+
+#. Raise. The age counter counts every cycle of the wait, so the front is at
+   the top level after at most T + 1 cycles, and stays there until it is
+   granted. A front sent at level 3 skips this step. While the front
+   requests at the top level, its input and its output arbitrate at the top
+   level only.
+#. Output. A pick that its input offers to an output in consecutive cycles
+   loses at most NumPorts − 1 = 4 of them. Every loss goes to an input ahead
+   of it in the output's round robin, and the output's pointer then moves
+   past that input.
+#. Input. At most NumVcs − 1 = 3 VCs are ahead of the front in its input's
+   top-level round robin. In every cycle the input's pick is either the VC
+   at its pointer, or one further on. A pick further on moves the pointer
+   past at least one VC ahead of the front, whether it wins or loses. The VC
+   at the pointer stays there while it requests and loses, which by step 2
+   happens at most 4 times in a row, and it then wins or stops requesting,
+   and the pointer moves on. Each VC ahead of the front costs at most
+   NumPorts = 5 cycles.
+#. The front. Once nothing is ahead of it, the front is picked in every
+   cycle and loses at most 4 times (step 2).
+
+At the top level the front therefore waits at most
+(NumVcs − 1) × NumPorts + NumPorts − 1 = 19 cycles and is granted in the
+20th. Together with the T + 1 cycles of step 1 this gives the bound above.
+
+The rule of step 3 is what makes the bound exist. With a pointer that stays
+in place when its pick loses, VCs ahead of the front whose credits come and
+go can be picked in turn and lose at their own outputs to inputs whose
+requests also come and go, so the pointer never moves and the front waits
+without a bound in cycles. ``alloc_progress`` in its earlier form found such
+a trace. Moving the pointer onto a losing pick changes the saturation
+throughput of the mesh only within its spread over seeds (section
+Verification).
+
+``alloc_progress`` proves the bound for T = 0 by induction, with the steps
+above as invariants, and ``alloc_progress_reach`` shows that a wait of
+T + 20 cycles without a grant is reached, so the bound is exact for T = 0.
+The allocator test checks the 19 cycles at the top level on every front in
+random traffic. A front whose own credit comes and goes is not eligible in
+every cycle and has no bound from the allocator.
+
 QoS regulator
 -------------
 
@@ -156,7 +212,8 @@ checks every cycle that:
   packet owns, and tails release,
 * no data grant goes to an output with a pending config flit,
 * ``xbar_sel_o`` and ``xbar_sel_valid_o`` are the previous cycle's grant,
-* a front that is eligible at the top level is granted within 20 cycles,
+* a front that is eligible at the top level goes at most 19 cycles without
+  a grant (section Bound in cycles),
 * a final drain empties every VC and frees every output VC.
 
 The DR-9 case (``alloc_dr9``) lets a 5-flit QoS-0 packet from input E take
@@ -170,14 +227,38 @@ to the same output and a second one from input N. The bound allows
    * - Test (``make test``)
      - Figure
    * - ``alloc_dr9``, threshold 64
-     - tail 264 cycles after the head (bound 276)
+     - tail 272 cycles after the head (bound 276)
    * - ``alloc_dr9``, threshold 16
-     - tail 72 cycles after the head (bound 84)
+     - tail 80 cycles after the head (bound 84)
    * - ``alloc_dr9``, threshold 0
-     - tail 14 cycles after the head (bound 20)
+     - tail 16 cycles after the head (bound 20)
    * - ``alloc_random``, seeds 1 to 3
-     - 243,000 to 248,000 grants each, longest wait of an eligible top-level front
-       10 cycles (limit 20)
+     - 244,000 to 249,000 grants each, longest wait of an eligible top-level front
+       10 cycles (limit 19)
+
+The pointer rule of step 3 was checked against the mesh throughput test
+(``mesh_throughput``, saturation with every source backlogged, requirement
+at least 0.500 flits per node per cycle). Seed 1 is the one in
+``dv/tests.txt``. The other seeds were run with the same test on a test list
+of their own.
+
+========  =====================  ===================
+Seed      Pointer kept on loss   Pointer onto loser
+========  =====================  ===================
+1         0.507                  0.500
+2         0.494                  0.507
+3         0.506                  0.507
+4         0.498                  0.510
+5         0.497                  0.512
+6         0.501                  0.492
+7         0.510                  0.510
+8         0.516                  0.499
+mean      0.504                  0.505
+========  =====================  ===================
+
+The figure moves by about 0.01 from seed to seed with either rule, and the
+means are the same. With either rule some seeds fall below 0.500, so the
+requirement is met by the seed in the test list, not with a margin.
 
 ``tb_qos`` checks the level map for all 16 AxQOS values under eight tables,
 the full bucket out of reset, the rate over a window of 25,600 cycles, bursts
@@ -204,10 +285,10 @@ either end of the window.
 Limits
 ------
 
-* The 20-cycle progress limit in ``tb_alloc`` is a check of the test, not a
-  proved bound. A round-robin arbiter whose other requesters come and go has
-  no bound in cycles, only in grants, and no formal proof of progress has
-  been run.
+* The bound in cycles is proved for a threshold of 0 only. Other thresholds
+  change step 1 alone, which rests on the derivation. ``alloc_dr9`` measures
+  raised packets at thresholds 16 and 64 against its own bound. A threshold
+  written during a wait can lower a raised front again and is not covered.
 * The allocator test draws output VCs at random and does not restrict them
   to the message class of the input VC, so it covers more pairs than the
   router produces but no class-specific case.
