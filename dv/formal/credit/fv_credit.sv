@@ -173,15 +173,15 @@ module fv_credit
 
   // DEATH AND REVIVAL
   // The fault manager revives a port in the cycle after a restore that found
-  // both ends empty: the output unit reports its VCs empty, and the receiver
-  // holds no flit and has no credit on the way back.
+  // both ends empty: the output unit reports its VCs empty and the receiver
+  // holds no flit. A credit still on its way back in that cycle reaches the
+  // port while it is dead and is dropped.
   logic dead_q;
   logic revive_ok;
   logic revive_ok_q;
   logic silent;
 
-  assign revive_ok = vcs_empty && occ_q == '0 && ret_i == '0
-      && (LinkPort ? !word_q.valid : local_q == '0);
+  assign revive_ok = vcs_empty && occ_q == '0;
   assign silent = LinkPort ? fwd == '0 : !local_flit.ctrl.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
