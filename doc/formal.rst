@@ -2,10 +2,11 @@ Formal proofs
 =============
 
 ``make formal`` proves, at small sizes, what simulation misses most easily:
-exclusive ownership and fairness in the allocators, order and no loss across
-the asynchronous FIFO, the synchronous FIFO and the per-ID queues, credit
-accounting of one output port, and the per-ID release order of the reorder
-unit. SymbiYosys runs every ``dv/formal/<unit>/<proof>.sby``, three at a time
+exclusive ownership, fairness and a bound in cycles in the allocators, order
+and no loss across the asynchronous FIFO, the synchronous FIFO and the per-ID
+queues, credit accounting of one output port through its death and revival,
+the per-ID release order of the reorder unit, and the sequence window of the
+target NI. SymbiYosys runs every ``dv/formal/<unit>/<proof>.sby``, three at a time
 (``FORMAL_JOBS``), each into ``build/formal/<proof>/`` with its log in
 ``build/formal/<proof>.log``.
 
@@ -56,8 +57,10 @@ The simulation side runs in a short random test per harness, listed in
    * - ``fv_credit_s1``, ``fv_credit_s2``
      - a link and the local port side by side, grants on credit, a receiver
        that drains at a rate that changes every 1,000 cycles, single-bit
-       errors on 10% of the credit words of the link, a reset in mid-run,
-       40,000 cycles
+       errors on 10% of the credit words of the link, a death of each port
+       in every 3,000 cycles with credits out and its revival once both ends
+       are empty (at least 11 revivals each), a reset in mid-run, 40,000
+       cycles
    * - ``fv_sync_fifo_s1``, ``fv_sync_fifo_s2``
      - depths 3 and 4 side by side, push and pop rates that change every
        1,000 cycles, a clear in 0.2% of the cycles, a reset in mid-run,
@@ -70,21 +73,29 @@ The simulation side runs in a short random test per harness, listed in
        lowest free slot and writes the highest, pieces of 1 to 4 beats,
        random done, filling, sender and ready, flushes, a reset in mid-run,
        40,000 cycles
+   * - ``fv_tgt_window_s1``, ``fv_tgt_window_s2``
+     - tile 0 (idempotent) and tile 5 (non-idempotent) side by side, two
+       sources sending the next sequence number, resends of the last 12 and
+       a few early ones with a random base, 5% poisoned copies, random
+       completions and queue drains, a reset every 3,000 cycles, sequence
+       numbers up to 255, 60,000 cycles, with at least 100 parked, cached,
+       re-executed and refused resends
 
-All twelve tests pass ``make test``. Each new harness was also run once on a
+All fourteen tests pass ``make test``. Each new harness was also run once on a
 copy of the RTL with a planted fault (section Planted faults), and its
 simulation test failed on the harness's assertions.
 
 Results
 -------
 
-Times are wall-clock seconds of one ``make formal`` run, three proofs at a
-time, on a shared machine with a load of about 30 on 8 cores, so they vary
-from run to run. The whole run took 8 minutes and passed. k-induction of depth
-k proves the property for every reachable state: the base case checks the
-first k cycles from reset and the step closes the induction. pdr is a full
-proof as well. A bounded proof (bmc) checks the stated number of steps from
-reset only.
+Times are wall-clock seconds of one ``make formal`` run with two proofs at a
+time (``FORMAL_JOBS=2``), on a shared machine with a load of 38 to 48 on 8
+cores, so they vary from run to run and are several times those of a
+quiet machine. k-induction of depth k proves the property for every
+reachable state: the base case checks the first k cycles from reset and the
+step closes the induction. pdr is a full proof as well. A bounded proof
+(bmc) checks the stated number of steps from reset only, and a cover proof
+passes when it reaches its cover statement within its depth.
 
 .. list-table::
    :header-rows: 1
@@ -101,85 +112,159 @@ reset only.
      - 5 ports, 4 VCs, 4 levels
      - k-induction, depth 4
      - smtbmc, bitwuzla
-     - 29
+     - 180
      - PASS, full proof
    * - ``alloc_fairness``
      - VC and switch allocators
      - 5 ports, 4 VCs, 4 levels
      - k-induction, depth 4
      - smtbmc, bitwuzla
-     - 30
+     - 236
      - PASS, full proof
    * - ``alloc_progress``
      - VC and switch allocators
      - 5 ports, 4 VCs, age threshold 0
-     - bmc, depth 26
-     - abc bmc3
-     - 52
-     - FAIL at step 24, known failure ``alloc-starvation``
+     - k-induction, depth 4
+     - smtbmc, bitwuzla
+     - 233
+     - PASS, full proof
    * - ``cdc_fifo_order``
      - asynchronous FIFO
      - depth 2, 3-bit tags
      - pdr
      - abc pdr
-     - 325
+     - 1137
      - PASS, full proof
    * - ``cdc_fifo_visible``
      - asynchronous FIFO
      - depth 2
      - pdr
      - abc pdr
-     - 351
-     - PASS, full proof
+     - 1801
+     - did not finish within 1,800 s, a failure
    * - ``credit_link``
      - output unit, link port
-     - 4 VCs of 6 flits
+     - 4 VCs of 6 flits, death and revival
      - k-induction, depth 8
      - smtbmc, yices
-     - 9
+     - 33
      - PASS, full proof
    * - ``credit_local``
      - output unit, local port
-     - 4 VCs of 6 flits
+     - 4 VCs of 6 flits, death and revival
      - k-induction, depth 8
      - smtbmc, yices
-     - 0
+     - 2
      - PASS, full proof
+   * - ``credit_link_revive``
+     - output unit, link port
+     - 4 VCs of 6 flits
+     - cover, depth 12
+     - smtbmc, yices
+     - 30
+     - PASS, cover reached
+   * - ``credit_local_revive``
+     - output unit, local port
+     - 4 VCs of 6 flits
+     - cover, depth 12
+     - smtbmc, yices
+     - 3
+     - PASS, cover reached
    * - ``sync_fifo_depth3``
      - synchronous FIFO
      - depth 3
      - pdr
      - abc pdr
-     - 1
+     - 4
      - PASS, full proof
    * - ``sync_fifo_depth4``
      - synchronous FIFO
      - depth 4
      - pdr
      - abc pdr
-     - 3
+     - 17
      - PASS, full proof
    * - ``id_queue_shared``
      - per-ID queues
      - 4 IDs, 2 lanes, 3 entries
      - pdr
      - abc pdr
-     - 203
+     - 896
      - PASS, full proof
    * - ``id_queue_direct``
      - per-ID queues
      - 2 IDs, a lane per ID, 3 entries
      - pdr
      - abc pdr
-     - 16
+     - 126
      - PASS, full proof
    * - ``reorder_order``
      - reorder release
      - 32 slots, 16 IDs, slots 0 to 3 and IDs 0 and 1 used
      - bmc, depth 9
      - abc bmc3
-     - 209
+     - 762
      - PASS, bounded
+   * - ``tgt_window``
+     - target NI filter
+     - full size, two sources, sequence numbers 0 to 7
+     - bmc, depth 8
+     - smtbmc, yices
+     - 68
+     - PASS, bounded
+
+``alloc_progress_reach`` runs in ``make formal-long`` only. Run once outside
+``make formal`` (cover, depth 23, smtbmc with bitwuzla), it reached its
+cover statement at step 22 after 409 s. That run was stopped while it wrote
+its trace, so it has no recorded end.
+
+The run took 50 minutes and failed: ``cdc_fifo_visible`` did not finish
+within its limit of 1,800 s, and ``cdc_fifo_order``, ``id_queue_shared`` and
+``reorder_order`` took 3 to 5 times as long as in the earlier run on a
+machine with a load of about 30, in which the proofs of that time passed in 8
+minutes with three at a time. The budget of about 10 minutes for CI, three
+proofs at a time, is therefore not shown by this run. The proofs that ran in
+both runs took 3 to 8 times as long here (``alloc_fairness`` 236 s against
+30 s), and at that ratio the new and changed proofs (``alloc_progress``,
+``tgt_window`` and the four credit proofs) add about one to two minutes of
+solver time on the quieter machine, which we estimate and did not measure.
+The asynchronous FIFO proofs remain the longest by far.
+
+What the bounded proofs cover
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The depth of a k-induction is the length of the induction, not a limit on
+the behaviour proved. A bounded proof and a cover proof check every trace of
+their depth from reset and nothing longer, so what they cover is what fits
+in that many cycles.
+
+* ``reorder_order`` (9 cycles). A read joins its ID's list a cycle after its
+  append. Nine cycles hold a few appends, completions and releases of up to
+  three slots of one ID, which is where the planted list faults fail (steps
+  5 and 8). Longer histories, such as a slot reused after its release while
+  other slots of both IDs are held, or R streams of several pieces, need
+  more cycles and are checked by the simulation tests only.
+* ``tgt_window`` (8 cycles). A first execution takes place in cycle 2 at the
+  earliest, its completion reaches the window in cycle 5, and a resend of it
+  decides in cycle 7. The depth holds one or two executions per source, the
+  parking of a resend while its execution is pending, the cached answer or
+  re-execution of a resend once it is done, duplicates of attempt 0, NACKs of
+  early and poisoned copies, and a base that skips sequence numbers and a
+  lookup of a skipped one. A second resend after a re-execution has
+  completed, both outstanding entries busy while the filter holds for a free
+  one, a response queue that stays full for several cycles with a completion
+  waiting, and anything after 8 executions need more cycles. Sequence
+  numbers of 8 and more, a window that wraps and a slave reset are left out
+  by the environment. The simulation tests cover these up to sequence
+  number 255.
+* ``credit_link_revive`` and ``credit_local_revive`` (cover, 12 cycles)
+  reach a death with credits out, the revival and new traffic in 9 cycles.
+  A second death of the same port, or one in the middle of a packet whose
+  tail comes later, need more and occur in the simulation tests.
+* ``alloc_progress_reach`` (cover, 23 cycles) needs 21 cycles to reach a
+  wait of 20 cycles after reset, so it shows the bound exact only for a wait
+  that starts just after reset. The bound itself is proved for every state
+  by ``alloc_progress``.
 
 Allocators
 ----------
@@ -245,44 +330,44 @@ head-tail) frees it.
        exceed the bound, and every arbiter pointer marks the requesters above
        its last winner
    * - ``a_progress``
-     - a front that is eligible in every cycle is granted within 22 cycles
-       (known failure, below)
+     - a front that is eligible in every cycle is granted within the bound of
+       the allocator note, T + 21 cycles for age threshold T (below)
+   * - ``a_wait_raised``, ``a_age_wait``, ``a_top_budget``
+     - invariants for the progress induction, one per step of the bound:
+       a front that waited more than T cycles is raised and waits at the top
+       level from then on, and its cycles at the top level are at most
+       NumPorts for each VC still ahead of it at its input, plus the losses
+       so far of the VC at the input's pointer
 
 The fairness proof reads the top-level pointers of the arbiters and the
 level and pick of each input VC inside ``tmw_sw_alloc``. It runs with the
 ownership invariants of ``alloc_safety``, since a front that the harness
 counts as eligible must also request in the design.
 
-Known failure ``alloc-starvation``
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Progress
+~~~~~~~~
 
-``alloc_progress`` asks for a bound in cycles: a front that is eligible in
-every cycle is granted within 22 cycles (the age threshold, 2 cycles to
-raise the front to the top level and the 20 cycles that the allocator test
-allows at the top level). It runs with the age threshold at 0 and a
-narrower contract: every flit is a head-tail flit at the top level, no output
-is dead and no config flit waits. It fails at step 24. The same proof run
-once with a bound of 30 failed as well.
+``alloc_progress`` fixes the age threshold at 0 and otherwise runs under the
+whole input unit contract: any flit types and levels, dead outputs and
+config flits. It proves ``a_progress`` for all 20 input VCs by k-induction
+of depth 4, with the fairness invariant of the outputs (``a_fair_output_sum``)
+and the three invariants above, which follow the derivation in the allocator
+note (section Bound in cycles). Without them the induction needs a depth
+beyond the bound, and a run at depth 22 did not finish in 10 minutes.
 
-* Stimulus: input N, VC 2 holds a flit for output W whose credit is there in
-  every cycle. Input N's other VCs and the other inputs carry flits to other
-  outputs whose credits come and go.
-* Seen: whenever the credit of a VC ahead of the victim returns, input N
-  picks that VC, which loses at its own output, so input N's pointer does not
-  move. Meanwhile the other inputs move output W's pointer past N. The victim
-  is offered to output W only in cycles in which N comes last there.
+``alloc_progress_reach`` is a cover proof of the same harness. It reaches a
+wait of 20 cycles without a grant (the bound less one) for the last VC of
+the local input, which comes last in both round robins after reset. The
+bound of 21 cycles is therefore exact for a threshold of 0.
 
-The specification gives no bound in cycles. The architecture raises a waiting
-front to the top level so that no level starves, and the allocator note
-(section Limits) states that a round robin whose other requesters come and go
-has a bound in grants, not in cycles, and that the 20-cycle limit of the
-allocator test is a check of the test. The bound of 22 is therefore not a
-guarantee of the specification, and the allocator does not break its
-specification. ``alloc_fairness`` proves the bound in grants that the
-round robin does give. The proof stays in as a known failure because it
-shows a real limit: under adversarial credit timing an eligible front can
-wait without a bound in cycles. The repeating pattern suggests that the wait
-can last forever, but that is argued, not proved.
+Before the allocator change the progress proof was a known failure. With
+the pointer of an input kept in place when its pick lost, a front eligible
+in every cycle was passed over for more than 22 cycles, and for more than 30
+in a longer run. The VCs ahead of it at its input had credits that came and
+went, and each was picked and lost at its own output to inputs whose
+requests also came and went, so the input's pointer never moved. The proof
+now, run on a copy of the arbiter with the old pointer rule, fails
+``a_top_budget`` at step 3.
 
 Asynchronous FIFO
 -----------------
@@ -355,18 +440,41 @@ and never beside a pending config flit (the switch allocator's rules), no
 config flit on the local port, a slot freed only when the receiver holds a
 flit of that VC, and at most one flipped bit in a credit word.
 
+The port may die (``dead_i``) in any cycle, also with flits in the receiver
+and credits on their way back. A dead port sends nothing, so a granted flit
+reaches the receiver only while the port is alive. The receiver goes on
+freeing slots while the port is dead, as the far end drains its buffers, and
+the output unit drops those credits. The port revives in the cycle after one
+in which the output unit reports its VCs empty (``vcs_empty_o``) and the
+receiver holds no flit, which is the rule of the fault manager at a restore
+(both ends empty). A credit still on its way back in that cycle reaches the
+port while it is dead and is dropped.
+
 =====================  ===========================================================
 Property               Statement
 =====================  ===========================================================
 ``a_count_range``      a credit counter never exceeds 6 and never goes below 0
                        (it would wrap to 7)
 ``a_rx_no_overflow``   the receiver never holds more than 6 flits of a VC
-``a_conserved``        for every VC, counter + flit between grant and send +
-                       flits in the receiver + credits on the way back = 6: no
-                       credit is lost or made up
-``a_words_taken``      on a link, every credit word is taken and none trips the
-                       fatal check, also with a single-bit error
+``a_conserved``        while the port is alive, for every VC, counter + flit
+                       between grant and send + flits in the receiver + credits
+                       on the way back = 6: no credit is lost or made up, also
+                       after a revival
+``a_dead_full``        the counters of a port that was dead in the cycle before
+                       are full
+``a_dead_credit``      a dead port offers a credit on every VC, so the switch
+                       allocator drains flits toward it
+``a_dead_silent``      a port that was dead in the cycle before sends nothing:
+                       the link words are zero, and the local port has no
+                       valid flit
+``a_words_taken``      on a live link, every credit word is taken and none trips
+                       the fatal check, also with a single-bit error
 =====================  ===========================================================
+
+The cover proofs ``credit_link_revive`` and ``credit_local_revive`` reach, in 9
+cycles, a port that died with a credit out and a flit in the receiver,
+revived, and then holds a new flit in the receiver. The full proofs
+therefore do not pass only because a revival never happens.
 
 Synchronous FIFO
 ----------------
@@ -470,6 +578,66 @@ its B response is lost. The slot table never does this, so the rule is part of
 the environment, and the release unit now asserts it (``a_offer_apart``) in
 simulation.
 
+Target NI window
+----------------
+
+``fv_tgt_window`` drives ``tmw_tgt_filter`` of tile 0 (an idempotent target)
+with the configuration of the package. The filter takes no size parameters,
+so the proof runs at full size: 16 sources, a window of 32, 13-bit sequence
+numbers, the window RAM of 512 entries with its register-file macro models,
+and 32 outstanding entries. The environment is narrowed instead:
+
+* reset in the first cycle only,
+* two sources (tiles 2 and 9) and sequence numbers 0 to 7, with a base at or
+  below the sequence number, so the window does not wrap,
+* copies are good or poisoned read and write copies of attempt 0 or 1, never
+  bad, expired, unreachable or syncs, and every copy of one sequence number
+  carries the same operation, as the initiator sends it,
+* each request VC holds its copy until the filter takes it,
+* an outstanding table of two entries, completed by the slave in any order
+  with any response, and freed when the filter retires them,
+* AR, write and response queues of two places each, emptied at random, so
+  their room falls only by a push, which the re-execution in W relies on,
+* no slave reset.
+
+The harness keeps its own reference: ``expected`` per source, moved by the
+base and by executions as the protocol's target NI table says, and the state
+of every sequence number (not executed, pending in an outstanding entry, or
+done with its response), from the executions and retirements the filter
+reports. It reads the stage W register of the filter to know when an
+operation decides.
+
+=====================  ===========================================================
+Property               Statement
+=====================  ===========================================================
+``a_exec_next``        the filter executes a copy in F exactly when the reference
+                       classes it next and good, and it executes that copy:
+                       sequence numbers execute in order
+``a_exec_once``        a first execution finds its sequence number not executed
+``a_work_kind``        a copy that is next, early or in the window brings the
+                       work of its class to W in the next cycle (execution,
+                       NACK or window lookup)
+``a_resend_parked``    a window resend of a pending sequence number is parked in
+                       its own outstanding entry, with no response
+``a_resend_cached``    a window resend of a done write is answered with its
+                       cached response, not executed
+``a_resend_reexec``    a window resend of a done read is executed again
+``a_resend_refused``   at a non-idempotent target, a window resend of a done
+                       read gets SLVERR (simulation only, below)
+``a_copy_silent``      a window copy of attempt 0, or of a sequence number that
+                       never executed, gets no response, park or execution
+=====================  ===========================================================
+
+An executed sequence number that lost its window entry would be looked up
+as never executed, so ``a_resend_parked``, ``a_resend_cached`` and
+``a_resend_reexec`` also state that nothing inside the window is lost.
+
+``tgt_window`` is a bounded proof of 8 cycles (bmc, yices). A first
+execution takes place in cycle 2 at the earliest, its completion is done in
+cycle 5, and a resend of it decides in cycle 7, so the bound holds every case
+of the table once. A depth of 9 had not finished its last cycle after five
+minutes. The non-idempotent case (tile 5) runs in the simulation tests only.
+
 Mutant m21
 ----------
 
@@ -514,7 +682,7 @@ with its routing fields zero (``a_body_routing_zero``), and
 Planted faults
 --------------
 
-Every proof except the known failure was run once on a copy of the RTL with
+Every proof except the cover proofs was run once on a copy of the RTL with
 a planted fault, in the build folder, and failed with a trace from reset.
 
 .. list-table::
@@ -531,6 +699,10 @@ a planted fault, in the build folder, and failed with a trace from reset.
      - ``tmw_arbiter``: the pointer never moves
      - FAIL, ``a_fair_input_sum`` at step 3; without the invariants, as bmc,
        ``a_fair_input`` at step 5
+   * - ``alloc_progress``
+     - ``tmw_arbiter``: the pointer stays in place when the pick loses (the
+       rule before the change)
+     - FAIL, ``a_top_budget`` at step 3
    * - ``cdc_fifo_order``
      - ``tmw_cdc_fifo``: the source clears its pointer only while it
        acknowledges, not in a round of its own
@@ -545,6 +717,16 @@ a planted fault, in the build folder, and failed with a trace from reset.
      - ``tmw_output_unit``: a credit that returns in the cycle of a grant of
        its VC is dropped
      - FAIL, ``a_conserved`` at step 6
+   * - ``credit_link``
+     - ``tmw_output_unit``: the counters keep counting while the port is dead
+     - FAIL, ``a_dead_full`` at step 3
+   * - ``credit_local``
+     - ``tmw_output_unit``: the counters are held at zero while the port is
+       dead
+     - FAIL, ``a_dead_full`` at step 3
+   * - ``credit_local``
+     - ``tmw_output_unit``: a dead port still sends its flits
+     - FAIL, ``a_dead_silent`` at step 4
    * - ``sync_fifo_depth3``
      - ``tmw_sync_fifo``: the read pointer stays when a push and a pop come
        together
@@ -566,24 +748,59 @@ a planted fault, in the build folder, and failed with a trace from reset.
      - ``tmw_reorder_release``: popping the only write slot of an ID drops
        an append of that ID in the same cycle
      - FAIL, ``a_wr_release`` at step 5
+   * - ``tgt_window``
+     - ``tmw_tgt_filter``: a window copy is classed as next
+     - FAIL, ``a_exec_next`` at step 4
+   * - ``tgt_window``
+     - ``tmw_tgt_filter``: an execution leaves expected at its own sequence
+       number
+     - FAIL, ``a_exec_next`` and ``a_exec_once`` at step 4
+   * - ``tgt_window``
+     - ``tmw_tgt_filter``: no copy is classed as in the window
+     - FAIL, ``a_work_kind`` at step 5
+   * - ``tgt_window``
+     - ``tmw_tgt_filter``: a park names the entry offered to F instead of
+       the entry of the execution
+     - FAIL, ``a_resend_parked`` at step 5
+   * - ``tgt_window``
+     - ``tmw_tgt_filter``: a cached write answer always says OKAY
+     - FAIL, ``a_resend_cached`` at step 7
+   * - ``tgt_window``
+     - ``tmw_tgt_filter``: a done read is refused as at a non-idempotent
+       target
+     - FAIL, ``a_resend_reexec`` at step 7
+   * - ``tgt_window``
+     - ``tmw_tgt_filter``: a copy of attempt 0 is handled as a resend
+     - FAIL, ``a_copy_silent`` at step 5
+   * - ``tgt_window``
+     - ``tmw_tgt_filter``: the clear of a base starts one entry early and
+       erases the last execution
+     - FAIL, ``a_resend_parked`` at step 6
 
 The simulation tests of the new harnesses failed on the same kind of fault:
 ``tb_fv_sync_fifo`` on ``a_head``, ``tb_fv_id_queue`` on ``a_lanes`` and
-``tb_fv_reorder`` on ``a_rd_release``.
+``tb_fv_reorder`` on ``a_rd_release``. ``fv_tgt_window_s1`` failed on each
+of the target window faults above with the assertions named there, and
+also on ``a_resend_refused`` when tile 5 re-executes a done read instead of
+refusing it. That property is therefore shown able to fail in simulation
+only.
 
 Not covered
 -----------
 
-* The window of the target NI filter (exclusive ownership of window entries,
-  in-order execution) has no proof yet.
+* The window of the target NI filter is proved bounded only, at sequence
+  numbers 0 to 7 of two sources, with no slave reset, and without bad,
+  expired or unreachable copies and syncs. The non-idempotent answer is
+  checked in simulation only.
 * The reorder release is proved bounded only. The asynchronous FIFO is
   proved at depth 2 only, and its synchronizers are plain flops here as in
   simulation, never metastable, so the one-cycle settle rule of its reset
   handshake is not proved.
 * The reorder proof covers the release lists, the R beat stream and the B
   queue, not the staging and commit of response packets in ``tmw_reorder``.
-* Dead ports are not part of the credit proof (``dead_i`` is held low), nor
-  are double errors on a credit word.
+* Double errors on a credit word are not part of the credit proof, and its
+  revival rule is taken from the fault manager's note, not proved on the
+  fault manager.
 * The allocator proofs take the input unit contract as given. The input unit
   itself, the route unit, the crossbar and the router as a whole are not
   proved.
