@@ -260,6 +260,12 @@ The figure moves by about 0.01 from seed to seed with either rule, and the
 means are the same. With either rule some seeds fall below 0.500, so the
 requirement is met by the seed in the test list, not with a margin.
 
+The whole fabric with its NIs (``top_throughput``, uniform random reads and
+writes) accepted 0.504 and 0.509 flits per node per cycle on seeds 1 and 2
+with the new rule, against 0.514 and 0.517 with the old one, so there the
+new rule costs about 0.01 on both seeds. Seed 2 was run on a test list of
+its own.
+
 ``tb_qos`` checks the level map for all 16 AxQOS values under eight tables,
 the full bucket out of reset, the rate over a window of 25,600 cycles, bursts
 after an idle period against a closed form of the bucket rule, the minimum
