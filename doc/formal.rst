@@ -213,10 +213,11 @@ passes when it reaches its cover statement within its depth.
      - 68
      - PASS, bounded
 
-``alloc_progress_reach`` runs in ``make formal-long`` only. Run once outside
-``make formal`` (cover, depth 23, smtbmc with bitwuzla), it reached its
-cover statement at step 22 after 409 s. That run was stopped while it wrote
-its trace, so it has no recorded end.
+``alloc_progress_reach`` runs in ``make formal-long`` only (cover, depth 23,
+smtbmc with bitwuzla). In one run of that target, on the same machine and
+alone, it reached its cover statement at step 22 and passed in 223 s. It
+writes no VCD, because the trace of 23 steps took longer to write than the
+search, and keeps its witness as a Yosys witness file.
 
 The run took 50 minutes and failed: ``cdc_fifo_visible`` did not finish
 within its limit of 1,800 s, and ``cdc_fifo_order``, ``id_queue_shared`` and

@@ -1,7 +1,8 @@
-# long: a 23-cycle cover, about 7 minutes
+# long: a 23-cycle cover, about 4 minutes on a loaded machine
 [options]
 mode cover
 depth 23
+vcd off
 
 [engines]
 smtbmc bitwuzla
