@@ -337,28 +337,32 @@ module fv_tgt_window
   assign issue_in_range = issue_seq < SeqW'(SeqRange);
   assign issue_state = issue_in_range ? seq_state_q[issue_source][issue_seq] : SeqIdle;
 
+  // The completion of an entry makes its execution done only while the
+  // sequence number still records that entry
+  logic            retire_index;
+  logic [SeqW-1:0] retire_seq;
+  logic            retire_done;
+
+  assign retire_index = retire_entry[0];
+  assign retire_seq = ent_seq_q[retire_index];
+  assign retire_done = retire && retire_seq < SeqW'(SeqRange)
+      && seq_state_q[ent_source_q[retire_index]][retire_seq] == SeqPending
+      && seq_entry_q[ent_source_q[retire_index]][retire_seq] == retire_index;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seq_state_q <= '0;
     end else begin
-      // The completion of an entry makes its execution done only while the
-      // sequence number still records that entry
-      if (retire) begin
-        logic            index;
-        logic [SeqW-1:0] seq;
-        index = retire_entry[0];
-        seq = ent_seq_q[index];
-        if (seq < SeqW'(SeqRange) && seq_state_q[ent_source_q[index]][seq] == SeqPending
-            && seq_entry_q[ent_source_q[index]][seq] == index) begin
-          seq_state_q[ent_source_q[index]][seq] <= SeqDone;
-          seq_resp_q[ent_source_q[index]][seq] <= ent_resp_q[index];
-        end
-      end
-      if (alloc && issue_in_range) begin
-        seq_state_q[issue_source][issue_seq] <= SeqPending;
-        seq_entry_q[issue_source][issue_seq] <= alloc_entry[0];
-        seq_write_q[issue_source][issue_seq] <= alloc_ctx.write;
-      end
+      if (retire_done) seq_state_q[ent_source_q[retire_index]][retire_seq] <= SeqDone;
+      if (alloc && issue_in_range) seq_state_q[issue_source][issue_seq] <= SeqPending;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (retire_done) seq_resp_q[ent_source_q[retire_index]][retire_seq] <= ent_resp_q[retire_index];
+    if (alloc && issue_in_range) begin
+      seq_entry_q[issue_source][issue_seq] <= alloc_entry[0];
+      seq_write_q[issue_source][issue_seq] <= alloc_ctx.write;
     end
   end
 
