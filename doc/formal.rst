@@ -245,7 +245,7 @@ in that many cycles.
   5 and 8). Longer histories, such as a slot reused after its release while
   other slots of both IDs are held, or R streams of several pieces, need
   more cycles and are checked by the simulation tests only.
-* ``tgt_window`` (8 cycles). A first execution takes place in cycle 2 at the
+* ``tgt_window`` and ``tgt_window_refuse`` (8 cycles). A first execution takes place in cycle 2 at the
   earliest, its completion reaches the window in cycle 5, and a resend of it
   decides in cycle 7. The depth holds one or two executions per source, the
   parking of a resend while its execution is pending, the cached answer or
@@ -624,7 +624,7 @@ Property               Statement
                        cached response, not executed
 ``a_resend_reexec``    a window resend of a done read is executed again
 ``a_resend_refused``   at a non-idempotent target, a window resend of a done
-                       read gets SLVERR (simulation only, below)
+                       read gets SLVERR
 ``a_copy_silent``      a window copy of attempt 0, or of a sequence number that
                        never executed, gets no response, park or execution
 =====================  ===========================================================
@@ -637,7 +637,9 @@ as never executed, so ``a_resend_parked``, ``a_resend_cached`` and
 execution takes place in cycle 2 at the earliest, its completion is done in
 cycle 5, and a resend of it decides in cycle 7, so the bound holds every case
 of the table once. A depth of 9 had not finished its last cycle after five
-minutes. The non-idempotent case (tile 5) runs in the simulation tests only.
+minutes. ``tgt_window_refuse`` is the same proof at tile 5, a
+non-idempotent target, where ``a_resend_refused`` applies in place of
+``a_resend_reexec``.
 
 Mutant m21
 ----------
@@ -777,22 +779,23 @@ a planted fault, in the build folder, and failed with a trace from reset.
      - ``tmw_tgt_filter``: the clear of a base starts one entry early and
        erases the last execution
      - FAIL, ``a_resend_parked`` at step 6
+   * - ``tgt_window_refuse``
+     - ``tmw_tgt_filter``: a done read is executed again at the
+       non-idempotent tile
+     - FAIL, ``a_resend_refused`` at step 7
 
 The simulation tests of the new harnesses failed on the same kind of fault:
 ``tb_fv_sync_fifo`` on ``a_head``, ``tb_fv_id_queue`` on ``a_lanes`` and
 ``tb_fv_reorder`` on ``a_rd_release``. ``fv_tgt_window_s1`` failed on each
 of the target window faults above with the assertions named there, and
-also on ``a_resend_refused`` when tile 5 re-executes a done read instead of
-refusing it. That property is therefore shown able to fail in simulation
-only.
+on ``a_resend_refused`` when tile 5 re-executes a done read.
 
 Not covered
 -----------
 
 * The window of the target NI filter is proved bounded only, at sequence
   numbers 0 to 7 of two sources, with no slave reset, and without bad,
-  expired or unreachable copies and syncs. The non-idempotent answer is
-  checked in simulation only.
+  expired or unreachable copies and syncs.
 * The reorder release is proved bounded only. The asynchronous FIFO is
   proved at depth 2 only, and its synchronizers are plain flops here as in
   simulation, never metastable, so the one-cycle settle rule of its reset
