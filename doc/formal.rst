@@ -89,9 +89,9 @@ Results
 -------
 
 Times are wall-clock seconds of one ``make formal`` run with two proofs at a
-time (``FORMAL_JOBS=2``), on a shared machine with a load of 38 to 48 on 8
-cores, so they vary from run to run and are several times those of a
-quiet machine. k-induction of depth k proves the property for every
+time (``FORMAL_JOBS=2``), on a shared machine with a load of 31 to 37 on 8
+cores, so they vary from run to run and are several times those of a quiet
+machine. k-induction of depth k proves the property for every
 reachable state: the base case checks the first k cycles from reset and the
 step closes the induction. pdr is a full proof as well. A bounded proof
 (bmc) checks the stated number of steps from reset only, and a cover proof
@@ -112,42 +112,42 @@ passes when it reaches its cover statement within its depth.
      - 5 ports, 4 VCs, 4 levels
      - k-induction, depth 4
      - smtbmc, bitwuzla
-     - 180
+     - 141
      - PASS, full proof
    * - ``alloc_fairness``
      - VC and switch allocators
      - 5 ports, 4 VCs, 4 levels
      - k-induction, depth 4
      - smtbmc, bitwuzla
-     - 236
+     - 172
      - PASS, full proof
    * - ``alloc_progress``
      - VC and switch allocators
      - 5 ports, 4 VCs, age threshold 0
      - k-induction, depth 4
      - smtbmc, bitwuzla
-     - 233
+     - 175
      - PASS, full proof
    * - ``cdc_fifo_order``
      - asynchronous FIFO
      - depth 2, 3-bit tags
      - pdr
      - abc pdr
-     - 1137
+     - 847
      - PASS, full proof
    * - ``cdc_fifo_visible``
      - asynchronous FIFO
      - depth 2
      - pdr
      - abc pdr
-     - 1801
-     - did not finish within 1,800 s, a failure
+     - 1054
+     - PASS, full proof
    * - ``credit_link``
      - output unit, link port
      - 4 VCs of 6 flits, death and revival
      - k-induction, depth 8
      - smtbmc, yices
-     - 33
+     - 21
      - PASS, full proof
    * - ``credit_local``
      - output unit, local port
@@ -161,56 +161,63 @@ passes when it reaches its cover statement within its depth.
      - 4 VCs of 6 flits
      - cover, depth 12
      - smtbmc, yices
-     - 30
+     - 19
      - PASS, cover reached
    * - ``credit_local_revive``
      - output unit, local port
      - 4 VCs of 6 flits
      - cover, depth 12
      - smtbmc, yices
-     - 3
+     - 1
      - PASS, cover reached
    * - ``sync_fifo_depth3``
      - synchronous FIFO
      - depth 3
      - pdr
      - abc pdr
-     - 4
+     - 2
      - PASS, full proof
    * - ``sync_fifo_depth4``
      - synchronous FIFO
      - depth 4
      - pdr
      - abc pdr
-     - 17
+     - 5
      - PASS, full proof
    * - ``id_queue_shared``
      - per-ID queues
      - 4 IDs, 2 lanes, 3 entries
      - pdr
      - abc pdr
-     - 896
+     - 404
      - PASS, full proof
    * - ``id_queue_direct``
      - per-ID queues
      - 2 IDs, a lane per ID, 3 entries
      - pdr
      - abc pdr
-     - 126
+     - 48
      - PASS, full proof
    * - ``reorder_order``
      - reorder release
      - 32 slots, 16 IDs, slots 0 to 3 and IDs 0 and 1 used
      - bmc, depth 9
      - abc bmc3
-     - 762
+     - 456
      - PASS, bounded
    * - ``tgt_window``
-     - target NI filter
+     - target NI filter, tile 0
      - full size, two sources, sequence numbers 0 to 7
      - bmc, depth 8
      - smtbmc, yices
-     - 68
+     - 29
+     - PASS, bounded
+   * - ``tgt_window_refuse``
+     - target NI filter, tile 5
+     - full size, two sources, sequence numbers 0 to 7
+     - bmc, depth 8
+     - smtbmc, yices
+     - 32
      - PASS, bounded
 
 ``alloc_progress_reach`` runs in ``make formal-long`` only (cover, depth 23,
@@ -219,17 +226,16 @@ alone, it reached its cover statement at step 22 and passed in 223 s. It
 writes no VCD, because the trace of 23 steps took longer to write than the
 search, and keeps its witness as a Yosys witness file.
 
-The run took 50 minutes and failed: ``cdc_fifo_visible`` did not finish
-within its limit of 1,800 s, and ``cdc_fifo_order``, ``id_queue_shared`` and
-``reorder_order`` took 3 to 5 times as long as in the earlier run on a
-machine with a load of about 30, in which the proofs of that time passed in 8
-minutes with three at a time. The budget of about 10 minutes for CI, three
-proofs at a time, is therefore not shown by this run. The proofs that ran in
-both runs took 3 to 8 times as long here (``alloc_fairness`` 236 s against
-30 s), and at that ratio the new and changed proofs (``alloc_progress``,
-``tgt_window`` and the four credit proofs) add about one to two minutes of
-solver time on the quieter machine, which we estimate and did not measure.
-The asynchronous FIFO proofs remain the longest by far.
+The run took 30 minutes and passed. An earlier run of the same proofs
+(without ``tgt_window_refuse``) under a load of 38 to 48 took 50 minutes and
+failed, because ``cdc_fifo_visible`` did not finish within its limit of
+1,800 s. In the run before the new proofs, on a machine with a load of about
+30, the proofs of that time passed in 8 minutes with three at a time. The
+budget of about 10 minutes for CI, three proofs at a time, is therefore not
+shown on this machine. The asynchronous FIFO proofs take more than half of the
+solver time. The new and changed proofs (``alloc_progress``,
+``tgt_window``, ``tgt_window_refuse`` and the four credit proofs) took 279 s
+of it here, against 3,129 s for all the others.
 
 What the bounded proofs cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
