@@ -46,7 +46,7 @@ Port                   Dir  Meaning
 ``dr_i``               in   domain registers of the local router
 ``local_dead_i``       in   the local router is killed or dead
 ``ctrl_i``             in   NI settings; only ``timeout`` is used here
-``events_o``           out  event pulses, one or two cycles after the event
+``events_o``           out  events of one cycle, one or two cycles after them
 =====================  ===  =====================================================
 
 The NI keeps its own tick counter, reset by ``rst_ni`` and advanced every
@@ -70,10 +70,10 @@ head:
   trusted and the CRC is not,
 * bad: everything else, including a poisoned head.
 
-A single-flit packet that finds its buffer empty is offered to the filter in
-the cycle it arrives, with its verdict from the same CRC logic. This keeps a
-read at one cycle from the head on the local output to AR valid at the
-crossing. A data flit that belongs to no packet is dropped. A packet that
+A single-flit packet that finds its buffer empty is also offered to the
+filter in the cycle it arrives, with its verdict from the same CRC logic.
+This keeps a read at one cycle from the head on the local output to AR valid
+at the crossing. A data flit that belongs to no packet is dropped. A packet that
 passes four data flits is closed as bad at its fifth, and its remaining flits
 are dropped up to the tail.
 
@@ -103,14 +103,27 @@ completion.
 Stage F
 ~~~~~~~
 
-A completion goes first. Otherwise F looks at the front packet of one VC,
-chosen round robin. When that packet is held, the other VC is looked at in the
-next cycle, so the head of each VC has its age checked while F stalls. The
-front of each VC is classified on its own and the choice picks the result, so
-a single-flit packet that arrives in the cycle meets the choice only at the
-end. Both differences to ``expected`` are taken against every source and the
-source picks them. A new ``expected`` waits one cycle in an update register,
-and the lookup sees the array with the update applied.
+A completion goes first. Otherwise F looks at a complete packet in one of
+the buffers, chosen round robin between the VCs. When that packet is held,
+the other VC is looked at in the next cycle, so the head of each VC has its
+age checked while F stalls. The choice is made from registers, and only the
+chosen packet is classified. Both differences to ``expected`` are taken
+against the ``expected`` of its source. A new ``expected`` waits one cycle in
+an update register, and the lookup sees the array with the update applied.
+
+Only when neither buffer holds a complete packet does F look at a
+single-flit packet in its arrival cycle. Its header comes straight from the
+local output, late in the cycle, so F does not classify it in full. F
+executes it at once when it is a good read of this instance and tile, not
+ejected as unreachable, alive, and its ``seq`` equals the ``expected`` of its
+source, and when the slave is out of reset and W, an outstanding entry and AR
+room are free. Such a copy is next whatever its ``base_offset``, and its base
+never moves ``expected``. The check uses one equality per source and two
+comparisons of the send tick against bounds taken from registers (the copy is
+alive while its send tick lies in the last lifetime ticks up to the current
+one). Every other single-flit packet stays in its buffer and is classified
+in full in the next cycle, so a sync, a NACK, a drop or a read that must wait
+costs one cycle more.
 
 For a request F takes the verdict, checks the instance ID, the opcode and the
 destination (any destination when the router ejected the packet as
@@ -208,7 +221,19 @@ answers it. A read entry stays until the injector has copied its data out.
 
 The slave answers one ID in issue order, and reads may interleave between IDs.
 A B or R beat therefore belongs to the oldest entry of its ID and channel that
-still waits, found with an age matrix over the entries.
+still waits. For B it is found with an age matrix over the entries. An R beat
+feeds the beat placement and the assembly buffer in the cycle it is matched,
+so the oldest waiting read of every ID is kept in a register, built from the
+state of the next cycle with a matrix of the older entries of the same ID,
+and a beat needs only its ID comparison.
+
+A broken slave, or one reset on its own side without the fabric knowing, can
+send a B or an R beat that no entry waits for: an unknown ID, a B for an ID
+with only reads outstanding, or a beat after the last one of its burst. Such a
+response is taken like any other, then dropped. It completes no entry, is
+never placed in the assembly buffer and never leads to a response packet. It
+is reported as ``unexpected_rsp``, a slave protocol error, one event for each
+B and each R beat.
 
 AXI master side
 ---------------
@@ -311,21 +336,30 @@ Field                  Raised for
 ``crc_drop``           bad verdict, foreign instance, wrong destination,
                        a sync ejected here as unreachable, a flit outside
                        a packet, buffers emptied by a dead router
-``stale_drop``         expired, stale, window entry not owned
+``stale_drop``         expired, window entry not owned by a write
+``late_drop``          stale, window entry not owned by a read
 ``dup_drop``           second copy (window, attempt 0)
 ``nack``               every NACK queued
 ``unreachable``        NACK unreachable, response dropped without a path
 ``slverr``             SLVERR made here (slave reset, refused resend)
 ``non_idempotent``     resent read refused at a non-idempotent target
+``unexpected_rsp``     B or R beat from the slave that no entry waits for
 =====================  =====================================================
+
+A late drop is a copy of a sequence number that has finished, which the
+protocol allows: the copy of a read that its repeat left behind, or any copy
+older than the window. It is counted apart from ``stale_drop`` so that it
+raises no error.
 
 Drops in F are registered once more before the merge, so they leave two
 cycles after the copy, and every other event one cycle after it.
 
-``seq`` and ``addr`` are those of the first event of the cycle. Two sources
-raise ``crc_drop``, ``stale_drop`` and ``unreachable``. A second event of the
-same cycle is held in a count that saturates at 15 and is given out in later
-cycles.
+Two sources can raise one kind in the same cycle: ``crc_drop`` (F and the
+request buffers), ``stale_drop`` and ``late_drop`` (F and W), ``unreachable``
+(W and the injector) and ``unexpected_rsp`` (B and R). Both are reported in
+that cycle, the second as the kind's bit in ``second``, so the error manager
+adds two. ``seq`` and ``addr`` are those of the first event of the cycle, and
+for an unexpected response they are its AXI ID and zero.
 
 Memories
 --------
@@ -338,7 +372,8 @@ read assembly      128 x 128 bits      ``tmw_ram_1r1w``
 request buffers    2 x 6 flits         flops
 write queue        2 pieces            flops
 staging            2 packets           flops
-outstanding table  32 entries          flops, with a 32 x 32 age matrix
+outstanding table  32 entries          flops, with a 32 x 32 age matrix and
+                                       a 32 x 32 same-ID matrix
 =================  ==================  ======================================
 
 Verification
@@ -380,6 +415,9 @@ Test                          Checks
                               answered once on both paths with the slave's status;
                               cached answers after; read re-executed or refused
 ``tgt_stall_expiry``          a copy at the head of F expires while F stalls
+``tgt_age_wrap``              a read held at the head of F for AR room while the
+                              slave takes no AR for a tick period and 100
+                              cycles: dropped within the lifetime, never issued
 ``tgt_slave_reset``           SLVERR for requests at the slave and arriving during
                               the reset; B taken across the reset edge; requests in
                               the first cycles after it; a one-cycle reset in the
@@ -389,7 +427,22 @@ Test                          Checks
 ``tgt_route``                 response paths with dead links and an isolated
                               router
 ``tgt_random*``               several sources, every kind of copy, random slave
+``tgt_crc_pairs``             60 bad packets on one VC and 60 flits outside a
+                              packet on the other, with at least 16 cycles that
+                              carry two CRC drops
+``tgt_late_drop``             a read and a write whose window entries never
+                              executed, a copy older than the window and an
+                              expired copy, late and stale drops counted apart
+``tgt_unexpected_rsp``        120 B and R beats with an ID that no request
+                              carries, alone and in the same cycles, while a read
+                              waits at the slave in the first entry and around
+                              new requests; all dropped and counted, every real
+                              response intact
 ============================  ====================================================
+
+The model counts every event of the unit, and each test compares the counts
+of the unit's events with it. Outside ``tgt_late_drop`` the late and stale
+drops are compared as one sum.
 
 Each test runs on tile 6 (idempotent) and, with the ``_nonidem`` name, on tile
 5 (non-idempotent). Every check also runs in Verilator.
@@ -397,20 +450,23 @@ Each test runs on tile 6 (idempotent) and, with the ``_nonidem`` name, on tile
 Open items
 ----------
 
-* The unit misses the fabric clock in synthesis by 46.3 ps at 2604 ps
-  (``make synth TOP=tmw_tgt_ni``, RAMs on the register-file macros, 45
-  failing endpoints). Every failing path starts at the local output of the
-  router (``ej_i``, which the constraints give 40% of the period as input
-  delay) and runs through the single-flit path into stage F: the source
-  select of ``expected``, the class, the take. It ends in the credit count,
-  pointers and count of a request buffer, the ``expected`` update register,
-  the AR and write queue counts and the window RAM's hold register.
-  Removing the single-flit path would cost a cycle of read latency, which
-  the zero-load latency target has no room for.
+* The constraints give the local output of the router (``ej_i``, and
+  ``local_out_i`` of the tile) 40% of the period as input delay. The router
+  drives it straight from the output register of its local port, about 100
+  ps after the clock edge (``report_checks`` on the netlist of ``make synth
+  TOP=tmw_router``, not a make target), so that budget is pessimistic by
+  about 800 ps. The unit meets the fabric clock against it: ``make synth
+  TOP=tmw_tgt_ni`` ends with 44.9 ps to spare at 2604 ps, on the path from
+  ``ej_i`` through the CRC of a data flit into the status of its packet.
+  ``make synth TOP=tmw_tile`` misses the fabric clock by 8.5 ps in the slot
+  table of the initiator NI. A report of every failing endpoint of that
+  netlist (not a make target) has no target NI path, and its worst path from
+  the local port into the target NI has 96.8 ps to spare.
 * Copies behind the head of a request VC are age-checked only when they reach
-  the head. A VC holds at most six flits.
-* Events leave one or two cycles late, and a saturated event count loses
-  events.
+  the head. A VC holds at most six flits, and each of them reaches the head
+  within one lifetime of arriving, which the wait bound of the protocol note
+  ("Widths and lifetime") allows for.
+* Events leave one or two cycles late.
 * No test reaches the second copy of a response that loses its path after
   the first copy left, nor a write whose last data flit is poisoned into a
   shorter packet than its header describes.

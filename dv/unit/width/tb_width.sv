@@ -1,5 +1,5 @@
 // Width converters against a byte-level reference: every burst type, size, length and strobe,
-// and exclusive bursts kept whole or split.
+// and exclusive pairs that pass, fail, or are cut.
 module tb_width;
   timeunit 1ns; timeprecision 1ps;
 
@@ -27,13 +27,14 @@ module tb_width;
   ini128_rsp_t up64_slave_rsp;
 
   tb_axi_master #(.req_t(ini64_req_t), .rsp_t(ini64_rsp_t), .DataW(64), .IdW(4), .NumIds(6),
-                  .NumTxns(NumTxns), .Name("up64 master")) u_up64_master (
+                  .NumTxns(NumTxns), .SlaveW(128), .Name("up64 master")) u_up64_master (
     .clk_i(clk), .rst_ni(rst_n), .req_o(up64_master_req), .rsp_i(up64_master_rsp),
     .done_o(done[0]), .errors_o(master_errors[0]));
 
   tmw_axi_upsize #(
     .NarrowW     (64),
     .WideW       (128),
+    .PackBytes   (64),
     .IdW         (4),
     .NumIdLanes  (16),
     .narrow_req_t(ini64_req_t),
@@ -50,7 +51,7 @@ module tb_width;
   );
 
   tb_axi_mem_slave #(.req_t(ini128_req_t), .rsp_t(ini128_rsp_t), .DataW(128), .IdW(4),
-                     .Name("up64 slave")) u_up64_slave (
+                     .PackBytes(64), .Name("up64 slave")) u_up64_slave (
     .clk_i(clk), .rst_ni(rst_n), .req_i(up64_slave_req), .rsp_o(up64_slave_rsp),
     .errors_o(slave_errors[0]));
 
@@ -61,13 +62,14 @@ module tb_width;
   tgt256_rsp_t up128_slave_rsp;
 
   tb_axi_master #(.req_t(tgt128_req_t), .rsp_t(tgt128_rsp_t), .DataW(128), .IdW(8), .NumIds(10),
-                  .NumTxns(NumTxns), .Name("up128 master")) u_up128_master (
+                  .NumTxns(NumTxns), .SlaveW(256), .Name("up128 master")) u_up128_master (
     .clk_i(clk), .rst_ni(rst_n), .req_o(up128_master_req), .rsp_i(up128_master_rsp),
     .done_o(done[1]), .errors_o(master_errors[1]));
 
   tmw_axi_upsize #(
     .NarrowW     (128),
     .WideW       (256),
+    .PackBytes   (64),
     .IdW         (8),
     .NumIdLanes  (8),
     .narrow_req_t(tgt128_req_t),
@@ -84,7 +86,7 @@ module tb_width;
   );
 
   tb_axi_mem_slave #(.req_t(tgt256_req_t), .rsp_t(tgt256_rsp_t), .DataW(256), .IdW(8),
-                     .Name("up128 slave")) u_up128_slave (
+                     .PackBytes(64), .Name("up128 slave")) u_up128_slave (
     .clk_i(clk), .rst_ni(rst_n), .req_i(up128_slave_req), .rsp_o(up128_slave_rsp),
     .errors_o(slave_errors[1]));
 
@@ -180,19 +182,43 @@ module tb_width;
     return mismatches;
   endfunction
 
-  // Every exclusive burst kept whole reaches the slave with AxLOCK, and no other burst does
-  function automatic int check_locks(string name, int whole, int split, int seen, bit splits);
+  // Every exclusive burst kept whole reaches the slave with AxLOCK, and no other burst does.
+  // Exclusive writes pass and fail at the slave as the reference monitor of the master says.
+  function automatic int check_locks(string name, int whole, int split, int seen, bit splits,
+                                     int passed, int failed, int cut_writes, int slave_passed,
+                                     int slave_failed);
     int mismatches = 0;
     $display("tb_width: %s %0d exclusive bursts kept whole, %0d split", name, whole, split);
+    $display("tb_width: %s %0d exclusive writes passed, %0d failed at the slave, %0d cut", name,
+             passed, failed, cut_writes);
     if (seen != whole) begin
       mismatches++;
       $error("%s: slave saw %0d exclusive bursts, expected %0d", name, seen, whole);
     end
-    if (whole < 50 || (splits && split < 20)) begin
+    if (slave_passed != passed || slave_failed != failed) begin
+      mismatches++;
+      $error("%s: slave passed %0d and failed %0d exclusive writes, expected %0d and %0d", name,
+             slave_passed, slave_failed, passed, failed);
+    end
+    if (whole < 50 || passed < 20 || failed < 20 || (splits && (split < 20 || cut_writes < 10))) begin
       mismatches++;
       $error("%s: too few exclusive bursts", name);
     end
     return mismatches;
+  endfunction
+
+  // A wider slave sees the beats that packing gives
+  function automatic int check_packing(string name, int packed_bursts, int expected, int seen);
+    $display("tb_width: %s %0d bursts packed, %0d beats at the slave", name, packed_bursts, seen);
+    if (seen != expected) begin
+      $error("%s: slave saw %0d beats, expected %0d", name, seen, expected);
+      return 1;
+    end
+    if (packed_bursts < 1000) begin
+      $error("%s: too few packed bursts", name);
+      return 1;
+    end
+    return 0;
   endfunction
 
   initial begin
@@ -205,14 +231,30 @@ module tb_width;
     memory_errors += compare_images("up128", u_up128_master.ref_mem, u_up128_slave.mem);
     memory_errors += compare_images("down256", u_down256_master.ref_mem, u_down256_slave.mem);
     memory_errors += compare_images("down128", u_down128_master.ref_mem, u_down128_slave.mem);
-    memory_errors += check_locks("up64", u_up64_master.exclusive_whole, u_up64_master.exclusive_split,
-                                 u_up64_slave.locked_seen, 1'b0);
+    memory_errors += check_locks("up64", u_up64_master.exclusive_whole,
+                                 u_up64_master.exclusive_split, u_up64_slave.locked_seen, 1'b0,
+                                 u_up64_master.exclusive_passed, u_up64_master.exclusive_failed,
+                                 u_up64_master.exclusive_cut_writes, u_up64_slave.exclusive_passed,
+                                 u_up64_slave.exclusive_failed);
     memory_errors += check_locks("up128", u_up128_master.exclusive_whole,
-                                 u_up128_master.exclusive_split, u_up128_slave.locked_seen, 1'b0);
+                                 u_up128_master.exclusive_split, u_up128_slave.locked_seen, 1'b0,
+                                 u_up128_master.exclusive_passed, u_up128_master.exclusive_failed,
+                                 u_up128_master.exclusive_cut_writes, u_up128_slave.exclusive_passed,
+                                 u_up128_slave.exclusive_failed);
     memory_errors += check_locks("down256", u_down256_master.exclusive_whole,
-                                 u_down256_master.exclusive_split, u_down256_slave.locked_seen, 1'b1);
+                                 u_down256_master.exclusive_split, u_down256_slave.locked_seen, 1'b1,
+                                 u_down256_master.exclusive_passed, u_down256_master.exclusive_failed,
+                                 u_down256_master.exclusive_cut_writes, u_down256_slave.exclusive_passed,
+                                 u_down256_slave.exclusive_failed);
     memory_errors += check_locks("down128", u_down128_master.exclusive_whole,
-                                 u_down128_master.exclusive_split, u_down128_slave.locked_seen, 1'b1);
+                                 u_down128_master.exclusive_split, u_down128_slave.locked_seen, 1'b1,
+                                 u_down128_master.exclusive_passed, u_down128_master.exclusive_failed,
+                                 u_down128_master.exclusive_cut_writes, u_down128_slave.exclusive_passed,
+                                 u_down128_slave.exclusive_failed);
+    memory_errors += check_packing("up64", u_up64_master.packed_bursts, u_up64_master.slave_beats,
+                                   u_up64_slave.beats_seen);
+    memory_errors += check_packing("up128", u_up128_master.packed_bursts, u_up128_master.slave_beats,
+                                   u_up128_slave.beats_seen);
     errors = memory_errors;
     if (reset_checks < 3) begin
       errors++;
