@@ -600,7 +600,9 @@ and 32 outstanding entries. The environment is narrowed instead:
 * copies are good or poisoned read and write copies of attempt 0 or 1, never
   bad, expired, unreachable or syncs, and every copy of one sequence number
   carries the same operation, as the initiator sends it,
-* each request VC holds its copy until the filter takes it,
+* each request VC holds its copy until the filter takes it, as a complete
+  packet at its front, with no single-flit packet arriving at an empty
+  buffer in the cycle of its choice (``single_valid_i`` low),
 * an outstanding table of two entries, completed by the slave in any order
   with any response, and freed when the filter retires them,
 * AR, write and response queues of two places each, emptied at random, so
