@@ -964,8 +964,12 @@ module tmw_ini_inject
     end
   end
 
+  // The output register loads whenever the sender could start, also from an
+  // idle AR whose fields may be unknown, so the control word is cleared
+  // while valid is low
   always_comb begin
     inj_o = out_q;
+    if (!out_valid_q) inj_o.ctrl = '0;
     inj_o.ctrl.valid = out_valid_q;
   end
 
