@@ -437,4 +437,61 @@ package tmw_ref_route_pkg;
     return text;
   endfunction
 
+  // FAULT SWEEP
+  // Entry n of the sweep: the single sites 0 to 39 in order, then 200 different two-fault
+  // maps drawn by a 32-bit xorshift from SweepSeed. The same draw says whether the two faults
+  // of a map appear in one cycle or apart. The top-level sweep and the routing model's sweep
+  // both take their maps from here.
+  localparam int SweepSingles = NumFaults;
+  localparam int SweepDoubles = 200;
+  localparam int SweepMaps = SweepSingles + SweepDoubles;
+  localparam logic [31:0] SweepSeed = 32'h5EED_2026;
+
+  typedef struct packed {
+    logic [7:0] site_a;
+    logic [7:0] site_b;  // 8'hff for a single fault
+    logic       apart;   // second fault injected later than the first
+  } ref_sweep_t;
+
+  function automatic logic [31:0] xorshift32(logic [31:0] state);
+    logic [31:0] next = state;
+    next ^= next << 13;
+    next ^= next >> 17;
+    next ^= next << 5;
+    return next;
+  endfunction
+
+  function automatic ref_sweep_t sweep_entry(int n);
+    /*verilator no_inline_task*/
+    logic [31:0] state = SweepSeed;
+    bit taken[NumFaults][NumFaults];
+    int found = SweepSingles - 1;
+    ref_sweep_t entry = '{site_a: 8'(n), site_b: 8'hff, apart: 1'b0};
+    if (n < SweepSingles) return entry;
+    while (found < n) begin
+      int a;
+      int b;
+      state = xorshift32(state);
+      a = int'(state % NumFaults);
+      b = int'((state >> 8) % NumFaults);
+      if (a == b) continue;
+      if (a > b) begin
+        int swap = a;
+        a = b;
+        b = swap;
+      end
+      if (taken[a][b]) continue;
+      taken[a][b] = 1'b1;
+      found++;
+      entry = '{site_a: 8'(a), site_b: 8'(b), apart: state[24]};
+    end
+    return entry;
+  endfunction
+
+  function automatic ref_fault_map_t sweep_map(int n);
+    /*verilator no_inline_task*/
+    ref_sweep_t entry = sweep_entry(n);
+    return map_of(int'(entry.site_a), (entry.site_b == 8'hff) ? -1 : int'(entry.site_b));
+  endfunction
+
 endpackage
