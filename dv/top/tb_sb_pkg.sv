@@ -46,12 +46,20 @@ package tb_sb_pkg;
     int unsigned  bytes_unknown = 0;
     int unsigned  executions_seen = 0;
     int unsigned  resp_count[4];
+    int unsigned  corrupted = 0;   // reads with wrong data
+    int unsigned  duplicated = 0;  // writes, or reads of a non-idempotent target, executed twice
+    int unsigned  unmatched = 0;   // executions that match no master request
+    int unsigned  wrong_resp = 0;  // responses outside the model's set
+    int unsigned  missing = 0;     // transactions found without a response
     longint       hang_limit = 6000;    // fabric cycles without a response
     bit           reset_allow = 1'b0;   // a fabric reset is in progress
     bit           restore_allow = 1'b0; // a restore is reviving dead ports
     bit [NumTiles-1:0] ep_reset_allow = '0;
     longint       fabric_cut = -1;      // fabric cycle at which the last fabric reset began
     longint       cut_margin = 4;
+    ref_fabric    prior;                // fabric state before the latest fault change
+    longint       settle_cycles = 0;    // after a fault change, new transactions may end as before
+    longint       settle_until = -1;
 
     function new();
       fabric = new();
@@ -91,6 +99,10 @@ package tb_sb_pkg;
         e.excl_holds = excl.holds(e.target, t.tile, int'(t.id), e.span_lo, e.span_hi);
       end
       e.allowed = expected_resp(fabric, t, e.excl_holds);
+      if (fabric_cycle <= settle_until) begin
+        e.allowed |= expected_resp(prior, t, e.excl_holds);
+        if (!t.write && e.target >= 0 && non_idempotent(e.target)) e.allowed |= AllowSlvErr;
+      end
       if (reset_allow || restore_allow) e.allowed |= AllowSlvErr;
       if (e.target >= 0 && ep_reset_allow[e.target]) e.allowed |= AllowSlvErr;
       if (e.target >= 0) streams[stream_key(e.target, t.tile, int'(t.id), t.write)].push_back(e);
@@ -106,7 +118,16 @@ package tb_sb_pkg;
     // A fault that appears under traffic: open transactions may end as either map allows.
     // A read in flight at the change may have executed and then lost its response, and its
     // resend is refused at a non-idempotent target.
+    //
+    // With settle_cycles set, transactions that start within that many cycles of the change may
+    // also end as the old map allows, because their packets can leave before the routers have
+    // detected and announced the fault.
     function void fault_change(tmw_ref_route_pkg::ref_fault_map_t map);
+      if (settle_cycles > 0) begin
+        prior = new();
+        prior.set_map(fabric.map);
+        settle_until = fabric_cycle + settle_cycles;
+      end
       fabric.set_map(map);
       foreach (outstanding[i]) begin
         sb_entry e = outstanding[i];
@@ -188,7 +209,8 @@ package tb_sb_pkg;
       int key = stream_key(x.tile, src, id, 1'b1);
       int hit = -1;
       if (!streams.exists(key) || streams[key].size() == 0) begin
-        error($sformatf("phantom write at target %0d, slave id %h, addr %h: no master write",
+        unmatched++;
+      error($sformatf("phantom write at target %0d, slave id %h, addr %h: no master write",
                         x.tile, x.slave_id, x.addr));
         return;
       end
@@ -222,11 +244,13 @@ package tb_sb_pkg;
         sb_entry e = streams[key][i];
         for (int unsigned pos = 0; pos < e.consumed; pos++) begin
           if (match_at(e, pos, x)) begin
+            duplicated++;
             error($sformatf("write executed twice at target %0d: %s", x.tile, e.t.describe()));
             return;
           end
         end
       end
+      unmatched++;
       error($sformatf("write at target %0d addr %h (%0d bytes) matches no master write of %0d/%0d",
                       x.tile, x.addr, x.bytes.size(), src, id));
     endfunction
@@ -265,12 +289,14 @@ package tb_sb_pkg;
           if (e.first_exec_valid < 0) e.first_exec_valid = x.valid_cycle;
           e.last_exec_cycle = x.exec_cycle;
           if (non_idempotent(x.tile) && again) begin
+            duplicated++;
             error($sformatf("read executed twice at non-idempotent target %0d: %s", x.tile,
                             e.t.describe()));
           end
           return;
         end
       end
+      unmatched++;
       error($sformatf("phantom read at target %0d, slave id %h, addr %h: no master read",
                       x.tile, x.slave_id, x.addr));
     endfunction
@@ -351,7 +377,10 @@ package tb_sb_pkg;
           end
         end
       end
-      if (mismatches > 0) error($sformatf("%s: %0d bytes wrong", t.describe(), mismatches));
+      if (mismatches > 0) begin
+        corrupted++;
+        error($sformatf("%s: %0d bytes wrong", t.describe(), mismatches));
+      end
       reads_checked++;
     endfunction
 
@@ -365,6 +394,7 @@ package tb_sb_pkg;
       completed++;
       resp_count[t.resp]++;
       if (!e.allowed[t.resp]) begin
+        wrong_resp++;
         error($sformatf("%s: response %s, expected %s (handed over at cycle %0d, taken at %0d, answered at %0d, %0d of %0d bytes or %0d reads executed)",
                         t.describe(), resp_name(t.resp), allowed_text(e.allowed), t.start_cycle,
                         t.request_cycle, t.done_cycle, e.consumed, e.bytes.size(), e.executions));
@@ -372,6 +402,7 @@ package tb_sb_pkg;
       if (!t.write) begin
         for (int unsigned b = 0; b <= t.len; b++) begin
           if (!e.allowed[t.beat_resp[b]]) begin
+            if (e.allowed[t.resp]) wrong_resp++;
             error($sformatf("%s beat %0d: response %s, expected %s", t.describe(), b,
                             resp_name(t.beat_resp[b]), allowed_text(e.allowed)));
             break;
@@ -399,8 +430,10 @@ package tb_sb_pkg;
         end
       end else begin
         if (t.resp == RespOkay || t.resp == RespExOkay) begin
-          if (e.executions == 0) error($sformatf("%s: data returned but never read at the slave",
-                                                 t.describe()));
+          if (e.executions == 0) begin
+            corrupted++;
+            error($sformatf("%s: data returned but never read at the slave", t.describe()));
+          end
           check_read_data(e);
         end
         if (t.lock && t.resp == RespExOkay) begin
@@ -442,6 +475,7 @@ package tb_sb_pkg;
         if (!outstanding[i].t.done && fabric_cycle - outstanding[i].t.start_cycle > hang_limit)
         begin
           count++;
+          missing++;
           if (count <= 5) error($sformatf("%s: no response after %0d fabric cycles",
                                           outstanding[i].t.describe(), hang_limit));
         end
@@ -486,12 +520,16 @@ package tb_sb_pkg;
           end
         end
       end
-      if (mismatches > 0) error($sformatf("target %0d image: %0d bytes differ", target, mismatches));
+      if (mismatches > 0) begin
+        corrupted++;
+        error($sformatf("target %0d image: %0d bytes differ", target, mismatches));
+      end
     endfunction
 
     function void finish();
       poll();
       foreach (outstanding[i]) begin
+        missing++;
         if (i < 5) error($sformatf("%s still has no response at the end", outstanding[i].t.describe()));
       end
       for (int target = 0; target < NumTiles; target++) compare_memory(target);

@@ -244,6 +244,8 @@ module tb_top;
   `include "tb_tests_protocol.svh"
   `include "tb_tests_review.svh"
   `include "tb_tests_regs.svh"
+  `include "tb_tests_long.svh"
+  `include "tb_tests_sweep.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -283,6 +285,9 @@ module tb_top;
       "restore": test_restore();
       "restore_router": test_restore_router();
       "reset_first": test_reset_first();
+      "idle": test_idle();
+      "fault_sweep": test_fault_sweep();
+      "random_long": test_random_long();
       default: $error("tb_top: unknown test %s", test_name);
     endcase
     finish_test();

@@ -72,8 +72,12 @@ function automatic axi_txn make_txn(int tile, bit write, addr_t addr, int unsign
   return t;
 endfunction
 
+// Shapes handed to the masters: burst, size, write, critical
+int unsigned issued_shape[3][8][2][2];
+
 task automatic issue(axi_txn t);
   string why = illegal(t, ini_bytes(t.tile));
+  if (t.burst <= BurstWrap) issued_shape[t.burst][t.size][t.write][t.user]++;
   if (why != "") $error("tb_top: test built an illegal burst (%s): %s", why, t.describe());
   void'(sb.start(t));
   ini_queue[t.tile].push_back(t);
@@ -114,6 +118,8 @@ typedef struct {
   int unsigned strobe_pct;
   int unsigned window;        // bytes of each private window in use
   bit          full_pieces;   // 64-byte aligned INCR only
+  bit          no_self;       // never the master's own tile
+  bit          strobe_mix;    // strobe density drawn per transaction
   bit [NumTiles-1:0] targets; // allowed targets
 } traffic_t;
 
@@ -131,20 +137,23 @@ function automatic traffic_t traffic_default();
   c.strobe_pct = 80;
   c.window = 8192;
   c.full_pieces = 1'b0;
+  c.no_self = 1'b0;
+  c.strobe_mix = 1'b0;
   c.targets = '1;
   return c;
 endfunction
 
-function automatic int pick_target(traffic_t c);
+function automatic int pick_target(traffic_t c, int tile);
   int target;
-  do target = $urandom_range(NumTiles - 1); while (!c.targets[target]);
+  do target = $urandom_range(NumTiles - 1);
+  while (!c.targets[target] || c.no_self && target == tile);
   return target;
 endfunction
 
 function automatic axi_txn random_txn(int tile, traffic_t c);
   axi_txn t = new();
   int unsigned bus = ini_bytes(tile);
-  int target = pick_target(c);
+  int target = pick_target(c, tile);
   int unsigned kind = $urandom_range(99);
   addr_t base;
   t.tile = tile;
@@ -193,7 +202,12 @@ function automatic axi_txn random_txn(int tile, traffic_t c);
   // Keep INCR inside its 4 KB page
   while (t.burst == BurstIncr && illegal(t, bus) != "") t.len = t.len / 2;
   if (t.burst == BurstIncr && illegal(t, bus) != "") t.addr = aligned(t.addr, 12);
-  fill_random(t, c.strobe_pct);
+  if (c.strobe_mix) begin
+    int unsigned mix[5] = '{100, 90, 50, 10, 0};
+    fill_random(t, mix[$urandom_range(4)]);
+  end else begin
+    fill_random(t, c.strobe_pct);
+  end
   return t;
 endfunction
 

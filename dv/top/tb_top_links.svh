@@ -54,6 +54,8 @@ typedef struct {
 
 link_head_t link_heads[$];
 bit         watch_heads[4][tmw_pkg::MeshY][tmw_pkg::MeshX];
+bit         head_crossed[4][tmw_pkg::MeshY][tmw_pkg::MeshX];  // at the last fabric edge
+bit         link_monitor_on = 1'b1;
 int         code_errors = 0;
 
 function automatic void watch_bundle(int dir, int y, int x, bit on);
@@ -93,7 +95,7 @@ endfunction
 
 `define TB_LINK_BUNDLE(fwd, bwd, d, yy, xx) \
   logic [CreditCodeW-CreditWordW-1:0] hold_check_``fwd; \
-  assign hold_check_``fwd = (hold_dir == d && hold_y == yy && hold_x == xx) \
+  assign hold_check_``fwd = (hold_mode != HoldOff && hold_dir == d && hold_y == yy && hold_x == xx) \
       ? hold_check_bits(u_dut.u_mesh.bwd[yy][xx][CreditWordW-1:0], hold_mode, hold_vc, hold_owed) \
       : '0; \
   initial forever begin \
@@ -102,13 +104,15 @@ endfunction
     wait (hold_mode == HoldOff); \
     release u_dut.u_mesh.bwd[yy][xx][CreditCodeW-1:CreditWordW]; \
   end \
-  always @(posedge clk) begin \
+  always @(posedge clk) begin : link_``fwd \
     link_ctrl_t control; \
     link_credit_t credit; \
     flit_t flit; \
     control = link_ctrl_t'(u_dut.u_mesh.fwd[yy][xx].ctrl[CtrlW-1:0]); \
     credit = link_credit_t'(u_dut.u_mesh.bwd[yy][xx][CreditWordW-1:0]); \
     flit = flit_t'(u_dut.u_mesh.fwd[yy][xx].flit[FlitW-1:0]); \
+    if (!link_monitor_on) disable link_``fwd; \
+    head_crossed[d][yy][xx] = control.ctrl.valid && control.ctrl.ftype == FlitHead; \
     if (watch_heads[d][yy][xx] && control.ctrl.valid \
         && control.ctrl.ftype inside {FlitHead, FlitHeadTail}) begin \
       link_heads.push_back('{dir: d, y: yy, x: xx, cycle: fabric_cycle, vc: control.ctrl.vc, \

@@ -1,0 +1,278 @@
+// FAULT SWEEP UNDER TRAFFIC
+// Each map of the sweep enumeration in the routing model runs on a freshly reset fabric. Every
+// master issues random reads and writes, critical ones among them, to random targets. The
+// faults of the map are forced while a multi-flit packet is crossing one of their links, both
+// in one cycle or the second one later, as the enumeration says. The traffic goes on through
+// detection, announcement and rerouting and is drained, and then every live pair writes and
+// reads back one piece, which gives the delivered fraction against the model.
+typedef struct {
+  int maps;
+  int failed;
+  int started;
+  int completed;
+  int resp[4];
+  int corrupted;
+  int duplicated;
+  int unmatched;
+  int extra;
+  int missing;
+  int wrong_resp;
+  int live;
+  int delivered;
+  int expected;
+} sweep_tally_t;
+
+typedef struct {
+  int started;
+  int completed;
+  int resp[4];
+  int corrupted;
+  int duplicated;
+  int unmatched;
+  int extra;
+  int missing;
+  int wrong_resp;
+  int errors;
+} sweep_marks_t;
+
+function automatic sweep_marks_t sweep_marks();
+  sweep_marks_t m;
+  m.started = sb.started;
+  m.completed = sb.completed;
+  foreach (m.resp[i]) m.resp[i] = sb.resp_count[i];
+  m.corrupted = sb.corrupted;
+  m.duplicated = sb.duplicated;
+  m.unmatched = sb.unmatched;
+  m.extra = bfm_errors;
+  m.missing = sb.missing;
+  m.wrong_resp = sb.wrong_resp;
+  m.errors = sb.errors + test_errors + bfm_errors;
+  return m;
+endfunction
+
+// A head of a multi-flit packet crossed a bundle of the site at the last fabric edge
+function automatic bit site_busy(int site);
+  int x;
+  int y;
+  int link;
+  if (site < 0) return 1'b0;
+  if (site < NumRouters) begin
+    x = x_of(site);
+    y = y_of(site);
+    if (x < tmw_pkg::MeshX - 1 && (head_crossed[DirEast][y][x] || head_crossed[DirWest][y][x]))
+      return 1'b1;
+    if (x > 0 && (head_crossed[DirEast][y][x-1] || head_crossed[DirWest][y][x-1])) return 1'b1;
+    if (y < tmw_pkg::MeshY - 1 && (head_crossed[DirNorth][y][x] || head_crossed[DirSouth][y][x]))
+      return 1'b1;
+    if (y > 0 && (head_crossed[DirNorth][y-1][x] || head_crossed[DirSouth][y-1][x])) return 1'b1;
+    return 1'b0;
+  end
+  if (site < NumRouters + NumHLinks) begin
+    link = site - NumRouters;
+    x = link % (tmw_pkg::MeshX - 1);
+    y = link / (tmw_pkg::MeshX - 1);
+    return head_crossed[DirEast][y][x] || head_crossed[DirWest][y][x];
+  end
+  link = site - NumRouters - NumHLinks;
+  x = link % tmw_pkg::MeshX;
+  y = link / tmw_pkg::MeshX;
+  return head_crossed[DirNorth][y][x] || head_crossed[DirSouth][y][x];
+endfunction
+
+// Waits for a packet on either site, at most max_cycles; returns whether one came
+task automatic wait_site_busy(int site_a, int site_b, int max_cycles, output bit busy);
+  busy = 1'b0;
+  repeat (max_cycles) begin
+    @(negedge clk);
+    if (site_busy(site_a) || site_busy(site_b)) begin
+      busy = 1'b1;
+      return;
+    end
+  end
+endtask
+
+// Forces the map at once, half a fabric cycle after the edge that carried the head
+task automatic sweep_inject(input ref_fault_map_t map);
+  logic [NumHLinks-1:0] h = map.dead_h;
+  logic [NumVLinks-1:0] v = map.dead_v;
+  for (int r = 0; r < NumRouters; r++) begin
+    int x = x_of(r);
+    int y = y_of(r);
+    if (!map.dead_router[r]) continue;
+    if (x < tmw_pkg::MeshX - 1) h[y*(tmw_pkg::MeshX-1)+x] = 1'b1;
+    if (x > 0) h[y*(tmw_pkg::MeshX-1)+x-1] = 1'b1;
+    if (y < tmw_pkg::MeshY - 1) v[y*tmw_pkg::MeshX+x] = 1'b1;
+    if (y > 0) v[(y-1)*tmw_pkg::MeshX+x] = 1'b1;
+  end
+  faults_injected = 1'b1;
+  kill_h = h;
+  kill_v = v;
+  sb.fault_change(map);
+endtask
+
+// One piece written and read back between every live pair
+task automatic sweep_live_pairs(input ref_fault_map_t map, output int live, output int delivered,
+                                output int expected);
+  axi_txn writes[$];
+  axi_txn reads[$];
+  int pair_src[$];
+  int pair_dst[$];
+  live = 0;
+  delivered = 0;
+  expected = 0;
+  for (int src = 0; src < NumTiles; src++) begin
+    for (int dst = 0; dst < NumTiles; dst++) begin
+      int unsigned bus = ini_bytes(src);
+      axi_txn w;
+      if (!live_pair(map, src, dst)) continue;
+      w = make_txn(src, 1'b1, private_base(src, dst) + addr_t'('h0200), PieceBytes / bus - 1,
+                   log2_bytes(bus), BurstIncr, dst % 4);
+      issue(w);
+      writes.push_back(w);
+      pair_src.push_back(src);
+      pair_dst.push_back(dst);
+    end
+  end
+  foreach (writes[i]) wait_txn(writes[i]);
+  foreach (writes[i]) begin
+    axi_txn r = make_txn(pair_src[i], 1'b0, writes[i].addr, writes[i].len, writes[i].size,
+                         BurstIncr, pair_dst[i] % 4);
+    issue(r);
+    reads.push_back(r);
+  end
+  foreach (reads[i]) wait_txn(reads[i]);
+  foreach (writes[i]) begin
+    live++;
+    if (writes[i].resp == RespOkay && reads[i].resp == RespOkay) delivered++;
+    if (sb.fabric.piece_outcome(pair_src[i], pair_dst[i], 1'b1, 1'b0) == 2'b01
+        && sb.fabric.piece_outcome(pair_src[i], pair_dst[i], 1'b0, 1'b0) == 2'b01) begin
+      expected++;
+    end
+  end
+endtask
+
+task automatic sweep_map_run(int n, traffic_t c, ref sweep_tally_t total);
+  ref_sweep_t entry = sweep_entry(n);
+  ref_fault_map_t map = sweep_map(n);
+  int site_a = int'(entry.site_a);
+  int site_b = (entry.site_b == 8'hff) ? -1 : int'(entry.site_b);
+  bit busy_a;
+  bit busy_b = 1'b1;
+  longint cycle_a;
+  longint cycle_b;
+  int open_a;
+  int live;
+  int delivered;
+  int expected;
+  sweep_marks_t start_marks;
+  sweep_marks_t end_marks;
+  string kind = (site_b < 0) ? "single" : entry.apart ? "apart" : "same cycle";
+  string verdict;
+  bit map_failed;
+
+  // Fresh fabric, and a draw of its own for every map, so a map reruns alone
+  kill_h = '0;
+  kill_v = '0;
+  wait_fabric(2);
+  fabric_reset_pulse(20);
+  sb.fabric.set_map('0);
+  wait_fabric(40);
+  void'($urandom(test_seed * 1000 + n));
+  random_knobs();
+  start_marks = sweep_marks();
+  $display("sweep map %0d: %s (%s) from cycle %0d", n, map_name(map), kind, fabric_cycle);
+
+  traffic_stop = 1'b0;
+  fork
+    random_all(c, '1);
+  join_none
+  wait_fabric(100 + $urandom_range(200));
+
+  if (site_b < 0 || !entry.apart) begin
+    wait_site_busy(site_a, site_b, 400, busy_a);
+    cycle_a = fabric_cycle;
+    open_a = sb.outstanding.size();
+    sweep_inject(map);
+    cycle_b = cycle_a;
+  end else begin
+    wait_site_busy(site_a, -1, 400, busy_a);
+    cycle_a = fabric_cycle;
+    open_a = sb.outstanding.size();
+    sweep_inject(map_of(site_a, -1));
+    wait_fabric(50 + $urandom_range(400));
+    wait_site_busy(site_b, -1, 400, busy_b);
+    cycle_b = fabric_cycle;
+    sweep_inject(map);
+  end
+  $display("sweep map %0d: faults at cycles %0d and %0d with %0d transactions open%s", n,
+           cycle_a, cycle_b, open_a, (busy_a && busy_b) ? ", each under a packet"
+           : ", one without a packet on its links within 400 cycles");
+
+  wait fork;
+  drain(20_000);
+  sweep_live_pairs(map, live, delivered, expected);
+  end_marks = sweep_marks();
+
+  // Report of the map
+  map_failed = end_marks.errors > start_marks.errors || delivered < expected;
+  verdict = map_failed ? "FAILED" : "passed";
+  $display({"sweep map %0d %s: transactions %0d completed %0d okay %0d exokay %0d slverr %0d ",
+            "decerr %0d corrupted %0d duplicated %0d unmatched %0d extra %0d missing %0d ",
+            "outside_model %0d live %0d delivered %0d model %0d"}, n, verdict,
+           end_marks.started - start_marks.started, end_marks.completed - start_marks.completed,
+           end_marks.resp[0] - start_marks.resp[0], end_marks.resp[1] - start_marks.resp[1],
+           end_marks.resp[2] - start_marks.resp[2], end_marks.resp[3] - start_marks.resp[3],
+           end_marks.corrupted - start_marks.corrupted,
+           end_marks.duplicated - start_marks.duplicated,
+           end_marks.unmatched - start_marks.unmatched, end_marks.extra - start_marks.extra,
+           end_marks.missing - start_marks.missing,
+           end_marks.wrong_resp - start_marks.wrong_resp, live, delivered, expected);
+  if (delivered < expected) begin
+    test_error($sformatf("sweep map %0d (%s): %0d live pairs delivered, the model %0d", n,
+                         map_name(map), delivered, expected));
+  end
+
+  total.maps++;
+  total.failed += map_failed;
+  total.started += end_marks.started - start_marks.started;
+  total.completed += end_marks.completed - start_marks.completed;
+  foreach (total.resp[i]) total.resp[i] += end_marks.resp[i] - start_marks.resp[i];
+  total.corrupted += end_marks.corrupted - start_marks.corrupted;
+  total.duplicated += end_marks.duplicated - start_marks.duplicated;
+  total.unmatched += end_marks.unmatched - start_marks.unmatched;
+  total.extra += end_marks.extra - start_marks.extra;
+  total.missing += end_marks.missing - start_marks.missing;
+  total.wrong_resp += end_marks.wrong_resp - start_marks.wrong_resp;
+  total.live += live;
+  total.delivered += delivered;
+  total.expected += expected;
+endtask
+
+// +first and +maps select entries of the enumeration, +count the transactions per master
+task automatic test_fault_sweep();
+  traffic_t c = traffic_default();
+  sweep_tally_t total;
+  int first = fault_site_first();
+  int count = fault_site_count(SweepMaps);
+  int unsigned per_master = 24;
+  void'($value$plusargs("count=%d", per_master));
+  c.count = per_master;
+  c.max_open = 8;
+  c.critical_pct = 25;
+  c.no_self = 1'b1;
+  total = '{default: 0};
+  sb.settle_cycles = 300;
+  watchdog_limit = fabric_cycle + longint'(count) * 12_000;
+  $display("fault_sweep: entries %0d to %0d of the enumeration from seed %h", first,
+           first + count - 1, SweepSeed);
+  for (int n = first; n < first + count && n < SweepMaps; n++) sweep_map_run(n, c, total);
+  kill_h = '0;
+  kill_v = '0;
+  $display({"fault_sweep total: %0d maps, %0d failed, %0d transactions, %0d completed (OKAY %0d, ",
+            "EXOKAY %0d, SLVERR %0d, DECERR %0d), corrupted %0d, duplicated %0d, unmatched %0d, ",
+            "extra responses %0d, missing %0d, response outside the model %0d"}, total.maps,
+           total.failed, total.started, total.completed, total.resp[0], total.resp[1],
+           total.resp[2], total.resp[3], total.corrupted, total.duplicated, total.unmatched,
+           total.extra, total.missing, total.wrong_resp);
+  report_fraction("fault_sweep", total.maps, total.live, total.delivered, total.expected);
+endtask
