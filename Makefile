@@ -56,7 +56,7 @@ SYNTH_FILELIST ?= rtl/$(TOP).f
 SYNTH_DIR = $(BUILD)/synth/$(TOP)
 SYNTH_PARAMS ?=
 
-.PHONY: ci ci-test ci-mutants check-tools lint elab test coverage synth model mutants formal tool-versions clean
+.PHONY: ci ci-test ci-mutants check-tools lint elab test sweep coverage synth model mutants formal tool-versions clean
 .PHONY: pnr pnr-block gate gate-netlists gate-run
 
 ci: lint elab ci-test ci-mutants
@@ -123,6 +123,35 @@ elab:
 test:
 	@$(RUN_TESTS) --out $(BUILD)/test/$(SIM) --results $(BUILD)/test/$(SIM)/results.json \
 	  --build '$(TEST_BUILD_$(SIM))' --run '$(TEST_RUN_$(SIM))'
+
+# FAULT SWEEP
+# The lines of dv/tests_sweep.txt, outside CI: the fault sweep under traffic and the long random
+# seeds. Two lines run at once unless JOBS is given, because every line is a simulation of the
+# whole fabric. The summary adds up the map lines of every log and gives the wall time.
+SWEEP_LIST ?= dv/tests_sweep.txt
+SWEEP_JOBS = $(if $(filter command line,$(origin JOBS)),$(JOBS),2)
+SWEEP_OUT = $(BUILD)/sweep/$(SIM)
+SWEEP_SUMMARY = \
+  /^sweep map [0-9]+: .* from cycle/ { begun++ } \
+  /^sweep map [0-9]+ (passed|FAILED):/ { maps++; if ($$4 == "FAILED:") { failed++; bad = bad " " $$3 } \
+    for (i = 5; i < NF; i += 2) sum[$$i] += $$(i + 1) } \
+  END { printf "sweep: %d maps begun, %d reported, %d of them failed%s\n", begun, maps, failed, \
+      failed ? " (maps" bad ")" : ""; \
+    printf "sweep: %d transactions, %d completed (OKAY %d, EXOKAY %d, SLVERR %d, DECERR %d)\n", \
+      sum["transactions"], sum["completed"], sum["okay"], sum["exokay"], sum["slverr"], sum["decerr"]; \
+    printf "sweep: corrupted %d, duplicated %d, unmatched %d, extra responses %d, missing %d, outside the model %d\n", \
+      sum["corrupted"], sum["duplicated"], sum["unmatched"], sum["extra"], sum["missing"], sum["outside_model"]; \
+    printf "sweep: %d live pairs, %d delivered (%.4f), model %d (%.4f)\n", sum["live"], sum["delivered"], \
+      sum["live"] ? sum["delivered"] / sum["live"] : 0, sum["model"], sum["live"] ? sum["model"] / sum["live"] : 0 }
+
+sweep:
+	@start=$$(date +%s); status=0; \
+	$(PYTHON) dv/run_tests.py --list $(SWEEP_LIST) --jobs $(SWEEP_JOBS) $(if $(TESTS),--only "$(TESTS)") \
+	  --out $(SWEEP_OUT) --results $(SWEEP_OUT)/results.json \
+	  --build '$(TEST_BUILD_$(SIM))' --run '$(TEST_RUN_$(SIM))' || status=$$?; \
+	cat $(SWEEP_OUT)/*/*.log 2>/dev/null | awk '$(SWEEP_SUMMARY)'; \
+	echo "sweep: $$(( $$(date +%s) - start )) s wall time, $(SWEEP_JOBS) jobs"; \
+	exit $$status
 
 # COVERAGE
 # Line and branch figures of the RTL alone: points outside rtl/ are dropped

@@ -46,6 +46,7 @@ package tb_sb_pkg;
     int unsigned  bytes_unknown = 0;
     int unsigned  executions_seen = 0;
     int unsigned  resp_count[4];
+    int unsigned  open_of[NumTiles];  // outstanding transactions per master
     int unsigned  corrupted = 0;   // reads with wrong data
     int unsigned  duplicated = 0;  // writes, or reads of a non-idempotent target, executed twice
     int unsigned  unmatched = 0;   // executions that match no master request
@@ -66,6 +67,7 @@ package tb_sb_pkg;
       excl = new();
       foreach (mem[i]) mem[i] = new();
       foreach (resp_count[i]) resp_count[i] = 0;
+      foreach (open_of[i]) open_of[i] = 0;
     endfunction
 
     function void error(string msg);
@@ -110,6 +112,7 @@ package tb_sb_pkg;
         foreach (e.bytes[i]) shared_values[e.where[i]].push_back(e.bytes[i]);
       end
       outstanding.push_back(e);
+      open_of[t.tile]++;
       started++;
       return e;
     endfunction
@@ -451,6 +454,7 @@ package tb_sb_pkg;
       end
       for (int i = 0; i < outstanding.size(); i++) begin
         if (outstanding[i].t.done) begin
+          open_of[outstanding[i].t.tile]--;
           complete(outstanding[i]);
           outstanding.delete(i);
           i--;

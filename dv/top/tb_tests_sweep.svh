@@ -211,12 +211,13 @@ task automatic sweep_map_run(int n, traffic_t c, ref sweep_tally_t total);
   wait fork;
   drain(20_000);
   sweep_live_pairs(map, live, delivered, expected);
+  wait_fabric(2);
   end_marks = sweep_marks();
 
   // Report of the map
   map_failed = end_marks.errors > start_marks.errors || delivered < expected;
   verdict = map_failed ? "FAILED" : "passed";
-  $display({"sweep map %0d %s: transactions %0d completed %0d okay %0d exokay %0d slverr %0d ",
+  $display("%s", $sformatf({"sweep map %0d %s: transactions %0d completed %0d okay %0d exokay %0d slverr %0d ",
             "decerr %0d corrupted %0d duplicated %0d unmatched %0d extra %0d missing %0d ",
             "outside_model %0d live %0d delivered %0d model %0d"}, n, verdict,
            end_marks.started - start_marks.started, end_marks.completed - start_marks.completed,
@@ -226,7 +227,7 @@ task automatic sweep_map_run(int n, traffic_t c, ref sweep_tally_t total);
            end_marks.duplicated - start_marks.duplicated,
            end_marks.unmatched - start_marks.unmatched, end_marks.extra - start_marks.extra,
            end_marks.missing - start_marks.missing,
-           end_marks.wrong_resp - start_marks.wrong_resp, live, delivered, expected);
+           end_marks.wrong_resp - start_marks.wrong_resp, live, delivered, expected));
   if (delivered < expected) begin
     test_error($sformatf("sweep map %0d (%s): %0d live pairs delivered, the model %0d", n,
                          map_name(map), delivered, expected));
@@ -268,11 +269,11 @@ task automatic test_fault_sweep();
   for (int n = first; n < first + count && n < SweepMaps; n++) sweep_map_run(n, c, total);
   kill_h = '0;
   kill_v = '0;
-  $display({"fault_sweep total: %0d maps, %0d failed, %0d transactions, %0d completed (OKAY %0d, ",
+  $display("%s", $sformatf({"fault_sweep total: %0d maps, %0d failed, %0d transactions, %0d completed (OKAY %0d, ",
             "EXOKAY %0d, SLVERR %0d, DECERR %0d), corrupted %0d, duplicated %0d, unmatched %0d, ",
             "extra responses %0d, missing %0d, response outside the model %0d"}, total.maps,
            total.failed, total.started, total.completed, total.resp[0], total.resp[1],
            total.resp[2], total.resp[3], total.corrupted, total.duplicated, total.unmatched,
-           total.extra, total.missing, total.wrong_resp);
+           total.extra, total.missing, total.wrong_resp));
   report_fraction("fault_sweep", total.maps, total.live, total.delivered, total.expected);
 endtask

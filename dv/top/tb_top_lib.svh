@@ -99,9 +99,7 @@ task automatic drain(int max_cycles);
 endtask
 
 function automatic int open_count(int tile);
-  int count = 0;
-  foreach (sb.outstanding[i]) if (sb.outstanding[i].t.tile == tile) count++;
-  return count + ini_queue[tile].size();
+  return int'(sb.open_of[tile]) + ini_queue[tile].size();
 endfunction
 
 // RANDOM TRAFFIC
