@@ -245,6 +245,16 @@ image. Each prints ``PASS tb_top <test> seed <n>`` on success.
        strobes, 10 % critical, shared, error and unmapped regions, random
        slave latency and backpressure, random B and R backpressure
      -
+   * - ``top_random_long_s1``
+     - 100 transactions per master (400 and 600 in the sweep list's
+       ``random_long_s2`` and ``_s3``), up to 16 open each: every burst type
+       and size, INCR bursts up to 256 beats, a strobe density drawn per
+       transaction (all bytes, 90 %, 50 %, 10 % or one byte a beat), 25 %
+       critical, shared, error and unmapped regions. Slave latency and the
+       backpressure of masters and slaves are drawn again every 1,500
+       cycles. The test fails when some combination of burst type, size,
+       direction and criticality was never issued
+     - transactions by burst type and size
    * - ``top_excl``
      - DR-10: two IDs of one initiator take turns with exclusive pairs on one
        target, five initiator and target pairs, all EXOKAY; then a normal
@@ -421,20 +431,77 @@ image. Each prints ``PASS tb_top <test> seed <n>`` on success.
        links (2,2)-(3,2) and (0,3)-(1,3), links (2,1)-(2,2) and (3,1)-(3,2)
      - live pairs delivered against the model
    * - ``top_fault_double_00``
-     - the same under the first two of the 200 two-fault maps
+     - the same under two two-fault maps of an older fixed stream (map
+       ``n`` joins sites ``a = (7n + 3) mod 40`` and
+       ``(a + 1 + (13n + n div 40) mod 39) mod 40``)
      - live pairs delivered against the model
+   * - ``top_fault_sweep_05``, ``_40``
+     - the fault sweep under traffic (below) on entries 5 (router (1,1)),
+       40 (router (3,3), then link (2,0)-(3,0) later) and 41 (links
+       (2,0)-(2,1) and (2,2)-(2,3) in one cycle)
+     - per map and in total, as in the sweep
 
-The whole sweep, every one of the 40 single maps and all 200 two-fault maps,
-two maps a line, is in ``dv/tests_sweep.txt`` and runs with ``make test
-TEST_LIST=dv/tests_sweep.txt``. It is kept out of the test list of every
-landing because of its run time (below).
+Fault sweep under traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The two-fault maps come from a fixed stream: map ``n`` (0 to 199) joins
-fault sites ``a = (7n + 3) mod 40`` and ``(a + 1 + (13n + n div 40) mod 39)
-mod 40``, with the site numbers of the routing model (routers 0 to 15,
-horizontal links 16 to 27, vertical links 28 to 39). The 200 maps are all
-different. ``+first`` and ``+maps`` select a slice, so the whole sweep runs
-as ``+test=fault_double +first=0 +maps=200``.
+The sweep covers every single dead router or link and 200 two-fault maps.
+Its maps come from the enumeration in the routing model
+(``sweep_entry`` in ``tmw_ref_route_pkg``): entries 0 to 39 are the single
+sites in the model's numbering (routers 0 to 15, horizontal links 16 to 27,
+vertical links 28 to 39), and entries 40 to 239 are 200 different two-fault
+maps drawn by a 32-bit xorshift from the named seed ``SweepSeed``
+(``0x5EED2026``). The same draw decides whether the two faults of a map
+appear in one cycle or apart. The routing model's own sweep,
+``tb_route_sweep``, walks the same 240 entries, checks that they are all
+different maps with the right number of faults, and prints for each map the
+live pairs, the pairs each algorithm delivers, and the pairs the protocol
+model must deliver. That last figure is the one the top-level sweep checks.
+
+``+test=fault_sweep`` runs entries ``+first`` to ``+first + +maps - 1``.
+Each map runs as follows.
+
+- The forces of the last map are released and the fabric is reset, and the
+  test reseeds its generator from the seed and the entry, so a map reruns
+  alone with the same traffic.
+- Every master issues 24 random reads and writes (``+count``), up to 8
+  open, to random targets other than its own tile: every burst type, size
+  and alignment, random strobes, 25 % critical, shared, error and unmapped
+  regions, with slave latency and backpressure drawn per tile.
+- 100 to 300 cycles in, the test waits up to 400 cycles for the head of a
+  multi-flit packet on a link of the first site (for a router, any of its
+  links) and forces the site dead half a cycle after that edge, so the
+  packet is cut. A two-fault map in one cycle waits for either site and
+  forces both. A map with its faults apart forces the second site 50 to 450
+  cycles later, again under a packet. The report says when a site carried
+  no packet within the wait.
+- The traffic goes on through detection, announcement and rerouting and is
+  drained. Transactions open at a fault change may end as either map
+  allows, and so may those that start within 300 cycles after it, because
+  their packets can leave before the routers have announced the fault.
+- Every live pair then writes one 64-byte piece and reads it back. A pair
+  is delivered when both end in OKAY with correct data, and the model
+  predicts the pairs for which both the write and the read must be
+  delivered.
+
+Per map and in total the test prints the transactions and their responses
+by kind, corrupted completions (read data wrong, or a target image that
+differs from the model at the end), duplicated executions (a write, or a
+read of a non-idempotent target, executed twice), executions that match no
+master request, responses the master could not match, transactions found
+without a response, responses outside the model's set, and the live pairs
+delivered against the model. A map fails on any of these counts above zero
+or on fewer delivered pairs than the model predicts. A hung transaction is
+caught after 6,000 cycles and ends the run, so the maps after it on that line
+do not run. Masters do not target their own tile, because a router made
+dead by forcing its links still serves its own tile, which a dead router of
+the specification does not.
+
+``make sweep`` runs ``dv/tests_sweep.txt``: the 240 entries two a line, in
+lines that alternate between single and two-fault maps, and the long random
+seeds. It runs outside CI with two lines at once unless ``JOBS`` is given,
+adds up the map lines of every log and prints the wall time. The lines
+``top_fault_sweep_05`` and ``_40`` of the test list run three entries of it in
+CI.
 
 Faults are injected on the link nets of the mesh. A dead link has its forward
 and credit bundles forced to zero in both directions, which is an
@@ -530,10 +597,11 @@ Review cases
      - ``top_read_stream``
      -
    * - DR-15
-     - ``top_fault_single_*`` and ``top_fault_double_*``, run time below
-     -
+     - ``make sweep`` (the fault sweep under traffic), run time below
+     - not all 240 maps ran, see Results
    * - SR-1
-     - ``top_fault_single_*``, ``top_fault_double_*``
+     - ``make sweep``, ``top_fault_sweep_*``, ``top_fault_single_*``,
+       ``top_fault_double_*``
      -
    * - SR-2
      - ``top_reread_order``
@@ -719,6 +787,86 @@ fault of the scoreboard (a write that had ended in SLVERR and never executed
 still held its place in the expected order), which is fixed; the rerun of
 maps 0 and 1 passes, and the delivered counts above did not depend on it.
 
+Memory of a run
+---------------
+
+A run of the whole fabric used to grow by about 0.5 GB per thousand fabric
+cycles, with peaks above 6.5 GB, which kept runs short and three at a time.
+The growth is the simulator's, not the testbench's. It is the same with the
+fabric idle under a minimal bench (``+test=idle +no_sb +no_links +ep_hold``:
+scoreboard and link monitor off, every endpoint held in reset, so no model
+runs), and it goes away when the simulator runs the design on one thread
+with one build thread. With its default threading the simulator runs eight
+threads, and its memory rose by about 5 GB between fabric cycles 1,500 and
+2,250 of every run, fell back later, and then grew again by about 1 GB per
+thousand cycles. The run times depended more on the load of the shared
+machine than on the threading, so no speed figure is given.
+
+The figures below are the resident memory of the simulator process, sampled
+with ``ps`` every 3 s and read against the fabric cycle that the testbench
+prints with ``+progress=250``. Each is a single run on the shared machine,
+built by the test templates of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 10 10 10 10 12
+
+   * - run
+     - threads
+     - 1,000
+     - 2,000
+     - 3,000
+     - 4,000
+     - peak
+   * - ``+test=idle``, whole testbench
+     - default
+     - 1.6 GB
+     - 6.6 GB
+     - 2.7 GB
+     - 2.2 GB
+     - 6.6 GB (6.1 GB at 7,000)
+   * - ``+test=idle``, minimal bench
+     - default
+     - 1.6 GB
+     - 6.7 GB
+     - 2.7 GB
+     - 3.4 GB
+     - 6.7 GB
+   * - ``+test=idle``, minimal bench
+     - one
+     - 0.9 GB
+     - 1.2 GB
+     - 1.2 GB
+     - 1.3 GB
+     - 1.4 GB
+   * - ``+test=idle``, whole testbench
+     - one
+     - 0.8 GB
+     - 0.9 GB
+     - 1.0 GB
+     - 1.1 GB
+     - 1.1 GB
+   * - ``+test=random_long +count=60``
+     - one
+     - 1.1 GB
+     - 1.2 GB
+     - 1.4 GB
+     - 1.4 GB
+     - 1.5 GB
+
+On one thread a run stays under 1.6 GB, and the testbench adds nothing that
+grows with time: its queues are emptied as transactions end, the stream
+records are retired 4,000 cycles after their response, and the head monitor
+records only the bundles a test watches. A slow rise of about 0.1 GB per
+thousand cycles is left, and the minimal bench shows it too.
+
+The threading is set by the simulator options in ``tools/tools.mk``, which
+this branch does not change. The runs above, the sweep and the regression
+runs of this note were made with the options given on the command line
+(``make sweep SIM_OPTIONS=...`` with the single-thread options added to the
+template of ``tools/tools.mk``). Until the template carries them, a run of
+the whole fabric still reaches 6.7 GB.
+
 Open cases
 ----------
 
@@ -754,13 +902,11 @@ which is now its list setting and passes. The cases below remain.
    the End-to-end protocol note lists it under its open items as outside the
    fault model. ``top_lifetime`` holds its copies one hop further, in a
    transit VC.
-3. Not tagged, a property of the run rather than a test: a simulator run of
-   the whole fabric starts at about 1.8 GB and grows by about 0.5 GB per
-   thousand fabric cycles (4.3 GB after 5,000 cycles, 3.0 GB with
-   assertions off), and a run with heavy traffic grows faster (6.6 GB after
-   6,300 cycles of ``top_lifetime`` before its traffic was lightened). With
-   eight jobs at once the machine ran out of memory and killed tests (exit
-   137), so the top-level tests are kept short.
+3. Not tagged, a property of the run rather than a test: with its default
+   threading the simulator grows to 6.7 GB in a run of the whole fabric, even
+   with the fabric idle under a minimal bench (Memory of a run). On one
+   thread a run stays under 1.6 GB. The simulator options are not changed
+   on this branch.
 
 Limits of the testbench
 -----------------------
