@@ -398,9 +398,10 @@ package tb_sb_pkg;
       resp_count[t.resp]++;
       if (!e.allowed[t.resp]) begin
         wrong_resp++;
-        error($sformatf("%s: response %s, expected %s (handed over at cycle %0d, taken at %0d, answered at %0d, %0d of %0d bytes or %0d reads executed)",
+        error($sformatf("%s: response %s, expected %s (handed over at cycle %0d, taken at %0d, answered at %0d, %0d of %0d bytes or %0d reads executed, first at %0d, last at %0d)",
                         t.describe(), resp_name(t.resp), allowed_text(e.allowed), t.start_cycle,
-                        t.request_cycle, t.done_cycle, e.consumed, e.bytes.size(), e.executions));
+                        t.request_cycle, t.done_cycle, e.consumed, e.bytes.size(), e.executions,
+                        e.first_exec_valid, e.last_exec_cycle));
       end
       if (!t.write) begin
         for (int unsigned b = 0; b <= t.len; b++) begin
