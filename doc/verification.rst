@@ -639,6 +639,12 @@ shared machine under heavy load and only show the order of magnitude.
      - pass
      - 400, 400 and 960 transactions, 384, 391 and 925 OKAY, the rest
        SLVERR from the slave error region and DECERR
+   * - ``top_random_long_s1``
+     - pass
+     - 1,600 transactions in 6,578 cycles, 1,521 OKAY, 42 SLVERR from the
+       slave error region, 37 DECERR; every burst type and size 0 to 5 in
+       both directions, critical and not (12 FIXED reads and writes of size
+       5, the rarest shape); 285 s
    * - ``top_excl``
      - pass
      - 23 EXOKAY, and the two OKAY of the spoiled pair
@@ -764,12 +770,9 @@ hops    worst  limit  note
 Every read ended OKAY at its first attempt. Pairs of 0 to 2 hops meet the
 limit with no cycle to spare, as the architecture's budget has none.
 
-Fault maps. Each map takes about 950 fabric cycles, and 40 to 100 s of
-simulator time on the loaded machine, because a pair that the source's own
-registers rule out gets its SLVERR at once and needs no timeout. The whole
-sweep of 240 maps is therefore about 120 lines of 70 to 200 s, some five
-hours of simulator time, which is why it has a list of its own. Of it we
-ran:
+Fault maps on an idle fabric, from ``top_fault_single`` and
+``top_fault_double`` on an earlier commit, with the faults forced before any
+traffic. Each map took about 950 fabric cycles. Of the 240 maps we then ran:
 
 ======================  ====  ==========  =========  =====  ====================
 maps                    run   live pairs  delivered  model  note
@@ -907,6 +910,52 @@ which is now its list setting and passes. The cases below remain.
    with the fabric idle under a minimal bench (Memory of a run). On one
    thread a run stays under 1.6 GB. The simulator options are not changed
    on this branch.
+4. Not tagged in the test list, tagged ``read-slverr-after-fault`` in the
+   sweep list: in three maps of the sweep under traffic, one read that was
+   in flight when the faults appeared ended in SLVERR, where the model
+   predicts OKAY. Each was among the first reads of its map, read the same
+   bytes at its target several times, and ended in SLVERR about 1,000
+   cycles after the fault. In each map the source's registers allow
+   Extended-XY to the target, but Extended-XY no longer reaches it, while
+   Extended-YX does and its response returns on Extended-XY. Every other
+   transaction of these maps, and every live pair, ended as the model
+   predicts.
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 16 28 40 16
+
+      * - line, map
+        - faults, at cycle
+        - read
+        - seen
+      * - ``sweep_002``, 4
+        - router (0,1), 333
+        - #89, tile 2 to target 12, ID 3, FIXED, 14 one-byte beats,
+          handed over at cycle 126
+        - SLVERR on its last piece at 1,442, 7 executions
+      * - ``sweep_021``, 42
+        - router (0,1) and link (2,0)-(2,1), 298
+        - #114, tile 13 to target 0, ID 3, INCR, 4 beats of 4 bytes,
+          handed over at 128
+        - SLVERR at 1,325, 4 executions
+      * - ``sweep_025``, 50
+        - router (3,0) and link (0,0)-(0,1), 237
+        - #39, tile 10 to target 0, ID 2, FIXED, 15 one-byte beats,
+          handed over at 123
+        - SLVERR on its last piece at 1,319, 6 executions (first at 153,
+          last at 1,222)
+
+   The protocol note lets a resent read execute again and makes younger
+   reads of the same ID to the same target repeat on the target's current
+   algorithm, and an unreachable NACK of a repeat is a failure. A read that
+   is repeated on Extended-XY after the fault can therefore spend both of its
+   attempts and end in SLVERR, which the note allows but the model does not
+   predict, because it does not follow repeats. Which one holds needs the
+   designers of the initiator NI: if the note means a repeat never to end a
+   read that a resend would deliver, the fabric is wrong; otherwise the
+   model must allow SLVERR for reads that are in flight at a fault change
+   and have an older same-ID read to the same target open.
 
 Limits of the testbench
 -----------------------
