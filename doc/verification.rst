@@ -493,8 +493,8 @@ delivered against the model. A map fails on any of these counts above zero
 or on fewer delivered pairs than the model predicts. A hung transaction is
 caught after 6,000 cycles and ends the run, so the maps after it on that line
 do not run. Masters do not target their own tile, because a router made
-dead by forcing its links still serves its own tile, which a dead router of
-the specification does not.
+dead by forcing its links is still alive to its own tile, unlike a dead
+router of the specification.
 
 ``make sweep`` runs ``dv/tests_sweep.txt``: the 240 entries two a line, in
 lines that alternate between single and two-fault maps, and the long random
@@ -624,6 +624,12 @@ time, with the tests of this note at their list settings, on the committed
 design after the fixes of the open cases that are closed below. Rows marked
 "earlier run" were not repeated on that design. Run times are wall clock on a
 shared machine under heavy load and only show the order of magnitude.
+
+With the fault sweep, the long random test and the memory measurements in
+place, all 41 top-level tests of the list and ``tb_route_sweep`` were run
+again (``make test``, one test at a time, with the single-thread simulator
+options of Memory of a run) and passed. The rows of ``top_random_long_s1``
+and the sweep come from that run.
 
 .. list-table::
    :header-rows: 1
@@ -992,9 +998,11 @@ Limits of the testbench
   that end while every copy to one target vanishes, and ``late_sync`` a sync,
   which the initiator sends only at the confirmation cap, 4,095 sequence
   numbers ahead of the confirmed one. At a write every five cycles each of
-  these takes 20,000 to 40,000 fabric cycles, which at 0.5 GB per thousand
-  cycles does not fit a whole-fabric run on the test machine. They are left
-  to the unit testbenches of the NIs.
+  these takes 20,000 to 40,000 fabric cycles. On one simulator thread the
+  memory of such a run no longer limits it (Memory of a run), but at 15 to
+  40 fabric cycles a second on the loaded test machine it would take 10 to
+  45 minutes, and the tests are not written. They are left to the unit
+  testbenches of the NIs.
 - ``repeat_then_give_up`` needs the repeat of a read ejected with the
   unreachable verdict. It could be built from a credit hold on the repeat's
   path and a link kill beyond it that leaves the next router without a
