@@ -917,11 +917,11 @@ which is now its list setting and passes. The cases below remain.
    thread a run stays under 1.6 GB. The simulator options are not changed
    on this branch.
 4. Not tagged in the test list, tagged ``read-slverr-after-fault`` in the
-   sweep list: in three maps of the sweep under traffic, one read that was
+   sweep list: in four maps of the sweep under traffic, one read that was
    in flight when the faults appeared ended in SLVERR, where the model
    predicts OKAY. Each was among the first reads of its map, read the same
-   bytes at its target several times, and ended in SLVERR about 1,000
-   cycles after the fault. In each map the source's registers allow
+   bytes at its target several times, and ended in SLVERR 1,000 to 1,200
+   cycles after the first fault. In each map the source's registers allow
    Extended-XY to the target, but Extended-XY no longer reaches it, while
    Extended-YX does and its response returns on Extended-XY. Every other
    transaction of these maps, and every live pair, ended as the model
@@ -951,6 +951,12 @@ which is now its list setting and passes. The cases below remain.
           handed over at 123
         - SLVERR on its last piece at 1,319, 6 executions (first at 153,
           last at 1,222)
+      * - ``sweep_068``, 137
+        - router (3,1) at 6,755, link (2,2)-(2,3) at 7,577
+        - #869, tile 0 to target 15, ID 2, FIXED, 9 two-byte beats, handed
+          over at 6,655
+        - SLVERR on its second piece at 7,959, 6 executions (first at
+          6,691, last at 7,909)
 
    The protocol note lets a resent read execute again and makes younger
    reads of the same ID to the same target repeat on the target's current
