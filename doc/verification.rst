@@ -796,6 +796,60 @@ fault of the scoreboard (a write that had ended in SLVERR and never executed
 still held its place in the expected order), which is fixed; the rerun of
 maps 0 and 1 passes, and the delivered counts above did not depend on it.
 
+Fault sweep under traffic. ``make sweep JOBS=1`` ran the list from its
+first line, and a second ``make sweep JOBS=1`` ran lines ``sweep_060`` to
+``sweep_119`` at the same time, both with the single-thread simulator
+options (Memory of a run), on a machine that other work loaded heavily (load
+average 20 to 50 on 8 cores). The 43 lines that ended took 106 to 646 s,
+255 s on average, and ran 4,220 to 15,447 fabric cycles for their two
+maps. At that average the whole sweep of 120 lines takes about 8.5 hours on one job and
+2.8 hours on three (DR-15). Both runs were stopped before the end, so
+DR-15 has an estimate from the lines that ran, not a measured run of all 240
+maps. The maps that ran are entries 0 to 28 (single) and
+40 to 67, 120 to 150 (two faults) of the enumeration, 88 maps in all. Maps
+29 and 151 were cut off by the stop and give no figure. The RTL is that of
+the branch's base, and the testbench changed during the runs only in the
+text of one scoreboard error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 12 22 12 10 10 12
+
+   * - maps
+     - run
+     - transactions
+     - responses
+     - corrupted, duplicated, unmatched, extra, missing
+     - live pairs
+     - delivered
+     - model
+   * - single
+     - 29
+     - 24,096
+     - OKAY 23,144, SLVERR 738, DECERR 214
+     - 0, 0, 0, 0, 0
+     - 6,480
+     - 6,480 (1.0000)
+     - 6,480 (1.0000)
+   * - two faults
+     - 59
+     - 48,600
+     - OKAY 45,257, SLVERR 2,880, DECERR 463
+     - 0, 0, 0, 0, 0
+     - 12,972
+     - 12,508 (0.9642)
+     - 12,508 (0.9642)
+
+In every map that ran, every transaction had exactly one response, no
+completion was corrupted or duplicated, and the live pairs delivered equal
+the pairs the model predicts. Maps 4, 42, 50, 137, 144 and 150 fail, each
+on one read that was in flight at the fault and ended in SLVERR where the model predicts
+OKAY (case 4). Their lines carry an expected-failure tag in the sweep list.
+The routing model's sweep (``make test TESTS=tb_route_sweep``) gives for
+all 240 maps 9,120 live pairs on the single maps, every one delivered by the
+protocol, and 43,464 on the two-fault maps, of which the protocol delivers
+41,866 (0.9632) and either algorithm alone 42,344 (0.9742).
+
 Memory of a run
 ---------------
 
@@ -863,8 +917,9 @@ built by the test templates of ``make test``.
      - 1.4 GB
      - 1.5 GB
 
-On one thread a run stays under 1.6 GB, and the testbench adds nothing that
-grows with time: its queues are emptied as transactions end, the stream
+On one thread the runs above stayed under 1.6 GB, and the lines of the
+sweep, of up to 15,447 cycles, under 2.1 GB (sampled every 10 s). The
+testbench adds nothing that grows with time: its queues are emptied as transactions end, the stream
 records are retired 4,000 cycles after their response, and the head monitor
 records only the bundles a test watches. A slow rise of about 0.1 GB per
 thousand cycles is left, and the minimal bench shows it too.
@@ -914,13 +969,13 @@ which is now its list setting and passes. The cases below remain.
 3. Not tagged, a property of the run rather than a test: with its default
    threading the simulator grows to 6.7 GB in a run of the whole fabric, even
    with the fabric idle under a minimal bench (Memory of a run). On one
-   thread a run stays under 1.6 GB. The simulator options are not changed
+   thread a run stayed under 2.1 GB. The simulator options are not changed
    on this branch.
 4. Not tagged in the test list, tagged ``read-slverr-after-fault`` in the
-   sweep list: in four maps of the sweep under traffic, one read that was
+   sweep list: in six maps of the sweep under traffic, one read that was
    in flight when the faults appeared ended in SLVERR, where the model
    predicts OKAY. Each was among the first reads of its map, read the same
-   bytes at its target several times, and ended in SLVERR 1,000 to 1,200
+   bytes at its target several times, and ended in SLVERR 1,000 to 1,300
    cycles after the first fault. In each map the source's registers allow
    Extended-XY to the target, but Extended-XY no longer reaches it, while
    Extended-YX does and its response returns on Extended-XY. Every other
@@ -957,6 +1012,18 @@ which is now its list setting and passes. The cases below remain.
           over at 6,655
         - SLVERR on its second piece at 7,959, 6 executions (first at
           6,691, last at 7,909)
+      * - ``sweep_072``, 144
+        - routers (1,2) and (2,3), 309
+        - #161, tile 4 to target 13, ID 0, WRAP, 16 beats of 8 bytes,
+          handed over at 230
+        - SLVERR on its last piece at 1,568, 6 executions (first at 255,
+          last at 1,467)
+      * - ``sweep_075``, 150
+        - links (2,1)-(2,2) and (2,2)-(2,3), 416
+        - #183, tile 7 to target 14, ID 1, FIXED, 12 beats of 16 bytes,
+          handed over at 246
+        - SLVERR on its third piece at 1,418, 5 executions (first at 351,
+          last at 1,323)
 
    The protocol note lets a resent read execute again and makes younger
    reads of the same ID to the same target repeat on the target's current
