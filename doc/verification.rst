@@ -245,6 +245,16 @@ image. Each prints ``PASS tb_top <test> seed <n>`` on success.
        strobes, 10 % critical, shared, error and unmapped regions, random
        slave latency and backpressure, random B and R backpressure
      -
+   * - ``top_random_long_s1``
+     - 100 transactions per master (400 and 600 in the sweep list's
+       ``random_long_s2`` and ``_s3``), up to 16 open each: every burst type
+       and size, INCR bursts up to 256 beats, a strobe density drawn per
+       transaction (all bytes, 90 %, 50 %, 10 % or one byte a beat), 25 %
+       critical, shared, error and unmapped regions. Slave latency and the
+       backpressure of masters and slaves are drawn again every 1,500
+       cycles. The test fails when some combination of burst type, size,
+       direction and criticality was never issued
+     - transactions by burst type and size
    * - ``top_excl``
      - DR-10: two IDs of one initiator take turns with exclusive pairs on one
        target, five initiator and target pairs, all EXOKAY; then a normal
@@ -421,20 +431,77 @@ image. Each prints ``PASS tb_top <test> seed <n>`` on success.
        links (2,2)-(3,2) and (0,3)-(1,3), links (2,1)-(2,2) and (3,1)-(3,2)
      - live pairs delivered against the model
    * - ``top_fault_double_00``
-     - the same under the first two of the 200 two-fault maps
+     - the same under two two-fault maps of an older fixed stream (map
+       ``n`` joins sites ``a = (7n + 3) mod 40`` and
+       ``(a + 1 + (13n + n div 40) mod 39) mod 40``)
      - live pairs delivered against the model
+   * - ``top_fault_sweep_05``, ``_40``
+     - the fault sweep under traffic (below) on entries 5 (router (1,1)),
+       40 (router (3,3), then link (2,0)-(3,0) later) and 41 (links
+       (2,0)-(2,1) and (2,2)-(2,3) in one cycle)
+     - per map and in total, as in the sweep
 
-The whole sweep, every one of the 40 single maps and all 200 two-fault maps,
-two maps a line, is in ``dv/tests_sweep.txt`` and runs with ``make test
-TEST_LIST=dv/tests_sweep.txt``. It is kept out of the test list of every
-landing because of its run time (below).
+Fault sweep under traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The two-fault maps come from a fixed stream: map ``n`` (0 to 199) joins
-fault sites ``a = (7n + 3) mod 40`` and ``(a + 1 + (13n + n div 40) mod 39)
-mod 40``, with the site numbers of the routing model (routers 0 to 15,
-horizontal links 16 to 27, vertical links 28 to 39). The 200 maps are all
-different. ``+first`` and ``+maps`` select a slice, so the whole sweep runs
-as ``+test=fault_double +first=0 +maps=200``.
+The sweep covers every single dead router or link and 200 two-fault maps.
+Its maps come from the enumeration in the routing model
+(``sweep_entry`` in ``tmw_ref_route_pkg``): entries 0 to 39 are the single
+sites in the model's numbering (routers 0 to 15, horizontal links 16 to 27,
+vertical links 28 to 39), and entries 40 to 239 are 200 different two-fault
+maps drawn by a 32-bit xorshift from the named seed ``SweepSeed``
+(``0x5EED2026``). The same draw decides whether the two faults of a map
+appear in one cycle or apart. The routing model's own sweep,
+``tb_route_sweep``, walks the same 240 entries, checks that they are all
+different maps with the right number of faults, and prints for each map the
+live pairs, the pairs each algorithm delivers, and the pairs the protocol
+model must deliver. That last figure is the one the top-level sweep checks.
+
+``+test=fault_sweep`` runs entries ``+first`` to ``+first + +maps - 1``.
+Each map runs as follows.
+
+- The forces of the last map are released and the fabric is reset, and the
+  test reseeds its generator from the seed and the entry, so a map reruns
+  alone with the same traffic.
+- Every master issues 24 random reads and writes (``+count``), up to 8
+  open, to random targets other than its own tile: every burst type, size
+  and alignment, random strobes, 25 % critical, shared, error and unmapped
+  regions, with slave latency and backpressure drawn per tile.
+- 100 to 300 cycles in, the test waits up to 400 cycles for the head of a
+  multi-flit packet on a link of the first site (for a router, any of its
+  links) and forces the site dead half a cycle after that edge, so the
+  packet is cut. A two-fault map in one cycle waits for either site and
+  forces both. A map with its faults apart forces the second site 50 to 450
+  cycles later, again under a packet. The report says when a site carried
+  no packet within the wait.
+- The traffic goes on through detection, announcement and rerouting and is
+  drained. Transactions open at a fault change may end as either map
+  allows, and so may those that start within 300 cycles after it, because
+  their packets can leave before the routers have announced the fault.
+- Every live pair then writes one 64-byte piece and reads it back. A pair
+  is delivered when both end in OKAY with correct data, and the model
+  predicts the pairs for which both the write and the read must be
+  delivered.
+
+Per map and in total the test prints the transactions and their responses
+by kind, corrupted completions (read data wrong, or a target image that
+differs from the model at the end), duplicated executions (a write, or a
+read of a non-idempotent target, executed twice), executions that match no
+master request, responses the master could not match, transactions found
+without a response, responses outside the model's set, and the live pairs
+delivered against the model. A map fails on any of these counts above zero
+or on fewer delivered pairs than the model predicts. A hung transaction is
+caught after 6,000 cycles and ends the run, so the maps after it on that line
+do not run. Masters do not target their own tile, because a router made
+dead by forcing its links is still alive to its own tile, unlike a dead
+router of the specification.
+
+``make sweep`` runs ``dv/tests_sweep.txt``: the 240 entries two a line, in
+lines that alternate between single and two-fault maps, and the long random
+seeds. It runs outside CI with two lines at once unless ``JOBS`` is given,
+adds up the map lines of every log and prints the wall time. The lines
+``top_fault_sweep_05`` and ``_40`` of the test list run three entries of it in
+CI.
 
 Faults are injected on the link nets of the mesh. A dead link has its forward
 and credit bundles forced to zero in both directions, which is an
@@ -530,10 +597,11 @@ Review cases
      - ``top_read_stream``
      -
    * - DR-15
-     - ``top_fault_single_*`` and ``top_fault_double_*``, run time below
-     -
+     - ``make sweep`` (the fault sweep under traffic), run time below
+     - not all 240 maps ran, see Results
    * - SR-1
-     - ``top_fault_single_*``, ``top_fault_double_*``
+     - ``make sweep``, ``top_fault_sweep_*``, ``top_fault_single_*``,
+       ``top_fault_double_*``
      -
    * - SR-2
      - ``top_reread_order``
@@ -557,6 +625,12 @@ design after the fixes of the open cases that are closed below. Rows marked
 "earlier run" were not repeated on that design. Run times are wall clock on a
 shared machine under heavy load and only show the order of magnitude.
 
+With the fault sweep, the long random test and the memory measurements in
+place, all 41 top-level tests of the list and ``tb_route_sweep`` were run
+again (``make test``, one test at a time, with the single-thread simulator
+options of Memory of a run) and passed. The rows of ``top_random_long_s1``
+and the sweep come from that run.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 12 64
@@ -571,6 +645,12 @@ shared machine under heavy load and only show the order of magnitude.
      - pass
      - 400, 400 and 960 transactions, 384, 391 and 925 OKAY, the rest
        SLVERR from the slave error region and DECERR
+   * - ``top_random_long_s1``
+     - pass
+     - 1,600 transactions in 6,578 cycles, 1,521 OKAY, 42 SLVERR from the
+       slave error region, 37 DECERR; every burst type and size 0 to 5 in
+       both directions, critical and not (12 FIXED reads and writes of size
+       5, the rarest shape); 285 s
    * - ``top_excl``
      - pass
      - 23 EXOKAY, and the two OKAY of the spoiled pair
@@ -696,12 +776,9 @@ hops    worst  limit  note
 Every read ended OKAY at its first attempt. Pairs of 0 to 2 hops meet the
 limit with no cycle to spare, as the architecture's budget has none.
 
-Fault maps. Each map takes about 950 fabric cycles, and 40 to 100 s of
-simulator time on the loaded machine, because a pair that the source's own
-registers rule out gets its SLVERR at once and needs no timeout. The whole
-sweep of 240 maps is therefore about 120 lines of 70 to 200 s, some five
-hours of simulator time, which is why it has a list of its own. Of it we
-ran:
+Fault maps on an idle fabric, from ``top_fault_single`` and
+``top_fault_double`` on an earlier commit, with the faults forced before any
+traffic. Each map took about 950 fabric cycles. Of the 240 maps we then ran:
 
 ======================  ====  ==========  =========  =====  ====================
 maps                    run   live pairs  delivered  model  note
@@ -718,6 +795,141 @@ two-fault maps were not run. Four of the two-fault lines first failed on a
 fault of the scoreboard (a write that had ended in SLVERR and never executed
 still held its place in the expected order), which is fixed; the rerun of
 maps 0 and 1 passes, and the delivered counts above did not depend on it.
+
+Fault sweep under traffic. ``make sweep JOBS=1`` ran the list from its
+first line, and a second ``make sweep JOBS=1`` ran lines ``sweep_060`` to
+``sweep_119`` at the same time, both with the single-thread simulator
+options (Memory of a run), on a machine that other work loaded heavily (load
+average 20 to 50 on 8 cores). The 43 lines that ended took 106 to 646 s,
+255 s on average, and ran 4,220 to 15,447 fabric cycles for their two
+maps. At that average the whole sweep of 120 lines takes about 8.5 hours on one job and
+2.8 hours on three (DR-15). Both runs were stopped before the end, so
+DR-15 has an estimate from the lines that ran, not a measured run of all 240
+maps. The maps that ran are entries 0 to 28 (single) and
+40 to 67, 120 to 150 (two faults) of the enumeration, 88 maps in all. Maps
+29 and 151 were cut off by the stop and give no figure. The RTL is that of
+the branch's base, and the testbench changed during the runs only in the
+text of one scoreboard error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 12 22 12 10 10 12
+
+   * - maps
+     - run
+     - transactions
+     - responses
+     - corrupted, duplicated, unmatched, extra, missing
+     - live pairs
+     - delivered
+     - model
+   * - single
+     - 29
+     - 24,096
+     - OKAY 23,144, SLVERR 738, DECERR 214
+     - 0, 0, 0, 0, 0
+     - 6,480
+     - 6,480 (1.0000)
+     - 6,480 (1.0000)
+   * - two faults
+     - 59
+     - 48,600
+     - OKAY 45,257, SLVERR 2,880, DECERR 463
+     - 0, 0, 0, 0, 0
+     - 12,972
+     - 12,508 (0.9642)
+     - 12,508 (0.9642)
+
+In every map that ran, every transaction had exactly one response, no
+completion was corrupted or duplicated, and the live pairs delivered equal
+the pairs the model predicts. Maps 4, 42, 50, 137, 144 and 150 fail, each
+on one read that was in flight at the fault and ended in SLVERR where the model predicts
+OKAY (case 4). Their lines carry an expected-failure tag in the sweep list.
+The routing model's sweep (``make test TESTS=tb_route_sweep``) gives for
+all 240 maps 9,120 live pairs on the single maps, every one delivered by the
+protocol, and 43,464 on the two-fault maps, of which the protocol delivers
+41,866 (0.9632) and either algorithm alone 42,344 (0.9742).
+
+Memory of a run
+---------------
+
+A run of the whole fabric used to grow by about 0.5 GB per thousand fabric
+cycles, with peaks above 6.5 GB, which kept runs short and three at a time.
+The growth is the simulator's, not the testbench's. It is the same with the
+fabric idle under a minimal bench (``+test=idle +no_sb +no_links +ep_hold``:
+scoreboard and link monitor off, every endpoint held in reset, so no model
+runs), and it goes away when the simulator runs the design on one thread
+with one build thread. With its default threading the simulator runs eight
+threads, and its memory rose by about 5 GB between fabric cycles 1,500 and
+2,250 of every run, fell back later, and then grew again by about 1 GB per
+thousand cycles. The run times depended more on the load of the shared
+machine than on the threading, so no speed figure is given.
+
+The figures below are the resident memory of the simulator process, sampled
+with ``ps`` every 3 s and read against the fabric cycle that the testbench
+prints with ``+progress=250``. Each is a single run on the shared machine,
+built by the test templates of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 10 10 10 10 12
+
+   * - run
+     - threads
+     - 1,000
+     - 2,000
+     - 3,000
+     - 4,000
+     - peak
+   * - ``+test=idle``, whole testbench
+     - default
+     - 1.6 GB
+     - 6.6 GB
+     - 2.7 GB
+     - 2.2 GB
+     - 6.6 GB (6.1 GB at 7,000)
+   * - ``+test=idle``, minimal bench
+     - default
+     - 1.6 GB
+     - 6.7 GB
+     - 2.7 GB
+     - 3.4 GB
+     - 6.7 GB
+   * - ``+test=idle``, minimal bench
+     - one
+     - 0.9 GB
+     - 1.2 GB
+     - 1.2 GB
+     - 1.3 GB
+     - 1.4 GB
+   * - ``+test=idle``, whole testbench
+     - one
+     - 0.8 GB
+     - 0.9 GB
+     - 1.0 GB
+     - 1.1 GB
+     - 1.1 GB
+   * - ``+test=random_long +count=60``
+     - one
+     - 1.1 GB
+     - 1.2 GB
+     - 1.4 GB
+     - 1.4 GB
+     - 1.5 GB
+
+On one thread the runs above stayed under 1.6 GB, and the lines of the
+sweep, of up to 15,447 cycles, under 2.1 GB (sampled every 10 s). The
+testbench adds nothing that grows with time: its queues are emptied as transactions end, the stream
+records are retired 4,000 cycles after their response, and the head monitor
+records only the bundles a test watches. A slow rise of about 0.1 GB per
+thousand cycles is left, and the minimal bench shows it too.
+
+The threading is set by the simulator options in ``tools/tools.mk``, which
+this branch does not change. The runs above, the sweep and the regression
+runs of this note were made with the options given on the command line
+(``make sweep SIM_OPTIONS=...`` with the single-thread options added to the
+template of ``tools/tools.mk``). Until the template carries them, a run of
+the whole fabric still reaches 6.7 GB.
 
 Open cases
 ----------
@@ -754,13 +966,75 @@ which is now its list setting and passes. The cases below remain.
    the End-to-end protocol note lists it under its open items as outside the
    fault model. ``top_lifetime`` holds its copies one hop further, in a
    transit VC.
-3. Not tagged, a property of the run rather than a test: a simulator run of
-   the whole fabric starts at about 1.8 GB and grows by about 0.5 GB per
-   thousand fabric cycles (4.3 GB after 5,000 cycles, 3.0 GB with
-   assertions off), and a run with heavy traffic grows faster (6.6 GB after
-   6,300 cycles of ``top_lifetime`` before its traffic was lightened). With
-   eight jobs at once the machine ran out of memory and killed tests (exit
-   137), so the top-level tests are kept short.
+3. Not tagged, a property of the run rather than a test: with its default
+   threading the simulator grows to 6.7 GB in a run of the whole fabric, even
+   with the fabric idle under a minimal bench (Memory of a run). On one
+   thread a run stayed under 2.1 GB. The simulator options are not changed
+   on this branch.
+4. Not tagged in the test list, tagged ``read-slverr-after-fault`` in the
+   sweep list: in six maps of the sweep under traffic, one read that was
+   in flight when the faults appeared ended in SLVERR, where the model
+   predicts OKAY. Each was among the first reads of its map, read the same
+   bytes at its target several times, and ended in SLVERR 1,000 to 1,300
+   cycles after the first fault. In each map the source's registers allow
+   Extended-XY to the target, but Extended-XY no longer reaches it, while
+   Extended-YX does and its response returns on Extended-XY. Every other
+   transaction of these maps, and every live pair, ended as the model
+   predicts.
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 16 28 40 16
+
+      * - line, map
+        - faults, at cycle
+        - read
+        - seen
+      * - ``sweep_002``, 4
+        - router (0,1), 333
+        - #89, tile 2 to target 12, ID 3, FIXED, 14 one-byte beats,
+          handed over at cycle 126
+        - SLVERR on its last piece at 1,442, 7 executions
+      * - ``sweep_021``, 42
+        - router (0,1) and link (2,0)-(2,1), 298
+        - #114, tile 13 to target 0, ID 3, INCR, 4 beats of 4 bytes,
+          handed over at 128
+        - SLVERR at 1,325, 4 executions
+      * - ``sweep_025``, 50
+        - router (3,0) and link (0,0)-(0,1), 237
+        - #39, tile 10 to target 0, ID 2, FIXED, 15 one-byte beats,
+          handed over at 123
+        - SLVERR on its last piece at 1,319, 6 executions (first at 153,
+          last at 1,222)
+      * - ``sweep_068``, 137
+        - router (3,1) at 6,755, link (2,2)-(2,3) at 7,577
+        - #869, tile 0 to target 15, ID 2, FIXED, 9 two-byte beats, handed
+          over at 6,655
+        - SLVERR on its second piece at 7,959, 6 executions (first at
+          6,691, last at 7,909)
+      * - ``sweep_072``, 144
+        - routers (1,2) and (2,3), 309
+        - #161, tile 4 to target 13, ID 0, WRAP, 16 beats of 8 bytes,
+          handed over at 230
+        - SLVERR on its last piece at 1,568, 6 executions (first at 255,
+          last at 1,467)
+      * - ``sweep_075``, 150
+        - links (2,1)-(2,2) and (2,2)-(2,3), 416
+        - #183, tile 7 to target 14, ID 1, FIXED, 12 beats of 16 bytes,
+          handed over at 246
+        - SLVERR on its third piece at 1,418, 5 executions (first at 351,
+          last at 1,323)
+
+   The protocol note lets a resent read execute again and makes younger
+   reads of the same ID to the same target repeat on the target's current
+   algorithm, and an unreachable NACK of a repeat is a failure. A read that
+   is repeated on Extended-XY after the fault can therefore spend both of its
+   attempts and end in SLVERR, which the note allows but the model does not
+   predict, because it does not follow repeats. Which one holds needs the
+   designers of the initiator NI: if the note means a repeat never to end a
+   read that a resend would deliver, the fabric is wrong; otherwise the
+   model must allow SLVERR for reads that are in flight at a fault change
+   and have an older same-ID read to the same target open.
 
 Limits of the testbench
 -----------------------
@@ -797,9 +1071,11 @@ Limits of the testbench
   that end while every copy to one target vanishes, and ``late_sync`` a sync,
   which the initiator sends only at the confirmation cap, 4,095 sequence
   numbers ahead of the confirmed one. At a write every five cycles each of
-  these takes 20,000 to 40,000 fabric cycles, which at 0.5 GB per thousand
-  cycles does not fit a whole-fabric run on the test machine. They are left
-  to the unit testbenches of the NIs.
+  these takes 20,000 to 40,000 fabric cycles. On one simulator thread the
+  memory of such a run no longer limits it (Memory of a run), but at 15 to
+  40 fabric cycles a second on the loaded test machine it would take 10 to
+  45 minutes, and the tests are not written. They are left to the unit
+  testbenches of the NIs.
 - ``repeat_then_give_up`` needs the repeat of a read ejected with the
   unreachable verdict. It could be built from a credit hold on the repeat's
   path and a link kill beyond it that leaves the next router without a
