@@ -15,8 +15,11 @@ CI_TOOL_PROGRAMS := poppy gatesyn
 # by the options and their order, so every run repeats them exactly and only
 # the value of -timeout and the plusargs differ. The time limit is in ticks
 # of 1 ps and lies far beyond any test, whose own watchdog counts cycles.
+# One simulating thread and one build thread: with the default threading a
+# whole-fabric run grows to 6.7 GB, with one thread it stays near 2 GB.
 SIM_DEFAULT := poppy
-SIM_OPTIONS = --timescale 1ns/1ps -f {filelist} --top {top} --cache {image}/cache
+SIM_OPTIONS = --timescale 1ns/1ps -f {filelist} --top {top} --cache {image}/cache \
+  --threads 1 --build-threads 1
 SIM_TIME_LIMIT = 1000000000000000
 TEST_BUILD_poppy = rm -rf {image}/cache; poppy sim $(SIM_OPTIONS) -timeout 0; \
   ls {image}/cache/*.image > /dev/null
