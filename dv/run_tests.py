@@ -199,40 +199,39 @@ def main():
     if wanted:
         tests = [test for test in tests if test.name in wanted]
 
-    # BUILD
+    # BUILD AND RUN
+    # The tests of an image start as soon as it is built. Images with the most
+    # tests are built first, since the whole-fabric image is also the slowest.
     images = {}
     for test in tests:
         images.setdefault((test.filelist, test.top), []).append(test)
-    broken = {}
-    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
-        jobs = [pool.submit(build_image, args, key, root) for key in images]
-        for job in concurrent.futures.as_completed(jobs):
-            key, reason, log = job.result()
-            state = "built" if reason is None else reason
-            print(f"image {image_id(*key)}: {state}  ({shown(log)})", flush=True)
-            if reason is not None:
-                broken[key] = reason
-
-    # RUN
+    order = sorted(images, key=lambda key: -len(images[key]))
     results = []
-    runnable = []
-    for test in tests:
-        key = (test.filelist, test.top)
-        if key in broken:
-            result = {"name": test.name, "status": "build",
-                      "reason": broken[key], "seconds": 0.0,
-                      "log": os.path.join(args.out, image_id(*key), "build.log"),
-                      "xfail": test.xfail, "error_text": False}
-            report(result)
-            results.append(result)
-        else:
-            runnable.append(test)
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
-        jobs = [pool.submit(run_test, args, test, root) for test in runnable]
-        for job in concurrent.futures.as_completed(jobs):
-            result = job.result()
-            report(result)
-            results.append(result)
+        pending = {pool.submit(build_image, args, key, root): None for key in order}
+        while pending:
+            done, _ = concurrent.futures.wait(
+                pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for job in done:
+                test = pending.pop(job)
+                if test is not None:
+                    result = job.result()
+                    report(result)
+                    results.append(result)
+                    continue
+                key, reason, log = job.result()
+                state = "built" if reason is None else reason
+                print(f"image {image_id(*key)}: {state}  ({shown(log)})", flush=True)
+                for test in images[key]:
+                    if reason is None:
+                        pending[pool.submit(run_test, args, test, root)] = test
+                        continue
+                    result = {"name": test.name, "status": "build",
+                              "reason": reason, "seconds": 0.0,
+                              "log": os.path.join(args.out, image_id(*key), "build.log"),
+                              "xfail": test.xfail, "error_text": False}
+                    report(result)
+                    results.append(result)
 
     if args.results:
         with open(args.results, "w", encoding="utf-8") as handle:
