@@ -1,2 +1,3 @@
 -f rtl/tmw_noc.f
 -f dv/top/tb_top_tb.f
+-f dv/cover/cover.f

@@ -1,0 +1,24 @@
+// Cover point of the config bypass, bound into every tmw_sw_alloc.
+module tb_cover_alloc
+  import tmw_pkg::*;
+(
+  input logic                                 clk_i,
+  input logic                                 rst_ni,
+  input vc_front_t [NumPorts-1:0][NumVcs-1:0] front_i,
+  input logic      [NumPorts-1:0][NumVcs-1:0] bypass_block
+);
+
+  logic data_held;
+
+  always_comb begin
+    data_held = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) data_held |= front_i[p][v].valid && bypass_block[p][v];
+    end
+  end
+
+  // A config flit takes its output ahead of a data flit that waits for it
+  cp_config_bypass :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) data_held);
+
+endmodule
