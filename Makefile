@@ -32,8 +32,6 @@ VLT_BUILD = verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps 
 VLT_RUN = {image}/obj/sim +verilator+seed+{seed} +verilator+rand+reset+2 {plusargs}
 TEST_BUILD_verilator = $(VLT_BUILD)
 TEST_RUN_verilator = $(VLT_RUN)
-COVERAGE_BUILD = $(VLT_BUILD) --coverage-line
-COVERAGE_RUN = $(VLT_RUN) +verilator+coverage+file+{image}/{name}.dat
 
 RUN_TESTS = $(PYTHON) dv/run_tests.py --list $(TEST_LIST) --jobs $(JOBS) \
   $(if $(TESTS),--only "$(TESTS)")
@@ -59,11 +57,42 @@ SYNTH_PARAMS ?=
 .PHONY: ci ci-test ci-mutants check-tools lint elab test coverage synth model mutants formal tool-versions clean
 .PHONY: pnr pnr-block gate gate-netlists gate-run
 
-ci: lint elab ci-test ci-mutants
+# CONTINUOUS INTEGRATION
+# Lint and the elaboration check run first. Then the tests and the mutants on
+# the simulator, the coverage run on Verilator and the proofs run side by side,
+# each stage into its own log and exit status file under build/ci. A stage
+# that fails or leaves no status fails the run. A whole-fabric simulation can
+# grow to 6 GB, so the simulator runs at most three tests at once, and the
+# coverage run, whose whole-fabric tests on Verilator are smaller, three more.
+CI_DIR = $(BUILD)/ci
+CI_STAGES = lint elab test mutants coverage formal
+CI_JOBS_UP_TO = $(shell echo $$(( $(JOBS) < $(1) ? $(JOBS) : $(1) )))
+CI_TEST_JOBS ?= $(call CI_JOBS_UP_TO,3)
+CI_COVERAGE_JOBS ?= $(call CI_JOBS_UP_TO,3)
+CI_FORMAL_JOBS ?= $(call CI_JOBS_UP_TO,2)
 
-# A simulation of the whole fabric grows past 6 GB in the longest tests, so CI runs at most three tests
-# at once to stay inside the memory of a 24 GB machine
-CI_TEST_JOBS ?= 3
+ci:
+	@rm -rf $(CI_DIR)
+	@mkdir -p $(CI_DIR)
+	@stage() { name=$$1; shift; begin=$$(date +%s); status=0; \
+	  echo "ci $$name: started"; \
+	  $(MAKE) --no-print-directory "$$@" > $(CI_DIR)/$$name.log 2>&1 || status=$$?; \
+	  echo "$$status $$(( $$(date +%s) - begin ))" > $(CI_DIR)/$$name.rc; \
+	  echo "ci $$name: exit $$status after $$(( $$(date +%s) - begin )) s"; }; \
+	stage lint lint & stage elab elab & wait; \
+	{ stage test ci-test; stage mutants ci-mutants; } & \
+	stage coverage coverage JOBS=$(CI_COVERAGE_JOBS) & \
+	stage formal formal FORMAL_JOBS=$(CI_FORMAL_JOBS) & \
+	wait
+	@failed=0; \
+	for name in $(CI_STAGES); do \
+	  read status seconds < $(CI_DIR)/$$name.rc 2>/dev/null || { status=none; seconds=?; }; \
+	  if [ "$$status" = 0 ]; then echo "ci $$name: PASS ($$seconds s)"; \
+	  else echo "ci $$name: FAIL, exit $$status ($$seconds s), log $(CI_DIR)/$$name.log"; \
+	    tail -25 $(CI_DIR)/$$name.log 2>/dev/null | sed "s/^/  $$name: /"; failed=1; fi; \
+	done; \
+	grep -h -E '^[0-9]+ passed, [0-9]+ failed$$' $(CI_DIR)/test.log | tail -1; \
+	exit $$failed
 
 ci-test:
 	@$(MAKE) --no-print-directory test JOBS=$(CI_TEST_JOBS)
@@ -125,19 +154,49 @@ test:
 	  --build '$(TEST_BUILD_$(SIM))' --run '$(TEST_RUN_$(SIM))'
 
 # COVERAGE
-# Line and branch figures of the RTL alone: points outside rtl/ are dropped
-# before the summary, and units.txt gives the figures of each RTL file. The
-# tests of the file lists in COVERAGE_SKIP are left out because they do not
-# build on Verilator in reasonable time: the whole fabric (dv/top) did not
-# finish building in 50 minutes, and the 4x4 mesh of routers (dv/mesh) takes
-# 15 to 27 minutes without coverage and has run past the runner's build limit.
-COVERAGE_SKIP ?= dv/top/tb_top.f dv/mesh/tb_mesh.f
+# Line, branch and cover point coverage on Verilator. Every image is built with
+# the exclusions of COVERAGE_EXCLUSIONS ahead of its file list, and the figures
+# are Verilator's own summary of the points in rtl/, which counts a point once
+# for every parameter set of its module. The 4x4 mesh of routers (dv/mesh) is
+# left out: its build takes 15 to 27 minutes, and every router of it also runs
+# in the whole-fabric tests.
+COVERAGE_DIR = $(BUILD)/coverage
+COVERAGE_LIMIT ?= 90
+COVERAGE_EXCLUSIONS = dv/cover/exclusions.vlt
+COVERAGE_PLAN = dv/cover/tb_cover_*.sv
+COVERAGE_SKIP ?= dv/mesh/tb_mesh.f
 COVERAGE_TESTS ?= $(shell awk '!/^[[:space:]]*(\#|$$)/ && !index(" $(COVERAGE_SKIP) ", " " $$2 " ") \
   { print $$1 }' $(TEST_LIST))
 
+# The credit hold of the top-level testbench forces check bits from a
+# continuous assignment that reads the forced link array, which Verilator
+# 5.052 cannot schedule ("Cannot detect changes on expression of complex type
+# VlForceVec"). The coverage build therefore reads a copy of tb_top_links.svh,
+# put ahead of dv/top on the include path, in which that assignment is an
+# always block on both clock edges and the hold settings. The receiving router
+# samples the same word at every rising edge. A bench that already has the
+# always block is copied unchanged.
+COVERAGE_OVERRIDE = $(COVERAGE_DIR)/include
+COVERAGE_HOLD_ASSIGN = ^\( *\)assign hold_check_``fwd = 
+COVERAGE_HOLD_ALWAYS = \1always @(clk, hold_mode, hold_dir, hold_y, hold_x, hold_vc, hold_owed) hold_check_``fwd = 
+# Verilator builds the whole fabric into about 500 MB of C++, one copy of
+# the logic for every instance. The model is therefore verilated apart from
+# the compile, so that the 2.5 GB of the verilator process are free while g++
+# runs, and the C++ goes into COVERAGE_GROUPS files of about 20 MB each,
+# instead of one file per job, which kept each g++ under 1 GB where three
+# groups took over 2 GB each. Modules are not inlined, which cut the C++ of
+# the whole fabric from 990 MB to about 520 MB, and every instance keeps its
+# own counters. The model is compiled at -O1 and its start-up code at -O0.
+COVERAGE_GROUPS ?= 24
+COVERAGE_CFLAGS = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+COVERAGE_VERILATE = $(subst --binary,--cc --exe --main,$(subst -f {filelist},+incdir+$(COVERAGE_OVERRIDE) \
+  $(COVERAGE_EXCLUSIONS) -f {filelist},$(VLT_BUILD))) --coverage-line --coverage-user \
+  --coverage-per-instance -fno-inline --output-groups $(COVERAGE_GROUPS)
+COVERAGE_BUILD = $(COVERAGE_VERILATE) && make -C {image}/obj -f V{top}.mk -j $(JOBS) $(COVERAGE_CFLAGS) sim
+COVERAGE_RUN = $(VLT_RUN) +verilator+coverage+file+{image}/{name}.dat
+
 # The figures of each file count a source point once, covered when any
-# instance of any test covered it. Verilator's own summary counts a point once
-# for every parameter set and place in the hierarchy it appears in.
+# instance of any test covered it.
 COVERAGE_UNITS = BEGIN { FS = "\001" } \
   /^C / { file = ""; type = ""; where = ""; \
     for (i = 2; i <= NF; i++) { split($$i, kv, "\002"); \
@@ -153,24 +212,30 @@ COVERAGE_UNITS = BEGIN { FS = "\001" } \
     printf "%-32s line %s  branch %s\n", "total", figure("all", "line"), figure("all", "branch") }
 
 coverage:
-	@rm -rf $(BUILD)/coverage
+	@rm -rf $(COVERAGE_DIR)
 	@test -n "$(strip $(or $(TESTS),$(COVERAGE_TESTS)))" || { echo "coverage: no test selected"; exit 1; }
+	@test -f $(COVERAGE_EXCLUSIONS) || { echo "coverage: $(COVERAGE_EXCLUSIONS) missing"; exit 1; }
+	@mkdir -p $(COVERAGE_OVERRIDE)
+	@sed 's/$(COVERAGE_HOLD_ASSIGN)/$(COVERAGE_HOLD_ALWAYS)/' dv/top/tb_top_links.svh \
+	  > $(COVERAGE_OVERRIDE)/tb_top_links.svh
+	@! grep -q 'assign hold_check_' $(COVERAGE_OVERRIDE)/tb_top_links.svh \
+	  || { echo "coverage: the credit hold of tb_top_links.svh has a form the copy does not handle"; exit 1; }
 	@status=0; \
 	$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --jobs $(JOBS) \
 	  --only "$(strip $(or $(TESTS),$(COVERAGE_TESTS)))" \
-	  --out $(BUILD)/coverage --results $(BUILD)/coverage/results.json \
+	  --out $(COVERAGE_DIR) --results $(COVERAGE_DIR)/results.json \
 	  --build '$(COVERAGE_BUILD)' --run '$(COVERAGE_RUN)' || status=$$?; \
-	shopt -s nullglob; data=($(BUILD)/coverage/*/*.dat); \
+	shopt -s nullglob; data=($(COVERAGE_DIR)/*/*.dat); \
 	if [ $${#data[@]} -eq 0 ]; then echo "coverage: no coverage data written"; exit 1; fi; \
-	verilator_coverage --write $(BUILD)/coverage/all.dat "$${data[@]}"; \
-	grep -aP '^#|\x01f\x02rtl/' $(BUILD)/coverage/all.dat > $(BUILD)/coverage/rtl.dat; \
-	verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/rtl.dat \
-	  | tee $(BUILD)/coverage/summary.txt; \
-	grep -Eq '^ *line *:' $(BUILD)/coverage/summary.txt || { echo "coverage: no line figure"; exit 1; }; \
-	grep -Eq '^ *branch *:' $(BUILD)/coverage/summary.txt || { echo "coverage: no branch figure"; exit 1; }; \
-	awk '$(COVERAGE_UNITS)' $(BUILD)/coverage/rtl.dat | sort -k1,1 > $(BUILD)/coverage/units.txt; \
-	test -s $(BUILD)/coverage/units.txt || { echo "coverage: no figures per file"; exit 1; }; \
-	cat $(BUILD)/coverage/units.txt; \
+	verilator_coverage --write $(COVERAGE_DIR)/all.dat "$${data[@]}"; \
+	grep -aP '^#|\x01f\x02rtl/' $(COVERAGE_DIR)/all.dat > $(COVERAGE_DIR)/rtl.dat; \
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/rtl.dat \
+	  > $(COVERAGE_DIR)/summary.txt; \
+	awk '$(COVERAGE_UNITS)' $(COVERAGE_DIR)/rtl.dat | sort -k1,1 > $(COVERAGE_DIR)/units.txt; \
+	test -s $(COVERAGE_DIR)/units.txt || { echo "coverage: no figures per file"; exit 1; }; \
+	$(PYTHON) dv/cover/check.py --summary $(COVERAGE_DIR)/summary.txt --data $(COVERAGE_DIR)/all.dat \
+	  --plan $(COVERAGE_PLAN) --limit $(COVERAGE_LIMIT) | tee $(COVERAGE_DIR)/check.txt || status=1; \
+	echo "coverage: figures of each file in $(COVERAGE_DIR)/units.txt"; \
 	exit $$status
 
 synth:

@@ -1,0 +1,19 @@
+`verilator_config
+
+// Constant functions. Each is called only to set a localparam, so it runs
+// during elaboration and never in simulation.
+
+// serial_step and step_matrix build the parity matrix of the CRC step
+coverage_off -file "rtl/tmw_crc32.sv" -lines 19-36
+
+// the macro size and area functions pick the register-file macro of a RAM
+coverage_off -file "rtl/tmw_ram_1r1w.sv" -lines 28-70
+
+// ni_reset gives the reset value of the NI control registers
+coverage_off -file "rtl/tmw_regs.sv" -lines 51-62
+
+// prefer_up gives the detour side of each mesh line
+coverage_off -file "rtl/tmw_route_unit.sv" -lines 47-53
+
+// sized_cfg gives the configuration of the routers of a smaller mesh
+coverage_off -file "rtl/tmw_mesh.sv" -lines 37-42
