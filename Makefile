@@ -157,7 +157,7 @@ test:
 # Line, branch and cover point coverage on Verilator. Every image is built with
 # the exclusions of COVERAGE_EXCLUSIONS ahead of its file list, and the figures
 # are Verilator's own summary of the points in rtl/, which counts a point once
-# for every parameter set of its module. The 4x4 mesh of routers (dv/mesh) is
+# for every instance in every testbench. The 4x4 mesh of routers (dv/mesh) is
 # left out: its build takes 15 to 27 minutes, and every router of it also runs
 # in the whole-fabric tests.
 COVERAGE_DIR = $(BUILD)/coverage
@@ -168,27 +168,36 @@ COVERAGE_SKIP ?= dv/mesh/tb_mesh.f
 COVERAGE_TESTS ?= $(shell awk '!/^[[:space:]]*(\#|$$)/ && !index(" $(COVERAGE_SKIP) ", " " $$2 " ") \
   { print $$1 }' $(TEST_LIST))
 
-# The credit hold of the top-level testbench forces check bits from a
-# continuous assignment that reads the forced link array, which Verilator
-# 5.052 cannot schedule ("Cannot detect changes on expression of complex type
-# VlForceVec"). The coverage build therefore reads a copy of tb_top_links.svh,
-# put ahead of dv/top on the include path, in which that assignment is an
-# always block on both clock edges and the hold settings. The receiving router
-# samples the same word at every rising edge. A bench that already has the
-# always block is copied unchanged.
+# Two constructs of the top-level testbench stop Verilator 5.052, so the
+# coverage build reads copies of their files, put ahead of dv/top on the
+# include path. The copies are made on every run, and a file that already has
+# the new form is copied unchanged.
+# - The credit hold forces check bits from a continuous assignment that reads
+#   the forced link array ("Cannot detect changes on expression of complex
+#   type VlForceVec"). In the copy the assignment is an always block on both
+#   clock edges and the hold settings, so the receiving router samples the
+#   same word at every rising edge.
+# - The token bucket case waits on ep_clk[src] inside a fork, with src local
+#   to the task. Verilator evaluates that event at every step, also before
+#   the task runs, and stops on a null pointer at time 0. In the copy the
+#   wait is a call of wait_ep, which waits on the same edge.
 COVERAGE_OVERRIDE = $(COVERAGE_DIR)/include
 COVERAGE_HOLD_ASSIGN = ^\( *\)assign hold_check_``fwd = 
 COVERAGE_HOLD_ALWAYS = \1always @(clk, hold_mode, hold_dir, hold_y, hold_x, hold_vc, hold_owed) hold_check_``fwd = 
-# Verilator builds the whole fabric into about 500 MB of C++, one copy of
+COVERAGE_FORK_WAIT = @(posedge ep_clk\[src\]);
+COVERAGE_TASK_WAIT = wait_ep(src, 1);
+
+# Verilator builds the whole fabric into about 520 MB of C++, one copy of
 # the logic for every instance. The model is therefore verilated apart from
 # the compile, so that the 2.5 GB of the verilator process are free while g++
-# runs, and the C++ goes into COVERAGE_GROUPS files of about 20 MB each,
-# instead of one file per job, which kept each g++ under 1 GB where three
-# groups took over 2 GB each. Modules are not inlined, which cut the C++ of
-# the whole fabric from 990 MB to about 520 MB, and every instance keeps its
-# own counters. The model is compiled at -O1 and its start-up code at -O0.
+# runs, and the C++ goes into COVERAGE_GROUPS units of about 20 MB, because
+# one unit per job (about 110 MB each) took g++ past 2 GB. Modules are not
+# inlined, which cut the C++ from 990 MB, and every instance keeps its own
+# counters. The model is compiled at -O0, where a unit takes a minute or two
+# instead of six to eight at -O1.
 COVERAGE_GROUPS ?= 24
-COVERAGE_CFLAGS = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+COVERAGE_BUILD_LIMIT ?= 3600
+COVERAGE_CFLAGS = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 COVERAGE_VERILATE = $(subst --binary,--cc --exe --main,$(subst -f {filelist},+incdir+$(COVERAGE_OVERRIDE) \
   $(COVERAGE_EXCLUSIONS) -f {filelist},$(VLT_BUILD))) --coverage-line --coverage-user \
   --coverage-per-instance -fno-inline --output-groups $(COVERAGE_GROUPS)
@@ -218,12 +227,14 @@ coverage:
 	@mkdir -p $(COVERAGE_OVERRIDE)
 	@sed 's/$(COVERAGE_HOLD_ASSIGN)/$(COVERAGE_HOLD_ALWAYS)/' dv/top/tb_top_links.svh \
 	  > $(COVERAGE_OVERRIDE)/tb_top_links.svh
+	@sed 's/$(COVERAGE_FORK_WAIT)/$(COVERAGE_TASK_WAIT)/' dv/top/tb_tests_regs.svh \
+	  > $(COVERAGE_OVERRIDE)/tb_tests_regs.svh
 	@! grep -q 'assign hold_check_' $(COVERAGE_OVERRIDE)/tb_top_links.svh \
 	  || { echo "coverage: the credit hold of tb_top_links.svh has a form the copy does not handle"; exit 1; }
 	@status=0; \
 	$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --jobs $(JOBS) \
 	  --only "$(strip $(or $(TESTS),$(COVERAGE_TESTS)))" \
-	  --out $(COVERAGE_DIR) --results $(COVERAGE_DIR)/results.json \
+	  --out $(COVERAGE_DIR) --results $(COVERAGE_DIR)/results.json --build-timeout $(COVERAGE_BUILD_LIMIT) \
 	  --build '$(COVERAGE_BUILD)' --run '$(COVERAGE_RUN)' || status=$$?; \
 	shopt -s nullglob; data=($(COVERAGE_DIR)/*/*.dat); \
 	if [ $${#data[@]} -eq 0 ]; then echo "coverage: no coverage data written"; exit 1; fi; \
