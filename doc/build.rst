@@ -12,18 +12,18 @@ Targets
 ===========================  ===================================================  ===
 Target                       What it does                                         CI
 ===========================  ===================================================  ===
-``make ci``                  ``lint``, ``elab``, ``test`` and the CI mutants      yes
+``make ci``                  every stage marked yes in the last column            yes
 ``make lint``                Verilator ``-Wall`` and slang on each shipped build  yes
 ``make elab``                elaboration check of each shipped build              yes
 ``make test``                the test list on the simulator                       yes
 ``make test SIM=verilator``  the same list on Verilator                           no
-``make coverage``            the test list on Verilator with line coverage        no
+``make coverage``            line, branch and cover point coverage on Verilator   yes
 ``make synth TOP=<top>``     synthesis at the ASAP7 slow corner                   no
 ``make model``               the protocol models in ``dv/model``                  no
 ``make mutants``             the mutant table against its catching tests          yes
 ``make pnr``                 layout of the router, the 2x2 mesh and the tile      no
 ``make gate``                gate-level runs of the router and mesh netlists      no
-``make formal``              the proofs of ``dv/formal`` with SymbiYosys          no
+``make formal``              the proofs of ``dv/formal`` with SymbiYosys          yes
 ===========================  ===================================================  ===
 
 ``JOBS`` sets the number of parallel jobs (all cores by default) and
@@ -97,17 +97,34 @@ branch and never after a ``$finish`` that ends a failed run.
 Coverage
 --------
 
-``make coverage`` builds every image with ``--coverage-line`` and runs the
-list without the tests of the file lists in ``COVERAGE_SKIP`` (the whole
-fabric and the 4x4 mesh, whose Verilator builds are too slow). Verilator
-counts branches (both arms of every ``if`` and each ``case`` item) as part of
-its line coverage. The data of all tests is merged, every point outside
-``rtl/`` is dropped, and ``verilator_coverage`` reports the line and branch
-figures into ``build/coverage/summary.txt`` with an annotated copy of the
-sources in ``build/coverage/annotated``, and the figures of each RTL file into
-``build/coverage/units.txt``. The note Coverage gives the measured figures.
-Toggle coverage is off. An exclusion is made in the RTL with a Verilator
-``coverage_off`` comment and a reason beside it.
+``make coverage`` builds every image of the test list on Verilator with
+``--coverage-line`` and ``--coverage-user`` and runs its tests as ``make
+test`` does. The tests of the file lists in ``COVERAGE_SKIP`` are left out,
+by default those of the 4x4 mesh of routers (``dv/mesh/tb_mesh.f``), whose
+build takes 15 to 27 minutes and whose routers all run in the whole-fabric
+tests. Verilator counts branches (both arms of every ``if`` and ``?:`` and
+each ``case`` item) as part of its line coverage. The data of all tests is
+merged into ``build/coverage/all.dat``, and ``verilator_coverage`` reports
+the points of ``rtl/`` into ``build/coverage/summary.txt``, with an
+annotated copy of the sources in ``build/coverage/annotated`` and the
+figures of each RTL file in ``build/coverage/units.txt``. Toggle coverage is
+off.
+
+The target fails when a test fails, when the line or the branch figure of
+the summary is under ``COVERAGE_LIMIT`` (90 %) or missing, or when a cover
+point of the test plan (a label ``cp_*`` in ``dv/cover/tb_cover_*.sv``) is
+missing from the data or was never hit. ``build/coverage/check.txt`` lists
+both figures and every cover point.
+
+Points are excluded in ``dv/cover/exclusions.vlt``, a Verilator
+configuration file that every coverage build reads, with ``coverage_off
+-file <file> -lines <range>``. Every exclusion carries its reason in a
+comment above it. The RTL holds no coverage pragmas.
+
+The top-level testbench is built for coverage with a copy of its credit hold
+code, because Verilator cannot schedule the original form. The Makefile
+gives the reason, and the note Coverage gives the build options, their build
+times and the measured figures.
 
 Synthesis
 ---------
@@ -190,9 +207,17 @@ The proofs, their sizes, depths and results are in the note Formal proofs.
 Continuous integration
 ----------------------
 
-``.ci/run`` installs ``python3``, ``make`` and the core utilities from Debian
-when they are missing, checks that the simulator, synthesis, Verilator and
-slang are on the path, and then runs ``make ci``. It needs no home folder and
-no input. A run of ``.ci/run`` from a fresh clone with an empty home folder, on an
-8-core machine with little other load, took 11 min 39 s for 211 tests and 29
-mutant rows, with three tests at a time.
+``.ci/run`` installs from Debian the programs it uses when they are missing
+(``python3``, ``make``, ``g++`` and ``perl`` for Verilator's models,
+``gawk``, ``grep``, ``sed`` and the core utilities), checks that the
+simulator, synthesis, Verilator, slang, SymbiYosys and Yosys are on the
+path, and then runs ``make ci``. It needs no home folder and no input.
+
+``make ci`` runs ``lint`` and ``elab`` side by side, then four stages at
+once: ``test`` followed by the CI mutants on the simulator, ``coverage`` on
+Verilator, and ``formal``. Each stage writes ``build/ci/<stage>.log`` and an
+exit status file beside it, and the run closes with one line per stage and
+the test runner's count. A stage that fails, or that leaves no status, fails
+the run. ``CI_TEST_JOBS`` (3), ``CI_COVERAGE_JOBS`` (3) and
+``CI_FORMAL_JOBS`` (2) set the parallel jobs of the stages, each capped at
+``JOBS``, so ``make ci JOBS=2`` runs every stage with at most two jobs.

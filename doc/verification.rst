@@ -548,6 +548,84 @@ Review cases
      - ``top_kill_router``
      -
 
+Test plan
+---------
+
+The test plan names the cases that the top-level tests must reach, each
+with a cover point of the same name. The cover points are bound into the
+fabric from outside by ``dv/cover/tb_cover_bind.sv``, so the RTL holds none
+of them, and they are compiled with the top-level testbench on both
+simulators. ``make coverage`` measures them with Verilator's
+``--coverage-user`` and fails when one of them is not hit. A point bound
+into a unit that has several instances (every input port, every switch
+allocator) counts as hit when any instance hit it. The results are in the
+note Coverage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 48 26
+
+   * - cover point
+     - case, as the point samples it
+     - tests aimed at it
+   * - ``cp_fault_in_row``
+     - a fault between source and destination in one row: a head enters a
+       router on a detour while its source and destination share a row
+     - ``top_fault_single_*``, ``top_fault_double_00``
+   * - ``cp_fault_in_column``
+     - the same for a source and destination in one column
+     - ``top_fault_single_*``, ``top_fault_double_00``
+   * - ``cp_detour_to_edge_column``
+     - a destination column at the mesh edge: a head on a detour toward
+       column 0 or 3
+     - ``top_fault_single_*``, ``top_kill_router``
+   * - ``cp_link_killed_mid_packet``
+     - a link killed mid-packet: an input port dies while one of its VCs
+       holds an open packet (head taken, tail not yet)
+     - ``top_fault_link_mid``, ``top_fault_frozen``
+   * - ``cp_copy_behind_window``
+     - a second copy after the window has slid past it: a target drops a
+       copy as stale
+     - ``top_lifetime``
+   * - ``cp_second_copy_dropped``
+     - the second copy of critical traffic dropped as a duplicate
+     - ``top_crit_corrupt``, ``top_random_*``
+   * - ``cp_two_faults_one_row``
+     - two faults announced at once in one row: ports on two links of one
+       row die in the same cycle, with the links of a killed router left
+       out
+     - ``top_fault_double_00``
+   * - ``cp_restore_under_traffic``
+     - a restore pulse while a router input VC holds a flit
+     - ``top_restore``, ``top_restore_router``
+   * - ``cp_resp_okay``, ``cp_resp_exokay``, ``cp_resp_slverr``,
+       ``cp_resp_decerr``
+     - each response kind taken by a master on B or R
+     - ``top_smoke``, ``top_excl``, ``top_kill_router``, ``top_random_*``
+   * - ``cp_class_switch_xy``, ``cp_class_switch_yx``
+     - a head changes its VC class (a turn from a Y port to the west
+       output) on an Extended-XY and on an Extended-YX route
+     - ``top_random_*``, ``top_fault_single_*``
+   * - ``cp_unreachable_head``, ``cp_unreachable_router``,
+       ``cp_unreachable_initiator``
+     - the unreachable verdict: a head marked unreachable, the router event
+       and the initiator NI event
+     - ``top_fault_double_00``, ``top_kill_router``
+   * - ``cp_vc_full``
+     - a link input VC holds six flits, its whole depth
+     - ``top_throughput``, ``top_square``
+   * - ``cp_config_bypass``
+     - a data flit waits while a config flit takes its output (the bypass)
+     - ``top_restore``, ``top_fault_single_*``
+   * - ``cp_fabric_reset_alone``
+     - a fabric reset with every endpoint out of reset and a router VC
+       holding a flit in the cycle before
+     - ``top_reset_fabric``, ``top_reset_first``
+   * - ``cp_endpoint_reset_alone``
+     - an endpoint reset of one tile with the fabric and every other
+       endpoint out of reset and a router VC holding a flit
+     - ``top_reset_ep``, ``top_reset_ep_s2``, ``top_reset_first``
+
 Results
 -------
 
