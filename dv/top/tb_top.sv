@@ -21,10 +21,13 @@ module tb_top;
   localparam int EndpointPeriod = 1876;  // ps, 533 MHz
 
   // CLOCKS AND RESETS
+  // The resets start high, so that the reset at time 0 is a falling edge. Verilator starts
+  // every register at a random value, and only the edge clears the reset synchronizers
+  // before the first clock.
   logic                clk = 1'b0;
-  logic                rst_n = 1'b0;
+  logic                rst_n = 1'b1;
   logic [NumTiles-1:0] ep_clk = '0;
-  logic [NumTiles-1:0] ep_rst_n = '0;
+  logic [NumTiles-1:0] ep_rst_n = '1;
 
   initial forever #(FabricPeriod / 2) clk = ~clk;
 
