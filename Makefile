@@ -166,7 +166,13 @@ COVERAGE_EXCLUSIONS = dv/cover/exclusions.vlt
 COVERAGE_PLAN = dv/cover/tb_cover_*.sv
 COVERAGE_SKIP ?= dv/mesh/tb_mesh.f
 COVERAGE_TESTS ?= $(shell awk '!/^[[:space:]]*(\#|$$)/ && !index(" $(COVERAGE_SKIP) ", " " $$2 " ") \
-  { print $$1 }' $(TEST_LIST))
+  && ($$2 != "dv/top/tb_top.f" || index(" $(COVERAGE_TOP_TESTS) ", " " $$1 " ")) { print $$1 }' $(TEST_LIST))
+
+# The whole fabric runs at about six fabric cycles a second on Verilator with
+# coverage, so only these top-level tests run, one or more for each row of the
+# test plan.
+COVERAGE_TOP_TESTS ?= top_smoke top_excl top_kill_router top_reset_first top_restore \
+  top_fault_link_mid top_lifetime top_crit_corrupt top_fault_double_00 top_fault_single_00
 
 # Two constructs of the top-level testbench stop Verilator 5.052, so the
 # coverage build reads copies of their files, put ahead of dv/top on the
