@@ -221,3 +221,9 @@ the test runner's count. A stage that fails, or that leaves no status, fails
 the run. ``CI_TEST_JOBS`` (3), ``CI_COVERAGE_JOBS`` (3) and
 ``CI_FORMAL_JOBS`` (2) set the parallel jobs of the stages, each capped at
 ``JOBS``, so ``make ci JOBS=2`` runs every stage with at most two jobs.
+
+A full run of ``.ci/run`` with the coverage and formal stages has not been
+timed yet. On the loaded machine the whole-fabric coverage image alone took
+33 minutes to build, so the run is expected to take longer than the 11 min
+39 s of the earlier CI without them. A run from a fresh clone with an empty
+home folder got through the package and tool checks and ``lint``.

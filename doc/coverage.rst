@@ -107,6 +107,9 @@ it ran other work at a load of 6 (first row) to 39 (the others):
    * - the same at ``-O0``
      - 11 min
      - 21 min
+   * - the same again, after the fix of the bucket case
+     - 20 min
+     - 13 min
 
 The verilator process itself needs about 7 minutes of CPU time, so on an
 idle machine we expect the image in about 15 minutes with three jobs.
@@ -114,24 +117,35 @@ idle machine we expect the image in about 15 minutes with three jobs.
 Results
 -------
 
-A full run of ``make coverage`` with the whole-fabric tests has not been
-made yet, because no whole-fabric image had been built and run before the
-figures below were taken. The figures come from one run of the unit,
-router and formal testbench tests (152 passing) with the earlier build
-options (modules inlined, ``-Os``), merged and filtered through the same
-exclusions afterwards. The image of ``mesh_2x2_reset`` ran past the build
-limit of 1,800 s on the loaded machine and is missing.
+No full run of ``make coverage`` with the whole-fabric tests has been made
+yet. The figures below come from two sources, merged and filtered through
+the exclusions afterwards:
+
+* one run of the unit, router and formal testbench tests (152 passing) with
+  the earlier build options (modules inlined, ``-Os``). The image of
+  ``mesh_2x2_reset`` ran past the build limit of 1,800 s on the loaded
+  machine and is missing,
+* ``top_smoke`` on the whole-fabric image of the last build above. It
+  passed on Verilator in 157 s of wall time for 856 fabric cycles, in
+  192 MB. That image predates the testbench's reset change, so it ran with
+  every register starting at zero (``+verilator+rand+reset+0``) instead of
+  the runner's random values.
 
 ===========================================  ===================  ===================
 Figure                                       Lines                Branches
 ===========================================  ===================  ===================
 unit tests, per instance, no exclusion       86.6% (3487/4026)    92.5% (4842/5236)
 unit tests, per instance, with exclusions    94.8% (3487/3679)    94.0% (4842/5152)
+the same and ``top_smoke``                   76.4% (32332/42343)  76.7% (61899/80686)
 ===========================================  ===================  ===================
 
-The requirement is on the whole design with the top-level tests, so it is
-not shown met. The cover points of the test plan are bound only into the
-whole-fabric image and have no result yet.
+With the whole fabric in, most points are in its sixteen tiles and routers,
+each counted per instance, so one short test leaves the design far below the
+requirement, which is not shown met. ``top_smoke`` hits 4 of the 23 cover
+points (``cp_resp_okay``, ``cp_resp_decerr``, ``cp_class_switch_yx`` and
+``cp_vc_full``). The other top tests of ``COVERAGE_TOP_TESTS`` are aimed at
+the rest (see the test plan in the verification note), but have not run on
+Verilator yet.
 
 Gaps
 ----
