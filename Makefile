@@ -91,7 +91,8 @@ ci:
 	  else echo "ci $$name: FAIL, exit $$status ($$seconds s), log $(CI_DIR)/$$name.log"; \
 	    tail -25 $(CI_DIR)/$$name.log 2>/dev/null | sed "s/^/  $$name: /"; failed=1; fi; \
 	done; \
-	grep -h -E '^[0-9]+ passed, [0-9]+ failed$$' $(CI_DIR)/test.log | tail -1; \
+	count=$$(grep -h -E '^[0-9]+ passed, [0-9]+ failed$$' $(CI_DIR)/test.log 2>/dev/null | tail -1 || true); \
+	if [ -n "$$count" ]; then echo "$$count"; else echo "ci test: no test count in the log"; failed=1; fi; \
 	exit $$failed
 
 ci-test:
