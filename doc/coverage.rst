@@ -125,9 +125,11 @@ the exclusions afterwards:
   the earlier build options (modules inlined, ``-Os``). The image of
   ``mesh_2x2_reset`` ran past the build limit of 1,800 s on the loaded
   machine and is missing,
-* ``top_smoke`` on the whole-fabric image of the last build above. It
-  passed on Verilator in 157 s of wall time for 856 fabric cycles, in
-  192 MB. That image predates the testbench's reset change, so it ran with
+* ``top_smoke``, ``top_excl``, ``top_kill_router`` and ``top_reset_first``
+  on the whole-fabric image of the last build above, three at a time. All
+  four passed on Verilator, in 157 s, 715 s, 669 s and 800 s of wall time on
+  the loaded machine (``top_smoke`` is 856 fabric cycles), in under 200 MB
+  each. That image predates the testbench's reset change, so they ran with
   every register starting at zero (``+verilator+rand+reset+0``) instead of
   the runner's random values.
 
@@ -137,15 +139,18 @@ Figure                                       Lines                Branches
 unit tests, per instance, no exclusion       86.6% (3487/4026)    92.5% (4842/5236)
 unit tests, per instance, with exclusions    94.8% (3487/3679)    94.0% (4842/5152)
 the same and ``top_smoke``                   76.4% (32332/42343)  76.7% (61899/80686)
+the same and the four top-level tests        77.2% (32701/42343)  77.4% (62480/80686)
 ===========================================  ===================  ===================
 
 With the whole fabric in, most points are in its sixteen tiles and routers,
-each counted per instance, so one short test leaves the design far below the
-requirement, which is not shown met. ``top_smoke`` hits 4 of the 23 cover
-points (``cp_resp_okay``, ``cp_resp_decerr``, ``cp_class_switch_yx`` and
-``cp_vc_full``). The other top tests of ``COVERAGE_TOP_TESTS`` are aimed at
-the rest (see the test plan in the verification note), but have not run on
-Verilator yet.
+each counted per instance, so four short tests leave the design far below
+the requirement, which is not shown met. The four tests hit 15 of the 23
+cover points. These 8 are not hit yet, and the other top tests of
+``COVERAGE_TOP_TESTS`` are aimed at them (see the test plan in the
+verification note): ``cp_config_bypass``, ``cp_copy_behind_window``,
+``cp_copy_expired``, ``cp_copy_window_reused``, ``cp_class_switch_xy``,
+``cp_link_killed_mid_packet``, ``cp_two_faults_one_row`` and
+``cp_restore_under_traffic``.
 
 Gaps
 ----
