@@ -265,6 +265,7 @@ module tmw_tile
       .WideW       (256),
       .IdW         (SlaveIdW),
       .NumIdLanes  (8),
+      .PackBytes   (PieceBytes),
       .narrow_req_t(tmw_axi_pkg::tgt128_req_t),
       .narrow_rsp_t(tmw_axi_pkg::tgt128_rsp_t),
       .wide_req_t  (tgt256_req_t),

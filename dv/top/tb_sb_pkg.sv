@@ -17,6 +17,7 @@ package tb_sb_pkg;
     byte unsigned bytes[$];   // strobed write bytes in beat order
     addr_t        where[$];
     int unsigned  consumed;   // of those, executed at the slave so far
+    bit           skipped;    // a piece before the consumed ones never executed
     int unsigned  executions; // read executions matched
     int unsigned  read_need[addr_t];  // beats of the read that cover each byte
     int unsigned  read_seen[addr_t];  // of those, read at the slave so far
@@ -243,6 +244,20 @@ package tb_sb_pkg;
           return;
         end
       end
+      // A piece cut by a reset of its target never executes, so a later piece of a write
+      // that may end in an error can run without it. The write must not end OKAY then.
+      for (int i = 0; i < streams[key].size(); i++) begin
+        sb_entry e = streams[key][i];
+        if (!e.allowed[RespSlvErr]) continue;
+        for (int unsigned pos = e.consumed + 1; pos + x.bytes.size() <= e.bytes.size(); pos++) begin
+          if (match_at(e, pos, x)) begin
+            consume_write(e, x, src);
+            e.consumed = pos + x.bytes.size();
+            e.skipped = 1'b1;
+            return;
+          end
+        end
+      end
       for (int i = 0; i < streams[key].size(); i++) begin
         sb_entry e = streams[key][i];
         for (int unsigned pos = 0; pos < e.consumed; pos++) begin
@@ -415,7 +430,7 @@ package tb_sb_pkg;
       end
       if (e.target < 0) return;
       if (t.write) begin
-        if ((t.resp == RespOkay || t.resp == RespExOkay) && e.consumed != e.bytes.size()) begin
+        if ((t.resp == RespOkay || t.resp == RespExOkay) && (e.consumed != e.bytes.size() || e.skipped)) begin
           error($sformatf("%s: %s after %0d of %0d bytes executed at the slave", t.describe(),
                           resp_name(t.resp), e.consumed, e.bytes.size()));
         end
