@@ -59,17 +59,17 @@ SYNTH_PARAMS ?=
 
 # CONTINUOUS INTEGRATION
 # Lint and the elaboration check run first. Then the tests and the mutants on
-# the simulator, the coverage run on Verilator and the proofs run side by side,
-# each stage into its own log and exit status file under build/ci. A stage
-# that fails or leaves no status fails the run. A whole-fabric simulation can
-# grow to 6 GB, so the simulator runs at most three tests at once, and the
-# coverage run, whose whole-fabric tests on Verilator are smaller, three more.
+# the simulator and the proofs run side by side, each stage into its own log
+# and exit status file under build/ci. A stage that fails or leaves no status
+# fails the run. A whole-fabric simulation stays near 2 GB, so five tests run
+# at once beside three proofs. The coverage run is not a CI stage: its
+# whole-fabric build on Verilator takes 25 to 40 minutes and its tests run at
+# about six fabric cycles a second, which does not fit the CI budget.
 CI_DIR = $(BUILD)/ci
-CI_STAGES = lint elab test mutants coverage formal
+CI_STAGES = lint elab test mutants formal
 CI_JOBS_UP_TO = $(shell echo $$(( $(JOBS) < $(1) ? $(JOBS) : $(1) )))
-CI_TEST_JOBS ?= $(call CI_JOBS_UP_TO,3)
-CI_COVERAGE_JOBS ?= $(call CI_JOBS_UP_TO,3)
-CI_FORMAL_JOBS ?= $(call CI_JOBS_UP_TO,2)
+CI_TEST_JOBS ?= $(call CI_JOBS_UP_TO,5)
+CI_FORMAL_JOBS ?= $(call CI_JOBS_UP_TO,3)
 
 ci:
 	@rm -rf $(CI_DIR)
@@ -81,7 +81,6 @@ ci:
 	  echo "ci $$name: exit $$status after $$(( $$(date +%s) - begin )) s"; }; \
 	stage lint lint & stage elab elab & wait; \
 	{ stage test ci-test; stage mutants ci-mutants; } & \
-	stage coverage coverage JOBS=$(CI_COVERAGE_JOBS) & \
 	stage formal formal FORMAL_JOBS=$(CI_FORMAL_JOBS) & \
 	wait
 	@failed=0; \
