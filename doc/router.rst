@@ -157,6 +157,33 @@ coordinates as constants and its mirrored domain registers. The head's
 output port picks one result. The route function is the longest logic of
 stage 1, and this keeps the port selection off its inputs.
 
+Slot ages
+~~~~~~~~~
+
+The routers hold their share of the copy wait bound of the protocol note
+("Widths and lifetime"). A counter of ``TimeoutW`` bits, reset with the
+fabric, gives one age pulse every ``2**TimeoutW`` cycles (2,048 with the
+default widths). The pulse leaves a register, because it enables the age
+flops of all five input units.
+
+Every slot of every VC keeps a two-bit age that counts the pulses and stops
+at 3. A free slot is cleared in every cycle, and the slot at a VC's write
+pointer is free unless the VC is full, so a flit always starts from zero
+and the late write enable of the local input drives none of these flops. A
+pulse in the cycle of the write is lost, which only shortens the count.
+
+A head (head or head-tail) whose age is 2 or more when it wins switch
+allocation leaves with its poison bit set. The old flag of each VC front
+is taken from the age of the slot at its read pointer and the front's head
+bit, all flops, so the grant only picks one of four bits into a register
+next to the RAM read registers. In stage 3 that bit is ORed into the poison
+bit of the word read from the control RAM. Body and tail flits are never
+poisoned by age (``a_age_poisons_heads_only``), and the age of a slot that
+holds a flit moves only on a pulse (``a_age_moves_on_pulse``).
+
+The NI at the destination drops a copy with a poisoned head without using
+its header. The protocol note gives the reasons and the bound that follows.
+
 Link words and liveness
 -----------------------
 
@@ -377,12 +404,14 @@ their inputs are tied to zero inside the mesh.
 Timing
 ------
 
-``make synth TOP=tmw_router`` (ASAP7 RVT, slow corner, 2604 ps clock, port
-delays of 40% of the period) reports a worst slack of +106.9 ps. The worst
-path is the stage 2 loop described below, from the fault manager's
-router-dead flag through both allocators to a front register. The area is
-14,911 square microns, half of it in flops. ``make synth TOP=tmw_mesh``
-reports +35.6 ps for the sixteen routers, on a path of the same kind. These
+``make synth TOP=tmw_router SYNTH_THREADS=2`` (ASAP7 RVT, slow corner,
+2604 ps clock, port delays of 40% of the period) reports a worst slack of
++79.8 ps with the slot ages in. The worst path is the stage 2 loop
+described below, from the fault manager's router-dead flag through both
+allocators to the credit word register of an input. The area is 15,016
+square microns, half of it in flops. ``make synth TOP=tmw_mesh`` reported
++35.6 ps for the sixteen routers, on a path of the same kind, before the
+slot ages were added. These
 figures come from synthesis alone, before placement and routing.
 
 The mesh used to miss by 116.6 ps on a path from the local input, which the

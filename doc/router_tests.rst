@@ -38,7 +38,13 @@ routers would have written. The scoreboard checks for every packet:
 - the head leaves with the next router's output port and verdict from the
   model, evaluated with the mirrored registers, and with the route state of
   the route unit copy,
-- a head that arrives with the verdict is ejected locally and keeps it.
+- a head that arrives with the verdict is ejected locally and keeps it,
+- a head that stayed two age periods (``2**TimeoutW`` cycles each) or more
+  in the router leaves poisoned, and one that stayed one period or less
+  leaves clean. The testbench does not model the phase of the age pulses,
+  so a head held between the two may leave either way. The time is counted
+  from the cycle the router took the head to the cycle it left, and eight
+  cycles of slack cover the link and pipeline.
 
 At the end every packet must be complete, swallowed, cut by a dead input
 and closed by a poisoned tail, or accounted for at a dead output (flits that
@@ -101,6 +107,16 @@ Test                      What it checks
                           reset is declared dead with ``DeadTimeout``.
 ``local_credits``         As ``random``, with both network interfaces
                           returning local output credits in the same cycle.
+``age``                   Four rounds in which one output returns no
+                          credit for a while, so the first six flits leave
+                          and the next six wait in the input VC: 1,648
+                          cycles (heads must leave clean), 4,496 cycles
+                          with one-flit packets from a link and two-flit
+                          packets from the local input, and 6,144 cycles
+                          toward the local output with three-flit packets
+                          (heads poisoned, body and tail flits clean). A
+                          round fails unless every head that waited falls
+                          in the band it checks.
 ========================  ===================================================
 
 Every fatal fault must kill the port within three cycles with the right

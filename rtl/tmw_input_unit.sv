@@ -20,6 +20,7 @@ module tmw_input_unit
   output flit_bus_t               xbar_o,
   output cfg_msg_t                cfg_o,
   input  logic                    dead_i,
+  input  logic                    age_pulse_i,
   output logic                    word_ok_o,
   output logic                    ctrl_corrected_o,
   output logic                    flit_corrected_o,
@@ -459,17 +460,59 @@ module tmw_input_unit
     .read_data_o (read_ctrl)
   );
 
+  // SLOT AGES
+  // Every slot counts the age pulses since its flit was written, saturating
+  // at 3. A free slot is cleared in every cycle instead of on the write, so
+  // the late accept decision stays off these flops. The slot at the write
+  // pointer is free unless the VC is full.
+  typedef logic [1:0] age_t;
+
+  age_t [NumVcs-1:0][VcDepth-1:0] age_q;
+  logic [NumVcs-1:0]              front_old;
+  logic                           pop_old_q;  // the popped head stayed two age periods or more
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pop_q <= 1'b0;
+      age_q <= '0;
     end else begin
-      pop_q <= grant_i;
+      for (int v = 0; v < NumVcs; v++) begin
+        for (int e = 0; e < VcDepth; e++) begin
+          if (write_ptr_q[v] == ptr_t'(e) && count_q[v] != count_t'(VcDepth)) begin
+            age_q[v][e] <= '0;
+          end else if (age_pulse_i && age_q[v][e] != '1) begin
+            age_q[v][e] <= age_q[v][e] + 1'b1;
+          end
+        end
+      end
     end
   end
 
+  // The old flag of each front comes from flops, so the grant only picks one
+  // of four bits on its way to pop_old_q.
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      front_old[v] = 1'b0;
+      for (int e = 0; e < VcDepth; e++) begin
+        if (read_ptr_q[v] == ptr_t'(e)) front_old[v] = front_q[v].head && age_q[v][e][1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_q     <= 1'b0;
+      pop_old_q <= 1'b0;
+    end else begin
+      pop_q     <= grant_i;
+      pop_old_q <= front_old[grant_vc_i];
+    end
+  end
+
+  // An old head leaves poisoned, so the NI at its destination drops the copy
   always_comb begin
     xbar_o.ctrl = read_ctrl;
     xbar_o.ctrl.valid = pop_q;
+    xbar_o.ctrl.poison = read_ctrl.poison || pop_old_q;
     xbar_o.flit = read_flit;
   end
 
@@ -746,6 +789,30 @@ module tmw_input_unit
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       count_q[v] != '0 |-> front_q[v] == entry_q[v][read_ptr_q[v]]);
   end
+
+  // A slot that holds a flit changes its age only on a pulse, and a written
+  // slot starts from zero
+  for (genvar v = 0; v < NumVcs; v++) begin : g_age_checks
+    for (genvar e = 0; e < VcDepth; e++) begin : g_slot
+      int   offset;
+      logic held;
+      assign offset = (e >= int'(read_ptr_q[v])) ? e - int'(read_ptr_q[v])
+                                                 : e + VcDepth - int'(read_ptr_q[v]);
+      assign held = offset < int'(count_q[v]);
+
+      a_age_moves_on_pulse :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        held && !age_pulse_i |=> $stable(age_q[v][e]));
+
+      a_age_starts_at_zero :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        push[v] && write_ptr_q[v] == ptr_t'(e) |=> age_q[v][e] == '0);
+    end
+  end
+
+  a_age_poisons_heads_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pop_q && pop_old_q |-> is_head(xbar_o.ctrl.ftype));
 
   a_xbar_follows_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i |=> xbar_o.ctrl.valid);

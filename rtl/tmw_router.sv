@@ -79,6 +79,22 @@ module tmw_router
     port_dead[PortL] = router_dead;
   end
 
+  // AGE PULSE
+  // One pulse every 2**TimeoutW cycles for the slot ages of the input units.
+  // The pulse leaves a register because it enables some 240 flops.
+  logic [TimeoutW-1:0] age_count_q;
+  logic                age_pulse_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_count_q <= '0;
+      age_pulse_q <= 1'b0;
+    end else begin
+      age_count_q <= age_count_q + 1'b1;
+      age_pulse_q <= age_count_q == '1;
+    end
+  end
+
   // INPUT UNITS
   for (genvar p = 0; p < NumPorts; p++) begin : g_input
     localparam bit IsLink = p < NumDirs;
@@ -141,6 +157,7 @@ module tmw_router
       .xbar_o          (xbar_in[p]),
       .cfg_o           (cfg),
       .dead_i          (port_dead[p]),
+      .age_pulse_i     (age_pulse_q),
       .word_ok_o       (word_ok_port),
       .ctrl_corrected_o(ctrl_corrected_port),
       .flit_corrected_o(flit_corrected_port),

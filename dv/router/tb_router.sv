@@ -21,6 +21,8 @@ module tb_router;
   localparam int SilentBound = 3;  // cycles from the dead status to all-zero words
   localparam int HopCycles = 4;
   localparam int SourceCycles = 3;
+  localparam int EpochCycles = 1 << TimeoutW;  // cycles between two age pulses
+  localparam int AgeSlack = 8;
 
   // CLOCK, RESET, DUT
   logic clk = 1'b0;
@@ -191,6 +193,9 @@ module tb_router;
   int              injected_cycle[NumDirs];
   int              multi_corrected_cycles = 0;  // cycles with two or more corrected words on one port
   int              poison_ids[$];
+  int              aged_heads;  // heads held two age epochs or more
+  int              young_heads;  // heads held between half an epoch and one
+  int              between_heads;
   int              swallow_ids[$];
 
   // Expected state of the router
@@ -474,9 +479,9 @@ module tb_router;
         void'(order_q[p.in_port][p.in_vc][port].pop_front());
       end
       if (bus.flit != p.flits[0].flit) fail($sformatf("%s: head flit changed", pkt_name(p)));
-      if (bus.ctrl.ftype != p.flits[0].ctrl.ftype || bus.ctrl.alg != p.flits[0].ctrl.alg || bus.ctrl.poison)
-        fail($sformatf("%s: head control fields changed (type %s, poison %0b)", pkt_name(p),
-                       bus.ctrl.ftype.name(), bus.ctrl.poison));
+      if (bus.ctrl.ftype != p.flits[0].ctrl.ftype || bus.ctrl.alg != p.flits[0].ctrl.alg)
+        fail($sformatf("%s: head control fields changed (type %s)", pkt_name(p), bus.ctrl.ftype.name()));
+      check_head_age(p, bus.ctrl.poison);
       if (port != Local) begin
         if (int'(bus.ctrl.out_port) != p.next_port || bus.ctrl.unreachable != p.next_unreachable
             || bus.ctrl.route_state != p.next_state) begin
@@ -529,6 +534,23 @@ module tb_router;
     if (is_tail(bus.ctrl.ftype)) begin
       p.done = 1'b1;
       open_id[port][vc] = -1;
+    end
+  endfunction
+
+  // Copy age rule: a head that stayed two age epochs or more in its input slot leaves
+  // poisoned, one that stayed less than one epoch leaves clean. The phase of the epochs is
+  // not modelled, so a head held between the two may leave either way. The hold counted here
+  // includes the link and pipeline cycles, which AgeSlack covers.
+  function automatic void check_head_age(packet p, bit poison);
+    int held = cycle - p.send_cycle;
+    if (held >= 2 * EpochCycles + AgeSlack) begin
+      aged_heads++;
+      if (!poison) fail($sformatf("%s held %0d cycles left without poison", pkt_name(p), held));
+    end else if (held <= EpochCycles) begin
+      if (held > EpochCycles / 2) young_heads++;
+      if (poison) fail($sformatf("%s held %0d cycles left poisoned", pkt_name(p), held));
+    end else begin
+      between_heads++;
     end
   endfunction
 

@@ -582,6 +582,44 @@
     if (dead_seen_cycle[d] > int'(ctrl.hb_timeout) + DeadBound) fail("timeout later than its setting");
   endtask
 
+  // Heads held in an input VC while the output returns no credit. Each round lets the first six
+  // flits through, which uses up the output VC's credits, and holds the next six in the input VC
+  // until the credits come back, so VcDepth / flits heads wait for the whole hold.
+  task automatic test_age();
+    ref_dr_table_t world = current_world();
+    int            in_port = (Tile == 5) ? 3 : 0;
+    int            round_in[4];
+    int            round_out[4];
+    int            round_hold[4];
+    int            round_flits[4];
+    int            aged_before, young_before, want;
+
+    round_in = '{in_port, in_port, Local, in_port};
+    round_out = '{1, 1, 1, Local};
+    round_hold = '{EpochCycles - 400, 2 * EpochCycles + 400, 2 * EpochCycles + 400, 3 * EpochCycles};
+    round_flits = '{2, 1, 2, 3};
+    backpressure(1'b0);
+    for (int r = 0; r < 4; r++) begin
+      aged_before = aged_heads;
+      young_before = young_heads;
+      recv_fast[round_out[r]] = 1'b0;
+      recv_stall_until[round_out[r]] = cycle + round_hold[r];
+      stream(world, round_in[r], round_out[r], 2 * VcDepth / round_flits[r], round_flits[r], 0);
+      drain(round_hold[r] + 3000);
+      recv_fast[round_out[r]] = 1'b1;
+      want = VcDepth / round_flits[r];
+      $display("age round %0d: %s to %s, output held %0d cycles, %0d heads held two epochs, %0d held over half of one",
+               r, dir_name(round_in[r]), dir_name(round_out[r]), round_hold[r], aged_heads - aged_before,
+               young_heads - young_before);
+      if (round_hold[r] < EpochCycles) begin
+        if (young_heads - young_before < want) fail($sformatf("age round %0d held %0d heads over half an epoch, expected %0d",
+                                                               r, young_heads - young_before, want));
+      end else if (aged_heads - aged_before < want) begin
+        fail($sformatf("age round %0d held %0d heads for two epochs, expected %0d", r, aged_heads - aged_before, want));
+      end
+    end
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "random":           test_random();
@@ -606,6 +644,7 @@
       "mirror_double":    test_mirror_double();
       "corrected_burst":  test_corrected_burst();
       "corrected_storm":  test_corrected_storm();
+      "age":              test_age();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask
