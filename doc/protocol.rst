@@ -139,18 +139,35 @@ the default widths). The wait is bounded in two places.
 - Upstream, in the routers. A router holds a copy while its output VC has no
   credit or loses allocation, and a target whose slave stalls holds its
   input, so copies can wait behind it, including copies for other
-  destinations that share a VC with them. Nothing in the routers limits
-  that wait today. The rule we adopt is that each router input VC slot
-  keeps a two-bit saturating count of the epoch pulses seen since its flit
-  was written, with one pulse every ``2**TimeoutW`` cycles from a tick
-  counter reset with the fabric. A head flit that leaves the slot with a
-  count of two or more is sent on with its poison bit set, so the NI at its
-  destination drops the copy as bad. Such a flit has spent more than one
-  lifetime in that router, so no live copy is lost, and a copy that is not
-  poisoned has spent less than ``2 * 2**TimeoutW`` cycles in each router.
-  The longest route, eight hops with a detour, crosses nine routers, which
-  bounds the wait of an unpoisoned copy to 36,864 cycles, inside the rule.
-  The rule is not in the router RTL yet (see "Open items").
+  destinations that share a VC with them. Each router input VC slot
+  therefore keeps a two-bit saturating count of the age pulses seen since
+  its flit was written, with one pulse every ``2**TimeoutW`` cycles from a
+  counter reset with the fabric. A head flit (head or head-tail) that leaves
+  its slot with a count of two or more is sent on with its poison bit set.
+
+  - A poisoned head has seen two pulses after its write, so it stayed at
+    least ``2**TimeoutW + 2`` cycles in the slot. The lifetime is at most
+    ``2**TimeoutW - 1``, so the copy had expired and no live copy is lost.
+  - A clean head saw at most one pulse, so it stayed at most
+    ``2 * 2**TimeoutW`` cycles in the slot, and one hop adds three cycles of
+    pipeline and link. The longest route, eight hops with a detour, crosses
+    nine routers, which bounds the time of a clean copy in the routers to
+    36,891 cycles. That leaves 24,549 cycles of the 61,440 for the wait at
+    the source before its router takes the copy and for the wait at the
+    destination before its first age check.
+  - A poisoned head makes the whole copy bad at either NI, and its header is
+    not used. The target drops it without applying its base and without an
+    answer, because its status is bad and not poisoned. The initiator drops
+    and counts a response, NACK or sync acknowledge with any poisoned flit.
+    This matters because the tick of such a copy may have wrapped, so its
+    sequence number and base cannot be trusted. The NACK lost that the
+    target sends for a clean head with a poisoned data flit never follows
+    from this rule, because the rule poisons heads only.
+
+  Only heads are counted. The age check reads the header, and the body
+  flits of a copy share its fate at both NIs. The unit test ``router_age``
+  holds heads in an input VC for less than one age period and for more than
+  two, and checks that the first leave clean and the second poisoned.
 
 The same rule protects the age check of response copies at the initiator.
 
@@ -841,12 +858,11 @@ reset are not part of these models.
 Open items
 ----------
 
-- The routers do not yet hold the wait bound of section "Widths and
-  lifetime". Until they keep the per-slot epoch count, a copy that waits
-  upstream of a stalled target, or behind one in a shared VC, for longer
-  than ``2**TickW - 2**(TimeoutW+1)`` cycles can alias its tick and execute
-  after its slot gave up on it. The target NI holds its own part of the
-  bound.
+- The response to an executed request echoes the request's tick, so its age
+  at the initiator also counts the time the request spent at the slave. The
+  routers bound only the trip of the response. How long a target can hold a
+  response for a slow slave has not been examined against the bound of
+  section "Widths and lifetime".
 - The initiator NI stamps ``send_tick`` when it builds the header, before
   the local input of its router takes the packet. How long it can hold a
   stamped packet when that input gives no credit has not been examined
