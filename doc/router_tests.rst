@@ -109,14 +109,15 @@ Test                      What it checks
                           returning local output credits in the same cycle.
 ``age``                   Four rounds in which one output returns no
                           credit for a while, so the first six flits leave
-                          and the next six wait in the input VC: 1,648
-                          cycles (heads must leave clean), 4,496 cycles
-                          with one-flit packets from a link and two-flit
-                          packets from the local input, and 6,144 cycles
-                          toward the local output with three-flit packets
-                          (heads poisoned, body and tail flits clean). A
-                          round fails unless every head that waited falls
-                          in the band it checks.
+                          and the next six wait in the input VC: 4,496
+                          cycles with one-flit packets from a link, then
+                          1,648 cycles (heads must leave clean, which also
+                          shows that slot ages restart), 4,496 cycles with
+                          two-flit packets from the local input, and 6,144
+                          cycles toward the local output with three-flit
+                          packets (heads poisoned, body and tail flits
+                          clean). A round fails unless every head that
+                          waited falls in the band it checks.
 ========================  ===================================================
 
 Every fatal fault must kill the port within three cycles with the right

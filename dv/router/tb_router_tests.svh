@@ -594,10 +594,12 @@
     int            round_flits[4];
     int            aged_before, young_before, want;
 
+    // The short hold comes after a long one, so that slot ages left over from earlier packets
+    // would show
     round_in = '{in_port, in_port, Local, in_port};
     round_out = '{1, 1, 1, Local};
-    round_hold = '{EpochCycles - 400, 2 * EpochCycles + 400, 2 * EpochCycles + 400, 3 * EpochCycles};
-    round_flits = '{2, 1, 2, 3};
+    round_hold = '{2 * EpochCycles + 400, EpochCycles - 400, 2 * EpochCycles + 400, 3 * EpochCycles};
+    round_flits = '{1, 2, 2, 3};
     backpressure(1'b0);
     for (int r = 0; r < 4; r++) begin
       aged_before = aged_heads;
