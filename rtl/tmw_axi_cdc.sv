@@ -409,6 +409,7 @@ module tmw_axi_cdc #(
       .push_data_i (slv_req_i.ar.len),
       .full_o      (rq_full),
       .head_id_i   (rq_head_id_q),
+      .head_lane_i ('0),
       .head_valid_o(rq_head_valid),
       .head_lane_o (rq_head_lane),
       .head_data_o (rq_head),

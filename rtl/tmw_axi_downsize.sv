@@ -67,6 +67,18 @@ module tmw_axi_downsize #(
         || ((((addr & ~(narrow_step - page_addr_t'(1))) + narrow_step) & container) == '0);
   endfunction
 
+  // Lane of a queue that holds an ID
+  function automatic logic [LaneW-1:0] lane_of(logic [NumIdLanes-1:0] lane_valid,
+                                               logic [NumIdLanes-1:0][IdW-1:0] lane_id,
+                                               logic [IdW-1:0] id);
+    logic [LaneW-1:0] lane;
+    lane = '0;
+    for (int l = 0; l < NumIdLanes; l++) begin
+      if (lane_valid[l] && lane_id[l] == id) lane = LaneW'(l);
+    end
+    return lane;
+  endfunction
+
   // WRITE ADDRESS
   logic [7:0] aw_len;
   logic [2:0] aw_size;
@@ -252,8 +264,9 @@ module tmw_axi_downsize #(
   // merge starts from EXOKAY, which leaves the first response as it is, so a burst kept whole
   // keeps the EXOKAY of its slave.
   typedef struct packed {
-    logic [IdW-1:0] id;
-    logic [1:0]     resp;
+    logic [IdW-1:0]   id;
+    logic [LaneW-1:0] lane;
+    logic [1:0]       resp;
   } b_t;
 
   b_t         b_in;
@@ -271,16 +284,19 @@ module tmw_axi_downsize #(
   logic [NumIdLanes-1:0]      b_started_q;  // a response of the lane's head write was taken
   logic [NumIdLanes-1:0]      b_final_q;    // the next one is its last
   logic [NumIdLanes-1:0][1:0] b_resp_q;
-  // Status outputs of the queues that this converter does not need
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NumIdLanes-1:0] bq_lane_valid;
   logic [NumIdLanes-1:0][IdW-1:0] bq_lane_id;
   logic [NumIdLanes-1:0] rq_lane_valid;
   logic [NumIdLanes-1:0][IdW-1:0] rq_lane_id;
-  logic rq_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic rq_empty;  // status the converter does not need
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The lane of a response is looked up as it enters the slice, so the pop of the queue
+  // behind the slice starts from a register. The lane of an ID stays put while it has a
+  // write in flight.
   assign b_in.id   = narrow_rsp_i.b.id;
+  assign b_in.lane = lane_of(bq_lane_valid, bq_lane_id, narrow_rsp_i.b.id);
   assign b_in.resp = narrow_rsp_i.b.resp;
 
   tmw_skid_buffer #(
@@ -300,7 +316,8 @@ module tmw_axi_downsize #(
     .IdW     (IdW),
     .NumLanes(NumIdLanes),
     .Depth   (MaxWrites),
-    .data_t  (logic [8:0])
+    .data_t    (logic [8:0]),
+    .HeadByLane(1'b1)
   ) u_write_queue (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -309,6 +326,7 @@ module tmw_axi_downsize #(
     .push_data_i ({aw_pieces_m1, aw_pieces_m1 == '0}),
     .full_o      (bq_full),
     .head_id_i   (b_slice.id),
+    .head_lane_i (b_slice.lane),
     .head_valid_o(bq_head_valid),
     .head_lane_o (bq_lane),
     .head_data_o (bq_head),
@@ -415,6 +433,7 @@ module tmw_axi_downsize #(
   // may interleave reads of different IDs.
   typedef struct packed {
     logic [IdW-1:0]     id;
+    logic [LaneW-1:0]   lane;
     logic [NarrowW-1:0] data;
     logic [1:0]         resp;
     logic               last;
@@ -448,6 +467,7 @@ module tmw_axi_downsize #(
   logic [WideW-1:0]                   r_data;
 
   assign r_in.id   = narrow_rsp_i.r.id;
+  assign r_in.lane = lane_of(rq_lane_valid, rq_lane_id, narrow_rsp_i.r.id);
   assign r_in.data = narrow_rsp_i.r.data;
   assign r_in.resp = narrow_rsp_i.r.resp;
   assign r_in.last = narrow_rsp_i.r.last;
@@ -469,7 +489,8 @@ module tmw_axi_downsize #(
     .IdW     (IdW),
     .NumLanes(NumIdLanes),
     .Depth   (MaxReads),
-    .data_t  (rwalk_t)
+    .data_t    (rwalk_t),
+    .HeadByLane(1'b1)
   ) u_read_queue (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -486,6 +507,7 @@ module tmw_axi_downsize #(
     }),
     .full_o      (rq_full),
     .head_id_i   (r_slice.id),
+    .head_lane_i (r_slice.lane),
     .head_valid_o(rq_head_valid),
     .head_lane_o (rq_lane),
     .head_data_o (rq_head),

@@ -351,11 +351,15 @@ module tmw_axi_upsize #(
   logic [NumIdLanes-1:0] r_last_q;  // and its burst
   logic       r_next_last;
 
+  // The push is registered, because the read address comes from the port and reaches the lanes
+  // through the ID decode. Its first data beat passes the R slice two cycles later at the
+  // earliest, when the entry is in its lane.
   tmw_id_queue #(
-    .IdW     (IdW),
-    .NumLanes(NumIdLanes),
-    .Depth   (MaxReads),
-    .data_t  (walk_t)
+    .IdW         (IdW),
+    .NumLanes    (NumIdLanes),
+    .Depth       (MaxReads),
+    .data_t      (walk_t),
+    .PushRegister(1'b1)
   ) u_read_queue (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -365,6 +369,7 @@ module tmw_axi_upsize #(
                           narrow_req_i.ar.size, narrow_req_i.ar.burst, ar_pack)),
     .full_o      (rq_full),
     .head_id_i   (r_slice.id),
+    .head_lane_i ('0),
     .head_valid_o(rq_head_valid),
     .head_lane_o (rq_lane),
     .head_data_o (rq_head),

@@ -4,6 +4,11 @@ module tmw_id_queue #(
   parameter int unsigned NumLanes = 16,  // IDs held at once; 2**IdW maps each ID to its own lane
   parameter int unsigned Depth = 32,     // entries over all lanes
   parameter type data_t = logic,
+  // Take a push into a register and enter it one cycle later, which cuts the path from the
+  // pushed ID and data to the lanes. The entry cannot be looked up in that cycle.
+  parameter bit PushRegister = 1'b0,
+  // Take the lane of the head from head_lane_i, for a user that looks its ID up a cycle ahead
+  parameter bit HeadByLane = 1'b0,
   localparam int unsigned LaneW = (NumLanes > 1) ? $clog2(NumLanes) : 1,
   localparam int unsigned EntryW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
@@ -16,6 +21,7 @@ module tmw_id_queue #(
   output logic                          full_o,
   // OLDEST ENTRY OF ONE ID
   input  logic [IdW-1:0]                head_id_i,
+  input  logic [LaneW-1:0]              head_lane_i,
   output logic                          head_valid_o,
   output logic [LaneW-1:0]              head_lane_o,
   output data_t                         head_data_o,
@@ -42,6 +48,48 @@ module tmw_id_queue #(
   data_t  pool_data[Depth];
   entry_t pool_next[Depth];
 
+  // PUSH STAGE
+  logic           push;
+  logic [IdW-1:0] push_id;
+  data_t          push_data;
+  logic           full_entries;
+  logic           full_lanes;
+
+  if (PushRegister) begin : g_push_register
+    localparam int unsigned CountW = $clog2(Depth + 1);
+
+    logic              push_q;
+    logic [IdW-1:0]    push_id_q;
+    data_t             push_data_q;
+    logic [CountW-1:0] taken_q;  // entries held, the staged push included
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        push_q  <= 1'b0;
+        taken_q <= '0;
+      end else begin
+        push_q  <= push_i;
+        taken_q <= taken_q + CountW'(push_i) - CountW'(pop_i);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (push_i) begin
+        push_id_q   <= push_id_i;
+        push_data_q <= push_data_i;
+      end
+    end
+
+    assign push      = push_q;
+    assign push_id   = push_id_q;
+    assign push_data = push_data_q;
+    assign full_entries = taken_q == CountW'(Depth);
+  end else begin : g_push_direct
+    assign push      = push_i;
+    assign push_id   = push_id_i;
+    assign push_data = push_data_i;
+  end
+
   // PUSH LANE AND ENTRY
   lane_t  push_lane;
   logic   push_hit;
@@ -60,13 +108,14 @@ module tmw_id_queue #(
   end
 
   if (DirectMap) begin : g_direct
-    assign push_lane = lane_t'(push_id_i);
+    assign push_lane = lane_t'(push_id);
     assign push_hit = lane_valid_q[push_lane];
-    assign head_lane_o = lane_t'(head_id_i);
+    assign head_lane_o = HeadByLane ? head_lane_i : lane_t'(head_id_i);
     assign head_valid_o = lane_valid_q[head_lane_o];
-    assign full_o = !entry_free_any;
+    assign full_lanes = 1'b0;
   end else begin : g_cam
     logic  lane_free_any;
+    logic  lane_free_two;
     lane_t lane_free;
     logic  push_match;
     lane_t push_match_lane;
@@ -75,9 +124,11 @@ module tmw_id_queue #(
 
     always_comb begin
       lane_free_any = 1'b0;
+      lane_free_two = 1'b0;
       lane_free = '0;
       for (int l = NumLanes - 1; l >= 0; l--) begin
         if (!lane_valid_q[l]) begin
+          lane_free_two = lane_free_any;
           lane_free_any = 1'b1;
           lane_free = lane_t'(l);
         end
@@ -90,7 +141,7 @@ module tmw_id_queue #(
       head_match = 1'b0;
       head_match_lane = '0;
       for (int l = 0; l < NumLanes; l++) begin
-        if (lane_valid_q[l] && lane_id_q[l] == push_id_i) begin
+        if (lane_valid_q[l] && lane_id_q[l] == push_id) begin
           push_match = 1'b1;
           push_match_lane = lane_t'(l);
         end
@@ -103,16 +154,22 @@ module tmw_id_queue #(
 
     assign push_lane = push_match ? push_match_lane : lane_free;
     assign push_hit = push_match;
-    assign head_lane_o = head_match_lane;
-    assign head_valid_o = head_match;
-    // Full does not look at the pushed ID, so no path runs from an AXI ID to a ready
-    assign full_o = !entry_free_any || !lane_free_any;
+    assign head_lane_o = HeadByLane ? head_lane_i : head_match_lane;
+    assign head_valid_o = HeadByLane ? lane_valid_q[head_lane_i] : head_match;
+    // Full does not look at the pushed ID, so no path runs from an AXI ID to a ready. A staged
+    // push may need a lane of its own, so one more must be free to take another.
+    assign full_lanes = !lane_free_any || (PushRegister && push && !lane_free_two);
   end
+
+  if (!PushRegister) begin : g_full_entries
+    assign full_entries = !entry_free_any;
+  end
+  assign full_o = full_entries || full_lanes;
 
   assign head_data_o  = lane_data_q[head_lane_o];
   assign lane_valid_o = lane_valid_q;
   assign lane_id_o    = lane_id_q;
-  assign empty_o      = !(|lane_valid_q);
+  assign empty_o      = !(|lane_valid_q) && !(PushRegister && push);
 
   // POP
   logic   pop_last;     // popped entry was the only one of its lane
@@ -120,7 +177,7 @@ module tmw_id_queue #(
   entry_t pop_next;
 
   assign pop_last  = lane_head_q[head_lane_o] == lane_tail_q[head_lane_o];
-  assign push_same = push_i && push_hit && push_lane == head_lane_o;
+  assign push_same = push && push_hit && push_lane == head_lane_o;
   assign pop_next  = pool_next[lane_head_q[head_lane_o]];
 
   // LANE STATE
@@ -132,12 +189,12 @@ module tmw_id_queue #(
       lane_tail_q  <= '0;
       entry_free_q <= '1;
     end else begin
-      if (push_i) begin
+      if (push) begin
         entry_free_q[entry_new] <= 1'b0;
         lane_tail_q[push_lane]  <= entry_new;
         if (!push_hit) begin
           lane_valid_q[push_lane] <= 1'b1;
-          lane_id_q[push_lane]    <= push_id_i;
+          lane_id_q[push_lane]    <= push_id;
           lane_head_q[push_lane]  <= entry_new;
         end
       end
@@ -156,19 +213,19 @@ module tmw_id_queue #(
 
   // HEAD COPIES AND POOL
   always_ff @(posedge clk_i) begin
-    if (push_i && !push_hit) begin
-      lane_data_q[push_lane] <= push_data_i;
+    if (push && !push_hit) begin
+      lane_data_q[push_lane] <= push_data;
     end
     if (pop_i && !pop_last) begin
       lane_data_q[head_lane_o] <= pool_data[pop_next];
     end else if (pop_i && push_same) begin
-      lane_data_q[head_lane_o] <= push_data_i;
+      lane_data_q[head_lane_o] <= push_data;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (push_i) begin
-      pool_data[entry_new] <= push_data_i;
+    if (push) begin
+      pool_data[entry_new] <= push_data;
       if (push_hit) begin
         pool_next[lane_tail_q[push_lane]] <= entry_new;
       end
@@ -185,9 +242,21 @@ module tmw_id_queue #(
   a_no_pop_when_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_o);
   a_new_lane_is_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i && !push_hit |-> !lane_valid_q[push_lane]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push && !push_hit |-> !lane_valid_q[push_lane]);
+  if (HeadByLane) begin : g_head_lane
+    a_head_lane_of_id :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pop_i |-> lane_id_q[head_lane_i] == head_id_i);
+  end
   a_entry_is_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> entry_free_q[entry_new]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> entry_free_q[entry_new]);
+  if (PushRegister) begin : g_staged
+    a_taken_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        int'(g_push_register.taken_q) == Depth - $countones(entry_free_q) + int'(push));
+    a_full_when_no_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !entry_free_any |-> full_o);
+  end
   if (!DirectMap) begin : g_unique
     for (genvar a = 0; a < NumLanes; a++) begin : g_a
       for (genvar b = a + 1; b < NumLanes; b++) begin : g_b
