@@ -411,6 +411,13 @@ register slice sits in front of the read lookup. Whether a narrow read beat
 ends its wide beat or its burst is kept per ID a beat ahead, so the pop of the
 read queue waits for no address arithmetic.
 
+The read queue takes its push into a register and enters it in the next
+cycle, because the read address comes from the port and would otherwise reach
+every lane of the queue through the ID decode in the cycle it arrives. The
+entry is in its lane before the first data beat can leave the slice, which is
+two cycles after the address handshake at the earliest. The full flag counts
+the staged push, so the queue still holds 48 reads.
+
 The register slices of both converters hold their input ready low while their
 reset is asserted and in the first cycle after it, so a target port never
 drives BREADY or RREADY high while its endpoint is in reset.
@@ -470,6 +477,15 @@ the wrap top, and the narrow beats of a partial first wide beat fill the low
 bits that the shift leaves free. Whether a read beat ends its wide beat or its
 burst, and whether a write response is the last of its burst, is kept per ID a
 beat ahead, so the pops of the read and write queues wait for no arithmetic.
+
+The lane of each R and B response is looked up as the response enters its
+register slice, and the lane travels with it. The pop behind the slice then
+starts from a register and not from an ID compare over the 8 lanes. The lane
+of an ID cannot change while a response of that ID is in the slice, because
+the lane is held until the last burst of the ID has been answered. Both
+queues also take their push into a register as in the upsizer, and the lookup
+answers with the lane that a staged push will enter, so a response that
+arrives in the cycle after its address still finds its lane.
 
 The downsizer tracks reads and writes per ID in 8 lanes. When all lanes are in
 use, a new address waits even when its ID has a lane, because the full flag

@@ -255,6 +255,7 @@ module tmw_axi_cdc #(
     // The lane is the ID itself
     /* verilator lint_off UNUSEDSIGNAL */
     logic [IdW-1:0] rq_head_lane;
+    logic [IdW-1:0] rq_lookup_lane;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [IdW-1:0] rq_head_id_q;  // the ID looked up in the table, a register
     logic [IdW-1:0] r_gen_id_next;
@@ -402,21 +403,23 @@ module tmw_axi_cdc #(
       .Depth   (MaxReads),
       .data_t  (logic [7:0])
     ) u_read_table (
-      .clk_i       (slv_clk_i),
-      .rst_ni      (slv_rst_ni),
-      .push_i      (slv_req_i.ar_valid && slv_rsp_o.ar_ready),
-      .push_id_i   (slv_req_i.ar.id),
-      .push_data_i (slv_req_i.ar.len),
-      .full_o      (rq_full),
-      .head_id_i   (rq_head_id_q),
-      .head_lane_i ('0),
-      .head_valid_o(rq_head_valid),
-      .head_lane_o (rq_head_lane),
-      .head_data_o (rq_head),
-      .pop_i       (rq_pop_q),
-      .lane_valid_o(rq_lane_valid),
-      .lane_id_o   (rq_lane_id),
-      .empty_o     (rq_empty)
+      .clk_i        (slv_clk_i),
+      .rst_ni       (slv_rst_ni),
+      .push_i       (slv_req_i.ar_valid && slv_rsp_o.ar_ready),
+      .push_id_i    (slv_req_i.ar.id),
+      .push_data_i  (slv_req_i.ar.len),
+      .full_o       (rq_full),
+      .head_id_i    (rq_head_id_q),
+      .head_lane_i  ('0),
+      .lookup_id_i  ('0),
+      .lookup_lane_o(rq_lookup_lane),
+      .head_valid_o (rq_head_valid),
+      .head_lane_o  (rq_head_lane),
+      .head_data_o  (rq_head),
+      .pop_i        (rq_pop_q),
+      .lane_valid_o (rq_lane_valid),
+      .lane_id_o    (rq_lane_id),
+      .empty_o      (rq_empty)
     );
 
     always_ff @(posedge slv_clk_i or negedge slv_rst_ni) begin

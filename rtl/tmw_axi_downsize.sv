@@ -67,18 +67,6 @@ module tmw_axi_downsize #(
         || ((((addr & ~(narrow_step - page_addr_t'(1))) + narrow_step) & container) == '0);
   endfunction
 
-  // Lane of a queue that holds an ID
-  function automatic logic [LaneW-1:0] lane_of(logic [NumIdLanes-1:0] lane_valid,
-                                               logic [NumIdLanes-1:0][IdW-1:0] lane_id,
-                                               logic [IdW-1:0] id);
-    logic [LaneW-1:0] lane;
-    lane = '0;
-    for (int l = 0; l < NumIdLanes; l++) begin
-      if (lane_valid[l] && lane_id[l] == id) lane = LaneW'(l);
-    end
-    return lane;
-  endfunction
-
   // WRITE ADDRESS
   logic [7:0] aw_len;
   logic [2:0] aw_size;
@@ -284,19 +272,22 @@ module tmw_axi_downsize #(
   logic [NumIdLanes-1:0]      b_started_q;  // a response of the lane's head write was taken
   logic [NumIdLanes-1:0]      b_final_q;    // the next one is its last
   logic [NumIdLanes-1:0][1:0] b_resp_q;
+  logic [LaneW-1:0] bq_lookup_lane;
+  logic [LaneW-1:0] rq_lookup_lane;
+  // Status outputs of the queues that this converter does not need
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NumIdLanes-1:0] bq_lane_valid;
   logic [NumIdLanes-1:0][IdW-1:0] bq_lane_id;
   logic [NumIdLanes-1:0] rq_lane_valid;
   logic [NumIdLanes-1:0][IdW-1:0] rq_lane_id;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic rq_empty;  // status the converter does not need
+  logic rq_empty;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The lane of a response is looked up as it enters the slice, so the pop of the queue
   // behind the slice starts from a register. The lane of an ID stays put while it has a
   // write in flight.
   assign b_in.id   = narrow_rsp_i.b.id;
-  assign b_in.lane = lane_of(bq_lane_valid, bq_lane_id, narrow_rsp_i.b.id);
+  assign b_in.lane = bq_lookup_lane;
   assign b_in.resp = narrow_rsp_i.b.resp;
 
   tmw_skid_buffer #(
@@ -316,24 +307,27 @@ module tmw_axi_downsize #(
     .IdW     (IdW),
     .NumLanes(NumIdLanes),
     .Depth   (MaxWrites),
-    .data_t    (logic [8:0]),
-    .HeadByLane(1'b1)
+    .data_t      (logic [8:0]),
+    .PushRegister(1'b1),
+    .HeadByLane  (1'b1)
   ) u_write_queue (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (aw_fire && aw_first),
-    .push_id_i   (wide_req_i.aw.id),
-    .push_data_i ({aw_pieces_m1, aw_pieces_m1 == '0}),
-    .full_o      (bq_full),
-    .head_id_i   (b_slice.id),
-    .head_lane_i (b_slice.lane),
-    .head_valid_o(bq_head_valid),
-    .head_lane_o (bq_lane),
-    .head_data_o (bq_head),
-    .pop_i       (b_fire && b_final),
-    .lane_valid_o(bq_lane_valid),
-    .lane_id_o   (bq_lane_id),
-    .empty_o     (bq_empty)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .push_i       (aw_fire && aw_first),
+    .push_id_i    (wide_req_i.aw.id),
+    .push_data_i  ({aw_pieces_m1, aw_pieces_m1 == '0}),
+    .full_o       (bq_full),
+    .head_id_i    (b_slice.id),
+    .head_lane_i  (b_slice.lane),
+    .lookup_id_i  (narrow_rsp_i.b.id),
+    .lookup_lane_o(bq_lookup_lane),
+    .head_valid_o (bq_head_valid),
+    .head_lane_o  (bq_lane),
+    .head_data_o  (bq_head),
+    .pop_i        (b_fire && b_final),
+    .lane_valid_o (bq_lane_valid),
+    .lane_id_o    (bq_lane_id),
+    .empty_o      (bq_empty)
   );
 
   // Whether a response is the last of its write is known a response ahead, so the pop of the
@@ -467,7 +461,7 @@ module tmw_axi_downsize #(
   logic [WideW-1:0]                   r_data;
 
   assign r_in.id   = narrow_rsp_i.r.id;
-  assign r_in.lane = lane_of(rq_lane_valid, rq_lane_id, narrow_rsp_i.r.id);
+  assign r_in.lane = rq_lookup_lane;
   assign r_in.data = narrow_rsp_i.r.data;
   assign r_in.resp = narrow_rsp_i.r.resp;
   assign r_in.last = narrow_rsp_i.r.last;
@@ -489,14 +483,15 @@ module tmw_axi_downsize #(
     .IdW     (IdW),
     .NumLanes(NumIdLanes),
     .Depth   (MaxReads),
-    .data_t    (rwalk_t),
-    .HeadByLane(1'b1)
+    .data_t      (rwalk_t),
+    .PushRegister(1'b1),
+    .HeadByLane  (1'b1)
   ) u_read_queue (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (ar_fire && ar_first),
-    .push_id_i   (wide_req_i.ar.id),
-    .push_data_i ('{
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .push_i       (ar_fire && ar_first),
+    .push_id_i    (wide_req_i.ar.id),
+    .push_data_i  ('{
         addr: wide_req_i.ar.addr[PageW-1:0],
         len: wide_req_i.ar.len,
         size: wide_req_i.ar.size,
@@ -505,16 +500,18 @@ module tmw_axi_downsize #(
         first_end: ar_first_end,
         first_final: ar_first_end && wide_req_i.ar.len == '0
     }),
-    .full_o      (rq_full),
-    .head_id_i   (r_slice.id),
-    .head_lane_i (r_slice.lane),
-    .head_valid_o(rq_head_valid),
-    .head_lane_o (rq_lane),
-    .head_data_o (rq_head),
-    .pop_i       (r_fire && r_final),
-    .lane_valid_o(rq_lane_valid),
-    .lane_id_o   (rq_lane_id),
-    .empty_o     (rq_empty)
+    .full_o       (rq_full),
+    .head_id_i    (r_slice.id),
+    .head_lane_i  (r_slice.lane),
+    .lookup_id_i  (narrow_rsp_i.r.id),
+    .lookup_lane_o(rq_lookup_lane),
+    .head_valid_o (rq_head_valid),
+    .head_lane_o  (rq_lane),
+    .head_data_o  (rq_head),
+    .pop_i        (r_fire && r_final),
+    .lane_valid_o (rq_lane_valid),
+    .lane_id_o    (rq_lane_id),
+    .empty_o      (rq_empty)
   );
 
   // Whether a narrow beat ends its wide beat and the burst is worked out a beat ahead, at the

@@ -333,6 +333,7 @@ module tmw_axi_upsize #(
   logic [NumIdLanes-1:0] rq_lane_valid;
   logic [NumIdLanes-1:0][IdW-1:0] rq_lane_id;
   logic rq_empty;
+  logic [LaneW-1:0] rq_lookup_lane;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       rq_head_valid;
   logic [LaneW-1:0] rq_lane;
@@ -361,22 +362,24 @@ module tmw_axi_upsize #(
     .data_t      (walk_t),
     .PushRegister(1'b1)
   ) u_read_queue (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_i      (wide_req_o.ar_valid && wide_rsp_i.ar_ready),
-    .push_id_i   (narrow_req_i.ar.id),
-    .push_data_i (walk_of(narrow_req_i.ar.addr[PageW-1:0], narrow_req_i.ar.len,
-                          narrow_req_i.ar.size, narrow_req_i.ar.burst, ar_pack)),
-    .full_o      (rq_full),
-    .head_id_i   (r_slice.id),
-    .head_lane_i ('0),
-    .head_valid_o(rq_head_valid),
-    .head_lane_o (rq_lane),
-    .head_data_o (rq_head),
-    .pop_i       (r_fire && r_last),
-    .lane_valid_o(rq_lane_valid),
-    .lane_id_o   (rq_lane_id),
-    .empty_o     (rq_empty)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .push_i       (wide_req_o.ar_valid && wide_rsp_i.ar_ready),
+    .push_id_i    (narrow_req_i.ar.id),
+    .push_data_i  (walk_of(narrow_req_i.ar.addr[PageW-1:0], narrow_req_i.ar.len,
+                           narrow_req_i.ar.size, narrow_req_i.ar.burst, ar_pack)),
+    .full_o       (rq_full),
+    .head_id_i    (r_slice.id),
+    .head_lane_i  ('0),
+    .lookup_id_i  ('0),
+    .lookup_lane_o(rq_lookup_lane),
+    .head_valid_o (rq_head_valid),
+    .head_lane_o  (rq_lane),
+    .head_data_o  (rq_head),
+    .pop_i        (r_fire && r_last),
+    .lane_valid_o (rq_lane_valid),
+    .lane_id_o    (rq_lane_id),
+    .empty_o      (rq_empty)
   );
 
   // A wide beat of a packed burst leaves as the narrow beats it holds. Whether a narrow beat

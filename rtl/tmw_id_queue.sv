@@ -8,6 +8,7 @@ module tmw_id_queue #(
   // pushed ID and data to the lanes. The entry cannot be looked up in that cycle.
   parameter bit PushRegister = 1'b0,
   // Take the lane of the head from head_lane_i, for a user that looks its ID up a cycle ahead
+  // on lookup_id_i
   parameter bit HeadByLane = 1'b0,
   localparam int unsigned LaneW = (NumLanes > 1) ? $clog2(NumLanes) : 1,
   localparam int unsigned EntryW = (Depth > 1) ? $clog2(Depth) : 1
@@ -22,6 +23,8 @@ module tmw_id_queue #(
   // OLDEST ENTRY OF ONE ID
   input  logic [IdW-1:0]                head_id_i,
   input  logic [LaneW-1:0]              head_lane_i,
+  input  logic [IdW-1:0]                lookup_id_i,
+  output logic [LaneW-1:0]              lookup_lane_o,
   output logic                          head_valid_o,
   output logic [LaneW-1:0]              head_lane_o,
   output data_t                         head_data_o,
@@ -112,6 +115,7 @@ module tmw_id_queue #(
     assign push_hit = lane_valid_q[push_lane];
     assign head_lane_o = HeadByLane ? head_lane_i : lane_t'(head_id_i);
     assign head_valid_o = lane_valid_q[head_lane_o];
+    assign lookup_lane_o = lane_t'(lookup_id_i);
     assign full_lanes = 1'b0;
   end else begin : g_cam
     logic  lane_free_any;
@@ -121,6 +125,7 @@ module tmw_id_queue #(
     lane_t push_match_lane;
     logic  head_match;
     lane_t head_match_lane;
+    lane_t lookup_match_lane;
 
     always_comb begin
       lane_free_any = 1'b0;
@@ -140,7 +145,11 @@ module tmw_id_queue #(
       push_match_lane = '0;
       head_match = 1'b0;
       head_match_lane = '0;
+      lookup_match_lane = '0;
       for (int l = 0; l < NumLanes; l++) begin
+        if (lane_valid_q[l] && lane_id_q[l] == lookup_id_i) begin
+          lookup_match_lane = lane_t'(l);
+        end
         if (lane_valid_q[l] && lane_id_q[l] == push_id) begin
           push_match = 1'b1;
           push_match_lane = lane_t'(l);
@@ -156,6 +165,9 @@ module tmw_id_queue #(
     assign push_hit = push_match;
     assign head_lane_o = HeadByLane ? head_lane_i : head_match_lane;
     assign head_valid_o = HeadByLane ? lane_valid_q[head_lane_i] : head_match;
+    // A staged push owns the lane it will enter
+    assign lookup_lane_o = PushRegister && push && push_id == lookup_id_i ? push_lane
+        : lookup_match_lane;
     // Full does not look at the pushed ID, so no path runs from an AXI ID to a ready. A staged
     // push may need a lane of its own, so one more must be free to take another.
     assign full_lanes = !lane_free_any || (PushRegister && push && !lane_free_two);
