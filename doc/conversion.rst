@@ -418,6 +418,10 @@ entry is in its lane before the first data beat can leave the slice, which is
 two cycles after the address handshake at the earliest. The full flag counts
 the staged push, so the queue still holds 48 reads.
 
+The narrow read beats leave through a second register slice, so RREADY of the
+port never reaches the pop of the read queue. Read data takes one more
+endpoint cycle to the master, and the beat rate stays one per cycle.
+
 The register slices of both converters hold their input ready low while their
 reset is asserted and in the first cycle after it, so a target port never
 drives BREADY or RREADY high while its endpoint is in reset.

@@ -395,14 +395,44 @@ module tmw_axi_upsize #(
   assign r_next_last = r_next_beat == rq_head.len;
   assign r_next_end = !rq_head.pack || r_next_last || ends_wide(r_next, rq_head.size);
 
-  assign r_fire = r_slice_valid && narrow_req_i.r_ready;
-  assign r_slice_ready = narrow_req_i.r_ready && r_end;
+  // The narrow beats leave through a second slice, so RREADY of the port reaches no pop of
+  // the read queue
+  typedef struct packed {
+    logic [IdW-1:0]     id;
+    logic [NarrowW-1:0] data;
+    logic [1:0]         resp;
+    logic               last;
+  } narrow_r_t;
 
-  assign narrow_rsp_o.r.id    = r_slice.id;
-  assign narrow_rsp_o.r.data  = r_slice.data[r_addr[WideOffW-1:NarrowOffW]*NarrowW+:NarrowW];
-  assign narrow_rsp_o.r.resp  = r_slice.resp;
-  assign narrow_rsp_o.r.last  = r_last;
-  assign narrow_rsp_o.r_valid = r_slice_valid;
+  narrow_r_t r_out;
+  narrow_r_t r_port;
+  logic      r_out_ready;
+
+  assign r_out.id   = r_slice.id;
+  assign r_out.data = r_slice.data[r_addr[WideOffW-1:NarrowOffW]*NarrowW+:NarrowW];
+  assign r_out.resp = r_slice.resp;
+  assign r_out.last = r_last;
+
+  assign r_fire = r_slice_valid && r_out_ready;
+  assign r_slice_ready = r_out_ready && r_end;
+
+  tmw_skid_buffer #(
+    .data_t(narrow_r_t)
+  ) u_r_out (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (r_slice_valid),
+    .in_ready_o (r_out_ready),
+    .in_data_i  (r_out),
+    .out_valid_o(narrow_rsp_o.r_valid),
+    .out_ready_i(narrow_req_i.r_ready),
+    .out_data_o (r_port)
+  );
+
+  assign narrow_rsp_o.r.id   = r_port.id;
+  assign narrow_rsp_o.r.data = r_port.data;
+  assign narrow_rsp_o.r.resp = r_port.resp;
+  assign narrow_rsp_o.r.last = r_port.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
