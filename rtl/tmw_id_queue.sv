@@ -5,7 +5,7 @@ module tmw_id_queue #(
   parameter int unsigned Depth = 32,     // entries over all lanes
   parameter type data_t = logic,
   // Take a push into a register and enter it one cycle later, which cuts the path from the
-  // pushed ID and data to the lanes. The entry cannot be looked up in that cycle.
+  // pushed ID and data to the lanes. The entry is not at the head in that cycle.
   parameter bit PushRegister = 1'b0,
   // Take the lane of the head from head_lane_i, for a user that looks its ID up a cycle ahead
   // on lookup_id_i
