@@ -17,12 +17,12 @@ Target                       What it does                                       
 ``make elab``                elaboration check of each shipped build              yes
 ``make test``                the test list on the simulator                       yes
 ``make test SIM=verilator``  the same list on Verilator                           no
-``make coverage``            line, branch and cover point coverage on Verilator   yes
+``make coverage``            line, branch and cover point coverage on Verilator   no
 ``make synth TOP=<top>``     synthesis at the ASAP7 slow corner                   no
 ``make model``               the protocol models in ``dv/model``                  no
 ``make mutants``             the mutant table against its catching tests          yes
 ``make pnr``                 layout of the router, the 2x2 mesh and the tile      no
-``make gate``                gate-level runs of the router and mesh netlists      no
+``make gate``                gate-level runs of the router, mesh and tile         no
 ``make formal``              the proofs of ``dv/formal`` with SymbiYosys          yes
 ===========================  ===================================================  ===
 
@@ -213,17 +213,23 @@ Continuous integration
 simulator, synthesis, Verilator, slang, SymbiYosys and Yosys are on the
 path, and then runs ``make ci``. It needs no home folder and no input.
 
-``make ci`` runs ``lint`` and ``elab`` side by side, then four stages at
-once: ``test`` followed by the CI mutants on the simulator, ``coverage`` on
-Verilator, and ``formal``. Each stage writes ``build/ci/<stage>.log`` and an
-exit status file beside it, and the run closes with one line per stage and
-the test runner's count. A stage that fails, or that leaves no status, fails
-the run. ``CI_TEST_JOBS`` (3), ``CI_COVERAGE_JOBS`` (3) and
-``CI_FORMAL_JOBS`` (2) set the parallel jobs of the stages, each capped at
-``JOBS``, so ``make ci JOBS=2`` runs every stage with at most two jobs.
+``make ci`` runs ``lint`` and ``elab`` side by side, then two stages at
+once: ``test`` followed by the CI mutants on the simulator, and ``formal``.
+Each stage writes ``build/ci/<stage>.log`` and an exit status file beside it,
+and the run closes with one line per stage and the test runner's count. A
+stage that fails, or that leaves no status, fails the run. ``CI_TEST_JOBS``
+(5) and ``CI_FORMAL_JOBS`` (3) set the parallel jobs of the stages, each
+capped at ``JOBS``, so ``make ci JOBS=2`` runs every stage with at most two
+jobs. A whole-fabric simulation stays near 2 GB with one simulator thread,
+so five tests fit beside three proofs.
 
-A full run of ``.ci/run`` with the coverage and formal stages has not been
-timed yet. On the loaded machine the whole-fabric coverage image alone took
-33 minutes to build, so the run is expected to take longer than the 11 min
-39 s of the earlier CI without them. A run from a fresh clone with an empty
-home folder got through the package and tool checks and ``lint``.
+The coverage run is not a CI stage. Its whole-fabric image takes 25 to 40
+minutes to build on Verilator and its tests run at about six fabric cycles a
+second, so it does not fit the CI budget. It runs on its own with ``make
+coverage``.
+
+A run of ``.ci/run`` from a fresh clone with an empty home folder, with
+``JOBS=4`` on a machine busy with other work, took about 39 minutes: ``lint``
+279 s and ``elab`` 56 s side by side, then ``test`` 976 s and the mutants 94
+s beside ``formal`` 1,973 s. The asynchronous FIFO and reorder proofs take
+most of the formal stage.

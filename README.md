@@ -53,7 +53,7 @@ The test command is
 make ci
 ```
 
-which runs `lint` (Verilator `-Wall` and slang on every shipped build), `elab` (the elaboration check for latches, loops and undriven or multiply driven nets) `test` (every test of `dv/tests.txt` on the simulator, in parallel) and the rows of the mutant table that their tests kill or that are waived. `.ci/run` installs what is missing and calls it. Other targets are `make coverage`, `make synth TOP=<top>`, `make pnr`, `make gate`, `make model`, `make mutants` and `make formal`. `doc/build.rst` describes them, and `tools/README.rst` says which tool runs each step.
+which runs `lint` (Verilator `-Wall` and slang on every shipped build) and `elab` (the elaboration check for latches, loops and undriven or multiply driven nets), then `test` (every test of `dv/tests.txt` on the simulator, in parallel) followed by the rows of the mutant table that their tests kill or that are waived, beside `formal` (the proofs of `dv/formal`). `.ci/run` installs what is missing and calls it. Other targets are `make coverage`, `make sweep`, `make synth TOP=<top>`, `make pnr`, `make gate`, `make model` and `make mutants`. `doc/build.rst` describes them, and `tools/README.rst` says which tool runs each step.
 
 ## Measured results
 
@@ -66,54 +66,52 @@ Every figure below was printed by the named make target on this repository. `doc
 | one VC, accepted flits per cycle | 1.000 | 1.0 (credit loop) | `make test TESTS=router_perf` |
 | domain registers after a link kill, worst cycles per hop | 4.00 | 4 | `make test TESTS="mesh_kill_link_s1 mesh_kill_link_s2 mesh_kill_link_s3"` |
 | zero-load AR-to-AR latency, worst pair, 0 to 6 hops | 10, 14, 18, 21, 26, 30, 33 cycles | 10 + 4 per hop | `make test TESTS=top_latency` |
-| accepted throughput, uniform random 64-byte reads and writes, 16 masters | 0.514 flits per node per cycle | at least 0.5 | `make test TESTS=top_throughput` |
-| accepted throughput of the 4x4 mesh, 64-byte packets, every source backlogged | 0.507 flits per node per cycle | at least 0.5 | `make test TESTS=mesh_throughput` |
+| accepted throughput, uniform random 64-byte reads and writes, 16 masters | 0.504 flits per node per cycle | at least 0.5 | `make test TESTS=top_throughput` |
+| accepted throughput of the 4x4 mesh, 64-byte packets, every source backlogged | 0.500 flits per node per cycle | at least 0.5 | `make test TESTS=mesh_throughput` |
 | one initiator's read stream through the fabric | one read per 5.00 cycles | one per 5 cycles | `make test TESTS=top_read_stream` |
 | one initiator's 64-byte read stream (NI with a modelled fabric) | one read per 5.59 cycles | one per 5 cycles (architectural limit) | `make test TESTS=ini_throughput` |
 | live pairs delivered by either algorithm, single faults (routing model) | 1.0000 | printed against the model | `make test TESTS=tb_route_cdg` |
 | live pairs delivered by either algorithm, double faults (routing model) | 0.9727 | printed against the model | `make test TESTS=tb_route_cdg` |
-| router synthesis, worst slack at the slow corner | +106.9 ps at 2604 ps | no negative slack | `make synth TOP=tmw_router` |
-| 4x4 mesh of routers, synthesis worst slack | +35.6 ps at 2604 ps | no negative slack | `make synth TOP=tmw_mesh` |
-| initiator NI with macros, synthesis worst slack | -50.3 ps at 2604 ps | no negative slack | `make synth TOP=tmw_ini_ni` |
-| target NI with macros, synthesis worst slack | -46.3 ps at 2604 ps | no negative slack | `make synth TOP=tmw_tgt_ni` |
-| tile, synthesis worst slack, fabric / endpoint clock | -169.2 ps / -219.8 ps | no negative slack | `make synth TOP=tmw_tile` |
-| router layout, setup slack WC / BC | +86.3 ps / +814.3 ps | no negative slack | `make pnr PNR_TOPS=tmw_router` |
+| live pairs delivered by the protocol over the sweep's 240 maps (routing model) | 1.0000 single, 0.9632 double | printed against the model | `make test TESTS=tb_route_sweep` |
+| router synthesis, worst slack at the slow corner | +79.8 ps at 2604 ps | no negative slack | `make synth TOP=tmw_router` |
+| 4x4 mesh of routers, synthesis worst slack, before the last router changes | +35.6 ps at 2604 ps | no negative slack | `make synth TOP=tmw_mesh` |
+| initiator NI with macros, synthesis worst slack | +92.6 ps at 2604 ps (commit 11dadb7) | no negative slack | `make synth TOP=tmw_ini_ni` |
+| target NI with macros, synthesis worst slack | +3.9 ps at 2604 ps (commit 11dadb7) | no negative slack | `make synth TOP=tmw_tgt_ni` |
+| tile, synthesis worst slack, fabric / endpoint clock | +66.9 ps / -154.1 ps (commit b352d48) | no negative slack | `make synth TOP=tmw_tile` |
+| router layout, setup slack WC / BC, before the last router changes | +86.3 ps / +814.3 ps | no negative slack | `make pnr PNR_TOPS=tmw_router` |
 | router layout, hold slack WC / BC | +45.2 ps / +28.7 ps | no negative slack | `make pnr PNR_TOPS=tmw_router` |
 | router layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr PNR_TOPS=tmw_router` |
-| 2x2 mesh layout, setup slack WC / BC | +195.9 ps / +866.1 ps | no negative slack | `make pnr PNR_TOPS=tmw_mesh_2x2` |
+| 2x2 mesh layout, setup slack WC / BC, before the last router changes | +195.9 ps / +866.1 ps | no negative slack | `make pnr PNR_TOPS=tmw_mesh_2x2` |
 | 2x2 mesh layout, hold slack WC / BC | +42.7 ps / +16.0 ps | no negative slack | `make pnr PNR_TOPS=tmw_mesh_2x2` |
 | 2x2 mesh layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr PNR_TOPS=tmw_mesh_2x2` |
-| gate-level runs (router and mesh netlists, reset from unknown values, top smoke test with every router at gate level) | 16 of 16 pass | pass | `make gate` |
-| formal proofs | 11 pass, 1 known failure | every proof passes | `make formal` |
-| line / branch coverage, each RTL source point once, without the whole-fabric and 4x4 mesh tests | 96.6% / 98.7% | 90% / 90% of the whole design | `make coverage` |
-| mutants | 27 killed, 2 waived, 1 survives | every row killed or waived (at most two waivers) | `make mutants` |
-| fault maps at the top level on an earlier commit: single (32 of 40), double (16 of 200) | 1.0000 and 0.9605 of live pairs delivered, equal to the model, no corrupted or duplicated completion | as the model | `make test TEST_LIST=dv/tests_sweep.txt` |
+| gate-level runs (router, mesh and tile netlists, reset from unknown values, top smoke tests with every router and with one tile at gate level) | the router and mesh runs passed before the last router changes; the tile smoke run passes, the tile reset run fails on a netlist made before its RTL fix | pass | `make gate` |
+| formal proofs | 17 pass | every proof passes | `make formal` |
+| line / branch coverage per instance, unit tests and four whole-fabric tests, merged from partial runs | 77.2% / 77.4%, 15 of 23 cover points | 90% / 90% of the whole design, every cover point | `make coverage` (partial runs) |
+| mutants | 28 killed, 2 waived | every row killed or waived (at most two waivers) | `make mutants` |
+| fault sweep under traffic on the RTL before this release's design changes, 88 of the 240 maps (single 0 to 28, double 40 to 67 and 120 to 150) | no corrupted or duplicated completion, no missing response; live pairs 1.0000 (single) and 0.9642 (double), equal to the model; 6 maps end one read in SLVERR | zero corrupted or duplicated, pairs as the model | `make sweep` |
 
 The top-level tests and their results are listed in `doc/verification.rst`, the proofs in `doc/formal.rst` and the coverage by unit in `doc/coverage.rst`.
 
 ## Known issues
 
-Each line is a test that fails, a target that is missed, a feature that is not built, or a weakness found by a test or by reading. No top-level test is an expected failure.
+Each line is a test that fails, a target that is missed, a feature that is not built, or a weakness found by a test or by reading. No top-level test of `dv/tests.txt` is an expected failure.
 
-- `mesh-throughput-mix` (`mesh_throughput_rw`, expected failure): with every source backlogged, 64-byte reads and writes (one-flit and five-flit packets in opposite directions) reach only 0.369 flits per node per cycle in the 4x4 mesh, against 0.5. 64-byte packets alone reach 0.507, and the whole fabric with its NIs reaches 0.514 with 32 transactions outstanding per master. The loss is flow control, since each packet has exactly one VC per hop for its message and routing class; the four VCs per port of the requirement leave no spare class.
-- The initiator NI misses the fabric clock in synthesis by 50.3 ps (`make synth TOP=tmw_ini_ni`), on the path from the AR input through the one-cycle read decision. Every path meets with 10% input delay, and registering AR would cost the one-cycle margin that the 0- and 1-hop latencies have.
-- The target NI misses the fabric clock in synthesis by 46.3 ps (`make synth TOP=tmw_tgt_ni`, 45 endpoints). Every failing path runs from the router's local output, which the constraints give 40% of the period as input delay, through the single-flit path into the filter. The router drives that output from flops, so the budget is pessimistic, and a register there would cost a cycle of read latency.
-- The tile misses in synthesis by 169.2 ps on the fabric clock (local port into the target NI AR stage) and 219.8 ps on the endpoint clock (target downsizer read queue) (`make synth TOP=tmw_tile`). Before the constraints placed the AXI ports on the endpoint clock, every AXI port was timed on the fabric clock, so the earlier tile and top figures leave out paths between the ports and the endpoint logic. The full top has not been synthesized with the current constraints and RTL; its last figure was -580.6 ps on the fabric clock.
-- `make pnr` lays out the router, the 2x2 mesh and the tile. The router and the 2x2 mesh pass. The tile routed clean and proved equal once, but with the old constraints and a setup miss of 67.8 ps at the slow corner; with the current constraints two tile layouts left 688 and 1,082 routing violations at the M4 pins of the register-file macros, so the tile layout is open. The macros' write-mask polarity is assumed active high, and their libraries have one typical corner only.
-- Gate-level runs (`make gate`) cover the router and 4x4 mesh netlists and a top-level smoke test with every router at gate level. The full top netlist, the tile netlist and runs with layout delays are not run.
+- `mesh-throughput-mix` (`mesh_throughput_rw`, expected failure): with every source backlogged, 64-byte reads and writes (one-flit and five-flit packets in opposite directions) reach only 0.386 flits per node per cycle in the 4x4 mesh, against 0.5. The loss is flow control, since each packet has exactly one VC per hop for its message and routing class, and the four VCs per port of the requirement leave no spare class.
+- Saturation throughput is at the requirement with no margin. Since the switch allocator keeps a losing pick first (which gives its cycle bound), `mesh_throughput` measures 0.500 and `top_throughput` 0.504 on their CI seeds, and some other seeds fall below 0.5 with both the old and the new pointer rule (Allocators note).
+- The tile misses the endpoint clock in synthesis by 154.1 ps (`make synth TOP=tmw_tile`, commit b352d48), on the path from the 64-bit target downsizer's R slice into its read queue. The same path met in a run of nearly the same RTL, and figures of this netlist move by up to about 150 ps between small RTL changes, so the margins of the initiator NI (+92.6 ps), the target NI (+3.9 ps) and the tile's fabric clock (+66.9 ps) are thin too.
+- The tile layout (`make pnr PNR_TOPS=tmw_tile`) now routes with no unrouted net and no DRC violation, and the routed netlist is proved equal to its RTL, but it misses setup at the slow corner by 286.3 ps on `ep_clk`, on the path from the target crossing's AR FIFO read pointer through the 64-bit downsizer's AR split to the `tgt64_req_o` port. That layout ran on the RTL before this release's converter changes. The router and the 2x2 mesh layouts were not rerun after the last router changes. The macros' write-mask polarity is assumed active high, and their libraries have one typical corner only.
+- `make synth TOP=tmw_noc` did not finish on the current RTL: it needs about 14 GB and more than 50 minutes, and no run completed. Its last figure, on older RTL and constraints, was -580.6 ps on the fabric clock.
+- `gate_tile_reset` (`make gate`, expected failure `ini_inject_ctrl_unknown`): the initiator NI left the control fields of its local output unknown beside a low valid after reset. The RTL is fixed and the RTL form `tile_reset` passes, but the tile netlist was not synthesized again. The full top netlist and runs with layout delays are not run.
+- The fault sweep under traffic (`make sweep`, outside CI) has run 88 of its 240 maps (single 0 to 28, double 40 to 67 and 120 to 150), on the RTL at the start of this release's changes. No completion was corrupted or duplicated and no response was missing, and the live pairs delivered equal the model. Maps 4, 42, 50, 137, 144 and 150 (`xfail=read-slverr-after-fault` in `dv/tests_sweep.txt`) each end one read that was in flight at the fault in SLVERR where the model predicts OKAY, after four to seven executions at the target (Verification note, case 4). Whether the fabric or the model is wrong is open. The run time of the full sweep (DR-15) is estimated at 8.5 hours on one job from the lines that finished, not measured. `random_long_s2` and `random_long_s3` were not run.
+- Four protocol counterexamples have no top-level form: `completion_after_lap`, `confirm_cap_sync`, `late_sync` and `repeat_then_give_up`. Each has directed unit tests in the NI testbenches.
+- Coverage is not a CI stage. The whole fabric now builds and runs on Verilator, but the build takes 25 to 40 minutes and the model runs at about six fabric cycles a second. No complete `make coverage` run was made. Partial runs merged by hand (the unit tests and four whole-fabric tests) reach 77.2% of lines and 77.4% of branches per instance, and 15 of the 23 cover points of the test plan, so the 90% requirement is not met. The coverage build reads copies of two top-level testbench files with constructs that Verilator refuses rewritten (Coverage note). The initiator slots' no-route event and the target NI's response skip are never driven.
+- `make formal`: the allocator's bound of threshold plus 21 cycles is proved for threshold 0 only. The reorder release (9 cycles, slots 0 to 3, IDs 0 and 1) and the target NI window (8 cycles, sequence numbers 0 to 7 of two sources, complete packets only, no slave reset) are bounded proofs. The asynchronous FIFO is proved at depth 2 without metastability, and its proofs take 5 to 30 minutes depending on load.
+- The window proof assumes that every copy of one sequence number carries the same opcode, because stage F checks resources against the copy's opcode and stage W decides on the recorded one.
 - A link that stays alive but stops returning the credits of one VC is not a fault the routers detect. When the held copy sits in the source router's own local input VC, the resend queues behind it and the master waits as long as the VC stays blocked (End-to-end protocol note, Open items).
-- A port learns of a reset of the other clock domain through synchronizers, so it may accept a transaction in the first three cycles of that reset. Such a transaction ends with exactly one SLVERR.
-- Mutant m29 (`rtl/tmw_tgt_issue.sv`) survives every test. It differs from the design only on an R beat that matches no waiting read, which a legal slave never sends and the assertion `a_r_known` flags, so it is argued equivalent for legal slaves but not proved.
-- Event counts in the target NI saturate at 15 when two sources raise one event in one cycle. Drops found in its filter leave two cycles after their cause, other NI events one.
-- `make formal` has one known failure, `alloc-starvation` (`alloc_progress`): a front eligible in every cycle was passed over for more than 22 cycles while the credits of other VCs came and went. The allocator note bounds the wait in grants, which `alloc_fairness` proves, not in cycles. The reorder release is proved bounded only (9 cycles, slots 0 to 3, IDs 0 and 1), the asynchronous FIFO at depth 2 without metastability, and the credit proof leaves dead ports out. The target NI window has no proof.
-- Coverage (`make coverage`) leaves out the whole-fabric and 4x4 mesh tests, whose Verilator builds do not finish in reasonable time, so the 90% requirement is not shown for the design as a whole. Counted as Verilator counts per instance, the measured RTL reaches 85.3% of lines and 87.6% of branches. Most missed lines are constant functions without an exclusion, and the initiator slots' no-route event is never driven. The test plan's cover points are not measured.
-- The top-level testbench, its link code model and credit hold have run on the simulator only; the Verilator build of the whole fabric is too slow.
-- Four protocol counterexamples have no top-level form: `completion_after_lap`, `confirm_cap_sync` and `late_sync` need tens of thousands of cycles, more than a whole-fabric run fits in memory, and `repeat_then_give_up` is not written. Each has directed unit tests in the NI testbenches.
-- The second reset of `top_reset_fabric` and `top_reset_ep` comes after their traffic has ended; `top_reset_ep_s2` has both endpoint resets in mid-traffic.
-- The fault sweep at the top level (`dv/tests_sweep.txt`) last ran 32 of the 40 single maps and 16 of the 200 double maps on an earlier commit, and DR-15 (the run time of the full sweep) has no covering run. One map takes 40 to 100 s of simulation and a whole-fabric simulation grows by about 0.5 GB per thousand cycles.
-- A copy whose age passes 2^16 cycles would look young again. The target NI checks the age of copies in its filter, but nothing bounds how long a copy can wait further upstream.
-- A router port that has more than one corrected word a cycle for over 15 cycles fills its event backlog, and the excess is not counted. Router events reach the error manager one cycle after their cause.
-- The one-cycle settle rule of the asynchronous FIFO's reset handshake is argued, not tested, because simulated synchronizers are never metastable.
-- An exclusive burst that the downsizer must cut (a multi-beat FIXED burst of wide beats) goes through as normal accesses and the master sees OKAY. The upsizer keeps narrow beats, so 256-bit slaves run at half bus width. The width testbench's slave answers every exclusive EXOKAY and has no exclusive monitor.
+- The wait of a copy is bounded in the routers and at the target NI (End-to-end protocol note, Widths and lifetime). A response carries its request's tick, so the time at a slow slave counts toward its age, and no test holds a response at the slave past the bound. How long the initiator NI can hold a stamped packet while its local input gives no credit is not examined.
+- A far reset that lands in the setup or hold window of a port edge while a handshake is offered can leave the master and the crossing disagreeing about that handshake (Conversion note). This is argued, not tested, and so is the one-cycle settle rule of the FIFO reset handshake, because simulated synchronizers are never metastable.
+- Packed writes at the memory-side upsizer pass one at a time, so a 64-byte write holds the narrow side for about seven cycles. Unaligned 64-byte bursts span three rows and are not packed. A cut exclusive write at the downsizer waits until every earlier write is answered.
+- The initiator NI reports several SLVERR events of one cycle as one, and slots ended by a dead local router report the latest answer's sequence number and address. When a dead local router flushes both request VCs of the target NI in one cycle, one CRC drop is counted instead of two.
+- Events reach the error manager one cycle after their cause, and drops found in the target NI's filter two cycles after. Counters count each event kind for the whole fabric, not per tile, and the first-error record has no time stamp.
+- The second reset of `top_reset_fabric` and `top_reset_ep` comes after their traffic has ended. `top_reset_ep_s2` has both endpoint resets in mid-traffic.
 - The channel dependency test covers the mesh links only. Injection and ejection channels, and dependencies between requests and responses, are outside it.
-- Counters in the error manager count each event kind for the whole fabric, not per tile, and the first-error record has no time stamp. A read copy left behind by a repeat is counted as `stale_drop`, which the error manager treats as an error.
