@@ -101,7 +101,7 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - Saturation throughput is at the requirement with no margin. Since the switch allocator keeps a losing pick first (which gives its cycle bound), `mesh_throughput` measures 0.500 and `top_throughput` 0.504 on their CI seeds, and some other seeds fall below 0.5 with both the old and the new pointer rule (Allocators note).
 - The tile misses the endpoint clock in synthesis by 154.1 ps (`make synth TOP=tmw_tile`, commit b352d48), on the path from the 64-bit target downsizer's R slice into its read queue. The same path met in a run of nearly the same RTL, and figures of this netlist move by up to about 150 ps between small RTL changes, so the margins of the initiator NI (+92.6 ps), the target NI (+3.9 ps) and the tile's fabric clock (+66.9 ps) are thin too.
 - The tile layout (`make pnr PNR_TOPS=tmw_tile`) now routes with no unrouted net and no DRC violation, and the routed netlist is proved equal to its RTL, but it misses setup at the slow corner by 286.3 ps on `ep_clk`, on the path from the target crossing's AR FIFO read pointer through the 64-bit downsizer's AR split to the `tgt64_req_o` port. That layout ran on the RTL before this release's converter changes. The router and the 2x2 mesh layouts were not rerun after the last router changes. The macros' write-mask polarity is assumed active high, and their libraries have one typical corner only.
-- The full top misses in synthesis (`make synth TOP=tmw_noc`, commit 11dadb7, before the last converter retiming): -198.8 ps on the fabric clock, in the target NI's issue unit from the R beat register into the assembly RAM's hold register, and -472.4 ps on the worst endpoint clock, from a 256-bit initiator port into the downsizer's write queue. Eleven of the sixteen endpoint clocks miss. The run needs about 15 GB and took 53 minutes.
+- The full top misses in synthesis (`make synth TOP=tmw_noc`, commit 11dadb7, before the last converter retiming): -198.8 ps on the fabric clock, in the target NI's issue unit from the R beat register into the assembly RAM's hold register, and -472.4 ps on the worst endpoint clock, from a 256-bit initiator port into the downsizer's write queue. Fourteen of the sixteen endpoint clocks miss. The run needs about 15 GB and took 53 minutes.
 - `gate_tile_reset` (`make gate`, expected failure `ini_inject_ctrl_unknown`): the initiator NI left the control fields of its local output unknown beside a low valid after reset. The RTL is fixed and the RTL form `tile_reset` passes, but the tile netlist was not synthesized again. The full top netlist and runs with layout delays are not run.
 - The fault sweep under traffic (`make sweep`, outside CI) has run 88 of its 240 maps (single 0 to 28, double 40 to 67 and 120 to 150), on the RTL at the start of this release's changes. No completion was corrupted or duplicated and no response was missing, and the live pairs delivered equal the model. Maps 4, 42, 50, 137, 144 and 150 (`xfail=read-slverr-after-fault` in `dv/tests_sweep.txt`) each end one read that was in flight at the fault in SLVERR where the model predicts OKAY, after four to seven executions at the target (Verification note, case 4). Whether the fabric or the model is wrong is open. The run time of the full sweep (DR-15) is estimated at 8.5 hours on one job from the lines that finished, not measured. `random_long_s2` and `random_long_s3` were not run.
 - Four protocol counterexamples have no top-level form: `completion_after_lap`, `confirm_cap_sync`, `late_sync` and `repeat_then_give_up`. Each has directed unit tests in the NI testbenches.
