@@ -103,6 +103,14 @@ module tb_top;
       .irq_corr_o   (irq_corr)
   );
 
+  // A test build lowers the confirmation cap of tile 0, so that the cap binds after a few pieces
+`ifdef TB_TOP_CAP
+  localparam int unsigned TileZeroCap = `TB_TOP_CAP;
+  defparam u_dut.g_tile[0].u_tile.u_ini_ni.ConfirmCap = `TB_TOP_CAP;
+`else
+  localparam int unsigned TileZeroCap = (1 << (SeqW - 1)) - 1;
+`endif
+
   tb_apb_master u_apb (
       .clk_i    (clk),
       .psel_o   (psel),
