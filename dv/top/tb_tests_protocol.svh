@@ -465,6 +465,17 @@ task automatic protocol_confirm_cap_sync();
   drain(3000);
 endtask
 
+// Write heads of one pair seen on (1,0)-(2,0)
+function automatic int crossed_east_1(int src, int dst);
+  int count = 0;
+  foreach (link_heads[i]) begin
+    head_t h = link_heads[i].head;
+    if (link_heads[i].dir == DirEast && link_heads[i].y == 0 && link_heads[i].x == 1
+        && h.src == src && h.dst == dst && h.opcode == OpWrite) count++;
+  end
+  return count;
+endfunction
+
 // A late sync, in the test build where tile 0 has a cap of 8. The slave of tile 6 holds eight
 // writes of tile 0, so their responses stay away and the cap binds at the ninth. Its sync
 // (base 0) is held in router (1,0) by withholding the credits of request VC 0 on (1,0)-(2,0).
@@ -508,7 +519,7 @@ task automatic protocol_late_sync();
     issue(t);
     first.push_back(t);
   end
-  while (count_heads(src, dst, OpWrite, 0, fabric_cycle) < int'(cap) && fabric_cycle < watchdog_limit) @(posedge clk);
+  while (crossed_east_1(src, dst) < int'(cap) && fabric_cycle < watchdog_limit) @(posedge clk);
   wait_fabric(30);
 
   // Use up the credits with traffic from tile 1 to tile 2
@@ -604,6 +615,119 @@ task automatic protocol_late_sync();
   hold_check_settled(500);
 endtask
 
+// A read copy that arrives after its slot gave up and a later base skipped it. Tile 0 reads
+// tile 6 (R1, ID 3) and its first copy is swallowed on (0,0)-(1,0). Its resend goes on
+// Extended-YX and is held in router (0,1) by withholding the credits of request VC 0 on
+// (0,1)-(1,1), so R1 times out again and ends with SLVERR. Tile 6 keeps a lifetime of 1,500
+// cycles against tile 0's timeout of 300, so the held resend stays alive. A critical read R2
+// of the same ID then passes on Extended-XY with a base that skips R1. When the resend goes
+// on, it reaches a window entry that never executed, and the target must drop and count it
+// as a late drop without an error (stale drop).
+//
+// The model reaches this state through a repeat of R1 that fails. The initiator NI holds a
+// repeat until the copy before it is answered or has timed out, so with one lifetime on every
+// tile no copy of a given-up read is still alive. The longer lifetime of tile 6 stands in for
+// that step, and no repeat is made here.
+task automatic protocol_repeat_then_give_up();
+  int src = 0;
+  int dst = 6;
+  int unsigned bus = ini_bytes(src);
+  int unsigned timeout = 300;
+  int unsigned lifetime = 1500;
+  axi_txn r1;
+  axi_txn r2;
+  int first1, resend1, copy2, late1;
+  logic [31:0] stale_before, late_before, dup_before, stale_after, late_after, dup_after;
+  watchdog_limit = fabric_cycle + 8_000;
+  faults_injected = 1'b1;
+  apb_write_check(ni_reg(src, 0), 32'(timeout));
+  apb_write_check(ni_reg(dst, 0), 32'(lifetime));
+  apb_write_check(RegFaultCtrl, FaultCtrlReset | 32'h0000_00FF);
+  hold_prepare(DirEast, 1, 0, VcReq0);
+  watch_bundle(DirEast, 0, 0, 1'b1);
+  watch_bundle(DirNorth, 0, 0, 1'b1);
+  watch_bundle(DirEast, 1, 0, 1'b1);
+  wait_fabric(20);
+
+  // Use up the credits with traffic from tile 4 to tile 5
+  hold_start();
+  while (hold_available() > 0) begin
+    int unsigned tile_bus = ini_bytes(4);
+    bit is_write = hold_available() >= 5;
+    axi_txn t = make_txn(4, is_write, private_base(4, 5) + addr_t'(64 * hold_available()),
+                         PieceBytes / tile_bus - 1, log2_bytes(tile_bus), BurstIncr, 1);
+    issue(t);
+    wait_txn(t);
+    wait_fabric(20);
+  end
+  apb_read(RegCntTgt + 4 * EventStaleDrop, stale_before);
+  apb_read(RegCntTgt + 4 * EventLateDrop, late_before);
+  apb_read(RegCntTgt + 4 * EventDupDrop, dup_before);
+
+  // R1 loses its first copy, and its resend is held until the slot gives up
+  corrupt_hits = 0;
+  corrupt_next(DirEast, 0, 0, 1'b0, 1'b0);
+  r1 = make_txn(src, 1'b0, private_base(src, dst) + addr_t'('h200), PieceBytes / bus - 1,
+                log2_bytes(bus), BurstIncr, 3);
+  expect_slverr(r1);
+  wait_txn(r1);
+  if (corrupt_hits != 1) test_error("R1's first copy was not corrupted");
+
+  // R2 skips R1 on Extended-XY
+  r2 = make_txn(src, 1'b0, private_base(src, dst) + addr_t'('h240), PieceBytes / bus - 1,
+                log2_bytes(bus), BurstIncr, 3);
+  r2.user = 1'b1;
+  issue(r2);
+  wait_txn(r2);
+  wait_fabric(50);
+  hold_end(500);
+  wait_fabric(200);
+
+  // The sequence of events
+  first1 = find_head(src, dst, OpRead, -1, 0, r1.start_cycle);
+  if (first1 < 0) begin
+    test_error("R1's first copy was not seen leaving tile 0");
+    drain(3000);
+    return;
+  end
+  resend1 = find_head(src, dst, OpRead, int'(link_heads[first1].head.seq), 1, r1.start_cycle);
+  copy2 = find_head(src, dst, OpRead, int'(link_heads[first1].head.seq + SeqW'(1)), 0, r2.start_cycle);
+  late1 = -1;
+  foreach (link_heads[i]) begin
+    if (link_heads[i].dir == DirEast && link_heads[i].y == 1 && link_heads[i].head.src == src
+        && link_heads[i].head.opcode == OpRead && link_heads[i].head.seq == link_heads[first1].head.seq
+        && link_heads[i].head.attempt) late1 = i;
+  end
+  apb_read(RegCntTgt + 4 * EventStaleDrop, stale_after);
+  apb_read(RegCntTgt + 4 * EventLateDrop, late_after);
+  apb_read(RegCntTgt + 4 * EventDupDrop, dup_after);
+  $display("repeat_then_give_up: R1 seq %0d ended %s at %0d; R2 seq %0d base offset %0d ended %s at %0d; R1's resend went on at %0d",
+           link_heads[first1].head.seq, resp_name(r1.resp), r1.done_cycle,
+           copy2 >= 0 ? int'(link_heads[copy2].head.seq) : -1,
+           copy2 >= 0 ? int'(link_heads[copy2].head.base_offset) : -1, resp_name(r2.resp),
+           r2.done_cycle, late1 >= 0 ? link_heads[late1].cycle : -1);
+  $display("repeat_then_give_up: target stale_drop %0d to %0d, late_drop %0d to %0d, dup_drop %0d to %0d",
+           stale_before, stale_after, late_before, late_after, dup_before, dup_after);
+  if (resend1 < 0) test_error("R1 was never resent");
+  if (copy2 < 0) test_error("R2 did not go out with the sequence number after R1's");
+  else if (link_heads[copy2].head.base_offset != '0) test_error("R2's base did not skip R1");
+  if (r1.resp != RespSlvErr) test_error($sformatf("R1 ended %s", resp_name(r1.resp)));
+  if (r2.resp != RespOkay) test_error($sformatf("R2 ended %s", resp_name(r2.resp)));
+  if (late1 < 0) test_error("R1's held resend never went on toward tile 6");
+  else begin
+    if (link_heads[late1].cycle <= r2.done_cycle) test_error("R1's resend went on before R2 had ended");
+    if (link_heads[late1].cycle - link_heads[resend1].cycle >= longint'(lifetime) - 50) begin
+      test_error("R1's resend was too old to reach tile 6 alive");
+    end
+  end
+  if (late_after - late_before != 1) begin
+    test_error($sformatf("%0d late drops at the target, one expected (R1's resend)", late_after - late_before));
+  end
+  if (stale_after != stale_before) test_error("the target logged a copy as stale");
+  drain(3000);
+  hold_check_settled(500);
+endtask
+
 task automatic test_protocol();
   string name = "";
   void'($value$plusargs("case=%s", name));
@@ -613,6 +737,7 @@ task automatic test_protocol();
     "completion_after_lap": protocol_completion_after_lap();
     "confirm_cap_sync": protocol_confirm_cap_sync();
     "late_sync": protocol_late_sync();
+    "repeat_then_give_up": protocol_repeat_then_give_up();
     default: test_error($sformatf("no top-level form of protocol case '%s'", name));
   endcase
 endtask
