@@ -479,8 +479,9 @@ endfunction
 // A late sync, in the test build where tile 0 has a cap of 8. The slave of tile 6 holds eight
 // writes of tile 0, so their responses stay away and the cap binds at the ninth. Its sync
 // (base 0) is held in router (1,0) by withholding the credits of request VC 0 on (1,0)-(2,0).
-// The slave is then let go, the cap lifts, and eight critical writes pass on Extended-YX, so
-// tile 6 expects sequence number 16. The sync is let through short of its lifetime. Its base
+// The slave is then let go, the cap lifts, and four critical reads of the written data pass on
+// Extended-YX, so tile 6 expects sequence number 12. The sync is let through short of its
+// lifetime. Its base
 // is behind, so nothing may change at the target: four more writes must pass with no NACK
 // and no stale drop, and every write runs once.
 task automatic protocol_late_sync();
@@ -534,10 +535,12 @@ task automatic protocol_late_sync();
     wait_fabric(20);
   end
 
-  // The ninth write is held by the cap and its sync by the credit hold
-  for (int i = 0; i < int'(cap); i++) begin
-    axi_txn t = make_txn(src, 1'b1, private_base(src, dst) + addr_t'('h800 + 64 * i),
-                         PieceBytes / bus - 1, log2_bytes(bus), BurstIncr, 1);
+  // The ninth piece is held by the cap and its sync by the credit hold. Four critical reads
+  // leave room in router (1,0) for their Extended-XY copies, so none waits in router (0,0)
+  // ahead of an Extended-YX copy.
+  for (int i = 0; i < 4; i++) begin
+    axi_txn t = make_txn(src, 1'b0, first[i].addr, PieceBytes / bus - 1, log2_bytes(bus),
+                         BurstIncr, 1);
     t.user = 1'b1;
     issue(t);
     critical.push_back(t);
@@ -570,13 +573,13 @@ task automatic protocol_late_sync();
   if (sync_through < 0) test_error("the held sync never went on toward tile 6");
   else begin
     age = link_heads[sync_through].cycle - link_heads[sync_head].cycle;
-    $display("late_sync: the sync crossed (1,0)-(2,0) %0d cycles after it left, with every critical write done by %0d",
+    $display("late_sync: the sync crossed (1,0)-(2,0) %0d cycles after it left, with every critical read done by %0d",
              age, critical[critical.size()-1].done_cycle);
     if (age < longint'(timeout) - 200 || age >= longint'(timeout)) begin
       test_error($sformatf("the sync was held %0d cycles, not just short of its lifetime of %0d", age, timeout));
     end
     if (critical[critical.size()-1].done_cycle > link_heads[sync_through].cycle) begin
-      test_error("the critical writes had not all ended before the sync went on");
+      test_error("the critical reads had not all ended before the sync went on");
     end
   end
 
@@ -602,10 +605,6 @@ task automatic protocol_late_sync();
   foreach (first[i]) begin
     longint when;
     if (exec_count(first[i].addr, when) != 1) test_error($sformatf("%s did not run exactly once", first[i].describe()));
-  end
-  foreach (critical[i]) begin
-    longint when;
-    if (exec_count(critical[i].addr, when) != 1) test_error($sformatf("%s did not run exactly once", critical[i].describe()));
   end
   foreach (last[i]) begin
     longint when;
