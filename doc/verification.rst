@@ -224,8 +224,11 @@ this.
 Tests
 -----
 
-All tests use ``dv/top/tb_top.f`` and the top ``tb_top`` and share one
-image. Each prints ``PASS tb_top <test> seed <n>`` on success.
+All tests use the top ``tb_top``. All but ``top_protocol_confirm_cap_sync``
+and ``top_protocol_late_sync`` use ``dv/top/tb_top.f`` and share one image.
+Those two use the test build ``dv/top/tb_top_cap.f``, which lowers the
+confirmation cap of tile 0 to 8. Each prints ``PASS tb_top <test> seed <n>``
+on success.
 
 .. list-table::
    :header-rows: 1
@@ -349,6 +352,47 @@ image. Each prints ``PASS tb_top <test> seed <n>`` on success.
        response, sixty reads of the other tiles are held at tile 6's slave
        for the NI timeout plus 300 cycles, then released; every read ends
        OKAY with correct data and the target never stops
+     -
+   * - ``top_protocol_completion_after_lap``
+     - the model-checking case of a write completion that comes after its
+       window entry was reused, over a lap of the window: the AW channel of
+       tile 6's port is shut, so tile 0's write W0 (slave error region)
+       waits there while its slot gives up after two timeouts of 300 cycles.
+       31 reads of another ID pass, and W1, with W0's ID, draws W0's
+       sequence number plus 32. W0 alone is let through between W1's first
+       copy and W1's resend, then W1. W1 must end OKAY after the slave took
+       it, each write is taken once, and the order of these events is
+       checked at the links and the port
+     -
+   * - ``top_protocol_confirm_cap_sync``
+     - the confirmation cap and the sync, in the test build: every request
+       flit on the last links into tile 6 is corrupted (uncorrectable
+       threshold at 255), and tile 0 sends eleven reads to tile 6 with a
+       timeout of 200. Exactly sequence numbers 0 to 7 must be drawn, every
+       read ends SLVERR, the three held by the cap after more than two
+       timeouts, and syncs leave at most once per timeout. After the fault a
+       write and its read-back must end OKAY behind a sync and its
+       acknowledge, the write with sequence number 8 and taken once, and the
+       target must drop no copy
+     -
+   * - ``top_protocol_late_sync``
+     - a sync that arrives late, in the test build: tile 6's slave holds
+       eight writes of tile 0, the ninth is held by the cap, and its sync
+       (base 0) is held in router (1,0) by a credit hold on (1,0)-(2,0).
+       The slave is let go and four critical reads of the written data pass
+       on Extended-YX. The sync goes on 150 cycles short of its lifetime (700
+       cycles on tiles 0 and 6). Four more writes must then pass with no NACK
+       at an initiator and no stale drop at the target, and every write is
+       taken once and ends OKAY
+     -
+   * - ``top_protocol_repeat_then_give_up``
+     - a read copy that outlives its slot: tile 0's read R1 of tile 6 loses
+       its first copy on (0,0)-(1,0), its resend is held in router (0,1) by
+       a credit hold on (0,1)-(1,1), and R1 ends SLVERR after its second
+       timeout of 300 cycles. Tile 6 has a lifetime of 1,500 cycles, so the
+       resend stays alive. A critical read R2 of the same ID passes on
+       Extended-XY with a base offset of 0. The resend, let go after R2, must
+       be counted once as a late drop and never as a stale drop
      -
    * - ``top_reset_first``
      - each reset alone under 64-byte traffic from every tile: a fabric
@@ -757,6 +801,28 @@ and the sweep come from that run.
      - pass
      - the repeat left on Extended-XY behind the held original, which
        executed first; both reads returned the new data
+   * - ``top_protocol_completion_after_lap``
+     - pass
+     - W0 drew sequence number 0 and W1 32; W0's slot gave up at cycle 730
+       and the slave took W0 at 1,170, W1's resend left at 1,439, the slave
+       took W1 at 1,521 and W1 ended OKAY at 1,558; 56 s
+   * - ``top_protocol_confirm_cap_sync``
+     - pass
+     - 8 sequence numbers drawn, 6 syncs and 22 corrupted flits while the
+       fault lasted; after it one sync and one acknowledge, the write and
+       the read OKAY, no drop at the target; 53 s
+   * - ``top_protocol_late_sync``
+     - pass
+     - the sync (base 0) left at cycle 396 and crossed (1,0)-(2,0) 554
+       cycles later, after the four critical reads had ended at 592; no
+       NACK, no stale drop, ``dup_drop`` up by four (the reads' held
+       copies); 40 s
+   * - ``top_protocol_repeat_then_give_up``
+     - pass
+     - R1 ended SLVERR at cycle 902, R2 (base offset 0) OKAY at 985, R1's
+       resend went on at 1,039; target ``late_drop`` up by one,
+       ``dup_drop`` up by one (R2's held copy), ``stale_drop`` unchanged;
+       58 s
    * - ``top_crit_corrupt``
      - pass
      - three corrupted response copies, three correct reads
@@ -1136,29 +1202,37 @@ Limits of the testbench
 - ``top_square`` loads the 2x2 square from its four corners only. It shows
   that this traffic completes, not that the routing classes break every
   cycle, which the channel dependency test of the routing model covers.
-- Of the protocol counterexamples in ``dv/tests/cases/protocol`` two have a
-  top-level form: the full outstanding table
-  (``+test=protocol +case=filter_reexec_no_entry``) and the repeat that
-  overtakes an original copy (``+case=repeat_overtakes_original``). In the
-  second, the design sends the repeat behind the held original rather than
-  past it, which the protocol note allows, so the drop rule of that case
-  (a copy left behind, dropped without a NACK) is not reached at the top
-  level.
-- ``completion_after_lap`` needs 8,191 writes from one source to one target
-  between two writes of one ID, ``confirm_cap_sync`` more than 4,096 pieces
-  that end while every copy to one target vanishes, and ``late_sync`` a sync,
-  which the initiator sends only at the confirmation cap, 4,095 sequence
-  numbers ahead of the confirmed one. At a write every five cycles each of
-  these takes 20,000 to 40,000 fabric cycles. On one simulator thread the
-  memory of such a run no longer limits it (Memory of a run), but at 15 to
-  40 fabric cycles a second on the loaded test machine it would take 10 to
-  45 minutes, and the tests are not written. They are left to the unit
-  testbenches of the NIs.
-- ``repeat_then_give_up`` needs the repeat of a read ejected with the
-  unreachable verdict. It could be built from a credit hold on the repeat's
-  path and a link kill beyond it that leaves the next router without a
-  route, but it is not written. ``top_reread_order`` covers the part of SR-2
-  that the ports can produce.
+- Every protocol counterexample in ``dv/tests/cases/protocol`` has a
+  top-level form, selected with ``+test=protocol +case=<name>``. Five of
+  them reach their case only in part.
+- In ``repeat_overtakes_original`` the design sends the repeat behind the
+  held original rather than past it, which the protocol note allows, so the
+  drop rule of that case (a copy left behind, dropped without a NACK) is not
+  reached at the top level.
+- ``completion_after_lap`` runs over a lap of the 32-entry window, not of the
+  8,192 sequence numbers. W0's completion meets the entry of an execution 32
+  sequence numbers later, which a completion matched by the window index
+  alone would take. A completion matched by the full sequence number, the
+  rule that the model refuted, would pass the test, so that case is covered
+  by ``tgt_completion_after_lap`` only. A full lap needs at least 8,191
+  pieces, which at about 40 fabric cycles a second of a whole-fabric run is
+  more than five minutes.
+- ``confirm_cap_sync`` and ``late_sync`` run in a test build that lowers the
+  confirmation cap of tile 0 to 8 with a ``defparam``, as ``ini_late_sync``
+  does in the unit testbench. They reach the cap, the sync and its
+  acknowledge, but not the state that the cap prevents, a target more than
+  half the sequence space behind, which needs more than 4,096 pieces.
+- In ``late_sync`` the sync's base is already behind tile 6's expected number
+  when the sync leaves, because the writes it covers arrived before it. A
+  base that is ahead when sent and behind on arrival is not built.
+- ``repeat_then_give_up`` makes no repeat. The initiator NI holds a repeat
+  until the copy before it is answered or has timed out (Initiator NI note,
+  Recovery), so with one lifetime on every tile no copy of a given-up read is
+  still alive, and the sequence of the model cannot happen at the top level.
+  The test keeps what the target sees, a live resend of a given-up read whose
+  entry a later base skipped, by giving tile 6 a longer lifetime than tile
+  0's timeout. ``ini_repeat_give_up`` and ``tgt_repeat_give_up`` cover the
+  repeat.
 - The whole testbench compiles and runs in Verilator 5.052 against a
   behavioural model of the fabric. The Verilator build of the full fabric
   had not finished after 50 minutes on the loaded machine and was stopped,
