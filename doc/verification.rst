@@ -1233,6 +1233,14 @@ Limits of the testbench
   entry a later base skipped, by giving tile 6 a longer lifetime than tile
   0's timeout. ``ini_repeat_give_up`` and ``tgt_repeat_give_up`` cover the
   repeat.
+- Each of the four new forms was run once against a copy of the RTL with
+  its rule broken. A completion that writes any pending entry of its window
+  index made W1 end SLVERR, a cap gate that never holds let 11 sequence
+  numbers out with no sync, and a read copy at an entry that never executed
+  counted as a stale drop was caught by that counter. A sync whose base
+  always moves the expected number was caught only by an assertion of the
+  target NI. The checks of ``top_protocol_late_sync`` passed on it, and only
+  ``dup_drop`` differed (0 against 4), which the test does not check.
 - The whole testbench compiles and runs in Verilator 5.052 against a
   behavioural model of the fabric. The Verilator build of the full fabric
   had not finished after 50 minutes on the loaded machine and was stopped,
