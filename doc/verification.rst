@@ -386,13 +386,18 @@ on success.
        taken once and ends OKAY
      -
    * - ``top_protocol_repeat_then_give_up``
-     - a read copy that outlives its slot: tile 0's read R1 of tile 6 loses
-       its first copy on (0,0)-(1,0), its resend is held in router (0,1) by
-       a credit hold on (0,1)-(1,1), and R1 ends SLVERR after its second
-       timeout of 300 cycles. Tile 6 has a lifetime of 1,500 cycles, so the
-       resend stays alive. A critical read R2 of the same ID passes on
-       Extended-XY with a base offset of 0. The resend, let go after R2, must
-       be counted once as a late drop and never as a stale drop
+     - a repeat followed by a give-up: tile 0 reads tile 6 twice with one
+       ID, and after the first read's copy has crossed (1,0)-(2,0) the
+       credits of request VC 0 on that bundle are withheld. R0's response is
+       lost and its resend executes again on Extended-YX. R1's first copy is
+       held, R0's re-executed data marks R1 for a repeat, and the repeat is
+       held behind it. The repeat's timeout (300 cycles) is R1's first
+       failure, its resend is swallowed on (0,0)-(0,1), and R1 ends SLVERR.
+       Tile 6 has a lifetime of 1,500 cycles, so the held copies stay alive. A
+       critical read R2 of the same ID passes on Extended-YX with a base
+       offset of 0. The two copies of R1, let go after R2, must each be
+       counted as a late drop and none as a stale drop, and R2's held copy
+       as one second copy
      -
    * - ``top_reset_first``
      - each reset alone under 64-byte traffic from every tile: a fabric
@@ -1225,14 +1230,17 @@ Limits of the testbench
 - In ``late_sync`` the sync's base is already behind tile 6's expected number
   when the sync leaves, because the writes it covers arrived before it. A
   base that is ahead when sent and behind on arrival is not built.
-- ``repeat_then_give_up`` makes no repeat. The initiator NI holds a repeat
-  until the copy before it is answered or has timed out (Initiator NI note,
-  Recovery), so with one lifetime on every tile no copy of a given-up read is
-  still alive, and the sequence of the model cannot happen at the top level.
-  The test keeps what the target sees, a live resend of a given-up read whose
+- In ``repeat_then_give_up`` the repeat fails by a timeout, not by the
+  unreachable verdict, and the live copies of R1 are its first copy and its
+  repeat, while its resend is lost. The initiator NI holds a repeat until the copy
+  before it is answered or has timed out (Initiator NI note, Recovery), so
+  with one lifetime on every tile no copy of a given-up read is still
+  alive, and the sequence of the model cannot happen at the top level. The
+  test keeps what the target sees, live copies of a given-up read whose
   entry a later base skipped, by giving tile 6 a longer lifetime than tile
-  0's timeout. ``ini_repeat_give_up`` and ``tgt_repeat_give_up`` cover the
-  repeat.
+  0's timeout. It also relies on the repeat leaving on Extended-XY, one of
+  the two orders that the protocol note allows. ``ini_repeat_give_up`` and
+  ``tgt_repeat_give_up`` cover the model's sequence.
 - Each of the four new forms was run once against a copy of the RTL with
   its rule broken. A completion that writes any pending entry of its window
   index made W1 end SLVERR, a cap gate that never holds let 11 sequence

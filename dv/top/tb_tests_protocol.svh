@@ -202,9 +202,10 @@ typedef struct {
 } aw_taken_t;
 
 aw_taken_t aw_taken_log[$];
+bit        aw_log_on = 1'b0;
 
 always @(posedge ep_clk[BlockedTarget]) begin
-  if (tgt128_req[BlockedIndex].aw_valid && tgt128_rsp[BlockedIndex].aw_ready) begin
+  if (aw_log_on && tgt128_req[BlockedIndex].aw_valid && tgt128_rsp[BlockedIndex].aw_ready) begin
     aw_taken_log.push_back('{offset: tgt128_req[BlockedIndex].aw.addr[31:0], cycle: fabric_cycle});
   end
 end
@@ -244,6 +245,7 @@ task automatic protocol_completion_after_lap();
   longint exec0, exec1, dummy;
   int count0, count1;
   watchdog_limit = fabric_cycle + 12_000;
+  aw_log_on = 1'b1;
   apb_write_check(ni_reg(src, 0), 32'(timeout));
   watch_bundle(DirEast, 0, 0, 1'b1);
   watch_bundle(DirNorth, 0, 0, 1'b1);
@@ -378,7 +380,7 @@ task automatic protocol_confirm_cap_sync();
     return;
   end
   watchdog_limit = fabric_cycle + 12_000;
-  faults_injected = 1'b1;
+  aw_log_on = 1'b1;
   apb_write_check(ni_reg(src, 0), 32'(timeout));
   apb_write_check(RegFaultCtrl, FaultCtrlReset | 32'h0000_00FF);
   watch_bundle(DirEast, 0, 0, 1'b1);
@@ -502,6 +504,7 @@ task automatic protocol_late_sync();
     return;
   end
   watchdog_limit = fabric_cycle + 12_000;
+  aw_log_on = 1'b1;
   apb_write_check(ni_reg(src, 0), 32'(timeout));
   apb_write_check(ni_reg(dst, 0), 32'(timeout));
   hold_prepare(DirEast, 0, 1, VcReq0);
@@ -599,6 +602,10 @@ task automatic protocol_late_sync();
            stale_before, stale_after, dup_before, dup_after, nack_before, nack_after);
   if (stale_after != stale_before) test_error("the target dropped a copy as stale");
   if (nack_after != nack_before) test_error("a NACK reached an initiator");
+  if (dup_after - dup_before != critical.size()) begin
+    test_error($sformatf("%0d second copies dropped at the target, %0d expected (the held copies of the critical reads)",
+                         dup_after - dup_before, critical.size()));
+  end
   foreach (first[i]) if (first[i].resp != RespOkay) test_error($sformatf("%s ended %s", first[i].describe(), resp_name(first[i].resp)));
   foreach (critical[i]) if (critical[i].resp != RespOkay) test_error($sformatf("%s ended %s", critical[i].describe(), resp_name(critical[i].resp)));
   foreach (last[i]) if (last[i].resp != RespOkay) test_error($sformatf("%s ended %s", last[i].describe(), resp_name(last[i].resp)));
@@ -614,113 +621,166 @@ task automatic protocol_late_sync();
   hold_check_settled(500);
 endtask
 
-// A read copy that arrives after its slot gave up and a later base skipped it. Tile 0 reads
-// tile 6 (R1, ID 3) and its first copy is swallowed on (0,0)-(1,0). Its resend goes on
-// Extended-YX and is held in router (0,1) by withholding the credits of request VC 0 on
-// (0,1)-(1,1), so R1 times out again and ends with SLVERR. Tile 6 keeps a lifetime of 1,500
-// cycles against tile 0's timeout of 300, so the held resend stays alive. A critical read R2
-// of the same ID then passes on Extended-XY with a base that skips R1. When the resend goes
-// on, it reaches a window entry that never executed, and the target must drop and count it
-// as a late drop without an error (stale drop).
+// Heads of one kind seen on one bundle within a span of cycles
+function automatic int count_on(int dir, int y, int x, int src, int dst, opcode_e opcode, int seq,
+                                int attempt, longint from_cycle, longint to_cycle);
+  int count = 0;
+  foreach (link_heads[i]) begin
+    head_t h = link_heads[i].head;
+    if (link_heads[i].dir != dir || link_heads[i].y != y || link_heads[i].x != x) continue;
+    if (link_heads[i].cycle < from_cycle || link_heads[i].cycle > to_cycle) continue;
+    if (h.src != src || h.dst != dst || h.opcode != opcode || int'(h.seq) != seq) continue;
+    if (attempt >= 0 && int'(h.attempt) != attempt) continue;
+    count++;
+  end
+  return count;
+endfunction
+
+// A repeat followed by a give-up, with copies that outlive their slot. Tile 0 reads tile 6
+// twice with ID 3. Once R0's first copy has crossed (1,0)-(2,0), the credits of request VC 0
+// on that bundle are withheld, so router (1,0) keeps everything tile 0 sends on Extended-XY
+// from then on. R0's response is lost on (2,1)-(2,0), so R0 is resent on Extended-YX and
+// executes again. R1 leaves 260 cycles after R0 and its first copy is held. R0's re-executed
+// data marks R1 for a repeat, which waits for R1's first copy to time out. The repeat then
+// leaves on Extended-XY (the protocol note leaves the order of the algorithm change and the
+// repeat free) and is held too. Its timeout is R1's first failure, the resend on Extended-YX
+// is swallowed on (0,0)-(0,1), and R1 ends with SLVERR at the second. Tile 6 keeps a
+// lifetime of 1,500 cycles against tile 0's timeout of 300, so R1's copies stay alive. A
+// critical read R2 of the same ID passes on Extended-YX with a base that skips R1. When the
+// hold ends, both copies of R1 reach a window entry that never executed, and the target must
+// count each as a late drop and none as stale.
 //
-// The model reaches this state through a repeat of R1 that fails. The initiator NI holds a
+// In the model R1's repeat fails while its resend is still alive. The initiator NI holds a
 // repeat until the copy before it is answered or has timed out, so with one lifetime on every
-// tile no copy of a given-up read is still alive. The longer lifetime of tile 6 stands in for
-// that step, and no repeat is made here.
+// tile no copy of a given-up read is alive, and the longer lifetime of tile 6 stands in for
+// that.
 task automatic protocol_repeat_then_give_up();
   int src = 0;
   int dst = 6;
   int unsigned bus = ini_bytes(src);
   int unsigned timeout = 300;
   int unsigned lifetime = 1500;
+  axi_txn r0;
   axi_txn r1;
   axi_txn r2;
-  int first1, resend1, copy2, late1;
+  int seq0, seq1;
+  int reexec, first1, copy2, repeats1, held1, early1;
+  longint released;
   logic [31:0] stale_before, late_before, dup_before, stale_after, late_after, dup_after;
-  watchdog_limit = fabric_cycle + 8_000;
-  faults_injected = 1'b1;
+  watchdog_limit = fabric_cycle + 10_000;
   apb_write_check(ni_reg(src, 0), 32'(timeout));
   apb_write_check(ni_reg(dst, 0), 32'(lifetime));
   apb_write_check(RegFaultCtrl, FaultCtrlReset | 32'h0000_00FF);
-  hold_prepare(DirEast, 1, 0, VcReq0);
+  hold_prepare(DirEast, 0, 1, VcReq0);
   watch_bundle(DirEast, 0, 0, 1'b1);
+  watch_bundle(DirEast, 0, 1, 1'b1);
   watch_bundle(DirNorth, 0, 0, 1'b1);
-  watch_bundle(DirEast, 1, 0, 1'b1);
+  watch_bundle(DirSouth, 0, 0, 1'b1);
+  watch_bundle(DirWest, 0, 0, 1'b1);
   wait_fabric(20);
-
-  // Use up the credits with traffic from tile 4 to tile 5
-  hold_start();
-  while (hold_available() > 0) begin
-    int unsigned tile_bus = ini_bytes(4);
-    bit is_write = hold_available() >= 5;
-    axi_txn t = make_txn(4, is_write, private_base(4, 5) + addr_t'(64 * hold_available()),
-                         PieceBytes / tile_bus - 1, log2_bytes(tile_bus), BurstIncr, 1);
-    issue(t);
-    wait_txn(t);
-    wait_fabric(20);
-  end
   apb_read(RegCntTgt + 4 * EventStaleDrop, stale_before);
   apb_read(RegCntTgt + 4 * EventLateDrop, late_before);
   apb_read(RegCntTgt + 4 * EventDupDrop, dup_before);
 
-  // R1 loses its first copy, and its resend is held until the slot gives up
+  // R0 runs and its response is lost
   corrupt_hits = 0;
-  corrupt_next(DirEast, 0, 0, 1'b0, 1'b0);
-  r1 = make_txn(src, 1'b0, private_base(src, dst) + addr_t'('h200), PieceBytes / bus - 1,
+  corrupt_next(DirSouth, 0, 2, 1'b1, 1'b1);
+  r0 = make_txn(src, 1'b0, private_base(src, dst) + addr_t'('h200), PieceBytes / bus - 1,
+                log2_bytes(bus), BurstIncr, 3);
+  issue(r0);
+  while (find_head(src, dst, OpRead, -1, 0, 0) < 0 && fabric_cycle < watchdog_limit) @(posedge clk);
+  seq0 = find_head(src, dst, OpRead, -1, 0, 0) >= 0
+      ? int'(link_heads[find_head(src, dst, OpRead, -1, 0, 0)].head.seq) : -1;
+
+  // Hold request VC 0 on (1,0)-(2,0) behind R0's first copy, using up the credits with traffic
+  // from tile 1 to tile 2
+  while (count_on(DirEast, 0, 1, src, dst, OpRead, seq0, 0, 0, fabric_cycle) == 0
+         && fabric_cycle < watchdog_limit) @(posedge clk);
+  hold_start();
+  while (hold_available() > 0) begin
+    int unsigned tile_bus = ini_bytes(1);
+    bit is_write = hold_available() >= 5;
+    axi_txn t = make_txn(1, is_write, private_base(1, 2) + addr_t'(64 * hold_available()),
+                         PieceBytes / tile_bus - 1, log2_bytes(tile_bus), BurstIncr, 1);
+    issue(t);
+    wait_txn(t);
+  end
+  if (corrupt_hits != 1) test_error("R0's response was not corrupted");
+
+  // R1 is held, repeated and held again, and its resend is swallowed on (0,0)-(0,1)
+  while (fabric_cycle < r0.start_cycle + 260) @(posedge clk);
+  r1 = make_txn(src, 1'b0, private_base(src, dst) + addr_t'('h240), PieceBytes / bus - 1,
                 log2_bytes(bus), BurstIncr, 3);
   expect_slverr(r1);
+  while (find_head(src, dst, OpRead, -1, 0, r1.start_cycle) < 0 && fabric_cycle < watchdog_limit) @(posedge clk);
+  seq1 = find_head(src, dst, OpRead, -1, 0, r1.start_cycle) >= 0
+      ? int'(link_heads[find_head(src, dst, OpRead, -1, 0, r1.start_cycle)].head.seq) : -1;
+  while (count_on(DirEast, 0, 0, src, dst, OpRead, seq1, 1, 0, fabric_cycle) == 0 && !r1.done
+         && fabric_cycle < watchdog_limit) @(posedge clk);
+  corrupt_hits = 0;
+  corrupt_next(DirNorth, 0, 0, 1'b0, 1'b0);
+  wait_txn(r0);
   wait_txn(r1);
-  if (corrupt_hits != 1) test_error("R1's first copy was not corrupted");
+  if (corrupt_hits != 1) test_error("R1's resend was not corrupted");
 
-  // R2 skips R1 on Extended-XY
-  r2 = make_txn(src, 1'b0, private_base(src, dst) + addr_t'('h240), PieceBytes / bus - 1,
+  // R2 skips R1 on Extended-YX
+  r2 = make_txn(src, 1'b0, private_base(src, dst) + addr_t'('h280), PieceBytes / bus - 1,
                 log2_bytes(bus), BurstIncr, 3);
   r2.user = 1'b1;
   issue(r2);
   wait_txn(r2);
   wait_fabric(50);
+  released = fabric_cycle;
   hold_end(500);
   wait_fabric(200);
 
   // The sequence of events
   first1 = find_head(src, dst, OpRead, -1, 0, r1.start_cycle);
-  if (first1 < 0) begin
-    test_error("R1's first copy was not seen leaving tile 0");
-    drain(3000);
-    return;
-  end
-  resend1 = find_head(src, dst, OpRead, int'(link_heads[first1].head.seq), 1, r1.start_cycle);
-  copy2 = find_head(src, dst, OpRead, int'(link_heads[first1].head.seq + SeqW'(1)), 0, r2.start_cycle);
-  late1 = -1;
+  reexec = -1;
   foreach (link_heads[i]) begin
-    if (link_heads[i].dir == DirEast && link_heads[i].y == 1 && link_heads[i].head.src == src
-        && link_heads[i].head.opcode == OpRead && link_heads[i].head.seq == link_heads[first1].head.seq
-        && link_heads[i].head.attempt) late1 = i;
+    head_t h = link_heads[i].head;
+    if (reexec < 0 && h.src == dst && h.dst == src && h.opcode == OpReadRsp && int'(h.seq) == seq0
+        && h.attempt) reexec = i;
   end
+  copy2 = find_head(src, dst, OpRead, -1, 0, r2.start_cycle);
+  repeats1 = count_on(DirEast, 0, 0, src, dst, OpRead, seq1, 1, 0, fabric_cycle)
+      + count_on(DirNorth, 0, 0, src, dst, OpRead, seq1, 1, 0, fabric_cycle);
+  early1 = count_on(DirEast, 0, 1, src, dst, OpRead, seq1, -1, 0, released);
+  held1 = count_on(DirEast, 0, 1, src, dst, OpRead, seq1, -1, released, fabric_cycle);
   apb_read(RegCntTgt + 4 * EventStaleDrop, stale_after);
   apb_read(RegCntTgt + 4 * EventLateDrop, late_after);
   apb_read(RegCntTgt + 4 * EventDupDrop, dup_after);
-  $display("repeat_then_give_up: R1 seq %0d ended %s at %0d; R2 seq %0d base offset %0d ended %s at %0d; R1's resend went on at %0d",
-           link_heads[first1].head.seq, resp_name(r1.resp), r1.done_cycle,
-           copy2 >= 0 ? int'(link_heads[copy2].head.seq) : -1,
-           copy2 >= 0 ? int'(link_heads[copy2].head.base_offset) : -1, resp_name(r2.resp),
-           r2.done_cycle, late1 >= 0 ? link_heads[late1].cycle : -1);
+  $display("repeat_then_give_up: R0 seq %0d ended %s, its re-executed data reached tile 0 at %0d; R1 seq %0d left at %0d and ended %s at %0d",
+           seq0, resp_name(r0.resp), reexec >= 0 ? link_heads[reexec].cycle : -1, seq1,
+           first1 >= 0 ? link_heads[first1].cycle : -1, resp_name(r1.resp), r1.done_cycle);
+  $display("repeat_then_give_up: %0d copies of R1 with attempt 1 left tile 0, %0d copies of R1 went on after the hold ended at %0d; R2 seq %0d base offset %0d ended %s",
+           repeats1, held1, released, copy2 >= 0 ? int'(link_heads[copy2].head.seq) : -1,
+           copy2 >= 0 ? int'(link_heads[copy2].head.base_offset) : -1, resp_name(r2.resp));
   $display("repeat_then_give_up: target stale_drop %0d to %0d, late_drop %0d to %0d, dup_drop %0d to %0d",
            stale_before, stale_after, late_before, late_after, dup_before, dup_after);
-  if (resend1 < 0) test_error("R1 was never resent");
-  if (copy2 < 0) test_error("R2 did not go out with the sequence number after R1's");
-  else if (link_heads[copy2].head.base_offset != '0) test_error("R2's base did not skip R1");
+  if (seq0 < 0 || first1 < 0) test_error("the first copies of R0 and R1 were not seen leaving tile 0");
+  if (reexec < 0) test_error("no re-executed response of R0 reached tile 0");
+  else if (first1 < 0 || !(link_heads[first1].cycle < link_heads[reexec].cycle
+                           && link_heads[reexec].cycle < r1.done_cycle)) begin
+    test_error("R1 was not waiting when R0's re-executed data arrived");
+  end
+  if (r0.resp != RespOkay) test_error($sformatf("R0 ended %s", resp_name(r0.resp)));
   if (r1.resp != RespSlvErr) test_error($sformatf("R1 ended %s", resp_name(r1.resp)));
   if (r2.resp != RespOkay) test_error($sformatf("R2 ended %s", resp_name(r2.resp)));
-  if (late1 < 0) test_error("R1's held resend never went on toward tile 6");
-  else begin
-    if (link_heads[late1].cycle <= r2.done_cycle) test_error("R1's resend went on before R2 had ended");
-    if (link_heads[late1].cycle - link_heads[resend1].cycle >= longint'(lifetime) - 50) begin
-      test_error("R1's resend was too old to reach tile 6 alive");
-    end
+  if (repeats1 != 2) test_error($sformatf("%0d copies of R1 with attempt 1, a repeat and a resend expected", repeats1));
+  if (early1 != 0 || held1 != 2) begin
+    test_error($sformatf("%0d copies of R1 passed (1,0)-(2,0) during the hold and %0d after it, 0 and 2 expected",
+                         early1, held1));
   end
-  if (late_after - late_before != 1) begin
-    test_error($sformatf("%0d late drops at the target, one expected (R1's resend)", late_after - late_before));
+  if (copy2 < 0 || int'(link_heads[copy2].head.seq) != seq1 + 1) test_error("R2 did not draw the sequence number after R1's");
+  else if (link_heads[copy2].head.base_offset != '0) test_error("R2's base did not skip R1");
+  if (late_after - late_before != held1) begin
+    test_error($sformatf("%0d late drops at the target, %0d expected (R1's held copies)",
+                         late_after - late_before, held1));
+  end
+  if (dup_after - dup_before != 1) begin
+    test_error($sformatf("%0d second copies dropped at the target, one expected (R2's held copy)",
+                         dup_after - dup_before));
   end
   if (stale_after != stale_before) test_error("the target logged a copy as stale");
   drain(3000);
