@@ -810,24 +810,25 @@ and the sweep come from that run.
      - pass
      - W0 drew sequence number 0 and W1 32; W0's slot gave up at cycle 730
        and the slave took W0 at 1,170, W1's resend left at 1,439, the slave
-       took W1 at 1,521 and W1 ended OKAY at 1,558; 56 s
+       took W1 at 1,521 and W1 ended OKAY at 1,558; 61 s
    * - ``top_protocol_confirm_cap_sync``
      - pass
      - 8 sequence numbers drawn, 6 syncs and 22 corrupted flits while the
        fault lasted; after it one sync and one acknowledge, the write and
-       the read OKAY, no drop at the target; 53 s
+       the read OKAY, no drop at the target; 67 s
    * - ``top_protocol_late_sync``
      - pass
      - the sync (base 0) left at cycle 396 and crossed (1,0)-(2,0) 554
        cycles later, after the four critical reads had ended at 592; no
        NACK, no stale drop, ``dup_drop`` up by four (the reads' held
-       copies); 40 s
+       copies); 43 s
    * - ``top_protocol_repeat_then_give_up``
      - pass
-     - R1 ended SLVERR at cycle 902, R2 (base offset 0) OKAY at 985, R1's
-       resend went on at 1,039; target ``late_drop`` up by one,
-       ``dup_drop`` up by one (R2's held copy), ``stale_drop`` unchanged;
-       58 s
+     - R0's re-executed data reached tile 0 at cycle 497, R1 sent a repeat
+       and a resend with attempt 1 and ended SLVERR at 1,350, R2 (base
+       offset 0) ended OKAY, and both held copies of R1 went on at 1,485;
+       target ``late_drop`` up by two, ``dup_drop`` up by one (R2's held
+       copy), ``stale_drop`` unchanged; 63 s
    * - ``top_crit_corrupt``
      - pass
      - three corrupted response copies, three correct reads
@@ -1242,13 +1243,13 @@ Limits of the testbench
   the two orders that the protocol note allows. ``ini_repeat_give_up`` and
   ``tgt_repeat_give_up`` cover the model's sequence.
 - Each of the four new forms was run once against a copy of the RTL with
-  its rule broken. A completion that writes any pending entry of its window
-  index made W1 end SLVERR, a cap gate that never holds let 11 sequence
-  numbers out with no sync, and a read copy at an entry that never executed
-  counted as a stale drop was caught by that counter. A sync whose base
-  always moves the expected number was caught only by an assertion of the
-  target NI. The checks of ``top_protocol_late_sync`` passed on it, and only
-  ``dup_drop`` differed (0 against 4), which the test does not check.
+  its rule broken, and each failed by its own checks. A completion that
+  writes any pending entry of its window index made W1 end SLVERR. A cap
+  gate that never holds let 11 sequence numbers out and sent no sync. A
+  read copy at an entry that never executed, counted as a stale drop, was
+  seen in ``stale_drop``. A sync whose base always moves the expected
+  number left the four held copies of the critical reads uncounted as
+  second copies (an assertion of the target NI fired too).
 - The whole testbench compiles and runs in Verilator 5.052 against a
   behavioural model of the fabric. The Verilator build of the full fabric
   had not finished after 50 minutes on the loaded machine and was stopped,
