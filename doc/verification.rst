@@ -1233,15 +1233,17 @@ Limits of the testbench
   base that is ahead when sent and behind on arrival is not built.
 - In ``repeat_then_give_up`` the repeat fails by a timeout, not by the
   unreachable verdict, and the live copies of R1 are its first copy and its
-  repeat, while its resend is lost. The initiator NI holds a repeat until the copy
-  before it is answered or has timed out (Initiator NI note, Recovery), so
-  with one lifetime on every tile no copy of a given-up read is still
-  alive, and the sequence of the model cannot happen at the top level. The
-  test keeps what the target sees, live copies of a given-up read whose
-  entry a later base skipped, by giving tile 6 a longer lifetime than tile
-  0's timeout. It also relies on the repeat leaving on Extended-XY, one of
-  the two orders that the protocol note allows. ``ini_repeat_give_up`` and
-  ``tgt_repeat_give_up`` cover the model's sequence.
+  repeat, while its resend is lost. The initiator NI holds a repeat until
+  the copy before it is answered or has timed out (Initiator NI note,
+  Recovery), so with one lifetime on every tile no copy of a given-up read
+  is still alive, and the sequence of the model cannot happen at the top
+  level. The test keeps what the target sees, live copies of a given-up
+  read whose entry a later base skipped, by giving tile 6 a longer lifetime
+  than tile 0's timeout. It also relies on the repeat leaving on
+  Extended-XY, one of the two orders that the protocol note allows.
+  ``ini_repeat_give_up`` and ``tgt_repeat_give_up`` cover the model's
+  sequence, and ``top_reread_order`` covers the part of SR-2 that the ports
+  can produce.
 - Each of the four new forms was run once against a copy of the RTL with
   its rule broken, and each failed by its own checks. A completion that
   writes any pending entry of its window index made W1 end SLVERR. A cap

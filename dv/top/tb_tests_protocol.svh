@@ -195,6 +195,22 @@ function automatic int find_head(int src, int dst, opcode_e opcode, int seq, int
   return -1;
 endfunction
 
+// Heads of one kind seen on one bundle within a span of cycles
+function automatic int count_on(int dir, int y, int x, int src, int dst, opcode_e opcode, int seq,
+                                int attempt, longint from_cycle, longint to_cycle);
+  int count = 0;
+  foreach (link_heads[i]) begin
+    head_t h = link_heads[i].head;
+    if (link_heads[i].dir != dir || link_heads[i].y != y || link_heads[i].x != x) continue;
+    if (link_heads[i].cycle < from_cycle || link_heads[i].cycle > to_cycle) continue;
+    if (h.src != src || h.dst != dst || h.opcode != opcode) continue;
+    if (seq >= 0 && int'(h.seq) != seq) continue;
+    if (attempt >= 0 && int'(h.attempt) != attempt) continue;
+    count++;
+  end
+  return count;
+endfunction
+
 // AW handshakes at the port of the same target, by offset inside the target
 typedef struct {
   logic [31:0] offset;
@@ -242,7 +258,7 @@ task automatic protocol_completion_after_lap();
   axi_txn w1;
   axi_txn reads[$];
   int head0, head1, resend1;
-  longint exec0, exec1, dummy;
+  longint exec0, exec1;
   int count0, count1;
   watchdog_limit = fabric_cycle + 12_000;
   aw_log_on = 1'b1;
@@ -356,7 +372,7 @@ endfunction
 // an answer. Eleven reads of tile 0 go to tile 6: the first eight draw sequence numbers 0 to
 // 7 and end with SLVERR after two timeouts, and the last three are held by the cap and end
 // with SLVERR without a sequence number, while the syncs that tile 0 sends vanish too. Once
-// the fault is gone a write and a read of its data must pass after one sync and its
+// the fault is gone a write and a read of its data must pass after a sync and its
 // acknowledge, with no copy dropped at the target.
 task automatic protocol_confirm_cap_sync();
   int src = 0;
@@ -467,17 +483,6 @@ task automatic protocol_confirm_cap_sync();
   drain(3000);
 endtask
 
-// Write heads of one pair seen on (1,0)-(2,0)
-function automatic int crossed_east_1(int src, int dst);
-  int count = 0;
-  foreach (link_heads[i]) begin
-    head_t h = link_heads[i].head;
-    if (link_heads[i].dir == DirEast && link_heads[i].y == 0 && link_heads[i].x == 1
-        && h.src == src && h.dst == dst && h.opcode == OpWrite) count++;
-  end
-  return count;
-endfunction
-
 // A late sync, in the test build where tile 0 has a cap of 8. The slave of tile 6 holds eight
 // writes of tile 0, so their responses stay away and the cap binds at the ninth. Its sync
 // (base 0) is held in router (1,0) by withholding the credits of request VC 0 on (1,0)-(2,0).
@@ -523,7 +528,8 @@ task automatic protocol_late_sync();
     issue(t);
     first.push_back(t);
   end
-  while (crossed_east_1(src, dst) < int'(cap) && fabric_cycle < watchdog_limit) @(posedge clk);
+  while (count_on(DirEast, 0, 1, src, dst, OpWrite, -1, -1, 0, fabric_cycle) < int'(cap)
+         && fabric_cycle < watchdog_limit) @(posedge clk);
   wait_fabric(30);
 
   // Use up the credits with traffic from tile 1 to tile 2
@@ -620,21 +626,6 @@ task automatic protocol_late_sync();
   drain(3000);
   hold_check_settled(500);
 endtask
-
-// Heads of one kind seen on one bundle within a span of cycles
-function automatic int count_on(int dir, int y, int x, int src, int dst, opcode_e opcode, int seq,
-                                int attempt, longint from_cycle, longint to_cycle);
-  int count = 0;
-  foreach (link_heads[i]) begin
-    head_t h = link_heads[i].head;
-    if (link_heads[i].dir != dir || link_heads[i].y != y || link_heads[i].x != x) continue;
-    if (link_heads[i].cycle < from_cycle || link_heads[i].cycle > to_cycle) continue;
-    if (h.src != src || h.dst != dst || h.opcode != opcode || int'(h.seq) != seq) continue;
-    if (attempt >= 0 && int'(h.attempt) != attempt) continue;
-    count++;
-  end
-  return count;
-endfunction
 
 // A repeat followed by a give-up, with copies that outlive their slot. Tile 0 reads tile 6
 // twice with ID 3. Once R0's first copy has crossed (1,0)-(2,0), the credits of request VC 0
