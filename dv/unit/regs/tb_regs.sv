@@ -871,6 +871,49 @@ module tb_regs;
     check_all("end");
   endtask
 
+  // Every word of the NI block that no register occupies, and every misaligned
+  // address of the NI registers, with the NI registers away from their reset
+  // values: PSLVERR, read data zero, and no register changes
+  task automatic test_ni_unused();
+    logic [31:0] data;
+    logic        slverr;
+    int          unused = 0;
+    int          misaligned = 0;
+
+    for (int i = 0; i < NumRegs; i++) begin
+      if (RegInfo[i].offset[15:12] == 4'h2) reg_write(i, $urandom);
+    end
+    check_all("NI registers written");
+
+    for (int word = 0; word < 'h400; word++) begin
+      logic [15:0] addr = 16'h2000 + 16'(4 * word);
+      int          index = find_offset(addr);
+      if (index < 0) begin
+        apb(1'b1, addr, $urandom, 4'hF, data, slverr);
+        if (!slverr) fail($sformatf("write of unused NI offset %h: no PSLVERR", addr));
+        apb(1'b0, addr, '0, '0, data, slverr);
+        if (!slverr) fail($sformatf("read of unused NI offset %h: no PSLVERR", addr));
+        if (data !== '0) fail($sformatf("read of unused NI offset %h: data %h", addr, data));
+        unused++;
+      end else begin
+        for (int low = 1; low < 4; low++) begin
+          apb(1'b1, addr + 16'(low), $urandom, 4'hF, data, slverr);
+          if (!slverr) fail($sformatf("write of misaligned %h: no PSLVERR", addr + 16'(low)));
+          apb(1'b0, addr + 16'(low), '0, '0, data, slverr);
+          if (!slverr) fail($sformatf("read of misaligned %h: no PSLVERR", addr + 16'(low)));
+          if (data !== '0) fail($sformatf("read of misaligned %h: data %h", addr + 16'(low), data));
+          misaligned++;
+        end
+      end
+      if (word % 64 == 63) check_outputs($sformatf("after NI word %0d", word));
+    end
+
+    if (unused != 'h400 - NumTiles * 4) fail($sformatf("%0d unused NI words, expected %0d", unused,
+                                                        'h400 - NumTiles * 4));
+    if (misaligned != NumTiles * 4 * 3) fail($sformatf("%0d misaligned NI addresses", misaligned));
+    check_all("after the unused NI offsets");
+  endtask
+
   // Kill of every link and every router, alone and in random sets
   task automatic test_kill();
     for (int vertical = 0; vertical < 2; vertical++) begin
@@ -1295,6 +1338,7 @@ module tb_regs;
     case (test_name)
       "reset": test_reset();
       "access": test_access();
+      "ni_unused": test_ni_unused();
       "kill": test_kill();
       "restore": test_restore();
       "first_error": test_first_error();
