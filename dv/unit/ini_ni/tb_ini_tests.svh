@@ -915,6 +915,59 @@ task automatic test_noroute();
   set_links(1'b1);
 endtask
 
+// A critical read (R1) whose copies are NACKed early while an older read (R0)
+// is held, with every link of the source router dead before R0 completes, so
+// each early copy that comes due has no route on either algorithm. With
+// one_path set only R1's XY copy is early and its YX copy is still out, so
+// the refused copy idles without a failure and R1 ends OKAY from the YX copy.
+// Otherwise both copies are early, the refusal is a failure, the resend is
+// refused as well, and R1 ends with one SLVERR reported with its own
+// sequence number and address.
+task automatic test_noroute_critical(bit one_path);
+  txn_c   r0;
+  txn_c   r1;
+  int     first_seq;
+  longint start;
+  ctrl.timeout = TimeoutW'(2000);
+  quiet_fabric();
+  mix.dst_mask = 16'h0001 << 9;
+  mix.max_len = 0;
+  mix.strobe_mode = 1;
+
+  first_seq = int'(tb_next[9]);
+  void'(add_rule(1'b0, 9, first_seq, 0, RuleHold, 200));
+  if (one_path) void'(add_rule(1'b0, 9, first_seq + 1, 0, RuleHold, 700, 0, int'(AlgYx)));
+  r0 = line_read(9, 0, 1);
+  r1 = line_read(9, 1, 2);
+  r1.user = 1'b1;
+  r1.exp_resp = one_path ? RespOkay : RespSlvErr;
+  issue(r0);
+  issue(r1);
+
+  start = cycle;
+  while (nacks_sent[NackEarly] < (one_path ? 1 : 2) && cycle - start < 1000) @(posedge clk);
+  if (nacks_sent[NackEarly] != (one_path ? 1 : 2)) begin
+    fail($sformatf("%0d early NACKs for R1 before R0 completed", nacks_sent[NackEarly]));
+  end
+  if (r0.completed) fail("R0 completed before the links died");
+  set_links(1'b0);
+  wait_done(r0, 2000);
+  wait_done(r1, 3000);
+
+  if (r0.got_resp != RespOkay) fail("R0 not OKAY");
+  if (r1.got_resp != r1.exp_resp) fail($sformatf("R1 ended with %0d, expected %0d", r1.got_resp, r1.exp_resp));
+  if (r1.copies != 2) fail($sformatf("R1 left %0d times, twice expected (its two first copies)", r1.copies));
+  if (ev_timeout != 0 || ev_resend != 0) fail("a timeout or resend for R1");
+  if (one_path) begin
+    if (!rules[1].used) fail("R1's YX copy was not held");
+    if (slverr_reports.size() != 0) fail($sformatf("%0d SLVERR events, none expected", slverr_reports.size()));
+  end else begin
+    expect_report("SLVERR", slverr_reports, r1);
+    expect_record(2, r1);
+  end
+  set_links(1'b1);
+endtask
+
 task automatic run_test();
   case (test_name)
     "ini_smoke": test_smoke();
@@ -947,6 +1000,8 @@ task automatic run_test();
     "ini_qos_limit": test_qos_limit();
     "ini_sync_other": test_sync_other();
     "ini_noroute": test_noroute();
+    "ini_noroute_crit_one": test_noroute_critical(1'b1);
+    "ini_noroute_crit_both": test_noroute_critical(1'b0);
     default: fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
