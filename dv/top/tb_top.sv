@@ -249,6 +249,7 @@ module tb_top;
   `include "tb_tests_regs.svh"
   `include "tb_tests_long.svh"
   `include "tb_tests_sweep.svh"
+  `include "tb_tests_cover.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -291,6 +292,7 @@ module tb_top;
       "idle": test_idle();
       "fault_sweep": test_fault_sweep();
       "random_long": test_random_long();
+      "resp_skip": test_resp_skip();
       default: $error("tb_top: unknown test %s", test_name);
     endcase
     finish_test();
