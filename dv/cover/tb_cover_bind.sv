@@ -54,6 +54,8 @@ bind tmw_sw_alloc tb_cover_alloc u_cover_alloc (
   .clk_i       (clk_i),
   .rst_ni      (rst_ni),
   .front_i     (front_i),
+  .vc_ready_i  (vc_ready_i),
+  .credit_ok   (credit_ok),
   .bypass_block(bypass_block)
 );
 

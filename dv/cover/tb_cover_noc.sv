@@ -87,8 +87,9 @@ module tb_cover_noc
   cover property (@(posedge clk_i) disable iff (!rst_ni) tgt_duplicate);
 
   // FAULTS IN ONE ROW
-  // A killed router takes all of its links down at once. It counts as one fault, so links at
-  // a router killed since the last restore are left out of the count.
+  // A dead router takes both of its row links down at once, so only two links of a row that
+  // share no router count as two faults. Links at a router killed since the last restore are
+  // left out as well.
   logic [NumTiles-1:0] killed_q;
   logic                row_double;
 
@@ -113,14 +114,16 @@ module tb_cover_noc
   endfunction
 
   always_comb begin
-    int unsigned count;
     row_double = 1'b0;
     for (int unsigned y = 0; y < MeshY; y++) begin
-      count = 0;
-      for (int unsigned x = 0; x + 1 < MeshX; x++) begin
-        count += 32'(link_died(y * MeshX + x, y * MeshX + x + 1, PortE, PortW));
+      for (int unsigned a = 0; a + 1 < MeshX; a++) begin
+        for (int unsigned b = a + 2; b + 1 < MeshX; b++) begin
+          if (link_died(y * MeshX + a, y * MeshX + a + 1, PortE, PortW)
+              && link_died(y * MeshX + b, y * MeshX + b + 1, PortE, PortW)) begin
+            row_double = 1'b1;
+          end
+        end
       end
-      if (count >= 2) row_double = 1'b1;
     end
   end
 
