@@ -293,6 +293,9 @@ module tb_top;
       "fault_sweep": test_fault_sweep();
       "random_long": test_random_long();
       "resp_skip": test_resp_skip();
+      "copy_window": test_copy_left_behind(1'b0);
+      "copy_behind": test_copy_left_behind(1'b1);
+      "row_faults": test_row_faults();
       default: $error("tb_top: unknown test %s", test_name);
     endcase
     finish_test();
