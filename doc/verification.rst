@@ -629,70 +629,185 @@ into a unit that has several instances (every input port, every switch
 allocator) counts as hit when any instance hit it. The results are in the
 note Coverage.
 
+The last column names the tests of ``COVERAGE_TOP_TESTS`` that reached the
+point. We ran each of them once on the simulator at its list settings, with
+a print at the first hit of every point added to a copy of the cover
+modules, so these are hits seen on the simulator and not figures of
+``make coverage``. Tests outside that list that also aim at a point are
+given in parentheses.
+
 .. list-table::
    :header-rows: 1
-   :widths: 26 48 26
+   :widths: 26 46 28
 
    * - cover point
      - case, as the point samples it
-     - tests aimed at it
+     - tests that hit it
    * - ``cp_fault_in_row``
      - a fault between source and destination in one row: a head enters a
        router on a detour while its source and destination share a row
-     - ``top_fault_single_*``, ``top_fault_double_00``
+     - ``top_fault_single_00``, ``top_fault_double_00``,
+       ``top_fault_link_mid``, ``top_restore``
    * - ``cp_fault_in_column``
      - the same for a source and destination in one column
-     - ``top_fault_single_*``, ``top_fault_double_00``
+     - ``top_fault_double_00``
    * - ``cp_detour_to_edge_column``
      - a destination column at the mesh edge: a head on a detour toward
        column 0 or 3
-     - ``top_fault_single_*``, ``top_kill_router``
+     - ``top_fault_single_00``, ``top_fault_double_00``,
+       ``top_fault_link_mid``, ``top_restore``
    * - ``cp_link_killed_mid_packet``
      - a link killed mid-packet: an input port dies while one of its VCs
        holds an open packet (head taken, tail not yet)
-     - ``top_fault_link_mid``, ``top_fault_frozen``
+     - ``top_fault_link_mid`` (``top_fault_frozen``)
    * - ``cp_copy_behind_window``
      - a second copy after the window has slid past it: a target drops a
-       copy as stale
+       copy whose sequence number is older than its window
+     - ``top_copy_behind``
+   * - ``cp_copy_expired``
+     - a target drops a copy older than the lifetime
      - ``top_lifetime``
+   * - ``cp_copy_window_reused``
+     - a copy inside the window finds that its window entry never executed,
+       because a later base skipped its sequence number
+     - ``top_copy_window``
    * - ``cp_second_copy_dropped``
      - the second copy of critical traffic dropped as a duplicate
-     - ``top_crit_corrupt``, ``top_random_*``
+     - ``top_restore``, ``top_fault_link_mid``, ``top_reset_first``,
+       ``top_resp_skip`` (``top_crit_corrupt``, ``top_random_*``)
    * - ``cp_two_faults_one_row``
-     - two faults announced at once in one row: ports on two links of one
-       row die in the same cycle, with the links of a killed router left
-       out
-     - ``top_fault_double_00``
+     - two faults announced at once in one row: two links of one row that
+       share no router die in the same cycle, with the links of a killed
+       router left out
+     - ``top_row_faults``
    * - ``cp_restore_under_traffic``
      - a restore pulse while a router input VC holds a flit
-     - ``top_restore``, ``top_restore_router``
+     - ``top_restore``, ``top_copy_window``, ``top_copy_behind``
+       (``top_restore_router``)
    * - ``cp_resp_okay``, ``cp_resp_exokay``, ``cp_resp_slverr``,
        ``cp_resp_decerr``
      - each response kind taken by a master on B or R
-     - ``top_smoke``, ``top_excl``, ``top_kill_router``, ``top_random_*``
-   * - ``cp_class_switch_xy``, ``cp_class_switch_yx``
+     - OKAY in every test, EXOKAY in ``top_excl``, SLVERR in
+       ``top_fault_double_00`` and ``top_reset_first``, DECERR in
+       ``top_smoke``
+   * - ``cp_class_switch_xy``
      - a head changes its VC class (a turn from a Y port to the west
-       output) on an Extended-XY and on an Extended-YX route
-     - ``top_random_*``, ``top_fault_single_*``
+       output) on an Extended-XY route
+     - ``top_fault_double_00``
+   * - ``cp_class_switch_yx``
+     - the same on an Extended-YX route
+     - every test named here
    * - ``cp_unreachable_head``, ``cp_unreachable_router``,
        ``cp_unreachable_initiator``
      - the unreachable verdict: a head marked unreachable, the router event
        and the initiator NI event
-     - ``top_fault_double_00``, ``top_kill_router``
+     - ``top_fault_double_00``
    * - ``cp_vc_full``
      - a link input VC holds six flits, its whole depth
-     - ``top_throughput``, ``top_square``
+     - ``top_smoke``, ``top_restore``, ``top_lifetime``,
+       ``top_fault_double_00``, ``top_row_faults``
    * - ``cp_config_bypass``
-     - a data flit waits while a config flit takes its output (the bypass)
-     - ``top_restore``, ``top_fault_single_*``
+     - a config flit takes an output while a data flit that has its VC and
+       a credit for that output waits for it (the bypass)
+     - ``top_row_faults``
    * - ``cp_fabric_reset_alone``
      - a fabric reset with every endpoint out of reset and a router VC
        holding a flit in the cycle before
-     - ``top_reset_fabric``, ``top_reset_first``
+     - ``top_reset_first`` (``top_reset_fabric``)
    * - ``cp_endpoint_reset_alone``
      - an endpoint reset of one tile with the fabric and every other
        endpoint out of reset and a router VC holding a flit
-     - ``top_reset_ep``, ``top_reset_ep_s2``, ``top_reset_first``
+     - ``top_reset_first`` (``top_reset_ep``, ``top_reset_ep_s2``)
+
+Directed tests for the plan
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four top-level tests were written for points and events that the other
+tests did not reach. Each runs in about a minute on the simulator.
+
+* ``top_resp_skip`` drives the drop of a second response copy whose path
+  was lost after the first copy was sent. Tile 0 reads tile 6 as a critical
+  transaction. The credits of the class 0 response VC on (2,1) west to
+  (1,1) are withheld, so the XY response copy fills the local input of
+  router (2,1) and the YX copy cannot start. Link (2,0)-(2,1) is then
+  killed. The routing model must refuse YX from tile 6 to tile 0 at router
+  (2,1) itself and keep XY. The target unreachable counter must rise by
+  exactly one and the initiator one must not. After a restore of that link
+  the held link is killed, because the withheld credits of a response VC
+  cannot be given back (see below), and the read must end OKAY with
+  correct data from its resend.
+* ``top_copy_window`` and ``top_copy_behind`` hold the only copy of a write
+  from tile 0 to tile 7 in router (2,0) by withholding request VC 0 credits
+  on (2,0) east to (3,0). Router 0 is killed, which must end the write with
+  SLVERR at once, and restored. With link (0,0)-(1,0) killed, later reads
+  from tile 0 to tile 7 go around on Extended-YX and move the target past
+  the held sequence number, by one read or by 40. The lifetime of tiles 0
+  and 7 is raised to 2000 cycles first, so the copy is released well inside
+  it. The copy must then be dropped without executing, as ``stale_drop``
+  with a first-error record of target NI 7 and code 6 inside the window,
+  and as ``late_drop`` with no record behind it. A read-back must return
+  the initial memory contents.
+* ``top_row_faults`` kills links (0,1)-(1,1) and (2,1)-(3,1) in one register
+  write while tiles 5 and 6 send 64-byte reads and writes to each other as
+  fast as their slots allow. The domain registers of all routers must
+  equal the routing model's 100 cycles later, and every transaction must
+  end OKAY with correct data.
+
+Each of the four was shown to fail on a copy of the RTL with one line
+changed: the skip of the second copy disabled (``top_resp_skip``), a window
+copy with an unwritten entry taken as owned (``top_copy_window``), every
+sequence number taken as inside the window (``top_copy_behind``), and a
+fault announced with count 2 (``top_row_faults``).
+
+Two limits of the testbench's credit hold showed up here. The hold gives
+credits back by turning idle credit words of the held VC into credits, and
+in a hold of the class 0 response VC on (2,1) west none of the six withheld
+credits came back within 500 cycles. In ``top_copy_window`` the count of
+the hold ended two flits above the credits returned, after a router kill, a
+restore and a link kill had sent config flits over the held bundle. We take
+these to be config flits, which use no credit but which the count does not
+tell apart from flits of VC 0. ``top_copy_window`` and ``top_copy_behind``
+therefore skip the final check of that count.
+
+The events that no test drove before are driven as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - event
+     - stimulus and expected outcome
+     - test
+   * - no route for an early copy of a critical read
+     - the XY copy is NACKed early while the YX copy is held, and every
+       link of the source router dies before the copy is due. The refused
+       copy idles without a failure, and the read ends OKAY from the YX
+       copy, with no timeout, resend or SLVERR event
+     - ``ini_noroute_crit_one``
+   * - no route for both copies
+     - both copies are NACKed early, then refused, and the resend is
+       refused too. The read ends with one SLVERR, reported with its own
+       sequence number and address
+     - ``ini_noroute_crit_both``
+   * - skip of a second response copy
+     - as ``top_resp_skip`` above
+     - ``top_resp_skip``
+   * - NI registers at unused offsets
+     - every word of the NI block above tile 15 and every misaligned
+       address of an NI register, written and read with the NI registers
+       away from their reset values. Each must answer PSLVERR, read zero
+       and change no register
+     - ``regs_ni_unused``
+
+The unit tests were shown to fail on changed copies of the RTL as well: the
+no-route event failing the slot even with a copy still out
+(``ini_noroute_crit_one``), the event idling no copy
+(``ini_noroute_crit_both``), and the upper offset bits of the NI block left
+out of its decode (``regs_ni_unused``). The default arms of the NI register
+decode cannot be reached, because the register index is two bits wide and
+each of its values is an NI register. They are excluded in
+``dv/cover/exclusions.vlt``. The skip of a response copy is driven in the
+whole fabric only, so the target NI's own testbench still misses it.
 
 Results
 -------

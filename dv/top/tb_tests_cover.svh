@@ -96,10 +96,10 @@ task automatic test_resp_skip();
                          ini_after - ini_before));
   end
 
-  // Bring (2,0)-(2,1) back, then free the held copies by killing the held link. An idle
-  // credit word never carries a response VC here, so the withheld credits cannot be
-  // refunded. The XY copy is drained with the link, and the read must end OKAY after its
-  // timeout from a resend answered on Extended-YX.
+  // Bring (2,0)-(2,1) back, then free the held copies by killing the held link. The hold
+  // refunds a credit only in an idle credit word of the held VC, and no credit of this
+  // response VC came back that way in a trial. The XY copy is drained with the link, and the
+  // read must end OKAY after its timeout from a resend answered on Extended-YX.
   apb_write(RegLinkKillV, 32'h0);
   begin
     logic [31:0] status;
