@@ -647,10 +647,10 @@ given in parentheses.
      - a fault between source and destination in one row: a head enters a
        router on a detour while its source and destination share a row
      - ``top_fault_single_00``, ``top_fault_double_00``,
-       ``top_fault_link_mid``, ``top_restore``
+       ``top_fault_link_mid``, ``top_restore``, ``top_kill_router``
    * - ``cp_fault_in_column``
      - the same for a source and destination in one column
-     - ``top_fault_double_00``
+     - ``top_fault_double_00``, ``top_kill_router``
    * - ``cp_detour_to_edge_column``
      - a destination column at the mesh edge: a head on a detour toward
        column 0 or 3
@@ -674,12 +674,16 @@ given in parentheses.
    * - ``cp_second_copy_dropped``
      - the second copy of critical traffic dropped as a duplicate
      - ``top_restore``, ``top_fault_link_mid``, ``top_reset_first``,
-       ``top_resp_skip`` (``top_crit_corrupt``, ``top_random_*``)
+       ``top_resp_skip``, ``top_crit_corrupt``, ``top_kill_router``
+       (``top_random_*``)
    * - ``cp_two_faults_one_row``
      - two faults announced at once in one row: two links of one row that
        share no router die in the same cycle, with the links of a killed
        router left out
-     - ``top_row_faults``
+     - ``top_row_faults``. The earlier form of the point, which counted
+       any two links of a row, was hit in ``top_fault_single_00`` and
+       ``top_fault_double_00`` only by a dead router taking down both of
+       its row links
    * - ``cp_restore_under_traffic``
      - a restore pulse while a router input VC holds a flit
      - ``top_restore``, ``top_copy_window``, ``top_copy_behind``
@@ -688,12 +692,12 @@ given in parentheses.
        ``cp_resp_decerr``
      - each response kind taken by a master on B or R
      - OKAY in every test, EXOKAY in ``top_excl``, SLVERR in
-       ``top_fault_double_00`` and ``top_reset_first``, DECERR in
-       ``top_smoke``
+       ``top_fault_double_00``, ``top_kill_router`` and ``top_reset_first``,
+       DECERR in ``top_smoke`` and ``top_kill_router``
    * - ``cp_class_switch_xy``
      - a head changes its VC class (a turn from a Y port to the west
        output) on an Extended-XY route
-     - ``top_fault_double_00``
+     - ``top_fault_double_00``, ``top_kill_router``
    * - ``cp_class_switch_yx``
      - the same on an Extended-YX route
      - every test named here
@@ -701,7 +705,7 @@ given in parentheses.
        ``cp_unreachable_initiator``
      - the unreachable verdict: a head marked unreachable, the router event
        and the initiator NI event
-     - ``top_fault_double_00``
+     - ``top_fault_double_00``, ``top_kill_router``
    * - ``cp_vc_full``
      - a link input VC holds six flits, its whole depth
      - ``top_smoke``, ``top_restore``, ``top_lifetime``,
@@ -709,7 +713,8 @@ given in parentheses.
    * - ``cp_config_bypass``
      - a config flit takes an output while a data flit that has its VC and
        a credit for that output waits for it (the bypass)
-     - ``top_row_faults``
+     - ``top_row_faults``. The earlier form, which took any waiting data
+       flit, was hit in ``top_copy_window`` by a flit that had no credit
    * - ``cp_fabric_reset_alone``
      - a fabric reset with every endpoint out of reset and a router VC
        holding a flit in the cycle before
