@@ -17,3 +17,10 @@ coverage_off -file "rtl/tmw_route_unit.sv" -lines 47-53
 
 // sized_cfg gives the configuration of the routers of a smaller mesh
 coverage_off -file "rtl/tmw_mesh.sv" -lines 37-42
+
+// Default arms of complete cases. No input can reach them.
+
+// The NI register index is two bits wide and each of its four values is an NI register, so
+// the default arms of the NI read and write decode are never taken
+coverage_off -file "rtl/tmw_regs.sv" -lines 152
+coverage_off -file "rtl/tmw_regs.sv" -lines 320
