@@ -629,12 +629,14 @@ into a unit that has several instances (every input port, every switch
 allocator) counts as hit when any instance hit it. The results are in the
 note Coverage.
 
-The last column names the tests of ``COVERAGE_TOP_TESTS`` that reached the
-point. We ran each of them once on the simulator at its list settings, with
-a print at the first hit of every point added to a copy of the cover
-modules, so these are hits seen on the simulator and not figures of
-``make coverage``. Tests outside that list that also aim at a point are
-given in parentheses.
+The last column names the whole-fabric tests that reached the point. We
+ran each of them once on the simulator at its list settings, with a print
+at the first hit of every point added to a copy of the cover modules, so
+these are hits seen on the simulator and not figures of ``make coverage``.
+Tests that aim at a point but were not run this way are given in
+parentheses. Every test outside the parentheses belongs in
+``COVERAGE_TOP_TESTS``, so that the coverage run takes a test for each
+point.
 
 .. list-table::
    :header-rows: 1
