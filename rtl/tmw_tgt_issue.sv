@@ -28,21 +28,22 @@ module tmw_tgt_issue
   input  tmw_axi_pkg::tgt128_rsp_t axi_rsp_i,
 
   // Outstanding table
-  output logic                      b_valid_o,
-  output logic       [SlaveIdW-1:0] b_id_o,
-  output logic       [         1:0] b_resp_o,
-  output logic                      r_valid_o,
-  output logic       [SlaveIdW-1:0] r_id_o,
-  output logic                      r_last_o,
-  input  logic                      r_found_i,
-  input  logic       [  EntryW-1:0] r_entry_i,
+  output logic                        b_valid_o,
+  output logic       [  SlaveIdW-1:0] b_id_o,
+  output logic       [           1:0] b_resp_o,
+  output logic                        r_valid_o,
+  output logic       [  SlaveIdW-1:0] r_id_o,
+  output logic                        r_last_o,
+  input  logic                        r_found_i,
+  input  logic       [    EntryW-1:0] r_entry_i,
+  input  logic       [NumEntries-1:0] r_hit_i,         // r_entry_i one-hot, zero without a match
   // The beat placement needs the piece fields alone
   /* verilator lint_off UNUSEDSIGNAL */
-  input  entry_ctx_t                r_ctx_i,
+  input  entry_ctx_t                  r_ctx_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic                      r_done_o,
-  output logic       [  EntryW-1:0] r_done_entry_o,
-  output logic       [         1:0] r_done_resp_o,
+  output logic                        r_done_o,
+  output logic       [    EntryW-1:0] r_done_entry_o,
+  output logic       [           1:0] r_done_resp_o,
 
   // Assembly buffer read port of the injector
   input  logic                fill_read_i,
@@ -239,12 +240,17 @@ module tmw_tgt_issue
   // R, STAGE 1: MATCH AND PLACE
   // The table finds the entry. The beat state of every entry lives here and
   // is written only by this stage, so consecutive beats need no bypass.
+  // The flit and merge bit of an entry's next beat are worked out when the
+  // beat before it is placed. The match then only selects them, which keeps
+  // the flit arithmetic off the path into the assembly buffer's read port.
   typedef struct packed {
     logic [OffsetW-1:0]      offset;
     logic [RowW-1:0]         beat;     // FIXED pieces put beat n into data flit n
     logic [MaxDataFlits-1:0] reached;  // data flits written by an earlier beat
     logic [1:0]              error;    // first SLVERR or DECERR, zero while none
     logic                    exokay;   // every beat so far EXOKAY
+    logic [RowW-1:0]         flit;     // data flit of the next beat
+    logic                    merge;    // next beat lands in a reached flit
   } beat_state_t;
 
   typedef struct packed {
@@ -269,32 +275,47 @@ module tmw_tgt_issue
   assign r_id_o = r0_q.id;
   assign r_last_o = r0_q.last;
   assign r1_valid = r_valid_o && r_found_i;
-  assign state = beat_q[r_entry_i];
 
   always_comb begin
-    place.entry = r_entry_i;
-    place.flit = flit_of(
+    state = '0;
+    for (int i = 0; i < NumEntries; i++) begin
+      if (r_hit_i[i]) state |= beat_q[i];
+    end
+  end
+
+  // Placement of the beat after this one
+  logic [MaxDataFlits-1:0] reached_next;
+  logic [        RowW-1:0] flit_next;
+
+  assign reached_next = state.reached | (MaxDataFlits'(1) << state.flit);
+  assign flit_next = flit_of(
       row_of(
-        state.offset
+          next_offset(state.offset, r_ctx_i.len, r_ctx_i.size, r_ctx_i.burst)
       ),
       row_of(
-        r_ctx_i.addr[OffsetW-1:0]
+          r_ctx_i.addr[OffsetW-1:0]
       ),
       r_ctx_i.len,
       r_ctx_i.size,
       r_ctx_i.burst,
-      state.beat
-    );
+      state.beat + 1'b1
+  );
+
+  always_comb begin
+    place.entry = r_entry_i;
+    place.flit = state.flit;
     place.lanes = carried_lanes(state.offset[3:0], r_ctx_i.size);
-    place.merge = state.reached[place.flit];
+    place.merge = state.merge;
     place.data = r0_q.data;
     place.last = r0_q.last;
 
     state_next.offset = next_offset(state.offset, r_ctx_i.len, r_ctx_i.size, r_ctx_i.burst);
     state_next.beat = state.beat + 1'b1;
-    state_next.reached = state.reached | (MaxDataFlits'(1) << place.flit);
+    state_next.reached = reached_next;
     state_next.error = (state.error == '0 && r0_q.resp[1]) ? r0_q.resp : state.error;
     state_next.exokay = state.exokay && r0_q.resp == RespExOkay;
+    state_next.flit = flit_next;
+    state_next.merge = reached_next[flit_next];
 
     if (state_next.error != '0) place.resp = state_next.error;
     else if (state_next.exokay) place.resp = RespExOkay;
@@ -317,13 +338,18 @@ module tmw_tgt_issue
       start_q <= alloc_i;
       start_entry_q <= alloc_entry_i;
       start_offset_q <= alloc_offset_i;
-      if (r1_valid) beat_q[r_entry_i] <= state_next;
+      for (int i = 0; i < NumEntries; i++) begin
+        if (r_valid_o && r_hit_i[i]) beat_q[i] <= state_next;
+      end
+      // The first beat of every piece shape goes to data flit 0
       if (start_q) begin
         beat_q[start_entry_q].offset <= start_offset_q;
         beat_q[start_entry_q].beat   <= '0;
         beat_q[start_entry_q].reached <= '0;
         beat_q[start_entry_q].error  <= '0;
         beat_q[start_entry_q].exokay <= 1'b1;
+        beat_q[start_entry_q].flit   <= '0;
+        beat_q[start_entry_q].merge  <= 1'b0;
       end
     end
   end
@@ -347,7 +373,7 @@ module tmw_tgt_issue
   logic [PayloadW-1:0] row_old;
   logic [PayloadW-1:0] row_mask;
 
-  assign r1_read = r1_valid && place.merge;
+  assign r1_read = r_valid_o && place.merge;
   assign fill_grant_o = fill_read_i && !r1_read;
   assign ram_read = r1_read || fill_read_i;
   assign ram_read_addr = r1_read ? {place.entry, place.flit} : fill_addr_i;
@@ -425,6 +451,27 @@ module tmw_tgt_issue
     slave_reset_i && ready_q |-> axi_req_o.b_ready && axi_req_o.r_ready);
   a_start_before_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_q && r1_valid |-> r_entry_i != start_entry_q);
+  a_hit_is_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r1_valid |-> r_hit_i == NumEntries'(1) << r_entry_i);
+  // The stored flit and merge bit equal the placement worked out from the beat state
+  a_next_flit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r1_valid |-> state.flit == flit_of(
+      row_of(
+        state.offset
+      ),
+      row_of(
+        r_ctx_i.addr[OffsetW-1:0]
+      ),
+      r_ctx_i.len,
+      r_ctx_i.size,
+      r_ctx_i.burst,
+      state.beat
+  ));
+  a_next_merge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r1_valid |-> state.merge == state.reached[state.flit]);
   a_merge_after_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni || slave_reset_i)
     r2_valid_q && r2_q.merge |-> $past(r1_read));

@@ -155,21 +155,22 @@ module tmw_tgt_ni
   );
 
   // OUTSTANDING TABLE
-  logic                      b_valid;
-  logic       [SlaveIdW-1:0] b_id;
-  logic       [         1:0] b_resp;
-  logic                      r_valid;
-  logic       [SlaveIdW-1:0] r_id;
-  logic                      r_last;
-  logic                      b_found;
-  logic                      r_found;
-  logic       [  EntryW-1:0] r_entry;
-  entry_ctx_t                r_ctx;
-  logic                      r_done;
-  logic       [  EntryW-1:0] r_done_entry;
-  logic       [         1:0] r_done_resp;
-  logic                      release_valid;
-  logic       [  EntryW-1:0] release_entry;
+  logic                        b_valid;
+  logic       [  SlaveIdW-1:0] b_id;
+  logic       [           1:0] b_resp;
+  logic                        r_valid;
+  logic       [  SlaveIdW-1:0] r_id;
+  logic                        r_last;
+  logic                        b_found;
+  logic                        r_found;
+  logic       [    EntryW-1:0] r_entry;
+  logic       [NumEntries-1:0] r_hit;
+  entry_ctx_t                  r_ctx;
+  logic                        r_done;
+  logic       [    EntryW-1:0] r_done_entry;
+  logic       [           1:0] r_done_resp;
+  logic                        release_valid;
+  logic       [    EntryW-1:0] release_entry;
 
   tmw_tgt_table u_table (
     .clk_i          (clk_i),
@@ -204,6 +205,7 @@ module tmw_tgt_ni
     .b_found_o      (b_found),
     .r_found_o      (r_found),
     .r_entry_o      (r_entry),
+    .r_hit_o        (r_hit),
     .r_ctx_o        (r_ctx),
     .r_done_i       (r_done),
     .r_done_entry_i (r_done_entry),
@@ -239,6 +241,7 @@ module tmw_tgt_ni
     .r_last_o      (r_last),
     .r_found_i     (r_found),
     .r_entry_i     (r_entry),
+    .r_hit_i       (r_hit),
     .r_ctx_i       (r_ctx),
     .r_done_o      (r_done),
     .r_done_entry_o(r_done_entry),

@@ -34,19 +34,20 @@ module tmw_tgt_table
   input logic [EntryW-1:0] release_entry_i,
 
   // Slave responses
-  input  logic                      b_valid_i,
-  input  logic       [SlaveIdW-1:0] b_id_i,
-  input  logic       [         1:0] b_resp_i,
-  input  logic                      r_valid_i,
-  input  logic       [SlaveIdW-1:0] r_id_i,
-  input  logic                      r_last_i,
-  output logic                      b_found_o,
-  output logic                      r_found_o,
-  output logic       [  EntryW-1:0] r_entry_o,
-  output entry_ctx_t                r_ctx_o,
-  input  logic                      r_done_i,
-  input  logic       [  EntryW-1:0] r_done_entry_i,
-  input  logic       [         1:0] r_done_resp_i
+  input  logic                        b_valid_i,
+  input  logic       [  SlaveIdW-1:0] b_id_i,
+  input  logic       [           1:0] b_resp_i,
+  input  logic                        r_valid_i,
+  input  logic       [  SlaveIdW-1:0] r_id_i,
+  input  logic                        r_last_i,
+  output logic                        b_found_o,
+  output logic                        r_found_o,
+  output logic       [    EntryW-1:0] r_entry_o,
+  output logic       [NumEntries-1:0] r_hit_o,
+  output entry_ctx_t                  r_ctx_o,
+  input  logic                        r_done_i,
+  input  logic       [    EntryW-1:0] r_done_entry_i,
+  input  logic       [           1:0] r_done_resp_i
 );
 
   // ENTRY STATE
@@ -206,6 +207,7 @@ module tmw_tgt_table
   end
 
   assign r_found_o = r_valid_i && r_match != '0;
+  assign r_hit_o   = r_oldest;
   assign b_found_o = b_valid_i && b_match != '0;
 
   always_comb begin
