@@ -104,26 +104,22 @@ module tmw_ini_split
   // A piece never holds more than one 64-byte window. Its beats are the room
   // to the window end or to the wrap point, capped by what the burst still
   // owes. Both are compared as beats minus one, so AxLEN goes straight into
-  // the comparison.
+  // the comparison. The caller gives the address of the piece (current) and
+  // the beats the burst still owes, minus one (left_m1).
   function automatic split_t split_piece(tmw_axi_pkg::ini128_ax_t ax, logic busy,
-                                         logic [PageW-1:0] addr_q, logic [BeatsW-1:0] left_q,
+                                         logic [PageW-1:0] current, logic [BeatsW-1:0] left_m1,
                                          logic [NumTiles-1:0] hit, logic write, logic force_critical,
                                          logic [AxQosLevels-1:0][QosW-1:0] qos_map);
     split_t            result;
-    logic [PageW-1:0]  current;
     logic [PageW-1:0]  wrap_bytes;
     logic [PageW-1:0]  wrap_mask;   // wrap bytes minus one
     logic              wrap_small;  // the wrap fits one window
     logic [OffsetW-1:0] to_end;     // bytes to the window end, minus one
     logic [BeatsW-1:0] room_m1;     // beats that fit, minus one
-    logic [BeatsW-1:0] left_m1;     // beats the burst still owes, minus one
     logic [BeatsW-1:0] beats_m1;
     logic [BeatsW-1:0] beats;
     logic [PageW-1:0]  finish;
     logic [PageW-1:0]  wrap_base;
-
-    current = busy ? addr_q : ax.addr[PageW-1:0];
-    left_m1 = busy ? left_q - 1'b1 : BeatsW'(ax.len);
 
     // Room to the window end, or to the wrap point of a wrap that fits a
     // window. In beats minus one, the window's room is the inverted offset
@@ -236,9 +232,10 @@ module tmw_ini_split
   // The arriving AR is split on its own and the register's burst apart, and
   // the register selects between the results, so the port's fields reach the
   // split arithmetic without the select and its load
-  assign ar_split_port = split_piece(ar_i, 1'b0, ar_addr, ar_left, ar_hit_port, 1'b0,
-                                     ctrl_i.force_critical, ctrl_i.qos_map);
-  assign ar_split_held = split_piece(ar_q, !ar_first_q, ar_addr, ar_left, ar_hit_q, 1'b0,
+  assign ar_split_port = split_piece(ar_i, 1'b0, ar_i.addr[PageW-1:0], BeatsW'(ar_i.len), ar_hit_port,
+                                     1'b0, ctrl_i.force_critical, ctrl_i.qos_map);
+  assign ar_split_held = split_piece(ar_q, !ar_first_q, ar_first_q ? ar_q.addr[PageW-1:0] : ar_addr,
+                                     ar_first_q ? BeatsW'(ar_q.len) : ar_left - 1'b1, ar_hit_q, 1'b0,
                                      ctrl_i.force_critical, ctrl_i.qos_map);
   assign ar_split = ar_full_q ? ar_split_held : ar_split_port;
   assign ar_active = !flush_i && (ar_full_q || ar_take);
@@ -322,12 +319,15 @@ module tmw_ini_split
 
   // WRITE CHANNEL
   // AW is registered first: writes wait for their data anyway, and the split
-  // then starts from flops instead of the crossing's outputs.
+  // then starts from flops instead of the crossing's outputs. The progress
+  // registers are loaded with the burst's own address and length when AW is
+  // taken, so the split reads them alone and no first-piece select lies
+  // ahead of its arithmetic.
   logic                    aw_full_q;   // aw_q holds a burst
   logic                    aw_first_q;  // no piece of it was taken yet
   tmw_axi_pkg::ini128_ax_t aw_q;
   logic [PageW-1:0]        aw_addr_q;
-  logic [BeatsW-1:0]       aw_left_q;
+  logic [BeatsW-1:0]       aw_left_m1_q;  // beats still owed, minus one
   // A write piece needs neither of the two lengths ahead of the comparison
   /* verilator lint_off UNUSEDSIGNAL */
   split_t                  aw_split;
@@ -338,10 +338,10 @@ module tmw_ini_split
 
   assign aw_ready_o = !aw_full_q && !flush_i && accept_i;
   assign aw_take = aw_valid_i && aw_ready_o;
-  assign aw_split = split_piece(aw_q, !aw_first_q, aw_addr_q, aw_left_q, decode(aw_q.addr), 1'b1,
+  assign aw_split = split_piece(aw_q, !aw_first_q, aw_addr_q, aw_left_m1_q, decode(aw_q.addr), 1'b1,
                                 ctrl_i.force_critical, ctrl_i.qos_map);
   assign aw_error = !aw_split.mapped || local_dead_i;
-  assign aw_owed = aw_first_q ? BeatsW'(aw_q.len) + 1'b1 : aw_left_q;
+  assign aw_owed = aw_left_m1_q + 1'b1;
   assign wr_alloc_o = aw_full_q && !flush_i && wr_pick_valid_i && wr_order_ready_i;
   assign wr_error_o = aw_error;
   assign wr_error_resp_o = !aw_split.mapped ? RespDecErr : RespSlvErr;
@@ -373,18 +373,20 @@ module tmw_ini_split
       aw_first_q <= 1'b0;
       aw_q <= '0;
       aw_addr_q <= '0;
-      aw_left_q <= '0;
+      aw_left_m1_q <= '0;
     end else if (flush_i) begin
       aw_full_q <= 1'b0;
     end else if (aw_take) begin
       aw_full_q <= 1'b1;
       aw_first_q <= 1'b1;
       aw_q <= aw_i;
+      aw_addr_q <= aw_i.addr[PageW-1:0];
+      aw_left_m1_q <= BeatsW'(aw_i.len);
     end else if (wr_alloc_o) begin
       if (aw_error || aw_split.last) aw_full_q <= 1'b0;
       aw_first_q <= 1'b0;
       aw_addr_q <= aw_split.next_addr;
-      aw_left_q <= aw_split.left_next;
+      aw_left_m1_q <= aw_split.left_next - 1'b1;
     end
   end
 
@@ -427,10 +429,14 @@ module tmw_ini_split
   a_ar_hit_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ar_full_q |-> ar_hit_q == decode(ar_q.addr) && ar_mapped_q == |ar_hit_q);
+  a_aw_progress_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_full_q && aw_first_q |-> aw_addr_q == aw_q.addr[PageW-1:0] && aw_left_m1_q == BeatsW'(aw_q.len));
   a_ar_split_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ar_active |-> ar_split == split_piece(ar, ar_busy, ar_addr, ar_left, ar_hit, 1'b0, ctrl_i.force_critical,
-                                          ctrl_i.qos_map));
+    ar_active |-> ar_split == split_piece(ar, ar_busy, ar_busy ? ar_addr : ar.addr[PageW-1:0],
+                                          ar_busy ? ar_left - 1'b1 : BeatsW'(ar.len), ar_hit, 1'b0,
+                                          ctrl_i.force_critical, ctrl_i.qos_map));
   a_ar_mapped :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_active |-> ar_mapped == ar_split.mapped);
   a_rd_hit_dst :
