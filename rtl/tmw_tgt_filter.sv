@@ -531,12 +531,18 @@ module tmw_tgt_filter
   logic          [WindowAddrW-1:0]                  w_addr;
   window_entry_t                                    entry;
   logic                                             written;
+  logic          [      BaseW-1:0]                  clear_distance;
+  logic                                             cleared;
   logic                                             owned;
   entry_view_t                                      view;
 
-  assign w_addr  = {w_q.head.src, w_q.head.seq[WindowIndexW-1:0]};
-  assign written = written_q[w_q.head.src][w_q.head.seq[WindowIndexW-1:0]]
-      && !(clear_q && clear_src_q == w_q.head.src && clear_mask[w_q.head.seq[WindowIndexW-1:0]]);
+  // W tests its own index against the run being cleared rather than
+  // selecting from the rotated mask, so the mask stays off W's decision
+  assign w_addr = {w_q.head.src, w_q.head.seq[WindowIndexW-1:0]};
+  assign clear_distance = BaseW'(w_q.head.seq[WindowIndexW-1:0] - clear_start_q);
+  assign cleared = clear_q && clear_src_q == w_q.head.src
+      && (clear_all_q || clear_distance < clear_run_q);
+  assign written = written_q[w_q.head.src][w_q.head.seq[WindowIndexW-1:0]] && !cleared;
 
   always_comb begin
     if (!w_first_q) entry = held_entry_q;
@@ -797,6 +803,9 @@ module tmw_tgt_filter
   // ASSERTIONS
 `ifndef SYNTHESIS
   // verilog_format: off
+  a_cleared_in_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cleared == (clear_q && clear_src_q == w_q.head.src && clear_mask[w_q.head.seq[WindowIndexW-1:0]]));
   a_one_issue :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(f_exec && w_reexec));
   a_reexec_resources :

@@ -110,6 +110,7 @@ module tmw_tgt_input
     flit_t       [    Depth-1:0] flit_q;
     meta_t       [    Depth-1:0] meta_q;
     logic        [     PtrW-1:0] rd_ptr_q;
+    logic        [    Depth-1:0] rd_hot_q;  // rd_ptr_q one-hot
     logic        [     PtrW-1:0] wr_ptr_q;
     logic        [   CountW-1:0] count_q;
     logic        [   CountW-1:0] owed_q;  // freed slots not yet returned as credits
@@ -179,8 +180,8 @@ module tmw_tgt_input
     end
 
     // FRONT PACKET
-    // The read pointer selects with a loop over the slots, so that no read
-    // can leave the six entries.
+    // A one-hot copy of the read pointer selects the slots, so the front
+    // header that the filter classifies passes no pointer decode.
     flit_t                         front_head;
     data_flit_t [MaxDataFlits-1:0] front_data;
 
@@ -189,12 +190,12 @@ module tmw_tgt_input
       front_head = '0;
       front_data = '0;
       for (int i = 0; i < Depth; i++) begin
-        if (rd_ptr_q == PtrW'(i)) begin
-          front = meta_q[i];
-          front_head = flit_q[i];
+        if (rd_hot_q[i]) begin
+          front |= meta_q[i];
+          front_head |= flit_q[i];
           for (int k = 0; k < MaxDataFlits; k++) begin
-            front_data[k].strb = flit_q[(i+k+1)%Depth].check[StrbW-1:0];
-            front_data[k].data = flit_q[(i+k+1)%Depth].payload;
+            front_data[k].strb |= flit_q[(i+k+1)%Depth].check[StrbW-1:0];
+            front_data[k].data |= flit_q[(i+k+1)%Depth].payload;
           end
         end
       end
@@ -221,6 +222,7 @@ module tmw_tgt_input
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         rd_ptr_q <= '0;
+        rd_hot_q <= Depth'(1);
         wr_ptr_q <= '0;
         count_q <= '0;
         open_q <= 1'b0;
@@ -236,6 +238,7 @@ module tmw_tgt_input
         meta_q <= '0;
       end else if (flush_i) begin
         rd_ptr_q <= '0;
+        rd_hot_q <= Depth'(1);
         wr_ptr_q <= '0;
         count_q <= '0;
         open_q <= 1'b0;
@@ -243,7 +246,10 @@ module tmw_tgt_input
         meta_q <= '0;
       end else begin
         if (push) wr_ptr_q <= wrap_add(wr_ptr_q, 1);
-        if (take_i[v] && !bypass) rd_ptr_q <= rd_ptr_next;
+        if (take_i[v] && !bypass) begin
+          rd_ptr_q <= rd_ptr_next;
+          rd_hot_q <= Depth'(1) << rd_ptr_next;
+        end
         if (!take_i[v]) count_q <= count_kept;
         else if (!bypass) count_q <= count_kept - front_size;
 
@@ -324,6 +330,8 @@ module tmw_tgt_input
       take_i[v] |-> front_valid_o[v] || bypass);
     a_pop_within :
     assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) popped <= count_q);
+    a_read_one_hot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_hot_q == Depth'(1) << rd_ptr_q);
     a_credit_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
       int'(owed_q) + int'(count_q) <= Depth);

@@ -373,7 +373,10 @@ module tmw_tgt_issue
   logic [PayloadW-1:0] row_old;
   logic [PayloadW-1:0] row_mask;
 
-  assign r1_read = r_valid_o && place.merge;
+  // The merge read is not held back in the first cycle of a slave reset,
+  // which keeps the reset input off the buffer's hold enable. The write of
+  // stage 2 stays gated, so that read only costs the injector a cycle.
+  assign r1_read = r0_valid_q && place.merge;
   assign fill_grant_o = fill_read_i && !r1_read;
   assign ram_read = r1_read || fill_read_i;
   assign ram_read_addr = r1_read ? {place.entry, place.flit} : fill_addr_i;
