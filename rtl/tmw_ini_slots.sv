@@ -273,6 +273,41 @@ module tmw_ini_slots
   assign answered = rsp_valid_i && !rsp_is_nack && rsp_kind_ok && rsp_match && rsp_slot.repeat_rd
       && rsp_i.head.send_tick == rsp_slot.tick && rsp_slot.copy[rsp_i.copy_alg] == CopyOut;
 
+  // The slot that an answer names checks it against its own state, so the
+  // events that change one slot pass neither the tag's select nor the
+  // fanout of the shared result. The shared result serves the outputs.
+  logic [NumSlots-1:0] rsp_here;
+  logic [NumSlots-1:0] accept_here;
+  logic [NumSlots-1:0] nack_here;
+  logic [NumSlots-1:0] answered_here;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      logic             match;
+      logic             above_floor;
+      logic             kind_ok;
+      logic             flits_ok;
+      logic             copy_out;
+      logic [TickW-1:0] diff;
+      match = slot_q[s].state == SlotWait && slot_q[s].has_seq && rsp_i.head.seq == slot_q[s].seq
+          && rsp_i.head.src == piece_q[s].dst;
+      diff = rsp_i.head.send_tick - slot_q[s].floor;
+      above_floor = !diff[TickW-1];
+      kind_ok = rsp_i.head.opcode == (piece_q[s].write ? OpWriteRsp : OpReadRsp);
+      flits_ok = piece_q[s].write ? rsp_i.data_flits == '0
+          : rsp_i.data_flits == piece_rows(piece_q[s].addr[OffsetW-1:0], piece_q[s].len, piece_q[s].size,
+                                           piece_q[s].burst == BurstFixed)
+            || (rsp_i.data_flits == '0 && rsp_i.head.status[1]);
+      copy_out = slot_q[s].copy[rsp_i.copy_alg] == CopyOut;
+      rsp_here[s] = rsp_valid_i && rsp_tag == SlotW'(s);
+      accept_here[s] = rsp_here[s] && !rsp_is_nack && kind_ok && match && rsp_young && above_floor
+          && flits_ok;
+      nack_here[s] = rsp_here[s] && rsp_is_nack && match && rsp_young && above_floor && copy_out;
+      answered_here[s] = rsp_here[s] && !rsp_is_nack && kind_ok && match && slot_q[s].repeat_rd
+          && rsp_i.head.send_tick == slot_q[s].tick && copy_out;
+    end
+  end
+
   // A re-executed read sends every younger read of its ID to its target round
   // again, waiting ones included, because an outstanding copy of them may
   // have run before the re-execution too. A younger read is left alone when
@@ -376,9 +411,9 @@ module tmw_ini_slots
       send_here = send_i.slot == SlotW'(s);
       e_fail = fail_valid_i && fail_slot_i == SlotW'(s);
       e_noroute = noroute_valid_i && noroute_slot_i == SlotW'(s);
-      e_accept = rsp_accept_o && rsp_tag == SlotW'(s);
-      e_nack = nack_take && rsp_tag == SlotW'(s);
-      e_answered = answered && rsp_tag == SlotW'(s);
+      e_accept = accept_here[s];
+      e_nack = nack_here[s];
+      e_answered = answered_here[s];
       e_timeout = timeout_fire && expired_slot_q == SlotW'(s);
       e_release = (rd_release_i && rd_release_slot_i == SlotW'(s))
           || (wr_release_i && wr_release_slot_i == SlotW'(s));
@@ -826,6 +861,16 @@ module tmw_ini_slots
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_accept_here :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    accept_here == (rsp_accept_o ? NumSlots'(1) << rsp_tag : '0));
+  a_nack_here :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    nack_here == (nack_take ? NumSlots'(1) << rsp_tag : '0));
+  a_answered_here :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    answered_here == (answered ? NumSlots'(1) << rsp_tag : '0));
+
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot_checks
     // A slot is owned by one piece at a time
     a_alloc_free :
