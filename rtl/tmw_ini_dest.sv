@@ -17,6 +17,7 @@ module tmw_ini_dest
   input  logic  [1:0][NumTiles-1:0]     fresh_at_i,     // one-hot destination of each
   input  logic  [1:0]                   switch_i,       // the destination's algorithm changes
   input  alg_e  [1:0]                   switch_alg_i,
+  input  logic  [NumTiles-1:0]          idle_switch_i,  // to the other algorithm, without a piece
 
   // A repeat opens its sequence number again
   input  logic                          reopen_i,
@@ -119,6 +120,7 @@ module tmw_ini_dest
       live_q <= live_d;
       open_q <= open_d;
       for (int d = 0; d < NumTiles; d++) begin
+        if (idle_switch_i[d]) alg_q[d] <= (alg_q[d] == AlgXy) ? AlgYx : AlgXy;
         for (int k = 0; k < 2; k++) begin
           if (fresh_i[k] && switch_i[k] && fresh_at_i[k][d]) alg_q[d] <= switch_alg_i[k];
         end

@@ -63,6 +63,7 @@ module tmw_ini_inject
   input  logic [NumTiles-1:0][1:0]      health_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic [NumTiles-1:0][1:0]      out_any_i,
+  input  logic [NumTiles-1:0]           resend_due_i,
   input  logic [NumTiles-1:0][BaseW-1:0] fresh_base_i,
 
   // QoS gate for new pieces
@@ -86,6 +87,7 @@ module tmw_ini_inject
   output logic  [1:0]                   fresh_o,        // index 0 the read, 1 the write
   output logic  [1:0][NumTiles-1:0]     fresh_at_o,     // one-hot destination of each
   output logic  [1:0]                   switch_o,
+  output logic  [NumTiles-1:0]          idle_switch_o,  // the destination's algorithm changes alone
   output alg_e  [1:0]                   switch_alg_o,
   output logic                          reopen_o,
   output tile_t                         reopen_dst_o,
@@ -132,6 +134,12 @@ module tmw_ini_inject
     return (alg == AlgXy) ? AlgYx : AlgXy;
   endfunction
 
+  function automatic alg_e preferred_alg(logic [1:0] ok, logic xy_failed);
+    if (!ok[AlgXy]) return AlgYx;
+    if (!ok[AlgYx]) return AlgXy;
+    return xy_failed ? AlgYx : AlgXy;
+  endfunction
+
   // First send: critical pieces go on every open path, others on the
   // destination's algorithm, which changes only once nothing is out on it
   function automatic plan_t fresh_plan(logic critical, logic [1:0] ok, alg_e cur, logic xy_failed,
@@ -144,9 +152,7 @@ module tmw_ini_inject
       p.go = 1'b1;
       p.plan = ok;
     end else begin
-      if (!ok[AlgXy]) preferred = AlgYx;
-      else if (!ok[AlgYx]) preferred = AlgXy;
-      else preferred = xy_failed ? AlgYx : AlgXy;
+      preferred = preferred_alg(ok, xy_failed);
       if (preferred == cur) begin
         p.go = 1'b1;
         p.plan = one_alg(cur);
@@ -228,6 +234,15 @@ module tmw_ini_inject
     for (genvar c = 0; c < 2; c++) begin : g_plan
       assign plan_pre[d][c] = fresh_plan(1'(c), route_ok[d], cur_alg_i[d], health_i[d][AlgXy], out_any_i[d]);
     end
+
+    // The algorithm also changes without a new piece once nothing holds the
+    // old one in place, so later repeats and syncs take the new one. It
+    // waits while a re-send to the destination is due or queued, which
+    // leaves on the algorithm it was planned for.
+    assign idle_switch_o[d] = route_ok[d] != 2'b00
+        && preferred_alg(route_ok[d], health_i[d][AlgXy]) != cur_alg_i[d]
+        && !out_any_i[d][cur_alg_i[d]] && !resend_due_i[d]
+        && !(rs_cand_valid_i && rs_cand_i.piece.dst == tile_t'(d));
   end
 
   // READ DESTINATION

@@ -137,6 +137,7 @@ module tmw_ini_ni
   logic  [1:0][NumTiles-1:0]     fresh_at;
   logic  [1:0]                   switch_alg;
   alg_e  [1:0]                   switch_to;
+  logic  [NumTiles-1:0]          idle_switch;
   logic                          reopen;
   tile_t                         reopen_dst;
   logic [SeqW-1:0]               reopen_seq;
@@ -151,6 +152,7 @@ module tmw_ini_ni
   logic [NumTiles-1:0]           live_at;
   logic [NumTiles-1:0]           open_at;
   logic [NumTiles-1:0][1:0]      out_any;
+  logic [NumTiles-1:0]           resend_due;
   logic                          rsp_valid;
   rsp_offer_t                    rsp;
   logic                          rsp_accept;
@@ -327,6 +329,7 @@ module tmw_ini_ni
     .live_at_o        (live_at),
     .open_at_o        (open_at),
     .out_any_o        (out_any),
+    .resend_due_o     (resend_due),
     .health_set_o     (health_set),
     .rsp_valid_i      (slot_rsp_valid),
     .rsp_i            (rsp),
@@ -365,6 +368,7 @@ module tmw_ini_ni
     .fresh_at_i   (fresh_at),
     .switch_i     (switch_alg),
     .switch_alg_i (switch_to),
+    .idle_switch_i(idle_switch),
     .reopen_i     (reopen),
     .reopen_dst_i (reopen_dst),
     .reopen_seq_i (reopen_seq),
@@ -470,6 +474,7 @@ module tmw_ini_ni
     .cur_alg_i      (cur_alg),
     .health_i       (health),
     .out_any_i      (out_any),
+    .resend_due_i   (resend_due),
     .fresh_base_i   (fresh_base),
     .qos_valid_o    (qos_valid),
     .qos_write_o    (qos_write),
@@ -490,6 +495,7 @@ module tmw_ini_ni
     .fresh_at_o     (fresh_at),
     .switch_o       (switch_alg),
     .switch_alg_o   (switch_to),
+    .idle_switch_o  (idle_switch),
     .reopen_o       (reopen),
     .reopen_dst_o   (reopen_dst),
     .reopen_seq_o   (reopen_seq),

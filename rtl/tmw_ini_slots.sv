@@ -60,6 +60,7 @@ module tmw_ini_slots
   output logic [NumTiles-1:0]               live_at_o,
   output logic [NumTiles-1:0]               open_at_o,
   output logic [NumTiles-1:0][1:0]          out_any_o,
+  output logic [NumTiles-1:0]               resend_due_o,  // a re-send to the destination waits
   output logic [NumTiles-1:0][1:0]          health_set_o,
 
   // Responses and NACKs from the reorder unit
@@ -699,6 +700,8 @@ module tmw_ini_slots
       if (need[s]) need_dst[piece_q[s].dst] = 1'b1;
     end
   end
+
+  assign resend_due_o = need_dst;
 
   // Round robin over destinations, starting after the last one served
   always_comb begin
