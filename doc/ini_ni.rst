@@ -203,7 +203,9 @@ kept away from wide loads:
 Write path
 ~~~~~~~~~~
 
-AW is registered first, then split into pieces, one slot each. Each piece
+AW is registered first, then split into pieces, one slot each. The split's
+address and owed-beat registers are loaded from AW when it is taken, so the
+split of every piece, the first included, starts from them alone. Each piece
 gives the W path a work order. W beats are merged into flit rows with their
 strobes (only lanes the beat may use count, and bytes without a strobe are
 zero), each complete row is written into the retention RAM at
@@ -230,7 +232,10 @@ so they lag and only make the check stricter.
 A non-critical piece goes on the destination's current algorithm. XY is
 preferred, YX when the source's registers rule XY out or the XY health bit of
 D is set. The current algorithm changes only when no non-critical copy to D
-is out or early on it. A critical piece (AxUSER bit 0, or force-critical)
+is out or early on it. It changes then whether or not a new piece is
+waiting, so the repeats and syncs that follow take the new one. It waits
+while a resend, repeat or early re-send to D is due, so that one leaves on
+the algorithm of its plan. A critical piece (AxUSER bit 0, or force-critical)
 goes on every algorithm the registers allow, the two copies with one header
 and one send tick. When no algorithm is allowed the piece ends at once with
 SLVERR and no sequence number.
@@ -432,8 +437,18 @@ Timing
 
 ``make synth TOP=tmw_ini_ni`` synthesizes the NI at the ASAP7 slow corner
 against the team's constraints, which put 40 % of the period on every input.
-Every path meets them, with 66.1 ps of slack at the worst one (from the AW
-register through the write split into the slot attributes).
+Every path meets them, with 81.9 ps of slack at the worst one (from the
+answer offered by the reorder unit into the state of a slot). Two changes
+took the earlier worst paths out of the way: the write split starts from its
+own progress registers (see "Write path"), and each slot checks an answer
+that names it against its own state, so its accept, NACK and answered
+events pass neither the tag's select of the slot nor the fanout of a shared
+result.
+
+In ``make synth TOP=tmw_tile`` the fabric clock has 93.5 ps of slack, and
+its worst path runs inside this NI, from the slot table into the write
+release of the reorder unit. Both figures are short of the margin of about
+150 ps that the full top needs on the NI paths.
 
 The read decision, the header and the state the decision loads follow the
 fabric-side AR, which these constraints let arrive 1041.6 ps into the cycle.
