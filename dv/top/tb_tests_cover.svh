@@ -140,7 +140,6 @@ endtask
 // cycles, so the copy is released well within it. It must then be dropped without executing,
 // as a stale write copy in the window, logged as the first error, and as a late drop behind
 // it, which is counted and never logged.
-localparam int EventLateDrop = 11;
 localparam logic [31:0] Lifetime = 32'd2000;
 
 task automatic revive_all(string when);
