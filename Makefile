@@ -156,29 +156,70 @@ test:
 # FAULT SWEEP
 # The lines of dv/tests_sweep.txt, outside CI: the fault sweep under traffic and the long random
 # seeds. Two lines run at once unless JOBS is given, because every line is a simulation of the
-# whole fabric. The summary adds up the map lines of every log and gives the wall time.
+# whole fabric. The summary reads the logs of the lines selected, adds up their map lines, split
+# into single maps (entries below 40) and two-fault maps, and gives the wall time. A map that a
+# selected line should have run but that has no report line, or a report line that does not
+# parse, fails the target.
 SWEEP_LIST ?= dv/tests_sweep.txt
 SWEEP_JOBS = $(if $(filter command line,$(origin JOBS)),$(JOBS),2)
 SWEEP_OUT = $(BUILD)/sweep/$(SIM)
+SWEEP_ENTRIES = 240
+SWEEP_SINGLES = 40
+SWEEP_NAMES = $(shell awk '!/^[[:space:]]*(\#|$$)/ { print $$1 }' $(SWEEP_LIST))
+SWEEP_SELECTED = $(if $(TESTS),$(filter $(subst $(comma), ,$(TESTS)),$(SWEEP_NAMES)),$(SWEEP_NAMES))
+comma := ,
+
+# Entries each selected fault_sweep line must report, from its +first and +maps
+SWEEP_WANTED = \
+  index(names, " " $$1 " ") && / \+test=fault_sweep( |$$)/ { first = 0; count = $(SWEEP_ENTRIES); \
+    for (i = 4; i <= NF; i++) { if ($$i ~ /^\+first=/) first = substr($$i, 8) + 0; \
+      if ($$i ~ /^\+maps=/) count = substr($$i, 7) + 0 } \
+    for (n = first; n < first + count && n < $(SWEEP_ENTRIES); n++) print n }
+
+SWEEP_KEYS = transactions completed okay exokay slverr decerr corrupted duplicated unmatched extra \
+  missing outside_model live delivered model
 SWEEP_SUMMARY = \
-  /^sweep map [0-9]+: .* from cycle/ { begun++ } \
-  /^sweep map [0-9]+ (passed|FAILED):/ { maps++; if ($$4 == "FAILED:") { failed++; bad = bad " " $$3 } \
-    for (i = 5; i < NF; i += 2) sum[$$i] += $$(i + 1) } \
-  END { printf "sweep: %d maps begun, %d reported, %d of them failed%s\n", begun, maps, failed, \
+  BEGIN { keys = split("$(SWEEP_KEYS)", key, " ") } \
+  FILENAME == ARGV[1] { if (!($$1 in wanted)) count++; wanted[$$1] = 1; next } \
+  /^sweep map [0-9]+ / { \
+    if ($$4 != "passed:" && $$4 != "FAILED:" || NF != 4 + 2 * keys) { unparsed++; print "sweep: unparsed: " $$0; next } \
+    for (k = 1; k <= keys; k++) if ($$(3 + 2 * k) != key[k] || $$(4 + 2 * k) !~ /^[0-9]+$$/) { \
+      unparsed++; print "sweep: unparsed: " $$0; next } \
+    n = $$3 + 0; kind = (n < $(SWEEP_SINGLES)) ? "single" : "double"; \
+    if (n in reported) { unparsed++; print "sweep: map " n " reported twice"; next } \
+    reported[n] = 1; maps[kind]++; \
+    if ($$4 == "FAILED:") { failed++; bad = bad " " n } \
+    for (k = 1; k <= keys; k++) { sum[key[k]] += $$(4 + 2 * k); part[kind, key[k]] += $$(4 + 2 * k) } } \
+  END { for (n = 0; n < $(SWEEP_ENTRIES); n++) if ((n in wanted) && !(n in reported)) { absent++; list = list " " n } \
+    printf "sweep: %d maps wanted, %d reported (%d single, %d two-fault), %d failed%s\n", \
+      count, maps["single"] + maps["double"], maps["single"], maps["double"], failed, \
       failed ? " (maps" bad ")" : ""; \
     printf "sweep: %d transactions, %d completed (OKAY %d, EXOKAY %d, SLVERR %d, DECERR %d)\n", \
       sum["transactions"], sum["completed"], sum["okay"], sum["exokay"], sum["slverr"], sum["decerr"]; \
     printf "sweep: corrupted %d, duplicated %d, unmatched %d, extra responses %d, missing %d, outside the model %d\n", \
       sum["corrupted"], sum["duplicated"], sum["unmatched"], sum["extra"], sum["missing"], sum["outside_model"]; \
+    split("single double", kinds, " "); split("single,two-fault", labels, ","); \
+    for (j = 1; j <= 2; j++) { live = part[kinds[j], "live"]; \
+      printf "sweep: %s maps: %d live pairs, %d delivered (%.4f), model %d (%.4f)\n", labels[j], live, \
+        part[kinds[j], "delivered"], live ? part[kinds[j], "delivered"] / live : 0, \
+        part[kinds[j], "model"], live ? part[kinds[j], "model"] / live : 0 } \
     printf "sweep: %d live pairs, %d delivered (%.4f), model %d (%.4f)\n", sum["live"], sum["delivered"], \
-      sum["live"] ? sum["delivered"] / sum["live"] : 0, sum["model"], sum["live"] ? sum["model"] / sum["live"] : 0 }
+      sum["live"] ? sum["delivered"] / sum["live"] : 0, sum["model"], sum["live"] ? sum["model"] / sum["live"] : 0; \
+    if (absent) printf "sweep: FAILED, %d maps without a report line:%s\n", absent, list; \
+    if (unparsed) printf "sweep: FAILED, %d map lines not parsed\n", unparsed; \
+    exit (absent || unparsed) ? 1 : 0 }
 
+# Logs of the selected lines are removed first, so a line that does not run leaves no old log
 sweep:
 	@start=$$(date +%s); status=0; \
+	for name in $(SWEEP_SELECTED); do rm -f $(SWEEP_OUT)/*/$$name.log; done; \
 	$(PYTHON) dv/run_tests.py --list $(SWEEP_LIST) --jobs $(SWEEP_JOBS) $(if $(TESTS),--only "$(TESTS)") \
 	  --out $(SWEEP_OUT) --results $(SWEEP_OUT)/results.json \
 	  --build '$(TEST_BUILD_$(SIM))' --run '$(TEST_RUN_$(SIM))' || status=$$?; \
-	cat $(SWEEP_OUT)/*/*.log 2>/dev/null | awk '$(SWEEP_SUMMARY)'; \
+	mkdir -p $(SWEEP_OUT); \
+	awk -v names=" $(SWEEP_SELECTED) " '$(SWEEP_WANTED)' $(SWEEP_LIST) > $(SWEEP_OUT)/wanted.txt; \
+	logs=$$(for name in $(SWEEP_SELECTED); do ls $(SWEEP_OUT)/*/$$name.log 2>/dev/null || true; done); \
+	awk '$(SWEEP_SUMMARY)' $(SWEEP_OUT)/wanted.txt $$logs || status=1; \
 	echo "sweep: $$(( $$(date +%s) - start )) s wall time, $(SWEEP_JOBS) jobs"; \
 	exit $$status
 
