@@ -277,3 +277,82 @@ task automatic test_fault_sweep();
            total.extra, total.missing, total.wrong_resp));
   report_fraction("fault_sweep", total.maps, total.live, total.delivered, total.expected);
 endtask
+
+// TRACE
+// +trace_src and +trace_dst print every head between the two tiles, both ways, on every link
+// of the mesh, and every AR and AW that the slave of either tile takes from the other one.
+int trace_src = -1;
+int trace_dst = -1;
+
+initial begin
+  void'($value$plusargs("trace_src=%d", trace_src));
+  void'($value$plusargs("trace_dst=%d", trace_dst));
+end
+
+function automatic bit trace_pair(int src, int dst);
+  return trace_src >= 0 && (src == trace_src && dst == trace_dst
+                            || src == trace_dst && dst == trace_src);
+endfunction
+
+function automatic void trace_head(int dir, int y, int x, link_ctrl_t control, flit_t flit);
+  head_t head = head_t'(flit.payload);
+  if (!control.ctrl.valid || !(control.ctrl.ftype inside {FlitHead, FlitHeadTail})) return;
+  if (!trace_pair(int'(head.src), int'(head.dst))) return;
+  $display("%s", $sformatf({"trace %0d: %s vc %0d %s%s%s %s %0d to %0d tag %0d seq %0d attempt %0d ",
+            "status %0d critical %0d copy %s tick %0d id %0d addr %h len %0d"}, fabric_cycle,
+           bundle_name(dir, y, x), control.ctrl.vc, control.ctrl.alg.name(),
+           control.ctrl.unreachable ? " unreachable" : "", control.ctrl.poison ? " poisoned" : "",
+           head.opcode.name(), head.src, head.dst, head.tag, head.seq, head.attempt, head.status,
+           head.critical, head.copy_alg.name(), head.send_tick, head.axi_id, head.addr, head.len));
+endfunction
+
+for (genvar y = 0; y < tmw_pkg::MeshY; y++) begin : g_trace_row
+  for (genvar x = 0; x < tmw_pkg::MeshX - 1; x++) begin : g_trace_h
+    always @(posedge clk) begin
+      if (trace_src >= 0) begin
+        trace_head(DirEast, y, x, link_ctrl_t'(u_dut.u_mesh.fwd_east[y][x].ctrl[CtrlW-1:0]),
+                   flit_t'(u_dut.u_mesh.fwd_east[y][x].flit[FlitW-1:0]));
+        trace_head(DirWest, y, x, link_ctrl_t'(u_dut.u_mesh.fwd_west[y][x].ctrl[CtrlW-1:0]),
+                   flit_t'(u_dut.u_mesh.fwd_west[y][x].flit[FlitW-1:0]));
+      end
+    end
+  end
+end
+
+for (genvar y = 0; y < tmw_pkg::MeshY - 1; y++) begin : g_trace_col
+  for (genvar x = 0; x < tmw_pkg::MeshX; x++) begin : g_trace_v
+    always @(posedge clk) begin
+      if (trace_src >= 0) begin
+        trace_head(DirNorth, y, x, link_ctrl_t'(u_dut.u_mesh.fwd_north[y][x].ctrl[CtrlW-1:0]),
+                   flit_t'(u_dut.u_mesh.fwd_north[y][x].flit[FlitW-1:0]));
+        trace_head(DirSouth, y, x, link_ctrl_t'(u_dut.u_mesh.fwd_south[y][x].ctrl[CtrlW-1:0]),
+                   flit_t'(u_dut.u_mesh.fwd_south[y][x].flit[FlitW-1:0]));
+      end
+    end
+  end
+end
+
+// Executions at the two slaves, from the handshake counts of the slave models
+int unsigned trace_ar_seen[2];
+int unsigned trace_aw_seen[2];
+
+always @(posedge clk) begin
+  if (trace_src >= 0) begin
+    for (int side = 0; side < 2; side++) begin
+      int target;
+      int source;
+      target = side ? trace_src : trace_dst;
+      source = side ? trace_dst : trace_src;
+      if (slave_ar_taken[target][source] != trace_ar_seen[side]) begin
+        $display("trace %0d: slave %0d took AR %0d from tile %0d", fabric_cycle, target,
+                 slave_ar_taken[target][source], source);
+        trace_ar_seen[side] = slave_ar_taken[target][source];
+      end
+      if (slave_aw_taken[target][source] != trace_aw_seen[side]) begin
+        $display("trace %0d: slave %0d took AW %0d from tile %0d", fabric_cycle, target,
+                 slave_aw_taken[target][source], source);
+        trace_aw_seen[side] = slave_aw_taken[target][source];
+      end
+    end
+  end
+end
