@@ -249,6 +249,57 @@ task automatic sweep_map_run(int n, traffic_t c, ref sweep_tally_t total);
   total.expected += expected;
 endtask
 
+// REPEAT ON A BROKEN PATH
+// Directed form of a read that ended in SLVERR in the sweep (map 4). Tile 2 reads target 12 on
+// Extended-XY in four FIXED pieces with one ID. Router (0,1) dies as the first response, on
+// Extended-YX, enters column 0, so that response is lost. From then on Extended-XY no longer
+// reaches tile 12, Extended-YX does, and responses return on Extended-XY. A lost piece times
+// out, which sets the Extended-XY health bit, and its resend on Extended-YX executes again, so
+// the younger pieces are repeated. They must take the destination's current algorithm, which
+// is Extended-YX once no copy is left on Extended-XY, and the read must end OKAY with correct
+// data. Fewer than five executions mean that no piece executed again and the case was missed.
+task automatic sweep_repeat_path();
+  int src = 2;
+  int dst = 12;
+  int dead_router = 4;
+  axi_txn read;
+  int unsigned ar_before;
+  int unsigned executions;
+  longint deadline;
+  bit seen = 1'b0;
+  watchdog_limit = fabric_cycle + 12_000;
+  ar_before = slave_ar_taken[dst][src];
+  read = make_txn(src, 1'b0, private_base(src, dst) + addr_t'('h981), 13, 0, BurstFixed, 3);
+  issue(read);
+
+  // Kill the router under the first response
+  deadline = fabric_cycle + 2000;
+  while (!seen && fabric_cycle < deadline) begin
+    link_ctrl_t control;
+    head_t head;
+    @(negedge clk);
+    control = link_ctrl_t'(u_dut.u_mesh.fwd_south[2][0].ctrl[CtrlW-1:0]);
+    head = head_t'(u_dut.u_mesh.fwd_south[2][0].flit[PayloadW-1:0]);
+    seen = control.ctrl.valid && control.ctrl.ftype inside {FlitHead, FlitHeadTail}
+        && head.opcode == OpReadRsp && int'(head.src) == dst && int'(head.dst) == src;
+  end
+  if (!seen) begin
+    test_error("no response of the read entered column 0 on Extended-YX");
+    return;
+  end
+  $display("repeat_path: router %s killed at cycle %0d under the first response", tile_name(dead_router),
+           fabric_cycle);
+  sweep_inject(map_of(dead_router, -1));
+
+  wait_txn(read);
+  executions = slave_ar_taken[dst][src] - ar_before;
+  $display("repeat_path: read ended %s at cycle %0d after %0d executions at the slave",
+           resp_name(read.resp), read.done_cycle, executions);
+  if (executions < 5) test_error($sformatf("no piece executed again (%0d executions)", executions));
+  if (read.resp != RespOkay) test_error($sformatf("read ended %s", resp_name(read.resp)));
+  drain(3000);
+endtask
+
 // +first and +maps select entries of the enumeration, +count the transactions per master
 task automatic test_fault_sweep();
   traffic_t c = traffic_default();
@@ -256,6 +307,12 @@ task automatic test_fault_sweep();
   int first = fault_site_first();
   int count = fault_site_count(SweepMaps);
   int unsigned per_master = 24;
+  string directed;
+  if ($value$plusargs("case=%s", directed)) begin
+    if (directed == "repeat_path") sweep_repeat_path();
+    else test_error({"unknown case ", directed});
+    return;
+  end
   void'($value$plusargs("count=%d", per_master));
   c.count = per_master;
   c.max_open = 8;
