@@ -1049,70 +1049,62 @@ which is now its list setting and passes. The cases below remain.
    with the fabric idle under a minimal bench (Memory of a run). On one
    thread a run stayed under 2.1 GB. The simulator options are not changed
    on this branch.
-4. Not tagged in the test list, tagged ``read-slverr-after-fault`` in the
-   sweep list: in six maps of the sweep under traffic, one read that was
-   in flight when the faults appeared ended in SLVERR, where the model
-   predicts OKAY. Each was among the first reads of its map, read the same
-   bytes at its target several times, and ended in SLVERR 1,000 to 1,300
-   cycles after the first fault. In each map the source's registers allow
-   Extended-XY to the target, but Extended-XY no longer reaches it, while
-   Extended-YX does and its response returns on Extended-XY. Every other
-   transaction of these maps, and every live pair, ended as the model
-   predicts.
+4. Tagged ``read-slverr-after-fault``: a read whose repeats leave on a
+   path that no longer reaches its target ends in SLVERR, while the other
+   algorithm delivers. The fabric is wrong here, not the model. The
+   End-to-end protocol note (Initiator NI, "Path choice") moves the
+   destination's current algorithm to the preferred one as soon as no
+   non-critical copy to it is out or early on the old one, and a repeat goes
+   on the current algorithm. A timeout of a copy on Extended-XY sets that
+   algorithm's health bit, so once the last Extended-XY copy has timed out
+   the repeats must leave on Extended-YX. The fabric sends them on
+   Extended-XY. They are ejected with the unreachable verdict, and the
+   NACKs count as failures, so a piece fails twice although its resend was
+   delivered. The interface note lists no such SLVERR, and the model
+   predicts OKAY.
+
+   The directed form ``+test=fault_sweep +case=repeat_path`` has tile 2
+   read target 12 in four FIXED pieces of one ID (14 one-byte beats) on a
+   fresh fabric. Router (0,1) is forced dead at cycle 111, as the first
+   response crosses from (0,3) to (0,2) on Extended-YX, so Extended-XY from
+   tile 2 no longer reaches tile 12, Extended-YX does, and responses return
+   on Extended-XY. The trace options (``+trace_src=2 +trace_dst=12``) show
+   every copy.
 
    .. list-table::
       :header-rows: 1
-      :widths: 16 28 40 16
+      :widths: 14 86
 
-      * - line, map
-        - faults, at cycle
-        - read
-        - seen
-      * - ``sweep_002``, 4
-        - router (0,1), 333
-        - #89, tile 2 to target 12, ID 3, FIXED, 14 one-byte beats,
-          handed over at cycle 126
-        - SLVERR on its last piece at 1,442, 7 executions
-      * - ``sweep_021``, 42
-        - router (0,1) and link (2,0)-(2,1), 298
-        - #114, tile 13 to target 0, ID 3, INCR, 4 beats of 4 bytes,
-          handed over at 128
-        - SLVERR at 1,325, 4 executions
-      * - ``sweep_025``, 50
-        - router (3,0) and link (0,0)-(0,1), 237
-        - #39, tile 10 to target 0, ID 2, FIXED, 15 one-byte beats,
-          handed over at 123
-        - SLVERR on its last piece at 1,319, 6 executions (first at 153,
-          last at 1,222)
-      * - ``sweep_068``, 137
-        - router (3,1) at 6,755, link (2,2)-(2,3) at 7,577
-        - #869, tile 0 to target 15, ID 2, FIXED, 9 two-byte beats, handed
-          over at 6,655
-        - SLVERR on its second piece at 7,959, 6 executions (first at
-          6,691, last at 7,909)
-      * - ``sweep_072``, 144
-        - routers (1,2) and (2,3), 309
-        - #161, tile 4 to target 13, ID 0, WRAP, 16 beats of 8 bytes,
-          handed over at 230
-        - SLVERR on its last piece at 1,568, 6 executions (first at 255,
-          last at 1,467)
-      * - ``sweep_075``, 150
-        - links (2,1)-(2,2) and (2,2)-(2,3), 416
-        - #183, tile 7 to target 14, ID 1, FIXED, 12 beats of 16 bytes,
-          handed over at 246
-        - SLVERR on its third piece at 1,418, 5 executions (first at 351,
-          last at 1,323)
+      * - cycle
+        - copies on the links
+      * - 67 to 142
+        - the four pieces (seq 0 to 3) go on Extended-XY and execute. The
+          responses of seq 0 and 1 are lost in column 0, those of seq 2 and
+          3 return on Extended-XY.
+      * - 1120 to 1187
+        - seq 0 and 1 time out and are resent on Extended-YX, execute again,
+          and their responses, flagged as re-executed, return on
+          Extended-XY. No copy to tile 12 is left on Extended-XY.
+      * - 1202 to 1226
+        - the repeats of seq 1, 2 and 3 leave on Extended-XY, are marked
+          unreachable at router (0,0) and answered with NACK unreachable
+      * - 1238 to 1305
+        - seq 2 and 3 are resent on Extended-YX and execute again
+      * - 1325 to 1345
+        - seq 3 is repeated on Extended-XY again and gets NACK unreachable
+      * - 1360
+        - the master gets SLVERR (first on beat 4, piece seq 1), after 8
+          executions at the slave
 
-   The protocol note lets a resent read execute again and makes younger
-   reads of the same ID to the same target repeat on the target's current
-   algorithm, and an unreachable NACK of a repeat is a failure. A read that
-   is repeated on Extended-XY after the fault can therefore spend both of its
-   attempts and end in SLVERR, which the note allows but the model does not
-   predict, because it does not follow repeats. Which one holds needs the
-   designers of the initiator NI: if the note means a repeat never to end a
-   read that a resend would deliver, the fabric is wrong; otherwise the
-   model must allow SLVERR for reads that are in flight at a fault change
-   and have an older same-ID read to the same target open.
+   The test fails the same way on the RTL of the earlier sweep run. Map 4 of
+   that run, traced alone, shows the same steps: a lost response, a resend
+   that executed again, and repeats of the younger pieces on Extended-XY at
+   cycles 1279, 1283 and 1408, then SLVERR at 1442. Maps 42, 50, 137, 144
+   and 150 failed then with the same signature but were not traced. On
+   this release's RTL maps 4 and 42 pass, because the timing has moved and
+   no piece of those reads executes again, so the sweep no longer reaches
+   the repeat. The directed test still does. The sweep lines keep their
+   tag until the initiator NI is fixed.
 
 Limits of the testbench
 -----------------------
