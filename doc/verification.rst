@@ -496,12 +496,22 @@ do not run. Masters do not target their own tile, because a router made
 dead by forcing its links is still alive to its own tile, unlike a dead
 router of the specification.
 
-``make sweep`` runs ``dv/tests_sweep.txt``: the 240 entries two a line, in
-lines that alternate between single and two-fault maps, and the long random
-seeds. It runs outside CI with two lines at once unless ``JOBS`` is given,
-adds up the map lines of every log and prints the wall time. The lines
-``top_fault_sweep_05`` and ``_40`` of the test list run three entries of it in
-CI.
+``make sweep`` runs ``dv/tests_sweep.txt``: the two long random seeds
+first, because they are the longest lines, then the 240 entries two a line,
+in lines that alternate between single and two-fault maps. It runs outside
+CI with two lines at once unless ``JOBS`` is given, and ``TESTS`` selects
+lines. The summary reads the logs of the selected lines only, which are
+removed before the run, and adds up their map reports, in total and apart
+for the single and the two-fault maps. It also prints the wall time. The
+target fails when a map that a selected line should run has no report, or
+when a report does not parse. The lines ``top_fault_sweep_05`` and ``_40``
+of the test list run three entries of it in CI.
+
+``+test=fault_sweep +case=repeat_path`` runs the directed form of open
+case 4 instead of sweep entries, and ``+trace_src`` and ``+trace_dst`` print
+every head between two tiles on every link of the mesh, with its VC,
+algorithm, unreachable and poison bits and the header fields, and every AR
+and AW that the slave of either tile takes from the other.
 
 Faults are injected on the link nets of the mesh. A dead link has its forward
 and credit bundles forced to zero in both directions, which is an
