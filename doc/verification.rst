@@ -1012,12 +1012,19 @@ records are retired 4,000 cycles after their response, and the head monitor
 records only the bundles a test watches. A slow rise of about 0.1 GB per
 thousand cycles is left, and the minimal bench shows it too.
 
-The threading is set by the simulator options in ``tools/tools.mk``, which
-this branch does not change. The runs above, the sweep and the regression
-runs of this note were made with the options given on the command line
-(``make sweep SIM_OPTIONS=...`` with the single-thread options added to the
-template of ``tools/tools.mk``). Until the template carries them, a run of
-the whole fabric still reaches 6.7 GB.
+The simulator options in ``tools/tools.mk`` now run the simulator on one
+thread with one build thread, so ``make test`` and ``make sweep`` use them
+without options on the command line. The runs above were made before that,
+with the same options given on the command line.
+
+The long random lines of the sweep list hold far more than a sweep line. In
+the sweep run of this release (sampled every 10 s) the lines of the fault
+sweep stayed under 2.2 GB, while ``random_long_s2`` and ``random_long_s3``
+(6,400 and 9,600 transactions in 21,043 and 31,248 cycles) were both at
+4.4 GB when first sampled, 13 minutes into their runs, and
+``random_long_s3`` peaked at 4.7 GB.
+A sweep with three jobs therefore needs about 11 GB while both long lines
+run. Where that growth comes from was not examined.
 
 Open cases
 ----------
