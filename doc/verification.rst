@@ -938,6 +938,38 @@ all 240 maps 9,120 live pairs on the single maps, every one delivered by the
 protocol, and 43,464 on the two-fault maps, of which the protocol delivers
 41,866 (0.9632) and either algorithm alone 42,344 (0.9742).
 
+Long random seeds. ``random_long_s2`` and ``random_long_s3`` ran in the
+sweep run below (``make sweep JOBS=3``, commit ``f899591``) and passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 12 30 14 12
+
+   * - line
+     - transactions
+     - cycles
+     - responses
+     - read bytes compared
+     - run time
+   * - ``random_long_s2``
+     - 6,400
+     - 21,043
+     - OKAY 6,121, SLVERR 156, DECERR 123
+     - 285,077
+     - 765 s
+   * - ``random_long_s3``
+     - 9,600
+     - 31,248
+     - OKAY 9,208, SLVERR 198, DECERR 194
+     - 407,357
+     - 1,012 s
+
+With no fault in these runs the model allows SLVERR only in the slave error
+region, so every SLVERR above came from there. Every burst type and size 0
+to 5 went out in both directions, critical and not. The rarest shape was a
+FIXED burst of size 5, with 16 reads and 17 writes (6 critical) in ``_s2``
+and 34 reads and 48 writes (19 critical) in ``_s3``.
+
 Memory of a run
 ---------------
 
