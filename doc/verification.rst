@@ -939,7 +939,8 @@ protocol, and 43,464 on the two-fault maps, of which the protocol delivers
 41,866 (0.9632) and either algorithm alone 42,344 (0.9742).
 
 Long random seeds. ``random_long_s2`` and ``random_long_s3`` ran in the
-sweep run below (``make sweep JOBS=3``, commit ``f899591``) and passed.
+sweep run of this release (``make sweep JOBS=3``, commit ``f899591``) and
+passed.
 
 .. list-table::
    :header-rows: 1
@@ -1149,11 +1150,36 @@ which is now its list setting and passes. The cases below remain.
    that run, traced alone, shows the same steps: a lost response, a resend
    that executed again, and repeats of the younger pieces on Extended-XY at
    cycles 1279, 1283 and 1408, then SLVERR at 1442. Maps 42, 50, 137, 144
-   and 150 failed then with the same signature but were not traced. On
-   this release's RTL maps 4 and 42 pass, because the timing has moved and
-   no piece of those reads executes again, so the sweep no longer reaches
-   the repeat. The directed test still does. The sweep lines keep their
-   tag until the initiator NI is fixed.
+   and 150 failed then with the same signature but were not traced.
+
+   On this release's RTL maps 4 and 42 pass, because the timing has moved
+   and no piece of those reads executes again. Maps 49 and 50 fail, and
+   their traces show the same steps.
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 16 28 56
+
+      * - line, map
+        - faults, at cycle
+        - read and its repeat
+      * - ``sweep_024``, 49
+        - link (1,2)-(2,2) at 2,560, link (0,0)-(0,1) at 2,835
+        - #1104, tile 15 to target 0, ID 2, WRAP, 16 beats of 8 bytes.
+          Pieces seq 6 and 7 time out and execute again on Extended-YX,
+          then seq 7 is repeated on Extended-XY at 3,915 and the read ends
+          SLVERR at 3,964 after 5 executions
+      * - ``sweep_025``, 50
+        - router (3,0) and link (0,0)-(0,1), 236
+        - #39, tile 10 to target 0, ID 2, FIXED, 15 one-byte beats. Pieces
+          seq 2 and 3 time out and execute again on Extended-YX, then seq 3
+          is repeated on Extended-XY at 1,278 and the read ends SLVERR at
+          1,314 after 6 executions
+
+   Map 49 fails only when it runs after map 48 on its line. Alone
+   (``+first=49 +maps=1``) the endpoint clocks start at another phase, the
+   timing differs and it passes. All these sweep lines carry the tag until
+   the initiator NI is fixed.
 
 Limits of the testbench
 -----------------------
