@@ -1177,8 +1177,9 @@ which is now its list setting and passes. The cases below remain.
           1,314 after 6 executions
 
    Map 49 fails only when it runs after map 48 on its line. Alone
-   (``+first=49 +maps=1``) the endpoint clocks start at another phase, the
-   timing differs and it passes. All these sweep lines carry the tag until
+   (``+first=49 +maps=1``) it draws the same traffic and faults, but its
+   timing differs by a few cycles and it passes. The cause of that
+   difference was not examined. All these sweep lines carry the tag until
    the initiator NI is fixed.
 
 Limits of the testbench
