@@ -462,7 +462,9 @@ Each map runs as follows.
 
 - The forces of the last map are released and the fabric is reset, and the
   test reseeds its generator from the seed and the entry, so a map reruns
-  alone with the same traffic.
+  alone with the same traffic. Its timing can still differ by a few cycles
+  from the run on its line, so a failure may need the whole line to show
+  again (map 49 does).
 - Every master issues 24 random reads and writes (``+count``), up to 8
   open, to random targets other than its own tile: every burst type, size
   and alignment, random strobes, 25 % critical, shared, error and unmapped
