@@ -886,59 +886,63 @@ fault of the scoreboard (a write that had ended in SLVERR and never executed
 still held its place in the expected order), which is fixed; the rerun of
 maps 0 and 1 passes, and the delivered counts above did not depend on it.
 
-Fault sweep under traffic. ``make sweep JOBS=1`` ran the list from its
-first line, and a second ``make sweep JOBS=1`` ran lines ``sweep_060`` to
-``sweep_119`` at the same time, both with the single-thread simulator
-options (Memory of a run), on a machine that other work loaded heavily (load
-average 20 to 50 on 8 cores). The 43 lines that ended took 106 to 646 s,
-255 s on average, and ran 4,220 to 15,447 fabric cycles for their two
-maps. At that average the whole sweep of 120 lines takes about 8.5 hours on one job and
-2.8 hours on three (DR-15). Both runs were stopped before the end, so
-DR-15 has an estimate from the lines that ran, not a measured run of all 240
-maps. The maps that ran are entries 0 to 28 (single) and
-40 to 67, 120 to 150 (two faults) of the enumeration, 88 maps in all. Maps
-29 and 151 were cut off by the stop and give no figure. The RTL is that of
-the branch's base, and the testbench changed during the runs only in the
-text of one scoreboard error.
+Fault sweep under traffic. ``make sweep JOBS=3`` ran on commit ``f899591``
+(the RTL of this release, with the testbench of that commit) while other work
+loaded the machine (load average 19 to 33 on 8 cores). It ran in five parts.
+Twice it was stopped and restarted on the lines left (``TESTS``) with two
+jobs, for 11 and 15 minutes, to free a simulation slot for the traces of
+case 4, and then restarted with three jobs again. Lines that were running at
+a stop were run again from their start, and the last part was stopped
+before the end. In 5,225 s of wall time the sweep finished both
+long random lines and 36 of the 120 sweep lines. The maps that reported
+are entries 0 to 35 (single) and 40 to 75 (two faults) of the
+enumeration, 72 maps in all, and the other 168 did not run. A sweep
+line took 173 to 605 s, 372 s on average, for 4,334 to 15,846 fabric
+cycles. At that average the 120 lines and the two long ones take about
+4.3 hours on three jobs on this machine, so DR-15 still has an
+estimate, not a measured run of all 240 maps.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 8 12 22 12 10 10 12
+   :widths: 14 8 12 22 14 10 10 10
 
    * - maps
      - run
      - transactions
      - responses
-     - corrupted, duplicated, unmatched, extra, missing
+     - corrupted, duplicated, unmatched, extra, missing, outside the model
      - live pairs
      - delivered
      - model
    * - single
-     - 29
-     - 24,096
-     - OKAY 23,144, SLVERR 738, DECERR 214
-     - 0, 0, 0, 0, 0
-     - 6,480
-     - 6,480 (1.0000)
-     - 6,480 (1.0000)
+     - 36
+     - 30,144
+     - OKAY 29,100, SLVERR 774, DECERR 270
+     - 0, 0, 0, 0, 0, 1
+     - 8,160
+     - 8,160 (1.0000)
+     - 8,160 (1.0000)
    * - two faults
-     - 59
-     - 48,600
-     - OKAY 45,257, SLVERR 2,880, DECERR 463
-     - 0, 0, 0, 0, 0
-     - 12,972
-     - 12,508 (0.9642)
-     - 12,508 (0.9642)
+     - 36
+     - 29,616
+     - OKAY 27,530, SLVERR 1,781, DECERR 305
+     - 0, 0, 0, 0, 0, 2
+     - 7,896
+     - 7,638 (0.9673)
+     - 7,638 (0.9673)
 
 In every map that ran, every transaction had exactly one response, no
-completion was corrupted or duplicated, and the live pairs delivered equal
-the pairs the model predicts. Maps 4, 42, 50, 137, 144 and 150 fail, each
-on one read that was in flight at the fault and ended in SLVERR where the model predicts
-OKAY (case 4). Their lines carry an expected-failure tag in the sweep list.
-The routing model's sweep (``make test TESTS=tb_route_sweep``) gives for
-all 240 maps 9,120 live pairs on the single maps, every one delivered by the
-protocol, and 43,464 on the two-fault maps, of which the protocol delivers
-41,866 (0.9632) and either algorithm alone 42,344 (0.9742).
+completion was corrupted or duplicated, no response was missing, and the
+live pairs delivered equal the pairs the model predicts. For every map the
+live pairs and the model's figure equal those of the routing model's sweep
+(``make test TESTS=tb_route_sweep``), which gives for all 240 maps 9,120
+live pairs on the single maps, every one delivered by the protocol, and
+43,464 on the two-fault maps, of which the protocol delivers 41,866
+(0.9632) and either algorithm alone 42,344 (0.9742). Maps 32, 49, 50
+(``sweep_016``, ``sweep_024``, ``sweep_025``) fail, each on one read that was in flight at the fault and
+ended in SLVERR where the model predicts OKAY. These are responses outside
+the model in the table, and every one is case 4. Maps 4 and 42, tagged
+after the earlier run, pass on this RTL.
 
 Long random seeds. ``random_long_s2`` and ``random_long_s3`` ran in the
 sweep run of this release (``make sweep JOBS=3``, commit ``f899591``) and
@@ -1155,8 +1159,10 @@ which is now its list setting and passes. The cases below remain.
    and 150 failed then with the same signature but were not traced.
 
    On this release's RTL maps 4 and 42 pass, because the timing has moved
-   and no piece of those reads executes again. Maps 49 and 50 fail, and
-   their traces show the same steps.
+   and no piece of those reads executes again. Maps 32, 49 and 50 fail. The
+   traces of maps 49 and 50 show the same steps. Map 32 has the same
+   signature (Extended-XY from the source no longer reaches the target,
+   Extended-YX does, responses return on Extended-XY) and was not traced.
 
    .. list-table::
       :header-rows: 1
@@ -1165,6 +1171,10 @@ which is now its list setting and passes. The cases below remain.
       * - line, map
         - faults, at cycle
         - read and its repeat
+      * - ``sweep_016``, 32
+        - link (0,1)-(0,2), 294
+        - #59, tile 11 to target 0, ID 1, FIXED, 11 beats of 2 bytes. The
+          read ends SLVERR at 1,526 after 6 executions
       * - ``sweep_024``, 49
         - link (1,2)-(2,2) at 2,560, link (0,0)-(0,1) at 2,835
         - #1104, tile 15 to target 0, ID 2, WRAP, 16 beats of 8 bytes.
