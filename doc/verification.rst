@@ -1159,10 +1159,10 @@ which is now its list setting and passes. The cases below remain.
    and 150 failed then with the same signature but were not traced.
 
    On this release's RTL maps 4 and 42 pass, because the timing has moved
-   and no piece of those reads executes again. Maps 32, 49 and 50 fail. The
-   traces of maps 49 and 50 show the same steps. Map 32 has the same
-   signature (Extended-XY from the source no longer reaches the target,
-   Extended-YX does, responses return on Extended-XY) and was not traced.
+   and no piece of those reads executes again. Maps 32, 49, 50 and 86 fail.
+   The traces of maps 49 and 50 show the same steps. Maps 32 and 86 have the
+   same signature (Extended-XY from the source no longer reaches the target,
+   Extended-YX does, responses return on Extended-XY) and were not traced.
 
    .. list-table::
       :header-rows: 1
@@ -1187,6 +1187,10 @@ which is now its list setting and passes. The cases below remain.
           seq 2 and 3 time out and execute again on Extended-YX, then seq 3
           is repeated on Extended-XY at 1,278 and the read ends SLVERR at
           1,314 after 6 executions
+      * - ``sweep_043``, 86
+        - router (3,1) and link (0,0)-(0,1), 396
+        - #243, tile 2 to target 8, ID 3, WRAP, 16 one-byte beats. The read
+          ends SLVERR at 1,537 after 4 executions
 
    Map 49 fails only when it runs after map 48 on its line. Alone
    (``+first=49 +maps=1``) it draws the same traffic and faults, but its
