@@ -1056,14 +1056,17 @@ thread with one build thread, so ``make test`` and ``make sweep`` use them
 without options on the command line. The runs above were made before that,
 with the same options given on the command line.
 
-The long random lines of the sweep list hold far more than a sweep line. In
-the sweep run of this release (sampled every 10 s) the lines of the fault
-sweep stayed under 2.2 GB, while ``random_long_s2`` and ``random_long_s3``
+The long random lines of the sweep list hold far more than most sweep
+lines. In the sweep run of this release (sampled every 10 s) the sweep lines
+peaked at 1.6 to 3.7 GB, 2.0 GB for the median line, and 7 of 47 lines
+went over 2.5 GB (up to 3.7 GB on ``sweep_041``, 14,095 cycles), while
+``random_long_s2`` and ``random_long_s3``
 (6,400 and 9,600 transactions in 21,043 and 31,248 cycles) were both at
 4.4 GB when first sampled, 13 minutes into their runs, and
 ``random_long_s3`` peaked at 4.7 GB.
 A sweep with three jobs therefore needs about 11 GB while both long lines
-run. Where that growth comes from was not examined.
+run, and up to 11 GB when three long sweep lines meet. Where that growth
+comes from was not examined.
 
 Open cases
 ----------
