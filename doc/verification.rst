@@ -1045,7 +1045,8 @@ built by the test templates of ``make test``.
      - 1.5 GB
 
 On one thread the runs above stayed under 1.6 GB, and the lines of the
-sweep, of up to 15,447 cycles, under 2.1 GB (sampled every 10 s). The
+sweep on the earlier RTL, of up to 15,447 cycles, under 2.1 GB (sampled
+every 10 s). The
 testbench adds nothing that grows with time: its queues are emptied as transactions end, the stream
 records are retired 4,000 cycles after their response, and the head monitor
 records only the bundles a test watches. A slow rise of about 0.1 GB per
@@ -1058,7 +1059,7 @@ with the same options given on the command line.
 
 The long random lines of the sweep list hold far more than most sweep
 lines. In the sweep run of this release (sampled every 10 s) the sweep lines
-peaked at 1.6 to 3.7 GB, 2.0 GB for the median line, and 7 of 47 lines
+peaked at 1.6 to 3.7 GB, 2.0 GB for the median line, and 7 of the 47 lines
 went over 2.5 GB (up to 3.7 GB on ``sweep_041``, 14,095 cycles), while
 ``random_long_s2`` and ``random_long_s3``
 (6,400 and 9,600 transactions in 21,043 and 31,248 cycles) were both at
