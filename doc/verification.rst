@@ -893,13 +893,13 @@ Twice it was stopped and restarted on the lines left (``TESTS``) with two
 jobs, for 11 and 15 minutes, to free a simulation slot for the traces of
 case 4, and then restarted with three jobs again. Lines that were running at
 a stop were run again from their start, and the last part was stopped
-before the end. In 5,225 s of wall time the sweep finished both
-long random lines and 36 of the 120 sweep lines. The maps that reported
-are entries 0 to 35 (single) and 40 to 75 (two faults) of the
-enumeration, 72 maps in all, and the other 168 did not run. A sweep
-line took 173 to 605 s, 372 s on average, for 4,334 to 15,846 fabric
+before the end. In 7,635 s of wall time the sweep finished both
+long random lines and 50 of the 120 sweep lines. The maps that reported
+are entries 0 to 39 (single) and 40 to 99 (two faults) of the
+enumeration, 100 maps in all, and the other 140 did not run. A sweep
+line took 173 to 605 s, 359 s on average, for 4,334 to 15,846 fabric
 cycles. At that average the 120 lines and the two long ones take about
-4.3 hours on three jobs on this machine, so DR-15 still has an
+4.2 hours on three jobs on this machine, so DR-15 still has an
 estimate, not a measured run of all 240 maps.
 
 .. list-table::
@@ -915,21 +915,21 @@ estimate, not a measured run of all 240 maps.
      - delivered
      - model
    * - single
-     - 36
-     - 30,144
-     - OKAY 29,100, SLVERR 774, DECERR 270
+     - 40
+     - 33,600
+     - OKAY 32,490, SLVERR 811, DECERR 299
      - 0, 0, 0, 0, 0, 1
-     - 8,160
-     - 8,160 (1.0000)
-     - 8,160 (1.0000)
+     - 9,120
+     - 9,120 (1.0000)
+     - 9,120 (1.0000)
    * - two faults
-     - 36
-     - 29,616
-     - OKAY 27,530, SLVERR 1,781, DECERR 305
-     - 0, 0, 0, 0, 0, 2
-     - 7,896
-     - 7,638 (0.9673)
-     - 7,638 (0.9673)
+     - 60
+     - 49,168
+     - OKAY 45,663, SLVERR 3,011, DECERR 494
+     - 0, 0, 0, 0, 0, 3
+     - 13,064
+     - 12,614 (0.9656)
+     - 12,614 (0.9656)
 
 In every map that ran, every transaction had exactly one response, no
 completion was corrupted or duplicated, no response was missing, and the
@@ -938,11 +938,14 @@ live pairs and the model's figure equal those of the routing model's sweep
 (``make test TESTS=tb_route_sweep``), which gives for all 240 maps 9,120
 live pairs on the single maps, every one delivered by the protocol, and
 43,464 on the two-fault maps, of which the protocol delivers 41,866
-(0.9632) and either algorithm alone 42,344 (0.9742). Maps 32, 49, 50
-(``sweep_016``, ``sweep_024``, ``sweep_025``) fail, each on one read that was in flight at the fault and
-ended in SLVERR where the model predicts OKAY. These are responses outside
-the model in the table, and every one is case 4. Maps 4 and 42, tagged
-after the earlier run, pass on this RTL.
+(0.9632) and either algorithm alone 42,344 (0.9742). All 40 single maps
+ran, so the single figure of the sweep under traffic is complete. Maps 32,
+49, 50 and 86 (lines ``sweep_016``, ``_024``, ``_025`` and ``_043``) fail,
+each on one read that was in flight at the fault and ended in SLVERR where
+the model predicts OKAY. These are the responses outside the model in the
+table, and every one is case 4. Maps 4 and 42, tagged after the earlier
+run, pass on this RTL. The figures above are the sums of the map reports
+of every line's log, as the summary of ``make sweep`` adds them.
 
 Long random seeds. ``random_long_s2`` and ``random_long_s3`` ran in the
 sweep run of this release (``make sweep JOBS=3``, commit ``f899591``) and
