@@ -1205,6 +1205,17 @@ which is now its list setting and passes. The cases below remain.
    difference was not examined. All these sweep lines carry the tag until
    the initiator NI is fixed.
 
+   A gap in the specification remains after the fix. While another
+   non-critical copy to the destination is still out on the old algorithm,
+   the protocol note keeps that algorithm current and lets a repeat leave
+   on it, also when its health bit is set. If the path is broken, the
+   repeat's NACK counts as a failure, and a piece that already failed once
+   ends in SLVERR while the other algorithm would deliver it. The interface
+   note lists no such SLVERR, and the model does not predict it. No run has
+   shown this yet. The protocol note should say whether a repeat may take
+   an algorithm whose health bit is set, or whether the failure of a repeat
+   counts against the slot.
+
 Limits of the testbench
 -----------------------
 
