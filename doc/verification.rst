@@ -1167,9 +1167,9 @@ which is now its list setting and passes. The cases below remain.
 
    On this release's RTL maps 4 and 42 pass, because the timing has moved
    and no piece of those reads executes again. Maps 32, 49, 50 and 86 fail.
-   The traces of maps 49 and 50 show the same steps. Maps 32 and 86 have the
+   The traces of maps 32, 49 and 50 show the same steps. Map 86 has the
    same signature (Extended-XY from the source no longer reaches the target,
-   Extended-YX does, responses return on Extended-XY) and were not traced.
+   Extended-YX does, responses return on Extended-XY) and was not traced.
 
    .. list-table::
       :header-rows: 1
@@ -1180,8 +1180,10 @@ which is now its list setting and passes. The cases below remain.
         - read and its repeat
       * - ``sweep_016``, 32
         - link (0,1)-(0,2), 294
-        - #59, tile 11 to target 0, ID 1, FIXED, 11 beats of 2 bytes. The
-          read ends SLVERR at 1,526 after 6 executions
+        - #59, tile 11 to target 0, ID 1, FIXED, 11 beats of 2 bytes.
+          Pieces seq 0 to 2 time out and execute again on Extended-YX, then
+          seq 1 and 2 are repeated on Extended-XY at 1,474 and 1,478 and
+          the read ends SLVERR at 1,526 after 6 executions
       * - ``sweep_024``, 49
         - link (1,2)-(2,2) at 2,560, link (0,0)-(0,1) at 2,835
         - #1104, tile 15 to target 0, ID 2, WRAP, 16 beats of 8 bytes.
