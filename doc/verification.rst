@@ -511,7 +511,9 @@ Each map runs as follows.
 
 - The forces of the last map are released and the fabric is reset, and the
   test reseeds its generator from the seed and the entry, so a map reruns
-  alone with the same traffic.
+  alone with the same traffic. Its timing can still differ by a few cycles
+  from the run on its line, so a failure may need the whole line to show
+  again (map 49 does).
 - Every master issues 24 random reads and writes (``+count``), up to 8
   open, to random targets other than its own tile: every burst type, size
   and alignment, random strobes, 25 % critical, shared, error and unmapped
@@ -545,12 +547,22 @@ do not run. Masters do not target their own tile, because a router made
 dead by forcing its links is still alive to its own tile, unlike a dead
 router of the specification.
 
-``make sweep`` runs ``dv/tests_sweep.txt``: the 240 entries two a line, in
-lines that alternate between single and two-fault maps, and the long random
-seeds. It runs outside CI with two lines at once unless ``JOBS`` is given,
-adds up the map lines of every log and prints the wall time. The lines
-``top_fault_sweep_05`` and ``_40`` of the test list run three entries of it in
-CI.
+``make sweep`` runs ``dv/tests_sweep.txt``: the two long random seeds
+first, because they are the longest lines, then the 240 entries two a line,
+in lines that alternate between single and two-fault maps. It runs outside
+CI with two lines at once unless ``JOBS`` is given, and ``TESTS`` selects
+lines. The summary reads the logs of the selected lines only, which are
+removed before the run, and adds up their map reports, in total and apart
+for the single and the two-fault maps. It also prints the wall time. The
+target fails when a map that a selected line should run has no report, or
+when a report does not parse. The lines ``top_fault_sweep_05`` and ``_40``
+of the test list run three entries of it in CI.
+
+``+test=fault_sweep +case=repeat_path`` runs the directed form of open
+case 4 instead of sweep entries, and ``+trace_src`` and ``+trace_dst`` print
+every head between two tiles on every link of the mesh, with its VC,
+algorithm, unreachable and poison bits and the header fields, and every AR
+and AW that the slave of either tile takes from the other.
 
 Faults are injected on the link nets of the mesh. A dead link has its forward
 and credit bundles forced to zero in both directions, which is an
@@ -1068,59 +1080,99 @@ fault of the scoreboard (a write that had ended in SLVERR and never executed
 still held its place in the expected order), which is fixed; the rerun of
 maps 0 and 1 passes, and the delivered counts above did not depend on it.
 
-Fault sweep under traffic. ``make sweep JOBS=1`` ran the list from its
-first line, and a second ``make sweep JOBS=1`` ran lines ``sweep_060`` to
-``sweep_119`` at the same time, both with the single-thread simulator
-options (Memory of a run), on a machine that other work loaded heavily (load
-average 20 to 50 on 8 cores). The 43 lines that ended took 106 to 646 s,
-255 s on average, and ran 4,220 to 15,447 fabric cycles for their two
-maps. At that average the whole sweep of 120 lines takes about 8.5 hours on one job and
-2.8 hours on three (DR-15). Both runs were stopped before the end, so
-DR-15 has an estimate from the lines that ran, not a measured run of all 240
-maps. The maps that ran are entries 0 to 28 (single) and
-40 to 67, 120 to 150 (two faults) of the enumeration, 88 maps in all. Maps
-29 and 151 were cut off by the stop and give no figure. The RTL is that of
-the branch's base, and the testbench changed during the runs only in the
-text of one scoreboard error.
+Fault sweep under traffic. ``make sweep JOBS=3`` ran on commit ``f899591``
+(the RTL of this release, with the testbench of that commit) while other work
+loaded the machine (load average 19 to 33 on 8 cores). It ran in five parts.
+Twice it was stopped and restarted on the lines left (``TESTS``) with two
+jobs, for 11 and 15 minutes, to free a simulation slot for the traces of
+case 4, and then restarted with three jobs again. Lines that were running at
+a stop were run again from their start, and the last part was stopped
+before the end. In 7,635 s of wall time the sweep finished both
+long random lines and 50 of the 120 sweep lines. The maps that reported
+are entries 0 to 39 (single) and 40 to 99 (two faults) of the
+enumeration, 100 maps in all, and the other 140 did not run. A sweep
+line took 173 to 605 s, 359 s on average, for 4,334 to 15,846 fabric
+cycles. At that average the 120 lines and the two long ones take about
+4.2 hours on three jobs on this machine, so DR-15 still has an
+estimate, not a measured run of all 240 maps.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 8 12 22 12 10 10 12
+   :widths: 14 8 12 22 14 10 10 10
 
    * - maps
      - run
      - transactions
      - responses
-     - corrupted, duplicated, unmatched, extra, missing
+     - corrupted, duplicated, unmatched, extra, missing, outside the model
      - live pairs
      - delivered
      - model
    * - single
-     - 29
-     - 24,096
-     - OKAY 23,144, SLVERR 738, DECERR 214
-     - 0, 0, 0, 0, 0
-     - 6,480
-     - 6,480 (1.0000)
-     - 6,480 (1.0000)
+     - 40
+     - 33,600
+     - OKAY 32,490, SLVERR 811, DECERR 299
+     - 0, 0, 0, 0, 0, 1
+     - 9,120
+     - 9,120 (1.0000)
+     - 9,120 (1.0000)
    * - two faults
-     - 59
-     - 48,600
-     - OKAY 45,257, SLVERR 2,880, DECERR 463
-     - 0, 0, 0, 0, 0
-     - 12,972
-     - 12,508 (0.9642)
-     - 12,508 (0.9642)
+     - 60
+     - 49,168
+     - OKAY 45,663, SLVERR 3,011, DECERR 494
+     - 0, 0, 0, 0, 0, 3
+     - 13,064
+     - 12,614 (0.9656)
+     - 12,614 (0.9656)
 
 In every map that ran, every transaction had exactly one response, no
-completion was corrupted or duplicated, and the live pairs delivered equal
-the pairs the model predicts. Maps 4, 42, 50, 137, 144 and 150 fail, each
-on one read that was in flight at the fault and ended in SLVERR where the model predicts
-OKAY (case 4). Their lines carry an expected-failure tag in the sweep list.
-The routing model's sweep (``make test TESTS=tb_route_sweep``) gives for
-all 240 maps 9,120 live pairs on the single maps, every one delivered by the
-protocol, and 43,464 on the two-fault maps, of which the protocol delivers
-41,866 (0.9632) and either algorithm alone 42,344 (0.9742).
+completion was corrupted or duplicated, no response was missing, and the
+live pairs delivered equal the pairs the model predicts. For every map the
+live pairs and the model's figure equal those of the routing model's sweep
+(``make test TESTS=tb_route_sweep``), which gives for all 240 maps 9,120
+live pairs on the single maps, every one delivered by the protocol, and
+43,464 on the two-fault maps, of which the protocol delivers 41,866
+(0.9632) and either algorithm alone 42,344 (0.9742). All 40 single maps
+ran, so the single figure of the sweep under traffic is complete. Maps 32,
+49, 50 and 86 (lines ``sweep_016``, ``_024``, ``_025`` and ``_043``) fail,
+each on one read that was in flight at the fault and ended in SLVERR where
+the model predicts OKAY. These are the responses outside the model in the
+table, and every one is case 4. Maps 4 and 42, tagged after the earlier
+run, pass on this RTL. The figures above are the sums of the map reports
+of every line's log, as the summary of ``make sweep`` adds them.
+
+Long random seeds. ``random_long_s2`` and ``random_long_s3`` ran in the
+sweep run of this release (``make sweep JOBS=3``, commit ``f899591``) and
+passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 12 30 14 12
+
+   * - line
+     - transactions
+     - cycles
+     - responses
+     - read bytes compared
+     - run time
+   * - ``random_long_s2``
+     - 6,400
+     - 21,043
+     - OKAY 6,121, SLVERR 156, DECERR 123
+     - 285,077
+     - 765 s
+   * - ``random_long_s3``
+     - 9,600
+     - 31,248
+     - OKAY 9,208, SLVERR 198, DECERR 194
+     - 407,357
+     - 1,012 s
+
+With no fault in these runs the model allows SLVERR only in the slave error
+region, so every SLVERR above came from there. Every burst type and size 0
+to 5 went out in both directions, critical and not. The rarest shape was a
+FIXED burst of size 5, with 16 reads and 17 writes (6 critical) in ``_s2``
+and 34 reads and 48 writes (19 critical) in ``_s3``.
 
 Memory of a run
 ---------------
@@ -1190,18 +1242,29 @@ built by the test templates of ``make test``.
      - 1.5 GB
 
 On one thread the runs above stayed under 1.6 GB, and the lines of the
-sweep, of up to 15,447 cycles, under 2.1 GB (sampled every 10 s). The
+sweep on the earlier RTL, of up to 15,447 cycles, under 2.1 GB (sampled
+every 10 s). The
 testbench adds nothing that grows with time: its queues are emptied as transactions end, the stream
 records are retired 4,000 cycles after their response, and the head monitor
 records only the bundles a test watches. A slow rise of about 0.1 GB per
 thousand cycles is left, and the minimal bench shows it too.
 
-The threading is set by the simulator options in ``tools/tools.mk``, which
-this branch does not change. The runs above, the sweep and the regression
-runs of this note were made with the options given on the command line
-(``make sweep SIM_OPTIONS=...`` with the single-thread options added to the
-template of ``tools/tools.mk``). Until the template carries them, a run of
-the whole fabric still reaches 6.7 GB.
+The simulator options in ``tools/tools.mk`` now run the simulator on one
+thread with one build thread, so ``make test`` and ``make sweep`` use them
+without options on the command line. The runs above were made before that,
+with the same options given on the command line.
+
+The long random lines of the sweep list hold far more than most sweep
+lines. In the sweep run of this release (sampled every 10 s) the sweep lines
+peaked at 1.6 to 3.7 GB, 2.0 GB for the median line, and 7 of the 47 lines
+went over 2.5 GB (up to 3.7 GB on ``sweep_041``, 14,095 cycles), while
+``random_long_s2`` and ``random_long_s3``
+(6,400 and 9,600 transactions in 21,043 and 31,248 cycles) were both at
+4.4 GB when first sampled, 13 minutes into their runs, and
+``random_long_s3`` peaked at 4.7 GB.
+A sweep with three jobs therefore needs about 11 GB while both long lines
+run, and up to 11 GB when three long sweep lines meet. Where that growth
+comes from was not examined.
 
 Open cases
 ----------
@@ -1243,70 +1306,111 @@ which is now its list setting and passes. The cases below remain.
    with the fabric idle under a minimal bench (Memory of a run). On one
    thread a run stayed under 2.1 GB. The simulator options are not changed
    on this branch.
-4. Not tagged in the test list, tagged ``read-slverr-after-fault`` in the
-   sweep list: in six maps of the sweep under traffic, one read that was
-   in flight when the faults appeared ended in SLVERR, where the model
-   predicts OKAY. Each was among the first reads of its map, read the same
-   bytes at its target several times, and ended in SLVERR 1,000 to 1,300
-   cycles after the first fault. In each map the source's registers allow
-   Extended-XY to the target, but Extended-XY no longer reaches it, while
-   Extended-YX does and its response returns on Extended-XY. Every other
-   transaction of these maps, and every live pair, ended as the model
-   predicts.
+4. Tagged ``read-slverr-after-fault``: a read whose repeats leave on a
+   path that no longer reaches its target ends in SLVERR, while the other
+   algorithm delivers. The fabric is wrong here, not the model. The
+   End-to-end protocol note (Initiator NI, "Path choice") moves the
+   destination's current algorithm to the preferred one as soon as no
+   non-critical copy to it is out or early on the old one, and a repeat goes
+   on the current algorithm. A timeout of a copy on Extended-XY sets that
+   algorithm's health bit, so once the last Extended-XY copy has timed out
+   the repeats must leave on Extended-YX. The fabric sends them on
+   Extended-XY. They are ejected with the unreachable verdict, and the
+   NACKs count as failures, so a piece fails twice although its resend was
+   delivered. The interface note lists no such SLVERR, and the model
+   predicts OKAY.
+
+   The directed form ``+test=fault_sweep +case=repeat_path`` has tile 2
+   read target 12 in four FIXED pieces of one ID (14 one-byte beats) on a
+   fresh fabric. Router (0,1) is forced dead at cycle 111, as the first
+   response crosses from (0,3) to (0,2) on Extended-YX, so Extended-XY from
+   tile 2 no longer reaches tile 12, Extended-YX does, and responses return
+   on Extended-XY. The trace options (``+trace_src=2 +trace_dst=12``) show
+   every copy.
 
    .. list-table::
       :header-rows: 1
-      :widths: 16 28 40 16
+      :widths: 14 86
+
+      * - cycle
+        - copies on the links
+      * - 67 to 142
+        - the four pieces (seq 0 to 3) go on Extended-XY and execute. The
+          responses of seq 0 and 1 are lost in column 0, those of seq 2 and
+          3 return on Extended-XY.
+      * - 1120 to 1187
+        - seq 0 and 1 time out and are resent on Extended-YX, execute again,
+          and their responses, flagged as re-executed, return on
+          Extended-XY. No copy to tile 12 is left on Extended-XY.
+      * - 1202 to 1226
+        - the repeats of seq 1, 2 and 3 leave on Extended-XY, are marked
+          unreachable at router (0,0) and answered with NACK unreachable
+      * - 1238 to 1305
+        - seq 2 and 3 are resent on Extended-YX and execute again
+      * - 1325 to 1345
+        - seq 3 is repeated on Extended-XY again and gets NACK unreachable
+      * - 1360
+        - the master gets SLVERR (first on beat 4, piece seq 1), after 8
+          executions at the slave
+
+   The test fails the same way on the RTL of the earlier sweep run. Map 4 of
+   that run, traced alone, shows the same steps: a lost response, a resend
+   that executed again, and repeats of the younger pieces on Extended-XY at
+   cycles 1279, 1283 and 1408, then SLVERR at 1442. Maps 42, 50, 137, 144
+   and 150 failed then with the same signature but were not traced.
+
+   On this release's RTL maps 4 and 42 pass, because the timing has moved
+   and no piece of those reads executes again. Maps 32, 49, 50 and 86 fail.
+   The traces of maps 32, 49 and 50 show the same steps. Map 86 has the
+   same signature (Extended-XY from the source no longer reaches the target,
+   Extended-YX does, responses return on Extended-XY) and was not traced.
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 16 28 56
 
       * - line, map
         - faults, at cycle
-        - read
-        - seen
-      * - ``sweep_002``, 4
-        - router (0,1), 333
-        - #89, tile 2 to target 12, ID 3, FIXED, 14 one-byte beats,
-          handed over at cycle 126
-        - SLVERR on its last piece at 1,442, 7 executions
-      * - ``sweep_021``, 42
-        - router (0,1) and link (2,0)-(2,1), 298
-        - #114, tile 13 to target 0, ID 3, INCR, 4 beats of 4 bytes,
-          handed over at 128
-        - SLVERR at 1,325, 4 executions
+        - read and its repeat
+      * - ``sweep_016``, 32
+        - link (0,1)-(0,2), 294
+        - #59, tile 11 to target 0, ID 1, FIXED, 11 beats of 2 bytes.
+          Pieces seq 0 to 2 time out and execute again on Extended-YX, then
+          seq 1 and 2 are repeated on Extended-XY at 1,474 and 1,478 and
+          the read ends SLVERR at 1,526 after 6 executions
+      * - ``sweep_024``, 49
+        - link (1,2)-(2,2) at 2,560, link (0,0)-(0,1) at 2,835
+        - #1104, tile 15 to target 0, ID 2, WRAP, 16 beats of 8 bytes.
+          Pieces seq 6 and 7 time out and execute again on Extended-YX,
+          then seq 7 is repeated on Extended-XY at 3,915 and the read ends
+          SLVERR at 3,964 after 5 executions
       * - ``sweep_025``, 50
-        - router (3,0) and link (0,0)-(0,1), 237
-        - #39, tile 10 to target 0, ID 2, FIXED, 15 one-byte beats,
-          handed over at 123
-        - SLVERR on its last piece at 1,319, 6 executions (first at 153,
-          last at 1,222)
-      * - ``sweep_068``, 137
-        - router (3,1) at 6,755, link (2,2)-(2,3) at 7,577
-        - #869, tile 0 to target 15, ID 2, FIXED, 9 two-byte beats, handed
-          over at 6,655
-        - SLVERR on its second piece at 7,959, 6 executions (first at
-          6,691, last at 7,909)
-      * - ``sweep_072``, 144
-        - routers (1,2) and (2,3), 309
-        - #161, tile 4 to target 13, ID 0, WRAP, 16 beats of 8 bytes,
-          handed over at 230
-        - SLVERR on its last piece at 1,568, 6 executions (first at 255,
-          last at 1,467)
-      * - ``sweep_075``, 150
-        - links (2,1)-(2,2) and (2,2)-(2,3), 416
-        - #183, tile 7 to target 14, ID 1, FIXED, 12 beats of 16 bytes,
-          handed over at 246
-        - SLVERR on its third piece at 1,418, 5 executions (first at 351,
-          last at 1,323)
+        - router (3,0) and link (0,0)-(0,1), 236
+        - #39, tile 10 to target 0, ID 2, FIXED, 15 one-byte beats. Pieces
+          seq 2 and 3 time out and execute again on Extended-YX, then seq 3
+          is repeated on Extended-XY at 1,278 and the read ends SLVERR at
+          1,314 after 6 executions
+      * - ``sweep_043``, 86
+        - router (3,1) and link (0,0)-(0,1), 396
+        - #243, tile 2 to target 8, ID 3, WRAP, 16 one-byte beats. The read
+          ends SLVERR at 1,537 after 4 executions
 
-   The protocol note lets a resent read execute again and makes younger
-   reads of the same ID to the same target repeat on the target's current
-   algorithm, and an unreachable NACK of a repeat is a failure. A read that
-   is repeated on Extended-XY after the fault can therefore spend both of its
-   attempts and end in SLVERR, which the note allows but the model does not
-   predict, because it does not follow repeats. Which one holds needs the
-   designers of the initiator NI: if the note means a repeat never to end a
-   read that a resend would deliver, the fabric is wrong; otherwise the
-   model must allow SLVERR for reads that are in flight at a fault change
-   and have an older same-ID read to the same target open.
+   Map 49 fails only when it runs after map 48 on its line. Alone
+   (``+first=49 +maps=1``) it draws the same traffic and faults, but its
+   timing differs by a few cycles and it passes. The cause of that
+   difference was not examined. All these sweep lines carry the tag until
+   the initiator NI is fixed.
+
+   A gap in the specification remains after the fix. While another
+   non-critical copy to the destination is still out on the old algorithm,
+   the protocol note keeps that algorithm current and lets a repeat leave
+   on it, also when its health bit is set. If the path is broken, the
+   repeat's NACK counts as a failure, and a piece that already failed once
+   ends in SLVERR while the other algorithm would deliver it. The interface
+   note lists no such SLVERR, and the model does not predict it. No run has
+   shown this yet. The protocol note should say whether a repeat may take
+   an algorithm whose health bit is set, or whether the failure of a repeat
+   counts against the slot.
 
 Limits of the testbench
 -----------------------
