@@ -203,25 +203,6 @@ COVERAGE_TESTS ?= $(shell awk '!/^[[:space:]]*(\#|$$)/ && !index(" $(COVERAGE_SK
 COVERAGE_TOP_TESTS ?= top_smoke top_excl top_kill_router top_reset_first top_restore \
   top_fault_link_mid top_lifetime top_crit_corrupt top_fault_double_00 top_fault_single_00
 
-# Two constructs of the top-level testbench stop Verilator 5.052, so the
-# coverage build reads copies of their files, put ahead of dv/top on the
-# include path. The copies are made on every run, and a file that already has
-# the new form is copied unchanged.
-# - The credit hold forces check bits from a continuous assignment that reads
-#   the forced link array ("Cannot detect changes on expression of complex
-#   type VlForceVec"). In the copy the assignment is an always block on both
-#   clock edges and the hold settings, so the receiving router samples the
-#   same word at every rising edge.
-# - The token bucket case waits on ep_clk[src] inside a fork, with src local
-#   to the task. Verilator evaluates that event at every step, also before
-#   the task runs, and stops on a null pointer at time 0. In the copy the
-#   wait is a call of wait_ep, which waits on the same edge.
-COVERAGE_OVERRIDE = $(COVERAGE_DIR)/include
-COVERAGE_HOLD_ASSIGN = ^\( *\)assign hold_check_``fwd = 
-COVERAGE_HOLD_ALWAYS = \1always @(clk, hold_mode, hold_dir, hold_y, hold_x, hold_vc, hold_owed) hold_check_``fwd = 
-COVERAGE_FORK_WAIT = @(posedge ep_clk\[src\]);
-COVERAGE_TASK_WAIT = wait_ep(src, 1);
-
 # Verilator builds the whole fabric into about 520 MB of C++, one copy of
 # the logic for every instance. The model is therefore verilated apart from
 # the compile, so that the 2.5 GB of the verilator process are free while g++
@@ -233,8 +214,8 @@ COVERAGE_TASK_WAIT = wait_ep(src, 1);
 COVERAGE_GROUPS ?= 24
 COVERAGE_BUILD_LIMIT ?= 3600
 COVERAGE_CFLAGS = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-COVERAGE_VERILATE = $(subst --binary,--cc --exe --main,$(subst -f {filelist},+incdir+$(COVERAGE_OVERRIDE) \
-  $(COVERAGE_EXCLUSIONS) -f {filelist},$(VLT_BUILD))) --coverage-line --coverage-user \
+COVERAGE_VERILATE = $(subst --binary,--cc --exe --main,$(subst -f {filelist},$(COVERAGE_EXCLUSIONS) \
+  -f {filelist},$(VLT_BUILD))) --coverage-line --coverage-user \
   --coverage-per-instance -fno-inline --output-groups $(COVERAGE_GROUPS)
 COVERAGE_BUILD = $(COVERAGE_VERILATE) && make -C {image}/obj -f V{top}.mk -j $(JOBS) $(COVERAGE_CFLAGS) sim
 COVERAGE_RUN = $(VLT_RUN) +verilator+coverage+file+{image}/{name}.dat
@@ -259,13 +240,6 @@ coverage:
 	@rm -rf $(COVERAGE_DIR)
 	@test -n "$(strip $(or $(TESTS),$(COVERAGE_TESTS)))" || { echo "coverage: no test selected"; exit 1; }
 	@test -f $(COVERAGE_EXCLUSIONS) || { echo "coverage: $(COVERAGE_EXCLUSIONS) missing"; exit 1; }
-	@mkdir -p $(COVERAGE_OVERRIDE)
-	@sed 's/$(COVERAGE_HOLD_ASSIGN)/$(COVERAGE_HOLD_ALWAYS)/' dv/top/tb_top_links.svh \
-	  > $(COVERAGE_OVERRIDE)/tb_top_links.svh
-	@sed 's/$(COVERAGE_FORK_WAIT)/$(COVERAGE_TASK_WAIT)/' dv/top/tb_tests_regs.svh \
-	  > $(COVERAGE_OVERRIDE)/tb_tests_regs.svh
-	@! grep -q 'assign hold_check_' $(COVERAGE_OVERRIDE)/tb_top_links.svh \
-	  || { echo "coverage: the credit hold of tb_top_links.svh has a form the copy does not handle"; exit 1; }
 	@status=0; \
 	$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --jobs $(JOBS) \
 	  --only "$(strip $(or $(TESTS),$(COVERAGE_TESTS)))" \

@@ -121,10 +121,9 @@ configuration file that every coverage build reads, with ``coverage_off
 -file <file> -lines <range>``. Every exclusion carries its reason in a
 comment above it. The RTL holds no coverage pragmas.
 
-The top-level testbench is built for coverage with a copy of its credit hold
-code, because Verilator cannot schedule the original form. The Makefile
-gives the reason, and the note Coverage gives the build options, their build
-times and the measured figures.
+The simulator and the coverage build read the same testbench files. The
+note Coverage gives the build options, their build times and the measured
+figures.
 
 Synthesis
 ---------

@@ -116,17 +116,17 @@ task automatic qos_bucket_case(bit write, int window);
       int n = 0;
       while (!stop) begin
         axi_txn t;
-        while (open_count(src) >= 12 && !stop) @(posedge ep_clk[src]);
+        while (open_count(src) >= 12 && !stop) wait_ep(src, 1);
         if (stop) break;
         t = make_txn(src, write, private_base(src, dst) + addr_t'('h4000 + 64 * (n % 64)),
                      PieceBytes / bus - 1, log2_bytes(bus), BurstIncr, n % 4);
         if (conflicts(t)) begin
-          @(posedge ep_clk[src]);
+          wait_ep(src, 1);
           continue;
         end
         issue(t);
         n++;
-        @(posedge ep_clk[src]);
+        wait_ep(src, 1);
       end
     end
   join_none

@@ -69,6 +69,10 @@ endfunction
 // receiver corrects away, and a refund turns an idle word back into a credit the same way.
 // The data bits stay driven by the router, so every credit it sends is still seen and
 // counted.
+// The check bits are computed on both clock edges and on every change of the hold settings
+// instead of from a continuous assignment, because Verilator cannot watch the forced link
+// array for changes. The credit word is registered, so the falling edge brings the check
+// bits up to date before the receiver samples them.
 localparam int HoldOff = 0;
 localparam int HoldBlock = 1;
 localparam int HoldRefund = 2;
@@ -95,9 +99,10 @@ endfunction
 
 `define TB_LINK_BUNDLE(fwd, bwd, d, yy, xx) \
   logic [CreditCodeW-CreditWordW-1:0] hold_check_``fwd; \
-  assign hold_check_``fwd = (hold_mode != HoldOff && hold_dir == d && hold_y == yy && hold_x == xx) \
-      ? hold_check_bits(u_dut.u_mesh.bwd[yy][xx][CreditWordW-1:0], hold_mode, hold_vc, hold_owed) \
-      : '0; \
+  always @(clk, hold_mode, hold_dir, hold_y, hold_x, hold_vc, hold_owed) \
+    hold_check_``fwd = (hold_mode != HoldOff && hold_dir == d && hold_y == yy && hold_x == xx) \
+        ? hold_check_bits(u_dut.u_mesh.bwd[yy][xx][CreditWordW-1:0], hold_mode, hold_vc, hold_owed) \
+        : '0; \
   initial forever begin \
     wait (hold_mode != HoldOff && hold_dir == d && hold_y == yy && hold_x == xx); \
     force u_dut.u_mesh.bwd[yy][xx][CreditCodeW-1:CreditWordW] = hold_check_``fwd; \
