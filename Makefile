@@ -193,6 +193,8 @@ COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_LIMIT ?= 90
 COVERAGE_EXCLUSIONS = dv/cover/exclusions.vlt
 COVERAGE_PLAN = dv/cover/tb_cover_*.sv
+COVERAGE_EXPECTED = dv/cover/expected_misses.txt
+COVERAGE_SCOPE = coverage
 COVERAGE_SKIP ?= dv/mesh/tb_mesh.f
 COVERAGE_TESTS ?= $(shell awk '!/^[[:space:]]*(\#|$$)/ && !index(" $(COVERAGE_SKIP) ", " " $$2 " ") \
   && ($$2 != "dv/top/tb_top.f" || index(" $(COVERAGE_TOP_TESTS) ", " " $$1 " ")) { print $$1 }' $(TEST_LIST))
@@ -215,10 +217,19 @@ COVERAGE_GROUPS ?= 24
 COVERAGE_BUILD_LIMIT ?= 3600
 COVERAGE_CFLAGS = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 COVERAGE_VERILATE = $(subst --binary,--cc --exe --main,$(subst -f {filelist},$(COVERAGE_EXCLUSIONS) \
-  -f {filelist},$(VLT_BUILD))) --coverage-line --coverage-user \
+  -f {filelist},$(subst -j $(JOBS),-j $(COVERAGE_CC_JOBS),$(VLT_BUILD)))) --coverage-line --coverage-user \
   --coverage-per-instance -fno-inline --output-groups $(COVERAGE_GROUPS)
-COVERAGE_BUILD = $(COVERAGE_VERILATE) && make -C {image}/obj -f V{top}.mk -j $(JOBS) $(COVERAGE_CFLAGS) sim
+COVERAGE_BUILD = $(COVERAGE_VERILATE) && make -C {image}/obj -f V{top}.mk -j $(COVERAGE_CC_JOBS) \
+  $(COVERAGE_CFLAGS) sim
 COVERAGE_RUN = $(VLT_RUN) +verilator+coverage+file+{image}/{name}.dat
+
+# IMAGES AND JOBS
+# One image is built at a time with COVERAGE_CC_JOBS compile jobs, because a
+# whole-fabric compile job takes about 1.2 GB, while up to JOBS tests run. A
+# whole-fabric test runs for many minutes on the coverage model, so the time
+# limit of a test is raised to COVERAGE_RUN_LIMIT seconds.
+COVERAGE_CC_JOBS ?= 3
+COVERAGE_RUN_LIMIT ?= 3600
 
 # The figures of each file count a source point once, covered when any
 # instance of any test covered it.
@@ -240,10 +251,12 @@ coverage:
 	@rm -rf $(COVERAGE_DIR)
 	@test -n "$(strip $(or $(TESTS),$(COVERAGE_TESTS)))" || { echo "coverage: no test selected"; exit 1; }
 	@test -f $(COVERAGE_EXCLUSIONS) || { echo "coverage: $(COVERAGE_EXCLUSIONS) missing"; exit 1; }
-	@status=0; \
+	@test -f $(COVERAGE_EXPECTED) || { echo "coverage: $(COVERAGE_EXPECTED) missing"; exit 1; }
+	@start=$$(date +%s); status=0; \
 	$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --jobs $(JOBS) \
 	  --only "$(strip $(or $(TESTS),$(COVERAGE_TESTS)))" \
 	  --out $(COVERAGE_DIR) --results $(COVERAGE_DIR)/results.json --build-timeout $(COVERAGE_BUILD_LIMIT) \
+	  --build-jobs 1 --timeout $(COVERAGE_RUN_LIMIT) \
 	  --build '$(COVERAGE_BUILD)' --run '$(COVERAGE_RUN)' || status=$$?; \
 	shopt -s nullglob; data=($(COVERAGE_DIR)/*/*.dat); \
 	if [ $${#data[@]} -eq 0 ]; then echo "coverage: no coverage data written"; exit 1; fi; \
@@ -254,8 +267,10 @@ coverage:
 	awk '$(COVERAGE_UNITS)' $(COVERAGE_DIR)/rtl.dat | sort -k1,1 > $(COVERAGE_DIR)/units.txt; \
 	test -s $(COVERAGE_DIR)/units.txt || { echo "coverage: no figures per file"; exit 1; }; \
 	$(PYTHON) dv/cover/check.py --summary $(COVERAGE_DIR)/summary.txt --data $(COVERAGE_DIR)/all.dat \
-	  --plan $(COVERAGE_PLAN) --limit $(COVERAGE_LIMIT) | tee $(COVERAGE_DIR)/check.txt || status=1; \
+	  --plan $(COVERAGE_PLAN) --limit $(COVERAGE_LIMIT) --expected $(COVERAGE_EXPECTED) --scope $(COVERAGE_SCOPE) \
+	  | tee $(COVERAGE_DIR)/check.txt || status=1; \
 	echo "coverage: figures of each file in $(COVERAGE_DIR)/units.txt"; \
+	echo "coverage: $$(( $$(date +%s) - start )) s wall time"; \
 	exit $$status
 
 synth:

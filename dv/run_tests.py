@@ -2,6 +2,7 @@
 """Builds each image of the test list once and runs its tests in parallel."""
 import argparse
 import concurrent.futures
+import contextlib
 import json
 import os
 import re
@@ -99,15 +100,17 @@ def build_image(args, key, root):
     os.makedirs(folder, exist_ok=True)
     log = os.path.join(folder, "build.log")
     if not os.path.isfile(os.path.join(root, filelist)):
-        return key, f"file list {filelist} missing", log
+        return key, f"file list {filelist} missing", log, 0.0
     command = fill(args.build, filelist=shlex.quote(filelist),
                    top=shlex.quote(top), image=shlex.quote(folder))
+    start = time.monotonic()
     code, timed_out = run_logged(command, root, log, args.build_timeout)
+    seconds = round(time.monotonic() - start, 1)
     if timed_out:
-        return key, f"build timed out after {args.build_timeout} s", log
+        return key, f"build timed out after {args.build_timeout} s", log, seconds
     if code != 0:
-        return key, f"did not build (exit {code})", log
-    return key, None, log
+        return key, f"did not build (exit {code})", log, seconds
+    return key, None, log, seconds
 
 
 def check_log(test, log_path):
@@ -180,6 +183,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=900, help="seconds a test")
     parser.add_argument("--build-timeout", type=int, default=1800)
+    parser.add_argument("--build-jobs", type=int, help="images built at once, default --jobs")
     parser.add_argument("--only", default="", help="names of the tests to run")
     parser.add_argument("--results", help="JSON file of the results")
     args = parser.parse_args()
@@ -207,8 +211,14 @@ def main():
         images.setdefault((test.filelist, test.top), []).append(test)
     order = sorted(images, key=lambda key: -len(images[key]))
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
-        pending = {pool.submit(build_image, args, key, root): None for key in order}
+    # Without --build-jobs the builds and the runs share one pool of --jobs.
+    with contextlib.ExitStack() as stack:
+        pool = stack.enter_context(concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)))
+        builder = pool
+        if args.build_jobs:
+            builder = stack.enter_context(
+                concurrent.futures.ThreadPoolExecutor(max(1, args.build_jobs)))
+        pending = {builder.submit(build_image, args, key, root): None for key in order}
         while pending:
             done, _ = concurrent.futures.wait(
                 pending, return_when=concurrent.futures.FIRST_COMPLETED)
@@ -219,9 +229,9 @@ def main():
                     report(result)
                     results.append(result)
                     continue
-                key, reason, log = job.result()
+                key, reason, log, seconds = job.result()
                 state = "built" if reason is None else reason
-                print(f"image {image_id(*key)}: {state}  ({shown(log)})", flush=True)
+                print(f"image {image_id(*key)}: {state}  ({seconds} s, {shown(log)})", flush=True)
                 for test in images[key]:
                     if reason is None:
                         pending[pool.submit(run_test, args, test, root)] = test
