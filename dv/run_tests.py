@@ -200,16 +200,22 @@ def main():
             print("error: " + error, file=sys.stderr)
         print("0 passed, 1 failed")
         return 1
+    everything = tests
     if wanted:
         tests = [test for test in tests if test.name in wanted]
 
     # BUILD AND RUN
     # The tests of an image start as soon as it is built. Images with the most
-    # tests are built first, since the whole-fabric image is also the slowest.
+    # tests in the whole list are built first, since the whole-fabric image is
+    # also the slowest, and a selection does not change that order.
+    listed = {}
+    for test in everything:
+        key = (test.filelist, test.top)
+        listed[key] = listed.get(key, 0) + 1
     images = {}
     for test in tests:
         images.setdefault((test.filelist, test.top), []).append(test)
-    order = sorted(images, key=lambda key: -len(images[key]))
+    order = sorted(images, key=lambda key: -listed[key])
     results = []
     # Without --build-jobs the builds and the runs share one pool of --jobs.
     with contextlib.ExitStack() as stack:
