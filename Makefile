@@ -224,10 +224,12 @@ COVERAGE_BUILD = $(COVERAGE_VERILATE) && make -C {image}/obj -f V{top}.mk -j $(C
 COVERAGE_RUN = $(VLT_RUN) +verilator+coverage+file+{image}/{name}.dat
 
 # IMAGES AND JOBS
-# One image is built at a time with COVERAGE_CC_JOBS compile jobs, because a
-# whole-fabric compile job takes about 1.2 GB, while up to JOBS tests run. A
-# whole-fabric test runs for many minutes on the coverage model, so the time
-# limit of a test is raised to COVERAGE_RUN_LIMIT seconds.
+# COVERAGE_BUILD_JOBS images are built at once, each with COVERAGE_CC_JOBS
+# compile jobs, while up to JOBS tests run. A whole-fabric compile job takes
+# about 1.2 GB, so the whole fabric is built alone with three. A whole-fabric
+# test runs for many minutes on the coverage model, so the time limit of a
+# test is raised to COVERAGE_RUN_LIMIT seconds.
+COVERAGE_BUILD_JOBS ?= 1
 COVERAGE_CC_JOBS ?= 3
 COVERAGE_RUN_LIMIT ?= 3600
 
@@ -256,7 +258,7 @@ coverage:
 	$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --jobs $(JOBS) \
 	  --only "$(strip $(or $(TESTS),$(COVERAGE_TESTS)))" \
 	  --out $(COVERAGE_DIR) --results $(COVERAGE_DIR)/results.json --build-timeout $(COVERAGE_BUILD_LIMIT) \
-	  --build-jobs 1 --timeout $(COVERAGE_RUN_LIMIT) \
+	  --build-jobs $(COVERAGE_BUILD_JOBS) --timeout $(COVERAGE_RUN_LIMIT) \
 	  --build '$(COVERAGE_BUILD)' --run '$(COVERAGE_RUN)' || status=$$?; \
 	shopt -s nullglob; data=($(COVERAGE_DIR)/*/*.dat); \
 	if [ $${#data[@]} -eq 0 ]; then echo "coverage: no coverage data written"; exit 1; fi; \
@@ -272,6 +274,20 @@ coverage:
 	echo "coverage: figures of each file in $(COVERAGE_DIR)/units.txt"; \
 	echo "coverage: $$(( $$(date +%s) - start )) s wall time"; \
 	exit $$status
+
+# CI STAGE
+# The unit, router and formal testbenches without the whole fabric, whose
+# build alone takes longer than the CI budget. All cover points of the test
+# plan sit in the whole fabric, so this run lists them as expected misses.
+COVERAGE_CI_TESTS ?= $(shell awk '!/^[[:space:]]*(\#|$$)/ \
+  && !index(" $(COVERAGE_SKIP) dv/top/tb_top.f ", " " $$2 " ") { print $$1 }' $(TEST_LIST))
+COVERAGE_CI_JOBS ?= 3
+
+.PHONY: coverage-ci
+coverage-ci:
+	@$(MAKE) --no-print-directory coverage COVERAGE_DIR=$(BUILD)/coverage-ci COVERAGE_SCOPE=coverage-ci \
+	  COVERAGE_TESTS="$(strip $(COVERAGE_CI_TESTS))" COVERAGE_BUILD_JOBS=$(COVERAGE_CI_JOBS) \
+	  COVERAGE_CC_JOBS=1 JOBS=$(COVERAGE_CI_JOBS)
 
 synth:
 	@test -f $(SYNTH_FILELIST) || { echo "synth: $(SYNTH_FILELIST) missing"; exit 1; }

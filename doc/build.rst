@@ -110,11 +110,37 @@ annotated copy of the sources in ``build/coverage/annotated`` and the
 figures of each RTL file in ``build/coverage/units.txt``. Toggle coverage is
 off.
 
-The target fails when a test fails, when the line or the branch figure of
-the summary is under ``COVERAGE_LIMIT`` (90 %) or missing, or when a cover
-point of the test plan (a label ``cp_*`` in ``dv/cover/tb_cover_*.sv``) is
-missing from the data or was never hit. ``build/coverage/check.txt`` lists
-both figures and every cover point.
+One image is built at a time (``COVERAGE_BUILD_JOBS``, 1) with three
+compile jobs (``COVERAGE_CC_JOBS``), while ``JOBS`` tests run, and a test may
+run for ``COVERAGE_RUN_LIMIT`` seconds (3600) before it counts as hung.
+
+A miss is the line or the branch figure of the summary under
+``COVERAGE_LIMIT`` (90 %), or a cover point of the test plan (a label
+``cp_*`` in ``dv/cover/tb_cover_*.sv``) that is missing from the data or was
+never hit. Known misses are listed in ``dv/cover/expected_misses.txt``, in
+the same spirit as the xfail marker of the test list. Each entry names the
+make target it applies to, the item and its reason, and a line or branch
+entry also gives the last measured figure::
+
+  coverage  line  77.2%  <reason>
+  coverage  cp_restore_under_traffic  <reason>
+
+The target fails when a test fails, when a figure is missing or the summary
+or data cannot be read, when the list holds an entry it cannot read or a
+cover point the plan does not have, on any miss that is not listed, on a
+line or branch figure below its listed figure, and on any listed item that
+is met. The last two rules let the list only shrink, so an entry must be
+removed as soon as its item is met, and a listed figure is raised when a
+run improves on it.
+``build/coverage/check.txt`` lists both figures, every cover point and every
+expected miss with its reason.
+
+``make coverage-ci`` is the same run without the whole fabric, sized for CI.
+It runs every test of the list except those of ``COVERAGE_SKIP`` and the
+whole-fabric tests, builds three images at a time with one compile job each
+and runs three tests at once (``COVERAGE_CI_JOBS``). Its results go to
+``build/coverage-ci``, and its entries in the list of expected misses are
+those of the target ``coverage-ci``.
 
 Points are excluded in ``dv/cover/exclusions.vlt``, a Verilator
 configuration file that every coverage build reads, with ``coverage_off

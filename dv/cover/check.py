@@ -141,12 +141,18 @@ def main():
             print(f"cover {label}: hit {hits[label]}")
 
     # MISSES AGAINST THE LIST
-    # A listed item that is met fails as well, so that the list can only shrink.
+    # A listed item that is met fails as well, so that the list can only shrink,
+    # and so does a figure that fell below the one listed.
     for item in misses:
         if item in expected:
             figure, reason = expected[item]
             last = f" (listed at {figure:.1f}%)" if figure is not None else ""
             print(f"expected miss: {item}{last}: {reason}")
+            if figure is not None:
+                hit, total = figures[item]
+                if round(100.0 * hit / total, 1) < figure:
+                    print(f"FAIL {item}: {100.0 * hit / total:.1f}% is below the listed {figure:.1f}%")
+                    failed = True
         else:
             print(f"FAIL {item}: missed and not in {args.expected} for {args.scope}")
             failed = True
