@@ -205,14 +205,14 @@ COVERAGE_TESTS ?= $(shell awk '!/^[[:space:]]*(\#|$$)/ && !index(" $(COVERAGE_SK
 COVERAGE_TOP_TESTS ?= top_smoke top_excl top_kill_router top_reset_first top_restore \
   top_fault_link_mid top_lifetime top_crit_corrupt top_fault_double_00 top_fault_single_00
 
-# Verilator builds the whole fabric into about 520 MB of C++, one copy of
-# the logic for every instance. The model is therefore verilated apart from
-# the compile, so that the 2.5 GB of the verilator process are free while g++
-# runs, and the C++ goes into COVERAGE_GROUPS units of about 20 MB, because
-# one unit per job (about 110 MB each) took g++ past 2 GB. Modules are not
-# inlined, which cut the C++ from 990 MB, and every instance keeps its own
-# counters. The model is compiled at -O0, where a unit takes a minute or two
-# instead of six to eight at -O1.
+# Verilator builds the whole fabric into about 370 MB of C++, one class for
+# every tile and router unit, because each takes its own Tile parameter. The
+# model is therefore verilated apart from the compile, so that the 2.9 GB of
+# the verilator process are free while g++ runs, and the C++ goes into
+# COVERAGE_GROUPS units of about 15 MB, because one unit per job took g++
+# past 2 GB. Modules are not inlined, which cut the C++ from 990 MB, and
+# every instance keeps its own counters. The model is compiled at -O0, where
+# a unit takes a minute or two instead of six to eight at -O1.
 COVERAGE_GROUPS ?= 24
 COVERAGE_BUILD_LIMIT ?= 3600
 COVERAGE_CFLAGS = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
@@ -281,12 +281,13 @@ coverage:
 # plan sit in the whole fabric, so this run lists them as expected misses.
 COVERAGE_CI_TESTS ?= $(shell awk '!/^[[:space:]]*(\#|$$)/ \
   && !index(" $(COVERAGE_SKIP) dv/top/tb_top.f ", " " $$2 " ") { print $$1 }' $(TEST_LIST))
+COVERAGE_CI_BUILD_JOBS ?= 3
 COVERAGE_CI_JOBS ?= 3
 
 .PHONY: coverage-ci
 coverage-ci:
 	@$(MAKE) --no-print-directory coverage COVERAGE_DIR=$(BUILD)/coverage-ci COVERAGE_SCOPE=coverage-ci \
-	  COVERAGE_TESTS="$(strip $(COVERAGE_CI_TESTS))" COVERAGE_BUILD_JOBS=$(COVERAGE_CI_JOBS) \
+	  COVERAGE_TESTS="$(strip $(COVERAGE_CI_TESTS))" COVERAGE_BUILD_JOBS=$(COVERAGE_CI_BUILD_JOBS) \
 	  COVERAGE_CC_JOBS=1 JOBS=$(COVERAGE_CI_JOBS)
 
 synth:
