@@ -248,10 +248,12 @@ capped at ``JOBS``, so ``make ci JOBS=2`` runs every stage with at most two
 jobs. A whole-fabric simulation stays near 2 GB with one simulator thread,
 so five tests fit beside three proofs.
 
-The coverage run is not a CI stage. Its whole-fabric image takes 25 to 40
-minutes to build on Verilator and its tests run at about six fabric cycles a
-second, so it does not fit the CI budget. It runs on its own with ``make
-coverage``.
+The full coverage run is not a CI stage. Its whole-fabric image takes about
+38 minutes to build on Verilator and its tests run at about five fabric
+cycles a second, so it runs on its own with ``make coverage``. ``make
+coverage-ci`` is the coverage stage meant for CI, without the whole fabric,
+and the note Coverage gives its measured time. It is not yet run by ``make
+ci``.
 
 A run of ``.ci/run`` from a fresh clone with an empty home folder, with
 ``JOBS=4`` on a machine busy with other work, took about 39 minutes: ``lint``
