@@ -199,15 +199,15 @@ COVERAGE_SKIP ?= dv/mesh/tb_mesh.f
 COVERAGE_TESTS ?= $(shell awk '!/^[[:space:]]*(\#|$$)/ && !index(" $(COVERAGE_SKIP) ", " " $$2 " ") \
   && ($$2 != "dv/top/tb_top.f" || index(" $(COVERAGE_TOP_TESTS) ", " " $$1 " ")) { print $$1 }' $(TEST_LIST))
 
-# The whole fabric runs at about six fabric cycles a second on Verilator with
+# The whole fabric runs at about five fabric cycles a second on Verilator with
 # coverage, so only these top-level tests run, one or more for each row of the
 # test plan.
 COVERAGE_TOP_TESTS ?= top_smoke top_excl top_kill_router top_reset_first top_restore \
   top_fault_link_mid top_lifetime top_crit_corrupt top_fault_double_00 top_fault_single_00
 
-# Verilator builds the whole fabric into about 370 MB of C++, one class for
-# every tile and router unit, because each takes its own Tile parameter. The
-# model is therefore verilated apart from the compile, so that the 2.9 GB of
+# Verilator builds the whole fabric into about 370 MB of C++, with sixteen
+# classes of every unit that takes the Tile parameter. The model is
+# therefore verilated apart from the compile, so that the 2.9 GB of
 # the verilator process are free while g++ runs, and the C++ goes into
 # COVERAGE_GROUPS units of about 15 MB, because one unit per job took g++
 # past 2 GB. Modules are not inlined, which cut the C++ from 990 MB, and
