@@ -49,114 +49,293 @@ A change of these files must keep the ranges on the functions. Default arms
 and saturations that no test reaches are left as misses and listed under
 Gaps, because some of them can be reached through the ports.
 
+Expected misses
+---------------
+
+A miss that is a known issue is listed in ``dv/cover/expected_misses.txt``
+with its reason, and ``check.py`` reports it as an expected miss instead of
+failing. This mirrors the xfail marker of the test list (see Build and test
+flow, Coverage, for the format and the rules). An entry names the make
+target whose run it applies to, so ``make coverage`` and ``make
+coverage-ci`` keep their own entries. A line or branch entry carries the
+last measured figure, and a run fails when its figure falls below it. A
+listed item that is met fails the run too, so the list can only shrink.
+
 The whole-fabric build
 ----------------------
 
-The Verilator build of the whole fabric did not finish in 50 minutes before
-this work. We found three causes and took the following measures:
+The simulator and the coverage build read the same testbench files. Two
+constructs of the top-level testbench were written in forms that Verilator
+5.052 accepts:
 
-* The credit hold of the testbench forces the check bits of a link from a
-  continuous assignment that reads the forced link array. Verilator 5.052
-  stops on it ("Cannot detect changes on expression of complex type
-  VlForceVec") after about five minutes of verilation. The coverage build
-  reads a copy of ``tb_top_links.svh`` in which that assignment is an always
-  block on both clock edges and the hold settings (see the Makefile).
-* Verilator writes one copy of the logic for every instance. With modules
-  inlined, the whole fabric became one C++ class of 990 MB in 417 files with
-  131,739 coverage points, and with ``-j 3`` Verilator joined the files into
-  three units of about 330 MB each. Keeping modules apart cut the C++ to
-  about 520 MB. With three units of about 110 MB, each g++ grew past 2 GB in
-  its first minute, so ``--output-groups 24`` now gives units of about
-  20 MB, which stay under 1.2 GB each.
-* At ``-O1`` one unit took 6 to 8 minutes with three jobs on the loaded
-  machine, and at ``-O0`` one or two minutes. The model is therefore
-  compiled at ``-O0``.
-* The token bucket case of the testbench waits on ``ep_clk[src]`` inside a
-  fork, with ``src`` local to its task. Verilator evaluates that event at
-  every step, also before the task runs, and every test stopped at time 0
-  with a null pointer. The coverage build reads a copy in which the wait is a
-  call of ``wait_ep``.
+* The credit hold computes the check bits it forces from an always block on
+  both clock edges and on the hold settings, instead of from a continuous
+  assignment that reads the forced link array. Verilator stopped on the
+  assignment ("Cannot detect changes on expression of complex type
+  VlForceVec"). The credit word is registered, so the check bits are up to
+  date at every rising edge.
+* The token bucket case waits with ``wait_ep`` instead of an event control
+  on ``ep_clk[src]`` inside a fork. Verilator evaluated that event at every
+  step, also before the task ran, and stopped at time 0 on a null pointer.
 
-Hierarchical verilation does not help here, since every router and tile has
-its own ``Tile`` parameter and so no two blocks are alike. A smaller mesh is
-not possible at the top either: the register block and the port arrays of
-``tmw_noc`` are sized by the mesh of ``tmw_pkg`` and refuse another size.
+``top_smoke``, ``top_qos``, ``top_lifetime`` and
+``top_protocol_repeat_overtakes`` pass on the simulator with both changes.
 
-Build times of the whole-fabric image, measured on the 8-core machine while
-it ran other work at a load of 6 (first row) to 39 (the others):
+Verilator writes one C++ class for every distinct set of parameters. The
+units that take the ``Tile`` parameter (among them ``tmw_ini_inject``,
+``tmw_tgt_filter``, ``tmw_tgt_resp`` and ``tmw_fault_mgr``) give sixteen
+classes each, and ``tmw_input_unit``, which also takes its port, gives
+eighty. These classes hold 125 MB of the C++. Other units have one class,
+but some of them are large on their own, such as ``tmw_ini_slots`` (40 MB)
+and ``tmw_route_unit`` (23 MB). Hierarchical verilation does not help,
+since no two tiles or routers are alike, and a smaller mesh is not possible
+at the top, because the register block and the port arrays of ``tmw_noc``
+are sized by the mesh of ``tmw_pkg``.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 50 20 30
+We keep the modules apart (``-fno-inline``), which cut the C++ from 990 MB
+inlined, and put it into 24 output groups (``COVERAGE_GROUPS``). With three
+groups each g++ grew past 2 GB, and with 24 one compile job stays near
+1.2 GB. The model is compiled at ``-O0``. Every instance keeps its own
+counters (``--coverage-per-instance``), and only line and user coverage are
+on.
 
-   * - build
-     - verilation
-     - C++ compile
-   * - runner options, inlined, line coverage
-     - 5.5 min
-     - none, stopped on the credit hold
-   * - the same with the copied credit hold
-     - 14 min
-     - stopped, three units of 330 MB
-   * - not inlined, per instance, three units
-     - 17 min
-     - stopped, each g++ past 2 GB
-   * - not inlined, per instance, 24 units, ``-O1``
-     - 11 min
-     - 4 of 48 units in 12 min
-   * - the same at ``-O0``
-     - 11 min
-     - 21 min
-   * - the same again, after the fix of the bucket case
-     - 20 min
-     - 13 min
+Measurements
+~~~~~~~~~~~~
 
-The verilator process itself needs about 7 minutes of CPU time, so on an
-idle machine we expect the image in about 15 minutes with three jobs.
+All times below were taken on the shared 8-core machine at a load of 18 to
+30, so wall times are long and vary. CPU times are the better guide.
+
+Verilation of the whole fabric with the options of the Makefile:
+
+=====================================  =====================================
+Item                                   Figure
+=====================================  =====================================
+wall time                              564 s and 768 s (two runs)
+CPU time on three threads              462 s and 543 s
+peak memory                            2.86 GB
+C++ written                            368 MB in 1454 files, 80 modules
+fast (evaluation) code                 245 MB
+slow (constructors, coverage points)   134 MB
+=====================================  =====================================
+
+The largest module classes, counting every parameter set:
+
+==========================  =======  =========
+Module                      Classes  C++ (MB)
+==========================  =======  =========
+``tmw_ini_inject``          16       54.2
+``tmw_input_unit``          80       41.2
+``tmw_ini_slots``           1        39.6
+``tb_top`` and its root     1        38.6
+``tmw_route_unit``          1        22.9
+``tmw_sw_alloc``            1        15.7
+``tmw_secded_dec``          4        13.1
+``tmw_vc_alloc``            1        12.2
+``tmw_tgt_table``           1        10.2
+``tmw_arbiter``             2        10.0
+==========================  =======  =========
+
+Verilator options, compared on the tile image (``tile_reset``, one thread),
+which holds one of each tile unit:
+
+=============================  ================  =========
+Verilation                     CPU time (s)      C++ (MB)
+=============================  ================  =========
+Makefile options               26.2              15
+``--x-assign fast``            30.0              15
+``-fno-dfg``                   26.3              14
+``-O3``                        27.6              18
+modules inlined                29.0              17
+=============================  ================  =========
+
+None of them changes the verilation time or the size of the C++ by more than
+a fifth, so we kept the Makefile options. Compiling the same tile C++ with
+one job:
+
+=============================================  ============  ===========
+Compile                                        CPU time (s)  Peak memory
+=============================================  ============  ===========
+g++ 12, ``-O0``                                71.6          546 MB
+g++ 12, ``-O1`` for the fast code              101.1         522 MB
+clang 14, ``-O0``                              63.5          253 MB
+=============================================  ============  ===========
+
+The router image (``router_random_s1``), built and run with each option set:
+
+=============================  ================  ==================
+Router image                   Build, wall (s)   Run, CPU time (s)
+=============================  ================  ==================
+coverage, ``-O0``              252               19.8
+coverage, fast code ``-O1``    524               9.3
+coverage, fast code ``-O2``    862               8.9
+no coverage, ``-O0``           130               15.6
+=============================  ================  ==================
+
+Each run stopped at the same assertion at 20.5 us (see Results), so the runs
+did the same work. ``-O1`` halves the run time but doubles the build, and
+``-O2`` gains nothing over ``-O1``. The coverage counters themselves cost
+about a quarter of the run time at ``-O0``. For the whole fabric, whose
+compile is the larger part of a run of ten tests, we kept ``-O0``.
+
+In the ``make coverage`` run at commit 2b265d4 the whole-fabric image took
+2,254 s: 768 s of verilation (543 s of CPU time) and 1,486 s of compile with
+three jobs, at a load of about 22. Earlier builds with the same options
+took 32 and 33 minutes at a load of 39, so the build is no shorter than
+before, and it still does not fit in CI.
+
+The model runs ``top_smoke`` (846 fabric cycles) in 186 s of CPU time, which
+is 4.6 fabric cycles a CPU second, in 200 MB.
+
+None of the Verilator options we tried cuts the build by much. The two
+levers that remain lie outside the coverage target:
+
+* Taking the tile number into the tile and router units as a constant input
+  instead of the ``Tile`` parameter would let the sixteen tiles share one
+  class of each unit and save about 115 MB, a third of the C++. This is an
+  RTL change and was not tried.
+* clang needs half the memory of g++ and about 10% less CPU time at
+  ``-O0``, so four or five compile jobs would fit where three do now. CI
+  does not install clang today.
 
 Results
 -------
 
-No full run of ``make coverage`` with the whole-fabric tests has been made
-yet. The figures below come from two sources, merged and filtered through
-the exclusions afterwards:
+We made one ``make coverage`` run with ``JOBS=2`` at commit 2b265d4. It
+built the whole-fabric image first, in 2,254 s, and every one of the ten
+whole-fabric tests then stopped at 1 ns on a check of the testbench (see
+Failures on Verilator only). We stopped the run while it built the unit
+images and took the unit figures from ``make coverage-ci`` at commit
+b3bcf74, which builds and runs exactly the same unit tests. The
+whole-fabric tests were run again on the image of the ``make coverage`` run,
+by hand and two or three at a time, with every register starting at one
+(``+verilator+rand+reset+1``) instead of at random values. Their data were
+merged with the unit data and filtered through the exclusions as the
+recipe does.
 
-* one run of the unit, router and formal testbench tests (152 passing) with
-  the earlier build options (modules inlined, ``-Os``). The image of
-  ``mesh_2x2_reset`` ran past the build limit of 1,800 s on the loaded
-  machine and is missing,
-* ``top_smoke``, ``top_excl``, ``top_kill_router`` and ``top_reset_first``
-  on the whole-fabric image of the last build above, three at a time. All
-  four passed on Verilator, in 157 s, 715 s, 669 s and 800 s of wall time on
-  the loaded machine (``top_smoke`` is 856 fabric cycles), in under 200 MB
-  each. That image predates the testbench's reset change, so they ran with
-  every register starting at zero (``+verilator+rand+reset+0``) instead of
-  the runner's random values.
+===============================================  ===================  ====================
+Figure                                           Lines                Branches
+===============================================  ===================  ====================
+unit tests (``make coverage-ci``), per instance  82.6% (11764/14234)  76.8% (17401/22646)
+unit tests, each source point once               99.2% (840/847)      99.1% (1394/1406)
+units and whole fabric, per instance             79.2% (43216/54575)  78.6% (79543/101228)
+units and whole fabric, each source point once   99.3% (841/847)      99.3% (1396/1406)
+===============================================  ===================  ====================
 
-===========================================  ===================  ===================
-Figure                                       Lines                Branches
-===========================================  ===================  ===================
-unit tests, per instance, no exclusion       86.6% (3487/4026)    92.5% (4842/5236)
-unit tests, per instance, with exclusions    94.8% (3487/3679)    94.0% (4842/5152)
-the same and ``top_smoke``                   76.4% (32332/42343)  76.7% (61899/80686)
-the same and the four top-level tests        77.2% (32701/42343)  77.4% (62480/80686)
-===========================================  ===================  ===================
+Per instance, both figures stay below the requirement of 90%, because most
+points lie in the sixteen tiles and routers of the whole fabric and nine
+tests do not reach enough of them in every instance. Counted once per
+source point, nearly every line and branch is covered.
 
-With the whole fabric in, most points are in its sixteen tiles and routers,
-each counted per instance, so four short tests leave the design far below
-the requirement, which is not shown met. The four tests hit 15 of the 23
-cover points. These 8 are not hit yet, and the other top tests of
-``COVERAGE_TOP_TESTS`` are aimed at them (see the test plan in the
-verification note): ``cp_config_bypass``, ``cp_copy_behind_window``,
-``cp_copy_expired``, ``cp_copy_window_reused``, ``cp_class_switch_xy``,
-``cp_link_killed_mid_packet``, ``cp_two_faults_one_row`` and
-``cp_restore_under_traffic``.
+The whole-fabric tests on the image of the ``make coverage`` run, two or
+three at a time on the loaded machine:
+
+=======================  =======  ==========
+Test                     Result   Wall (s)
+=======================  =======  ==========
+``top_smoke``            pass     325
+``top_excl``             pass     1,000
+``top_kill_router``      open     none
+``top_reset_first``      pass     1,351
+``top_restore``          fail     722
+``top_fault_link_mid``   pass     487
+``top_lifetime``         pass     1,238
+``top_crit_corrupt``     pass     617
+``top_fault_double_00``  pass     698
+``top_fault_single_00``  pass     1,325
+=======================  =======  ==========
+
+The data of the passing tests hit 18 of the 23 cover points. These 5 are not
+hit: ``cp_config_bypass``, ``cp_copy_behind_window``,
+``cp_copy_window_reused``, ``cp_link_killed_mid_packet`` and
+``cp_restore_under_traffic``. ``top_kill_router`` was still running at the
+time of this record, so it is marked open and its data are not in the
+figures. Note that ``top_lifetime`` and ``top_fault_link_mid`` passed
+without hitting ``cp_copy_behind_window`` and ``cp_link_killed_mid_packet``,
+the points they are aimed at.
+
+Failures on Verilator only
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests pass on the simulator and fail on Verilator. They are not in
+the two testbench files that this work changed, so they are listed here and
+in the README's known issues.
+
+* Every whole-fabric test with random start values stops at the first edge
+  of an endpoint clock (1 ns) with "response valid while the endpoint is in
+  reset" from ``tb_axi_master``. Verilator resets a register on the edge of
+  its asynchronous reset, not on its level. A reset synchronizer whose
+  output starts at zero sees no falling edge, so the registers behind it
+  keep their random values until the first clock edge, at which the master
+  samples a random response valid. With every register starting at one the
+  reset edge is seen everywhere and the tests get past this point.
+* Every test of the router testbenches that runs to the first age pulse
+  (``router_random_*``, ``router_perf``, ``router_local_credits``,
+  ``router_age`` and the same in ``tb_router_corner``) stops on
+  ``a_age_moves_on_pulse`` of ``tmw_input_unit``. A trace of
+  ``router_random_s1`` shows that the slot ages by one while it is free and
+  is cleared on the edge at which it is written, as the RTL intends.
+  Verilator then takes ``held``, a continuous assignment of the flops, with
+  its value after that edge, but takes the age for ``$stable`` with its
+  value before it, and so reports a change that did not happen in the
+  sampled values.
+* ``top_restore`` fails with "restore: no packet crossed the restored link"
+  when started with every register at one. The cause was not found.
+* ``tb_route_sweep`` stops at time 0 with "map 1 (router (0,0)) is drawn
+  twice". The map is declared with its initializer inside the loop of the
+  testbench's initial block, where it is a static variable, so Verilator
+  initializes it once and every pass of the loop sees map 0. With the
+  declaration and the assignment split (in a copy of the testbench), the
+  test passes on Verilator.
+
+With ``held`` written out inside the property from ``count_q`` and
+``read_ptr_q`` (a copy of the unit outside the repository),
+``router_random_s1`` and ``router_age`` pass on Verilator with random start
+values. The RTL is unchanged here, and the router tests fail in both
+coverage targets until the assertion is rewritten that way.
+
+The CI stage
+------------
+
+The whole fabric cannot be part of a CI stage of about half an hour. Its
+image alone took 2,254 s to build, and its ten tests take 5 to 12 minutes
+each on the coverage model. ``make coverage-ci`` therefore runs every test
+of the list except the 4x4 mesh and the whole fabric: 172 tests in 32
+images. It builds three images at a time with one compile job each
+(``COVERAGE_CI_BUILD_JOBS``) and runs ``COVERAGE_CI_JOBS`` tests at once.
+
+We measured it once end to end at commit b3bcf74, on the loaded machine,
+with one test at a time (``COVERAGE_CI_JOBS=1``) to keep within the jobs we
+had:
+
+=========================================  ==========
+Item                                       Figure
+=========================================  ==========
+wall time of ``make coverage-ci``          2,496 s
+image builds, summed                       4,725 s
+slowest image build (``tb_width``)         389 s
+tests, summed                              2,316 s
+slowest test (``ini_confirm_cap``)         210 s
+tests passed                               160 of 172
+=========================================  ==========
+
+The builds end after about 27 minutes with three at a time, and with three
+tests at once the tests keep pace with them, so we expect the stage to take
+about 30 minutes in CI. It would run beside ``test`` with five jobs and
+``formal`` with three, which takes 33 minutes alone, so the whole of CI
+would stay near its present 39 minutes. The stage is not yet part of
+``make ci``.
+
+The stage checks the line and branch limit on the unit testbenches only.
+Every cover point of the test plan sits in the whole fabric, so all 23 are
+listed as expected misses of ``coverage-ci``, and the cover points are
+checked only by ``make coverage``.
 
 Gaps
 ----
 
-Most misses per instance lie in the router units that the router and corner
-testbenches hold in many forms: ``tmw_input_unit`` (77 line and 136 branch
+The figures in this paragraph and the table below come from the earlier
+partial runs and were not counted again. Most misses per instance lay in
+the router units that the router and corner testbenches hold in many forms: ``tmw_input_unit`` (77 line and 136 branch
 points), ``tmw_fault_mgr`` (45 and 73), ``tmw_output_unit`` (12 and 50) and
 ``tmw_route_unit`` (38 and 17). The gaps in logic that runs, counted per
 source point:
@@ -174,3 +353,9 @@ source point:
      - the default arms of the NI register read and write decode
    * - ``tmw_tgt_resp``
      - the skip of a response
+
+In the merged data above, with each source point counted once, lines are
+missed in ``tmw_ini_split`` (3), ``tmw_regs`` (2) and ``tmw_tgt_resp`` (1),
+and branches in ``tmw_id_queue`` (1), ``tmw_ini_slots`` (1),
+``tmw_ini_split`` (2), ``tmw_input_unit`` (1), ``tmw_reorder`` (2),
+``tmw_reorder_stage`` (1), ``tmw_route_unit`` (1) and ``tmw_tgt_input`` (1).
