@@ -217,12 +217,12 @@ Figure                                           Lines                Branches
 ===============================================  ===================  ====================
 unit tests (``make coverage-ci``), per instance  82.6% (11764/14234)  76.8% (17401/22646)
 unit tests, each source point once               99.2% (840/847)      99.1% (1394/1406)
-units and whole fabric, per instance             79.2% (43216/54575)  78.6% (79543/101228)
+units and whole fabric, per instance             79.5% (43395/54575)  78.7% (79637/101228)
 units and whole fabric, each source point once   99.3% (841/847)      99.3% (1396/1406)
 ===============================================  ===================  ====================
 
 Per instance, both figures stay below the requirement of 90%, because most
-points lie in the sixteen tiles and routers of the whole fabric and nine
+points lie in the sixteen tiles and routers of the whole fabric and ten
 tests do not reach enough of them in every instance. Counted once per
 source point, nearly every line and branch is covered.
 
@@ -234,7 +234,7 @@ Test                     Result   Wall (s)
 =======================  =======  ==========
 ``top_smoke``            pass     325
 ``top_excl``             pass     1,000
-``top_kill_router``      open     none
+``top_kill_router``      pass     407
 ``top_reset_first``      pass     1,351
 ``top_restore``          fail     722
 ``top_fault_link_mid``   pass     487
@@ -247,11 +247,9 @@ Test                     Result   Wall (s)
 The data of the passing tests hit 18 of the 23 cover points. These 5 are not
 hit: ``cp_config_bypass``, ``cp_copy_behind_window``,
 ``cp_copy_window_reused``, ``cp_link_killed_mid_packet`` and
-``cp_restore_under_traffic``. ``top_kill_router`` was still running at the
-time of this record, so it is marked open and its data are not in the
-figures. Note that ``top_lifetime`` and ``top_fault_link_mid`` passed
-without hitting ``cp_copy_behind_window`` and ``cp_link_killed_mid_packet``,
-the points they are aimed at.
+``cp_restore_under_traffic``. Note that ``top_lifetime`` and
+``top_fault_link_mid`` passed without hitting ``cp_copy_behind_window`` and
+``cp_link_killed_mid_packet``, the points they are aimed at.
 
 Failures on Verilator only
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
