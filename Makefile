@@ -234,51 +234,45 @@ COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_LIMIT ?= 90
 COVERAGE_EXCLUSIONS = dv/cover/exclusions.vlt
 COVERAGE_PLAN = dv/cover/tb_cover_*.sv
+COVERAGE_EXPECTED = dv/cover/expected_misses.txt
+COVERAGE_SCOPE = coverage
 COVERAGE_SKIP ?= dv/mesh/tb_mesh.f
 COVERAGE_TESTS ?= $(shell awk '!/^[[:space:]]*(\#|$$)/ && !index(" $(COVERAGE_SKIP) ", " " $$2 " ") \
   && ($$2 != "dv/top/tb_top.f" || index(" $(COVERAGE_TOP_TESTS) ", " " $$1 " ")) { print $$1 }' $(TEST_LIST))
 
-# The whole fabric runs at about six fabric cycles a second on Verilator with
+# The whole fabric runs at about five fabric cycles a second on Verilator with
 # coverage, so only these top-level tests run, one or more for each row of the
 # test plan.
 COVERAGE_TOP_TESTS ?= top_smoke top_excl top_kill_router top_reset_first top_restore \
   top_fault_link_mid top_lifetime top_crit_corrupt top_fault_double_00 top_fault_single_00
 
-# Two constructs of the top-level testbench stop Verilator 5.052, so the
-# coverage build reads copies of their files, put ahead of dv/top on the
-# include path. The copies are made on every run, and a file that already has
-# the new form is copied unchanged.
-# - The credit hold forces check bits from a continuous assignment that reads
-#   the forced link array ("Cannot detect changes on expression of complex
-#   type VlForceVec"). In the copy the assignment is an always block on both
-#   clock edges and the hold settings, so the receiving router samples the
-#   same word at every rising edge.
-# - The token bucket case waits on ep_clk[src] inside a fork, with src local
-#   to the task. Verilator evaluates that event at every step, also before
-#   the task runs, and stops on a null pointer at time 0. In the copy the
-#   wait is a call of wait_ep, which waits on the same edge.
-COVERAGE_OVERRIDE = $(COVERAGE_DIR)/include
-COVERAGE_HOLD_ASSIGN = ^\( *\)assign hold_check_``fwd = 
-COVERAGE_HOLD_ALWAYS = \1always @(clk, hold_mode, hold_dir, hold_y, hold_x, hold_vc, hold_owed) hold_check_``fwd = 
-COVERAGE_FORK_WAIT = @(posedge ep_clk\[src\]);
-COVERAGE_TASK_WAIT = wait_ep(src, 1);
-
-# Verilator builds the whole fabric into about 520 MB of C++, one copy of
-# the logic for every instance. The model is therefore verilated apart from
-# the compile, so that the 2.5 GB of the verilator process are free while g++
-# runs, and the C++ goes into COVERAGE_GROUPS units of about 20 MB, because
-# one unit per job (about 110 MB each) took g++ past 2 GB. Modules are not
-# inlined, which cut the C++ from 990 MB, and every instance keeps its own
-# counters. The model is compiled at -O0, where a unit takes a minute or two
-# instead of six to eight at -O1.
+# Verilator builds the whole fabric into about 370 MB of C++, with sixteen
+# classes of every unit that takes the Tile parameter. The model is
+# therefore verilated apart from the compile, so that the 2.9 GB of
+# the verilator process are free while g++ runs, and the C++ goes into
+# COVERAGE_GROUPS units of about 15 MB, because one unit per job took g++
+# past 2 GB. Modules are not inlined, which cut the C++ from 990 MB, and
+# every instance keeps its own counters. The model is compiled at -O0, where
+# a unit takes a minute or two instead of six to eight at -O1.
 COVERAGE_GROUPS ?= 24
 COVERAGE_BUILD_LIMIT ?= 3600
 COVERAGE_CFLAGS = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-COVERAGE_VERILATE = $(subst --binary,--cc --exe --main,$(subst -f {filelist},+incdir+$(COVERAGE_OVERRIDE) \
-  $(COVERAGE_EXCLUSIONS) -f {filelist},$(VLT_BUILD))) --coverage-line --coverage-user \
+COVERAGE_VERILATE = $(subst --binary,--cc --exe --main,$(subst -f {filelist},$(COVERAGE_EXCLUSIONS) \
+  -f {filelist},$(subst -j $(JOBS),-j $(COVERAGE_CC_JOBS),$(VLT_BUILD)))) --coverage-line --coverage-user \
   --coverage-per-instance -fno-inline --output-groups $(COVERAGE_GROUPS)
-COVERAGE_BUILD = $(COVERAGE_VERILATE) && make -C {image}/obj -f V{top}.mk -j $(JOBS) $(COVERAGE_CFLAGS) sim
+COVERAGE_BUILD = $(COVERAGE_VERILATE) && make -C {image}/obj -f V{top}.mk -j $(COVERAGE_CC_JOBS) \
+  $(COVERAGE_CFLAGS) sim
 COVERAGE_RUN = $(VLT_RUN) +verilator+coverage+file+{image}/{name}.dat
+
+# IMAGES AND JOBS
+# COVERAGE_BUILD_JOBS images are built at once, each with COVERAGE_CC_JOBS
+# compile jobs, while up to JOBS tests run. A whole-fabric compile job takes
+# about 1.2 GB, so the whole fabric is built alone with three. A whole-fabric
+# test runs for many minutes on the coverage model, so the time limit of a
+# test is raised to COVERAGE_RUN_LIMIT seconds.
+COVERAGE_BUILD_JOBS ?= 1
+COVERAGE_CC_JOBS ?= 3
+COVERAGE_RUN_LIMIT ?= 3600
 
 # The figures of each file count a source point once, covered when any
 # instance of any test covered it.
@@ -300,17 +294,12 @@ coverage:
 	@rm -rf $(COVERAGE_DIR)
 	@test -n "$(strip $(or $(TESTS),$(COVERAGE_TESTS)))" || { echo "coverage: no test selected"; exit 1; }
 	@test -f $(COVERAGE_EXCLUSIONS) || { echo "coverage: $(COVERAGE_EXCLUSIONS) missing"; exit 1; }
-	@mkdir -p $(COVERAGE_OVERRIDE)
-	@sed 's/$(COVERAGE_HOLD_ASSIGN)/$(COVERAGE_HOLD_ALWAYS)/' dv/top/tb_top_links.svh \
-	  > $(COVERAGE_OVERRIDE)/tb_top_links.svh
-	@sed 's/$(COVERAGE_FORK_WAIT)/$(COVERAGE_TASK_WAIT)/' dv/top/tb_tests_regs.svh \
-	  > $(COVERAGE_OVERRIDE)/tb_tests_regs.svh
-	@! grep -q 'assign hold_check_' $(COVERAGE_OVERRIDE)/tb_top_links.svh \
-	  || { echo "coverage: the credit hold of tb_top_links.svh has a form the copy does not handle"; exit 1; }
-	@status=0; \
+	@test -f $(COVERAGE_EXPECTED) || { echo "coverage: $(COVERAGE_EXPECTED) missing"; exit 1; }
+	@start=$$(date +%s); status=0; \
 	$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --jobs $(JOBS) \
 	  --only "$(strip $(or $(TESTS),$(COVERAGE_TESTS)))" \
 	  --out $(COVERAGE_DIR) --results $(COVERAGE_DIR)/results.json --build-timeout $(COVERAGE_BUILD_LIMIT) \
+	  --build-jobs $(COVERAGE_BUILD_JOBS) --timeout $(COVERAGE_RUN_LIMIT) \
 	  --build '$(COVERAGE_BUILD)' --run '$(COVERAGE_RUN)' || status=$$?; \
 	shopt -s nullglob; data=($(COVERAGE_DIR)/*/*.dat); \
 	if [ $${#data[@]} -eq 0 ]; then echo "coverage: no coverage data written"; exit 1; fi; \
@@ -321,9 +310,26 @@ coverage:
 	awk '$(COVERAGE_UNITS)' $(COVERAGE_DIR)/rtl.dat | sort -k1,1 > $(COVERAGE_DIR)/units.txt; \
 	test -s $(COVERAGE_DIR)/units.txt || { echo "coverage: no figures per file"; exit 1; }; \
 	$(PYTHON) dv/cover/check.py --summary $(COVERAGE_DIR)/summary.txt --data $(COVERAGE_DIR)/all.dat \
-	  --plan $(COVERAGE_PLAN) --limit $(COVERAGE_LIMIT) | tee $(COVERAGE_DIR)/check.txt || status=1; \
+	  --plan $(COVERAGE_PLAN) --limit $(COVERAGE_LIMIT) --expected $(COVERAGE_EXPECTED) --scope $(COVERAGE_SCOPE) \
+	  | tee $(COVERAGE_DIR)/check.txt || status=1; \
 	echo "coverage: figures of each file in $(COVERAGE_DIR)/units.txt"; \
+	echo "coverage: $$(( $$(date +%s) - start )) s wall time"; \
 	exit $$status
+
+# CI STAGE
+# The unit, router and formal testbenches without the whole fabric, whose
+# build alone takes longer than the CI budget. All cover points of the test
+# plan sit in the whole fabric, so this run lists them as expected misses.
+COVERAGE_CI_TESTS ?= $(shell awk '!/^[[:space:]]*(\#|$$)/ \
+  && !index(" $(COVERAGE_SKIP) dv/top/tb_top.f ", " " $$2 " ") { print $$1 }' $(TEST_LIST))
+COVERAGE_CI_BUILD_JOBS ?= 3
+COVERAGE_CI_JOBS ?= 3
+
+.PHONY: coverage-ci
+coverage-ci:
+	@$(MAKE) --no-print-directory coverage COVERAGE_DIR=$(BUILD)/coverage-ci COVERAGE_SCOPE=coverage-ci \
+	  COVERAGE_TESTS="$(strip $(COVERAGE_CI_TESTS))" COVERAGE_BUILD_JOBS=$(COVERAGE_CI_BUILD_JOBS) \
+	  COVERAGE_CC_JOBS=1 JOBS=$(COVERAGE_CI_JOBS)
 
 synth:
 	@test -f $(SYNTH_FILELIST) || { echo "synth: $(SYNTH_FILELIST) missing"; exit 1; }
