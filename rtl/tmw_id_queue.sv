@@ -45,6 +45,7 @@ module tmw_id_queue #(
   logic   [NumLanes-1:0][IdW-1:0] lane_id_q;
   entry_t [NumLanes-1:0]          lane_head_q;
   entry_t [NumLanes-1:0]          lane_tail_q;
+  entry_t [NumLanes-1:0]          lane_second_q; // entry behind the head, in a lane of two or more
   data_t  [NumLanes-1:0]          lane_data_q;   // copy of the head entry
   logic   [Depth-1:0]             entry_free_q;
 
@@ -65,6 +66,22 @@ module tmw_id_queue #(
     logic [IdW-1:0]    push_id_q;
     data_t             push_data_q;
     logic [CountW-1:0] taken_q;  // entries held, the staged push included
+    logic [CountW-1:0] taken_up;
+    logic [CountW-1:0] taken_down;
+    logic [CountW-1:0] taken_next;
+
+    // Push and pop arrive late, from a port handshake, so they only select among counts
+    // formed from the register
+    assign taken_up   = taken_q + 1'b1;
+    assign taken_down = taken_q - 1'b1;
+
+    always_comb begin
+      case ({push_i, pop_i})
+        2'b10:   taken_next = taken_up;
+        2'b01:   taken_next = taken_down;
+        default: taken_next = taken_q;
+      endcase
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -72,15 +89,15 @@ module tmw_id_queue #(
         taken_q <= '0;
       end else begin
         push_q  <= push_i;
-        taken_q <= taken_q + CountW'(push_i) - CountW'(pop_i);
+        taken_q <= taken_next;
       end
     end
 
+    // The staged ID and data are taken on every edge and used only behind push_q, which
+    // keeps the push handshake off the enables of these registers
     always_ff @(posedge clk_i) begin
-      if (push_i) begin
-        push_id_q   <= push_id_i;
-        push_data_q <= push_data_i;
-      end
+      push_id_q   <= push_id_i;
+      push_data_q <= push_data_i;
     end
 
     assign push      = push_q;
@@ -184,22 +201,32 @@ module tmw_id_queue #(
   assign empty_o      = !(|lane_valid_q) && !(PushRegister && push);
 
   // POP
+  // The entry behind each head is held per lane, so a pop reads the pool once for the new head
+  // copy and once for the entry after it, and never follows two links in one cycle.
   logic   pop_last;     // popped entry was the only one of its lane
+  logic   pop_pair;     // popped lane held two entries
   logic   push_same;    // push goes to the lane being popped
+  logic   push_single;  // push joins a lane of one entry
   entry_t pop_next;
+  entry_t pop_after;
 
-  assign pop_last  = lane_head_q[head_lane_o] == lane_tail_q[head_lane_o];
-  assign push_same = push && push_hit && push_lane == head_lane_o;
-  assign pop_next  = pool_next[lane_head_q[head_lane_o]];
+  assign pop_last    = lane_head_q[head_lane_o] == lane_tail_q[head_lane_o];
+  assign pop_next    = lane_second_q[head_lane_o];
+  assign pop_pair    = pop_next == lane_tail_q[head_lane_o];
+  assign push_same   = push && push_hit && push_lane == head_lane_o;
+  assign push_single = push && push_hit && lane_head_q[push_lane] == lane_tail_q[push_lane];
+  // A lane of two that takes a push in the same cycle links the new entry only at this edge
+  assign pop_after   = pop_pair && push_same ? entry_new : pool_next[pop_next];
 
   // LANE STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lane_valid_q <= '0;
-      lane_id_q    <= '0;
-      lane_head_q  <= '0;
-      lane_tail_q  <= '0;
-      entry_free_q <= '1;
+      lane_valid_q  <= '0;
+      lane_id_q     <= '0;
+      lane_head_q   <= '0;
+      lane_tail_q   <= '0;
+      lane_second_q <= '0;
+      entry_free_q  <= '1;
     end else begin
       if (push) begin
         entry_free_q[entry_new] <= 1'b0;
@@ -210,6 +237,9 @@ module tmw_id_queue #(
           lane_head_q[push_lane]  <= entry_new;
         end
       end
+      if (push_single) begin
+        lane_second_q[push_lane] <= entry_new;
+      end
       if (pop_i) begin
         entry_free_q[lane_head_q[head_lane_o]] <= 1'b1;
         if (pop_last && push_same) begin
@@ -217,7 +247,8 @@ module tmw_id_queue #(
         end else if (pop_last) begin
           lane_valid_q[head_lane_o] <= 1'b0;
         end else begin
-          lane_head_q[head_lane_o] <= pop_next;
+          lane_head_q[head_lane_o]   <= pop_next;
+          lane_second_q[head_lane_o] <= pop_after;
         end
       end
     end
@@ -262,6 +293,12 @@ module tmw_id_queue #(
   end
   a_entry_is_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> entry_free_q[entry_new]);
+  for (genvar l = 0; l < NumLanes; l++) begin : g_second
+    a_second_is_linked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lane_valid_q[l] && lane_head_q[l] != lane_tail_q[l]
+        |-> lane_second_q[l] == pool_next[lane_head_q[l]]);
+  end
   if (PushRegister) begin : g_staged
     a_taken_count :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
