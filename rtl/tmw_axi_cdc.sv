@@ -374,7 +374,7 @@ module tmw_axi_cdc #(
     // The looked-up ID is registered from the next values of both, so the pop inside the
     // table starts from a flop.
     assign r_gen_arm = !(r_gen_valid && slv_req_i.r_ready && slv_rsp_o.r.last) && !r_gen_armed_q
-        && r_flush_q && !rq_empty && !rq_pop_q;
+        && r_flush_q && (|rq_lane_valid) && !rq_pop_q;
     assign r_gen_id_next = r_gen_arm ? r_gen_id : r_gen_id_q;
 
     always_ff @(posedge slv_clk_i or negedge slv_rst_ni) begin
@@ -398,10 +398,11 @@ module tmw_axi_cdc #(
     end
 
     tmw_id_queue #(
-      .IdW     (IdW),
-      .NumLanes(NumIds),
-      .Depth   (MaxReads),
-      .data_t  (logic [7:0])
+      .IdW         (IdW),
+      .NumLanes    (NumIds),
+      .Depth       (MaxReads),
+      .data_t      (logic [7:0]),
+      .PushRegister(1'b1)
     ) u_read_table (
       .clk_i        (slv_clk_i),
       .rst_ni       (slv_rst_ni),
