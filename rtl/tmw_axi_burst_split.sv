@@ -80,7 +80,7 @@ module tmw_axi_burst_split #(
   logic       wrap_whole;
   logic       incr_full;    // an INCR piece of the most narrow beats, more pieces follow
   page_addr_t next;
-  beats_t     pieces;
+  logic [7:0] pieces_m1;
 
   always_comb begin
     cur = busy_q ? addr_q : start[PageW-1:0];
@@ -115,14 +115,14 @@ module tmw_axi_burst_split #(
     piece_m1 = left_m1;
     left_next = '0;
     next = cur;
-    pieces = beats_t'(1);
+    pieces_m1 = '0;
     case (burst)
       BurstFixed: begin
         step_m1 = '0;
         piece_m1 = '0;
         left_next = left - beats_t'(1);
         next = start[PageW-1:0];
-        pieces = total;
+        pieces_m1 = len;
       end
       BurstWrap: begin
         if (!wrap_whole) begin
@@ -130,7 +130,7 @@ module tmw_axi_burst_split #(
           piece_m1 = busy_q ? left_m1 : beats_t'(wrap_above);
           left_next = beats_t'(wrap_below);
           next = cur & ~mask;
-          pieces = ((start[PageW-1:0] & mask) == '0) ? beats_t'(1) : beats_t'(2);
+          pieces_m1 = 8'((start[PageW-1:0] & mask) != '0);
         end
       end
       default: begin
@@ -138,7 +138,8 @@ module tmw_axi_burst_split #(
         piece_m1 = incr_full ? step_m1 : left_m1;
         left_next = left - (beats_t'(256) >> ratio_log);
         next = (cur & ~container) + page_addr_t'(IncrPieceBytes);
-        pieces = (total + (beats_t'(256) >> ratio_log) - beats_t'(1)) >> (8 - ratio_log);
+        // A piece holds 2**(8 - ratio_log) wide beats, so the count needs no adder from the port
+        pieces_m1 = len >> (4'd8 - 4'(ratio_log));
       end
     endcase
     narrow_beats = first_m1 + (piece_m1 << ratio_log) + beats_t'(1);
@@ -180,7 +181,7 @@ module tmw_axi_burst_split #(
           || (burst == BurstFixed && left_m1 == '0)
           || (burst != BurstFixed && burst != BurstWrap && !incr_full)
           || (DropCutLock && cut_lock);
-      out_pieces_m1_o = 8'(pieces - beats_t'(1));
+      out_pieces_m1_o = pieces_m1;
     end
   end
 
@@ -220,7 +221,12 @@ module tmw_axi_burst_split #(
       out_valid_o && split |-> piece_m1 == ((left_m1 < step_m1) ? left_m1 : step_m1));
   a_cut_lock_is_pieces :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && split && lock |-> cut_lock == (pieces != beats_t'(1)));
+      out_valid_o && split && lock |-> cut_lock == (pieces_m1 != '0));
+  a_pieces_cover_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && split && !busy_q && burst != BurstFixed && burst != BurstWrap |->
+      (32'(pieces_m1) << (8 - ratio_log)) <= 32'(len)
+      && ((32'(pieces_m1) + 32'd1) << (8 - ratio_log)) > 32'(len));
   a_narrow_len_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && split |-> narrow_beats <= beats_t'(256) && narrow_beats != '0);
