@@ -296,9 +296,14 @@ module tmw_axi_upsize #(
   assign narrow_rsp_o.ar_ready = wide_rsp_i.ar_ready && !rq_full;
 
   // READ DATA
-  // A slice in front of the lane look-up keeps the wide port free of paths from ID to ready.
+  // The lane of a beat is looked up as it enters the slice, so the pop of the read queue
+  // behind the slice starts from a register. The lane of an ID stays put while it has a read
+  // in flight. The slice also keeps the wide port free of paths from ID to ready.
+  localparam int unsigned LaneW = (NumIdLanes > 1) ? $clog2(NumIdLanes) : 1;
+
   typedef struct packed {
     logic [IdW-1:0]   id;
+    logic [LaneW-1:0] lane;
     logic [WideW-1:0] data;
     logic [1:0]       resp;
     logic             last;
@@ -308,8 +313,10 @@ module tmw_axi_upsize #(
   wide_r_t r_slice;
   logic    r_slice_valid;
   logic    r_slice_ready;
+  logic [LaneW-1:0] rq_lookup_lane;
 
   assign r_in.id   = wide_rsp_i.r.id;
+  assign r_in.lane = rq_lookup_lane;
   assign r_in.data = wide_rsp_i.r.data;
   assign r_in.resp = wide_rsp_i.r.resp;
   assign r_in.last = wide_rsp_i.r.last;
@@ -327,13 +334,10 @@ module tmw_axi_upsize #(
     .out_data_o (r_slice)
   );
 
-  localparam int unsigned LaneW = (NumIdLanes > 1) ? $clog2(NumIdLanes) : 1;
-
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NumIdLanes-1:0] rq_lane_valid;
   logic [NumIdLanes-1:0][IdW-1:0] rq_lane_id;
   logic rq_empty;
-  logic [LaneW-1:0] rq_lookup_lane;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       rq_head_valid;
   logic [LaneW-1:0] rq_lane;
@@ -360,7 +364,8 @@ module tmw_axi_upsize #(
     .NumLanes    (NumIdLanes),
     .Depth       (MaxReads),
     .data_t      (walk_t),
-    .PushRegister(1'b1)
+    .PushRegister(1'b1),
+    .HeadByLane  (1'b1)
   ) u_read_queue (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -370,8 +375,8 @@ module tmw_axi_upsize #(
                            narrow_req_i.ar.size, narrow_req_i.ar.burst, ar_pack)),
     .full_o       (rq_full),
     .head_id_i    (r_slice.id),
-    .head_lane_i  ('0),
-    .lookup_id_i  ('0),
+    .head_lane_i  (r_slice.lane),
+    .lookup_id_i  (wide_rsp_i.r.id),
     .lookup_lane_o(rq_lookup_lane),
     .head_valid_o (rq_head_valid),
     .head_lane_o  (rq_lane),
