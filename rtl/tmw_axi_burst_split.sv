@@ -61,8 +61,6 @@ module tmw_axi_burst_split #(
 
   // PIECE
   page_addr_t cur;
-  beats_t     left;
-  beats_t     total;
   logic [2:0] ratio_log;  // size minus the narrow size
   logic       split;
   page_addr_t container;
@@ -84,8 +82,6 @@ module tmw_axi_burst_split #(
 
   always_comb begin
     cur = busy_q ? addr_q : start[PageW-1:0];
-    total = beats_t'(len) + beats_t'(1);
-    left = busy_q ? left_q : total;
     split = int'(size) > NarrowSize;
     ratio_log = split ? size - 3'(NarrowSize) : 3'd0;
     wide_step = page_addr_t'(1) << size;
@@ -120,7 +116,7 @@ module tmw_axi_burst_split #(
       BurstFixed: begin
         step_m1 = '0;
         piece_m1 = '0;
-        left_next = left - beats_t'(1);
+        left_next = left_m1;
         next = start[PageW-1:0];
         pieces_m1 = len;
       end
@@ -136,7 +132,9 @@ module tmw_axi_burst_split #(
       default: begin
         step_m1 = beats_t'(255) >> ratio_log;
         piece_m1 = incr_full ? step_m1 : left_m1;
-        left_next = left - (beats_t'(256) >> ratio_log);
+        // Beats left minus one piece, from the count minus one, so a first piece from the
+        // port takes one subtraction
+        left_next = left_m1 - (beats_t'(255) >> ratio_log);
         next = (cur & ~container) + page_addr_t'(IncrPieceBytes);
         // A piece holds 2**(8 - ratio_log) wide beats, so the count needs no adder from the port
         pieces_m1 = len >> (4'd8 - 4'(ratio_log));
