@@ -87,6 +87,9 @@ module tmw_axi_downsize #(
   logic       aw_cut_lock;
   logic       aw_drop;       // failed exclusive on offer, ended here
   logic       aw_drop_take;
+  logic       aw_lock_wait;  // exclusive write on offer, its cut test not yet registered
+  logic       aw_lock_seen_q;
+  logic       aw_cut_lock_q;
   logic       drop_w_q;      // taking and dropping the data of a failed exclusive
   logic       drop_b_q;      // its OKAY is owed
   logic [IdW-1:0] drop_id_q;
@@ -159,8 +162,23 @@ module tmw_axi_downsize #(
   // AXI forbids a failed exclusive write to change memory. It waits until every earlier write
   // has been answered, so its data is next on the W channel and its OKAY keeps the order of
   // its ID. Later writes wait until that OKAY has left.
-  assign aw_drop = aw_first && aw_cut_lock;
+  // The cut test is the split's length arithmetic on the address from the port, so an
+  // exclusive write waits one cycle on offer and its test is taken from a register. This keeps
+  // the arithmetic out of the valid and ready of every write. AXI holds the address stable
+  // while it is on offer.
+  assign aw_lock_wait = aw_first && wide_req_i.aw.lock && !aw_lock_seen_q;
+  assign aw_drop = aw_first && aw_lock_seen_q && aw_cut_lock_q;
   assign aw_drop_take = aw_valid && aw_drop && !drop_w_q && !drop_b_q && bq_empty && wq_empty;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_lock_seen_q <= 1'b0;
+      aw_cut_lock_q  <= 1'b0;
+    end else begin
+      aw_lock_seen_q <= aw_valid && aw_first && wide_req_i.aw.lock && !aw_fire && !aw_drop_take;
+      aw_cut_lock_q  <= aw_cut_lock;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,11 +199,12 @@ module tmw_axi_downsize #(
     end
   end
 
-  assign narrow_req_o.aw_valid = aw_valid && !aw_drop && !drop_w_q && !drop_b_q && !wq_full
-      && !(aw_first && bq_full);
+  assign narrow_req_o.aw_valid = aw_valid && !aw_lock_wait && !aw_drop && !drop_w_q && !drop_b_q
+      && !wq_full && !(aw_first && bq_full);
   assign aw_cont_o = !aw_first;
   assign aw_ready = aw_drop ? aw_drop_take
-      : narrow_rsp_i.aw_ready && !drop_w_q && !drop_b_q && !wq_full && !(aw_first && bq_full);
+      : narrow_rsp_i.aw_ready && !aw_lock_wait && !drop_w_q && !drop_b_q && !wq_full
+      && !(aw_first && bq_full);
   assign aw_fire  = narrow_req_o.aw_valid && narrow_rsp_i.aw_ready;
 
   tmw_sync_fifo #(
@@ -614,6 +633,9 @@ module tmw_axi_downsize #(
   a_failed_exclusive_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       drop_w_q || drop_b_q |-> !narrow_req_o.aw_valid && !narrow_req_o.w_valid && !b_slice_valid && bq_empty);
+  a_cut_lock_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aw_valid && aw_first && aw_lock_seen_q |-> aw_cut_lock_q == aw_cut_lock);
   a_no_cut_lock_at_slave :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(narrow_req_o.aw_valid && aw_cut_lock) && !(narrow_req_o.ar_valid && narrow_req_o.ar.lock && ar_cut_lock));
