@@ -46,6 +46,7 @@ module tmw_id_queue #(
   entry_t [NumLanes-1:0]          lane_head_q;
   entry_t [NumLanes-1:0]          lane_tail_q;
   entry_t [NumLanes-1:0]          lane_second_q; // entry behind the head, in a lane of two or more
+  logic   [NumLanes-1:0]          lane_single_q; // lane holds one entry
   data_t  [NumLanes-1:0]          lane_data_q;   // copy of the head entry
   logic   [Depth-1:0]             entry_free_q;
 
@@ -201,8 +202,9 @@ module tmw_id_queue #(
   assign empty_o      = !(|lane_valid_q) && !(PushRegister && push);
 
   // POP
-  // The entry behind each head is held per lane, so a pop reads the pool once for the new head
-  // copy and once for the entry after it, and never follows two links in one cycle.
+  // Each lane keeps the entry behind its head and a flag for a lane of one entry, so a pop
+  // compares no pointers to find its last entry and reads the pool once for the new head copy
+  // and once for the entry after it.
   logic   pop_last;     // popped entry was the only one of its lane
   logic   pop_pair;     // popped lane held two entries
   logic   push_same;    // push goes to the lane being popped
@@ -210,11 +212,11 @@ module tmw_id_queue #(
   entry_t pop_next;
   entry_t pop_after;
 
-  assign pop_last    = lane_head_q[head_lane_o] == lane_tail_q[head_lane_o];
+  assign pop_last    = lane_single_q[head_lane_o];
   assign pop_next    = lane_second_q[head_lane_o];
   assign pop_pair    = pop_next == lane_tail_q[head_lane_o];
   assign push_same   = push && push_hit && push_lane == head_lane_o;
-  assign push_single = push && push_hit && lane_head_q[push_lane] == lane_tail_q[push_lane];
+  assign push_single = push && push_hit && lane_single_q[push_lane];
   // A lane of two that takes a push in the same cycle links the new entry only at this edge
   assign pop_after   = pop_pair && push_same ? entry_new : pool_next[pop_next];
 
@@ -226,11 +228,13 @@ module tmw_id_queue #(
       lane_head_q   <= '0;
       lane_tail_q   <= '0;
       lane_second_q <= '0;
+      lane_single_q <= '0;
       entry_free_q  <= '1;
     end else begin
       if (push) begin
         entry_free_q[entry_new] <= 1'b0;
         lane_tail_q[push_lane]  <= entry_new;
+        lane_single_q[push_lane] <= !push_hit;
         if (!push_hit) begin
           lane_valid_q[push_lane] <= 1'b1;
           lane_id_q[push_lane]    <= push_id;
@@ -243,12 +247,14 @@ module tmw_id_queue #(
       if (pop_i) begin
         entry_free_q[lane_head_q[head_lane_o]] <= 1'b1;
         if (pop_last && push_same) begin
-          lane_head_q[head_lane_o] <= entry_new;
+          lane_head_q[head_lane_o]   <= entry_new;
+          lane_single_q[head_lane_o] <= 1'b1;
         end else if (pop_last) begin
           lane_valid_q[head_lane_o] <= 1'b0;
         end else begin
           lane_head_q[head_lane_o]   <= pop_next;
           lane_second_q[head_lane_o] <= pop_after;
+          lane_single_q[head_lane_o] <= pop_pair && !push_same;
         end
       end
     end
@@ -294,6 +300,9 @@ module tmw_id_queue #(
   a_entry_is_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> entry_free_q[entry_new]);
   for (genvar l = 0; l < NumLanes; l++) begin : g_second
+    a_single_is_one_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lane_valid_q[l] |-> lane_single_q[l] == (lane_head_q[l] == lane_tail_q[l]));
     a_second_is_linked :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         lane_valid_q[l] && lane_head_q[l] != lane_tail_q[l]
