@@ -261,6 +261,13 @@ is chosen a cycle ahead, so these completions leave one burst every second
 cycle at most, and a read leaves the table a cycle after its last beat. Both
 keep the search over open IDs and the table lookup out of the response path.
 
+The read table takes its push into a register and enters it in the next
+cycle, because the read address comes straight from the port (or through the
+upsizer) and would otherwise reach the lanes in the cycle it arrives. A
+response needs the fabric round trip, so it never meets a staged entry. A
+completion made here is armed only from an entry already in its lane, and the
+flush still waits for a staged one.
+
 A 256-bit initiator port has its downsizer in front of the crossing, and a
 fabric reset may fall between the pieces of one of its bursts. The downsizer
 flags every piece after the first (``aw_cont_o``, ``ar_cont_o``, which drive
@@ -407,16 +414,21 @@ the limit comes in full beats and that the data of a packed write has no gap.
 Write beat addresses come from a queue of the accepted write bursts in order.
 Read beat addresses come from a per-ID queue of open reads, so the slave may
 answer reads of different IDs out of order and interleave their beats. A
-register slice sits in front of the read lookup. Whether a narrow read beat
-ends its wide beat or its burst is kept per ID a beat ahead, so the pop of the
-read queue waits for no address arithmetic.
+register slice sits in front of the read queue. The lane of each wide beat is
+looked up as the beat enters the slice and travels with it, as in the
+downsizer, so the pop behind the slice starts from a register and not from an
+ID compare over the lanes. Whether a narrow read beat ends its wide beat or its
+burst is kept per ID a beat ahead, so the pop of the read queue waits for no
+address arithmetic.
 
 The read queue takes its push into a register and enters it in the next
 cycle, because the read address comes from the port and would otherwise reach
 every lane of the queue through the ID decode in the cycle it arrives. The
 entry is in its lane before the first data beat can leave the slice, which is
-two cycles after the address handshake at the earliest. The full flag counts
-the staged push, so the queue still holds 48 reads.
+two cycles after the address handshake at the earliest, and a beat that enters
+the slice in the cycle after the handshake is given the lane that the staged
+push will enter. The full flag counts the staged push, so the queue still
+holds 48 reads.
 
 The narrow read beats leave through a second register slice, so RREADY of the
 port never reaches the pop of the read queue. Read data takes one more
@@ -474,11 +486,20 @@ aligned to that total, at most 16 beats), only a FIXED burst of more than one
 beat wider than the narrow port is cut. Others keep AxLOCK. Waiting for the
 earlier writes costs throughput only on this failed case.
 
+Whether a write must be cut follows from the splitter's length arithmetic on
+the address as it arrives. An exclusive write therefore waits one cycle on
+offer while the test is registered, and only then leaves or is ended here.
+This keeps the arithmetic out of the valid and ready of every write, at the
+cost of one endpoint cycle on each exclusive write. AXI keeps the address
+stable while it is on offer, so the registered test stays true.
+
 The length of the first piece reaches the port in the cycle the address
 arrives, so the splitter builds it without a comparator or an adder: an INCR
 piece saturates at the most narrow beats, a split WRAP ends its first piece at
 the wrap top, and the narrow beats of a partial first wide beat fill the low
-bits that the shift leaves free. Whether a read beat ends its wide beat or its
+bits that the shift leaves free. The piece count of an INCR burst is its
+length shifted by the beats of a piece, and the beats left after the first
+piece take one subtraction from the length. Whether a read beat ends its wide beat or its
 burst, and whether a write response is the last of its burst, is kept per ID a
 beat ahead, so the pops of the read and write queues wait for no arithmetic.
 
@@ -494,6 +515,33 @@ arrives in the cycle after its address still finds its lane.
 The downsizer tracks reads and writes per ID in 8 lanes. When all lanes are in
 use, a new address waits even when its ID has a lane, because the full flag
 does not look at the incoming ID and so no path runs from an AXI ID to a ready.
+
+Per-ID queues
+-------------
+
+``tmw_id_queue`` holds the open reads or writes of both converters and the
+read table of the initiator crossing. All lanes share one pool of entries, and
+each entry links to the next one of its ID. Every lane keeps in registers:
+
+* its ID, its head and tail entries,
+* a copy of the head entry's data, which is what the user reads,
+* the entry behind the head,
+* a flag that the lane holds one entry.
+
+A pop therefore finds its last entry without a pointer compare, loads the new
+head copy from the pool at the entry behind the head, and loads the entry after
+that from the links. It never follows two links in one cycle, which keeps the
+pop within the endpoint cycle when the lane comes from a register slice. A push
+into a lane of two in the same cycle is taken as the entry after the new head
+directly, because its link is written only at that edge.
+
+With ``PushRegister`` set the push enters a register first and its lane in the
+next cycle. The staged ID and data are taken on every edge and used only
+behind the staged valid, and the count of held entries is chosen among its
+value plus one, minus one and unchanged, so the push handshake of a port drives
+only a few flops. With ``HeadByLane`` set the user names the lane of the head
+it pops, found a cycle ahead on ``lookup_id_i``, and the lookup answers with the
+lane of a staged push of the same ID.
 
 What each reset does at the ports
 ---------------------------------
