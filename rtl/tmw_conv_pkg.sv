@@ -12,9 +12,10 @@ package tmw_conv_pkg;
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespExOkay = 2'b01;
 
-  // Byte span of a wrapping burst minus one
+  // Byte span of a wrapping burst minus one. A wrapping length is one less than a power of
+  // two, so the span is taken by shifting in ones, without an adder on the address path.
   function automatic page_addr_t wrap_mask(logic [7:0] len, logic [2:0] size);
-    return page_addr_t'(((PageW'(len) + PageW'(1)) << size) - PageW'(1));
+    return (page_addr_t'(len) << size) | ((page_addr_t'(1) << size) - page_addr_t'(1));
   endfunction
 
   // Address of the next beat when the burst is walked in steps of 2**step_size bytes
