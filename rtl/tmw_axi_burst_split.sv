@@ -2,6 +2,7 @@
 module tmw_axi_burst_split #(
   parameter int unsigned AddrW = tmw_pkg::AddrW,
   parameter int unsigned NarrowSize = 3,  // log2 of the narrow port's bytes
+  parameter int unsigned WideSize = 7,    // log2 of the wide port's bytes
   parameter bit DropCutLock = 1'b0       // a locked burst that needs pieces leaves as one, flagged
 ) (
   input  logic             clk_i,
@@ -31,6 +32,8 @@ module tmw_axi_burst_split #(
   import tmw_conv_pkg::*;
 
   localparam int unsigned BeatsW = 9;  // up to 256 beats
+  localparam int unsigned RatioW =
+      (WideSize > NarrowSize) ? $clog2(WideSize - NarrowSize + 1) : 1;
   localparam int unsigned IncrPieceBytes = 256 << NarrowSize;
 
   typedef logic [BeatsW-1:0] beats_t;
@@ -61,7 +64,7 @@ module tmw_axi_burst_split #(
 
   // PIECE
   page_addr_t cur;
-  logic [2:0] ratio_log;  // size minus the narrow size
+  logic [RatioW-1:0] ratio_log;  // size minus the narrow size, at most the wide size's
   logic       split;
   page_addr_t container;
   page_addr_t mask;
@@ -83,7 +86,7 @@ module tmw_axi_burst_split #(
   always_comb begin
     cur = busy_q ? addr_q : start[PageW-1:0];
     split = int'(size) > NarrowSize;
-    ratio_log = split ? size - 3'(NarrowSize) : 3'd0;
+    ratio_log = split ? RatioW'(size - 3'(NarrowSize)) : '0;
     wide_step = page_addr_t'(1) << size;
     container = wide_step - page_addr_t'(1);
     mask = wrap_mask(len, size);
@@ -97,7 +100,7 @@ module tmw_axi_burst_split #(
     cur_beat = 8'(cur >> size);
     wrap_below = len & cur_beat;
     wrap_above = len & ~cur_beat;
-    wrap_whole = int'(ratio_log) <= 4 && (len >> (3'd4 - ratio_log)) == '0;
+    wrap_whole = int'(ratio_log) <= 4 && (len >> (3'd4 - 3'(ratio_log))) == '0;
     incr_full = (left_m1 >> (4'd8 - 4'(ratio_log))) != '0;
 
     // The next address and count matter only when more pieces follow, so they are taken for
@@ -214,6 +217,8 @@ module tmw_axi_burst_split #(
   // Lint takes the reset in disable iff for a synchronous use of it
   /* verilator lint_off SYNCASYNCNET */
   // verilog_format: off
+  a_size_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> int'(size) <= WideSize);
   a_piece_within_left :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && split |-> piece_m1 == ((left_m1 < step_m1) ? left_m1 : step_m1));

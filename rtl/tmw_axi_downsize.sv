@@ -102,6 +102,7 @@ module tmw_axi_downsize #(
   tmw_axi_burst_split #(
     .AddrW      (AddrW),
     .NarrowSize (NarrowSize),
+    .WideSize   (WideOffW),
     .DropCutLock(1'b1)
   ) u_aw_split (
     .clk_i          (clk_i),
@@ -395,7 +396,8 @@ module tmw_axi_downsize #(
 
   tmw_axi_burst_split #(
     .AddrW     (AddrW),
-    .NarrowSize(NarrowSize)
+    .NarrowSize(NarrowSize),
+    .WideSize  (WideOffW)
   ) u_ar_split (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
