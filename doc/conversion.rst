@@ -631,6 +631,11 @@ Known gaps:
   fails only because some writes of the test leave their address before their
   data.
 * The crossing latency figures are derived, not measured.
+* The AR and AW of a target port leave the crossing's head register through
+  the downsizer's splitter or the upsizer's packing logic, so they do not come
+  straight from a register. A register there costs one endpoint cycle of the
+  zero-load budget, which has no cycle to spare at 64-bit targets, unless the
+  splitter takes the place of the head register.
 * The metastability hazard of the far reset at the ports (section Reset of the
   far side at the ports) is argued, not tested.
 * ``tmw_tile`` does not yet set ``PackBytes`` on the upsizer of a memory
