@@ -512,11 +512,6 @@ queues also take their push into a register as in the upsizer, and the lookup
 answers with the lane that a staged push will enter, so a response that
 arrives in the cycle after its address still finds its lane.
 
-The merged B responses and the wide R beats leave through a second pair of
-register slices, so BREADY and RREADY of the wide port never reach the pop of a
-queue. Responses take one more endpoint cycle to the master, and the rate
-stays one per cycle.
-
 The downsizer tracks reads and writes per ID in 8 lanes. When all lanes are in
 use, a new address waits even when its ID has a lane, because the full flag
 does not look at the incoming ID and so no path runs from an AXI ID to a ready.
