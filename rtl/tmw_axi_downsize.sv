@@ -92,7 +92,6 @@ module tmw_axi_downsize #(
   logic       aw_cut_lock_q;
   logic       drop_w_q;      // taking and dropping the data of a failed exclusive
   logic       drop_b_q;      // its OKAY is owed
-  logic       b_out_ready;
   logic [IdW-1:0] drop_id_q;
   logic       bq_empty;
   // The piece count is not needed here
@@ -366,6 +365,7 @@ module tmw_axi_downsize #(
   wide_b_t b_out;
   wide_b_t b_port;
   logic    b_out_valid;
+  logic    b_out_ready;
 
   assign b_out.id    = drop_b_q ? drop_id_q : b_slice.id;
   assign b_out.resp  = drop_b_q ? RespOkay : b_resp;
