@@ -194,7 +194,7 @@ module tmw_axi_downsize #(
         drop_w_q <= 1'b0;
         drop_b_q <= 1'b1;
       end
-      if (drop_b_q && b_out_ready) begin
+      if (drop_b_q && wide_req_i.b_ready) begin
         drop_b_q <= 1'b0;
       end
     end
@@ -355,39 +355,12 @@ module tmw_axi_downsize #(
   assign b_final = b_started_q[bq_lane] ? b_final_q[bq_lane] : bq_head[0];
   assign b_next_final = b_count_q[bq_lane] + 8'd1 == bq_head[8:1];
   assign b_resp  = merge_resp(b_resp_q[bq_lane], b_slice.resp);
-  // The merged responses leave through a slice, so BREADY of the wide port reaches no pop of
-  // the write queue. No write is open at the slave while the OKAY of a failed exclusive is owed.
-  typedef struct packed {
-    logic [IdW-1:0] id;
-    logic [1:0]     resp;
-  } wide_b_t;
-
-  wide_b_t b_out;
-  wide_b_t b_port;
-  logic    b_out_valid;
-  logic    b_out_ready;
-
-  assign b_out.id    = drop_b_q ? drop_id_q : b_slice.id;
-  assign b_out.resp  = drop_b_q ? RespOkay : b_resp;
-  assign b_out_valid = drop_b_q || (b_slice_valid && b_final);
-  assign b_slice_ready = b_final ? b_out_ready : 1'b1;
+  // No write is open at the slave while the OKAY of a failed exclusive is owed
+  assign wide_rsp_o.b.id    = drop_b_q ? drop_id_q : b_slice.id;
+  assign wide_rsp_o.b.resp  = drop_b_q ? RespOkay : b_resp;
+  assign wide_rsp_o.b_valid = drop_b_q || (b_slice_valid && b_final);
+  assign b_slice_ready = b_final ? wide_req_i.b_ready : 1'b1;
   assign b_fire = b_slice_valid && b_slice_ready;
-
-  tmw_skid_buffer #(
-    .data_t(wide_b_t)
-  ) u_b_out (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (b_out_valid),
-    .in_ready_o (b_out_ready),
-    .in_data_i  (b_out),
-    .out_valid_o(wide_rsp_o.b_valid),
-    .out_ready_i(wide_req_i.b_ready),
-    .out_data_o (b_port)
-  );
-
-  assign wide_rsp_o.b.id   = b_port.id;
-  assign wide_rsp_o.b.resp = b_port.resp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -597,43 +570,13 @@ module tmw_axi_downsize #(
     end
   end
 
-  // Wide beats leave through a slice, so RREADY of the wide port reaches no pop of the read
-  // queue
-  typedef struct packed {
-    logic [IdW-1:0]   id;
-    logic [WideW-1:0] data;
-    logic [1:0]       resp;
-    logic             last;
-  } wide_r_t;
-
-  wide_r_t r_out;
-  wide_r_t r_port;
-  logic    r_out_ready;
-
-  assign r_out.id   = r_slice.id;
-  assign r_out.data = r_data;
-  assign r_out.resp = r_resp;
-  assign r_out.last = r_final;
-  assign r_slice_ready = r_wide_end ? r_out_ready : 1'b1;
+  assign wide_rsp_o.r.id    = r_slice.id;
+  assign wide_rsp_o.r.data  = r_data;
+  assign wide_rsp_o.r.resp  = r_resp;
+  assign wide_rsp_o.r.last  = r_final;
+  assign wide_rsp_o.r_valid = r_slice_valid && r_wide_end;
+  assign r_slice_ready = r_wide_end ? wide_req_i.r_ready : 1'b1;
   assign r_fire = r_slice_valid && r_slice_ready;
-
-  tmw_skid_buffer #(
-    .data_t(wide_r_t)
-  ) u_r_out (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (r_slice_valid && r_wide_end),
-    .in_ready_o (r_out_ready),
-    .in_data_i  (r_out),
-    .out_valid_o(wide_rsp_o.r_valid),
-    .out_ready_i(wide_req_i.r_ready),
-    .out_data_o (r_port)
-  );
-
-  assign wide_rsp_o.r.id   = r_port.id;
-  assign wide_rsp_o.r.data = r_port.data;
-  assign wide_rsp_o.r.resp = r_port.resp;
-  assign wide_rsp_o.r.last = r_port.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
