@@ -631,6 +631,12 @@ Known gaps:
   straight from a register. A register there costs one endpoint cycle of the
   zero-load budget, which has no cycle to spare at 64-bit targets, unless the
   splitter takes the place of the head register.
+* RREADY and BREADY of the wide port reach the pops of the downsizer's
+  queues. A register slice on the wide R and B outputs cuts these paths, but
+  it adds an endpoint cycle to every response of a 256-bit initiator and of a
+  64-bit target, and with it ``top_throughput`` fell from 0.505 to 0.483 flits
+  per node per cycle (0.494 with the R slice alone), below the target of 0.5.
+  The downsizer therefore has no output slice.
 * The metastability hazard of the far reset at the ports (section Reset of the
   far side at the ports) is argued, not tested.
 * ``tmw_tile`` does not yet set ``PackBytes`` on the upsizer of a memory
