@@ -2,6 +2,7 @@
 module tmw_axi_burst_split #(
   parameter int unsigned AddrW = tmw_pkg::AddrW,
   parameter int unsigned NarrowSize = 3,  // log2 of the narrow port's bytes
+  parameter int unsigned WideSize = 7,    // log2 of the wide port's bytes
   parameter bit DropCutLock = 1'b0       // a locked burst that needs pieces leaves as one, flagged
 ) (
   input  logic             clk_i,
@@ -31,6 +32,8 @@ module tmw_axi_burst_split #(
   import tmw_conv_pkg::*;
 
   localparam int unsigned BeatsW = 9;  // up to 256 beats
+  localparam int unsigned RatioW =
+      (WideSize > NarrowSize) ? $clog2(WideSize - NarrowSize + 1) : 1;
   localparam int unsigned IncrPieceBytes = 256 << NarrowSize;
 
   typedef logic [BeatsW-1:0] beats_t;
@@ -61,9 +64,7 @@ module tmw_axi_burst_split #(
 
   // PIECE
   page_addr_t cur;
-  beats_t     left;
-  beats_t     total;
-  logic [2:0] ratio_log;  // size minus the narrow size
+  logic [RatioW-1:0] ratio_log;  // size minus the narrow size, at most the wide size's
   logic       split;
   page_addr_t container;
   page_addr_t mask;
@@ -80,14 +81,12 @@ module tmw_axi_burst_split #(
   logic       wrap_whole;
   logic       incr_full;    // an INCR piece of the most narrow beats, more pieces follow
   page_addr_t next;
-  beats_t     pieces;
+  logic [7:0] pieces_m1;
 
   always_comb begin
     cur = busy_q ? addr_q : start[PageW-1:0];
-    total = beats_t'(len) + beats_t'(1);
-    left = busy_q ? left_q : total;
     split = int'(size) > NarrowSize;
-    ratio_log = split ? size - 3'(NarrowSize) : 3'd0;
+    ratio_log = split ? RatioW'(size - 3'(NarrowSize)) : '0;
     wide_step = page_addr_t'(1) << size;
     container = wide_step - page_addr_t'(1);
     mask = wrap_mask(len, size);
@@ -101,7 +100,7 @@ module tmw_axi_burst_split #(
     cur_beat = 8'(cur >> size);
     wrap_below = len & cur_beat;
     wrap_above = len & ~cur_beat;
-    wrap_whole = int'(ratio_log) <= 4 && (len >> (3'd4 - ratio_log)) == '0;
+    wrap_whole = int'(ratio_log) <= 4 && (len >> (3'd4 - 3'(ratio_log))) == '0;
     incr_full = (left_m1 >> (4'd8 - 4'(ratio_log))) != '0;
 
     // The next address and count matter only when more pieces follow, so they are taken for
@@ -115,14 +114,14 @@ module tmw_axi_burst_split #(
     piece_m1 = left_m1;
     left_next = '0;
     next = cur;
-    pieces = beats_t'(1);
+    pieces_m1 = '0;
     case (burst)
       BurstFixed: begin
         step_m1 = '0;
         piece_m1 = '0;
-        left_next = left - beats_t'(1);
+        left_next = left_m1;
         next = start[PageW-1:0];
-        pieces = total;
+        pieces_m1 = len;
       end
       BurstWrap: begin
         if (!wrap_whole) begin
@@ -130,15 +129,18 @@ module tmw_axi_burst_split #(
           piece_m1 = busy_q ? left_m1 : beats_t'(wrap_above);
           left_next = beats_t'(wrap_below);
           next = cur & ~mask;
-          pieces = ((start[PageW-1:0] & mask) == '0) ? beats_t'(1) : beats_t'(2);
+          pieces_m1 = 8'((start[PageW-1:0] & mask) != '0);
         end
       end
       default: begin
         step_m1 = beats_t'(255) >> ratio_log;
         piece_m1 = incr_full ? step_m1 : left_m1;
-        left_next = left - (beats_t'(256) >> ratio_log);
+        // Beats left minus one piece, from the count minus one, so a first piece from the
+        // port takes one subtraction
+        left_next = left_m1 - (beats_t'(255) >> ratio_log);
         next = (cur & ~container) + page_addr_t'(IncrPieceBytes);
-        pieces = (total + (beats_t'(256) >> ratio_log) - beats_t'(1)) >> (8 - ratio_log);
+        // A piece holds 2**(8 - ratio_log) wide beats, so the count needs no adder from the port
+        pieces_m1 = len >> (4'd8 - 4'(ratio_log));
       end
     endcase
     narrow_beats = first_m1 + (piece_m1 << ratio_log) + beats_t'(1);
@@ -180,7 +182,7 @@ module tmw_axi_burst_split #(
           || (burst == BurstFixed && left_m1 == '0)
           || (burst != BurstFixed && burst != BurstWrap && !incr_full)
           || (DropCutLock && cut_lock);
-      out_pieces_m1_o = 8'(pieces - beats_t'(1));
+      out_pieces_m1_o = pieces_m1;
     end
   end
 
@@ -215,12 +217,19 @@ module tmw_axi_burst_split #(
   // Lint takes the reset in disable iff for a synchronous use of it
   /* verilator lint_off SYNCASYNCNET */
   // verilog_format: off
+  a_size_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> int'(size) <= WideSize);
   a_piece_within_left :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && split |-> piece_m1 == ((left_m1 < step_m1) ? left_m1 : step_m1));
   a_cut_lock_is_pieces :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && split && lock |-> cut_lock == (pieces != beats_t'(1)));
+      out_valid_o && split && lock |-> cut_lock == (pieces_m1 != '0));
+  a_pieces_cover_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && split && !busy_q && burst != BurstFixed && burst != BurstWrap |->
+      (32'(pieces_m1) << (8 - ratio_log)) <= 32'(len)
+      && ((32'(pieces_m1) + 32'd1) << (8 - ratio_log)) > 32'(len));
   a_narrow_len_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && split |-> narrow_beats <= beats_t'(256) && narrow_beats != '0);
