@@ -791,18 +791,15 @@ module tmw_input_unit
   end
 
   // A slot that holds a flit changes its age only on a pulse, and a written
-  // slot starts from zero
+  // slot starts from zero. The held test is written out in the property, so
+  // that every operand is sampled at the same edge.
   for (genvar v = 0; v < NumVcs; v++) begin : g_age_checks
     for (genvar e = 0; e < VcDepth; e++) begin : g_slot
-      int   offset;
-      logic held;
-      assign offset = (e >= int'(read_ptr_q[v])) ? e - int'(read_ptr_q[v])
-                                                 : e + VcDepth - int'(read_ptr_q[v]);
-      assign held = offset < int'(count_q[v]);
-
       a_age_moves_on_pulse :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        held && !age_pulse_i |=> $stable(age_q[v][e]));
+        int'(ptr_t'(e) >= read_ptr_q[v] ? ptr_t'(e) - read_ptr_q[v]
+                                        : ptr_t'(e) + ptr_t'(VcDepth) - read_ptr_q[v]) < int'(count_q[v])
+        && !age_pulse_i |=> $stable(age_q[v][e]));
 
       a_age_starts_at_zero :
       assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -87,8 +87,10 @@ module tb_route_sweep;
 
     // Every entry is a different map of the right number of faults
     for (int n = 0; n < SweepMaps; n++) begin
-      ref_fault_map_t map = sweep_map(n);
-      int faults = $countones(map);
+      ref_fault_map_t map;
+      int faults;
+      map = sweep_map(n);
+      faults = $countones(map);
       if (seen.exists(map)) fail($sformatf("map %0d (%s) is drawn twice", n, map_name(map)));
       seen[map] = 1'b1;
       if (faults != ((n < SweepSingles) ? 1 : 2)) begin
