@@ -340,25 +340,31 @@ square micrometres.
 Router synthesis
 ~~~~~~~~~~~~~~~~
 
-Measured by the synthesis step of ``make pnr PNR_TOPS=tmw_router`` (the same
-as ``make synth TOP=tmw_router``) on commit ``2957433``.
+Measured by the synthesis step of ``make pnr PNR_TOPS=tmw_router NUM_CORES=2
+SYNTH_THREADS=2`` (the same as ``make synth TOP=tmw_router``) on commit
+``f899591``, which holds the last router changes (the poisoning of a head
+that waited two age periods).
 
 =====================================  =========================================
 Figure                                 Value
 =====================================  =========================================
-cells                                  99,893
-registers                              25,976
-cell area                              14,910.9
-worst slack, ``clk`` (SS)              106.9
-slack by the layout estimate           26
-run time                               19 s
+cells                                  98,255
+registers                              26,220
+cell area                              15,040.1
+worst slack, ``clk`` (SS)              -15.5 (miss)
+slack by the layout estimate           28
+run time                               84 s (2 threads, on a loaded machine)
 =====================================  =========================================
 
 The worst path runs from the router-dead register of the fault manager
-(``u_fault_mgr.router_dead_q``) into a VC front register of the east input
-unit (``g_input[1].u_input.front_q[30]``), with 41 cells. Registers take
-about half of the cell area, most of them in the input buffers, which are
-flops.
+(``u_fault_mgr.router_dead_q``) into a VC front register of the south input
+unit (``g_input[3].u_input.front_q[8]``), with 44 cells. It is the same path
+as on commit ``2957433``, where it met by 106.9 ps, and the router changes
+since then cost it 122 ps. The report times ideal clocks with wires estimated
+by fan-out. The layout below meets the clock on the same commit, with
+timing repair and the propagated clock tree.
+Registers take about half of the cell area, most of them in the input
+buffers, which are flops.
 
 4x4 mesh synthesis
 ~~~~~~~~~~~~~~~~~~
@@ -395,34 +401,37 @@ shows otherwise.
 Router layout
 ~~~~~~~~~~~~~
 
-Measured by ``make pnr PNR_TOPS=tmw_router SYNTH_THREADS=4 NUM_CORES=4`` on
-commit ``2957433`` with the layout settings of commit ``0eaa001`` and the SDC
-of commit ``ec8b78e``. The router was laid out whole at 99,893 cells. The die
-is 186 um by 186 um.
+Measured by ``make pnr PNR_TOPS=tmw_router NUM_CORES=2 SYNTH_THREADS=2`` on
+commit ``f899591``, with the layout settings and SDC of that commit. The
+router was laid out whole at 98,255 cells. The die is 186.8 um by 186.8 um.
 
 =====================================  =========================================
 Figure                                 Value
 =====================================  =========================================
-cells after layout (no fill or taps)   117,612
-cell area after layout                 16,482.3
+cells after layout (no fill or taps)   115,594
+cell area after layout                 16,436.2
 unrouted nets                          0
 detailed router DRC violations         0
 final layout DRC violations            0
-setup slack, WC                        86.3
-hold slack, WC                         45.2
-setup slack, BC                        814.3
-hold slack, BC                         28.7
+setup slack, WC                        169.8
+hold slack, WC                         49.7
+setup slack, BC                        863.4
+hold slack, BC                         31.2
 equivalence with the RTL               equal (exit 0)
-run time, synthesis                    19 s
-run time, layout                       336 s
-run time, equivalence                  101 s
+run time, synthesis                    84 s
+run time, layout                       1,515 s
+run time, equivalence                  616 s
 =====================================  =========================================
 
-The worst setup path at both corners runs from the router-dead register of
-the fault manager (``u_fault_mgr.router_dead_q``) to the status output
-(``status_o``), which has 40% of the period as output delay. The worst hold
-paths are a local input into the flit buffer at WC and the died register of
-the fault manager into the event output register at BC.
+The worst setup path at WC runs from a VC front register of the local input
+unit (``g_input[4].u_input.front_q[12]``) to the status output
+(``status_o[2]``), and at BC from the router-dead register of the fault
+manager to ``status_o[4]``. Both outputs have 40% of the period as output
+delay. The path that misses in the synthesis report (router-dead register
+into a front register) meets after timing repair with the propagated clock
+tree. The worst hold paths are a local input into the flit buffer of the
+local input unit at WC and a died register of the fault manager into the
+event output register at BC.
 
 The equivalence check compares the routed netlist with the RTL with free
 registers. The flit and control RAMs of the input unit are 24 entries deep,
