@@ -132,6 +132,32 @@ the local flit and adds the returned credits before its registers. Inside
 the tile and the top these paths are timed from register to register, so
 those runs check the budgets.
 
+The AXI ports keep the default shares on both sides, because the master or
+slave beyond them is not part of the design. An output budget of 40%
+(750 ps of the endpoint period) leaves the slave time for a decode or a
+multiplexer before its input registers, which is what an AXI slave that
+registers its inputs needs. The tile does not drive these ports from
+registers, so it spends the other 60% on its own logic:
+
+* ``tgt64_req_o`` AW and AR leave the address and length arithmetic of the
+  downsizer's split after the head registers of the crossing FIFOs, and
+  their valid bits come from the FIFO's empty compare and the split state.
+* ``tgt64_req_o`` W data is a word select of the W FIFO's read multiplexer,
+  which has no head register.
+* ``tgt128_req_o`` is the crossing output itself (AW and AR from the head
+  registers, W from the read multiplexer).
+* ``tgt256_req_o`` AW, AR and W leave multiplexers between the upsizer's own
+  registers and the crossing output.
+* The ready bits towards the slave (``r_ready``, ``b_ready``) come from skid
+  buffers and are registered.
+
+A register slice on AW, AR and W at each target port would put the tile's
+side of these paths at a clock to output delay, at the cost of one endpoint
+cycle of latency on each channel. That is an RTL change in the converters,
+and the budgets stay at 40% until it is made, so a slave that needs more of
+the cycle is not covered by the tile's timing. The responses towards the
+masters (``ini64_rsp_o`` and the like) were not checked in this way.
+
 The table gives the worst slack of each block run before (SDC of commit
 ``dd185c5``) and after the change (commit ``aa08d6d``), on the RTL of commit
 ``dd185c5``, measured by ``make synth TOP=<block> SYNTH_THREADS=2``. The tile
@@ -313,6 +339,17 @@ local control word at reset. The tile netlist of that commit was built by
 ``gate_top_tile_smoke`` passed on it in 112 s, with the same 544
 transactions and 256 compared reads.
 
+The tile netlist was built again on commit ``f899591``, which holds the
+fix of the initiator NI (its local control word is cleared while valid is
+low), by ``make gate-netlists GATE_BLOCKS=tmw_tile_tile0 SYNTH_THREADS=2``.
+Its synthesis report gives the same figures as the synthesis step of the
+tile layout (66.9 ps at ``clk``, -154.1 ps at ``ep_clk``). ``make gate-run
+GATE_BLOCKS=tmw_tile_tile0 TESTS="gate_tile_reset"`` then passed the reset
+check, 500 fabric cycles in 2.8 s, so the check no longer carries the
+expected failure. On the same netlist ``make gate-run
+GATE_BLOCKS=tmw_tile_tile0 TESTS="gate_top_tile_smoke"`` passed in 95.3 s,
+with 544 transactions completed and 256 reads compared by the scoreboard.
+
 ``make gate JOBS=2 SYNTH_THREADS=4`` (run as ``make gate-netlists`` and
 ``make gate-run``) passed all 16 runs on the RTL of commit ``e69b62d``, with
 the benches and targets of commit ``70cd701``. The router runs took 1 to 5 s
@@ -442,35 +479,39 @@ on commit ``a44b53f`` took 1,883 s.
 2x2 mesh layout
 ~~~~~~~~~~~~~~~
 
-Measured by ``make pnr PNR_TOPS=tmw_mesh_2x2 SYNTH_THREADS=4 NUM_CORES=4`` on
-commit ``811080b`` with the settings of commit ``0eaa001``. The four routers
-and their links were laid out whole. Synthesis gave 243,997 cells, 62,895 of
-them registers, and met the clock by 48 ps against its estimate of the
-layout. The die is 285 um by 285 um.
+Measured by ``make pnr PNR_TOPS=tmw_mesh_2x2 NUM_CORES=2 SYNTH_THREADS=2`` on
+commit ``f899591``, with the settings and SDC of that commit. The make run
+was stopped from outside by a termination signal during the layout flow,
+which went on and finished, so the equivalence check below ran by hand with
+the same command and inputs as the equivalence step of ``make pnr``. The four
+routers and their links were laid out whole. Synthesis gave 246,158 cells,
+63,478 of them registers, met the clock by 167.6 ps in its report and by
+32 ps against its estimate of the layout, in about 6 minutes. The die is
+286.6 um by 286.6 um.
 
 =====================================  =========================================
 Figure                                 Value
 =====================================  =========================================
-cells after layout (no fill or taps)   278,990
-cell area after layout                 38,603.9
+cells after layout (no fill or taps)   283,001
+cell area after layout                 39,056.6
 unrouted nets                          0
 detailed router DRC violations         0
 final layout DRC violations            0
-setup slack, WC                        195.9
-hold slack, WC                         42.7
-setup slack, BC                        866.1
-hold slack, BC                         16.0
-equivalence with the RTL               equal (exit 0)
-run time, synthesis                    194 s
-run time, layout                       1,120 s
-run time, equivalence                  758 s
+setup slack, WC                        183.3
+hold slack, WC                         45.9
+setup slack, BC                        855.5
+hold slack, BC                         16.1
+equivalence with the RTL               not decided (still running when this
+                                       note was written), so no pass
 =====================================  =========================================
 
-The worst setup path at WC runs from a VC front register of router (0,0)
-(``g_input[1].u_input.front_q``) to its status output (``status_o``), which
-has 40% of the period as output delay. The worst hold paths at both corners
-are links between two routers, from the flit code register of a west output
-unit into the received flit code of the neighbour's east input unit.
+The worst setup path at WC runs from a VC front register of router (1,1)
+(``g_input[2].u_input.front_q``) to its status output (``status_o[98]``), and
+at BC from a front register of the local input of router (0,0) to
+``status_o[1]``. Both outputs have 40% of the period as output delay. The
+worst hold paths at both corners are links between two routers, from the
+flit code register of an output unit into the received flit code of the
+neighbour's input unit.
 
 Tile layout
 ~~~~~~~~~~~
@@ -586,55 +627,84 @@ supply stripe in line with the pin (the corner rule of M4). The script now
 puts the pin edge of both columns on the same M3 phase (x modulo 0.144 um,
 where the M3 and M5 tracks repeat together).
 
-With these settings the tile routes clean. Measured by ``make pnr
-PNR_TOPS=tmw_tile NUM_CORES=3 SYNTH_THREADS=2``, started on commit
-``e6e25fa``, whose synthesis inputs (RTL and SDC) are those of commit
-``197d79d``, from which the layout read its settings. The die is 282.7 um by
-282.7 um, with the 11 macros in a column of six on the left (target NI) and
-one of five on the right (initiator NI).
+With these settings the tile routes clean. The first clean layout (``make
+pnr PNR_TOPS=tmw_tile NUM_CORES=3 SYNTH_THREADS=2`` on commit ``e6e25fa``,
+with the RTL before the converter retiming) missed setup at WC by 286.3 ps
+on ``ep_clk``, on the path from the read pointer of the target crossing's AR
+FIFO through the AR split of the 64-bit downsizer to ``tgt64_req_o[27]``.
+
+The table gives the layout on commit ``f899591``, which holds the endpoint
+clock retiming of the converters (head registers on the AW and AR FIFOs of
+the target crossing, registered queue pushes in the downsizer and upsizer).
+It was run by ``make pnr PNR_TOPS=tmw_tile NUM_CORES=2 SYNTH_THREADS=2``. The
+make run was stopped from outside by a termination signal during the layout
+flow, which went on and finished, so the equivalence check below ran by hand
+with the same command and inputs as the equivalence step of ``make pnr``.
+The die is 288.8 um by 288.8 um, with the 11 macros in the two columns
+described above.
 
 =====================================  =========================================
 Figure                                 Value
 =====================================  =========================================
-synthesis cells                        220,062, of them 42,848 registers
-cells after layout (no fill or taps)   249,840
-cell area after layout                 37,578.2
+synthesis cells                        231,359, of them 44,682 registers
+synthesis worst slack (SS)             66.9 at ``clk``, -154.1 at ``ep_clk``
+synthesis slack by the layout estimate 55
+cells after layout (no fill or taps)   264,544, of them 9,411 hold buffers
+cell area after layout                 39,290.5
 unrouted nets                          0
-detailed router DRC violations         0 (the fifth pass reached 0)
+detailed router DRC violations         0
 final layout DRC violations            0
-setup slack, WC                        -286.3 (miss, ``ep_clk``)
-hold slack, WC                         51.0
-setup slack, BC                        398.7
-hold slack, BC                         14.2
-equivalence with the RTL               equal (exit 0), 11 macros compared
-                                       at their pins
-run time, synthesis                    859 s
-run time, layout                       1,942 s
-run time, equivalence                  553 s
+setup slack, WC                        73.5
+hold slack, WC                         58.5
+setup slack, BC                        586.2
+hold slack, BC                         8.0
+equivalence with the RTL               not decided (still running when this
+                                       note was written), so no pass
+run time, synthesis                    519 s
+run time, layout                       5,151 s (sum of the flow's steps)
 =====================================  =========================================
 
-The one setup miss is the endpoint path of the tile synthesis (see Port
-budgets): from the read pointer of the target crossing's AR FIFO
-(``u_tgt_cdc.u_ar_fifo.dst_rptr_bin_q[1]``) through 31 cells of the FIFO's
-read multiplexer and the AR split of the 64-bit downsizer to
-``tgt64_req_o[27]``. Of its 1,412 ps, 274 ps are the clock tree of
-``ep_clk`` up to the pointer register and 1,138 ps the logic and wire, against
-1,126 ps that the output delay of 750 ps leaves. This is converter logic and
-is left to its unit. Every ``clk`` path meets at WC, the worst by 699.1 ps
-(``local_out_i[21]`` into ``u_tgt_ni.u_issue.job_wr_q``). The worst hold
-path at BC is a word of the window RAM's write buffer
-(``u_tgt_ni.u_filter.u_window.g_macros.pend_data_q[17]``) into its first
-macro.
+Every path meets at both corners. The synthesis report missed ``ep_clk`` by
+154.1 ps inside the 64-bit downsizer, from the R slice
+(``g_tgt_down.u_downsize.u_r_slice.main_data_q[69]``) into the lane data of
+its read queue (``u_read_queue.lane_data_q[210]``), a path of 19 cells whose
+selects fan out to 61, 26 and 24 loads. Buffering and sizing in the layout
+closed it. The AR output path that missed before now starts at the busy
+flag of the AR split (``g_tgt_down.u_downsize.u_ar_split.busy_q``) and is
+the worst ``ep_clk`` setup path at BC (586.2 ps). At WC it has 73.5 ps or
+more, since the worst ``ep_clk`` path at WC is another one.
 
-After the merge of commit ``c099318``, which brings the converter and NI
-timing changes, the tile synthesis (the synthesis step of ``make
-gate-netlists GATE_BLOCKS=tmw_tile_tile0``, the same module and parameters)
-meets ``clk`` by 129.5 ps and misses ``ep_clk`` by 138.3 ps. Its worst
-endpoint path now runs inside the 64-bit downsizer, from the R slice
-(``g_tgt_down.u_downsize.u_r_slice.main_data_q[73]``) into the lane data of
-its read queue (``u_read_queue.lane_data_q[180]``). The report gives the
-worst path of each clock only, so the slack of the AR output path on that
-commit is not known. The tile has not been laid out on that commit.
+The worst setup path at WC runs from the AXI request input
+(``ini64_req_i[73]``) into the write count of the initiator crossing
+(``u_ini_cdc.g_initiator.w_owed_q[5]``). Of its 1,321 ps after the input
+delay of 750 ps, 880 ps are 27 hold buffers and the logic is a chain of
+six full adders. The worst ``clk`` setup path at WC has 453.8 ps
+(``u_ini_ni.u_slots.slot_q[1027]`` into ``u_ini_ni.u_inject.credit_q[0]``).
+The worst hold path at BC is again a word of the window RAM's write buffer
+(``u_tgt_ni.u_filter.u_window.g_macros.pend_data_q[0]``) into its first
+macro, against the 50 ps hold time of the macro library, which has one
+typical corner only.
+
+Hold buffers
+~~~~~~~~~~~~
+
+Hold repair added 6,353 buffers after the clock tree and 3,058 after global
+routing in the tile, 7,640 in the router and 18,701 in the 2x2 mesh. We
+did not sort them by path, but the worst WC path of the tile shows one
+cause. The minimum input delay is 5% of the period against the ideal clock
+edge at the port, while the capturing registers see the propagated clock
+tree (269 ps at WC on ``ep_clk``, 185 to 207 ps at BC on ``clk`` in the worst
+hold path). An input path with little logic therefore needs about the tree
+latency in added delay at BC, and the same buffers cost two to three times
+as much at WC. On the worst WC path above they take 880 ps of the 1,126 ps
+that the input budget leaves.
+
+Inside the tile and the top the driver of an input also sits behind a clock
+tree of about the same latency, so the real minimum arrival is later than the SDC states.
+We have left the minimum delays as they are, because a later minimum arrival
+eases a hold check and must follow from the clock tree of the driving block
+once the blocks are placed together. The effect is spare area and setup time
+spent on hold buffers at the ports, not a miss.
 
 Initiator NI synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -786,12 +856,10 @@ Not run
 
 * Layout of the 4x4 mesh and of the full 4x4 top. The mesh is laid out at
   the reduced size of 2x2 and the tile whole.
-* A tile layout without a setup miss at WC. The layout routes clean, and
-  the one failing path is the AR output of the 64-bit downsizer (see Tile
-  layout).
-* The router and the 2x2 mesh were not laid out again with the new settings.
-  They hold no macro, so the macro placement, the pin strips and the pin
-  exclusion do nothing there, and no port of theirs has a new budget.
+* A tile layout on the RTL after commit ``f899591``. No converter or NI
+  change reached the design after that commit before these runs ended.
 * A figure of the full 4x4 top synthesis today (see 4x4 top synthesis).
+* ``make synth TOP=tmw_mesh`` and the router and mesh gate-level runs on
+  the RTL with the last router changes. Their figures above predate it.
 * Gate-level simulation with delays from the layout, and the tile netlists of
   tiles 1 to 15.
