@@ -224,8 +224,11 @@ this.
 Tests
 -----
 
-All tests use ``dv/top/tb_top.f`` and the top ``tb_top`` and share one
-image. Each prints ``PASS tb_top <test> seed <n>`` on success.
+All tests use the top ``tb_top``. All but ``top_protocol_confirm_cap_sync``
+and ``top_protocol_late_sync`` use ``dv/top/tb_top.f`` and share one image.
+Those two use the test build ``dv/top/tb_top_cap.f``, which lowers the
+confirmation cap of tile 0 to 8. Each prints ``PASS tb_top <test> seed <n>``
+on success.
 
 .. list-table::
    :header-rows: 1
@@ -349,6 +352,52 @@ image. Each prints ``PASS tb_top <test> seed <n>`` on success.
        response, sixty reads of the other tiles are held at tile 6's slave
        for the NI timeout plus 300 cycles, then released; every read ends
        OKAY with correct data and the target never stops
+     -
+   * - ``top_protocol_completion_after_lap``
+     - the model-checking case of a write completion that comes after its
+       window entry was reused, over a lap of the window: the AW channel of
+       tile 6's port is shut, so tile 0's write W0 (slave error region)
+       waits there while its slot gives up after two timeouts of 300 cycles.
+       31 reads of another ID pass, and W1, with W0's ID, draws W0's
+       sequence number plus 32. W0 alone is let through between W1's first
+       copy and W1's resend, then W1. W1 must end OKAY after the slave took
+       it, each write is taken once, and the order of these events is
+       checked at the links and the port
+     -
+   * - ``top_protocol_confirm_cap_sync``
+     - the confirmation cap and the sync, in the test build: every request
+       flit on the last links into tile 6 is corrupted (uncorrectable
+       threshold at 255), and tile 0 sends eleven reads to tile 6 with a
+       timeout of 200. Exactly sequence numbers 0 to 7 must be drawn, every
+       read ends SLVERR, the three held by the cap after more than two
+       timeouts, and syncs leave at most once per timeout. After the fault a
+       write and its read-back must end OKAY behind a sync and its
+       acknowledge, the write with sequence number 8 and taken once, and the
+       target must drop no copy
+     -
+   * - ``top_protocol_late_sync``
+     - a sync that arrives late, in the test build: tile 6's slave holds
+       eight writes of tile 0, the ninth is held by the cap, and its sync
+       (base 0) is held in router (1,0) by a credit hold on (1,0)-(2,0).
+       The slave is let go and four critical reads of the written data pass
+       on Extended-YX. The sync goes on 150 cycles short of its lifetime (700
+       cycles on tiles 0 and 6). Four more writes must then pass with no NACK
+       at an initiator and no stale drop at the target, and every write is
+       taken once and ends OKAY
+     -
+   * - ``top_protocol_repeat_then_give_up``
+     - a repeat followed by a give-up: tile 0 reads tile 6 twice with one
+       ID, and after the first read's copy has crossed (1,0)-(2,0) the
+       credits of request VC 0 on that bundle are withheld. R0's response is
+       lost and its resend executes again on Extended-YX. R1's first copy is
+       held, R0's re-executed data marks R1 for a repeat, and the repeat is
+       held behind it. The repeat's timeout (300 cycles) is R1's first
+       failure, its resend is swallowed on (0,0)-(0,1), and R1 ends SLVERR.
+       Tile 6 has a lifetime of 1,500 cycles, so the held copies stay alive. A
+       critical read R2 of the same ID passes on Extended-YX with a base
+       offset of 0. The two copies of R1, let go after R2, must each be
+       counted as a late drop and none as a stale drop, and R2's held copy
+       as one second copy
      -
    * - ``top_reset_first``
      - each reset alone under 64-byte traffic from every tile: a fabric
@@ -629,51 +678,80 @@ into a unit that has several instances (every input port, every switch
 allocator) counts as hit when any instance hit it. The results are in the
 note Coverage.
 
+The last column names the whole-fabric tests that reached the point. We
+ran each of them once on the simulator at its list settings, with a print
+at the first hit of every point added to a copy of the cover modules, so
+these are hits seen on the simulator and not figures of ``make coverage``.
+Tests that aim at a point but were not run this way are given in
+parentheses. Every test outside the parentheses belongs in
+``COVERAGE_TOP_TESTS``, so that the coverage run takes a test for each
+point.
+
 .. list-table::
    :header-rows: 1
-   :widths: 26 48 26
+   :widths: 26 46 28
 
    * - cover point
      - case, as the point samples it
-     - tests aimed at it
+     - tests that hit it
    * - ``cp_fault_in_row``
      - a fault between source and destination in one row: a head enters a
        router on a detour while its source and destination share a row
-     - ``top_fault_single_*``, ``top_fault_double_00``
+     - ``top_fault_single_00``, ``top_fault_double_00``,
+       ``top_fault_link_mid``, ``top_restore``, ``top_kill_router``
    * - ``cp_fault_in_column``
      - the same for a source and destination in one column
-     - ``top_fault_single_*``, ``top_fault_double_00``
+     - ``top_fault_double_00``, ``top_kill_router``
    * - ``cp_detour_to_edge_column``
      - a destination column at the mesh edge: a head on a detour toward
        column 0 or 3
-     - ``top_fault_single_*``, ``top_kill_router``
+     - ``top_fault_single_00``, ``top_fault_double_00``,
+       ``top_fault_link_mid``, ``top_restore``
    * - ``cp_link_killed_mid_packet``
      - a link killed mid-packet: an input port dies while one of its VCs
        holds an open packet (head taken, tail not yet)
-     - ``top_fault_link_mid``, ``top_fault_frozen``
+     - ``top_fault_link_mid`` (``top_fault_frozen``)
    * - ``cp_copy_behind_window``
      - a second copy after the window has slid past it: a target drops a
-       copy as stale
+       copy whose sequence number is older than its window
+     - ``top_copy_behind``
+   * - ``cp_copy_expired``
+     - a target drops a copy older than the lifetime
      - ``top_lifetime``
+   * - ``cp_copy_window_reused``
+     - a copy inside the window finds that its window entry never executed,
+       because a later base skipped its sequence number
+     - ``top_copy_window``
    * - ``cp_second_copy_dropped``
      - the second copy of critical traffic dropped as a duplicate
-     - ``top_crit_corrupt``, ``top_random_*``
+     - ``top_restore``, ``top_fault_link_mid``, ``top_reset_first``,
+       ``top_resp_skip``, ``top_crit_corrupt``, ``top_kill_router``
+       (``top_random_*``)
    * - ``cp_two_faults_one_row``
-     - two faults announced at once in one row: ports on two links of one
-       row die in the same cycle, with the links of a killed router left
-       out
-     - ``top_fault_double_00``
+     - two faults announced at once in one row: two links of one row that
+       share no router die in the same cycle, with the links of a killed
+       router left out
+     - ``top_row_faults``. The earlier form of the point, which counted
+       any two links of a row, was hit in ``top_fault_single_00`` and
+       ``top_fault_double_00`` only by a dead router taking down both of
+       its row links
    * - ``cp_restore_under_traffic``
      - a restore pulse while a router input VC holds a flit
-     - ``top_restore``, ``top_restore_router``
+     - ``top_restore``, ``top_copy_window``, ``top_copy_behind``
+       (``top_restore_router``)
    * - ``cp_resp_okay``, ``cp_resp_exokay``, ``cp_resp_slverr``,
        ``cp_resp_decerr``
      - each response kind taken by a master on B or R
-     - ``top_smoke``, ``top_excl``, ``top_kill_router``, ``top_random_*``
-   * - ``cp_class_switch_xy``, ``cp_class_switch_yx``
+     - OKAY in every test, EXOKAY in ``top_excl``, SLVERR in
+       ``top_fault_double_00``, ``top_kill_router`` and ``top_reset_first``,
+       DECERR in ``top_smoke`` and ``top_kill_router``
+   * - ``cp_class_switch_xy``
      - a head changes its VC class (a turn from a Y port to the west
-       output) on an Extended-XY and on an Extended-YX route
-     - ``top_random_*``, ``top_fault_single_*``
+       output) on an Extended-XY route
+     - ``top_fault_double_00``, ``top_kill_router``
+   * - ``cp_class_switch_yx``
+     - the same on an Extended-YX route
+     - every test named here
    * - ``cp_unreachable_head``, ``cp_unreachable_router``,
        ``cp_unreachable_initiator``
      - the unreachable verdict: a head marked unreachable, the router event
@@ -681,18 +759,111 @@ note Coverage.
      - ``top_fault_double_00``, ``top_kill_router``
    * - ``cp_vc_full``
      - a link input VC holds six flits, its whole depth
-     - ``top_throughput``, ``top_square``
+     - ``top_smoke``, ``top_restore``, ``top_lifetime``,
+       ``top_fault_double_00``, ``top_row_faults``
    * - ``cp_config_bypass``
-     - a data flit waits while a config flit takes its output (the bypass)
-     - ``top_restore``, ``top_fault_single_*``
+     - a config flit takes an output while a data flit that has its VC and
+       a credit for that output waits for it (the bypass)
+     - ``top_row_faults``. The earlier form, which took any waiting data
+       flit, was hit in ``top_copy_window`` by a flit that had no credit
    * - ``cp_fabric_reset_alone``
      - a fabric reset with every endpoint out of reset and a router VC
        holding a flit in the cycle before
-     - ``top_reset_fabric``, ``top_reset_first``
+     - ``top_reset_first`` (``top_reset_fabric``)
    * - ``cp_endpoint_reset_alone``
      - an endpoint reset of one tile with the fabric and every other
        endpoint out of reset and a router VC holding a flit
-     - ``top_reset_ep``, ``top_reset_ep_s2``, ``top_reset_first``
+     - ``top_reset_first`` (``top_reset_ep``, ``top_reset_ep_s2``)
+
+Directed tests for the plan
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four top-level tests were written for points and events that the other
+tests did not reach. Each runs in about a minute on the simulator.
+
+* ``top_resp_skip`` drives the drop of a second response copy whose path
+  was lost after the first copy was sent. Tile 0 reads tile 6 as a critical
+  transaction. The credits of the class 0 response VC on (2,1) west to
+  (1,1) are withheld, so the XY response copy fills the local input of
+  router (2,1) and the YX copy cannot start. Link (2,0)-(2,1) is then
+  killed. The routing model must refuse YX from tile 6 to tile 0 at router
+  (2,1) itself and keep XY. The target unreachable counter must rise by
+  exactly one and the initiator one must not. After a restore of that link
+  the held link is killed, because the withheld credits of a response VC
+  cannot be given back (see below), and the read must end OKAY with
+  correct data from its resend.
+* ``top_copy_window`` and ``top_copy_behind`` hold the only copy of a write
+  from tile 0 to tile 7 in router (2,0) by withholding request VC 0 credits
+  on (2,0) east to (3,0). Router 0 is killed, which must end the write with
+  SLVERR at once, and restored. With link (0,0)-(1,0) killed, later reads
+  from tile 0 to tile 7 go around on Extended-YX and move the target past
+  the held sequence number, by one read or by 40. The lifetime of tiles 0
+  and 7 is raised to 2000 cycles first, so the copy is released well inside
+  it. The copy must then be dropped without executing, as ``stale_drop``
+  with a first-error record of target NI 7 and code 6 inside the window,
+  and as ``late_drop`` with no record behind it. A read-back must return
+  the initial memory contents.
+* ``top_row_faults`` kills links (0,1)-(1,1) and (2,1)-(3,1) in one register
+  write while tiles 5 and 6 send 64-byte reads and writes to each other as
+  fast as their slots allow. The domain registers of all routers must
+  equal the routing model's 100 cycles later, and every transaction must
+  end OKAY with correct data.
+
+Each of the four was shown to fail on a copy of the RTL with one line
+changed: the skip of the second copy disabled (``top_resp_skip``), a window
+copy with an unwritten entry taken as owned (``top_copy_window``), every
+sequence number taken as inside the window (``top_copy_behind``), and a
+fault announced with count 2 (``top_row_faults``).
+
+Two limits of the testbench's credit hold showed up here. The hold gives
+credits back by turning idle credit words of the held VC into credits, and
+in a hold of the class 0 response VC on (2,1) west none of the six withheld
+credits came back within 500 cycles. In ``top_copy_window`` the count of
+the hold ended two flits above the credits returned, after a router kill, a
+restore and a link kill had sent config flits over the held bundle. We take
+these to be config flits, which use no credit but which the count does not
+tell apart from flits of VC 0. ``top_copy_window`` and ``top_copy_behind``
+therefore skip the final check of that count.
+
+The events that no test drove before are driven as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - event
+     - stimulus and expected outcome
+     - test
+   * - no route for an early copy of a critical read
+     - the XY copy is NACKed early while the YX copy is held, and every
+       link of the source router dies before the copy is due. The refused
+       copy idles without a failure, and the read ends OKAY from the YX
+       copy, with no timeout, resend or SLVERR event
+     - ``ini_noroute_crit_one``
+   * - no route for both copies
+     - both copies are NACKed early, then refused, and the resend is
+       refused too. The read ends with one SLVERR, reported with its own
+       sequence number and address
+     - ``ini_noroute_crit_both``
+   * - skip of a second response copy
+     - as ``top_resp_skip`` above
+     - ``top_resp_skip``
+   * - NI registers at unused offsets
+     - every word of the NI block above tile 15 and every misaligned
+       address of an NI register, written and read with the NI registers
+       away from their reset values. Each must answer PSLVERR, read zero
+       and change no register
+     - ``regs_ni_unused``
+
+The unit tests were shown to fail on changed copies of the RTL as well: the
+no-route event failing the slot even with a copy still out
+(``ini_noroute_crit_one``), the event idling no copy
+(``ini_noroute_crit_both``), and the upper offset bits of the NI block left
+out of its decode (``regs_ni_unused``). The default arms of the NI register
+decode cannot be reached, because the register index is two bits wide and
+each of its values is an NI register. They are excluded in
+``dv/cover/exclusions.vlt``. The skip of a response copy is driven in the
+whole fabric only, so the target NI's own testbench still misses it.
 
 Results
 -------
@@ -757,6 +928,29 @@ and the sweep come from that run.
      - pass
      - the repeat left on Extended-XY behind the held original, which
        executed first; both reads returned the new data
+   * - ``top_protocol_completion_after_lap``
+     - pass
+     - W0 drew sequence number 0 and W1 32; W0's slot gave up at cycle 730
+       and the slave took W0 at 1,170, W1's resend left at 1,439, the slave
+       took W1 at 1,521 and W1 ended OKAY at 1,558; 61 s
+   * - ``top_protocol_confirm_cap_sync``
+     - pass
+     - 8 sequence numbers drawn, 6 syncs and 22 corrupted flits while the
+       fault lasted; after it one sync and one acknowledge, the write and
+       the read OKAY, no drop at the target; 67 s
+   * - ``top_protocol_late_sync``
+     - pass
+     - the sync (base 0) left at cycle 396 and crossed (1,0)-(2,0) 554
+       cycles later, after the four critical reads had ended at 592; no
+       NACK, no stale drop, ``dup_drop`` up by four (the reads' held
+       copies); 43 s
+   * - ``top_protocol_repeat_then_give_up``
+     - pass
+     - R0's re-executed data reached tile 0 at cycle 497, R1 sent a repeat
+       and a resend with attempt 1 and ended SLVERR at 1,350, R2 (base
+       offset 0) ended OKAY, and both held copies of R1 went on at 1,485;
+       target ``late_drop`` up by two, ``dup_drop`` up by one (R2's held
+       copy), ``stale_drop`` unchanged; 63 s
    * - ``top_crit_corrupt``
      - pass
      - three corrupted response copies, three correct reads
@@ -1136,29 +1330,50 @@ Limits of the testbench
 - ``top_square`` loads the 2x2 square from its four corners only. It shows
   that this traffic completes, not that the routing classes break every
   cycle, which the channel dependency test of the routing model covers.
-- Of the protocol counterexamples in ``dv/tests/cases/protocol`` two have a
-  top-level form: the full outstanding table
-  (``+test=protocol +case=filter_reexec_no_entry``) and the repeat that
-  overtakes an original copy (``+case=repeat_overtakes_original``). In the
-  second, the design sends the repeat behind the held original rather than
-  past it, which the protocol note allows, so the drop rule of that case
-  (a copy left behind, dropped without a NACK) is not reached at the top
-  level.
-- ``completion_after_lap`` needs 8,191 writes from one source to one target
-  between two writes of one ID, ``confirm_cap_sync`` more than 4,096 pieces
-  that end while every copy to one target vanishes, and ``late_sync`` a sync,
-  which the initiator sends only at the confirmation cap, 4,095 sequence
-  numbers ahead of the confirmed one. At a write every five cycles each of
-  these takes 20,000 to 40,000 fabric cycles. On one simulator thread the
-  memory of such a run no longer limits it (Memory of a run), but at 15 to
-  40 fabric cycles a second on the loaded test machine it would take 10 to
-  45 minutes, and the tests are not written. They are left to the unit
-  testbenches of the NIs.
-- ``repeat_then_give_up`` needs the repeat of a read ejected with the
-  unreachable verdict. It could be built from a credit hold on the repeat's
-  path and a link kill beyond it that leaves the next router without a
-  route, but it is not written. ``top_reread_order`` covers the part of SR-2
-  that the ports can produce.
+- Every protocol counterexample in ``dv/tests/cases/protocol`` has a
+  top-level form, selected with ``+test=protocol +case=<name>``. Five of
+  them reach their case only in part.
+- In ``repeat_overtakes_original`` the design sends the repeat behind the
+  held original rather than past it, which the protocol note allows, so the
+  drop rule of that case (a copy left behind, dropped without a NACK) is not
+  reached at the top level.
+- ``completion_after_lap`` runs over a lap of the 32-entry window, not of the
+  8,192 sequence numbers. W0's completion meets the entry of an execution 32
+  sequence numbers later, which a completion matched by the window index
+  alone would take. A completion matched by the full sequence number, the
+  rule that the model refuted, would pass the test, so that case is covered
+  by ``tgt_completion_after_lap`` only. A full lap needs at least 8,191
+  pieces, which at about 40 fabric cycles a second of a whole-fabric run is
+  more than five minutes.
+- ``confirm_cap_sync`` and ``late_sync`` run in a test build that lowers the
+  confirmation cap of tile 0 to 8 with a ``defparam``, as ``ini_late_sync``
+  does in the unit testbench. They reach the cap, the sync and its
+  acknowledge, but not the state that the cap prevents, a target more than
+  half the sequence space behind, which needs more than 4,096 pieces.
+- In ``late_sync`` the sync's base is already behind tile 6's expected number
+  when the sync leaves, because the writes it covers arrived before it. A
+  base that is ahead when sent and behind on arrival is not built.
+- In ``repeat_then_give_up`` the repeat fails by a timeout, not by the
+  unreachable verdict, and the live copies of R1 are its first copy and its
+  repeat, while its resend is lost. The initiator NI holds a repeat until
+  the copy before it is answered or has timed out (Initiator NI note,
+  Recovery), so with one lifetime on every tile no copy of a given-up read
+  is still alive, and the sequence of the model cannot happen at the top
+  level. The test keeps what the target sees, live copies of a given-up
+  read whose entry a later base skipped, by giving tile 6 a longer lifetime
+  than tile 0's timeout. It also relies on the repeat leaving on
+  Extended-XY, one of the two orders that the protocol note allows.
+  ``ini_repeat_give_up`` and ``tgt_repeat_give_up`` cover the model's
+  sequence, and ``top_reread_order`` covers the part of SR-2 that the ports
+  can produce.
+- Each of the four new forms was run once against a copy of the RTL with
+  its rule broken, and each failed by its own checks. A completion that
+  writes any pending entry of its window index made W1 end SLVERR. A cap
+  gate that never holds let 11 sequence numbers out and sent no sync. A
+  read copy at an entry that never executed, counted as a stale drop, was
+  seen in ``stale_drop``. A sync whose base always moves the expected
+  number left the four held copies of the critical reads uncounted as
+  second copies (an assertion of the target NI fired too).
 - The whole testbench compiles and runs in Verilator 5.052 against a
   behavioural model of the fabric. The Verilator build of the full fabric
   had not finished after 50 minutes on the loaded machine and was stopped,

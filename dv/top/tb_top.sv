@@ -103,6 +103,14 @@ module tb_top;
       .irq_corr_o   (irq_corr)
   );
 
+  // A test build lowers the confirmation cap of tile 0, so that the cap binds after a few pieces
+`ifdef TB_TOP_CAP
+  localparam int unsigned TileZeroCap = `TB_TOP_CAP;
+  defparam u_dut.g_tile[0].u_tile.u_ini_ni.ConfirmCap = `TB_TOP_CAP;
+`else
+  localparam int unsigned TileZeroCap = (1 << (SeqW - 1)) - 1;
+`endif
+
   tb_apb_master u_apb (
       .clk_i    (clk),
       .psel_o   (psel),
@@ -249,6 +257,7 @@ module tb_top;
   `include "tb_tests_regs.svh"
   `include "tb_tests_long.svh"
   `include "tb_tests_sweep.svh"
+  `include "tb_tests_cover.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -291,6 +300,10 @@ module tb_top;
       "idle": test_idle();
       "fault_sweep": test_fault_sweep();
       "random_long": test_random_long();
+      "resp_skip": test_resp_skip();
+      "copy_window": test_copy_left_behind(1'b0);
+      "copy_behind": test_copy_left_behind(1'b1);
+      "row_faults": test_row_faults();
       default: $error("tb_top: unknown test %s", test_name);
     endcase
     finish_test();
