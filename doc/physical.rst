@@ -501,8 +501,8 @@ setup slack, WC                        183.3
 hold slack, WC                         45.9
 setup slack, BC                        855.5
 hold slack, BC                         16.1
-equivalence with the RTL               not decided (still running when this
-                                       note was written), so no pass
+equivalence with the RTL               equal (exit 0)
+run time, equivalence                  1,178 s
 =====================================  =========================================
 
 The worst setup path at WC runs from a VC front register of router (1,1)
@@ -658,10 +658,11 @@ setup slack, WC                        73.5
 hold slack, WC                         58.5
 setup slack, BC                        586.2
 hold slack, BC                         8.0
-equivalence with the RTL               not decided (still running when this
-                                       note was written), so no pass
+equivalence with the RTL               equal (exit 0), 11 macros compared
+                                       at their pins
 run time, synthesis                    519 s
 run time, layout                       5,151 s (sum of the flow's steps)
+run time, equivalence                  1,741 s
 =====================================  =========================================
 
 Every path meets at both corners. The synthesis report missed ``ep_clk`` by
@@ -856,8 +857,9 @@ Not run
 
 * Layout of the 4x4 mesh and of the full 4x4 top. The mesh is laid out at
   the reduced size of 2x2 and the tile whole.
-* A tile layout on the RTL after commit ``f899591``. No converter or NI
-  change reached the design after that commit before these runs ended.
+* A tile layout on the RTL of commit ``52ba664``, which brings the fabric
+  clock restructuring of both NIs. It reached the design too late for a
+  layout (see Tile synthesis).
 * A figure of the full 4x4 top synthesis today (see 4x4 top synthesis).
 * ``make synth TOP=tmw_mesh`` and the router and mesh gate-level runs on
   the RTL with the last router changes. Their figures above predate it.
