@@ -787,6 +787,30 @@ its read queue (``u_read_queue.lane_data_q[253]``), with 32 cells and a
 select that fans out to 63 loads. Both are NI and converter paths, left to
 their units here.
 
+On commit ``ff905e7``, which merges the fabric clock restructuring of both
+NIs (commit ``52ba664``) onto the layout above, ``make synth TOP=tmw_tile
+SYNTH_THREADS=2`` gave the figures below in about 2 minutes.
+
+=====================================  =========================================
+Figure                                 Value
+=====================================  =========================================
+cells                                  234,727
+registers                              44,790
+cell area                              36,902.4
+worst slack, ``clk`` (SS)              93.5
+worst slack, ``ep_clk`` (SS)           -91.0 (miss)
+slack by the layout estimate           47
+=====================================  =========================================
+
+The worst ``ep_clk`` path now runs in the upsizer of the initiator port,
+from its R slice (``g_ini_up.u_upsize.u_r_slice.main_data_q[131]``) into
+the lane data of its read queue (``u_read_queue.lane_data_q[606]``), with 28
+cells. It has the same form as the downsizer path that the layout on commit
+``f899591`` closed by buffering, but the tile has not been laid out on this
+commit. The worst ``clk`` path runs from the slot table of the initiator NI
+(``u_ini_ni.u_slots.slot_q[1884]``) into the reorder release
+(``u_ini_ni.u_reorder.u_release.wr_worst_q[6]``).
+
 4x4 top synthesis
 ~~~~~~~~~~~~~~~~~
 
