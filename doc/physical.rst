@@ -788,8 +788,8 @@ select that fans out to 63 loads. Both are NI and converter paths, left to
 their units here.
 
 On commit ``ff905e7``, which merges the fabric clock restructuring of both
-NIs (commit ``52ba664``) onto the layout above, ``make synth TOP=tmw_tile
-SYNTH_THREADS=2`` gave the figures below in about 2 minutes.
+NIs (commit ``52ba664``) onto the commit of the tile layout, ``make synth
+TOP=tmw_tile SYNTH_THREADS=2`` gave the figures below in about 2 minutes.
 
 =====================================  =========================================
 Figure                                 Value
