@@ -435,6 +435,15 @@ so does the 2x2 mesh after layout, but the 4x4 mesh has not been laid out,
 so we count its report figure as a miss until a layout or a pipelined path
 shows otherwise.
 
+On commit ``ff905e7``, which holds the last router changes, ``make synth
+TOP=tmw_mesh SYNTH_THREADS=2`` gave 1,342,272 cells, 337,426 of them
+registers, and a cell area of 196,497.7 in about 5 minutes. The report
+misses the clock by 29.9 ps, and synthesis met it by 4 ps against its
+estimate of the layout. The worst path in the report runs from the local
+input of router (0,1) (``local_in_i[887]``, with the default input delay of
+40%) into its control buffer (``g_input[4].u_input.u_ctrl_ram``), with 23
+cells. We count it as a miss of the report, as above.
+
 Router layout
 ~~~~~~~~~~~~~
 
@@ -885,7 +894,7 @@ Not run
   clock restructuring of both NIs. It reached the design too late for a
   layout (see Tile synthesis).
 * A figure of the full 4x4 top synthesis today (see 4x4 top synthesis).
-* ``make synth TOP=tmw_mesh`` and the router and mesh gate-level runs on
-  the RTL with the last router changes. Their figures above predate it.
+* The router and mesh gate-level runs on the RTL with the last router
+  changes. Their figures above predate it.
 * Gate-level simulation with delays from the layout, and the tile netlists of
   tiles 1 to 15.
