@@ -430,8 +430,7 @@ the VC index and the sum that forms the write address (``write_addr``) into
 the flit buffer (``g_input[2].u_input.u_flit_ram.mem``). It has 37 cells,
 and about 530 ps of it is the write select, which fans out to 305, 161, 133
 and 29 loads.
-The router alone meets the clock at synthesis and after layout (below), and
-so does the 2x2 mesh after layout, but the 4x4 mesh has not been laid out,
+The router and the 2x2 mesh meet the clock after layout (below), but the 4x4 mesh has not been laid out,
 so we count its report figure as a miss until a layout or a pipelined path
 shows otherwise.
 
