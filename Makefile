@@ -59,17 +59,19 @@ SYNTH_PARAMS ?=
 
 # CONTINUOUS INTEGRATION
 # Lint and the elaboration check run first. Then the tests and the mutants on
-# the simulator and the proofs run side by side, each stage into its own log
-# and exit status file under build/ci. A stage that fails or leaves no status
-# fails the run. A whole-fabric simulation stays near 2 GB, so five tests run
-# at once beside three proofs. The coverage run is not a CI stage: its
-# whole-fabric build on Verilator takes 25 to 40 minutes and its tests run at
-# about six fabric cycles a second, which does not fit the CI budget.
+# the simulator, the coverage run without the whole fabric (coverage-ci) and
+# the proofs run side by side, each stage into its own log and exit status
+# file under build/ci. A stage that fails or leaves no status fails the run.
+# A whole-fabric simulation stays near 2 GB, so five tests run at once beside
+# three proofs and three coverage jobs. The whole-fabric coverage run (make
+# coverage) is not a CI stage, because its Verilator build alone takes about
+# 40 minutes.
 CI_DIR = $(BUILD)/ci
-CI_STAGES = lint elab test mutants formal
+CI_STAGES = lint elab test mutants coverage formal
 CI_JOBS_UP_TO = $(shell echo $$(( $(JOBS) < $(1) ? $(JOBS) : $(1) )))
 CI_TEST_JOBS ?= $(call CI_JOBS_UP_TO,5)
 CI_FORMAL_JOBS ?= $(call CI_JOBS_UP_TO,3)
+CI_COVERAGE_JOBS ?= $(call CI_JOBS_UP_TO,3)
 
 ci:
 	@rm -rf $(CI_DIR)
@@ -81,6 +83,7 @@ ci:
 	  echo "ci $$name: exit $$status after $$(( $$(date +%s) - begin )) s"; }; \
 	stage lint lint & stage elab elab & wait; \
 	{ stage test ci-test; stage mutants ci-mutants; } & \
+	stage coverage coverage-ci COVERAGE_CI_JOBS=$(CI_COVERAGE_JOBS) & \
 	stage formal formal FORMAL_JOBS=$(CI_FORMAL_JOBS) & \
 	wait
 	@failed=0; \
@@ -321,7 +324,7 @@ coverage:
 # build alone takes longer than the CI budget. All cover points of the test
 # plan sit in the whole fabric, so this run lists them as expected misses.
 COVERAGE_CI_TESTS ?= $(shell awk '!/^[[:space:]]*(\#|$$)/ \
-  && !index(" $(COVERAGE_SKIP) dv/top/tb_top.f ", " " $$2 " ") { print $$1 }' $(TEST_LIST))
+  && !index(" $(COVERAGE_SKIP) ", " " $$2 " ") && $$2 !~ /^dv\/top\// { print $$1 }' $(TEST_LIST))
 COVERAGE_CI_BUILD_JOBS ?= 3
 COVERAGE_CI_JOBS ?= 3
 
