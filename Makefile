@@ -247,7 +247,8 @@ COVERAGE_TESTS ?= $(shell awk '!/^[[:space:]]*(\#|$$)/ && !index(" $(COVERAGE_SK
 # coverage, so only these top-level tests run, one or more for each row of the
 # test plan.
 COVERAGE_TOP_TESTS ?= top_smoke top_excl top_kill_router top_reset_first top_restore \
-  top_fault_link_mid top_lifetime top_crit_corrupt top_fault_double_00 top_fault_single_00
+  top_fault_link_mid top_lifetime top_crit_corrupt top_fault_double_00 top_fault_single_00 \
+  top_resp_skip top_copy_window top_copy_behind top_row_faults
 
 # Verilator builds the whole fabric into about 370 MB of C++, with sixteen
 # classes of every unit that takes the Tile parameter. The model is
