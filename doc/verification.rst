@@ -399,6 +399,15 @@ on success.
        counted as a late drop and none as a stale drop, and R2's held copy
        as one second copy
      -
+   * - ``top_repeat_path``
+     - tile 2 reads target 12 in four FIXED pieces of one ID, and router
+       (0,1) dies under the first response, so Extended-XY from tile 2 no
+       longer reaches tile 12 while Extended-YX does. The pieces whose
+       responses were lost execute again on Extended-YX, and the repeats of
+       the younger pieces must follow the destination's new algorithm. The
+       read must end OKAY with its data after at least one re-execution
+       (open case 4)
+     -
    * - ``top_reset_first``
      - each reset alone under 64-byte traffic from every tile: a fabric
        reset with reads presented in its last and first cycles (they must
@@ -1270,8 +1279,8 @@ Open cases
 ----------
 
 Each case gives the stimulus, what the specification expects, and what the
-fabric did. No top-level test in the list carries an expected-failure tag
-now. The cases of earlier versions of this note (exclusive responses lost
+fabric did. No top-level test of the test list carries an expected-failure
+tag now. Lines of the sweep list do (case 4). The cases of earlier versions of this note (exclusive responses lost
 between ports of one width, single-beat reads of a 64-bit port ending in
 SLVERR, a new read after a fabric reset ending in SLVERR, router assertions
 under short packets, overflow of the target W FIFO by long writes, the
@@ -1398,8 +1407,19 @@ which is now its list setting and passes. The cases below remain.
    Map 49 fails only when it runs after map 48 on its line. Alone
    (``+first=49 +maps=1``) it draws the same traffic and faults, but its
    timing differs by a few cycles and it passes. The cause of that
-   difference was not examined. All these sweep lines carry the tag until
-   the initiator NI is fixed.
+   difference was not examined.
+
+   The initiator NI now changes a destination's current algorithm on its
+   own once no copy holds the old one, also when no new piece is sent, and
+   waits for a resend, repeat or early re-send that is already due. With
+   that change ``top_repeat_path`` passes (it failed on the earlier RTL with
+   SLVERR at cycle 1,360), and sweep lines ``sweep_002``, ``sweep_016``,
+   ``sweep_021``, ``sweep_024`` and ``sweep_043`` (maps 4, 5, 32, 33, 42,
+   43, 48, 49, 86 and 87) pass on commit ``46cd44d`` with ``make sweep
+   JOBS=3`` in 460 s. Their tags are removed. ``sweep_025`` still fails on
+   map 50 (read #39 ends SLVERR) and keeps the tag, as do ``sweep_068``,
+   ``sweep_072`` and ``sweep_075``, which have not run on the new RTL. That
+   rerun predates the converter changes of this release.
 
    A gap in the specification remains after the fix. While another
    non-critical copy to the destination is still out on the old algorithm,
