@@ -797,8 +797,8 @@ module tmw_input_unit
     for (genvar e = 0; e < VcDepth; e++) begin : g_slot
       a_age_moves_on_pulse :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        int'(ptr_t'(e) >= read_ptr_q[v] ? ptr_t'(e) - read_ptr_q[v]
-                                        : ptr_t'(e) + ptr_t'(VcDepth) - read_ptr_q[v]) < int'(count_q[v])
+        (e >= int'(read_ptr_q[v]) ? e - int'(read_ptr_q[v])
+                                  : e + int'(VcDepth) - int'(read_ptr_q[v])) < int'(count_q[v])
         && !age_pulse_i |=> $stable(age_q[v][e]));
 
       a_age_starts_at_zero :
