@@ -53,11 +53,11 @@ The test command is
 make ci
 ```
 
-which runs `lint` (Verilator `-Wall` and slang on every shipped build) and `elab` (the elaboration check for latches, loops and undriven or multiply driven nets), then `test` (every test of `dv/tests.txt` on the simulator, in parallel) followed by the rows of the mutant table that their tests kill or that are waived, beside `formal` (the proofs of `dv/formal`). `.ci/run` installs what is missing and calls it. Other targets are `make coverage`, `make sweep`, `make synth TOP=<top>`, `make pnr`, `make gate`, `make model` and `make mutants`. `doc/build.rst` describes them, and `tools/README.rst` says which tool runs each step.
+which runs `lint` (Verilator `-Wall` and slang on every shipped build) and `elab` (the elaboration check for latches, loops and undriven or multiply driven nets), then `test` (every test of `dv/tests.txt` on the simulator, in parallel) followed by the rows of the mutant table that their tests kill or that are waived, beside `coverage-ci` (line, branch and cover point coverage on Verilator of every test outside the whole fabric, checked against the expected misses of `dv/cover/expected_misses.txt`) and `formal` (the proofs of `dv/formal`). `.ci/run` installs what is missing and calls it. Other targets are `make coverage` (the same with the whole fabric), `make sweep`, `make synth TOP=<top>`, `make pnr`, `make gate`, `make model` and `make mutants`. `doc/build.rst` describes them, and `tools/README.rst` says which tool runs each step.
 
 ## Measured results
 
-Every figure below was printed by the named make target on this repository. `doc/physical.rst` gives the commit of each synthesis and layout run, and some of those runs predate the last RTL change of their block.
+Every figure below was printed by the named make target on this repository. A commit in a row names the RTL it ran on; `doc/physical.rst` gives the details of each synthesis and layout run, and some of those runs predate the last RTL change of their block.
 
 | figure | measured | requirement | make target |
 | --- | --- | --- | --- |
@@ -65,31 +65,39 @@ Every figure below was printed by the named make target on this repository. `doc
 | zero-load, local input to link (source router) | 3 cycles | 3 | `make test TESTS=router_perf` |
 | one VC, accepted flits per cycle | 1.000 | 1.0 (credit loop) | `make test TESTS=router_perf` |
 | domain registers after a link kill, worst cycles per hop | 4.00 | 4 | `make test TESTS="mesh_kill_link_s1 mesh_kill_link_s2 mesh_kill_link_s3"` |
-| zero-load AR-to-AR latency, worst pair, 0 to 6 hops | 10, 14, 18, 21, 26, 30, 33 cycles | 10 + 4 per hop | `make test TESTS=top_latency` |
-| accepted throughput, uniform random 64-byte reads and writes, 16 masters | 0.504 flits per node per cycle | at least 0.5 | `make test TESTS=top_throughput` |
-| accepted throughput of the 4x4 mesh, 64-byte packets, every source backlogged | 0.500 flits per node per cycle | at least 0.5 | `make test TESTS=mesh_throughput` |
-| one initiator's read stream through the fabric | one read per 5.00 cycles | one per 5 cycles | `make test TESTS=top_read_stream` |
-| one initiator's 64-byte read stream (NI with a modelled fabric) | one read per 5.59 cycles | one per 5 cycles (architectural limit) | `make test TESTS=ini_throughput` |
+| zero-load AR-to-AR latency, worst pair, 0 to 6 hops | @LAT@ cycles | 10 + 4 per hop | `make test TESTS=top_latency` |
+| accepted throughput, uniform random 64-byte reads and writes, 16 masters | @TPUT@ flits per node per cycle | at least 0.5 | `make test TESTS=top_throughput` |
+| accepted throughput of the 4x4 mesh, 64-byte packets, every source backlogged | @MESH@ flits per node per cycle | at least 0.5 | `make test TESTS=mesh_throughput` |
+| one initiator's read stream through the fabric | one read per @STREAM@ cycles | one per 5 cycles | `make test TESTS=top_read_stream` |
+| one initiator's 64-byte read stream (NI with a modelled fabric) | one read per @INI@ cycles | one per 5 cycles (architectural limit) | `make test TESTS=ini_throughput` |
 | live pairs delivered by either algorithm, single faults (routing model) | 1.0000 | printed against the model | `make test TESTS=tb_route_cdg` |
 | live pairs delivered by either algorithm, double faults (routing model) | 0.9727 | printed against the model | `make test TESTS=tb_route_cdg` |
 | live pairs delivered by the protocol over the sweep's 240 maps (routing model) | 1.0000 single, 0.9632 double | printed against the model | `make test TESTS=tb_route_sweep` |
-| router synthesis, worst slack at the slow corner | +79.8 ps at 2604 ps | no negative slack | `make synth TOP=tmw_router` |
-| 4x4 mesh of routers, synthesis worst slack, before the last router changes | +35.6 ps at 2604 ps | no negative slack | `make synth TOP=tmw_mesh` |
-| initiator NI with macros, synthesis worst slack | +92.6 ps at 2604 ps (commit 11dadb7) | no negative slack | `make synth TOP=tmw_ini_ni` |
-| target NI with macros, synthesis worst slack | +3.9 ps at 2604 ps (commit 11dadb7) | no negative slack | `make synth TOP=tmw_tgt_ni` |
-| tile, synthesis worst slack, fabric / endpoint clock | +66.9 ps / -154.1 ps (commit b352d48) | no negative slack | `make synth TOP=tmw_tile` |
-| full 4x4 top, synthesis worst slack, fabric clock / worst endpoint clock | -198.8 ps / -472.4 ps (commit 11dadb7) | no negative slack | `make synth TOP=tmw_noc` |
-| router layout, setup slack WC / BC, before the last router changes | +86.3 ps / +814.3 ps | no negative slack | `make pnr PNR_TOPS=tmw_router` |
-| router layout, hold slack WC / BC | +45.2 ps / +28.7 ps | no negative slack | `make pnr PNR_TOPS=tmw_router` |
+| router synthesis, worst slack at the slow corner | -15.5 ps at 2604 ps (commit f899591) | no negative slack | `make synth TOP=tmw_router` |
+| 4x4 mesh of routers, synthesis worst slack | -29.9 ps at 2604 ps (RTL of commit 52ba664) | no negative slack | `make synth TOP=tmw_mesh` |
+| initiator NI with macros, synthesis worst slack | +81.9 ps at 2604 ps (RTL of commit 52ba664) | no negative slack | `make synth TOP=tmw_ini_ni` |
+| target NI with macros, synthesis worst slack | +146.2 ps at 2604 ps (RTL of commit 52ba664) | no negative slack | `make synth TOP=tmw_tgt_ni` |
+| tile 0 (64-bit initiator and target), synthesis worst slack, fabric / endpoint clock | +46.6 ps / -74.4 ps (commit 8aa7ce2) | no negative slack | `make synth TOP=tmw_tile` |
+| tile 12 (256-bit initiator, 64-bit target), synthesis worst slack, fabric / endpoint clock | +85.3 ps / -107.7 ps (commit 8aa7ce2) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"` |
+| full 4x4 top, synthesis worst slack, fabric clock / worst endpoint clock | -198.8 ps / -472.4 ps (commit 11dadb7, not run on this release's RTL) | no negative slack | `make synth TOP=tmw_noc` |
+| router layout, setup slack WC / BC | +169.8 ps / +863.4 ps (commit f899591) | no negative slack | `make pnr PNR_TOPS=tmw_router` |
+| router layout, hold slack WC / BC | +49.7 ps / +31.2 ps | no negative slack | `make pnr PNR_TOPS=tmw_router` |
 | router layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr PNR_TOPS=tmw_router` |
-| 2x2 mesh layout, setup slack WC / BC, before the last router changes | +195.9 ps / +866.1 ps | no negative slack | `make pnr PNR_TOPS=tmw_mesh_2x2` |
-| 2x2 mesh layout, hold slack WC / BC | +42.7 ps / +16.0 ps | no negative slack | `make pnr PNR_TOPS=tmw_mesh_2x2` |
+| 2x2 mesh layout, setup slack WC / BC | +183.3 ps / +855.5 ps (commit f899591) | no negative slack | `make pnr PNR_TOPS=tmw_mesh_2x2` |
+| 2x2 mesh layout, hold slack WC / BC | +45.9 ps / +16.1 ps | no negative slack | `make pnr PNR_TOPS=tmw_mesh_2x2` |
 | 2x2 mesh layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr PNR_TOPS=tmw_mesh_2x2` |
-| gate-level runs (router, mesh and tile netlists, reset from unknown values, top smoke tests with every router and with one tile at gate level) | the router and mesh runs passed before the last router changes; the tile smoke run passes, the tile reset run fails on a netlist made before its RTL fix | pass | `make gate` |
-| formal proofs | 17 pass | every proof passes | `make formal` |
-| line / branch coverage per instance, unit tests and four whole-fabric tests, merged from partial runs | 77.2% / 77.4%, 15 of 23 cover points | 90% / 90% of the whole design, every cover point | `make coverage` (partial runs) |
-| mutants | 28 killed, 2 waived | every row killed or waived (at most two waivers) | `make mutants` |
-| fault sweep under traffic on the RTL before this release's design changes, 88 of the 240 maps (single 0 to 28, double 40 to 67 and 120 to 150) | no corrupted or duplicated completion, no missing response; live pairs 1.0000 (single) and 0.9642 (double), equal to the model; 6 maps end one read in SLVERR | zero corrupted or duplicated, pairs as the model | `make sweep` |
+| tile layout, setup slack WC / BC | +73.5 ps / +586.2 ps (commit f899591) | no negative slack | `make pnr PNR_TOPS=tmw_tile` |
+| tile layout, hold slack WC / BC | +58.5 ps / +8.0 ps | no negative slack | `make pnr PNR_TOPS=tmw_tile` |
+| tile layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr PNR_TOPS=tmw_tile` |
+| gate-level runs: tile netlist reset from unknown values, top smoke test with tile 0 at gate level | pass, pass (tile netlist of commit f899591) | pass | `make gate` |
+| gate-level runs: router and mesh netlists, top smoke test with every router at gate level | passed before the last router changes, not rerun | pass | `make gate` |
+| formal proofs | @FORMAL@ | every proof passes | `make formal` |
+| line / branch coverage per instance, every test outside the whole fabric | @COVCI@ | 90% / 90% of the whole design, every cover point | `make coverage-ci` |
+| line / branch coverage per instance, with the whole-fabric tests (merged by hand, see the Coverage note) | 79.5% / 78.7%, 18 of 23 cover points | 90% / 90% of the whole design, every cover point | `make coverage` (in parts) |
+| mutants | @MUT@ | every row killed or waived (at most two waivers) | `make mutants` |
+| fault sweep under traffic, 100 of the 240 maps (all 40 single, two-fault 40 to 99), commit f899591 | no corrupted or duplicated completion, no missing response; live pairs 1.0000 (single) and 0.9656 (double), equal to the model; maps 32, 49, 50 and 86 end one read in SLVERR | zero corrupted or duplicated, pairs as the model | `make sweep` |
+| fault sweep, the lines of the failing maps again after the initiator NI fix (commit 46cd44d) | maps 4, 5, 32, 33, 42, 43, 48, 49, 86, 87 pass; map 50 ends one read in SLVERR | as above | `make sweep TESTS="sweep_002 sweep_016 sweep_021 sweep_024 sweep_025 sweep_043"` |
+| long random traffic, seeds 2 and 3 (6,400 and 9,600 transactions), commit f899591 | pass | pass | `make sweep TESTS="random_long_s2 random_long_s3"` |
 
 The top-level tests and their results are listed in `doc/verification.rst`, the proofs in `doc/formal.rst` and the coverage by unit in `doc/coverage.rst`.
 
@@ -98,21 +106,26 @@ The top-level tests and their results are listed in `doc/verification.rst`, the 
 Each line is a test that fails, a target that is missed, a feature that is not built, or a weakness found by a test or by reading. No top-level test of `dv/tests.txt` is an expected failure.
 
 - `mesh-throughput-mix` (`mesh_throughput_rw`, expected failure): with every source backlogged, 64-byte reads and writes (one-flit and five-flit packets in opposite directions) reach only 0.386 flits per node per cycle in the 4x4 mesh, against 0.5. The loss is flow control, since each packet has exactly one VC per hop for its message and routing class, and the four VCs per port of the requirement leave no spare class.
-- Saturation throughput is at the requirement with no margin. Since the switch allocator keeps a losing pick first (which gives its cycle bound), `mesh_throughput` measures 0.500 and `top_throughput` 0.504 on their CI seeds, and some other seeds fall below 0.5 with both the old and the new pointer rule (Allocators note).
-- The tile misses the endpoint clock in synthesis by 154.1 ps (`make synth TOP=tmw_tile`, commit b352d48), on the path from the 64-bit target downsizer's R slice into its read queue. The same path met in a run of nearly the same RTL, and figures of this netlist move by up to about 150 ps between small RTL changes, so the margins of the initiator NI (+92.6 ps), the target NI (+3.9 ps) and the tile's fabric clock (+66.9 ps) are thin too.
-- The tile layout (`make pnr PNR_TOPS=tmw_tile`) now routes with no unrouted net and no DRC violation, and the routed netlist is proved equal to its RTL, but it misses setup at the slow corner by 286.3 ps on `ep_clk`, on the path from the target crossing's AR FIFO read pointer through the 64-bit downsizer's AR split to the `tgt64_req_o` port. That layout ran on the RTL before this release's converter changes. The router and the 2x2 mesh layouts were not rerun after the last router changes. The macros' write-mask polarity is assumed active high, and their libraries have one typical corner only.
-- The full top misses in synthesis (`make synth TOP=tmw_noc`, commit 11dadb7, before the last converter retiming): -198.8 ps on the fabric clock, in the target NI's issue unit from the R beat register into the assembly RAM's hold register, and -472.4 ps on the worst endpoint clock, from a 256-bit initiator port into the downsizer's write queue. Fourteen of the sixteen endpoint clocks miss. The run needs about 15 GB and took 53 minutes.
-- `gate_tile_reset` (`make gate`, expected failure `ini_inject_ctrl_unknown`): the initiator NI left the control fields of its local output unknown beside a low valid after reset. The RTL is fixed and the RTL form `tile_reset` passes, but the tile netlist was not synthesized again. The full top netlist and runs with layout delays are not run.
-- The fault sweep under traffic (`make sweep`, outside CI) has run 88 of its 240 maps (single 0 to 28, double 40 to 67 and 120 to 150), on the RTL at the start of this release's changes. No completion was corrupted or duplicated and no response was missing, and the live pairs delivered equal the model. Maps 4, 42, 50, 137, 144 and 150 (`xfail=read-slverr-after-fault` in `dv/tests_sweep.txt`) each end one read that was in flight at the fault in SLVERR where the model predicts OKAY, after four to seven executions at the target (Verification note, case 4). Whether the fabric or the model is wrong is open. The run time of the full sweep (DR-15) is estimated at 8.5 hours on one job from the lines that finished, not measured. `random_long_s2` and `random_long_s3` were not run.
-- Four protocol counterexamples have no top-level form: `completion_after_lap`, `confirm_cap_sync`, `late_sync` and `repeat_then_give_up`. Each has directed unit tests in the NI testbenches.
-- Coverage is not a CI stage. The whole fabric now builds and runs on Verilator, but the build takes 25 to 40 minutes and the model runs at about six fabric cycles a second. No complete `make coverage` run was made. Partial runs merged by hand (the unit tests and four whole-fabric tests) reach 77.2% of lines and 77.4% of branches per instance, and 15 of the 23 cover points of the test plan, so the 90% requirement is not met. The coverage build reads copies of two top-level testbench files with constructs that Verilator refuses rewritten (Coverage note). The initiator slots' no-route event and the target NI's response skip are never driven.
-- `make formal`: the allocator's bound of threshold plus 21 cycles is proved for threshold 0 only. The reorder release (9 cycles, slots 0 to 3, IDs 0 and 1) and the target NI window (8 cycles, sequence numbers 0 to 7 of two sources, complete packets only, no slave reset) are bounded proofs. The asynchronous FIFO is proved at depth 2 without metastability, and its proofs take 5 to 30 minutes depending on load.
+- Saturation throughput is at the requirement with no margin (`mesh_throughput` and `top_throughput` on their CI seeds), and some other seeds fall below 0.5 (Allocators note). An output register slice on the converters' R and B channels took `top_throughput` to 0.483 and was therefore not kept.
+- Timing, after two rounds of RTL changes, is not closed in synthesis. The tile misses the endpoint clock wherever a downsizer sits: tile 0 by 74.4 ps and tile 12 by 107.7 ps (`make synth TOP=tmw_tile`, commit 8aa7ce2). The remaining paths run from a register slice's lane through the last-beat flag into the ID queue's pop and its fan-out (target downsizer B and R at 64 bits, the 256-bit initiator's RREADY into the read queue). Per-lane pop enables, or a pop one cycle later at the cost of a bubble between bursts of one ID, are the structural fixes left. Figures of these blocks move by up to about 150 ps between nearly equal netlists, so the fabric-clock margins of the initiator NI (+81.9 ps) and the tiles (+46.6 and +85.3 ps) are thin too.
+- The router misses in synthesis by 15.5 ps (`make synth TOP=tmw_router`, commit f899591, from `router_dead_q` into an input unit's front register) and the 4x4 mesh of routers by 29.9 ps (from a local input port into the control RAM of router (0,1)). The router and 2x2 mesh layouts meet at both corners.
+- The full 4x4 top was not synthesized on this release's RTL. Its last figures (`make synth TOP=tmw_noc`, commit 11dadb7) are -198.8 ps on the fabric clock, on a target NI path that has since been restructured (+146.2 ps at block level), and -472.4 ps on the worst endpoint clock, in the 256-bit initiator downsizer's write queue. The run needs about 15 GB, which the machine did not have beside the fault sweep.
+- The tile layout (`make pnr PNR_TOPS=tmw_tile`) meets at both corners, routes clean and proves equal on commit f899591, before this release's NI and converter changes. The layout buffers the synthesis misses of that netlist. Its BC hold of +8.0 ps sits at a macro pin whose library has a typical corner only, and the macros' write-mask polarity is assumed active high. The layout adds about 9,400 hold buffers, mostly because the minimum input delays are measured from an ideal clock (Physical note).
+- The AR, AW and W outputs of the target ports leave through combinational logic after the crossing's head registers (the downsizer's split arithmetic, the W FIFO's read select), so a slave gets the 40% output budget rather than a registered port. Registering them costs an endpoint cycle that the zero-load budget of the 64-bit targets does not have. A combinational path also runs from AWVALID to AWREADY through the failed-exclusive drop of the downsizer.
+- The router and mesh gate-level runs and the top run with every router at gate level predate the last router changes. The full top netlist and runs with layout delays are not run.
+- The fault sweep under traffic (`make sweep`, outside CI) has run 100 of its 240 maps (all 40 single maps, two-fault maps 40 to 99) on commit f899591, in 7,635 s on three jobs beside other work. No completion was corrupted or duplicated and no response was missing, and the live pairs delivered equal the model. A line of two maps takes 173 to 605 s, so the whole sweep (DR-15) is estimated at about 4.2 hours on three jobs, not measured. Two-fault maps 100 to 239 have not run.
+- `read-slverr-after-fault` (expected failure of `sweep_025`, map 50): one read in flight at the faults ends in SLVERR where the model predicts OKAY. Its younger pieces were repeated on Extended-XY after that path broke (Verification note, case 4). The initiator NI now moves a destination to its new algorithm once no copy holds the old one, which fixed maps 4, 32, 42, 49 and 86 and the directed `top_repeat_path`, but not map 50. `sweep_068`, `sweep_072` and `sweep_075` keep the tag from the earlier run and have not run on the new RTL. The protocol note does not yet say whether a repeat may take an algorithm whose health bit is set while another copy holds it.
+- Coverage is short of the requirement. In CI, `make coverage-ci` measures every test outside the whole fabric and lists the figure and all 23 cover points as expected misses, because the whole-fabric Verilator build takes about 40 minutes (2,254 s on a loaded machine, 368 MB of C++) and its tests run at about 4.6 fabric cycles per second. The whole-fabric figures (79.5% of lines, 78.7% of branches per instance, 18 of 23 cover points) were merged by hand from `make coverage-ci` and the whole-fabric tests rerun on the coverage image with every register starting at one, because on Verilator with random start values every whole-fabric test stops at 1 ns on a reset check of the AXI master model, and `top_restore` fails with every register at one. The four whole-fabric tests that reach the missing cover points on the simulator (`top_resp_skip`, `top_copy_window`, `top_copy_behind`, `top_row_faults`) were added to the coverage selection after that run. A smaller mesh at the top would need the register block and the top's port arrays sized by parameter.
+- The top-level forms of `completion_after_lap`, `confirm_cap_sync`, `late_sync` and `repeat_then_give_up` reach their cases in part: a lap of the 32-entry window rather than of the sequence space, a test build with a confirmation cap of 8 at tile 0, a sync whose base is already behind when it leaves, and a repeat that fails by timeout with a longer lifetime at the target (Verification note, Limits of the testbench).
+- The testbench's credit hold cannot give credits of a response VC back, and its count takes config flits for VC 0 flits, so `top_copy_window` and `top_copy_behind` skip the final check of that count. The target NI's response skip is driven only in the whole fabric (`top_resp_skip`).
+- `make formal`: the allocator's bound of threshold plus 21 cycles is proved for threshold 0 only. The reorder release (9 cycles, slots 0 to 3, IDs 0 and 1) and the target NI window (8 cycles, sequence numbers 0 to 7 of two sources, complete packets only, no slave reset) are bounded proofs. The asynchronous FIFO is proved at depth 2 without metastability, and its proofs and the reorder proof take up to 20 and 29 minutes on a loaded machine against the 30-minute limit. The ID queue proofs do not cover the staged push or the head-by-lane mode.
 - The window proof assumes that every copy of one sequence number carries the same opcode, because stage F checks resources against the copy's opcode and stage W decides on the recorded one.
-- A link that stays alive but stops returning the credits of one VC is not a fault the routers detect. When the held copy sits in the source router's own local input VC, the resend queues behind it and the master waits as long as the VC stays blocked (End-to-end protocol note, Open items).
+- A link that stays alive but stops returning the credits of one VC is not a fault the routers detect. When the held copy sits in the source router's own local input VC, the resend queues behind it and the master waits as long as the VC stays blocked (End-to-end protocol note, Open items). A credit hold also stalls copies of the other algorithm behind it in the source router's local input.
 - The wait of a copy is bounded in the routers and at the target NI (End-to-end protocol note, Widths and lifetime). A response carries its request's tick, so the time at a slow slave counts toward its age, and no test holds a response at the slave past the bound. How long the initiator NI can hold a stamped packet while its local input gives no credit is not examined.
 - A far reset that lands in the setup or hold window of a port edge while a handshake is offered can leave the master and the crossing disagreeing about that handshake (Conversion note). This is argued, not tested, and so is the one-cycle settle rule of the FIFO reset handshake, because simulated synchronizers are never metastable.
-- Packed writes at the memory-side upsizer pass one at a time, so a 64-byte write holds the narrow side for about seven cycles. Unaligned 64-byte bursts span three rows and are not packed. A cut exclusive write at the downsizer waits until every earlier write is answered.
-- The initiator NI reports several SLVERR events of one cycle as one, and slots ended by a dead local router report the latest answer's sequence number and address. When a dead local router flushes both request VCs of the target NI in one cycle, one CRC drop is counted instead of two.
+- Packed writes at the memory-side upsizer pass one at a time, so a 64-byte write holds the narrow side for about seven cycles. Unaligned 64-byte bursts span three rows and are not packed. A cut exclusive write at the downsizer waits until every earlier write is answered, and an exclusive write now waits one endpoint cycle for its cut test.
+- The initiator NI reports several SLVERR events of one cycle as one, and slots ended by a dead local router report the latest answer's sequence number and address. When a dead local router flushes both request VCs of the target NI in one cycle, one CRC drop is counted instead of two. The target NI's merge read no longer waits for a slave reset, so the injector can lose one read cycle at the start of one.
 - Events reach the error manager one cycle after their cause, and drops found in the target NI's filter two cycles after. Counters count each event kind for the whole fabric, not per tile, and the first-error record has no time stamp.
 - The second reset of `top_reset_fabric` and `top_reset_ep` comes after their traffic has ended. `top_reset_ep_s2` has both endpoint resets in mid-traffic.
 - The channel dependency test covers the mesh links only. Injection and ejection channels, and dependencies between requests and responses, are outside it.
+- The scoreboard's skip-forward match for writes that may end in SLVERR can, for a FIXED burst whose later beats repeat address and data, take a re-execution for a later piece. It flagged a late repeat copy of a read that had already ended OKAY as a phantom read in one test draft, which the protocol note allows.
