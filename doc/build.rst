@@ -18,6 +18,7 @@ Target                       What it does                                       
 ``make test``                the test list on the simulator                       yes
 ``make test SIM=verilator``  the same list on Verilator                           no
 ``make coverage``            line, branch and cover point coverage on Verilator   no
+``make coverage-ci``         the same without the whole fabric                    yes
 ``make synth TOP=<top>``     synthesis at the ASAP7 slow corner                   no
 ``make model``               the protocol models in ``dv/model``                  no
 ``make mutants``             the mutant table against its catching tests          yes
@@ -238,22 +239,23 @@ Continuous integration
 simulator, synthesis, Verilator, slang, SymbiYosys and Yosys are on the
 path, and then runs ``make ci``. It needs no home folder and no input.
 
-``make ci`` runs ``lint`` and ``elab`` side by side, then two stages at
-once: ``test`` followed by the CI mutants on the simulator, and ``formal``.
-Each stage writes ``build/ci/<stage>.log`` and an exit status file beside it,
-and the run closes with one line per stage and the test runner's count. A
-stage that fails, or that leaves no status, fails the run. ``CI_TEST_JOBS``
-(5) and ``CI_FORMAL_JOBS`` (3) set the parallel jobs of the stages, each
-capped at ``JOBS``, so ``make ci JOBS=2`` runs every stage with at most two
-jobs. A whole-fabric simulation stays near 2 GB with one simulator thread,
-so five tests fit beside three proofs.
+``make ci`` runs ``lint`` and ``elab`` side by side, then three stages at
+once: ``test`` followed by the CI mutants on the simulator, ``coverage``
+(``make coverage-ci``) and ``formal``. Each stage writes
+``build/ci/<stage>.log`` and an exit status file beside it, and the run
+closes with one line per stage and the test runner's count. A stage that
+fails, or that leaves no status, fails the run. ``CI_TEST_JOBS`` (5),
+``CI_COVERAGE_JOBS`` (3) and ``CI_FORMAL_JOBS`` (3) set the parallel jobs
+of the stages, each capped at ``JOBS``, so ``make ci JOBS=2`` runs every
+stage with at most two jobs. A whole-fabric simulation stays near 2 GB with
+one simulator thread, so five tests fit beside three proofs and the
+coverage builds.
 
 The full coverage run is not a CI stage. Its whole-fabric image takes about
 38 minutes to build on Verilator and its tests run at about five fabric
-cycles a second, so it runs on its own with ``make coverage``. ``make
-coverage-ci`` is the coverage stage meant for CI, without the whole fabric,
-and the note Coverage gives its measured time. It is not yet run by ``make
-ci``.
+cycles a second, so it runs on its own with ``make coverage``. The CI stage
+(``make coverage-ci``) covers every test outside the whole fabric and lists
+the whole-fabric cover points and its own figures as expected misses.
 
 A run of ``.ci/run`` from a fresh clone with an empty home folder, with
 ``JOBS=4`` on a machine busy with other work, took about 39 minutes: ``lint``

@@ -819,6 +819,33 @@ commit. The worst ``clk`` path runs from the slot table of the initiator NI
 (``u_ini_ni.u_slots.slot_q[1884]``) into the reorder release
 (``u_ini_ni.u_reorder.u_release.wr_worst_q[6]``).
 
+On commit ``8aa7ce2``, which adds the endpoint clock restructuring of the
+converters (ID queue heads that hold their next entry, staged pushes, the
+upsizer's lane lookup ahead of its R slice, shorter split arithmetic),
+``make synth TOP=tmw_tile SYNTH_THREADS=2`` gave the figures below for tile
+0 (64-bit initiator and target ports) and, with ``SYNTH_PARAMS="Tile=12"``,
+for tile 12 (256-bit initiator, 64-bit target).
+
+=====================================  ====================  ====================
+Figure                                 tile 0                tile 12
+=====================================  ====================  ====================
+cells                                  236,289               254,890
+registers                              45,162                49,795
+cell area                              37,173.8              39,871.1
+worst slack, ``clk`` (SS)              46.6                  85.3
+worst slack, ``ep_clk`` (SS)           -74.4 (miss)          -107.7 (miss)
+=====================================  ====================  ====================
+
+In tile 0 the worst ``ep_clk`` path still runs from the target downsizer's
+R slice (``g_tgt_down.u_downsize.u_r_slice.main_data_q[67]``) into the lane
+data of its read queue (``u_read_queue.lane_data_q[196]``). In tile 12 it
+runs from the W data of the 256-bit initiator port (``ini256_req_i[381]``)
+into the write piece store of its downsizer
+(``g_ini_down.u_downsize.u_wpiece.storage[0][23]``), after the input budget
+of the port. The worst ``clk`` paths are in the initiator NI's slot table
+(tile 0) and from the target NI's request buffer into its filter (tile 12).
+Neither commit was laid out, and the full top was not synthesized again.
+
 4x4 top synthesis
 ~~~~~~~~~~~~~~~~~
 
