@@ -233,12 +233,17 @@ A non-critical piece goes on the destination's current algorithm. XY is
 preferred, YX when the source's registers rule XY out or the XY health bit of
 D is set. The current algorithm changes only when no non-critical copy to D
 is out or early on it. It changes then whether or not a new piece is
-waiting, so the repeats and syncs that follow take the new one. It waits
-while a resend, repeat or early re-send to D is due, so that one leaves on
-the algorithm of its plan. A critical piece (AxUSER bit 0, or force-critical)
-goes on every algorithm the registers allow, the two copies with one header
-and one send tick. When no algorithm is allowed the piece ends at once with
-SLVERR and no sequence number.
+waiting, so the repeats and syncs that follow take the new one. Resends and
+early re-sends keep their own algorithm, so a due one never holds the
+change back. A due non-critical repeat holds it only when its slot last
+sent on the current algorithm. That repeat then follows the copy it
+replaces, which the protocol allows when that copy was the last one on the
+old algorithm. Any other repeat that is ready in the cycle of the change
+waits that cycle, so it never leaves on the algorithm given up. A critical
+piece (AxUSER bit 0, or force-critical) goes on every algorithm the
+registers allow, the two copies with one header and one send tick. When no
+algorithm is allowed the piece ends at once with SLVERR and no sequence
+number.
 
 Confirmation cap
 ~~~~~~~~~~~~~~~~

@@ -63,7 +63,7 @@ module tmw_ini_inject
   input  logic [NumTiles-1:0][1:0]      health_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic [NumTiles-1:0][1:0]      out_any_i,
-  input  logic [NumTiles-1:0]           resend_due_i,
+  input  logic [NumTiles-1:0][1:0]      repeat_due_i,
   input  logic [NumTiles-1:0][BaseW-1:0] fresh_base_i,
 
   // QoS gate for new pieces
@@ -236,13 +236,14 @@ module tmw_ini_inject
     end
 
     // The algorithm also changes without a new piece once nothing holds the
-    // old one in place, so later repeats and syncs take the new one. It
-    // waits while a re-send to the destination is due or queued, which
-    // leaves on the algorithm it was planned for.
+    // old one in place, so repeats and syncs take the new one. Resends and
+    // early re-sends keep their own algorithm and never hold it. A due
+    // repeat whose slot last sent on the current algorithm holds it, so the
+    // repeat follows the copy it replaces, which the protocol allows when
+    // that copy was the last one there.
     assign idle_switch_o[d] = route_ok[d] != 2'b00
         && preferred_alg(route_ok[d], health_i[d][AlgXy]) != cur_alg_i[d]
-        && !out_any_i[d][cur_alg_i[d]] && !resend_due_i[d]
-        && !(rs_cand_valid_i && rs_cand_i.piece.dst == tile_t'(d));
+        && !out_any_i[d][cur_alg_i[d]] && !repeat_due_i[d][cur_alg_i[d]];
   end
 
   // READ DESTINATION
@@ -308,6 +309,7 @@ module tmw_ini_inject
   logic  rd_ready;
   logic  wr_ready;
   logic  rs_ready;
+  logic  rs_switch_wait;
 
   assign rd_plan = rd_plan_by[rd_piece_i.critical];
   assign wr_plan = plan_pre[wr_cand_i.piece.dst][wr_cand_i.piece.critical];
@@ -319,7 +321,11 @@ module tmw_ini_inject
   // A re-send candidate takes the queued packet path, so the write waits for it
   assign wr_ready = wr_cand_valid_i && !rs_cand_held_i && wr_plan.go && span_ok_i[wr_cand_i.piece.dst]
       && cap_ok_i[wr_cand_i.piece.dst];
-  assign rs_ready = rs_cand_valid_i && rs_plan.go;
+  // A repeat on the current algorithm waits the cycle in which its
+  // destination changes algorithm, so it never leaves on the one given up
+  assign rs_switch_wait = rs_cand_i.kind.repeat_rd && !rs_cand_i.kind.resend
+      && idle_switch_o[rs_cand_i.piece.dst];
+  assign rs_ready = rs_cand_valid_i && rs_plan.go && !rs_switch_wait;
 
   // CONFIRMATION CAP
   // A new piece held by the cap asks for a sync of its destination. One held
@@ -1076,6 +1082,15 @@ module tmw_ini_inject
   a_read_first_ctrl :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_valid_i |-> rd_first_ctrl == rd_ctrl.copy[rd_ctrl.first]);
+  // A repeat of a non-critical piece leaves on the preferred algorithm once
+  // no copy and no repeat holds the current one in place
+  a_repeat_preferred :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rs_go && rs_cand_i.kind.repeat_rd && !rs_cand_i.kind.resend && !rs_cand_i.piece.critical
+    && !out_any_i[rs_cand_i.piece.dst][cur_alg_i[rs_cand_i.piece.dst]]
+    && !repeat_due_i[rs_cand_i.piece.dst][cur_alg_i[rs_cand_i.piece.dst]]
+    |-> rs_plan.plan == one_alg(preferred_alg(route_ok[rs_cand_i.piece.dst],
+                                              health_i[rs_cand_i.piece.dst][AlgXy])));
   a_write_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     go && pkt_piece.write |-> pkt_piece.rows != '0 && pkt_piece.rows <= RowCountW'(MaxDataFlits));
