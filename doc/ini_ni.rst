@@ -560,6 +560,10 @@ watchdog.
    * - ``ini_repeat_waiting``
      - a younger same-ID read that ran before a re-execution and whose
        answer is still on its way is repeated, and that answer refused
+   * - ``ini_repeat_switch``
+     - a read is repeated while a critical read waits early on YX and XY
+       has been ruled out: the repeat takes YX, where a repeat on XY would
+       be refused and end the read in SLVERR
    * - ``ini_ep_reset_short``
      - an endpoint reset of two cycles while every answer is still out: no
        request is taken before the last old answer has come

@@ -694,6 +694,46 @@ task automatic test_repeat_waiting();
   if (version_checks != 8) fail($sformatf("%0d version checks, 8 beats expected", version_checks));
 endtask
 
+// R0's response and R1's request are lost on XY. C2, critical, has its XY copy
+// refused as unreachable, which rules XY out, and its YX copy NACKed early, so
+// it waits to go again behind R0 and R1. Both time out and are resent on YX,
+// R0 runs again and R1 is repeated. With no copy left on XY the destination
+// has changed to YX, so the repeat goes there. On XY it would be refused as
+// unreachable and R1 would end in SLVERR after its second failure.
+task automatic test_repeat_switch();
+  txn_c r0;
+  txn_c r1;
+  txn_c c2;
+  rule_c repeat_on_xy;
+  ctrl.timeout = TimeoutW'(300);
+  quiet_fabric();
+  versioned_dst = 9;
+  void'(add_rule(1'b1, 9, 0, 0, RuleDrop));
+  void'(add_rule(1'b0, 9, 1, 0, RuleDrop));
+  void'(add_rule(1'b0, 9, 2, 0, RuleUnreach, 0, 0, int'(AlgXy)));
+  repeat_on_xy = add_rule(1'b0, 9, 1, 1, RuleUnreach, 0, 0, int'(AlgXy));
+  r0 = line_read(9, 0, 1);
+  r1 = line_read(9, 1, 1);
+  c2 = line_read(9, 2, 2);
+  c2.user = 1'b1;
+  issue(r0);
+  wait_cycles(20);
+  issue(r1);
+  wait_cycles(20);
+  issue(c2);
+  drain();
+  while (late_requests.size() != 0) @(posedge clk);
+  wait_cycles(100);
+  for (int i = 0; i < 3; i++) if (!rules[i].used) fail($sformatf("fault rule %0d never applied", i));
+  if (repeat_on_xy.used) fail("a copy of R1 with the attempt bit went on XY after XY was ruled out");
+  if (r0.got_resp != RespOkay || r1.got_resp != RespOkay || c2.got_resp != RespOkay) begin
+    fail($sformatf("responses %0d %0d %0d, expected OKAY OKAY OKAY", r0.got_resp, r1.got_resp, c2.got_resp));
+  end
+  expect_events("re-executions", reexecutions);
+  expect_events("early NACKs", nacks_sent[NackEarly]);
+  if (last_alg[9] != AlgYx) fail("the last copy to target 9 did not take YX");
+endtask
+
 // A short endpoint reset while every answer is still on its way: the answers
 // of the old transactions are dropped, and requests taken after the reset wait
 // until every slot is free, so none of them gets an old answer.
@@ -995,6 +1035,7 @@ task automatic run_test();
     "ini_repeat_overtake": test_repeat_overtake();
     "ini_nack_copy": test_nack_copy();
     "ini_repeat_waiting": test_repeat_waiting();
+    "ini_repeat_switch": test_repeat_switch();
     "ini_ep_reset_short": test_ep_reset_short();
     "ini_xfill": test_xfill();
     "ini_qos_limit": test_qos_limit();
