@@ -65,11 +65,11 @@ Every figure below was printed by the named make target on this repository. A co
 | zero-load, local input to link (source router) | 3 cycles | 3 | `make test TESTS=router_perf` |
 | one VC, accepted flits per cycle | 1.000 | 1.0 (credit loop) | `make test TESTS=router_perf` |
 | domain registers after a link kill, worst cycles per hop | 4.00 | 4 | `make test TESTS="mesh_kill_link_s1 mesh_kill_link_s2 mesh_kill_link_s3"` |
-| zero-load AR-to-AR latency, worst pair, 0 to 6 hops | @LAT@ cycles | 10 + 4 per hop | `make test TESTS=top_latency` |
-| accepted throughput, uniform random 64-byte reads and writes, 16 masters | @TPUT@ flits per node per cycle | at least 0.5 | `make test TESTS=top_throughput` |
-| accepted throughput of the 4x4 mesh, 64-byte packets, every source backlogged | @MESH@ flits per node per cycle | at least 0.5 | `make test TESTS=mesh_throughput` |
-| one initiator's read stream through the fabric | one read per @STREAM@ cycles | one per 5 cycles | `make test TESTS=top_read_stream` |
-| one initiator's 64-byte read stream (NI with a modelled fabric) | one read per @INI@ cycles | one per 5 cycles (architectural limit) | `make test TESTS=ini_throughput` |
+| zero-load AR-to-AR latency, worst pair, 0 to 6 hops | 10, 14, 17, 21, 26, 29, 34 cycles | 10 + 4 per hop | `make test TESTS=top_latency` |
+| accepted throughput, uniform random 64-byte reads and writes, 16 masters | 0.505 flits per node per cycle | at least 0.5 | `make test TESTS=top_throughput` |
+| accepted throughput of the 4x4 mesh, 64-byte packets, every source backlogged | 0.500 flits per node per cycle | at least 0.5 | `make test TESTS=mesh_throughput` |
+| one initiator's read stream through the fabric | one read per 5.00 cycles | one per 5 cycles | `make test TESTS=top_read_stream` |
+| one initiator's 64-byte read stream (NI with a modelled fabric) | one read per 5.59 cycles | one per 5 cycles (architectural limit) | `make test TESTS=ini_throughput` |
 | live pairs delivered by either algorithm, single faults (routing model) | 1.0000 | printed against the model | `make test TESTS=tb_route_cdg` |
 | live pairs delivered by either algorithm, double faults (routing model) | 0.9727 | printed against the model | `make test TESTS=tb_route_cdg` |
 | live pairs delivered by the protocol over the sweep's 240 maps (routing model) | 1.0000 single, 0.9632 double | printed against the model | `make test TESTS=tb_route_sweep` |
@@ -92,7 +92,7 @@ Every figure below was printed by the named make target on this repository. A co
 | gate-level runs: tile netlist reset from unknown values, top smoke test with tile 0 at gate level | pass, pass (tile netlist of commit f899591) | pass | `make gate` |
 | gate-level runs: router and mesh netlists, top smoke test with every router at gate level | passed before the last router changes, not rerun | pass | `make gate` |
 | formal proofs | @FORMAL@ | every proof passes | `make formal` |
-| line / branch coverage per instance, every test outside the whole fabric | @COVCI@ | 90% / 90% of the whole design, every cover point | `make coverage-ci` |
+| line / branch coverage per instance, every test outside the whole fabric | 83.2% / 77.3%, no cover point (each sits in the whole fabric) | 90% / 90% of the whole design, every cover point | `make coverage-ci` |
 | line / branch coverage per instance, with the whole-fabric tests (merged by hand, see the Coverage note) | 79.5% / 78.7%, 18 of 23 cover points | 90% / 90% of the whole design, every cover point | `make coverage` (in parts) |
 | mutants | @MUT@ | every row killed or waived (at most two waivers) | `make mutants` |
 | fault sweep under traffic, 100 of the 240 maps (all 40 single, two-fault 40 to 99), commit f899591 | no corrupted or duplicated completion, no missing response; live pairs 1.0000 (single) and 0.9656 (double), equal to the model; maps 32, 49, 50 and 86 end one read in SLVERR | zero corrupted or duplicated, pairs as the model | `make sweep` |
