@@ -479,7 +479,9 @@ mutants:
 # Each dv/formal/<unit>/<proof>.sby is one proof. Up to FORMAL_JOBS run at once
 # from the repository root, each into build/formal/<proof>/ with its log
 # beside it. A proof passes only when it ends in PASS within FORMAL_TIMEOUT
-# seconds. A proof whose first line is "# xfail: <tag>" is a known failure: it
+# seconds. The limit is there to stop a proof that hangs: the asynchronous
+# FIFO proofs need about six minutes of CPU time, but took 27 to 30 minutes
+# beside the other CI stages on the loaded 8-core machine. A proof whose first line is "# xfail: <tag>" is a known failure: it
 # must end in FAIL, and passing or not finishing fails the target. A proof
 # whose first line is "# long: <reason>" runs in formal-long only, to keep
 # the CI run short.
@@ -487,7 +489,7 @@ FORMAL_ALL := $(wildcard dv/formal/*/*.sby)
 FORMAL_LONG := $(shell for sby in $(FORMAL_ALL); do \
   head -n 1 $$sby | grep -q '^\# long:' && echo $$sby; done)
 FORMAL_PROOFS ?= $(filter-out $(FORMAL_LONG),$(FORMAL_ALL))
-FORMAL_TIMEOUT ?= 1800
+FORMAL_TIMEOUT ?= 3600
 FORMAL_JOBS ?= 3
 
 formal-long:
