@@ -226,7 +226,7 @@ Formal proofs
 
 ``make formal`` runs every ``dv/formal/<unit>/<proof>.sby`` with SymbiYosys,
 ``FORMAL_JOBS`` (3) at a time, each into ``build/formal/<proof>/``. A proof
-passes when it ends in PASS within ``FORMAL_TIMEOUT`` seconds (1800). A first
+passes when it ends in PASS within ``FORMAL_TIMEOUT`` seconds (3600). A first
 line ``# xfail: <tag>`` marks a known failure, which must still end in FAIL.
 The proofs, their sizes, depths and results are in the note Formal proofs.
 

@@ -226,6 +226,11 @@ alone, it reached its cover statement at step 22 and passed in 223 s. It
 writes no VCD, because the trace of 23 steps took longer to write than the
 search, and keeps its witness as a Yosys witness file.
 
+In the CI run of this release (``.ci/run`` at commit ``a24a895``), with the
+test and coverage stages beside it, ``cdc_fifo_order`` passed in 1,618 s and
+``cdc_fifo_visible`` was stopped at the limit of 1,800 s, so the limit is now
+3,600 s. It only guards against a proof that hangs.
+
 The run took 30 minutes and passed. An earlier run of the same proofs
 (without ``tgt_window_refuse``) under a load of 38 to 48 took 50 minutes and
 failed, because ``cdc_fifo_visible`` did not finish within its limit of

@@ -118,7 +118,7 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - Coverage is short of the requirement. In CI, `make coverage-ci` measures every test outside the whole fabric and lists the figure and all 23 cover points as expected misses, because the whole-fabric Verilator build takes about 40 minutes (2,254 s on a loaded machine, 368 MB of C++) and its tests run at about 4.6 fabric cycles per second. The whole-fabric figures (79.5% of lines, 78.7% of branches per instance, 18 of 23 cover points) were merged by hand from `make coverage-ci` and the whole-fabric tests rerun on the coverage image with every register starting at one, because on Verilator with random start values every whole-fabric test stops at 1 ns on a reset check of the AXI master model, and `top_restore` fails with every register at one. The four whole-fabric tests that reach the missing cover points on the simulator (`top_resp_skip`, `top_copy_window`, `top_copy_behind`, `top_row_faults`) were added to the coverage selection after that run. A smaller mesh at the top would need the register block and the top's port arrays sized by parameter.
 - The top-level forms of `completion_after_lap`, `confirm_cap_sync`, `late_sync` and `repeat_then_give_up` reach their cases in part: a lap of the 32-entry window rather than of the sequence space, a test build with a confirmation cap of 8 at tile 0, a sync whose base is already behind when it leaves, and a repeat that fails by timeout with a longer lifetime at the target (Verification note, Limits of the testbench).
 - The testbench's credit hold cannot give credits of a response VC back, and its count takes config flits for VC 0 flits, so `top_copy_window` and `top_copy_behind` skip the final check of that count. The target NI's response skip is driven only in the whole fabric (`top_resp_skip`).
-- `make formal`: the allocator's bound of threshold plus 21 cycles is proved for threshold 0 only. The reorder release (9 cycles, slots 0 to 3, IDs 0 and 1) and the target NI window (8 cycles, sequence numbers 0 to 7 of two sources, complete packets only, no slave reset) are bounded proofs. The asynchronous FIFO is proved at depth 2 without metastability, and its proofs and the reorder proof take up to 20 and 29 minutes on a loaded machine against the 30-minute limit. The ID queue proofs do not cover the staged push or the head-by-lane mode.
+- `make formal`: the allocator's bound of threshold plus 21 cycles is proved for threshold 0 only. The reorder release (9 cycles, slots 0 to 3, IDs 0 and 1) and the target NI window (8 cycles, sequence numbers 0 to 7 of two sources, complete packets only, no slave reset) are bounded proofs. The asynchronous FIFO is proved at depth 2 without metastability, and its proofs and the reorder proof took up to 30 minutes on the loaded machine beside the other CI stages (the visible-entry proof once ran past the former 30-minute limit), against the one-hour limit. The ID queue proofs do not cover the staged push or the head-by-lane mode.
 - The window proof assumes that every copy of one sequence number carries the same opcode, because stage F checks resources against the copy's opcode and stage W decides on the recorded one.
 - A link that stays alive but stops returning the credits of one VC is not a fault the routers detect. When the held copy sits in the source router's own local input VC, the resend queues behind it and the master waits as long as the VC stays blocked (End-to-end protocol note, Open items). A credit hold also stalls copies of the other algorithm behind it in the source router's local input.
 - The wait of a copy is bounded in the routers and at the target NI (End-to-end protocol note, Widths and lifetime). A response carries its request's tick, so the time at a slow slave counts toward its age, and no test holds a response at the slave past the bound. How long the initiator NI can hold a stamped packet while its local input gives no credit is not examined.
