@@ -1416,10 +1416,15 @@ which is now its list setting and passes. The cases below remain.
    SLVERR at cycle 1,360), and sweep lines ``sweep_002``, ``sweep_016``,
    ``sweep_021``, ``sweep_024`` and ``sweep_043`` (maps 4, 5, 32, 33, 42,
    43, 48, 49, 86 and 87) pass on commit ``46cd44d`` with ``make sweep
-   JOBS=3`` in 460 s. Their tags are removed. ``sweep_025`` still fails on
-   map 50 (read #39 ends SLVERR) and keeps the tag, as do ``sweep_068``,
-   ``sweep_072`` and ``sweep_075``, which have not run on the new RTL. That
-   rerun predates the converter changes of this release.
+   JOBS=3`` in 460 s. Their tags are removed. ``sweep_025`` still failed on
+   map 50 (read #39 ended SLVERR): a due early re-send held the algorithm
+   change, and the repeat then left on Extended-XY. The change now waits
+   only for a due repeat whose slot last sent on the current algorithm, and
+   ``ini_repeat_switch`` fails on the earlier RTL and passes. With that,
+   ``sweep_025`` and ``sweep_068`` (maps 50, 51, 136 and 137) pass and lose
+   their tags. ``sweep_072`` and ``sweep_075`` keep the tag and have not run
+   on the new RTL. These reruns predate the converter changes of this
+   release.
 
    A gap in the specification remains after the fix. While another
    non-critical copy to the destination is still out on the old algorithm,

@@ -94,9 +94,10 @@ Every figure below was printed by the named make target on this repository. A co
 | formal proofs | @FORMAL@ | every proof passes | `make formal` |
 | line / branch coverage per instance, every test outside the whole fabric | 83.2% / 77.3%, no cover point (each sits in the whole fabric) | 90% / 90% of the whole design, every cover point | `make coverage-ci` |
 | line / branch coverage per instance, with the whole-fabric tests (merged by hand, see the Coverage note) | 79.5% / 78.7%, 18 of 23 cover points | 90% / 90% of the whole design, every cover point | `make coverage` (in parts) |
-| mutants | @MUT@ | every row killed or waived (at most two waivers) | `make mutants` |
+| mutants | 28 killed, 2 waived | every row killed or waived (at most two waivers) | `make mutants` |
 | fault sweep under traffic, 100 of the 240 maps (all 40 single, two-fault 40 to 99), commit f899591 | no corrupted or duplicated completion, no missing response; live pairs 1.0000 (single) and 0.9656 (double), equal to the model; maps 32, 49, 50 and 86 end one read in SLVERR | zero corrupted or duplicated, pairs as the model | `make sweep` |
-| fault sweep, the lines of the failing maps again after the initiator NI fix (commit 46cd44d) | maps 4, 5, 32, 33, 42, 43, 48, 49, 86, 87 pass; map 50 ends one read in SLVERR | as above | `make sweep TESTS="sweep_002 sweep_016 sweep_021 sweep_024 sweep_025 sweep_043"` |
+| fault sweep, the lines of the failing maps again after the first initiator NI fix (commit 46cd44d) | maps 4, 5, 32, 33, 42, 43, 48, 49, 86, 87 pass; map 50 ends one read in SLVERR | as above | `make sweep TESTS="sweep_002 sweep_016 sweep_021 sweep_024 sweep_025 sweep_043"` |
+| fault sweep, after the second initiator NI fix (RTL of commit bcc90a1) | maps 50, 51, 136 and 137 pass | as above | `make sweep TESTS="sweep_025 sweep_068"` |
 | long random traffic, seeds 2 and 3 (6,400 and 9,600 transactions), commit f899591 | pass | pass | `make sweep TESTS="random_long_s2 random_long_s3"` |
 
 The top-level tests and their results are listed in `doc/verification.rst`, the proofs in `doc/formal.rst` and the coverage by unit in `doc/coverage.rst`.
@@ -114,7 +115,7 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - The AR, AW and W outputs of the target ports leave through combinational logic after the crossing's head registers (the downsizer's split arithmetic, the W FIFO's read select), so a slave gets the 40% output budget rather than a registered port. Registering them costs an endpoint cycle that the zero-load budget of the 64-bit targets does not have. A combinational path also runs from AWVALID to AWREADY through the failed-exclusive drop of the downsizer.
 - The router and mesh gate-level runs and the top run with every router at gate level predate the last router changes. The full top netlist and runs with layout delays are not run.
 - The fault sweep under traffic (`make sweep`, outside CI) has run 100 of its 240 maps (all 40 single maps, two-fault maps 40 to 99) on commit f899591, in 7,635 s on three jobs beside other work. No completion was corrupted or duplicated and no response was missing, and the live pairs delivered equal the model. A line of two maps takes 173 to 605 s, so the whole sweep (DR-15) is estimated at about 4.2 hours on three jobs, not measured. Two-fault maps 100 to 239 have not run.
-- `read-slverr-after-fault` (expected failure of `sweep_025`, map 50): one read in flight at the faults ends in SLVERR where the model predicts OKAY. Its younger pieces were repeated on Extended-XY after that path broke (Verification note, case 4). The initiator NI now moves a destination to its new algorithm once no copy holds the old one, which fixed maps 4, 32, 42, 49 and 86 and the directed `top_repeat_path`, but not map 50. `sweep_068`, `sweep_072` and `sweep_075` keep the tag from the earlier run and have not run on the new RTL. The protocol note does not yet say whether a repeat may take an algorithm whose health bit is set while another copy holds it.
+- `read-slverr-after-fault` (expected failure of `sweep_072` and `sweep_075`, maps 144 and 150, from the run before this release): a read in flight at the faults ended in SLVERR where the model predicts OKAY, because its younger pieces were repeated on Extended-XY after that path broke (Verification note, case 4). The initiator NI now moves a destination to its new algorithm once no copy holds the old one, also while a resend or early re-send is due, which fixed maps 4, 32, 42, 49, 50, 86 and 136 and the directed tests `top_repeat_path` and `ini_repeat_switch`. Maps 144 and 150 have not run on the new RTL. A repeat whose slot last sent on the current algorithm can still hold the change for a few cycles, which no test covers, and the protocol note does not yet say whether a repeat may take an algorithm whose health bit is set while another copy holds it. The NI with this change was not synthesized.
 - Coverage is short of the requirement. In CI, `make coverage-ci` measures every test outside the whole fabric and lists the figure and all 23 cover points as expected misses, because the whole-fabric Verilator build takes about 40 minutes (2,254 s on a loaded machine, 368 MB of C++) and its tests run at about 4.6 fabric cycles per second. The whole-fabric figures (79.5% of lines, 78.7% of branches per instance, 18 of 23 cover points) were merged by hand from `make coverage-ci` and the whole-fabric tests rerun on the coverage image with every register starting at one, because on Verilator with random start values every whole-fabric test stops at 1 ns on a reset check of the AXI master model, and `top_restore` fails with every register at one. The four whole-fabric tests that reach the missing cover points on the simulator (`top_resp_skip`, `top_copy_window`, `top_copy_behind`, `top_row_faults`) were added to the coverage selection after that run. A smaller mesh at the top would need the register block and the top's port arrays sized by parameter.
 - The top-level forms of `completion_after_lap`, `confirm_cap_sync`, `late_sync` and `repeat_then_give_up` reach their cases in part: a lap of the 32-entry window rather than of the sequence space, a test build with a confirmation cap of 8 at tile 0, a sync whose base is already behind when it leaves, and a repeat that fails by timeout with a longer lifetime at the target (Verification note, Limits of the testbench).
 - The testbench's credit hold cannot give credits of a response VC back, and its count takes config flits for VC 0 flits, so `top_copy_window` and `top_copy_behind` skip the final check of that count. The target NI's response skip is driven only in the whole fabric (`top_resp_skip`).
