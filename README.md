@@ -91,7 +91,7 @@ Every figure below was printed by the named make target on this repository. A co
 | tile layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr PNR_TOPS=tmw_tile` |
 | gate-level runs: tile netlist reset from unknown values, top smoke test with tile 0 at gate level | pass, pass (tile netlist of commit f899591) | pass | `make gate` |
 | gate-level runs: router and mesh netlists, top smoke test with every router at gate level | passed before the last router changes, not rerun | pass | `make gate` |
-| formal proofs | @FORMAL@ | every proof passes | `make formal` |
+| formal proofs | 16 CI proofs: 15 pass in the CI run at commit a24a895, and `cdc_fifo_visible` was stopped there at the former 1,800 s limit; it passed alone in 1,182 s on the same FIFO RTL (commit f899591) | every proof passes | `make formal` |
 | line / branch coverage per instance, every test outside the whole fabric | 83.2% / 77.3%, no cover point (each sits in the whole fabric) | 90% / 90% of the whole design, every cover point | `make coverage-ci` |
 | line / branch coverage per instance, with the whole-fabric tests (merged by hand, see the Coverage note) | 79.5% / 78.7%, 18 of 23 cover points | 90% / 90% of the whole design, every cover point | `make coverage` (in parts) |
 | mutants | 28 killed, 2 waived | every row killed or waived (at most two waivers) | `make mutants` |
