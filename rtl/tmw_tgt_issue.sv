@@ -284,13 +284,17 @@ module tmw_tgt_issue
   end
 
   // Placement of the beat after this one
+  logic [     OffsetW-1:0] offset_next;
+  logic [        RowW-1:0] beat_next;
   logic [MaxDataFlits-1:0] reached_next;
   logic [        RowW-1:0] flit_next;
 
+  assign offset_next = next_offset(state.offset, r_ctx_i.len, r_ctx_i.size, r_ctx_i.burst);
+  assign beat_next = state.beat + 1'b1;
   assign reached_next = state.reached | (MaxDataFlits'(1) << state.flit);
   assign flit_next = flit_of(
       row_of(
-          next_offset(state.offset, r_ctx_i.len, r_ctx_i.size, r_ctx_i.burst)
+          offset_next
       ),
       row_of(
           r_ctx_i.addr[OffsetW-1:0]
@@ -298,7 +302,7 @@ module tmw_tgt_issue
       r_ctx_i.len,
       r_ctx_i.size,
       r_ctx_i.burst,
-      state.beat + 1'b1
+      beat_next
   );
 
   always_comb begin
@@ -309,8 +313,8 @@ module tmw_tgt_issue
     place.data = r0_q.data;
     place.last = r0_q.last;
 
-    state_next.offset = next_offset(state.offset, r_ctx_i.len, r_ctx_i.size, r_ctx_i.burst);
-    state_next.beat = state.beat + 1'b1;
+    state_next.offset = offset_next;
+    state_next.beat = beat_next;
     state_next.reached = reached_next;
     state_next.error = (state.error == '0 && r0_q.resp[1]) ? r0_q.resp : state.error;
     state_next.exokay = state.exokay && r0_q.resp == RespExOkay;
