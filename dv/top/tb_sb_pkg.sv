@@ -282,7 +282,8 @@ package tb_sb_pkg;
         if (x.where[i] + 1 > hi) hi = x.where[i] + 1;
       end
       // The oldest read that covers the bytes and still needs them takes the execution; with
-      // none left, the oldest that covers them read them again.
+      // none left, the oldest that covers them read them again. A read that ended in an error
+      // can still execute afterwards, from a copy that had left before its source router died.
       if (streams.exists(key)) begin
         int hit = -1;
         for (int pass = 0; pass < 2 && hit < 0; pass++) begin
@@ -291,7 +292,7 @@ package tb_sb_pkg;
             addr_t piece_lo = e.span_lo & ~addr_t'(PieceBytes - 1);
             addr_t piece_hi = (e.span_hi + addr_t'(PieceBytes - 1)) & ~addr_t'(PieceBytes - 1);
             if (x.where.size() > 0 && (lo < piece_lo || hi > piece_hi)) continue;
-            if (e.t.done && !e.t.abandoned && x.valid_cycle > e.t.done_cycle) continue;
+            if (e.t.done && !ended_in_error(e) && x.valid_cycle > e.t.done_cycle) continue;
             if (pass == 0 && !still_needed(e, x) || pass == 1 && !touches(e, x)) continue;
             hit = i;
             break;
