@@ -355,14 +355,16 @@ on success.
      -
    * - ``top_protocol_completion_after_lap``
      - the model-checking case of a write completion that comes after its
-       window entry was reused, over a lap of the window: the AW channel of
-       tile 6's port is shut, so tile 0's write W0 (slave error region)
-       waits there while its slot gives up after two timeouts of 300 cycles.
-       31 reads of another ID pass, and W1, with W0's ID, draws W0's
-       sequence number plus 32. W0 alone is let through between W1's first
-       copy and W1's resend, then W1. W1 must end OKAY after the slave took
-       it, each write is taken once, and the order of these events is
-       checked at the links and the port
+       window entry was reused: the AW channel of tile 6's port is shut, so
+       tile 0's write W0 (slave error region) waits there while its slot
+       gives up after two timeouts of 300 cycles. 31 reads of another ID
+       pass, and W1, with W0's ID, draws W0's sequence number plus 32. W0
+       alone is let through between W1's first copy and W1's resend, then
+       W1. W1 must end OKAY after the slave took it, each write is taken
+       once, and the order of these events is checked at the links and the
+       port. The sweep list's ``protocol_completion_after_seq_lap`` passes
+       8,191 one-beat reads instead, so W1 draws W0's own sequence number
+       after a lap of the whole sequence space
      -
    * - ``top_protocol_confirm_cap_sync``
      - the confirmation cap and the sync, in the test build: every request
@@ -375,29 +377,44 @@ on success.
        acknowledge, the write with sequence number 8 and taken once, and the
        target must drop no copy
      -
+   * - ``protocol_confirm_cap_sync_shipped`` (sweep list)
+     - the same case on the shipped configuration, where the cap is 4,095:
+       every request flit on the last links into tile 6 is swallowed with
+       the uncorrectable detector off, and tile 0 keeps 32 one-beat reads
+       open with a timeout of 16 cycles until 4,098 have ended. Exactly
+       sequence numbers 0 to 4,094 must be drawn, every read ends SLVERR,
+       the last three after more than two timeouts without a sequence
+       number, and syncs leave at most once per timeout. With the timeout
+       at 300, a write must then leave as sequence number 4,095 behind a
+       sync with base 4,095 and its acknowledge, run once and end OKAY, a
+       read must return its data, and the target must drop no copy
+     -
    * - ``top_protocol_late_sync``
-     - a sync that arrives late, in the test build: tile 6's slave holds
-       eight writes of tile 0, the ninth is held by the cap, and its sync
-       (base 0) is held in router (1,0) by a credit hold on (1,0)-(2,0).
-       The slave is let go and four critical reads of the written data pass
-       on Extended-YX. The sync goes on 150 cycles short of its lifetime (700
-       cycles on tiles 0 and 6). Four more writes must then pass with no NACK
-       at an initiator and no stale drop at the target, and every write is
-       taken once and ends OKAY
+     - a sync that is ahead when it leaves and behind when it arrives, in
+       the test build: four critical reads of tile 0 vanish on the last
+       links into tile 6, so tile 0 gives up sequence numbers 0 to 3 unseen.
+       With a credit hold on (1,0)-(2,0), four reads (4 to 7) wait in router
+       (1,0) and the ninth piece, held by the cap, sends a sync with base 4
+       while tile 6 still expects 0. Exactly four credits are given back, so
+       the reads run and lift the cap, and four critical reads take tile 6
+       to 12 on Extended-YX. The sync goes on 400 cycles after it left
+       (lifetime 700). Its acknowledge must echo base 4, the four held
+       Extended-XY copies must be dropped as second copies, four writes
+       after it must run once and end OKAY, and no copy may be NACKed or
+       dropped as stale or late
      -
    * - ``top_protocol_repeat_then_give_up``
-     - a repeat followed by a give-up: tile 0 reads tile 6 twice with one
-       ID, and after the first read's copy has crossed (1,0)-(2,0) the
-       credits of request VC 0 on that bundle are withheld. R0's response is
-       lost and its resend executes again on Extended-YX. R1's first copy is
-       held, R0's re-executed data marks R1 for a repeat, and the repeat is
-       held behind it. The repeat's timeout (300 cycles) is R1's first
-       failure, its resend is swallowed on (0,0)-(0,1), and R1 ends SLVERR.
-       Tile 6 has a lifetime of 1,500 cycles, so the held copies stay alive. A
-       critical read R2 of the same ID passes on Extended-YX with a base
-       offset of 0. The two copies of R1, let go after R2, must each be
-       counted as a late drop and none as a stale drop, and R2's held copy
-       as one second copy
+     - a repeat followed by a give-up, in the model's order: tile 0 reads
+       tile 6 twice with one ID. R0 runs and loses its response, R1's first
+       copy is swallowed, and both time out (300 cycles). R0's resend takes
+       the last credit of a hold on (1,1)-(2,1) and runs again, R1's resend
+       is held there, and R0's re-executed data marks R1 for a repeat. Links
+       (0,1)-(1,1) and (0,2)-(1,2) are killed by register, which the
+       routing model shows cuts Extended-YX alone, so the repeat is ejected
+       as unreachable and its NACK ends R1 with SLVERR. A critical read R2
+       then runs with a base that skips R1. Tile 6 has a lifetime of 1,500
+       cycles. When the hold ends, R1's resend must be counted as one late
+       drop at the target, with no stale drop and no second copy
      -
    * - ``top_repeat_path``
      - tile 2 reads target 12 in four FIXED pieces of one ID, and router
@@ -953,25 +970,40 @@ and the sweep come from that run.
      - pass
      - W0 drew sequence number 0 and W1 32; W0's slot gave up at cycle 730
        and the slave took W0 at 1,170, W1's resend left at 1,439, the slave
-       took W1 at 1,521 and W1 ended OKAY at 1,558; 61 s
+       took W1 at 1,521 and W1 ended OKAY at 1,558; 55 s
+   * - ``protocol_completion_after_seq_lap`` (sweep list)
+     - pass
+     - W0 and W1 both drew sequence number 0, with 8,191 reads between
+       them; the slave took W0 at cycle 19,071, after W1's first copy had
+       left at 19,009, W1's resend left at 19,327, the slave took W1 at
+       19,409 and W1 ended OKAY at 19,446; 8,193 transactions in 19,548
+       cycles, 980 s
    * - ``top_protocol_confirm_cap_sync``
      - pass
      - 8 sequence numbers drawn, 6 syncs and 22 corrupted flits while the
        fault lasted; after it one sync and one acknowledge, the write and
        the read OKAY, no drop at the target; 67 s
+   * - ``protocol_confirm_cap_sync_shipped`` (sweep list)
+     - pass
+     - 4,095 sequence numbers drawn (0 to 4,094), 6 syncs, 8,196 request
+       flits swallowed and 8,190 timeouts while the fault lasted (until
+       cycle 16,858); after it a sync with base 4,095 and its
+       acknowledge, the write (sequence number 4,095) and the read OKAY, no
+       drop at the target; 4,100 transactions in 17,198 cycles, 810 s
    * - ``top_protocol_late_sync``
      - pass
-     - the sync (base 0) left at cycle 396 and crossed (1,0)-(2,0) 554
-       cycles later, after the four critical reads had ended at 592; no
-       NACK, no stale drop, ``dup_drop`` up by four (the reads' held
-       copies); 43 s
+     - the sync (base 4) left at cycle 803 with no copy of tile 0 at tile
+       6 yet, crossed (1,0)-(2,0) 404 cycles later, after the eight reads
+       had run and the last critical read had ended at 943; acknowledge of
+       base 4, ``dup_drop`` up by four, no NACK, no stale or late drop; 80 s
    * - ``top_protocol_repeat_then_give_up``
      - pass
-     - R0's re-executed data reached tile 0 at cycle 497, R1 sent a repeat
-       and a resend with attempt 1 and ended SLVERR at 1,350, R2 (base
-       offset 0) ended OKAY, and both held copies of R1 went on at 1,485;
-       target ``late_drop`` up by two, ``dup_drop`` up by one (R2's held
-       copy), ``stale_drop`` unchanged; 63 s
+     - R0 (sequence number 0) resent at cycle 544, its re-executed data
+       back at 636; R1 (1) resent at 577, repeated at 897 on Extended-YX,
+       unreachable NACK at 917, SLVERR at 939; R2 (2, base offset 0) OKAY;
+       R1's resend went on at 1,119; target ``late_drop`` and
+       ``unreachable`` up by one and two, ``stale_drop`` and ``dup_drop``
+       unchanged; 49 s
    * - ``top_crit_corrupt``
      - pass
      - three corrupted response copies, three correct reads
@@ -1460,49 +1492,60 @@ Limits of the testbench
   that this traffic completes, not that the routing classes break every
   cycle, which the channel dependency test of the routing model covers.
 - Every protocol counterexample in ``dv/tests/cases/protocol`` has a
-  top-level form, selected with ``+test=protocol +case=<name>``. Five of
-  them reach their case only in part.
+  top-level form, selected with ``+test=protocol +case=<name>``. The CI
+  forms of ``completion_after_lap`` and ``confirm_cap_sync`` are cut down,
+  and their full forms run from the sweep list, because they take 13 to 17
+  minutes each.
 - In ``repeat_overtakes_original`` the design sends the repeat behind the
   held original rather than past it, which the protocol note allows, so the
   drop rule of that case (a copy left behind, dropped without a NACK) is not
   reached at the top level.
-- ``completion_after_lap`` runs over a lap of the 32-entry window, not of the
-  8,192 sequence numbers. W0's completion meets the entry of an execution 32
-  sequence numbers later, which a completion matched by the window index
-  alone would take. A completion matched by the full sequence number, the
-  rule that the model refuted, would pass the test, so that case is covered
-  by ``tgt_completion_after_lap`` only. A full lap needs at least 8,191
-  pieces, which at about 40 fabric cycles a second of a whole-fabric run is
-  more than five minutes.
-- ``confirm_cap_sync`` and ``late_sync`` run in a test build that lowers the
+- ``top_protocol_completion_after_lap`` runs over a lap of the 32-entry
+  window. A completion matched by the window index alone would fail it,
+  but one matched by the full sequence number, the rule that the model
+  refuted, would pass. ``protocol_completion_after_seq_lap`` runs the full
+  lap of 8,192 sequence numbers, where that rule would take W1's entry.
+  The scoreboard retires a write's record 4,000 cycles after its response,
+  and W0 runs about 18,000 cycles after its SLVERR, so the test puts W0's
+  record back before it lets W0 through.
+- ``top_protocol_confirm_cap_sync`` runs in the test build that lowers the
   confirmation cap of tile 0 to 8 with a ``defparam``, as ``ini_late_sync``
-  does in the unit testbench. They reach the cap, the sync and its
-  acknowledge, but not the state that the cap prevents, a target more than
-  half the sequence space behind, which needs more than 4,096 pieces.
-- In ``late_sync`` the sync's base is already behind tile 6's expected number
-  when the sync leaves, because the writes it covers arrived before it. A
-  base that is ahead when sent and behind on arrival is not built.
-- In ``repeat_then_give_up`` the repeat fails by a timeout, not by the
-  unreachable verdict, and the live copies of R1 are its first copy and its
-  repeat, while its resend is lost. The initiator NI holds a repeat until
-  the copy before it is answered or has timed out (Initiator NI note,
-  Recovery), so with one lifetime on every tile no copy of a given-up read
-  is still alive, and the sequence of the model cannot happen at the top
-  level. The test keeps what the target sees, live copies of a given-up
-  read whose entry a later base skipped, by giving tile 6 a longer lifetime
-  than tile 0's timeout. It also relies on the repeat leaving on
-  Extended-XY, one of the two orders that the protocol note allows.
-  ``ini_repeat_give_up`` and ``tgt_repeat_give_up`` cover the model's
-  sequence, and ``top_reread_order`` covers the part of SR-2 that the ports
-  can produce.
-- Each of the four new forms was run once against a copy of the RTL with
-  its rule broken, and each failed by its own checks. A completion that
-  writes any pending entry of its window index made W1 end SLVERR. A cap
-  gate that never holds let 11 sequence numbers out and sent no sync. A
-  read copy at an entry that never executed, counted as a stale drop, was
-  seen in ``stale_drop``. A sync whose base always moves the expected
-  number left the four held copies of the critical reads uncounted as
-  second copies (an assertion of the target NI fired too).
+  does in the unit testbench. ``protocol_confirm_cap_sync_shipped`` reaches
+  the shipped cap of 4,095 and a sync that moves the target's expected
+  number by 4,095 at once. The state that the cap prevents, a target more
+  than half the sequence space behind, cannot be reached by design, and
+  the test shows that tile 0 stops one sequence number short of it.
+- ``top_protocol_late_sync`` also runs in the test build. The sync is sent
+  only at the cap, and on the shipped configuration the same sequence
+  would first need 4,091 more given-up pieces (about 13 minutes, as in
+  ``protocol_confirm_cap_sync_shipped``). That form has not been built.
+  The model found the case one sequence bit below the width rule. At the
+  shipped width the late base is recognised as behind, which is what the
+  test checks.
+- ``top_protocol_repeat_then_give_up`` follows the model's order, but tile
+  6 has a lifetime of 1,500 cycles against tile 0's timeout of 300. The
+  initiator NI holds a repeat until the copy before it is answered or has
+  timed out (Initiator NI note, Recovery), so with one lifetime on every
+  tile R1's resend would have expired before it arrived. R1's resend waits
+  in router (1,1), whose west port dies with the kill of (0,1)-(1,1), and
+  goes on when the hold ends. The credit hold counts the kill's config
+  flit on the held bundle as a flit of VC 0, so the test counts config
+  flits there itself and leaves them out of its settle check.
+- The CI forms of ``completion_after_lap`` and ``confirm_cap_sync`` were
+  each run once against a copy of the RTL with its rule broken, and each
+  failed by its own checks. A completion that writes any pending entry of
+  its window index made W1 end SLVERR. A cap gate that never holds let 11
+  sequence numbers out and sent no sync. The present forms of
+  ``late_sync`` and ``repeat_then_give_up`` were each run once from a copy
+  of the testbench whose expected count was off by one (five second copies
+  instead of four, two late drops instead of one), and each failed on that
+  check. The two sweep-list forms were not run against a broken copy. In
+  the sequence lap, a completion that took W1's entry would answer W1's
+  resend SLVERR before W1 ran, which the checks on W1's response and on
+  its order after its own execution catch. On the shipped cap, a cap that
+  let 4,095 or more through would fail the count of drawn sequence
+  numbers, and a missing or wrong sync would fail the checks on the sync's
+  base, the write's sequence number and the drops at the target.
 - The whole testbench compiles and runs in Verilator 5.052 against a
   behavioural model of the fabric. The Verilator build of the full fabric
   had not finished after 50 minutes on the loaded machine and was stopped,
