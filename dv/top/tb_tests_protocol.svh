@@ -706,7 +706,7 @@ task automatic hold_release_some(int count, int max_cycles);
   end
 endtask
 
-// A late sync, in the test build where tile 0 has a cap of 8. Four critical reads of tile 0
+// A late sync. In the test build, where tile 0 has a cap of 8, four critical reads of tile 0
 // to tile 6 vanish on the last links into tile 6 (timeout 100, uncorrectable threshold 255),
 // so tile 0 gives up sequence numbers 0 to 3 while tile 6 still expects 0. The credits of
 // request VC 0 on (1,0)-(2,0) are then withheld and the timeout is raised to 700 on tiles 0
@@ -718,14 +718,19 @@ endtask
 // on 400 cycles after it left, with a base now behind, and must change nothing: the held
 // Extended-XY copies of the four critical reads must each be dropped as a second copy, four
 // writes after it must pass, and no copy may be NACKed or dropped as stale or late.
+//
+// On the shipped configuration, with a cap of 4,095, the first step gives up 4,091 critical
+// reads (32 open, timeout 16, uncorrectable detector off), and the sync carries base 4,091.
 task automatic protocol_late_sync();
   int src = 0;
   int dst = 6;
   int unsigned bus = ini_bytes(src);
-  int unsigned fault_timeout = 100;
-  int unsigned timeout = 700;
   int unsigned cap = TileZeroCap;
-  int unsigned given_up = cap / 2;
+  bit shipped = cap > 64;
+  int unsigned fault_timeout = shipped ? 16 : 100;
+  int unsigned timeout = 700;
+  int unsigned given_up = shipped ? cap - 4 : cap / 2;
+  int not_slverr = 0;
   axi_txn lost[$];
   axi_txn waiting[$];
   axi_txn critical[$];
@@ -740,38 +745,47 @@ task automatic protocol_late_sync();
   longint age;
   logic [31:0] stale_before, late_before, nack_before, tgt_nack_before, dup_before;
   logic [31:0] stale_after, late_after, nack_after, tgt_nack_after, dup_after;
-  if (cap > 64) begin
-    test_error("late_sync needs the test build with a lowered cap (dv/top/tb_top_cap.f)");
-    return;
-  end
-  watchdog_limit = fabric_cycle + 15_000;
+  watchdog_limit = fabric_cycle + 15_000 + 6 * longint'(given_up);
   aw_log_on = 1'b1;
   apb_write_check(ni_reg(src, 0), 32'(fault_timeout));
   apb_write_check(ni_reg(dst, 0), 32'(fault_timeout));
-  apb_write_check(RegFaultCtrl, FaultCtrlReset | 32'h0000_00FF);
+  apb_write_check(RegFaultCtrl, shipped ? FaultCtrlReset & 32'hFFFF_FF00
+                                        : FaultCtrlReset | 32'h0000_00FF);
+  wait_fabric(20);
+  ar_before = slave_ar_taken[dst][src];
+
+  // The sequence numbers below the last four short of the cap are given up unseen. The head
+  // monitor is still off, so that its record stays short.
+  swallow_into_six(1'b1);
+  for (int i = 0; i < int'(given_up); i++) begin
+    axi_txn t;
+    while (open_count(src) >= 32) @(posedge clk);
+    t = make_txn(src, 1'b0, private_base(src, dst) + addr_t'(64 * (i % 64)), 0, log2_bytes(bus),
+                 BurstIncr, 0);
+    t.user = 1'b1;
+    expect_slverr(t);
+    lost.push_back(t);
+    while (lost.size() > 0 && lost[0].done) begin
+      if (lost[0].resp != RespSlvErr) not_slverr++;
+      void'(lost.pop_front());
+    end
+  end
+  foreach (lost[i]) begin
+    wait_txn(lost[i]);
+    if (lost[i].resp != RespSlvErr) not_slverr++;
+  end
+  wait_fabric(2 * int'(fault_timeout));
+  swallow_into_six(1'b0);
+  $display("late_sync: %0d critical reads given up unseen, %0d request flits swallowed", given_up,
+           swallowed);
+  if (not_slverr > 0) test_error($sformatf("%0d reads did not end SLVERR while every copy vanished", not_slverr));
+  if (slave_ar_taken[dst][src] != ar_before) test_error("a read reached tile 6 while its copies should vanish");
+
+  // Withhold the credits, using them up with traffic from tile 1 to tile 2
   watch_bundle(DirEast, 0, 0, 1'b1);
   watch_bundle(DirNorth, 0, 0, 1'b1);
   watch_bundle(DirEast, 0, 1, 1'b1);
   watch_bundle(DirWest, 0, 0, 1'b1);
-  wait_fabric(20);
-  ar_before = slave_ar_taken[dst][src];
-
-  // Sequence numbers 0 to 3 are given up unseen
-  swallow_into_six(1'b1);
-  for (int i = 0; i < int'(given_up); i++) begin
-    axi_txn t = make_txn(src, 1'b0, private_base(src, dst) + addr_t'(64 * i), 0, log2_bytes(bus),
-                         BurstIncr, 0);
-    t.user = 1'b1;
-    expect_slverr(t);
-    lost.push_back(t);
-  end
-  foreach (lost[i]) wait_txn(lost[i]);
-  wait_fabric(2 * int'(fault_timeout));
-  swallow_into_six(1'b0);
-  foreach (lost[i]) if (lost[i].resp != RespSlvErr) test_error($sformatf("%s ended %s", lost[i].describe(), resp_name(lost[i].resp)));
-  if (slave_ar_taken[dst][src] != ar_before) test_error("a read reached tile 6 while its copies should vanish");
-
-  // Withhold the credits, using them up with traffic from tile 1 to tile 2
   apb_write_check(ni_reg(src, 0), 32'(timeout));
   apb_write_check(ni_reg(dst, 0), 32'(timeout));
   hold_prepare(DirEast, 0, 1, VcReq0);
