@@ -401,7 +401,11 @@ on success.
        (lifetime 700). Its acknowledge must echo base 4, the four held
        Extended-XY copies must be dropped as second copies, four writes
        after it must run once and end OKAY, and no copy may be NACKed or
-       dropped as stale or late
+       dropped as stale or late. The sweep list's
+       ``protocol_late_sync_shipped`` runs the same test on the shipped
+       configuration, where 4,091 critical reads are given up first (32
+       open, timeout 16, uncorrectable detector off) and the sync carries
+       base 4,091
      -
    * - ``top_protocol_repeat_then_give_up``
      - a repeat followed by a give-up, in the model's order: tile 0 reads
@@ -995,7 +999,15 @@ and the sweep come from that run.
      - the sync (base 4) left at cycle 803 with no copy of tile 0 at tile
        6 yet, crossed (1,0)-(2,0) 404 cycles later, after the eight reads
        had run and the last critical read had ended at 943; acknowledge of
-       base 4, ``dup_drop`` up by four, no NACK, no stale or late drop; 80 s
+       base 4, ``dup_drop`` up by four, no NACK, no stale or late drop; 61 s
+   * - ``protocol_late_sync_shipped`` (sweep list)
+     - pass
+     - 4,091 critical reads given up unseen (16,364 request flits
+       swallowed); the sync (base 4,091) left at cycle 17,448 with no copy
+       of tile 0 at tile 6 yet and crossed (1,0)-(2,0) 404 cycles later,
+       after the last critical read had ended at 17,588; acknowledge of
+       base 4,091, ``dup_drop`` up by four, no NACK, no stale or late drop;
+       4,105 transactions in 18,180 cycles, 848 s
    * - ``top_protocol_repeat_then_give_up``
      - pass
      - R0 (sequence number 0) resent at cycle 544, its re-executed data
@@ -1493,9 +1505,9 @@ Limits of the testbench
   cycle, which the channel dependency test of the routing model covers.
 - Every protocol counterexample in ``dv/tests/cases/protocol`` has a
   top-level form, selected with ``+test=protocol +case=<name>``. The CI
-  forms of ``completion_after_lap`` and ``confirm_cap_sync`` are cut down,
-  and their full forms run from the sweep list, because they take 13 to 17
-  minutes each.
+  forms of ``completion_after_lap``, ``confirm_cap_sync`` and
+  ``late_sync`` are cut down, and their full forms run from the sweep list,
+  because they take 13 to 17 minutes each.
 - In ``repeat_overtakes_original`` the design sends the repeat behind the
   held original rather than past it, which the protocol note allows, so the
   drop rule of that case (a copy left behind, dropped without a NACK) is not
@@ -1515,13 +1527,11 @@ Limits of the testbench
   number by 4,095 at once. The state that the cap prevents, a target more
   than half the sequence space behind, cannot be reached by design, and
   the test shows that tile 0 stops one sequence number short of it.
-- ``top_protocol_late_sync`` also runs in the test build. The sync is sent
-  only at the cap, and on the shipped configuration the same sequence
-  would first need 4,091 more given-up pieces (about 13 minutes, as in
-  ``protocol_confirm_cap_sync_shipped``). That form has not been built.
-  The model found the case one sequence bit below the width rule. At the
-  shipped width the late base is recognised as behind, which is what the
-  test checks.
+- ``top_protocol_late_sync`` also runs in the test build, and
+  ``protocol_late_sync_shipped`` runs it on the shipped cap. The model
+  found the case one sequence bit below the width rule. At the shipped
+  width the late base is recognised as behind, which is what both forms
+  check.
 - ``top_protocol_repeat_then_give_up`` follows the model's order, but tile
   6 has a lifetime of 1,500 cycles against tile 0's timeout of 300. The
   initiator NI holds a repeat until the copy before it is answered or has
@@ -1539,7 +1549,8 @@ Limits of the testbench
   ``late_sync`` and ``repeat_then_give_up`` were each run once from a copy
   of the testbench whose expected count was off by one (five second copies
   instead of four, two late drops instead of one), and each failed on that
-  check. The two sweep-list forms were not run against a broken copy. In
+  check, and ``protocol_late_sync_shipped`` has the same checks. The other
+  two sweep-list forms were not run against a broken copy. In
   the sequence lap, a completion that took W1's entry would answer W1's
   resend SLVERR before W1 ran, which the checks on W1's response and on
   its order after its own execution catch. On the shipped cap, a cap that
