@@ -1541,20 +1541,20 @@ Limits of the testbench
   goes on when the hold ends. The credit hold counts the kill's config
   flit on the held bundle as a flit of VC 0, so the test counts config
   flits there itself and leaves them out of its settle check.
-- The CI forms of ``completion_after_lap`` and ``confirm_cap_sync`` were
-  each run once against a copy of the RTL with its rule broken, and each
-  failed by its own checks. A completion that writes any pending entry of
+- The CI forms of ``completion_after_lap`` and ``confirm_cap_sync``, with
+  the checks they still have, were each run once against a copy of the RTL
+  with its rule broken, and each failed by its own checks. A completion that writes any pending entry of
   its window index made W1 end SLVERR. A cap gate that never holds let 11
   sequence numbers out and sent no sync. The present forms of
   ``late_sync`` and ``repeat_then_give_up`` were each run once from a copy
   of the testbench whose expected count was off by one (five second copies
   instead of four, two late drops instead of one), and each failed on that
   check, and ``protocol_late_sync_shipped`` has the same checks. The other
-  two sweep-list forms were not run against a broken copy. In
-  the sequence lap, a completion that took W1's entry would answer W1's
-  resend SLVERR before W1 ran, which the checks on W1's response and on
-  its order after its own execution catch. On the shipped cap, a cap that
-  let 4,095 or more through would fail the count of drawn sequence
+  two sweep-list forms were not run against a broken copy. In the
+  sequence lap, a completion that took W1's entry would answer W1's resend
+  SLVERR before W1 ran, which the checks on W1's response and on its order
+  after its own execution catch. On the shipped cap, a cap that let more
+  than 4,095 sequence numbers out would fail the count of drawn sequence
   numbers, and a missing or wrong sync would fail the checks on the sync's
   base, the write's sequence number and the drops at the target.
 - The whole testbench compiles and runs in Verilator 5.052 against a
