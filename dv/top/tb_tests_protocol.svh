@@ -575,6 +575,7 @@ task automatic protocol_confirm_cap_shipped();
   int not_slverr = 0;
   int sync_after, ack_after;
   int count;
+  int unsigned reads_before;
   longint first_exec;
   logic [31:0] stale_before, dup_before, late_before, stale_after, dup_after, late_after;
   logic [31:0] timeouts_before, timeouts_after;
@@ -593,6 +594,7 @@ task automatic protocol_confirm_cap_shipped();
   watch_bundle(DirSouth, 0, 0, 1'b1);
 
   // Copies into tile 6 vanish on both algorithms
+  reads_before = slave_ar_taken[dst][src];
   swallow_into_six(1'b1);
   for (int i = 0; i < int'(pieces); i++) begin
     axi_txn t;
@@ -639,6 +641,7 @@ task automatic protocol_confirm_cap_shipped();
   if (syncs == 0) test_error("no sync left tile 0 while the cap held its pieces");
   if (close_syncs > 0) test_error($sformatf("%0d syncs left less than one lifetime after the one before", close_syncs));
   if (not_slverr > 0) test_error($sformatf("%0d reads did not end SLVERR while every copy vanished", not_slverr));
+  if (slave_ar_taken[dst][src] != reads_before) test_error("a read reached tile 6 while its copies should vanish");
   foreach (held[i]) begin
     if (held[i].done_cycle - held[i].request_cycle <= 2 * longint'(fault_timeout)) begin
       test_error($sformatf("%s held by the cap ended after %0d cycles, within two timeouts",
