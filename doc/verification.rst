@@ -382,7 +382,8 @@ on success.
        every request flit on the last links into tile 6 is swallowed with
        the uncorrectable detector off, and tile 0 keeps 32 one-beat reads
        open with a timeout of 16 cycles until 4,098 have ended. Exactly
-       sequence numbers 0 to 4,094 must be drawn, every read ends SLVERR,
+       sequence numbers 0 to 4,094 must be drawn, no read may reach tile
+       6's slave, every read ends SLVERR,
        the last three after more than two timeouts without a sequence
        number, and syncs leave at most once per timeout. With the timeout
        at 300, a write must then leave as sequence number 4,095 behind a
@@ -991,9 +992,10 @@ and the sweep come from that run.
      - pass
      - 4,095 sequence numbers drawn (0 to 4,094), 6 syncs, 8,196 request
        flits swallowed and 8,190 timeouts while the fault lasted (until
-       cycle 16,858); after it a sync with base 4,095 and its
-       acknowledge, the write (sequence number 4,095) and the read OKAY, no
-       drop at the target; 4,100 transactions in 17,198 cycles, 810 s
+       cycle 16,858), with no read of tile 0 at tile 6's slave; after it a
+       sync with base 4,095 and its acknowledge, the write (sequence number
+       4,095) and the read OKAY, no drop at the target; 4,100 transactions
+       in 17,198 cycles, 755 s
    * - ``top_protocol_late_sync``
      - pass
      - the sync (base 4) left at cycle 803 with no copy of tile 0 at tile

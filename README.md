@@ -117,7 +117,7 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - The fault sweep under traffic (`make sweep`, outside CI) has run 100 of its 240 maps (all 40 single maps, two-fault maps 40 to 99) on commit f899591, in 7,635 s on three jobs beside other work. No completion was corrupted or duplicated and no response was missing, and the live pairs delivered equal the model. A line of two maps takes 173 to 605 s, so the whole sweep (DR-15) is estimated at about 4.2 hours on three jobs, not measured. Two-fault maps 100 to 239 have not run.
 - `read-slverr-after-fault` (expected failure of `sweep_072` and `sweep_075`, maps 144 and 150, from the run before this release): a read in flight at the faults ended in SLVERR where the model predicts OKAY, because its younger pieces were repeated on Extended-XY after that path broke (Verification note, case 4). The initiator NI now moves a destination to its new algorithm once no copy holds the old one, also while a resend or early re-send is due, which fixed maps 4, 32, 42, 49, 50, 86 and 136 and the directed tests `top_repeat_path` and `ini_repeat_switch`. Maps 144 and 150 have not run on the new RTL. A repeat whose slot last sent on the current algorithm can still hold the change for a few cycles, which no test covers, and the protocol note does not yet say whether a repeat may take an algorithm whose health bit is set while another copy holds it. The NI with this change was not synthesized.
 - Coverage is short of the requirement. In CI, `make coverage-ci` measures every test outside the whole fabric and lists the figure and all 23 cover points as expected misses, because the whole-fabric Verilator build takes about 40 minutes (2,254 s on a loaded machine, 368 MB of C++) and its tests run at about 4.6 fabric cycles per second. The whole-fabric figures (79.5% of lines, 78.7% of branches per instance, 18 of 23 cover points) were merged by hand from `make coverage-ci` and the whole-fabric tests rerun on the coverage image with every register starting at one, because on Verilator with random start values every whole-fabric test stops at 1 ns on a reset check of the AXI master model, and `top_restore` fails with every register at one. The four whole-fabric tests that reach the missing cover points on the simulator (`top_resp_skip`, `top_copy_window`, `top_copy_behind`, `top_row_faults`) were added to the coverage selection after that run. A smaller mesh at the top would need the register block and the top's port arrays sized by parameter.
-- The top-level forms of `completion_after_lap`, `confirm_cap_sync` and `late_sync` in CI are cut down, to a lap of the 32-entry window and to a test build with a confirmation cap of 8 at tile 0. Their full forms, a lap of the whole sequence space and the shipped cap of 4,095, run only from the sweep list (`make sweep TESTS="protocol_completion_after_seq_lap protocol_confirm_cap_sync_shipped protocol_late_sync_shipped"`, 980 s, 810 s and 848 s, all pass). `repeat_then_give_up` needs a lifetime at the target longer than the source's timeout, because the initiator NI holds a repeat until the copy before it has timed out (Verification note, Limits of the testbench).
+- The top-level forms of `completion_after_lap`, `confirm_cap_sync` and `late_sync` in CI are cut down, to a lap of the 32-entry window and to a test build with a confirmation cap of 8 at tile 0. Their full forms, a lap of the whole sequence space and the shipped cap of 4,095, run only from the sweep list (`make sweep TESTS="protocol_completion_after_seq_lap protocol_confirm_cap_sync_shipped protocol_late_sync_shipped"`, 980 s, 755 s and 848 s, all pass). `repeat_then_give_up` needs a lifetime at the target longer than the source's timeout, because the initiator NI holds a repeat until the copy before it has timed out (Verification note, Limits of the testbench).
 - The testbench's credit hold cannot give credits of a response VC back, and its count takes config flits for VC 0 flits, so `top_copy_window` and `top_copy_behind` skip the final check of that count. The target NI's response skip is driven only in the whole fabric (`top_resp_skip`).
 - `make formal`: the allocator's bound of threshold plus 21 cycles is proved for threshold 0 only. The reorder release (9 cycles, slots 0 to 3, IDs 0 and 1) and the target NI window (8 cycles, sequence numbers 0 to 7 of two sources, complete packets only, no slave reset) are bounded proofs. The asynchronous FIFO is proved at depth 2 without metastability, and its proofs and the reorder proof took up to 30 minutes on the loaded machine beside the other CI stages (the visible-entry proof once ran past the former 30-minute limit), against the one-hour limit. The ID queue proofs do not cover the staged push or the head-by-lane mode.
 - The window proof assumes that every copy of one sequence number carries the same opcode, because stage F checks resources against the copy's opcode and stage W decides on the recorded one.
