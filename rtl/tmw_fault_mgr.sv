@@ -16,6 +16,7 @@ module tmw_fault_mgr
   input  router_ctrl_t               ctrl_i,
   output logic         [NumDirs-1:0] dead_o,
   output logic                       router_dead_o,
+  output logic         [NumDirs:0]   port_dead_o,    // local port last
   output dr_set_t                    dr_o,
   output cfg_msg_t     [NumDirs-1:0] cfg_o,
   input  logic         [NumDirs-1:0] cfg_sent_i,
@@ -59,6 +60,7 @@ module tmw_fault_mgr
   dr_set_t                    dr_q;
   logic                       epoch_q;
   logic                       router_dead_q;
+  logic         [NumDirs:0]   port_dead_q;
   logic         [NumDirs-1:0] pending_q;
   count_t       [NumDirs-1:0] pending_count_q;
   logic         [NumDirs-1:0] died_q;
@@ -221,6 +223,7 @@ module tmw_fault_mgr
       dr_q <= EdgeDist;
       epoch_q <= 1'b0;
       router_dead_q <= 1'b0;
+      port_dead_q <= '0;
       pending_q <= '0;
       pending_count_q <= '0;
       died_q <= '0;
@@ -233,6 +236,7 @@ module tmw_fault_mgr
       dr_q <= dr_d;
       epoch_q <= epoch_q ^ ctrl_i.restore;
       router_dead_q <= router_dead_d;
+      port_dead_q <= {router_dead_d, dead_d | {NumDirs{router_dead_d}}};
       pending_q <= pending_d;
       pending_count_q <= pending_count_d;
       died_q <= die;
@@ -243,8 +247,12 @@ module tmw_fault_mgr
   end
 
   // OUTPUTS
+  // The port units and the allocators take the dead flags from port_dead_q,
+  // a copy with one flop per port, because router_dead_q alone drives loads
+  // all over the router and started the worst paths of the switch allocator.
   assign dead_o = dead_q;
   assign router_dead_o = router_dead_q;
+  assign port_dead_o = port_dead_q;
   assign dr_o = dr_q;
   assign reason_o = reason_q;
   assign epoch_o = epoch_q;
@@ -264,6 +272,10 @@ module tmw_fault_mgr
 
   restore_is_pulse :
   assert property (@(posedge clk_i) disable iff (in_reset) ctrl_i.restore |=> !ctrl_i.restore);
+
+  port_dead_matches :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    port_dead_o == {router_dead_o, dead_o | {NumDirs{router_dead_o}}});
 
   router_dead_is_silent :
   assert property (@(posedge clk_i) disable iff (in_reset)

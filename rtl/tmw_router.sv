@@ -36,7 +36,7 @@ module tmw_router
   logic         [NumDirs-1:0] port_died;
 
   // PER-PORT SIGNALS
-  logic         [NumPorts-1:0] port_dead;
+  logic         [NumPorts-1:0] port_dead;  // a killed router silences every port, the local one too
   vc_front_t    [NumPorts-1:0][NumVcs-1:0] front;
   flit_bus_t    [NumPorts-1:0] xbar_in;
   flit_bus_t    [NumPorts-1:0] xbar_out;
@@ -70,14 +70,6 @@ module tmw_router
   logic         [NumPorts-1:0][   VcW-1:0] out_grant_vc;
   logic         [NumPorts-1:0]             xbar_sel_valid;
   port_e        [NumPorts-1:0]             xbar_sel;
-
-  // A killed router silences every output, the local one included
-  always_comb begin
-    for (int d = 0; d < NumDirs; d++) begin
-      port_dead[d] = link_dead[d] || router_dead;
-    end
-    port_dead[PortL] = router_dead;
-  end
 
   // AGE PULSE
   // One pulse every 2**TimeoutW cycles for the slot ages of the input units.
@@ -323,6 +315,7 @@ module tmw_router
     .ctrl_i         (ctrl_i),
     .dead_o         (link_dead),
     .router_dead_o  (router_dead),
+    .port_dead_o    (port_dead),
     .dr_o           (own_dr),
     .cfg_o          (cfg_tx),
     .cfg_sent_i     (cfg_sent),
