@@ -276,19 +276,48 @@ module tmw_input_unit
     if (d != int'(Port)
         && mesh_edge_distance(tile_coord(Tile), port_e'(d), Cfg.mesh_x, Cfg.mesh_y) != '0)
     begin : g_route
-      tmw_route_unit #(
-        .Cfg(Cfg)
-      ) u_route (
-        .router_i     (neighbor(tile_coord(Tile), port_e'(d))),
-        .dr_i         (neighbor_dr_i[d]),
-        .in_port_i    (opposite(port_e'(d))),
-        .dst_i        (tile_coord(in_header.dst)),
-        .alg_i        (in_ctrl.alg),
-        .state_i      (in_ctrl.route_state),
-        .out_port_o   (ahead_port[d]),
-        .state_o      (ahead_state[d]),
-        .unreachable_o(ahead_unreachable[d])
-      );
+      if (LinkPort) begin : g_decoded
+        tmw_route_unit #(
+          .Cfg(Cfg)
+        ) u_route (
+          .router_i     (neighbor(tile_coord(Tile), port_e'(d))),
+          .dr_i         (neighbor_dr_i[d]),
+          .in_port_i    (opposite(port_e'(d))),
+          .dst_i        (tile_coord(in_header.dst)),
+          .alg_i        (in_ctrl.alg),
+          .state_i      (in_ctrl.route_state),
+          .out_port_o   (ahead_port[d]),
+          .state_o      (ahead_state[d]),
+          .unreachable_o(ahead_unreachable[d])
+        );
+      end else begin : g_by_alg
+        // The tile's flit arrives late in the cycle, and the algorithm bit
+        // would steer every axis select of the route function. The route
+        // runs once for each algorithm instead, and the bit picks a result.
+        port_e        [1:0] alg_port;
+        route_state_t [1:0] alg_state;
+        logic         [1:0] alg_unreachable;
+
+        for (genvar a = 0; a < 2; a++) begin : g_alg
+          tmw_route_unit #(
+            .Cfg(Cfg)
+          ) u_route (
+            .router_i     (neighbor(tile_coord(Tile), port_e'(d))),
+            .dr_i         (neighbor_dr_i[d]),
+            .in_port_i    (opposite(port_e'(d))),
+            .dst_i        (tile_coord(in_header.dst)),
+            .alg_i        (alg_e'(a)),
+            .state_i      (in_ctrl.route_state),
+            .out_port_o   (alg_port[a]),
+            .state_o      (alg_state[a]),
+            .unreachable_o(alg_unreachable[a])
+          );
+        end
+
+        assign ahead_port[d] = alg_port[in_ctrl.alg];
+        assign ahead_state[d] = alg_state[in_ctrl.alg];
+        assign ahead_unreachable[d] = alg_unreachable[in_ctrl.alg];
+      end
     end else begin : g_none
       assign ahead_port[d] = PortL;
       assign ahead_state[d] = '0;
@@ -713,25 +742,28 @@ module tmw_input_unit
     end
   end
 
-  // Both outcomes are settled before the grant, which arrives late in stage
-  // 2, so only the last select waits for it.
+  // Both outcomes, the hold included, are settled before the grant, which
+  // arrives late in stage 2, so the grant drives one select per bit and no
+  // load enable.
   front_fields_t [NumVcs-1:0] front_after_pop;
-  logic          [NumVcs-1:0] load_after_pop;
-  logic          [NumVcs-1:0] load_without_pop;
+  front_fields_t [NumVcs-1:0] front_without_pop;
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      front_after_pop[v] = (count_q[v] > count_t'(1)) ? behind[v] : written;
-      load_after_pop[v] = count_q[v] > count_t'(1) || push[v];
-      load_without_pop[v] = push[v] && count_q[v] == '0;
+      if (count_q[v] > count_t'(1)) begin
+        front_after_pop[v] = behind[v];
+      end else if (push[v]) begin
+        front_after_pop[v] = written;
+      end else begin
+        front_after_pop[v] = front_q[v];
+      end
+      front_without_pop[v] = (push[v] && count_q[v] == '0) ? written : front_q[v];
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int v = 0; v < NumVcs; v++) begin
-      if (pop[v] ? load_after_pop[v] : load_without_pop[v]) begin
-        front_q[v] <= pop[v] ? front_after_pop[v] : written;
-      end
+      front_q[v] <= pop[v] ? front_after_pop[v] : front_without_pop[v];
     end
   end
 
