@@ -328,26 +328,15 @@ module tmw_router
   assign dr_o = own_dr;
   assign local_dead_o = router_dead;
 
-  // The empty flags leave from a register, one cycle after the fault manager
-  // sees them. The output unit's flag waits on the switch grant, which would
-  // otherwise run on to the register block through the status port.
-  logic [NumPorts-1:0] status_empty_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      status_empty_q <= '1;
-    end else begin
-      status_empty_q <= in_vcs_empty & out_vcs_empty;
-    end
-  end
-
   always_comb begin
     status_o.dead = link_dead;
     status_o.reason = dead_reason;
     status_o.dr = own_dr;
     status_o.epoch = epoch;
     status_o.router_dead = router_dead;
-    status_o.vcs_empty = status_empty_q;
+    for (int p = 0; p < NumPorts; p++) begin
+      status_o.vcs_empty[p] = in_vcs_empty[p] && out_vcs_empty[p];
+    end
   end
 
   // EVENT COUNTS
