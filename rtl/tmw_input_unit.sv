@@ -742,28 +742,25 @@ module tmw_input_unit
     end
   end
 
-  // Both outcomes, the hold included, are settled before the grant, which
-  // arrives late in stage 2, so the grant drives one select per bit and no
-  // load enable.
+  // Both outcomes are settled before the grant, which arrives late in stage
+  // 2, so only the last select waits for it.
   front_fields_t [NumVcs-1:0] front_after_pop;
-  front_fields_t [NumVcs-1:0] front_without_pop;
+  logic          [NumVcs-1:0] load_after_pop;
+  logic          [NumVcs-1:0] load_without_pop;
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      if (count_q[v] > count_t'(1)) begin
-        front_after_pop[v] = behind[v];
-      end else if (push[v]) begin
-        front_after_pop[v] = written;
-      end else begin
-        front_after_pop[v] = front_q[v];
-      end
-      front_without_pop[v] = (push[v] && count_q[v] == '0) ? written : front_q[v];
+      front_after_pop[v] = (count_q[v] > count_t'(1)) ? behind[v] : written;
+      load_after_pop[v] = count_q[v] > count_t'(1) || push[v];
+      load_without_pop[v] = push[v] && count_q[v] == '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int v = 0; v < NumVcs; v++) begin
-      front_q[v] <= pop[v] ? front_after_pop[v] : front_without_pop[v];
+      if (pop[v] ? load_after_pop[v] : load_without_pop[v]) begin
+        front_q[v] <= pop[v] ? front_after_pop[v] : written;
+      end
     end
   end
 
