@@ -276,48 +276,19 @@ module tmw_input_unit
     if (d != int'(Port)
         && mesh_edge_distance(tile_coord(Tile), port_e'(d), Cfg.mesh_x, Cfg.mesh_y) != '0)
     begin : g_route
-      if (LinkPort) begin : g_decoded
-        tmw_route_unit #(
-          .Cfg(Cfg)
-        ) u_route (
-          .router_i     (neighbor(tile_coord(Tile), port_e'(d))),
-          .dr_i         (neighbor_dr_i[d]),
-          .in_port_i    (opposite(port_e'(d))),
-          .dst_i        (tile_coord(in_header.dst)),
-          .alg_i        (in_ctrl.alg),
-          .state_i      (in_ctrl.route_state),
-          .out_port_o   (ahead_port[d]),
-          .state_o      (ahead_state[d]),
-          .unreachable_o(ahead_unreachable[d])
-        );
-      end else begin : g_by_alg
-        // The tile's flit arrives late in the cycle, and the algorithm bit
-        // would steer every axis select of the route function. The route
-        // runs once for each algorithm instead, and the bit picks a result.
-        port_e        [1:0] alg_port;
-        route_state_t [1:0] alg_state;
-        logic         [1:0] alg_unreachable;
-
-        for (genvar a = 0; a < 2; a++) begin : g_alg
-          tmw_route_unit #(
-            .Cfg(Cfg)
-          ) u_route (
-            .router_i     (neighbor(tile_coord(Tile), port_e'(d))),
-            .dr_i         (neighbor_dr_i[d]),
-            .in_port_i    (opposite(port_e'(d))),
-            .dst_i        (tile_coord(in_header.dst)),
-            .alg_i        (alg_e'(a)),
-            .state_i      (in_ctrl.route_state),
-            .out_port_o   (alg_port[a]),
-            .state_o      (alg_state[a]),
-            .unreachable_o(alg_unreachable[a])
-          );
-        end
-
-        assign ahead_port[d] = alg_port[in_ctrl.alg];
-        assign ahead_state[d] = alg_state[in_ctrl.alg];
-        assign ahead_unreachable[d] = alg_unreachable[in_ctrl.alg];
-      end
+      tmw_route_unit #(
+        .Cfg(Cfg)
+      ) u_route (
+        .router_i     (neighbor(tile_coord(Tile), port_e'(d))),
+        .dr_i         (neighbor_dr_i[d]),
+        .in_port_i    (opposite(port_e'(d))),
+        .dst_i        (tile_coord(in_header.dst)),
+        .alg_i        (in_ctrl.alg),
+        .state_i      (in_ctrl.route_state),
+        .out_port_o   (ahead_port[d]),
+        .state_o      (ahead_state[d]),
+        .unreachable_o(ahead_unreachable[d])
+      );
     end else begin : g_none
       assign ahead_port[d] = PortL;
       assign ahead_state[d] = '0;
