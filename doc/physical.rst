@@ -377,31 +377,70 @@ square micrometres.
 Router synthesis
 ~~~~~~~~~~~~~~~~
 
-Measured by the synthesis step of ``make pnr PNR_TOPS=tmw_router NUM_CORES=2
-SYNTH_THREADS=2`` (the same as ``make synth TOP=tmw_router``) on commit
-``f899591``, which holds the last router changes (the poisoning of a head
-that waited two age periods).
+Measured by the synthesis step of ``make gate-netlists`` for
+``tmw_router_tile0`` on commit ``e0c5a58``. That step is ``make synth
+TOP=tmw_router SYNTH_THREADS=2`` with ``Tile=0``, the default tile, so it
+gives the same netlist and report.
 
 =====================================  =========================================
 Figure                                 Value
 =====================================  =========================================
-cells                                  98,255
-registers                              26,220
-cell area                              15,040.1
-worst slack, ``clk`` (SS)              -15.5 (miss)
-slack by the layout estimate           28
-run time                               84 s (2 threads, on a loaded machine)
+cells                                  100,915
+registers                              26,234
+cell area                              15,085.2
+worst slack, ``clk`` (SS)              +94.7
+slack by the layout estimate           4
+run time                               about 50 s (2 threads, on a loaded
+                                       machine)
 =====================================  =========================================
 
-The worst path runs from the router-dead register of the fault manager
-(``u_fault_mgr.router_dead_q``) into a VC front register of the south input
-unit (``g_input[3].u_input.front_q[8]``), with 44 cells. It is the same path
-as on commit ``2957433``, where it met by 106.9 ps, and the router changes
-since then cost it 122 ps. The report times ideal clocks with wires estimated
-by fan-out. The layout below meets the clock on the same commit, with
-timing repair and the propagated clock tree.
-Registers take about half of the cell area, most of them in the input
-buffers, which are flops.
+The worst path is the stage 2 loop of the router note, from a VC front
+register of the north input unit (``g_input[0].u_input.front_q[2]``) through
+both allocators into a front register of the south input unit
+(``g_input[2].u_input.front_q[5]``), with 43 cells.
+
+On commit ``f899591`` the router missed by 15.5 ps, and commit ``fe905c5``,
+whose router differs only in assertions, gave the same figure. In a report of
+its 60 worst end points every path started at the router-dead register of the
+fault manager (``u_fault_mgr.router_dead_q``), which drove the dead flags of
+all five ports, and through them the switch allocator's credit check and the
+input and output units. Commit ``6803e54`` gives each port its own dead flop
+in the fault manager (``port_dead_q``), loaded with the port's next dead
+flag ORed with the router's next killed flag. The flags change in the same
+cycle as before, so the fault handling of the router and fault manager notes
+is unchanged, and nothing else moved. That change alone took the report to
++94.7 ps, and ``e0c5a58`` has the same RTL.
+
+Synthesis sizes the logic until its own estimate of the layout meets the
+clock and takes area back beyond that. The report's slack on the stage 2
+loop therefore depends on which path that estimate finds worst, and moved by
+up to 280 ps between the RTL variants we tried after ``6803e54``. None of
+them adds a cycle, and none was kept:
+
+==================================================  ===========  ===========
+Variant                                             Router       4x4 mesh
+==================================================  ===========  ===========
+``6803e54``, per-port dead flops                    +94.7        -33.0
+``fe6e526``, with two route units a direction on    +105.3       not run
+the local input (one per algorithm) and the next    (tile 4)
+front chosen by one select after the grant
+``e6f7c00``, as ``fe6e526`` with the status empty   -188.4       -176.4
+flags taken through a register
+``d7a9131``, the RTL of ``fe6e526``                 +43.0        -128.3
+``30bfee1``, ``6803e54`` with the two route units   -107.3       not run
+==================================================  ===========  ===========
+
+The figures of ``6803e54`` and ``fe6e526``, and the mesh figure of
+``e6f7c00``, come from a copy of the synthesis script with more paths
+reported, kept outside the repository. It runs the same synthesis with the
+same settings and gave the same router and mesh figures as ``make
+gate-netlists`` on the same RTL (commit ``e0c5a58``). The other figures come
+from ``make gate-netlists``. The local input's
+route units per algorithm removed the local-input paths of the mesh (their
+worst end point went from -13.2 ps to +186.7 ps), but moved the router's
+stage 2 loop to -107.3 ps. The status register took the last estimated path
+off the status port, after which synthesis traded the margin of the stage 2
+loop for area.
 
 4x4 mesh synthesis
 ~~~~~~~~~~~~~~~~~~
@@ -442,6 +481,40 @@ estimate of the layout. The worst path in the report runs from the local
 input of router (0,1) (``local_in_i[887]``, with the default input delay of
 40%) into its control buffer (``g_input[4].u_input.u_ctrl_ram``), with 23
 cells. We count it as a miss of the report, as above.
+
+On commit ``e0c5a58``, with one dead flop per port (Router synthesis), the
+synthesis step of ``make gate-netlists`` for ``tmw_mesh``, which is ``make
+synth TOP=tmw_mesh SYNTH_THREADS=2``, gave the figures below.
+
+=====================================  =========================================
+Figure                                 Value
+=====================================  =========================================
+cells                                  1,338,945
+registers                              337,474
+cell area                              196,231.4
+worst slack, ``clk`` (SS)              -33.0 (miss)
+total negative slack                   -234.5
+slack by the layout estimate           -8 (miss)
+run time                               about 11 min (2 threads, on a loaded
+                                       machine)
+=====================================  =========================================
+
+The report misses by 33.0 ps on the stage 2 loop of router (0,0), from a VC
+front register of its north input (``g_input[0].u_input.front_q[12]``)
+through both allocators into a front register of its east input
+(``g_input[1].u_input.front_q[21]``), with 39 cells. The grant leaves the
+switch allocator through a gate that drives 23 loads in 191 ps and an
+inverter that drives 21 in 149 ps. The next end points are the output VC ownership registers of
+the same router (``u_vc_alloc.busy_q``, -16.2 ps), and the local input paths
+into the control buffers of routers (0,1), (1,0) and (0,0) (-13.2 ps and
+better), which run from the algorithm bit of the local flit. That bit fans
+out to 36 loads at the port and through an inverter to 39 more, because
+synthesis leaves the input buffers to the layout. The two variants of the
+table in Router synthesis that were run on the mesh took the local input
+paths off the list but moved its stage 2 loop further (-128.3 ps and
+-176.4 ps), so the mesh stays a miss of the report. The estimate's own worst path runs from a dead flop through the
+switch allocator into the status port (``status_o``), whose empty flags wait
+on the grant.
 
 Router layout
 ~~~~~~~~~~~~~

@@ -275,7 +275,12 @@ Dead ports
 ----------
 
 A port is dead when the fault manager says so or the router is killed. The
-local port is dead only when the router is killed. On a dead port:
+local port is dead only when the router is killed. The fault manager keeps
+one flop per port for this (``port_dead_o``), loaded with the port's next
+dead flag ORed with the next killed flag, so it changes in the same cycle as
+``dead_o`` and ``router_dead_o``. The port units and the allocators read only
+this copy, and the killed flag drives the status and the tile. On a dead
+port:
 
 * the output unit loads zeros into its control, flit and mirror registers,
   so ``fwd_o``, ``mirror_o`` and (from the input unit) ``bwd_o`` are all
@@ -406,13 +411,18 @@ Timing
 
 ``make synth TOP=tmw_router SYNTH_THREADS=2`` (ASAP7 RVT, slow corner,
 2604 ps clock, port delays of 40% of the period) reports a worst slack of
-+79.8 ps with the slot ages in. The worst path is the stage 2 loop
-described below, from the fault manager's router-dead flag through both
-allocators to the credit word register of an input. The area is 15,016
-square microns, half of it in flops. ``make synth TOP=tmw_mesh`` reported
-+35.6 ps for the sixteen routers, on a path of the same kind, before the
-slot ages were added. These
-figures come from synthesis alone, before placement and routing.
++94.7 ps on commit ``e0c5a58``, on the stage 2 loop described below, from a
+VC front register of one input through both allocators into the front
+register of another. ``make synth TOP=tmw_mesh`` misses by 33.0 ps for
+the sixteen routers on the same commit, on a path of the same kind. The
+figures, the RTL variants tried and their results are in the Physical design
+note (Router synthesis, 4x4 mesh synthesis). They come from synthesis alone,
+before placement and routing.
+
+The dead flags of the five ports come from one flop per port in the fault
+manager (see Dead ports). With one router-dead register driving all five
+ports, every one of the worst paths of the router started there, and the
+router missed by 15.5 ps.
 
 The mesh used to miss by 116.6 ps on a path from the local input, which the
 constraints give 40% of the period as input delay, into the write enables of
@@ -425,14 +435,14 @@ mesh missed by 97.6 ps in stage 2, where the grant drove the enables of the
 source router still costs three cycles and the credit loop six.
 
 Stage 2 is the stage with the least margin. Its loop runs from the VC front
-registers (or the dead flags) through the switch and VC allocators to the
+registers (or the per-port dead flags) through the switch and VC allocators to the
 grant, and from the grant into the input unit's front, count and owed-credit
-registers and the enables of the RAM read registers. The same target run with
-a copy of the constraints whose port delays are zero (``SYNTH_SDC`` pointed
+registers and the enables of the RAM read registers. On an earlier commit,
+the same target run with a copy of the constraints whose port delays are zero (``SYNTH_SDC`` pointed
 at that copy, outside the repository) puts more weight on internal paths and
 misses by 16.6 ps, from the fault manager's router-dead flag through both
 allocators to a flit RAM read register. The synthesis results move by up to
-about 100 ps between small RTL changes, so we treat stage 2 as the stage to
+about 280 ps between small RTL changes, so we treat stage 2 as the stage to
 watch in layout. Within it the input unit keeps its own part short:
 
 * the fronts the allocators read are registers, so the read-pointer mux is
