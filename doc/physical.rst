@@ -377,10 +377,9 @@ square micrometres.
 Router synthesis
 ~~~~~~~~~~~~~~~~
 
-Measured by the synthesis step of ``make gate-netlists`` for
-``tmw_router_tile0`` on commit ``e0c5a58``. That step is ``make synth
-TOP=tmw_router SYNTH_THREADS=2`` with ``Tile=0``, the default tile, so it
-gives the same netlist and report.
+Measured by ``make synth TOP=tmw_router SYNTH_THREADS=2`` on the RTL of
+commit ``e0c5a58``. The synthesis step of ``make gate-netlists`` for
+``tmw_router_tile0`` on the same commit gave the same figures.
 
 =====================================  =========================================
 Figure                                 Value
@@ -398,6 +397,23 @@ The worst path is the stage 2 loop of the router note, from a VC front
 register of the north input unit (``g_input[0].u_input.front_q[2]``) through
 both allocators into a front register of the south input unit
 (``g_input[2].u_input.front_q[5]``), with 43 cells.
+
+The router differs by tile in its edge ports and route units, and ``make
+gate-netlists`` builds it once for each of the sixteen tiles, each as ``make
+synth TOP=tmw_router SYNTH_PARAMS="Tile=<t>"``. On commit ``e0c5a58`` fifteen
+tiles meet and tile 7, at (3,1) on the east edge, misses by 54.2 ps on the
+stage 2 loop, from a VC front register of its south input
+(``g_input[2].u_input.front_q[12]``) into an output VC ownership register
+(``u_vc_alloc.busy_q[15]``), with 47 cells.
+
+====  ===========  ====  ===========  ====  ===========  ====  ===========
+Tile  Slack (ps)   Tile  Slack (ps)   Tile  Slack (ps)   Tile  Slack (ps)
+====  ===========  ====  ===========  ====  ===========  ====  ===========
+0     +94.7        4     +60.7        8     +78.7        12    +37.0
+1     +28.4        5     +36.4        9     +45.3        13    +74.8
+2     +40.7        6     +66.7        10    +70.7        14    +89.2
+3     +115.0       7     -54.2        11    +77.8        15    +68.4
+====  ===========  ====  ===========  ====  ===========  ====  ===========
 
 On commit ``f899591`` the router missed by 15.5 ps, and commit ``fe905c5``,
 whose router differs only in assertions, gave the same figure. In a report of

@@ -411,10 +411,12 @@ Timing
 
 ``make synth TOP=tmw_router SYNTH_THREADS=2`` (ASAP7 RVT, slow corner,
 2604 ps clock, port delays of 40% of the period) reports a worst slack of
-+94.7 ps on commit ``e0c5a58``, on the stage 2 loop described below, from a
-VC front register of one input through both allocators into the front
-register of another. ``make synth TOP=tmw_mesh`` misses by 33.0 ps for
-the sixteen routers on the same commit, on a path of the same kind. The
++94.7 ps on commit ``e0c5a58`` for tile 0, on the stage 2 loop described
+below, from a VC front register of one input through both allocators into
+the front register of another. Built for each of the sixteen tiles, the
+router misses by 54.2 ps at tile 7 and meets at the others, and ``make synth
+TOP=tmw_mesh`` misses by 33.0 ps for the sixteen routers, both on loops of
+the same kind. The
 figures, the RTL variants tried and their results are in the Physical design
 note (Router synthesis, 4x4 mesh synthesis). They come from synthesis alone,
 before placement and routing.

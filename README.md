@@ -73,7 +73,7 @@ Every figure below was printed by the named make target on this repository. A co
 | live pairs delivered by either algorithm, single faults (routing model) | 1.0000 | printed against the model | `make test TESTS=tb_route_cdg` |
 | live pairs delivered by either algorithm, double faults (routing model) | 0.9727 | printed against the model | `make test TESTS=tb_route_cdg` |
 | live pairs delivered by the protocol over the sweep's 240 maps (routing model) | 1.0000 single, 0.9632 double | printed against the model | `make test TESTS=tb_route_sweep` |
-| router synthesis, worst slack at the slow corner | +94.7 ps at 2604 ps (commit e0c5a58) | no negative slack | `make synth TOP=tmw_router` |
+| router synthesis, worst slack at the slow corner | +94.7 ps at 2604 ps for tile 0, -54.2 ps for tile 7, the only one of the sixteen tiles that misses (commit e0c5a58) | no negative slack | `make synth TOP=tmw_router`, `SYNTH_PARAMS="Tile=7"` for tile 7 |
 | 4x4 mesh of routers, synthesis worst slack | -33.0 ps at 2604 ps (commit e0c5a58) | no negative slack | `make synth TOP=tmw_mesh` |
 | initiator NI with macros, synthesis worst slack | +81.9 ps at 2604 ps (RTL of commit 52ba664) | no negative slack | `make synth TOP=tmw_ini_ni` |
 | target NI with macros, synthesis worst slack | +146.2 ps at 2604 ps (RTL of commit 52ba664) | no negative slack | `make synth TOP=tmw_tgt_ni` |
@@ -109,7 +109,7 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - `mesh-throughput-mix` (`mesh_throughput_rw`, expected failure): with every source backlogged, 64-byte reads and writes (one-flit and five-flit packets in opposite directions) reach only 0.386 flits per node per cycle in the 4x4 mesh, against 0.5. The loss is flow control, since each packet has exactly one VC per hop for its message and routing class, and the four VCs per port of the requirement leave no spare class.
 - Saturation throughput is at the requirement with no margin (`mesh_throughput` and `top_throughput` on their CI seeds), and some other seeds fall below 0.5 (Allocators note). An output register slice on the converters' R and B channels took `top_throughput` to 0.483 and was therefore not kept.
 - Timing, after two rounds of RTL changes, is not closed in synthesis. The tile misses the endpoint clock wherever a downsizer sits: tile 0 by 74.4 ps and tile 12 by 107.7 ps (`make synth TOP=tmw_tile`, commit 8aa7ce2). The worst paths run from the 64-bit target downsizer's R slice into its read queue's lane data (tile 0), and from the W data of the 256-bit initiator port into its downsizer's write piece store (tile 12). Other runs of nearly the same RTL ended in the ID queue's pop from a slice's last-beat flag. Per-lane pop enables, or a pop one cycle later at the cost of a bubble between bursts of one ID, and a register at the wide port's W input are the structural fixes left. Figures of these blocks move by up to about 150 ps between nearly equal netlists, so the fabric-clock margins of the initiator NI (+81.9 ps) and the tiles (+46.6 and +85.3 ps) are thin too.
-- The 4x4 mesh of routers misses in synthesis by 33.0 ps (`make synth TOP=tmw_mesh`, commit e0c5a58), on the stage 2 allocator loop of router (0,0), where the grant drives 23 loads through one gate. The local input paths of three routers follow at -13.2 ps. The router alone meets with +94.7 ps on the same RTL, and its figure moved by up to 280 ps between RTL variants that add no cycle (Physical note, Router synthesis), so its margin is no guarantee either. The router and 2x2 mesh layouts meet at both corners on commit f899591, before the per-port dead flags.
+- The 4x4 mesh of routers misses in synthesis by 33.0 ps (`make synth TOP=tmw_mesh`, commit e0c5a58), on the stage 2 allocator loop of router (0,0), where the grant drives 23 loads through one gate. The local input paths of three routers follow at -13.2 ps. The router alone meets on fifteen of its sixteen tile builds and misses by 54.2 ps at tile 7 on the same loop (`make synth TOP=tmw_router SYNTH_PARAMS="Tile=7"`). These figures moved by up to 280 ps between RTL variants that add no cycle (Physical note, Router synthesis), so the margins of the other tiles are no guarantee either. The router and 2x2 mesh layouts meet at both corners on commit f899591, before the per-port dead flags.
 - The full 4x4 top was not synthesized on this release's RTL. Its last figures (`make synth TOP=tmw_noc`, commit 11dadb7) are -198.8 ps on the fabric clock, on a target NI path that has since been restructured (+146.2 ps at block level), and -472.4 ps on the worst endpoint clock, in the 256-bit initiator downsizer's write queue. The run needs about 15 GB, which the machine did not have beside the fault sweep.
 - The tile layout (`make pnr PNR_TOPS=tmw_tile`) meets at both corners, routes clean and proves equal on commit f899591, before this release's NI and converter changes. The layout buffers the synthesis misses of that netlist. Its BC hold of +8.0 ps sits at a macro pin whose library has a typical corner only, and the macros' write-mask polarity is assumed active high. The layout adds about 9,400 hold buffers, mostly because the minimum input delays are measured from an ideal clock (Physical note).
 - The AR, AW and W outputs of the target ports leave through combinational logic after the crossing's head registers (the downsizer's split arithmetic, the W FIFO's read select), so a slave gets the 40% output budget rather than a registered port. Registering them costs an endpoint cycle that the zero-load budget of the 64-bit targets does not have. A combinational path also runs from AWVALID to AWREADY through the failed-exclusive drop of the downsizer.
