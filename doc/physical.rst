@@ -357,6 +357,21 @@ each, the mesh reset check 5.5 s, and the top-level smoke test 53.6 s, in
 which 544 transactions completed and the scoreboard compared 256 reads. The
 17 netlists took about 19 minutes to synthesize on a loaded machine.
 
+The router and mesh runs were repeated on commit ``e0c5a58``, which holds
+the router changes made since those runs, among them the poisoning of a head
+that waited two age periods and the per-port dead flags. ``make gate-netlists``
+with ``GATE_BLOCKS`` set to the sixteen router blocks and ``tmw_mesh`` and
+``SYNTH_THREADS=2`` built the 17 netlists in about 23 minutes on a loaded
+machine, and ``make gate-run`` with the same blocks, ``JOBS=2`` and the 16
+router, mesh and top-level runs of ``dv/gate/tests.txt`` passed all 16. The
+router runs took 1 to 12 s each, and ``gate_router_perf`` measured the same
+zero-load figures as the RTL (4 cycles a hop, 3 from the local input to the
+link, 1.000 flit per cycle on one VC). The mesh reset check took 10.0 s.
+``gate_top_smoke``, with every router a netlist, took 169.4 s and completed
+all 544 transactions (512 OKAY, 32 DECERR), and the scoreboard compared 256
+reads. Tile 7's netlist misses the clock in its synthesis report (Router
+synthesis), which a simulation without delays does not see.
+
 The same reset check runs on the RTL of the 2x2 mesh in the regular test list
 (``mesh_2x2_reset``, passing on both simulators), where it shows that the
 routers of the smaller mesh take its edges: no port dies after reset and the
@@ -1009,7 +1024,5 @@ Not run
   clock restructuring of both NIs. It reached the design too late for a
   layout (see Tile synthesis).
 * A figure of the full 4x4 top synthesis today (see 4x4 top synthesis).
-* The router and mesh gate-level runs on the RTL with the last router
-  changes. Their figures above predate it.
 * Gate-level simulation with delays from the layout, and the tile netlists of
   tiles 1 to 15.

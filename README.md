@@ -90,7 +90,7 @@ Every figure below was printed by the named make target on this repository. A co
 | tile layout, hold slack WC / BC | +58.5 ps / +8.0 ps | no negative slack | `make pnr PNR_TOPS=tmw_tile` |
 | tile layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr PNR_TOPS=tmw_tile` |
 | gate-level runs: tile netlist reset from unknown values, top smoke test with tile 0 at gate level | pass, pass (tile netlist of commit f899591) | pass | `make gate` |
-| gate-level runs: router and mesh netlists, top smoke test with every router at gate level | passed before the last router changes, not rerun | pass | `make gate` |
+| gate-level runs: router and mesh netlists, top smoke test with every router at gate level | 16 of 16 pass (netlists of commit e0c5a58) | pass | `make gate` |
 | formal proofs | 16 CI proofs: 15 pass in the CI run at commit a24a895, and `cdc_fifo_visible` was stopped there at the former 1,800 s limit; it passed alone in 1,182 s on the same FIFO RTL (commit f899591) | every proof passes | `make formal` |
 | line / branch coverage per instance, every test outside the whole fabric | 83.2% / 77.3%, no cover point (each sits in the whole fabric) | 90% / 90% of the whole design, every cover point | `make coverage-ci` |
 | line / branch coverage per instance, with the whole-fabric tests (merged by hand, see the Coverage note) | 79.5% / 78.7%, 18 of 23 cover points | 90% / 90% of the whole design, every cover point | `make coverage` (in parts) |
@@ -113,7 +113,7 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - The full 4x4 top was not synthesized on this release's RTL. Its last figures (`make synth TOP=tmw_noc`, commit 11dadb7) are -198.8 ps on the fabric clock, on a target NI path that has since been restructured (+146.2 ps at block level), and -472.4 ps on the worst endpoint clock, in the 256-bit initiator downsizer's write queue. The run needs about 15 GB, which the machine did not have beside the fault sweep.
 - The tile layout (`make pnr PNR_TOPS=tmw_tile`) meets at both corners, routes clean and proves equal on commit f899591, before this release's NI and converter changes. The layout buffers the synthesis misses of that netlist. Its BC hold of +8.0 ps sits at a macro pin whose library has a typical corner only, and the macros' write-mask polarity is assumed active high. The layout adds about 9,400 hold buffers, mostly because the minimum input delays are measured from an ideal clock (Physical note).
 - The AR, AW and W outputs of the target ports leave through combinational logic after the crossing's head registers (the downsizer's split arithmetic, the W FIFO's read select), so a slave gets the 40% output budget rather than a registered port. Registering them costs an endpoint cycle that the zero-load budget of the 64-bit targets does not have. A combinational path also runs from AWVALID to AWREADY through the failed-exclusive drop of the downsizer.
-- The router and mesh gate-level runs and the top run with every router at gate level predate the last router changes. The full top netlist and runs with layout delays are not run.
+- The full top netlist and gate-level runs with layout delays are not run. The router and mesh gate-level runs simulate without delays, so they do not see the synthesis misses of tile 7's router and of the mesh.
 - The fault sweep under traffic (`make sweep`, outside CI) has run 100 of its 240 maps (all 40 single maps, two-fault maps 40 to 99) on commit f899591, in 7,635 s on three jobs beside other work. No completion was corrupted or duplicated and no response was missing, and the live pairs delivered equal the model. A line of two maps takes 173 to 605 s, so the whole sweep (DR-15) is estimated at about 4.2 hours on three jobs, not measured. Two-fault maps 100 to 239 have not run.
 - `read-slverr-after-fault` (expected failure of `sweep_072` and `sweep_075`, maps 144 and 150, from the run before this release): a read in flight at the faults ended in SLVERR where the model predicts OKAY, because its younger pieces were repeated on Extended-XY after that path broke (Verification note, case 4). The initiator NI now moves a destination to its new algorithm once no copy holds the old one, also while a resend or early re-send is due, which fixed maps 4, 32, 42, 49, 50, 86 and 136 and the directed tests `top_repeat_path` and `ini_repeat_switch`. Maps 144 and 150 have not run on the new RTL. A repeat whose slot last sent on the current algorithm can still hold the change for a few cycles, which no test covers, and the protocol note does not yet say whether a repeat may take an algorithm whose health bit is set while another copy holds it. The NI with this change was not synthesized.
 - Coverage is short of the requirement. In CI, `make coverage-ci` measures every test outside the whole fabric and lists the figure and all 23 cover points as expected misses, because the whole-fabric Verilator build takes about 40 minutes (2,254 s on a loaded machine, 368 MB of C++) and its tests run at about 4.6 fabric cycles per second. The whole-fabric figures (79.5% of lines, 78.7% of branches per instance, 18 of 23 cover points) were merged by hand from `make coverage-ci` and the whole-fabric tests rerun on the coverage image with every register starting at one, because on Verilator with random start values every whole-fabric test stops at 1 ns on a reset check of the AXI master model, and `top_restore` fails with every register at one. The four whole-fabric tests that reach the missing cover points on the simulator (`top_resp_skip`, `top_copy_window`, `top_copy_behind`, `top_row_faults`) were added to the coverage selection after that run. A smaller mesh at the top would need the register block and the top's port arrays sized by parameter.
