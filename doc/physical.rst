@@ -439,19 +439,21 @@ input and output units. Commit ``6803e54`` gives each port its own dead flop
 in the fault manager (``port_dead_q``), loaded with the port's next dead
 flag ORed with the router's next killed flag. The flags change in the same
 cycle as before, so the fault handling of the router and fault manager notes
-is unchanged, and nothing else moved. That change alone took the report to
-+94.7 ps, and ``e0c5a58`` has the same RTL.
+is unchanged, and no other logic changed. That change alone took the report
+to +94.7 ps, and ``e0c5a58`` has the same RTL.
 
 Synthesis sizes the logic until its own estimate of the layout meets the
 clock and takes area back beyond that. The report's slack on the stage 2
 loop therefore depends on which path that estimate finds worst, and moved by
 up to 280 ps between the RTL variants we tried after ``6803e54``. None of
-them adds a cycle, and none was kept:
+them adds a cycle, and we kept the first:
 
 ==================================================  ===========  ===========
 Variant                                             Router       4x4 mesh
 ==================================================  ===========  ===========
 ``6803e54``, per-port dead flops                    +94.7        -33.0
+                                                    (tile 4:
+                                                    +60.7)
 ``fe6e526``, with two route units a direction on    +105.3       not run
 the local input (one per algorithm) and the next    (tile 4)
 front chosen by one select after the grant
@@ -466,10 +468,10 @@ The figures of ``6803e54`` and ``fe6e526``, and the mesh figure of
 reported, kept outside the repository. It runs the same synthesis with the
 same settings and gave the same router and mesh figures as ``make
 gate-netlists`` on the same RTL (commit ``e0c5a58``). The other figures come
-from ``make gate-netlists``. The local input's
-route units per algorithm removed the local-input paths of the mesh (their
-worst end point went from -13.2 ps to +186.7 ps), but moved the router's
-stage 2 loop to -107.3 ps. The status register took the last estimated path
+from ``make gate-netlists``. In the mesh run of ``e6f7c00`` the local input's
+route units per algorithm had removed the local input paths (their worst end
+point went from -13.2 ps to +186.7 ps), but on their own they moved the
+router's stage 2 loop to -107.3 ps. The status register took the last estimated path
 off the status port, after which synthesis traded the margin of the stage 2
 loop for area.
 
