@@ -357,6 +357,21 @@ each, the mesh reset check 5.5 s, and the top-level smoke test 53.6 s, in
 which 544 transactions completed and the scoreboard compared 256 reads. The
 17 netlists took about 19 minutes to synthesize on a loaded machine.
 
+The router and mesh runs were repeated on commit ``e0c5a58``, which holds
+the router changes made since those runs, among them the poisoning of a head
+that waited two age periods and the per-port dead flags. ``make gate-netlists``
+with ``GATE_BLOCKS`` set to the sixteen router blocks and ``tmw_mesh`` and
+``SYNTH_THREADS=2`` built the 17 netlists in about 23 minutes on a loaded
+machine, and ``make gate-run`` with the same blocks, ``JOBS=2`` and the 16
+router, mesh and top-level runs of ``dv/gate/tests.txt`` passed all 16. The
+router runs took 1 to 12 s each, and ``gate_router_perf`` measured the same
+zero-load figures as the RTL (4 cycles a hop, 3 from the local input to the
+link, 1.000 flit per cycle on one VC). The mesh reset check took 10.0 s.
+``gate_top_smoke``, with every router a netlist, took 169.4 s and completed
+all 544 transactions (512 OKAY, 32 DECERR), and the scoreboard compared 256
+reads. Tile 7's netlist misses the clock in its synthesis report (Router
+synthesis), which a simulation without delays does not see.
+
 The same reset check runs on the RTL of the 2x2 mesh in the regular test list
 (``mesh_2x2_reset``, passing on both simulators), where it shows that the
 routers of the smaller mesh take its edges: no port dies after reset and the
@@ -377,31 +392,88 @@ square micrometres.
 Router synthesis
 ~~~~~~~~~~~~~~~~
 
-Measured by the synthesis step of ``make pnr PNR_TOPS=tmw_router NUM_CORES=2
-SYNTH_THREADS=2`` (the same as ``make synth TOP=tmw_router``) on commit
-``f899591``, which holds the last router changes (the poisoning of a head
-that waited two age periods).
+Measured by ``make synth TOP=tmw_router SYNTH_THREADS=2`` on the RTL of
+commit ``e0c5a58``. The synthesis step of ``make gate-netlists`` for
+``tmw_router_tile0`` on the same commit gave the same figures.
 
 =====================================  =========================================
 Figure                                 Value
 =====================================  =========================================
-cells                                  98,255
-registers                              26,220
-cell area                              15,040.1
-worst slack, ``clk`` (SS)              -15.5 (miss)
-slack by the layout estimate           28
-run time                               84 s (2 threads, on a loaded machine)
+cells                                  100,915
+registers                              26,234
+cell area                              15,085.2
+worst slack, ``clk`` (SS)              +94.7
+slack by the layout estimate           4
+run time                               about 50 s (2 threads, on a loaded
+                                       machine)
 =====================================  =========================================
 
-The worst path runs from the router-dead register of the fault manager
-(``u_fault_mgr.router_dead_q``) into a VC front register of the south input
-unit (``g_input[3].u_input.front_q[8]``), with 44 cells. It is the same path
-as on commit ``2957433``, where it met by 106.9 ps, and the router changes
-since then cost it 122 ps. The report times ideal clocks with wires estimated
-by fan-out. The layout below meets the clock on the same commit, with
-timing repair and the propagated clock tree.
-Registers take about half of the cell area, most of them in the input
-buffers, which are flops.
+The worst path is the stage 2 loop of the router note, from a VC front
+register of the north input unit (``g_input[0].u_input.front_q[2]``) through
+both allocators into a front register of the south input unit
+(``g_input[2].u_input.front_q[5]``), with 43 cells.
+
+The router differs by tile in its edge ports and route units, and ``make
+gate-netlists`` builds it once for each of the sixteen tiles, each as ``make
+synth TOP=tmw_router SYNTH_PARAMS="Tile=<t>"``. On commit ``e0c5a58`` fifteen
+tiles meet and tile 7, at (3,1) on the east edge, misses by 54.2 ps on the
+stage 2 loop, from a VC front register of its south input
+(``g_input[2].u_input.front_q[12]``) into an output VC ownership register
+(``u_vc_alloc.busy_q[15]``), with 47 cells.
+
+====  ===========  ====  ===========  ====  ===========  ====  ===========
+Tile  Slack (ps)   Tile  Slack (ps)   Tile  Slack (ps)   Tile  Slack (ps)
+====  ===========  ====  ===========  ====  ===========  ====  ===========
+0     +94.7        4     +60.7        8     +78.7        12    +37.0
+1     +28.4        5     +36.4        9     +45.3        13    +74.8
+2     +40.7        6     +66.7        10    +70.7        14    +89.2
+3     +115.0       7     -54.2        11    +77.8        15    +68.4
+====  ===========  ====  ===========  ====  ===========  ====  ===========
+
+On commit ``f899591`` the router missed by 15.5 ps, and commit ``fe905c5``,
+whose router differs only in assertions, gave the same figure. In a report of
+its 60 worst end points every path started at the router-dead register of the
+fault manager (``u_fault_mgr.router_dead_q``), which drove the dead flags of
+all five ports, and through them the switch allocator's credit check and the
+input and output units. Commit ``6803e54`` gives each port its own dead flop
+in the fault manager (``port_dead_q``), loaded with the port's next dead
+flag ORed with the router's next killed flag. The flags change in the same
+cycle as before, so the fault handling of the router and fault manager notes
+is unchanged, and no other logic changed. That change alone took the report
+to +94.7 ps, and ``e0c5a58`` has the same RTL.
+
+Synthesis sizes the logic until its own estimate of the layout meets the
+clock and takes area back beyond that. The report's slack on the stage 2
+loop therefore depends on which path that estimate finds worst, and moved by
+up to 280 ps between the RTL variants we tried after ``6803e54``. None of
+them adds a cycle, and we kept the first:
+
+==================================================  ===========  ===========
+Variant                                             Router       4x4 mesh
+==================================================  ===========  ===========
+``6803e54``, per-port dead flops                    +94.7        -33.0
+                                                    (tile 4:
+                                                    +60.7)
+``fe6e526``, with two route units a direction on    +105.3       not run
+the local input (one per algorithm) and the next    (tile 4)
+front chosen by one select after the grant
+``e6f7c00``, as ``fe6e526`` with the status empty   -188.4       -176.4
+flags taken through a register
+``d7a9131``, the RTL of ``fe6e526``                 +43.0        -128.3
+``30bfee1``, ``6803e54`` with the two route units   -107.3       not run
+==================================================  ===========  ===========
+
+The figures of ``6803e54`` and ``fe6e526``, and the mesh figure of
+``e6f7c00``, come from a copy of the synthesis script with more paths
+reported, kept outside the repository. It runs the same synthesis with the
+same settings and gave the same router and mesh figures as ``make
+gate-netlists`` on the same RTL (commit ``e0c5a58``). The other figures come
+from ``make gate-netlists``. In the mesh run of ``e6f7c00`` the local input's
+route units per algorithm had removed the local input paths (their worst end
+point went from -13.2 ps to +186.7 ps), but on their own they moved the
+router's stage 2 loop to -107.3 ps. The status register took the last estimated path
+off the status port, after which synthesis traded the margin of the stage 2
+loop for area.
 
 4x4 mesh synthesis
 ~~~~~~~~~~~~~~~~~~
@@ -442,6 +514,40 @@ estimate of the layout. The worst path in the report runs from the local
 input of router (0,1) (``local_in_i[887]``, with the default input delay of
 40%) into its control buffer (``g_input[4].u_input.u_ctrl_ram``), with 23
 cells. We count it as a miss of the report, as above.
+
+On commit ``e0c5a58``, with one dead flop per port (Router synthesis), the
+synthesis step of ``make gate-netlists`` for ``tmw_mesh``, which is ``make
+synth TOP=tmw_mesh SYNTH_THREADS=2``, gave the figures below.
+
+=====================================  =========================================
+Figure                                 Value
+=====================================  =========================================
+cells                                  1,338,945
+registers                              337,474
+cell area                              196,231.4
+worst slack, ``clk`` (SS)              -33.0 (miss)
+total negative slack                   -234.5
+slack by the layout estimate           -8 (miss)
+run time                               about 11 min (2 threads, on a loaded
+                                       machine)
+=====================================  =========================================
+
+The report misses by 33.0 ps on the stage 2 loop of router (0,0), from a VC
+front register of its north input (``g_input[0].u_input.front_q[12]``)
+through both allocators into a front register of its east input
+(``g_input[1].u_input.front_q[21]``), with 39 cells. The grant leaves the
+switch allocator through a gate that drives 23 loads in 191 ps and an
+inverter that drives 21 in 149 ps. The next end points are the output VC ownership registers of
+the same router (``u_vc_alloc.busy_q``, -16.2 ps), and the local input paths
+into the control buffers of routers (0,1), (1,0) and (0,0) (-13.2 ps and
+better), which run from the algorithm bit of the local flit. That bit fans
+out to 36 loads at the port and through an inverter to 39 more, because
+synthesis leaves the input buffers to the layout. The two variants of the
+table in Router synthesis that were run on the mesh took the local input
+paths off the list but moved its stage 2 loop further (-128.3 ps and
+-176.4 ps), so the mesh stays a miss of the report. The estimate's own worst path runs from a dead flop through the
+switch allocator into the status port (``status_o``), whose empty flags wait
+on the grant.
 
 Router layout
 ~~~~~~~~~~~~~
@@ -920,7 +1026,5 @@ Not run
   clock restructuring of both NIs. It reached the design too late for a
   layout (see Tile synthesis).
 * A figure of the full 4x4 top synthesis today (see 4x4 top synthesis).
-* The router and mesh gate-level runs on the RTL with the last router
-  changes. Their figures above predate it.
 * Gate-level simulation with delays from the layout, and the tile netlists of
   tiles 1 to 15.
