@@ -33,6 +33,8 @@ Port                      Dir  Meaning
 ``ctrl_i``                in   thresholds, kill bits and the restore pulse
 ``dead_o[d]``             out  port ``d`` is dead
 ``router_dead_o``         out  this router is killed
+``port_dead_o[p]``        out  port ``p`` is dead or the router is killed, one flop per port,
+                               local port last, read by the port units and allocators
 ``dr_o``                  out  the four domain registers, also sent on the domain mirror
 ``cfg_o[d]``              out  pending config flit toward port ``d``
 ``cfg_sent_i[d]``         in   the pending flit on ``cfg_o[d]`` was taken this cycle
