@@ -757,27 +757,27 @@ with the same command and inputs as the equivalence step of ``make pnr``.
 The die is 288.8 um by 288.8 um, with the 11 macros in the two columns
 described above.
 
-=====================================  =========================================
-Figure                                 Value
-=====================================  =========================================
-synthesis cells                        231,359, of them 44,682 registers
-synthesis worst slack (SS)             66.9 at ``clk``, -154.1 at ``ep_clk``
-synthesis slack by the layout estimate 55
-cells after layout (no fill or taps)   264,544, of them 9,411 hold buffers
-cell area after layout                 39,290.5
-unrouted nets                          0
-detailed router DRC violations         0
-final layout DRC violations            0
-setup slack, WC                        73.5
-hold slack, WC                         58.5
-setup slack, BC                        586.2
-hold slack, BC                         8.0
-equivalence with the RTL               equal (exit 0), 11 macros compared
-                                       at their pins
-run time, synthesis                    519 s
-run time, layout                       5,151 s (sum of the flow's steps)
-run time, equivalence                  1,741 s
-=====================================  =========================================
+=======================================  =========================================
+Figure                                   Value
+=======================================  =========================================
+synthesis cells                          231,359, of them 44,682 registers
+synthesis worst slack (SS)               66.9 at ``clk``, -154.1 at ``ep_clk``
+synthesis slack by the layout estimate   55
+cells after layout (no fill or taps)     264,544, of them 9,411 hold buffers
+cell area after layout                   39,290.5
+unrouted nets                            0
+detailed router DRC violations           0
+final layout DRC violations              0
+setup slack, WC                          73.5
+hold slack, WC                           58.5
+setup slack, BC                          586.2
+hold slack, BC                           8.0
+equivalence with the RTL                 equal (exit 0), 11 macros compared
+                                         at their pins
+run time, synthesis                      519 s
+run time, layout                         5,151 s (sum of the flow's steps)
+run time, equivalence                    1,741 s
+=======================================  =========================================
 
 Every path meets at both corners. The synthesis report missed ``ep_clk`` by
 154.1 ps inside the 64-bit downsizer, from the R slice

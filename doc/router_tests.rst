@@ -78,8 +78,9 @@ Test                      What it checks
                           open packet (``ctrl_double_flit``: on a body flit).
 ``credit_double``         Double error on a credit word.
 ``freeze``                Forward bundle frozen at a valid body flit (DR-8).
-``hb_ctrl``, ``hb_credit``  One control or credit word without a toggle, one
+``hb_ctrl``               One control word without a toggle, one
                           ``hb_missed`` counted.
+``hb_credit``             The same on a credit word.
 ``credit_over``           A credit for a VC whose counter is full.
 ``overrun``               A flit into a VC that a blocked output has filled.
 ``kill``                  ``kill_port`` under traffic, a restore with the kill

@@ -36,8 +36,8 @@ Port                   Dir  Meaning
 ``axi_req_o``          out  AXI requests toward the crossing (``tgt128_req_t``)
 ``axi_rsp_i``          in   AXI responses from the crossing (``tgt128_rsp_t``)
 ``slave_reset_i``      in   the endpoint of the slave is in reset or in the round
-                           after it (never for a fabric reset alone), synchronous
-                           to the fabric clock
+                            after it (never for a fabric reset alone), synchronous
+                            to the fabric clock
 ``ej_i``               in   local output of the router; request VCs are taken
 ``ej_credit_o[v]``     out  credit pulse for ``VcReq0`` (0) and ``VcReq1`` (1)
 ``inj_o``              out  response flits, always on ``VcRsp0``
