@@ -418,6 +418,7 @@ module tmw_axi_cdc #(
       .head_lane_o  (rq_head_lane),
       .head_data_o  (rq_head),
       .pop_i        (rq_pop_q),
+      .pop_lane_i   ('0),
       .lane_valid_o (rq_lane_valid),
       .lane_id_o    (rq_lane_id),
       .empty_o      (rq_empty)

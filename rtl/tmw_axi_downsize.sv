@@ -8,6 +8,7 @@ module tmw_axi_downsize #(
   parameter int unsigned MaxReads = 48,
   parameter int unsigned MaxWrites = 48,
   parameter int unsigned MaxPieces = 4,   // write pieces accepted ahead of their data
+  parameter bit AwRegister = 1'b0,       // take the wide AW from a register, a cycle late
   parameter type wide_req_t = tmw_axi_pkg::ini256_req_t,
   parameter type wide_rsp_t = tmw_axi_pkg::ini256_rsp_t,
   parameter type narrow_req_t = tmw_axi_pkg::ini128_req_t,
@@ -67,6 +68,44 @@ module tmw_axi_downsize #(
         || ((((addr & ~(narrow_step - page_addr_t'(1))) + narrow_step) & container) == '0);
   endfunction
 
+  // WIDE WRITE ADDRESS REGISTER
+  // With AwRegister set, the wide AW is taken from a copy registered one cycle after it is
+  // offered, and AWREADY rises only from that cycle on. AWREADY then starts from registers
+  // and the input budget of the port ends at the copy. A slice that took the address ahead
+  // would break the reset rules of the port, because the crossing could not answer it.
+  // Addresses follow at most every other cycle.
+  wide_req_t wide_req;
+  wide_rsp_t wide_rsp;
+
+  if (AwRegister) begin : g_aw_register
+    logic aw_seen_q;  // the offer was on the port in the last cycle and not taken
+    logic [$bits(wide_req_i.aw)-1:0] aw_copy_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        aw_seen_q <= 1'b0;
+      end else begin
+        aw_seen_q <= wide_req_i.aw_valid && !wide_rsp_o.aw_ready;
+      end
+    end
+
+    // The copy is taken on every edge and used only behind aw_seen_q
+    always_ff @(posedge clk_i) begin
+      aw_copy_q <= wide_req_i.aw;
+    end
+
+    always_comb begin
+      wide_req            = wide_req_i;
+      wide_req.aw_valid   = aw_seen_q;
+      wide_req.aw         = aw_copy_q;
+      wide_rsp_o          = wide_rsp;
+      wide_rsp_o.aw_ready = aw_seen_q && wide_rsp.aw_ready;
+    end
+  end else begin : g_aw_direct
+    assign wide_req   = wide_req_i;
+    assign wide_rsp_o = wide_rsp;
+  end
+
   // WRITE ADDRESS
   logic [7:0] aw_len;
   logic [2:0] aw_size;
@@ -86,6 +125,7 @@ module tmw_axi_downsize #(
   logic       aw_fire;
   logic       aw_cut_lock;
   logic       aw_drop;       // failed exclusive on offer, ended here
+  logic       aw_drop_ready;
   logic       aw_drop_take;
   logic       aw_lock_wait;  // exclusive write on offer, its cut test not yet registered
   logic       aw_lock_seen_q;
@@ -107,13 +147,13 @@ module tmw_axi_downsize #(
   ) u_aw_split (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .in_valid_i     (wide_req_i.aw_valid),
-    .in_ready_o     (wide_rsp_o.aw_ready),
-    .in_addr_i      (wide_req_i.aw.addr),
-    .in_len_i       (wide_req_i.aw.len),
-    .in_size_i      (wide_req_i.aw.size),
-    .in_burst_i     (wide_req_i.aw.burst),
-    .in_lock_i      (wide_req_i.aw.lock),
+    .in_valid_i     (wide_req.aw_valid),
+    .in_ready_o     (wide_rsp.aw_ready),
+    .in_addr_i      (wide_req.aw.addr),
+    .in_len_i       (wide_req.aw.len),
+    .in_size_i      (wide_req.aw.size),
+    .in_burst_i     (wide_req.aw.burst),
+    .in_lock_i      (wide_req.aw.lock),
     .out_valid_o    (aw_valid),
     .out_ready_i    (aw_ready),
     .out_addr_o     (aw_addr),
@@ -128,7 +168,7 @@ module tmw_axi_downsize #(
   );
 
   // Fields that pass unchanged come from the held burst after its first piece
-  logic [$bits(wide_req_i.aw)-1:0] aw_hold_q;
+  logic [$bits(wide_req.aw)-1:0] aw_hold_q;
   logic [2:0] aw_wide_size_q;
   logic [2:0] aw_wide_size;
   page_addr_t aw_wide_mask_q;
@@ -136,21 +176,21 @@ module tmw_axi_downsize #(
 
   always_ff @(posedge clk_i) begin
     if (aw_fire && aw_first) begin
-      aw_hold_q      <= wide_req_i.aw;
-      aw_wide_size_q <= wide_req_i.aw.size;
+      aw_hold_q      <= wide_req.aw;
+      aw_wide_size_q <= wide_req.aw.size;
       aw_wide_mask_q <= aw_wide_mask;
     end
   end
 
-  assign aw_wide_size = aw_first ? wide_req_i.aw.size : aw_wide_size_q;
+  assign aw_wide_size = aw_first ? wide_req.aw.size : aw_wide_size_q;
 
   // A piece that wraps covers the same bytes as its wide burst, so it takes the wide wrap
   // mask, which does not wait for the piece length. INCR pieces do not use it.
-  assign aw_wide_mask = aw_first ? wrap_mask(wide_req_i.aw.len, wide_req_i.aw.size)
+  assign aw_wide_mask = aw_first ? wrap_mask(wide_req.aw.len, wide_req.aw.size)
       : aw_wide_mask_q;
 
   always_comb begin
-    narrow_req_o.aw       = aw_first ? wide_req_i.aw : aw_hold_q;
+    narrow_req_o.aw       = aw_first ? wide_req.aw : aw_hold_q;
     narrow_req_o.aw.addr  = aw_addr;
     narrow_req_o.aw.len   = aw_len;
     narrow_req_o.aw.size  = aw_size;
@@ -167,16 +207,19 @@ module tmw_axi_downsize #(
   // exclusive write waits one cycle on offer and its test is taken from a register. This keeps
   // the arithmetic out of the valid and ready of every write. AXI holds the address stable
   // while it is on offer.
-  assign aw_lock_wait = aw_first && wide_req_i.aw.lock && !aw_lock_seen_q;
+  assign aw_lock_wait = aw_first && wide_req.aw.lock && !aw_lock_seen_q;
   assign aw_drop = aw_first && aw_lock_seen_q && aw_cut_lock_q;
-  assign aw_drop_take = aw_valid && aw_drop && !drop_w_q && !drop_b_q && bq_empty && wq_empty;
+  // The drop's ready leaves AWVALID out, so the port has no path from AWVALID to AWREADY. An
+  // offer whose test is registered is still on the port.
+  assign aw_drop_ready = aw_drop && !drop_w_q && !drop_b_q && bq_empty && wq_empty;
+  assign aw_drop_take = aw_valid && aw_drop_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_lock_seen_q <= 1'b0;
       aw_cut_lock_q  <= 1'b0;
     end else begin
-      aw_lock_seen_q <= aw_valid && aw_first && wide_req_i.aw.lock && !aw_fire && !aw_drop_take;
+      aw_lock_seen_q <= aw_valid && aw_first && wide_req.aw.lock && !aw_fire && !aw_drop_take;
       aw_cut_lock_q  <= aw_cut_lock;
     end
   end
@@ -189,12 +232,12 @@ module tmw_axi_downsize #(
     end else begin
       if (aw_drop_take) begin
         drop_w_q  <= 1'b1;
-        drop_id_q <= wide_req_i.aw.id;
-      end else if (drop_w_q && wide_req_i.w_valid && wide_req_i.w.last) begin
+        drop_id_q <= wide_req.aw.id;
+      end else if (drop_w_q && wide_req.w_valid && wide_req.w.last) begin
         drop_w_q <= 1'b0;
         drop_b_q <= 1'b1;
       end
-      if (drop_b_q && wide_req_i.b_ready) begin
+      if (drop_b_q && wide_req.b_ready) begin
         drop_b_q <= 1'b0;
       end
     end
@@ -203,7 +246,7 @@ module tmw_axi_downsize #(
   assign narrow_req_o.aw_valid = aw_valid && !aw_lock_wait && !aw_drop && !drop_w_q && !drop_b_q
       && !wq_full && !(aw_first && bq_full);
   assign aw_cont_o = !aw_first;
-  assign aw_ready = aw_drop ? aw_drop_take
+  assign aw_ready = aw_drop ? aw_drop_ready
       : narrow_rsp_i.aw_ready && !aw_lock_wait && !drop_w_q && !drop_b_q && !wq_full
       && !(aw_first && bq_full);
   assign aw_fire  = narrow_req_o.aw_valid && narrow_rsp_i.aw_ready;
@@ -247,11 +290,11 @@ module tmw_axi_downsize #(
   assign w_piece_end = w_beat_q == wq_head.len;
   assign w_wide_end  = w_piece_end || ends_container(w_addr, wq_head.wide_size);
 
-  assign narrow_req_o.w.data  = wide_req_i.w.data[w_group*NarrowW+:NarrowW];
-  assign narrow_req_o.w.strb  = wide_req_i.w.strb[w_group*NarrowBytes+:NarrowBytes];
+  assign narrow_req_o.w.data  = wide_req.w.data[w_group*NarrowW+:NarrowW];
+  assign narrow_req_o.w.strb  = wide_req.w.strb[w_group*NarrowBytes+:NarrowBytes];
   assign narrow_req_o.w.last  = w_piece_end;
-  assign narrow_req_o.w_valid = wide_req_i.w_valid && !wq_empty;
-  assign wide_rsp_o.w_ready   = drop_w_q || (narrow_rsp_i.w_ready && !wq_empty && w_wide_end);
+  assign narrow_req_o.w_valid = wide_req.w_valid && !wq_empty;
+  assign wide_rsp.w_ready   = drop_w_q || (narrow_rsp_i.w_ready && !wq_empty && w_wide_end);
   assign w_fire = narrow_req_o.w_valid && narrow_rsp_i.w_ready;
   assign wq_pop = w_fire && w_piece_end;
 
@@ -292,6 +335,9 @@ module tmw_axi_downsize #(
   logic [NumIdLanes-1:0]      b_started_q;  // a response of the lane's head write was taken
   logic [NumIdLanes-1:0]      b_final_q;    // the next one is its last
   logic [NumIdLanes-1:0][1:0] b_resp_q;
+  logic             b_pop_q;       // the last response of a write left, its entry leaves now
+  logic [LaneW-1:0] b_pop_lane_q;
+  logic             b_hold;        // the slice's lane has that pop still to take
   logic [LaneW-1:0] bq_lookup_lane;
   logic [LaneW-1:0] rq_lookup_lane;
   // Status outputs of the queues that this converter does not need
@@ -329,12 +375,13 @@ module tmw_axi_downsize #(
     .Depth   (MaxWrites),
     .data_t      (logic [8:0]),
     .PushRegister(1'b1),
-    .HeadByLane  (1'b1)
+    .HeadByLane  (1'b1),
+    .PopByLane   (1'b1)
   ) u_write_queue (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .push_i       (aw_fire && aw_first),
-    .push_id_i    (wide_req_i.aw.id),
+    .push_id_i    (wide_req.aw.id),
     .push_data_i  ({aw_pieces_m1, aw_pieces_m1 == '0}),
     .full_o       (bq_full),
     .head_id_i    (b_slice.id),
@@ -344,7 +391,8 @@ module tmw_axi_downsize #(
     .head_valid_o (bq_head_valid),
     .head_lane_o  (bq_lane),
     .head_data_o  (bq_head),
-    .pop_i        (b_fire && b_final),
+    .pop_i        (b_pop_q),
+    .pop_lane_i   (b_pop_lane_q),
     .lane_valid_o (bq_lane_valid),
     .lane_id_o    (bq_lane_id),
     .empty_o      (bq_empty)
@@ -356,11 +404,25 @@ module tmw_axi_downsize #(
   assign b_next_final = b_count_q[bq_lane] + 8'd1 == bq_head[8:1];
   assign b_resp  = merge_resp(b_resp_q[bq_lane], b_slice.resp);
   // No write is open at the slave while the OKAY of a failed exclusive is owed
-  assign wide_rsp_o.b.id    = drop_b_q ? drop_id_q : b_slice.id;
-  assign wide_rsp_o.b.resp  = drop_b_q ? RespOkay : b_resp;
-  assign wide_rsp_o.b_valid = drop_b_q || (b_slice_valid && b_final);
-  assign b_slice_ready = b_final ? wide_req_i.b_ready : 1'b1;
+  assign wide_rsp.b.id    = drop_b_q ? drop_id_q : b_slice.id;
+  assign wide_rsp.b.resp  = drop_b_q ? RespOkay : b_resp;
+  assign wide_rsp.b_valid = drop_b_q || (b_slice_valid && b_final && !b_hold);
+  assign b_slice_ready = !b_hold && (b_final ? wide_req.b_ready : 1'b1);
   assign b_fire = b_slice_valid && b_slice_ready;
+
+  // The write queue pops a cycle after the last response of a write, so its pop starts from
+  // a register. A response of the same lane waits that cycle for the next head.
+  assign b_hold = b_pop_q && b_slice.lane == b_pop_lane_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_pop_q      <= 1'b0;
+      b_pop_lane_q <= '0;
+    end else begin
+      b_pop_q      <= b_fire && b_final;
+      b_pop_lane_q <= bq_lane;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -401,13 +463,13 @@ module tmw_axi_downsize #(
   ) u_ar_split (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .in_valid_i     (wide_req_i.ar_valid),
-    .in_ready_o     (wide_rsp_o.ar_ready),
-    .in_addr_i      (wide_req_i.ar.addr),
-    .in_len_i       (wide_req_i.ar.len),
-    .in_size_i      (wide_req_i.ar.size),
-    .in_burst_i     (wide_req_i.ar.burst),
-    .in_lock_i      (wide_req_i.ar.lock),
+    .in_valid_i     (wide_req.ar_valid),
+    .in_ready_o     (wide_rsp.ar_ready),
+    .in_addr_i      (wide_req.ar.addr),
+    .in_len_i       (wide_req.ar.len),
+    .in_size_i      (wide_req.ar.size),
+    .in_burst_i     (wide_req.ar.burst),
+    .in_lock_i      (wide_req.ar.lock),
     .out_valid_o    (ar_valid),
     .out_ready_i    (ar_ready),
     .out_addr_o     (ar_addr),
@@ -421,16 +483,16 @@ module tmw_axi_downsize #(
     .out_cut_lock_o (ar_cut_lock)
   );
 
-  logic [$bits(wide_req_i.ar)-1:0] ar_hold_q;
+  logic [$bits(wide_req.ar)-1:0] ar_hold_q;
 
   always_ff @(posedge clk_i) begin
     if (ar_fire && ar_first) begin
-      ar_hold_q <= wide_req_i.ar;
+      ar_hold_q <= wide_req.ar;
     end
   end
 
   always_comb begin
-    narrow_req_o.ar       = ar_first ? wide_req_i.ar : ar_hold_q;
+    narrow_req_o.ar       = ar_first ? wide_req.ar : ar_hold_q;
     narrow_req_o.ar.addr  = ar_addr;
     narrow_req_o.ar.len   = ar_len;
     narrow_req_o.ar.size  = ar_size;
@@ -480,6 +542,9 @@ module tmw_axi_downsize #(
   logic [NumIdLanes-1:0][1:0]         r_resp_q;
   logic [NumIdLanes-1:0][WideW-1:0]   r_buffer_q;
   logic [WideW-1:0]                   r_data;
+  logic                               r_pop_q;       // a read ended, its entry leaves now
+  logic [LaneW-1:0]                   r_pop_lane_q;
+  logic                               r_hold;        // the slice's lane has that pop still to take
 
   assign r_in.id   = narrow_rsp_i.r.id;
   assign r_in.lane = rq_lookup_lane;
@@ -506,20 +571,21 @@ module tmw_axi_downsize #(
     .Depth   (MaxReads),
     .data_t      (rwalk_t),
     .PushRegister(1'b1),
-    .HeadByLane  (1'b1)
+    .HeadByLane  (1'b1),
+    .PopByLane   (1'b1)
   ) u_read_queue (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .push_i       (ar_fire && ar_first),
-    .push_id_i    (wide_req_i.ar.id),
+    .push_id_i    (wide_req.ar.id),
     .push_data_i  ('{
-        addr: wide_req_i.ar.addr[PageW-1:0],
-        len: wide_req_i.ar.len,
-        size: wide_req_i.ar.size,
-        burst: wide_req_i.ar.burst,
-        mask: wrap_mask(wide_req_i.ar.len, wide_req_i.ar.size),
+        addr: wide_req.ar.addr[PageW-1:0],
+        len: wide_req.ar.len,
+        size: wide_req.ar.size,
+        burst: wide_req.ar.burst,
+        mask: wrap_mask(wide_req.ar.len, wide_req.ar.size),
         first_end: ar_first_end,
-        first_final: ar_first_end && wide_req_i.ar.len == '0
+        first_final: ar_first_end && wide_req.ar.len == '0
     }),
     .full_o       (rq_full),
     .head_id_i    (r_slice.id),
@@ -529,7 +595,8 @@ module tmw_axi_downsize #(
     .head_valid_o (rq_head_valid),
     .head_lane_o  (rq_lane),
     .head_data_o  (rq_head),
-    .pop_i        (r_fire && r_final),
+    .pop_i        (r_pop_q),
+    .pop_lane_i   (r_pop_lane_q),
     .lane_valid_o (rq_lane_valid),
     .lane_id_o    (rq_lane_id),
     .empty_o      (rq_empty)
@@ -538,8 +605,8 @@ module tmw_axi_downsize #(
   // Whether a narrow beat ends its wide beat and the burst is worked out a beat ahead, at the
   // push for the first beat and on each beat for the next, because the pop of the read queue
   // follows from it and must not wait for the address arithmetic of the lane.
-  assign ar_first_end = int'(wide_req_i.ar.size) <= NarrowSize
-      || ends_container(wide_req_i.ar.addr[PageW-1:0], wide_req_i.ar.size);
+  assign ar_first_end = int'(wide_req.ar.size) <= NarrowSize
+      || ends_container(wide_req.ar.addr[PageW-1:0], wide_req.ar.size);
 
   always_comb begin
     r_split    = int'(rq_head.size) > NarrowSize;
@@ -570,13 +637,28 @@ module tmw_axi_downsize #(
     end
   end
 
-  assign wide_rsp_o.r.id    = r_slice.id;
-  assign wide_rsp_o.r.data  = r_data;
-  assign wide_rsp_o.r.resp  = r_resp;
-  assign wide_rsp_o.r.last  = r_final;
-  assign wide_rsp_o.r_valid = r_slice_valid && r_wide_end;
-  assign r_slice_ready = r_wide_end ? wide_req_i.r_ready : 1'b1;
+  assign wide_rsp.r.id    = r_slice.id;
+  assign wide_rsp.r.data  = r_data;
+  assign wide_rsp.r.resp  = r_resp;
+  assign wide_rsp.r.last  = r_final;
+  assign wide_rsp.r_valid = r_slice_valid && r_wide_end && !r_hold;
+  assign r_slice_ready = !r_hold && (r_wide_end ? wide_req.r_ready : 1'b1);
   assign r_fire = r_slice_valid && r_slice_ready;
+
+  // The read queue pops a cycle after the last beat of a read, so the pop and the new head
+  // copy start from registers. A beat of the same lane waits that cycle, which costs one
+  // cycle between two reads of one ID that follow each other at once.
+  assign r_hold = r_pop_q && r_slice.lane == r_pop_lane_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_pop_q      <= 1'b0;
+      r_pop_lane_q <= '0;
+    end else begin
+      r_pop_q      <= r_fire && r_final;
+      r_pop_lane_q <= rq_lane;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -618,20 +700,20 @@ module tmw_axi_downsize #(
 
   a_b_final_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      b_slice_valid |-> b_final == (b_count_q[bq_lane] == bq_head[8:1]));
+      b_slice_valid && !b_hold |-> b_final == (b_count_q[bq_lane] == bq_head[8:1]));
   a_b_known_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_slice_valid |-> bq_head_valid);
   a_r_known_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid |-> rq_head_valid);
   a_r_flags_ahead :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && !r_hold |->
       r_wide_end == (!r_split || ends_container(r_addr, rq_head.size))
       && r_final == (r_wide_end && r_beat_q[rq_lane] == rq_head.len));
   a_r_last_on_wide_end :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && r_slice.last |-> r_wide_end);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && !r_hold && r_slice.last |-> r_wide_end);
   a_wide_w_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wide_req_i.w_valid && wide_rsp_o.w_ready && !drop_w_q |-> wide_req_i.w.last == (w_piece_end && wq_head.last_piece));
+      wide_req.w_valid && wide_rsp.w_ready && !drop_w_q |-> wide_req.w.last == (w_piece_end && wq_head.last_piece));
   a_failed_exclusive_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       drop_w_q || drop_b_q |-> !narrow_req_o.aw_valid && !narrow_req_o.w_valid && !b_slice_valid && bq_empty);
@@ -641,6 +723,11 @@ module tmw_axi_downsize #(
   a_no_cut_lock_at_slave :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(narrow_req_o.aw_valid && aw_cut_lock) && !(narrow_req_o.ar_valid && narrow_req_o.ar.lock && ar_cut_lock));
+  if (AwRegister) begin : g_aw_copy
+    a_aw_copy_on_offer :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_aw_register.aw_seen_q |-> wide_req_i.aw_valid && g_aw_register.aw_copy_q == wide_req_i.aw);
+  end
   a_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       narrow_req_o.aw_valid && !narrow_rsp_i.aw_ready |=> narrow_req_o.aw_valid && $stable(narrow_req_o.aw));
@@ -652,10 +739,10 @@ module tmw_axi_downsize #(
       narrow_req_o.w_valid && !narrow_rsp_i.w_ready |=> narrow_req_o.w_valid && $stable(narrow_req_o.w));
   a_r_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wide_rsp_o.r_valid && !wide_req_i.r_ready |=> wide_rsp_o.r_valid && $stable(wide_rsp_o.r));
+      wide_rsp.r_valid && !wide_req.r_ready |=> wide_rsp.r_valid && $stable(wide_rsp.r));
   a_b_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wide_rsp_o.b_valid && !wide_req_i.b_ready |=> wide_rsp_o.b_valid && $stable(wide_rsp_o.b));
+      wide_rsp.b_valid && !wide_req.b_ready |=> wide_rsp.b_valid && $stable(wide_rsp.b));
   // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */
 `endif

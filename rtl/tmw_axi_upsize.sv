@@ -382,6 +382,7 @@ module tmw_axi_upsize #(
     .head_lane_o  (rq_lane),
     .head_data_o  (rq_head),
     .pop_i        (r_fire && r_last),
+    .pop_lane_i   ('0),
     .lane_valid_o (rq_lane_valid),
     .lane_id_o    (rq_lane_id),
     .empty_o      (rq_empty)

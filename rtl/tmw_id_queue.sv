@@ -10,6 +10,9 @@ module tmw_id_queue #(
   // Take the lane of the head from head_lane_i, for a user that looks its ID up a cycle ahead
   // on lookup_id_i
   parameter bit HeadByLane = 1'b0,
+  // Take the lane of a pop from pop_lane_i, for a user that registers its pop and applies it
+  // a cycle later. The user must not read the head of that lane until the pop has been taken.
+  parameter bit PopByLane = 1'b0,
   localparam int unsigned LaneW = (NumLanes > 1) ? $clog2(NumLanes) : 1,
   localparam int unsigned EntryW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
@@ -29,6 +32,7 @@ module tmw_id_queue #(
   output logic [LaneW-1:0]              head_lane_o,
   output data_t                         head_data_o,
   input  logic                          pop_i,
+  input  logic [LaneW-1:0]              pop_lane_i,
   // LANES
   output logic [NumLanes-1:0]           lane_valid_o,
   output logic [NumLanes-1:0][IdW-1:0]  lane_id_o,
@@ -54,6 +58,7 @@ module tmw_id_queue #(
   entry_t pool_next[Depth];
 
   // PUSH STAGE
+  lane_t          pop_lane;
   logic           push;
   logic [IdW-1:0] push_id;
   data_t          push_data;
@@ -202,6 +207,8 @@ module tmw_id_queue #(
   assign empty_o      = !(|lane_valid_q) && !(PushRegister && push);
 
   // POP
+  assign pop_lane = PopByLane ? pop_lane_i : head_lane_o;
+
   // Each lane keeps the entry behind its head and a flag for a lane of one entry, so a pop
   // compares no pointers to find its last entry and reads the pool once for the new head copy
   // and once for the entry after it.
@@ -212,10 +219,10 @@ module tmw_id_queue #(
   entry_t pop_next;
   entry_t pop_after;
 
-  assign pop_last    = lane_single_q[head_lane_o];
-  assign pop_next    = lane_second_q[head_lane_o];
-  assign pop_pair    = pop_next == lane_tail_q[head_lane_o];
-  assign push_same   = push && push_hit && push_lane == head_lane_o;
+  assign pop_last    = lane_single_q[pop_lane];
+  assign pop_next    = lane_second_q[pop_lane];
+  assign pop_pair    = pop_next == lane_tail_q[pop_lane];
+  assign push_same   = push && push_hit && push_lane == pop_lane;
   assign push_single = push && push_hit && lane_single_q[push_lane];
   // A lane of two that takes a push in the same cycle links the new entry only at this edge
   assign pop_after   = pop_pair && push_same ? entry_new : pool_next[pop_next];
@@ -245,16 +252,16 @@ module tmw_id_queue #(
         lane_second_q[push_lane] <= entry_new;
       end
       if (pop_i) begin
-        entry_free_q[lane_head_q[head_lane_o]] <= 1'b1;
+        entry_free_q[lane_head_q[pop_lane]] <= 1'b1;
         if (pop_last && push_same) begin
-          lane_head_q[head_lane_o]   <= entry_new;
-          lane_single_q[head_lane_o] <= 1'b1;
+          lane_head_q[pop_lane]   <= entry_new;
+          lane_single_q[pop_lane] <= 1'b1;
         end else if (pop_last) begin
-          lane_valid_q[head_lane_o] <= 1'b0;
+          lane_valid_q[pop_lane] <= 1'b0;
         end else begin
-          lane_head_q[head_lane_o]   <= pop_next;
-          lane_second_q[head_lane_o] <= pop_after;
-          lane_single_q[head_lane_o] <= pop_pair && !push_same;
+          lane_head_q[pop_lane]   <= pop_next;
+          lane_second_q[pop_lane] <= pop_after;
+          lane_single_q[pop_lane] <= pop_pair && !push_same;
         end
       end
     end
@@ -266,9 +273,9 @@ module tmw_id_queue #(
       lane_data_q[push_lane] <= push_data;
     end
     if (pop_i && !pop_last) begin
-      lane_data_q[head_lane_o] <= pool_data[pop_next];
+      lane_data_q[pop_lane] <= pool_data[pop_next];
     end else if (pop_i && push_same) begin
-      lane_data_q[head_lane_o] <= push_data;
+      lane_data_q[pop_lane] <= push_data;
     end
   end
 
@@ -289,10 +296,10 @@ module tmw_id_queue #(
   a_no_push_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !full_o);
   a_no_pop_when_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> (PopByLane ? lane_valid_q[pop_lane] : head_valid_o));
   a_new_lane_is_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push && !push_hit |-> !lane_valid_q[push_lane]);
-  if (HeadByLane) begin : g_head_lane
+  if (HeadByLane && !PopByLane) begin : g_head_lane
     a_head_lane_of_id :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         pop_i |-> lane_id_q[head_lane_i] == head_id_i);

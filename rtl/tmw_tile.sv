@@ -99,6 +99,7 @@ module tmw_tile
       .WideW       (256),
       .NarrowW     (128),
       .IdW         (IdW),
+      .AwRegister  (1'b1),
       .wide_req_t  (ini256_req_t),
       .wide_rsp_t  (ini256_rsp_t),
       .narrow_req_t(tmw_axi_pkg::ini128_req_t),

@@ -32,7 +32,7 @@ coverage_off -file "rtl/tmw_regs.sv" -lines 320
 
 // HeadByLane is set only in the downsizers' queues, whose lane count is below the ID space,
 // so no instance of the direct-mapped branch selects the head by lane
-coverage_off -file "rtl/tmw_id_queue.sv" -lines 134
+coverage_off -file "rtl/tmw_id_queue.sv" -lines 139
 
 // Assertion code. The guard skips the checks of the route unit while an input is unknown,
 // and Verilator simulates two states, so the guard is never false there.

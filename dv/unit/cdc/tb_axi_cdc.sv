@@ -211,6 +211,7 @@ module tb_axi_cdc;
     .WideW       (256),
     .NarrowW     (128),
     .IdW         (4),
+    .AwRegister  (1'b1),
     .wide_req_t  (ini256_req_t),
     .wide_rsp_t  (ini256_rsp_t),
     .narrow_req_t(ini128_req_t),

@@ -106,6 +106,7 @@ module tb_width;
     .NarrowW     (128),
     .IdW         (4),
     .NumIdLanes  (4),
+    .AwRegister  (1'b1),
     .wide_req_t  (ini256_req_t),
     .wide_rsp_t  (ini256_rsp_t),
     .narrow_req_t(ini128_req_t),
