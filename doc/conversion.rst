@@ -491,7 +491,25 @@ the address as it arrives. An exclusive write therefore waits one cycle on
 offer while the test is registered, and only then leaves or is ended here.
 This keeps the arithmetic out of the valid and ready of every write, at the
 cost of one endpoint cycle on each exclusive write. AXI keeps the address
-stable while it is on offer, so the registered test stays true.
+stable while it is on offer, so the registered test stays true. The ready of
+a failed exclusive write is formed from that registered test and the state of
+the queues, without AWVALID, because an address seen on offer stays there
+until it is taken.
+
+At a 256-bit initiator port (``AwRegister`` set) the downsizer works on a copy
+of the wide AW that is registered on every edge, and raises AWREADY only from
+the cycle after the address was first seen on offer, when the copy equals it.
+AWREADY then comes from registers, so no input of the port reaches it (AWLOCK
+reaches the wait of an exclusive write only through the copy), and the input
+budget of the port ends at the copy instead of running through the splitter
+into the write piece FIFO. A register slice is not used, because it would take
+an address ahead, also during a fabric reset when the crossing cannot answer
+it, which breaks the reset rules of the port below. The copy costs one
+endpoint cycle on every write address of these ports, and addresses are taken
+at most every other cycle. A wide beat of full size needs two narrow W beats,
+so only writes of one beat of 16 bytes or less are slowed by the address rate.
+The target downsizer takes its wide side from the crossing, whose AW FIFO
+already offers its head from a register, and has no copy.
 
 The length of the first piece reaches the port in the cycle the address
 arrives, so the splitter builds it without a comparator or an adder: an INCR
@@ -511,6 +529,15 @@ the lane is held until the last burst of the ID has been answered. Both
 queues also take their push into a register as in the upsizer, and the lookup
 answers with the lane that a staged push will enter, so a response that
 arrives in the cycle after its address still finds its lane.
+
+Both queues pop one cycle after the last beat of a read or the last response
+of a write has left. The pop and its lane are registered, so the new head
+copy and the lane update start from flops instead of from the slice's lane
+select, the last-beat flag and the ready of the wide port. A beat or response
+of the lane being popped waits in its slice for that cycle, because the head
+copy it needs is loaded at that edge. This costs one endpoint cycle between
+two bursts of one ID whose responses follow each other at once, and nothing
+between different IDs.
 
 The downsizer tracks reads and writes per ID in 8 lanes. When all lanes are in
 use, a new address waits even when its ID has a lane, because the full flag
@@ -541,7 +568,9 @@ behind the staged valid, and the count of held entries is chosen among its
 value plus one, minus one and unchanged, so the push handshake of a port drives
 only a few flops. With ``HeadByLane`` set the user names the lane of the head
 it pops, found a cycle ahead on ``lookup_id_i``, and the lookup answers with the
-lane of a staged push of the same ID.
+lane of a staged push of the same ID. With ``PopByLane`` set the pop takes its
+lane from ``pop_lane_i`` rather than from the head lane, for a user that
+registers its pop and reads another lane's head meanwhile.
 
 What each reset does at the ports
 ---------------------------------
@@ -628,11 +657,16 @@ Known gaps:
 * The crossing latency figures are derived, not measured.
 * The AR and AW of a target port leave the crossing's head register through
   the downsizer's splitter or the upsizer's packing logic, so they do not come
-  straight from a register. A register there costs one endpoint cycle of the
-  zero-load budget, which has no cycle to spare at 64-bit targets, unless the
-  splitter takes the place of the head register.
-* RREADY and BREADY of the wide port reach the pops of the downsizer's
-  queues. A register slice on the wide R and B outputs cuts these paths, but
+  straight from a register. Register slices on AW, AR and W of the 64-bit
+  target ports, with W held until its piece's address had left, kept
+  ``top_latency`` within its limits (worst pairs of 10, 14, 18, 22, 26, 29
+  and 34 cycles, every hop count but 5 at its limit), but ``top_throughput``
+  fell to 0.480 flits per node per cycle, below 0.5, so they were not kept.
+  At the 128- and 256-bit target ports the test has pairs at their limit
+  already (tile 10 to itself at 0 hops, tiles 0 and 5 to tile 4 at 1 hop).
+* RREADY and BREADY of the wide port reach the per-ID state of the
+  downsizer and its pop registers, though no longer the lanes of its queues.
+  A register slice on the wide R and B outputs would cut these paths, but
   it adds an endpoint cycle to every response of a 256-bit initiator and of a
   64-bit target, and with it ``top_throughput`` fell from 0.505 to 0.483 flits
   per node per cycle (0.494 with the R slice alone), below the target of 0.5.

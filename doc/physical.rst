@@ -153,10 +153,13 @@ registers, so it spends the other 60% on its own logic:
 
 A register slice on AW, AR and W at each target port would put the tile's
 side of these paths at a clock to output delay, at the cost of one endpoint
-cycle of latency on each channel. That is an RTL change in the converters,
-and the budgets stay at 40% until it is made, so a slave that needs more of
-the cycle is not covered by the tile's timing. The responses towards the
-masters (``ini64_rsp_o`` and the like) were not checked in this way.
+cycle of latency on each channel. Slices at the 64-bit target ports kept
+``top_latency`` within its limits but took ``top_throughput`` below 0.5
+(Clock and width conversion note), and the 128- and 256-bit target ports
+have pairs at the latency limit already. The budgets therefore stay at 40%,
+so a slave that needs more of the cycle is not covered by the tile's timing.
+The responses towards the masters (``ini64_rsp_o`` and the like) were not
+checked in this way.
 
 The table gives the worst slack of each block run before (SDC of commit
 ``dd185c5``) and after the change (commit ``aa08d6d``), on the RTL of commit
@@ -845,6 +848,44 @@ into the write piece store of its downsizer
 of the port. The worst ``clk`` paths are in the initiator NI's slot table
 (tile 0) and from the target NI's request buffer into its filter (tile 12).
 Neither commit was laid out, and the full top was not synthesized again.
+
+On commit ``fe905c5`` tile 0 still missed, by -134.8 ps at ``ep_clk``
+(+12.2 ps at ``clk``), now from the target downsizer's B slice
+(``u_b_slice.main_data_q[2]``, the lane bits) through the pop of its write
+queue into ``u_write_queue.lane_head_q[0]``. Bit 381 of ``ini256_req_i`` in
+the tile 12 path above is bit 2 of AWSIZE, so that path ran from the write
+address through the splitter into the write piece FIFO, not from W data.
+
+Commit ``5e1275b`` pops both ID queues of the downsizer one cycle after the
+last response of a burst, from registers, and takes the AW of the 256-bit
+initiator port from a copy registered a cycle after the offer (Clock and
+width conversion note, section Downsizer). ``make synth TOP=tmw_tile
+SYNTH_THREADS=2`` on that commit gave the figures below, for tile 12 with
+``SYNTH_PARAMS="Tile=12"``. Both clocks meet in both tiles.
+
+=====================================  ====================  ====================
+Figure                                 tile 0                tile 12
+=====================================  ====================  ====================
+cells                                  236,948               254,634
+registers                              45,178                49,882
+cell area                              37,278.9              39,962.6
+worst slack, ``clk`` (SS)              54.5                  64.1
+worst slack, ``ep_clk`` (SS)           47.4                  39.1
+slack by the layout estimate           46                    35
+=====================================  ====================  ====================
+
+The worst ``ep_clk`` path of tile 0 runs from the staged push of the target
+downsizer's read queue (``u_read_queue.g_push_register.push_id_q[6]``)
+through the lane match into ``lane_head_q[10]``, and its worst ``clk`` path
+lies in the initiator NI's slot table. In tile 12 the worst ``ep_clk`` path
+runs from ARSIZE of the 256-bit initiator port (``ini256_req_i[17]``), after
+the input budget of the port, through the AR splitter into the AR crossing
+FIFO (``u_ini_cdc.u_ar_fifo.storage[3][20]``). The worst ``clk`` path of
+tile 12 runs in the target NI's issue unit, from ``u_issue.r0_q[132]`` to
+``u_issue.beat_q[558]``. The layout estimate of synthesis names the AR
+splitter's state to ``tgt64_req_o`` as the latest path of tile 0, which is
+the unregistered target port above. Neither tile was laid out on this
+commit.
 
 4x4 top synthesis
 ~~~~~~~~~~~~~~~~~
