@@ -9,6 +9,7 @@ module tmw_axi_downsize #(
   parameter int unsigned MaxWrites = 48,
   parameter int unsigned MaxPieces = 4,   // write pieces accepted ahead of their data
   parameter bit AwRegister = 1'b0,       // take the wide AW from a register, a cycle late
+  parameter bit ArRegister = 1'b0,       // send the narrow AR from a register slice
   parameter type wide_req_t = tmw_axi_pkg::ini256_req_t,
   parameter type wide_rsp_t = tmw_axi_pkg::ini256_rsp_t,
   parameter type narrow_req_t = tmw_axi_pkg::ini128_req_t,
@@ -106,6 +107,46 @@ module tmw_axi_downsize #(
     assign wide_rsp_o = wide_rsp;
   end
 
+  // NARROW READ ADDRESS REGISTER
+  // With ArRegister set, AR leaves through a register slice, so a slave behind the port sees
+  // it from flops and its ARREADY ends at the slice. Reads take one more cycle. AW and W keep
+  // no slice, because the data of a piece may leave only after its address, and holding W
+  // for that cost more throughput than the fabric has to spare.
+  narrow_req_t narrow_req;
+  narrow_rsp_t narrow_rsp;
+
+  if (ArRegister) begin : g_ar_register
+    typedef logic [$bits(narrow_req_o.ar)-1:0] ar_bits_t;
+
+    logic     ar_out_valid;
+    logic     ar_in_ready;
+    ar_bits_t ar_out;
+
+    tmw_skid_buffer #(
+      .data_t(ar_bits_t)
+    ) u_ar_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (narrow_req.ar_valid),
+      .in_ready_o (ar_in_ready),
+      .in_data_i  (narrow_req.ar),
+      .out_valid_o(ar_out_valid),
+      .out_ready_i(narrow_rsp_i.ar_ready),
+      .out_data_o (ar_out)
+    );
+
+    always_comb begin
+      narrow_req_o          = narrow_req;
+      narrow_req_o.ar_valid = ar_out_valid;
+      narrow_req_o.ar       = ar_out;
+      narrow_rsp            = narrow_rsp_i;
+      narrow_rsp.ar_ready   = ar_in_ready;
+    end
+  end else begin : g_ar_direct
+    assign narrow_req_o = narrow_req;
+    assign narrow_rsp   = narrow_rsp_i;
+  end
+
   // WRITE ADDRESS
   logic [7:0] aw_len;
   logic [2:0] aw_size;
@@ -190,12 +231,12 @@ module tmw_axi_downsize #(
       : aw_wide_mask_q;
 
   always_comb begin
-    narrow_req_o.aw       = aw_first ? wide_req.aw : aw_hold_q;
-    narrow_req_o.aw.addr  = aw_addr;
-    narrow_req_o.aw.len   = aw_len;
-    narrow_req_o.aw.size  = aw_size;
-    narrow_req_o.aw.burst = aw_burst;
-    narrow_req_o.aw.lock  = aw_lock;
+    narrow_req.aw       = aw_first ? wide_req.aw : aw_hold_q;
+    narrow_req.aw.addr  = aw_addr;
+    narrow_req.aw.len   = aw_len;
+    narrow_req.aw.size  = aw_size;
+    narrow_req.aw.burst = aw_burst;
+    narrow_req.aw.lock  = aw_lock;
   end
 
   // FAILED EXCLUSIVE WRITE
@@ -243,13 +284,13 @@ module tmw_axi_downsize #(
     end
   end
 
-  assign narrow_req_o.aw_valid = aw_valid && !aw_lock_wait && !aw_drop && !drop_w_q && !drop_b_q
+  assign narrow_req.aw_valid = aw_valid && !aw_lock_wait && !aw_drop && !drop_w_q && !drop_b_q
       && !wq_full && !(aw_first && bq_full);
   assign aw_cont_o = !aw_first;
   assign aw_ready = aw_drop ? aw_drop_ready
-      : narrow_rsp_i.aw_ready && !aw_lock_wait && !drop_w_q && !drop_b_q && !wq_full
+      : narrow_rsp.aw_ready && !aw_lock_wait && !drop_w_q && !drop_b_q && !wq_full
       && !(aw_first && bq_full);
-  assign aw_fire  = narrow_req_o.aw_valid && narrow_rsp_i.aw_ready;
+  assign aw_fire  = narrow_req.aw_valid && narrow_rsp.aw_ready;
 
   tmw_sync_fifo #(
     .data_t(wpiece_t),
@@ -290,12 +331,12 @@ module tmw_axi_downsize #(
   assign w_piece_end = w_beat_q == wq_head.len;
   assign w_wide_end  = w_piece_end || ends_container(w_addr, wq_head.wide_size);
 
-  assign narrow_req_o.w.data  = wide_req.w.data[w_group*NarrowW+:NarrowW];
-  assign narrow_req_o.w.strb  = wide_req.w.strb[w_group*NarrowBytes+:NarrowBytes];
-  assign narrow_req_o.w.last  = w_piece_end;
-  assign narrow_req_o.w_valid = wide_req.w_valid && !wq_empty;
-  assign wide_rsp.w_ready   = drop_w_q || (narrow_rsp_i.w_ready && !wq_empty && w_wide_end);
-  assign w_fire = narrow_req_o.w_valid && narrow_rsp_i.w_ready;
+  assign narrow_req.w.data  = wide_req.w.data[w_group*NarrowW+:NarrowW];
+  assign narrow_req.w.strb  = wide_req.w.strb[w_group*NarrowBytes+:NarrowBytes];
+  assign narrow_req.w.last  = w_piece_end;
+  assign narrow_req.w_valid = wide_req.w_valid && !wq_empty;
+  assign wide_rsp.w_ready   = drop_w_q || (narrow_rsp.w_ready && !wq_empty && w_wide_end);
+  assign w_fire = narrow_req.w_valid && narrow_rsp.w_ready;
   assign wq_pop = w_fire && w_piece_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -352,17 +393,17 @@ module tmw_axi_downsize #(
   // The lane of a response is looked up as it enters the slice, so the pop of the queue
   // behind the slice starts from a register. The lane of an ID stays put while it has a
   // write in flight.
-  assign b_in.id   = narrow_rsp_i.b.id;
+  assign b_in.id   = narrow_rsp.b.id;
   assign b_in.lane = bq_lookup_lane;
-  assign b_in.resp = narrow_rsp_i.b.resp;
+  assign b_in.resp = narrow_rsp.b.resp;
 
   tmw_skid_buffer #(
     .data_t(b_t)
   ) u_b_slice (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .in_valid_i (narrow_rsp_i.b_valid),
-    .in_ready_o (narrow_req_o.b_ready),
+    .in_valid_i (narrow_rsp.b_valid),
+    .in_ready_o (narrow_req.b_ready),
     .in_data_i  (b_in),
     .out_valid_o(b_slice_valid),
     .out_ready_i(b_slice_ready),
@@ -386,7 +427,7 @@ module tmw_axi_downsize #(
     .full_o       (bq_full),
     .head_id_i    (b_slice.id),
     .head_lane_i  (b_slice.lane),
-    .lookup_id_i  (narrow_rsp_i.b.id),
+    .lookup_id_i  (narrow_rsp.b.id),
     .lookup_lane_o(bq_lookup_lane),
     .head_valid_o (bq_head_valid),
     .head_lane_o  (bq_lane),
@@ -492,18 +533,18 @@ module tmw_axi_downsize #(
   end
 
   always_comb begin
-    narrow_req_o.ar       = ar_first ? wide_req.ar : ar_hold_q;
-    narrow_req_o.ar.addr  = ar_addr;
-    narrow_req_o.ar.len   = ar_len;
-    narrow_req_o.ar.size  = ar_size;
-    narrow_req_o.ar.burst = ar_burst;
-    narrow_req_o.ar.lock  = ar_lock;
+    narrow_req.ar       = ar_first ? wide_req.ar : ar_hold_q;
+    narrow_req.ar.addr  = ar_addr;
+    narrow_req.ar.len   = ar_len;
+    narrow_req.ar.size  = ar_size;
+    narrow_req.ar.burst = ar_burst;
+    narrow_req.ar.lock  = ar_lock;
   end
 
-  assign narrow_req_o.ar_valid = ar_valid && !(ar_first && rq_full);
+  assign narrow_req.ar_valid = ar_valid && !(ar_first && rq_full);
   assign ar_cont_o = !ar_first;
-  assign ar_ready = narrow_rsp_i.ar_ready && !(ar_first && rq_full);
-  assign ar_fire  = narrow_req_o.ar_valid && narrow_rsp_i.ar_ready;
+  assign ar_ready = narrow_rsp.ar_ready && !(ar_first && rq_full);
+  assign ar_fire  = narrow_req.ar_valid && narrow_rsp.ar_ready;
 
   // READ DATA
   // Narrow beats of one wide beat gather in a buffer of their ID's lane, so the slave
@@ -546,19 +587,19 @@ module tmw_axi_downsize #(
   logic [LaneW-1:0]                   r_pop_lane_q;
   logic                               r_hold;        // the slice's lane has that pop still to take
 
-  assign r_in.id   = narrow_rsp_i.r.id;
+  assign r_in.id   = narrow_rsp.r.id;
   assign r_in.lane = rq_lookup_lane;
-  assign r_in.data = narrow_rsp_i.r.data;
-  assign r_in.resp = narrow_rsp_i.r.resp;
-  assign r_in.last = narrow_rsp_i.r.last;
+  assign r_in.data = narrow_rsp.r.data;
+  assign r_in.resp = narrow_rsp.r.resp;
+  assign r_in.last = narrow_rsp.r.last;
 
   tmw_skid_buffer #(
     .data_t(narrow_r_t)
   ) u_r_slice (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .in_valid_i (narrow_rsp_i.r_valid),
-    .in_ready_o (narrow_req_o.r_ready),
+    .in_valid_i (narrow_rsp.r_valid),
+    .in_ready_o (narrow_req.r_ready),
     .in_data_i  (r_in),
     .out_valid_o(r_slice_valid),
     .out_ready_i(r_slice_ready),
@@ -590,7 +631,7 @@ module tmw_axi_downsize #(
     .full_o       (rq_full),
     .head_id_i    (r_slice.id),
     .head_lane_i  (r_slice.lane),
-    .lookup_id_i  (narrow_rsp_i.r.id),
+    .lookup_id_i  (narrow_rsp.r.id),
     .lookup_lane_o(rq_lookup_lane),
     .head_valid_o (rq_head_valid),
     .head_lane_o  (rq_lane),
@@ -716,13 +757,13 @@ module tmw_axi_downsize #(
       wide_req.w_valid && wide_rsp.w_ready && !drop_w_q |-> wide_req.w.last == (w_piece_end && wq_head.last_piece));
   a_failed_exclusive_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      drop_w_q || drop_b_q |-> !narrow_req_o.aw_valid && !narrow_req_o.w_valid && !b_slice_valid && bq_empty);
+      drop_w_q || drop_b_q |-> !narrow_req.aw_valid && !narrow_req.w_valid && !b_slice_valid && bq_empty);
   a_cut_lock_registered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       aw_valid && aw_first && aw_lock_seen_q |-> aw_cut_lock_q == aw_cut_lock);
   a_no_cut_lock_at_slave :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(narrow_req_o.aw_valid && aw_cut_lock) && !(narrow_req_o.ar_valid && narrow_req_o.ar.lock && ar_cut_lock));
+      !(narrow_req.aw_valid && aw_cut_lock) && !(narrow_req.ar_valid && narrow_req.ar.lock && ar_cut_lock));
   if (AwRegister) begin : g_aw_copy
     a_aw_copy_on_offer :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -730,13 +771,13 @@ module tmw_axi_downsize #(
   end
   a_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      narrow_req_o.aw_valid && !narrow_rsp_i.aw_ready |=> narrow_req_o.aw_valid && $stable(narrow_req_o.aw));
+      narrow_req.aw_valid && !narrow_rsp.aw_ready |=> narrow_req.aw_valid && $stable(narrow_req.aw));
   a_ar_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      narrow_req_o.ar_valid && !narrow_rsp_i.ar_ready |=> narrow_req_o.ar_valid && $stable(narrow_req_o.ar));
+      narrow_req.ar_valid && !narrow_rsp.ar_ready |=> narrow_req.ar_valid && $stable(narrow_req.ar));
   a_w_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      narrow_req_o.w_valid && !narrow_rsp_i.w_ready |=> narrow_req_o.w_valid && $stable(narrow_req_o.w));
+      narrow_req.w_valid && !narrow_rsp.w_ready |=> narrow_req.w_valid && $stable(narrow_req.w));
   a_r_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wide_rsp.r_valid && !wide_req.r_ready |=> wide_rsp.r_valid && $stable(wide_rsp.r));

@@ -244,6 +244,7 @@ module tmw_tile
       .WideW       (128),
       .NarrowW     (64),
       .IdW         (SlaveIdW),
+      .ArRegister  (1'b1),
       .wide_req_t  (tmw_axi_pkg::tgt128_req_t),
       .wide_rsp_t  (tmw_axi_pkg::tgt128_rsp_t),
       .narrow_req_t(tgt64_req_t),

@@ -143,6 +143,7 @@ module tb_width;
     .NarrowW     (64),
     .IdW         (8),
     .NumIdLanes  (8),
+    .ArRegister  (1'b1),
     .wide_req_t  (tgt128_req_t),
     .wide_rsp_t  (tgt128_rsp_t),
     .narrow_req_t(tgt64_req_t),
