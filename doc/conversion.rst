@@ -511,6 +511,15 @@ so only writes of one beat of 16 bytes or less are slowed by the address rate.
 The target downsizer takes its wide side from the crossing, whose AW FIFO
 already offers its head from a register, and has no copy.
 
+At a 64-bit target port (``ArRegister`` set) AR leaves through a register
+slice, so the slave sees it from flops and ARREADY ends at the slice. Reads
+to these ports take one more endpoint cycle, and ``top_latency`` then
+measures worst pairs of 10, 14, 18, 22, 26, 29 and 34 fabric cycles at 0 to 6
+hops, against 10 + 4 per hop, so every hop count but 5 is at its limit. AW
+and W have no slice. The data of a piece may leave the port only after its
+address, and slices on all three channels, with W held until its address
+had left, took ``top_throughput`` to 0.480 flits per node per cycle.
+
 The length of the first piece reaches the port in the cycle the address
 arrives, so the splitter builds it without a comparator or an adder: an INCR
 piece saturates at the most narrow beats, a split WRAP ends its first piece at
@@ -655,15 +664,13 @@ Known gaps:
   fails only because some writes of the test leave their address before their
   data.
 * The crossing latency figures are derived, not measured.
-* The AR and AW of a target port leave the crossing's head register through
-  the downsizer's splitter or the upsizer's packing logic, so they do not come
-  straight from a register. Register slices on AW, AR and W of the 64-bit
-  target ports, with W held until its piece's address had left, kept
-  ``top_latency`` within its limits (worst pairs of 10, 14, 18, 22, 26, 29
-  and 34 cycles, every hop count but 5 at its limit), but ``top_throughput``
-  fell to 0.480 flits per node per cycle, below 0.5, so they were not kept.
-  At the 128- and 256-bit target ports the test has pairs at their limit
-  already (tile 10 to itself at 0 hops, tiles 0 and 5 to tile 4 at 1 hop).
+* AW and W of a target port, and AR of the 128- and 256-bit target ports,
+  leave the crossing's head register or read multiplexer directly or through
+  the downsizer's splitter or the upsizer's packing logic, so they do not
+  come straight from a register (section Downsizer for the throughput cost
+  at 64-bit ports). At the 128- and 256-bit target ports ``top_latency`` has
+  pairs at their limit already (tile 10 to itself at 0 hops, tiles 0 and 5
+  to tile 4 at 1 hop), so a register there costs the zero-load budget.
 * RREADY and BREADY of the wide port reach the per-ID state of the
   downsizer and its pop registers, though no longer the lanes of its queues.
   A register slice on the wide R and B outputs would cut these paths, but

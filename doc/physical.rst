@@ -139,9 +139,10 @@ multiplexer before its input registers, which is what an AXI slave that
 registers its inputs needs. The tile does not drive these ports from
 registers, so it spends the other 60% on its own logic:
 
-* ``tgt64_req_o`` AW and AR leave the address and length arithmetic of the
-  downsizer's split after the head registers of the crossing FIFOs, and
-  their valid bits come from the FIFO's empty compare and the split state.
+* ``tgt64_req_o`` AR leaves a register slice of the downsizer. AW leaves
+  the address and length arithmetic of the downsizer's split after the head
+  register of the crossing FIFO, and its valid bit comes from the FIFO's
+  empty compare and the split state.
 * ``tgt64_req_o`` W data is a word select of the W FIFO's read multiplexer,
   which has no head register.
 * ``tgt128_req_o`` is the crossing output itself (AW and AR from the head
@@ -153,13 +154,13 @@ registers, so it spends the other 60% on its own logic:
 
 A register slice on AW, AR and W at each target port would put the tile's
 side of these paths at a clock to output delay, at the cost of one endpoint
-cycle of latency on each channel. Slices at the 64-bit target ports kept
-``top_latency`` within its limits but took ``top_throughput`` below 0.5
-(Clock and width conversion note), and the 128- and 256-bit target ports
-have pairs at the latency limit already. The budgets therefore stay at 40%,
-so a slave that needs more of the cycle is not covered by the tile's timing.
-The responses towards the masters (``ini64_rsp_o`` and the like) were not
-checked in this way.
+cycle of latency on each channel. The 64-bit target ports have one on AR,
+which keeps ``top_latency`` within its limits. Slices on all three channels
+there took ``top_throughput`` below 0.5, and the 128- and 256-bit target
+ports have pairs at the latency limit already (Clock and width conversion
+note). The budgets therefore stay at 40%, so a slave that needs more of the
+cycle is not covered by the tile's timing. The responses towards the masters
+(``ini64_rsp_o`` and the like) were not checked in this way.
 
 The table gives the worst slack of each block run before (SDC of commit
 ``dd185c5``) and after the change (commit ``aa08d6d``), on the RTL of commit
@@ -883,9 +884,35 @@ the input budget of the port, through the AR splitter into the AR crossing
 FIFO (``u_ini_cdc.u_ar_fifo.storage[3][20]``). The worst ``clk`` path of
 tile 12 runs in the target NI's issue unit, from ``u_issue.r0_q[132]`` to
 ``u_issue.beat_q[558]``. The layout estimate of synthesis names the AR
-splitter's state to ``tgt64_req_o`` as the latest path of tile 0, which is
-the unregistered target port above. Neither tile was laid out on this
-commit.
+splitter's state to ``tgt64_req_o`` as the latest path of tile 0, through
+AR of the target port, which had no register on this commit. Neither tile
+was laid out on this commit.
+
+Commit ``ae57148`` adds a register slice on AR of the 64-bit target port.
+The same runs then gave the figures below. Both clocks meet in both tiles.
+
+=====================================  ====================  ====================
+Figure                                 tile 0                tile 12
+=====================================  ====================  ====================
+cells                                  237,288               255,352
+registers                              45,245                50,025
+cell area                              37,233.8              39,995.9
+worst slack, ``clk`` (SS)              99.7                  42.7
+worst slack, ``ep_clk`` (SS)           117.7                 77.7
+slack by the layout estimate           3                     46
+=====================================  ====================  ====================
+
+The worst ``ep_clk`` path of tile 0 still runs from the staged push of the
+read queue of the target downsizer into its lane data
+(``u_read_queue.lane_data_q[80]``), and that of tile 12 from ARSIZE of the
+256-bit initiator port into the AR crossing FIFO. The worst ``clk`` paths run
+from the target NI's input unit into its filter (``u_filter.update_seq_q[3]``,
+tile 0) and in the initiator NI's slot table (tile 12). The layout estimate
+of tile 0 leaves 3 ps, on a path from the read pointer of the target
+crossing's W FIFO to the W data of ``tgt64_req_o``. The estimate of tile 12
+names a path from the R slice of the initiator downsizer to
+``ini256_rsp_o``. Neither tile was laid out on this commit, and the full top
+was not synthesized.
 
 4x4 top synthesis
 ~~~~~~~~~~~~~~~~~

@@ -65,8 +65,8 @@ Every figure below was printed by the named make target on this repository. A co
 | zero-load, local input to link (source router) | 3 cycles | 3 | `make test TESTS=router_perf` |
 | one VC, accepted flits per cycle | 1.000 | 1.0 (credit loop) | `make test TESTS=router_perf` |
 | domain registers after a link kill, worst cycles per hop | 4.00 | 4 | `make test TESTS="mesh_kill_link_s1 mesh_kill_link_s2 mesh_kill_link_s3"` |
-| zero-load AR-to-AR latency, worst pair, 0 to 6 hops | 10, 14, 17, 21, 26, 29, 34 cycles | 10 + 4 per hop | `make test TESTS=top_latency` |
-| accepted throughput, uniform random 64-byte reads and writes, 16 masters | 0.502 flits per node per cycle (commit 5e1275b) | at least 0.5 | `make test TESTS=top_throughput` |
+| zero-load AR-to-AR latency, worst pair, 0 to 6 hops | 10, 14, 18, 22, 26, 29, 34 cycles (commit ae57148) | 10 + 4 per hop | `make test TESTS=top_latency` |
+| accepted throughput, uniform random 64-byte reads and writes, 16 masters | 0.502 flits per node per cycle (commits 5e1275b and ae57148) | at least 0.5 | `make test TESTS=top_throughput` |
 | accepted throughput of the 4x4 mesh, 64-byte packets, every source backlogged | 0.500 flits per node per cycle | at least 0.5 | `make test TESTS=mesh_throughput` |
 | one initiator's read stream through the fabric | one read per 5.00 cycles | one per 5 cycles | `make test TESTS=top_read_stream` |
 | one initiator's 64-byte read stream (NI with a modelled fabric) | one read per 5.59 cycles | one per 5 cycles (architectural limit) | `make test TESTS=ini_throughput` |
@@ -77,8 +77,8 @@ Every figure below was printed by the named make target on this repository. A co
 | 4x4 mesh of routers, synthesis worst slack | -29.9 ps at 2604 ps (RTL of commit 52ba664) | no negative slack | `make synth TOP=tmw_mesh` |
 | initiator NI with macros, synthesis worst slack | +81.9 ps at 2604 ps (RTL of commit 52ba664) | no negative slack | `make synth TOP=tmw_ini_ni` |
 | target NI with macros, synthesis worst slack | +146.2 ps at 2604 ps (RTL of commit 52ba664) | no negative slack | `make synth TOP=tmw_tgt_ni` |
-| tile 0 (64-bit initiator and target), synthesis worst slack, fabric / endpoint clock | +54.5 ps / +47.4 ps (commit 5e1275b) | no negative slack | `make synth TOP=tmw_tile` |
-| tile 12 (256-bit initiator, 64-bit target), synthesis worst slack, fabric / endpoint clock | +64.1 ps / +39.1 ps (commit 5e1275b) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"` |
+| tile 0 (64-bit initiator and target), synthesis worst slack, fabric / endpoint clock | +99.7 ps / +117.7 ps (commit ae57148) | no negative slack | `make synth TOP=tmw_tile` |
+| tile 12 (256-bit initiator, 64-bit target), synthesis worst slack, fabric / endpoint clock | +42.7 ps / +77.7 ps (commit ae57148) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"` |
 | full 4x4 top, synthesis worst slack, fabric clock / worst endpoint clock | -198.8 ps / -472.4 ps (commit 11dadb7, not run on this release's RTL) | no negative slack | `make synth TOP=tmw_noc` |
 | router layout, setup slack WC / BC | +169.8 ps / +863.4 ps (commit f899591) | no negative slack | `make pnr PNR_TOPS=tmw_router` |
 | router layout, hold slack WC / BC | +49.7 ps / +31.2 ps | no negative slack | `make pnr PNR_TOPS=tmw_router` |
@@ -108,11 +108,11 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 
 - `mesh-throughput-mix` (`mesh_throughput_rw`, expected failure): with every source backlogged, 64-byte reads and writes (one-flit and five-flit packets in opposite directions) reach only 0.386 flits per node per cycle in the 4x4 mesh, against 0.5. The loss is flow control, since each packet has exactly one VC per hop for its message and routing class, and the four VCs per port of the requirement leave no spare class.
 - Saturation throughput is at the requirement with no margin (`mesh_throughput` and `top_throughput` on their CI seeds), and some other seeds fall below 0.5 (Allocators note). An output register slice on the converters' R and B channels took `top_throughput` to 0.483 and was therefore not kept.
-- The tiles meet both clocks in synthesis (`make synth TOP=tmw_tile`, tile 0 and tile 12, commit 5e1275b) but have not been laid out on this RTL. The endpoint clock closes through registered pops of the downsizer's ID queues, which cost one endpoint cycle between two bursts of one ID whose responses follow at once, and a registered copy of the 256-bit initiator's AW, which costs one endpoint cycle on each write address of those ports and takes addresses at most every other cycle. With both, `top_throughput` fell from 0.505 to 0.502. Figures of these blocks move by up to about 150 ps between nearly equal netlists, so margins of a few tens of ps, as in the tiles' endpoint clock, are thin.
+- The tiles meet both clocks in synthesis (`make synth TOP=tmw_tile`, tile 0 and tile 12, commits 5e1275b and ae57148) but have not been laid out on this RTL. The endpoint clock closes through registered pops of the downsizer's ID queues, which cost one endpoint cycle between two bursts of one ID whose responses follow at once, and a registered copy of the 256-bit initiator's AW, which costs one endpoint cycle on each write address of those ports and takes addresses at most every other cycle. With both, `top_throughput` fell from 0.505 to 0.502. Figures of these blocks move by up to about 150 ps between nearly equal netlists, and the layout estimate of synthesis leaves tile 0 only 3 ps, on the W data of its target port, so the margins are thin.
 - The router misses in synthesis by 15.5 ps (`make synth TOP=tmw_router`, commit f899591, from `router_dead_q` into an input unit's front register) and the 4x4 mesh of routers by 29.9 ps (from a local input port into the control RAM of router (0,1)). The router and 2x2 mesh layouts meet at both corners.
 - The full 4x4 top was not synthesized on this release's RTL. Its last figures (`make synth TOP=tmw_noc`, commit 11dadb7) are -198.8 ps on the fabric clock, on a target NI path that has since been restructured (+146.2 ps at block level), and -472.4 ps on the worst endpoint clock, in the 256-bit initiator downsizer's write queue. The run needs about 15 GB, which the machine did not have beside the fault sweep.
 - The tile layout (`make pnr PNR_TOPS=tmw_tile`) meets at both corners, routes clean and proves equal on commit f899591, before this release's NI and converter changes. The layout buffers the synthesis misses of that netlist. Its BC hold of +8.0 ps sits at a macro pin whose library has a typical corner only, and the macros' write-mask polarity is assumed active high. The layout adds about 9,400 hold buffers, mostly because the minimum input delays are measured from an ideal clock (Physical note).
-- The AR, AW and W outputs of the target ports leave through combinational logic after the crossing's head registers (the downsizer's split arithmetic, the W FIFO's read select), so a slave gets the 40% output budget rather than a registered port. Register slices on AW, AR and W of the 64-bit target ports kept `top_latency` within its limits (10, 14, 18, 22, 26, 29 and 34 cycles) but took `top_throughput` to 0.480, so they were not kept. The 128- and 256-bit target ports have latency pairs at the limit already. Inside the tile, AWLOCK from the target crossing still reaches the AWREADY of the target downsizer, through the wait of an exclusive write.
+- The AW and W outputs of the target ports, and AR of the 128- and 256-bit ones, leave through combinational logic after the crossing's head registers (the downsizer's split arithmetic, the W FIFO's read select, the upsizer's packing logic), so a slave gets the 40% output budget rather than a registered port. The 64-bit target ports send AR from a register slice, which adds one cycle to reads into them, so the worst pair of every hop count of `top_latency` but 5 is now at its limit (10, 14, 18, 22, 26, 29 and 34 cycles). Slices on AW and W there as well, with W held until its address had left, took `top_throughput` to 0.480 and were not kept. The 128- and 256-bit target ports have latency pairs at the limit already. Inside the tile, AWLOCK from the target crossing still reaches the AWREADY of the target downsizer, through the wait of an exclusive write.
 - The downsizer ends a failed exclusive write without the crossing, so at a 256-bit initiator port such a write and its data can be taken during a fabric reset, against the reset rules of the port. This was found by reading the RTL, and no test covers it.
 - The router and mesh gate-level runs and the top run with every router at gate level predate the last router changes. The full top netlist and runs with layout delays are not run.
 - The fault sweep under traffic (`make sweep`, outside CI) has run 100 of its 240 maps (all 40 single maps, two-fault maps 40 to 99) on commit f899591, in 7,635 s on three jobs beside other work. No completion was corrupted or duplicated and no response was missing, and the live pairs delivered equal the model. A line of two maps takes 173 to 605 s, so the whole sweep (DR-15) is estimated at about 4.2 hours on three jobs, not measured. Two-fault maps 100 to 239 have not run.
