@@ -56,6 +56,7 @@ module fv_id_queue #(
     .head_lane_o (head_lane_o),
     .head_data_o (head_data),
     .pop_i       (pop_i),
+    .pop_lane_i  ('0),
     .lane_valid_o(lane_valid),
     .lane_id_o   (lane_id),
     .empty_o     (empty_o)
