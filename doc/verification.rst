@@ -498,6 +498,53 @@ on success.
        40 (router (3,3), then link (2,0)-(3,0) later) and 41 (links
        (2,0)-(2,1) and (2,2)-(2,3) in one cycle)
      - per map and in total, as in the sweep
+   * - ``top_stress_kill_restore_s1``, ``_link``
+     - random traffic on all sixteen masters (up to 8 open each, 25 %
+       critical, INCR bursts up to 32 beats, a strobe density drawn per
+       transaction). A link drawn from the seed is killed by software while a
+       head crosses it, its kill is lowered and restores are written until
+       every port is alive, and then a router away from it (``_link``:
+       another link) is killed while a head crosses one of its links. The
+       dead-port bits and every domain register are read against the routing
+       model after each step, a head must cross the restored link within 600
+       cycles, and afterwards every master writes and reads back one piece
+       to three targets, which must end OKAY where the model delivers them
+     - final accesses checked
+   * - ``top_stress_ep_reset_critical``
+     - tiles 0, 1, 3, 9, 12 and 15 send critical traffic (80 % writes) to
+       tile 6 while the other tiles run random traffic. Link (1,0)-(2,0), on
+       the Extended-XY path of tiles 0 and 1, is forced dead under a head, and
+       20 to 80 cycles later tile 6 has its endpoint reset with critical
+       writes of at least two masters in flight. Ready signals must stay low
+       in the reset, and afterwards a critical write and its read-back from
+       each of the six masters must end OKAY where the model delivers them
+     - critical writes and masters in flight at the reset
+   * - ``top_stress_excl_fault_s1``
+     - two exclusive threads per master (IDs 4 and 5) on their own locations
+       in every target, beside random traffic on IDs 0 to 3. A pair is an
+       exclusive read (tried twice for EXOKAY), in a quarter of the pairs a
+       write of the location by another ID of the master, the exclusive write
+       and a read-back. A link drawn from the seed is forced dead under a head
+       and a router is killed by software later, both with exclusive accesses
+       open. A spoiled reservation must not end EXOKAY, and the scoreboard
+       holds the rest to its exclusive monitor model and the fault map
+     - exclusive writes, EXOKAY, spoiled and given-up pairs
+   * - ``top_stress_hot_target``
+     - every master sends all its traffic to tile 5, up to 4 open each. The
+       slave of tile 5 is ready 35 % of the cycles, offers B and R beats 50 %
+       of the cycles and answers after 20 to 60 endpoint cycles, and the
+       masters hold B and R ready back as drawn from the seed. Link
+       (1,1)-(2,1) is forced dead under a head with the backlog built up
+     -
+   * - ``top_stress_reset_dead_link_s1``
+     - random traffic on all sixteen masters while a link drawn from the seed
+       is forced dead under a head and stays dead. Two fabric resets follow,
+       each with reads presented in its last cycle. After each reset both
+       ends must show the link dead again and every domain register must
+       match the routing model, the reads must end OKAY where the model
+       delivers them, and afterwards every master writes and reads back one
+       piece to three targets, as in ``top_stress_kill_restore_s1``
+     - final accesses checked
 
 Fault sweep under traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -258,6 +258,7 @@ module tb_top;
   `include "tb_tests_long.svh"
   `include "tb_tests_sweep.svh"
   `include "tb_tests_cover.svh"
+  `include "tb_tests_stress.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -304,6 +305,7 @@ module tb_top;
       "copy_window": test_copy_left_behind(1'b0);
       "copy_behind": test_copy_left_behind(1'b1);
       "row_faults": test_row_faults();
+      "stress": test_stress();
       default: $error("tb_top: unknown test %s", test_name);
     endcase
     finish_test();
