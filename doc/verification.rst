@@ -508,7 +508,14 @@ on success.
        dead-port bits and every domain register are read against the routing
        model after each step, a head must cross the restored link within 600
        cycles, and afterwards every master writes and reads back one piece
-       to three targets, which must end OKAY where the model delivers them
+       to three targets, which must end OKAY where the model delivers them.
+       The sweep list's ``stress_kill_restore_rounds_s3`` and ``_router_s4``
+       restore the second site too and run the sequence four and three times
+       on new sites. ``_s1`` is marked ``xfail=sb-late-read-after-slverr``.
+       Two reads of tile 2, whose router is killed, execute at tile 12 a few
+       cycles after the master took their SLVERR, and the scoreboard counts
+       such an execution as a phantom read. The interface note does not
+       forbid it, so the scoreboard rule is the one in question
      - final accesses checked
    * - ``top_stress_ep_reset_critical``
      - tiles 0, 1, 3, 9, 12 and 15 send critical traffic (80 % writes) to
@@ -517,7 +524,9 @@ on success.
        20 to 80 cycles later tile 6 has its endpoint reset with critical
        writes of at least two masters in flight. Ready signals must stay low
        in the reset, and afterwards a critical write and its read-back from
-       each of the six masters must end OKAY where the model delivers them
+       each of the six masters must end OKAY where the model delivers them.
+       The test fails when critical writes of fewer than two masters are in
+       flight at the reset
      - critical writes and masters in flight at the reset
    * - ``top_stress_excl_fault_s1``
      - two exclusive threads per master (IDs 4 and 5) on their own locations
@@ -534,7 +543,9 @@ on success.
        slave of tile 5 is ready 35 % of the cycles, offers B and R beats 50 %
        of the cycles and answers after 20 to 60 endpoint cycles, and the
        masters hold B and R ready back as drawn from the seed. Link
-       (1,1)-(2,1) is forced dead under a head with the backlog built up
+       (1,1)-(2,1) is forced dead under a head with the backlog built up,
+       and the traffic goes on for 1,200 cycles. The sweep list's
+       ``stress_hot_target_10`` does the same on tile 10 for 4,000 cycles
      -
    * - ``top_stress_reset_dead_link_s1``
      - random traffic on all sixteen masters while a link drawn from the seed
@@ -543,7 +554,8 @@ on success.
        ends must show the link dead again and every domain register must
        match the routing model, the reads must end OKAY where the model
        delivers them, and afterwards every master writes and reads back one
-       piece to three targets, as in ``top_stress_kill_restore_s1``
+       piece to three targets, as in ``top_stress_kill_restore_s1``. The
+       sweep list's ``stress_reset_dead_link_s2`` gives five resets
      - final accesses checked
 
 Fault sweep under traffic

@@ -166,23 +166,32 @@ endtask
 // packet crosses one of its links: a router, or with +second=link another link. The dead ports
 // and domain registers must follow the model at each step, packets must cross the restored
 // link again, and after the drain the final accesses of every master must be delivered where
-// the model gives a path.
+// the model gives a path. With +rounds=N the second site is restored too and the sequence
+// runs again on new sites, N times in all.
+function automatic int draw_second(string second, int link_site);
+  int site;
+  if (second == "link") begin
+    do site = NumRouters + $urandom_range(NumLinks - 1);
+    while (site == link_site);
+  end else begin
+    do site = $urandom_range(NumRouters - 1);
+    while (sites_touch(link_site, site));
+  end
+  return site;
+endfunction
+
 task automatic stress_kill_restore();
   traffic_t c = stress_traffic();
   int link_site = NumRouters + $urandom_range(NumLinks - 1);
   int second_site;
+  int rounds = 1;
   string second = "router";
   ref_fault_map_t map = '0;
   bit busy;
   void'($value$plusargs("second=%s", second));
-  if (second == "link") begin
-    do second_site = NumRouters + $urandom_range(NumLinks - 1);
-    while (second_site == link_site);
-  end else begin
-    do second_site = $urandom_range(NumRouters - 1);
-    while (sites_touch(link_site, second_site));
-  end
-  watchdog_limit = fabric_cycle + 40_000;
+  void'($value$plusargs("rounds=%d", rounds));
+  second_site = draw_second(second, link_site);
+  watchdog_limit = fabric_cycle + 40_000 * longint'(rounds);
   sb.settle_cycles = 300;
   random_knobs();
   traffic_stop = 1'b0;
@@ -191,42 +200,60 @@ task automatic stress_kill_restore();
   join_none
   wait_fabric(150 + $urandom_range(100));
 
-  // Link kill under a packet
-  wait_site_busy(link_site, -1, 400, busy);
-  if (!busy) test_error($sformatf("no packet crossed %s within 400 cycles", site_name(link_site)));
-  $display("stress: %s killed at cycle %0d with %0d transactions open", site_name(link_site),
-           fabric_cycle, open_issued());
-  kill_by_register(link_site, 1'b1);
-  map = map_of(link_site, -1);
-  sb.fault_change(map);
-  wait_fabric(120);
-  check_site_dead("after the link kill", link_site, 1'b1);
-  check_domains("after the link kill", compute_dr(map));
-  wait_fabric(100 + $urandom_range(100));
+  for (int round = 0; round < rounds; round++) begin
+    if (round > 0) begin
+      link_site = NumRouters + $urandom_range(NumLinks - 1);
+      second_site = draw_second(second, link_site);
+    end
 
-  // Restore of the same link
-  kill_by_register(link_site, 1'b0);
-  map = '0;
-  restore_until_alive("stress: link", map);
-  check_site_dead("after the restore", link_site, 1'b0);
-  check_domains("after the restore", compute_dr(map));
-  wait_site_busy(link_site, -1, 600, busy);
-  if (!busy) test_error($sformatf("no packet crossed %s within 600 cycles of its restore",
-                                  site_name(link_site)));
-  wait_fabric(50 + $urandom_range(100));
+    // Link kill under a packet
+    wait_site_busy(link_site, -1, 400, busy);
+    if (!busy) test_error($sformatf("no packet crossed %s within 400 cycles", site_name(link_site)));
+    $display("stress: %s killed at cycle %0d with %0d transactions open", site_name(link_site),
+             fabric_cycle, open_issued());
+    kill_by_register(link_site, 1'b1);
+    map = map_of(link_site, -1);
+    sb.fault_change(map);
+    wait_fabric(120);
+    check_site_dead("after the link kill", link_site, 1'b1);
+    check_domains("after the link kill", compute_dr(map));
+    wait_fabric(100 + $urandom_range(100));
 
-  // Second kill elsewhere under a packet
-  wait_site_busy(second_site, -1, 400, busy);
-  if (!busy) test_error($sformatf("no packet crossed %s within 400 cycles", site_name(second_site)));
-  $display("stress: %s killed at cycle %0d with %0d transactions open", site_name(second_site),
-           fabric_cycle, open_issued());
-  kill_by_register(second_site, 1'b1);
-  map = map_of(second_site, -1);
-  sb.fault_change(map);
-  wait_fabric(120);
-  check_site_dead("after the second kill", second_site, 1'b1);
-  check_domains("after the second kill", compute_dr(map), second_site < NumRouters ? second_site : -1);
-  wait_fabric(200);
+    // Restore of the same link
+    kill_by_register(link_site, 1'b0);
+    map = '0;
+    restore_until_alive("stress: link", map);
+    check_site_dead("after the restore", link_site, 1'b0);
+    check_domains("after the restore", compute_dr(map));
+    wait_site_busy(link_site, -1, 600, busy);
+    if (!busy) test_error($sformatf("no packet crossed %s within 600 cycles of its restore",
+                                    site_name(link_site)));
+    wait_fabric(50 + $urandom_range(100));
+
+    // Second kill elsewhere under a packet
+    wait_site_busy(second_site, -1, 400, busy);
+    if (!busy) test_error($sformatf("no packet crossed %s within 400 cycles", site_name(second_site)));
+    $display("stress: %s killed at cycle %0d with %0d transactions open", site_name(second_site),
+             fabric_cycle, open_issued());
+    kill_by_register(second_site, 1'b1);
+    map = map_of(second_site, -1);
+    sb.fault_change(map);
+    wait_fabric(120);
+    check_site_dead("after the second kill", second_site, 1'b1);
+    check_domains("after the second kill", compute_dr(map), second_site < NumRouters ? second_site : -1);
+    wait_fabric(200);
+    if (round == rounds - 1) break;
+
+    // Restore of the second site. Transactions that start before every port shows alive may
+    // end either way, as in top_restore_router.
+    kill_by_register(second_site, 1'b0);
+    map = '0;
+    sb.restore_allow = 1'b1;
+    restore_until_alive("stress: second site", map);
+    sb.restore_allow = 1'b0;
+    check_domains("after the second restore", compute_dr(map));
+    wait_fabric(100 + $urandom_range(100));
+  end
   traffic_stop = 1'b1;
   wait fork;
   drain(20_000);
@@ -472,19 +499,25 @@ task automatic stress_excl_fault();
 endtask
 
 // ONE HOT TARGET
-// Every master sends all its traffic to tile 5, whose slave is slow to accept and slow to
-// answer, while the masters also hold back their B and R ready. Link (1,1)-(2,1), next to the
-// target, dies under a packet with the backlog at its height.
+// Every master sends all its traffic to tile 5 (+target), whose slave is slow to accept and
+// slow to answer, while the masters also hold back their B and R ready. The link east of the
+// target (west on the east edge) dies under a packet with the backlog built up, and the
+// traffic goes on for 1200 cycles (+cycles).
 task automatic stress_hot_target();
   traffic_t c = stress_traffic();
   int target = 5;
-  int link_site = NumRouters + 4;  // (1,1)-(2,1)
+  int link_site;
+  int cycles = 1200;
   ref_fault_map_t map = '0;
   bit busy;
   int queued;
+  void'($value$plusargs("target=%d", target));
+  void'($value$plusargs("cycles=%d", cycles));
+  link_site = NumRouters + y_of(target) * (tmw_pkg::MeshX - 1) + x_of(target)
+      - (x_of(target) == tmw_pkg::MeshX - 1 ? 1 : 0);
   c.targets = 16'(1) << target;
   c.max_open = 4;
-  watchdog_limit = fabric_cycle + 40_000;
+  watchdog_limit = fabric_cycle + 40_000 + longint'(cycles);
   sb.settle_cycles = 300;
   random_knobs();
   slave_ready_pct[target] = 35;
@@ -503,7 +536,7 @@ task automatic stress_hot_target();
   $display("stress: %s dies at cycle %0d with %0d transactions open at tile %0d",
            site_name(link_site), fabric_cycle, queued, target);
   force_site(link_site, map);
-  wait_fabric(1200);
+  wait_fabric(cycles);
   traffic_stop = 1'b1;
   wait fork;
   drain(20_000);
@@ -512,18 +545,20 @@ endtask
 
 // FABRIC RESET WITH A DEAD LINK
 // A link drawn from the seed is forced dead under traffic and stays dead. Two fabric resets
-// follow, each with reads presented in its last cycle. After each reset the routers must find
-// the dead link again and reach the model's domain registers, the reads must end as the model
-// allows, and after the drain the final accesses of every master must be delivered where the
-// model gives a path.
+// (+resets) follow, each with reads presented in its last cycle. After each reset the routers
+// must find the dead link again and reach the model's domain registers, the reads must end as
+// the model allows, and after the drain the final accesses of every master must be delivered
+// where the model gives a path.
 task automatic stress_reset_dead_link();
   traffic_t c = stress_traffic();
   int link_site = NumRouters + $urandom_range(NumLinks - 1);
   ref_fault_map_t map = '0;
   axi_txn first[4];
   bit busy;
+  int resets = 2;
+  void'($value$plusargs("resets=%d", resets));
   c.error_pct = 0;
-  watchdog_limit = fabric_cycle + 40_000;
+  watchdog_limit = fabric_cycle + 20_000 + 10_000 * longint'(resets);
   sb.settle_cycles = 300;
   random_knobs();
   traffic_stop = 1'b0;
@@ -538,11 +573,11 @@ task automatic stress_reset_dead_link();
   wait_fabric(200);
   check_site_dead("after the link died", link_site, 1'b1);
 
-  for (int pulse = 0; pulse < 2; pulse++) begin
+  for (int pulse = 0; pulse < resets; pulse++) begin
     wait_fabric(300 + $urandom_range(300));
     $display("stress: fabric reset %0d at cycle %0d with %0d transactions open", pulse,
              fabric_cycle, open_issued());
-    fabric_reset_pulse_first(10 + $urandom_range(20), pulse, first);
+    fabric_reset_pulse_first(10 + $urandom_range(20), pulse % 4, first);
     wait_fabric(200);
     check_site_dead($sformatf("after fabric reset %0d", pulse), link_site, 1'b1);
     check_domains($sformatf("after fabric reset %0d", pulse), compute_dr(map));
