@@ -511,11 +511,7 @@ on success.
        to three targets, which must end OKAY where the model delivers them.
        The sweep list's ``stress_kill_restore_rounds_s3`` and ``_router_s4``
        restore the second site too and run the sequence four and three times
-       on new sites. ``_s1`` is marked ``xfail=sb-late-read-after-slverr``.
-       Two reads of tile 2, whose router is killed, execute at tile 12 a few
-       cycles after the master took their SLVERR, and the scoreboard counts
-       such an execution as a phantom read. The interface note does not
-       forbid it, so the scoreboard rule is the one in question
+       on new sites
      - final accesses checked
    * - ``top_stress_ep_reset_critical``
      - tiles 0, 1, 3, 9, 12 and 15 send critical traffic (80 % writes) to
@@ -545,8 +541,10 @@ on success.
        masters hold B and R ready back as drawn from the seed. Link
        (1,1)-(2,1) is forced dead under a head with the backlog built up,
        and the traffic goes on for 1,200 cycles. The sweep list's
-       ``stress_hot_target_10`` does the same on tile 10 for 4,000 cycles
-     -
+       ``stress_hot_target_10`` does the same on tile 10 for 4,000 cycles.
+       A transaction whose request was taken two NI timeouts ago may end in
+       SLVERR, because each of its attempts may have timed out in the queue
+     - transactions open for two timeouts
    * - ``top_stress_reset_dead_link_s1``
      - random traffic on all sixteen masters while a link drawn from the seed
        is forced dead under a head and stays dead. Two fabric resets follow,
@@ -557,6 +555,25 @@ on success.
        piece to three targets, as in ``top_stress_kill_restore_s1``. The
        sweep list's ``stress_reset_dead_link_s2`` gives five resets
      - final accesses checked
+   * - ``top_stress_late_read``
+     - tile 2 reads eight pieces from tile 12, whose slave takes no address,
+       and router 2 is killed by software with the requests waiting at the
+       target port and in the mesh. Every read must end in SLVERR. When the
+       slave takes addresses again, the target port presents the requests it
+       still holds, after their SLVERR, and the scoreboard reports them as
+       phantom reads. The interface note does not forbid such a late
+       execution, so the test is marked ``xfail=sb-late-read-after-slverr``
+       until the scoreboard rule and the note agree
+     - reads taken at tile 12
+
+The stress tests change the fault map several times under one transaction.
+The scoreboard gives each transaction the outcomes of every fault state it
+lived through, one state at a time, but a non-critical piece whose first
+attempt is cut in one state and whose resend fails in a later one ends in
+SLVERR, which no single state gives. These tests therefore also allow SLVERR
+for a non-critical transaction once two of the states it lived through each
+have a failing attempt for its pair. Critical transactions keep the
+scoreboard's rule.
 
 Fault sweep under traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~

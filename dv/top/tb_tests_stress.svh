@@ -50,11 +50,48 @@ task automatic kill_by_register(int site, bit on);
   end
 endtask
 
+// TWO FAULT STATES IN ONE LIFETIME
+// The scoreboard allows each transaction the outcomes of every fault state it lived through,
+// one state at a time. A non-critical piece whose first attempt is cut in one state and whose
+// resend fails in a later one ends in SLVERR, which no single state gives (a response cut by a
+// link kill, then a resend toward a router killed since). A non-critical transaction may
+// therefore also end in SLVERR once two of its states each have an attempt that fails for
+// its pair. Critical transactions keep the scoreboard's rule.
+int unsigned stress_state = 0;
+int unsigned stress_counted[int unsigned];     // per serial, the last state looked at
+int unsigned stress_fail_states[int unsigned]; // per serial, states with a failing attempt
+
+function automatic void count_fault_state(ref_fabric fabric, int unsigned state);
+  foreach (sb.outstanding[i]) begin
+    sb_entry e = sb.outstanding[i];
+    int unsigned serial = e.t.serial;
+    if (e.target < 0 || e.t.user || e.t.done) continue;
+    if (stress_counted.exists(serial) && stress_counted[serial] >= state) continue;
+    stress_counted[serial] = state;
+    if (fabric.attempt_ok(e.t.tile, e.target, RefXy) && fabric.attempt_ok(e.t.tile, e.target, RefYx))
+      continue;
+    if (!stress_fail_states.exists(serial)) stress_fail_states[serial] = 0;
+    stress_fail_states[serial]++;
+    if (stress_fail_states[serial] >= 2) e.allowed |= AllowSlvErr;
+  end
+endfunction
+
+task automatic stress_fault_change(ref_fault_map_t map);
+  ref_fabric old_state = new();
+  ref_fabric new_state = new();
+  old_state.set_map(sb.fabric.map);
+  new_state.set_map(map);
+  count_fault_state(old_state, stress_state);
+  stress_state++;
+  sb.fault_change(map);
+  count_fault_state(new_state, stress_state);
+endtask
+
 // Forces one more site dead in the link bundles and tells the scoreboard
 task automatic force_site(int site, ref ref_fault_map_t map);
   map = add_fault(map, site);
   force_fault_map(map);
-  sb.fault_change(map);
+  stress_fault_change(map);
 endtask
 
 // The dead-port bits that the two ends of a site must show (N, E, S, W)
@@ -86,7 +123,7 @@ task automatic restore_until_alive(string when, ref_fault_map_t map);
   bit alive;
   logic [31:0] status;
   do begin
-    sb.fault_change(map);
+    stress_fault_change(map);
     apb_write(RegRestore, 32'h1);
     attempts++;
     wait_fabric(60);
@@ -213,7 +250,7 @@ task automatic stress_kill_restore();
              fabric_cycle, open_issued());
     kill_by_register(link_site, 1'b1);
     map = map_of(link_site, -1);
-    sb.fault_change(map);
+    stress_fault_change(map);
     wait_fabric(120);
     check_site_dead("after the link kill", link_site, 1'b1);
     check_domains("after the link kill", compute_dr(map));
@@ -237,7 +274,7 @@ task automatic stress_kill_restore();
              fabric_cycle, open_issued());
     kill_by_register(second_site, 1'b1);
     map = map_of(second_site, -1);
-    sb.fault_change(map);
+    stress_fault_change(map);
     wait_fabric(120);
     check_site_dead("after the second kill", second_site, 1'b1);
     check_domains("after the second kill", compute_dr(map), second_site < NumRouters ? second_site : -1);
@@ -488,7 +525,7 @@ task automatic stress_excl_fault();
            site_name(router_site), fabric_cycle, pairs_open);
   kill_by_register(router_site, 1'b1);
   map = add_fault(map, router_site);
-  sb.fault_change(map);
+  stress_fault_change(map);
   wait_fabric(600);
   traffic_stop = 1'b1;
   wait fork;
@@ -503,6 +540,26 @@ endtask
 // slow to answer, while the masters also hold back their B and R ready. The link east of the
 // target (west on the east edge) dies under a packet with the backlog built up, and the
 // traffic goes on for 1200 cycles (+cycles).
+// A piece ends in SLVERR after its second timeout, so a transaction whose request was taken two
+// timeouts ago may end in SLVERR with no fault on its path. A slave as slow as this one queues
+// requests that long once the backlog has built up.
+axi_txn hot_overdue[$];
+bit hot_watch = 1'b0;
+
+task automatic watch_overdue();
+  longint limit = 2 * longint'(Cfg.limits.ni_timeout);
+  while (hot_watch) begin
+    @(posedge clk);
+    foreach (sb.outstanding[i]) begin
+      sb_entry e = sb.outstanding[i];
+      if (!e.t.issued || e.t.done || e.allowed[RespSlvErr]) continue;
+      if (fabric_cycle - e.t.request_cycle < limit) continue;
+      e.allowed |= AllowSlvErr;
+      hot_overdue.push_back(e.t);
+    end
+  end
+endtask
+
 task automatic stress_hot_target();
   traffic_t c = stress_traffic();
   int target = 5;
@@ -525,8 +582,10 @@ task automatic stress_hot_target();
   slave_min_latency[target] = 20;
   slave_max_latency[target] = 60;
   traffic_stop = 1'b0;
+  hot_watch = 1'b1;
   fork
     random_all(c, '1);
+    watch_overdue();
   join_none
   wait_fabric(500 + $urandom_range(200));
 
@@ -538,9 +597,15 @@ task automatic stress_hot_target();
   force_site(link_site, map);
   wait_fabric(cycles);
   traffic_stop = 1'b1;
-  wait fork;
   drain(20_000);
-  $display("stress: tile %0d executed %0d requests", target, sb.executions_seen);
+  hot_watch = 1'b0;
+  wait fork;
+  begin
+    int failed = 0;
+    foreach (hot_overdue[i]) failed += hot_overdue[i].resp == RespSlvErr && !slave_error(hot_overdue[i].addr);
+    $display("stress: tile %0d executed %0d requests, %0d transactions open for two timeouts, %0d of them ended in a fabric SLVERR",
+             target, sb.executions_seen, hot_overdue.size(), failed);
+  end
 endtask
 
 // FABRIC RESET WITH A DEAD LINK
@@ -599,6 +664,45 @@ task automatic stress_reset_dead_link();
   drain(5000);
 endtask
 
+// READS LEFT IN THE MESH BY A KILLED ROUTER
+// Tile 2 reads eight pieces from tile 12, whose slave takes no address, so the requests wait at
+// the target port and in the mesh. Router 2 is then killed by software. Every read must end in
+// exactly one SLVERR, because its router is dead. Then the slave takes addresses again, and
+// the scoreboard sees whatever the target port still presents.
+task automatic stress_late_read();
+  int source = 2;
+  int target = 12;
+  int unsigned bus = ini_bytes(source);
+  axi_txn reads[$];
+  watchdog_limit = fabric_cycle + 20_000;
+  slave_ready_pct[target] = 0;
+  for (int i = 0; i < 8; i++) begin
+    axi_txn t = make_txn(source, 1'b0, private_base(source, target) + addr_t'(64 * i),
+                         PieceBytes / bus - 1, log2_bytes(bus), BurstIncr, i % 4);
+    issue(t);
+    reads.push_back(t);
+  end
+  wait_fabric(300);
+  $display("stress: router %0d killed at cycle %0d with %0d reads open", source, fabric_cycle,
+           open_to(target, 1'b0, 1'b0));
+  kill_by_register(source, 1'b1);
+  stress_fault_change(map_of(source, -1));
+  foreach (reads[i]) begin
+    wait_txn(reads[i]);
+    if (reads[i].resp != RespSlvErr) begin
+      test_error($sformatf("%s ended %s after its router was killed", reads[i].describe(),
+                           resp_name(reads[i].resp)));
+    end
+  end
+  $display("stress: every read answered by cycle %0d, slave of tile %0d ready again", fabric_cycle,
+           target);
+  slave_ready_pct[target] = 100;
+  wait_fabric(600);
+  $display("stress: %0d reads of tile %0d taken at tile %0d in all", slave_ar_taken[target][source],
+           source, target);
+  drain(5000);
+endtask
+
 task automatic test_stress();
   string name;
   void'($value$plusargs("case=%s", name));
@@ -608,6 +712,7 @@ task automatic test_stress();
     "excl_fault": stress_excl_fault();
     "hot_target": stress_hot_target();
     "reset_dead_link": stress_reset_dead_link();
+    "late_read": stress_late_read();
     default: test_error({"unknown stress case ", name});
   endcase
 endtask
