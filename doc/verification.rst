@@ -575,6 +575,30 @@ for a non-critical transaction once two of the states it lived through each
 have a failing attempt for its pair. Critical transactions keep the
 scoreboard's rule.
 
+Each stress test fails through the scoreboard (a response outside the
+model's set, wrong read data, a write executed twice or out of order, a
+phantom or missing execution, the memory image) and through its own checks
+(dead-port bits, domain registers, final accesses, the spoiled-reservation
+rule). Two of them were run once against a copy of the testbench with an
+error planted in its models, and both failed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - planted error
+     - test
+     - first errors reported
+   * - the scoreboard does not let transactions open at an endpoint reset
+       of their target end in SLVERR
+     - ``top_stress_ep_reset_critical``
+     - 11 scoreboard errors: critical writes and reads to tile 6 answered
+       SLVERR, expected OKAY
+   * - the slave model keeps another ID's exclusive reservation when a
+       normal write hits its location
+     - ``top_stress_excl_fault_s1``
+     - spoiled exclusive writes answered EXOKAY, reported by the scoreboard
+       (expected OKAY) and by the test's own spoiled-reservation check
+
 Fault sweep under traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
