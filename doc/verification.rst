@@ -530,9 +530,12 @@ on success.
        exclusive read (tried twice for EXOKAY), in a quarter of the pairs a
        write of the location by another ID of the master, the exclusive write
        and a read-back. A link drawn from the seed is forced dead under a head
-       and a router is killed by software later, both with exclusive accesses
-       open. A spoiled reservation must not end EXOKAY, and the scoreboard
-       holds the rest to its exclusive monitor model and the fault map
+       and another link is killed by software later, both with exclusive
+       accesses open. A spoiled reservation must not end EXOKAY, and the
+       scoreboard holds the rest to its exclusive monitor model and the fault
+       map. The sweep list's ``stress_excl_fault_s2`` and ``_router_s1`` kill
+       a router instead, and ``_router_s1`` meets the late read of
+       ``top_stress_late_read``
      - exclusive writes, EXOKAY, spoiled and given-up pairs
    * - ``top_stress_hot_target``
      - every master sends all its traffic to tile 5, up to 4 open each. The
@@ -595,7 +598,7 @@ error planted in its models, and both failed:
        SLVERR, expected OKAY
    * - the slave model keeps another ID's exclusive reservation when a
        normal write hits its location
-     - ``top_stress_excl_fault_s1``
+     - ``stress_excl_fault_router_s1``
      - spoiled exclusive writes answered EXOKAY, reported by the scoreboard
        (expected OKAY) and by the test's own spoiled-reservation check
 

@@ -394,7 +394,8 @@ endtask
 // Every master runs two exclusive threads (IDs 4 and 5) on its own locations in every target,
 // beside random traffic on IDs 0 to 3. A thread reads exclusively, sometimes lets another ID
 // of its master write the location first, writes exclusively and reads the location back. A
-// link dies under a packet and a router is killed later, both with pairs open. A spoiled
+// link dies under a packet and another link (+second=router: a router) is killed by software
+// later, both with pairs open. A spoiled
 // reservation must never end EXOKAY, and the scoreboard holds every other outcome to its
 // exclusive monitor model and the fault map.
 int excl_done = 0;
@@ -485,12 +486,13 @@ endtask
 task automatic stress_excl_fault();
   traffic_t c = stress_traffic();
   int link_site = NumRouters + $urandom_range(NumLinks - 1);
-  int router_site;
+  int second_site;
+  string second = "link";
   ref_fault_map_t map = '0;
   bit busy;
   int pairs_open;
-  do router_site = $urandom_range(NumRouters - 1);
-  while (sites_touch(link_site, router_site));
+  void'($value$plusargs("second=%s", second));
+  second_site = draw_second(second, link_site);
   c.max_open = 6;
   watchdog_limit = fabric_cycle + 40_000;
   sb.settle_cycles = 300;
@@ -522,9 +524,9 @@ task automatic stress_excl_fault();
   pairs_open = 0;
   foreach (sb.outstanding[i]) if (sb.outstanding[i].t.lock) pairs_open++;
   $display("stress: %s killed at cycle %0d with %0d exclusive accesses open",
-           site_name(router_site), fabric_cycle, pairs_open);
-  kill_by_register(router_site, 1'b1);
-  map = add_fault(map, router_site);
+           site_name(second_site), fabric_cycle, pairs_open);
+  kill_by_register(second_site, 1'b1);
+  map = add_fault(map, second_site);
   stress_fault_change(map);
   wait_fabric(600);
   traffic_stop = 1'b1;
