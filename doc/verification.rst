@@ -545,9 +545,12 @@ on success.
        (1,1)-(2,1) is forced dead under a head with the backlog built up,
        and the traffic goes on for 1,200 cycles. The sweep list's
        ``stress_hot_target_10`` does the same on tile 10 for 4,000 cycles.
-       A transaction whose request was taken two NI timeouts ago may end in
-       SLVERR, because each of its attempts may have timed out in the queue
-     - transactions open for two timeouts
+       The backlog holds requests for more than an NI timeout. A timed-out
+       piece is resent on the other algorithm, which the dead link may rule
+       out, so a transaction open for one timeout may end in SLVERR when some
+       attempt fails for its pair under the fault map, and one open for two
+       timeouts always may
+     - overdue transactions and their fabric SLVERRs
    * - ``top_stress_reset_dead_link_s1``
      - random traffic on all sixteen masters while a link drawn from the seed
        is forced dead under a head and stays dead. Two fabric resets follow,

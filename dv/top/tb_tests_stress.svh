@@ -542,20 +542,25 @@ endtask
 // slow to answer, while the masters also hold back their B and R ready. The link east of the
 // target (west on the east edge) dies under a packet with the backlog built up, and the
 // traffic goes on for 1200 cycles (+cycles).
-// A piece ends in SLVERR after its second timeout, so a transaction whose request was taken two
-// timeouts ago may end in SLVERR with no fault on its path. A slave as slow as this one queues
-// requests that long once the backlog has built up.
+// A slave as slow as this one queues requests for more than a timeout once the backlog has
+// built up. A timed-out piece is resent on the other algorithm, which may fail at once under the
+// fault map, and a piece ends in SLVERR after its second timeout in any case. A transaction
+// open for one timeout may therefore end in SLVERR when some attempt fails for its pair, and
+// one open for two timeouts always may.
 axi_txn hot_overdue[$];
 bit hot_watch = 1'b0;
 
 task automatic watch_overdue();
-  longint limit = 2 * longint'(Cfg.limits.ni_timeout);
+  longint timeout = longint'(Cfg.limits.ni_timeout);
   while (hot_watch) begin
     @(posedge clk);
     foreach (sb.outstanding[i]) begin
       sb_entry e = sb.outstanding[i];
-      if (!e.t.issued || e.t.done || e.allowed[RespSlvErr]) continue;
-      if (fabric_cycle - e.t.request_cycle < limit) continue;
+      longint age = fabric_cycle - e.t.request_cycle;
+      if (!e.t.issued || e.t.done || e.allowed[RespSlvErr] || e.target < 0) continue;
+      if (age < timeout) continue;
+      if (age < 2 * timeout && sb.fabric.attempt_ok(e.t.tile, e.target, RefXy)
+          && sb.fabric.attempt_ok(e.t.tile, e.target, RefYx)) continue;
       e.allowed |= AllowSlvErr;
       hot_overdue.push_back(e.t);
     end
@@ -605,7 +610,7 @@ task automatic stress_hot_target();
   begin
     int failed = 0;
     foreach (hot_overdue[i]) failed += hot_overdue[i].resp == RespSlvErr && !slave_error(hot_overdue[i].addr);
-    $display("stress: tile %0d executed %0d requests, %0d transactions open for two timeouts, %0d of them ended in a fabric SLVERR",
+    $display("stress: tile %0d executed %0d requests, %0d transactions overdue, %0d of them ended in a fabric SLVERR",
              target, sb.executions_seen, hot_overdue.size(), failed);
   end
 endtask
