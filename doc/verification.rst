@@ -520,6 +520,112 @@ on success.
        40 (router (3,3), then link (2,0)-(3,0) later) and 41 (links
        (2,0)-(2,1) and (2,2)-(2,3) in one cycle)
      - per map and in total, as in the sweep
+   * - ``top_stress_kill_restore_s1``, ``_link``
+     - random traffic on all sixteen masters (up to 8 open each, 25 %
+       critical, INCR bursts up to 32 beats, a strobe density drawn per
+       transaction). A link drawn from the seed is killed by software while a
+       head crosses it, its kill is lowered and restores are written until
+       every port is alive, and then a router away from it (``_link``:
+       another link) is killed while a head crosses one of its links. The
+       dead-port bits and every domain register are read against the routing
+       model after each step, a head must cross the restored link within 600
+       cycles, and afterwards every master writes and reads back one piece
+       to three targets, which must end OKAY where the model delivers them.
+       The sweep list's ``stress_kill_restore_rounds_s3`` and ``_router_s4``
+       restore the second site too and run the sequence four and three times
+       on new sites
+     - final accesses checked
+   * - ``top_stress_ep_reset_critical``
+     - tiles 0, 1, 3, 9, 12 and 15 send critical traffic (80 % writes) to
+       tile 6 while the other tiles run random traffic. Link (1,0)-(2,0), on
+       the Extended-XY path of tiles 0 and 1, is forced dead under a head, and
+       20 to 80 cycles later tile 6 has its endpoint reset with critical
+       writes of at least two masters in flight. Ready signals must stay low
+       in the reset, and afterwards a critical write and its read-back from
+       each of the six masters must end OKAY where the model delivers them.
+       The test fails when critical writes of fewer than two masters are in
+       flight at the reset
+     - critical writes and masters in flight at the reset
+   * - ``top_stress_excl_fault_s1``
+     - two exclusive threads per master (IDs 4 and 5) on their own locations
+       in every target, beside random traffic on IDs 0 to 3. A pair is an
+       exclusive read (tried twice for EXOKAY), in a quarter of the pairs a
+       write of the location by another ID of the master, the exclusive write
+       and a read-back. A link drawn from the seed is forced dead under a head
+       and another link is killed by software later, both with exclusive
+       accesses open. A spoiled reservation must not end EXOKAY, and the
+       scoreboard holds the rest to its exclusive monitor model and the fault
+       map. The sweep list's ``stress_excl_fault_s2`` and ``_router_s1`` kill
+       a router instead, and ``_router_s1`` meets the late read of
+       ``top_stress_late_read``
+     - exclusive writes, EXOKAY, spoiled and given-up pairs
+   * - ``top_stress_hot_target``
+     - every master sends all its traffic to tile 5, up to 4 open each. The
+       slave of tile 5 is ready 35 % of the cycles, offers B and R beats 50 %
+       of the cycles and answers after 20 to 60 endpoint cycles, and the
+       masters hold B and R ready back as drawn from the seed. Link
+       (1,1)-(2,1) is forced dead under a head with the backlog built up,
+       and the traffic goes on for 1,200 cycles. The sweep list's
+       ``stress_hot_target_10`` does the same on tile 10 for 4,000 cycles.
+       The backlog holds requests for more than an NI timeout. A timed-out
+       piece is resent on the other algorithm, which the dead link may rule
+       out, so a transaction open for one timeout may end in SLVERR when some
+       attempt fails for its pair under the fault map, and one open for two
+       timeouts always may
+     - overdue transactions and their fabric SLVERRs
+   * - ``top_stress_reset_dead_link_s1``
+     - random traffic on all sixteen masters while a link drawn from the seed
+       is forced dead under a head and stays dead. Two fabric resets follow,
+       each with reads presented in its last cycle. After each reset both
+       ends must show the link dead again and every domain register must
+       match the routing model, the reads must end OKAY where the model
+       delivers them, and afterwards every master writes and reads back one
+       piece to three targets, as in ``top_stress_kill_restore_s1``. The
+       sweep list's ``stress_reset_dead_link_s2`` gives five resets
+     - final accesses checked
+   * - ``top_stress_late_read``
+     - tile 2 reads eight pieces from tile 12, whose slave takes no address,
+       and router 2 is killed by software with the requests waiting at the
+       target port and in the mesh. Every read must end in SLVERR. When the
+       slave takes addresses again, the target port presents the requests it
+       still holds, after their SLVERR, and the scoreboard reports them as
+       phantom reads. The interface note does not forbid such a late
+       execution, so the test is marked ``xfail=sb-late-read-after-slverr``
+       until the scoreboard rule and the note agree
+     - reads taken at tile 12
+
+The stress tests change the fault map several times under one transaction.
+The scoreboard gives each transaction the outcomes of every fault state it
+lived through, one state at a time, but a non-critical piece whose first
+attempt is cut in one state and whose resend fails in a later one ends in
+SLVERR, which no single state gives. These tests therefore also allow SLVERR
+for a non-critical transaction once two of the states it lived through each
+have a failing attempt for its pair. Critical transactions keep the
+scoreboard's rule.
+
+Each stress test fails through the scoreboard (a response outside the
+model's set, wrong read data, a write executed twice or out of order, a
+phantom or missing execution, the memory image) and through its own checks
+(dead-port bits, domain registers, final accesses, the spoiled-reservation
+rule). Two of them were run once against a copy of the testbench with an
+error planted in its models, and both failed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - planted error
+     - test
+     - first errors reported
+   * - the scoreboard does not let transactions open at an endpoint reset
+       of their target end in SLVERR
+     - ``top_stress_ep_reset_critical``
+     - 11 scoreboard errors: critical writes and reads to tile 6 answered
+       SLVERR, expected OKAY
+   * - the slave model keeps another ID's exclusive reservation when a
+       normal write hits its location
+     - ``stress_excl_fault_router_s1``
+     - spoiled exclusive writes answered EXOKAY, reported by the scoreboard
+       (expected OKAY) and by the test's own spoiled-reservation check
 
 Fault sweep under traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~
