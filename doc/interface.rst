@@ -113,6 +113,8 @@ Responses
 
 Every accepted transaction gets exactly one response: one B, or one R burst of ARLEN+1 beats with RLAST on the last. A fabric SLVERR on a read still returns ARLEN+1 beats.
 
+A fabric SLVERR does not tell whether the transaction executed. A piece that left its tile before the SLVERR, for example before the tile's router was killed, can still execute at its target afterwards, at most once, as the ordering rules below give.
+
 Ordering
 ~~~~~~~~
 
