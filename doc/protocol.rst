@@ -305,6 +305,10 @@ Sending and failures
 - An early copy is sent again on its own algorithm with its attempt bit
   unchanged (a new ``send_tick`` and the current ``base_offset``) once its
   sequence number is the oldest open one to its destination.
+- The destination's current algorithm binds first sends and syncs only. A
+  resend takes the other algorithm of its slot's last send, an early re-send
+  its own, and a repeat the preferred one (section "Resent reads and younger
+  same-ID reads"), whatever the current algorithm is.
 
 Accepting a response or NACK
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -337,19 +341,27 @@ read order go backwards. Therefore:
   floor past every earlier send (to the next cycle's tick) and is repeated.
   A younger read that is still waiting is included, because its data may
   come from an execution before the re-execution.
-- A repeat carries ``attempt = 1`` and goes on the destination's current
-  algorithm (both for a critical piece), in sequence order. It is not a
+- A repeat carries ``attempt = 1`` and leaves in sequence order. It is not a
   failure and does not count as the slot's resend. A re-executed repeat can
   trigger repeats of reads younger than itself.
+- A non-critical repeat goes on the destination's preferred algorithm
+  (section "Path choice"), a critical one on every algorithm that the
+  domain registers allow. The repeat does not wait for the destination's
+  algorithm to change and does not hold the change back, so it also takes
+  the preferred algorithm while a copy of another piece, or the copy it
+  replaces, still holds the current one in place. A repeat therefore never
+  takes an algorithm whose health bit is set while the other one is allowed
+  and healthy. Its refusal there would be a failure of the slot, and a slot
+  that had failed once before would end with SLVERR although a path exists.
 - The copies that a repeat leaves behind may still execute at the target.
   This is harmless for a read at an idempotent target, and the only place
   where a live copy can outlast its slot.
-- When the repeat itself removes the last copy that holds the current
-  algorithm in place, the order of the algorithm change and the repeat's
-  send is free. The repeat may leave on the old algorithm and wait behind
-  the copy it replaces, which then executes first and is answered as stale,
-  or on the new one and overtake it, which the target then drops as a copy
-  left behind. Both orders give the master the re-executed data once.
+- A repeat on the preferred algorithm can overtake copies that are still on
+  the current one. When such an older copy has not executed yet, the repeat
+  arrives early and gets an early NACK, which is no failure. When it is the
+  copy that the repeat replaces, the target drops it as a copy left behind,
+  or executes it again and the initiator refuses its answer at the
+  acceptance floor. Either way the master gets the re-executed data once.
 
 Target NI
 ---------

@@ -63,7 +63,6 @@ module tmw_ini_inject
   input  logic [NumTiles-1:0][1:0]      health_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic [NumTiles-1:0][1:0]      out_any_i,
-  input  logic [NumTiles-1:0][1:0]      repeat_due_i,
   input  logic [NumTiles-1:0][BaseW-1:0] fresh_base_i,
 
   // QoS gate for new pieces
@@ -168,14 +167,17 @@ module tmw_ini_inject
     return p;
   endfunction
 
-  // The plan needs the kind, the algorithm and the critical bit of the candidate
+  // The plan needs the kind, the algorithm and the critical bit of the
+  // candidate. A repeat takes the preferred algorithm, not the current one,
+  // because a refusal on a path known to be broken would count as a failure
+  // of its slot.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic plan_t resend_plan(send_cand_t c, logic [1:0] ok, alg_e cur);
+  function automatic plan_t resend_plan(send_cand_t c, logic [1:0] ok, logic xy_failed);
   /* verilator lint_on UNUSEDSIGNAL */
     plan_t p = '0;
     alg_e  first;
     if (c.kind.resend || c.kind.repeat_rd) begin
-      first = c.kind.resend ? other(c.last_alg) : cur;
+      first = c.kind.resend ? other(c.last_alg) : preferred_alg(ok, xy_failed);
       if (c.piece.critical) p.plan = ok;
       else if (ok[first]) p.plan = one_alg(first);
       else p.plan = ok & one_alg(other(first));
@@ -235,15 +237,13 @@ module tmw_ini_inject
       assign plan_pre[d][c] = fresh_plan(1'(c), route_ok[d], cur_alg_i[d], health_i[d][AlgXy], out_any_i[d]);
     end
 
-    // The algorithm also changes without a new piece once nothing holds the
-    // old one in place, so repeats and syncs take the new one. Resends and
-    // early re-sends keep their own algorithm and never hold it. A due
-    // repeat whose slot last sent on the current algorithm holds it, so the
-    // repeat follows the copy it replaces, which the protocol allows when
-    // that copy was the last one there.
+    // The algorithm also changes without a new piece once no copy holds the
+    // old one in place, so later syncs take the new one. Re-sends never hold
+    // it: resends and early re-sends keep their own algorithm, and repeats
+    // take the preferred one.
     assign idle_switch_o[d] = route_ok[d] != 2'b00
         && preferred_alg(route_ok[d], health_i[d][AlgXy]) != cur_alg_i[d]
-        && !out_any_i[d][cur_alg_i[d]] && !repeat_due_i[d][cur_alg_i[d]];
+        && !out_any_i[d][cur_alg_i[d]];
   end
 
   // READ DESTINATION
@@ -309,11 +309,10 @@ module tmw_ini_inject
   logic  rd_ready;
   logic  wr_ready;
   logic  rs_ready;
-  logic  rs_switch_wait;
 
   assign rd_plan = rd_plan_by[rd_piece_i.critical];
   assign wr_plan = plan_pre[wr_cand_i.piece.dst][wr_cand_i.piece.critical];
-  assign rs_plan = resend_plan(rs_cand_i, route_ok[rs_cand_i.piece.dst], cur_alg_i[rs_cand_i.piece.dst]);
+  assign rs_plan = resend_plan(rs_cand_i, route_ok[rs_cand_i.piece.dst], health_i[rs_cand_i.piece.dst][AlgXy]);
 
   // A destination's gates pass only for a mapped address, so the read is
   // valid when they pass and the local router is alive
@@ -321,11 +320,7 @@ module tmw_ini_inject
   // A re-send candidate takes the queued packet path, so the write waits for it
   assign wr_ready = wr_cand_valid_i && !rs_cand_held_i && wr_plan.go && span_ok_i[wr_cand_i.piece.dst]
       && cap_ok_i[wr_cand_i.piece.dst];
-  // A repeat on the current algorithm waits the cycle in which its
-  // destination changes algorithm, so it never leaves on the one given up
-  assign rs_switch_wait = rs_cand_i.kind.repeat_rd && !rs_cand_i.kind.resend
-      && idle_switch_o[rs_cand_i.piece.dst];
-  assign rs_ready = rs_cand_valid_i && rs_plan.go && !rs_switch_wait;
+  assign rs_ready = rs_cand_valid_i && rs_plan.go;
 
   // CONFIRMATION CAP
   // A new piece held by the cap asks for a sync of its destination. One held
@@ -1082,15 +1077,15 @@ module tmw_ini_inject
   a_read_first_ctrl :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_valid_i |-> rd_first_ctrl == rd_ctrl.copy[rd_ctrl.first]);
-  // A repeat of a non-critical piece leaves on the preferred algorithm once
-  // no copy and no repeat holds the current one in place
-  a_repeat_preferred :
+  // A non-critical repeat never leaves on an algorithm whose health bit is
+  // set while the other one is allowed and its health bit is clear
+  a_repeat_healthy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rs_go && rs_cand_i.kind.repeat_rd && !rs_cand_i.kind.resend && !rs_cand_i.piece.critical
-    && !out_any_i[rs_cand_i.piece.dst][cur_alg_i[rs_cand_i.piece.dst]]
-    && !repeat_due_i[rs_cand_i.piece.dst][cur_alg_i[rs_cand_i.piece.dst]]
-    |-> rs_plan.plan == one_alg(preferred_alg(route_ok[rs_cand_i.piece.dst],
-                                              health_i[rs_cand_i.piece.dst][AlgXy])));
+    |-> !(rs_plan.plan == 2'b01 && health_i[rs_cand_i.piece.dst][AlgXy]
+          && route_ok[rs_cand_i.piece.dst][AlgYx] && !health_i[rs_cand_i.piece.dst][AlgYx])
+        && !(rs_plan.plan == 2'b10 && health_i[rs_cand_i.piece.dst][AlgYx]
+             && route_ok[rs_cand_i.piece.dst][AlgXy] && !health_i[rs_cand_i.piece.dst][AlgXy]));
   a_write_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     go && pkt_piece.write |-> pkt_piece.rows != '0 && pkt_piece.rows <= RowCountW'(MaxDataFlits));

@@ -152,7 +152,6 @@ module tmw_ini_ni
   logic [NumTiles-1:0]           live_at;
   logic [NumTiles-1:0]           open_at;
   logic [NumTiles-1:0][1:0]      out_any;
-  logic [NumTiles-1:0][1:0]      repeat_due;
   logic                          rsp_valid;
   rsp_offer_t                    rsp;
   logic                          rsp_accept;
@@ -329,7 +328,6 @@ module tmw_ini_ni
     .live_at_o        (live_at),
     .open_at_o        (open_at),
     .out_any_o        (out_any),
-    .repeat_due_o     (repeat_due),
     .health_set_o     (health_set),
     .rsp_valid_i      (slot_rsp_valid),
     .rsp_i            (rsp),
@@ -474,7 +472,6 @@ module tmw_ini_ni
     .cur_alg_i      (cur_alg),
     .health_i       (health),
     .out_any_i      (out_any),
-    .repeat_due_i   (repeat_due),
     .fresh_base_i   (fresh_base),
     .qos_valid_o    (qos_valid),
     .qos_write_o    (qos_write),

@@ -60,7 +60,6 @@ module tmw_ini_slots
   output logic [NumTiles-1:0]               live_at_o,
   output logic [NumTiles-1:0]               open_at_o,
   output logic [NumTiles-1:0][1:0]          out_any_o,
-  output logic [NumTiles-1:0][1:0]          repeat_due_o,  // by the algorithm of the slot's last send
   output logic [NumTiles-1:0][1:0]          health_set_o,
 
   // Responses and NACKs from the reorder unit
@@ -690,7 +689,6 @@ module tmw_ini_slots
 
   always_comb begin
     need_dst = '0;
-    repeat_due_o = '0;
     for (int s = 0; s < NumSlots; s++) begin
       kind_now[s].resend = slot_q[s].resend;
       kind_now[s].repeat_rd = slot_q[s].repeat_rd;
@@ -699,9 +697,6 @@ module tmw_ini_slots
       need[s] = slot_q[s].state == SlotWait && kind_now[s] != '0
           && !(slot_q[s].repeat_rd && copies_out(slot_q[s].copy));
       if (need[s]) need_dst[piece_q[s].dst] = 1'b1;
-      if (need[s] && slot_q[s].repeat_rd && !slot_q[s].resend && !piece_q[s].critical) begin
-        repeat_due_o[piece_q[s].dst][slot_q[s].last_alg] = 1'b1;
-      end
     end
   end
 
