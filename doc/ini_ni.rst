@@ -233,16 +233,14 @@ A non-critical piece goes on the destination's current algorithm. XY is
 preferred, YX when the source's registers rule XY out or the XY health bit of
 D is set. The current algorithm changes only when no non-critical copy to D
 is out or early on it. It changes then whether or not a new piece is
-waiting, so the repeats and syncs that follow take the new one. Resends and
-early re-sends keep their own algorithm, so a due one never holds the
-change back. A due non-critical repeat holds it only when its slot last
-sent on the current algorithm. That repeat then follows the copy it
-replaces, which the protocol allows when that copy was the last one on the
-old algorithm. Any other repeat that is ready in the cycle of the change
-waits that cycle, so it never leaves on the algorithm given up. A critical
-piece (AxUSER bit 0, or force-critical) goes on every algorithm the
-registers allow, the two copies with one header and one send tick. When no
-algorithm is allowed the piece ends at once with SLVERR and no sequence
+waiting, so the syncs that follow take the new one. No re-send holds the
+change back. Resends and early re-sends keep their own algorithm, and a
+non-critical repeat takes the preferred algorithm at once, also while
+copies still hold the current one, so a repeat never leaves on a path
+whose health bit is set while the other path is allowed and healthy. A
+critical piece (AxUSER bit 0, or force-critical) goes on every algorithm
+the registers allow, the two copies with one header and one send tick. When
+no algorithm is allowed the piece ends at once with SLVERR and no sequence
 number.
 
 Confirmation cap
@@ -564,6 +562,14 @@ watchdog.
      - a read is repeated while a critical read waits early on YX and XY
        has been ruled out: the repeat takes YX, where a repeat on XY would
        be refused and end the read in SLVERR
+   * - ``ini_repeat_health``
+     - a read that failed once is repeated after a timeout set the XY
+       health bit, while a read of another ID waits early on XY and keeps
+       XY as the current algorithm: the repeat takes YX
+   * - ``ini_repeat_own_path``
+     - a read resent on XY while the source registers ruled YX out is
+       repeated after a restore and an unreachable NACK on XY, once its own
+       answer has freed the last copy on XY: the repeat takes YX at once
    * - ``ini_ep_reset_short``
      - an endpoint reset of two cycles while every answer is still out: no
        request is taken before the last old answer has come

@@ -734,6 +734,107 @@ task automatic test_repeat_switch();
   if (last_alg[9] != AlgYx) fail("the last copy to target 9 did not take YX");
 endtask
 
+// R0 runs and its response is lost, R1's first copy is lost, and H, of another
+// ID, is held on XY and NACKed early, so it keeps XY as the destination's
+// algorithm while it waits behind R1. R0 and R1 time out, which sets the XY
+// health bit, and are resent on YX. R1's answer is held until R0 has run
+// again, so R1 is repeated while H still holds XY. The repeat must take YX, the
+// preferred algorithm. On XY it would be refused as unreachable, R1's second
+// failure, and R1 would end in SLVERR.
+task automatic test_repeat_health();
+  txn_c  r0;
+  txn_c  r1;
+  txn_c  h;
+  rule_c repeat_on_xy;
+  ctrl.timeout = TimeoutW'(300);
+  quiet_fabric();
+  versioned_dst = 9;
+  void'(add_rule(1'b1, 9, 0, 0, RuleDrop));
+  void'(add_rule(1'b0, 9, 1, 0, RuleDrop));
+  void'(add_rule(1'b0, 9, 2, 0, RuleHold, 200, 0, int'(AlgXy)));
+  void'(add_rule(1'b1, 9, 1, 0, RuleHold, 150));
+  repeat_on_xy = add_rule(1'b0, 9, 1, 1, RuleUnreach, 0, 0, int'(AlgXy));
+  r0 = line_read(9, 0, 1);
+  r1 = line_read(9, 1, 1);
+  h = line_read(9, 2, 2);
+  issue(r0);
+  wait_cycles(20);
+  issue(r1);
+  wait_cycles(20);
+  issue(h);
+  drain();
+  while (late_requests.size() != 0 || late_responses.size() != 0) @(posedge clk);
+  wait_cycles(100);
+  for (int i = 0; i < 4; i++) if (!rules[i].used) fail($sformatf("fault rule %0d never applied", i));
+  if (repeat_on_xy.used) fail("R1 was repeated on XY after its health bit was set");
+  if (r0.got_resp != RespOkay || r1.got_resp != RespOkay || h.got_resp != RespOkay) begin
+    fail($sformatf("responses %0d %0d %0d, expected OKAY OKAY OKAY", r0.got_resp, r1.got_resp, h.got_resp));
+  end
+  if (ev_timeout != 2) fail($sformatf("%0d timeouts, two expected (R0 and R1)", ev_timeout));
+  if (reexecutions != 2) fail($sformatf("%0d re-executions, two expected (R0's resend and R1's repeat)",
+                                        reexecutions));
+  expect_events("early NACKs", nacks_sent[NackEarly]);
+  if (version_checks != 12) fail($sformatf("%0d version checks, 12 beats expected", version_checks));
+endtask
+
+// Target 14 lies east and north of the source, so a dead north register rules
+// YX out and leaves XY. With it dead, R0 runs and its response is lost, and
+// R1's first copy is lost. Both time out and are resent on XY, R0's resend is
+// held and R1's answer is held longer. A restore then brings YX back and clears
+// the health bits, and P, of another ID, is refused on XY as unreachable, which
+// sets the XY health bit while R0's and R1's resends still hold XY. R0 runs
+// again, so R1 is repeated once its own answer is in, and R1 then holds the
+// last copy on the destination's algorithm, the one it last sent on. Its repeat
+// must take YX. On XY it would be refused, R1's second failure, and R1 would
+// end in SLVERR.
+task automatic test_repeat_own_path();
+  txn_c   r0;
+  txn_c   r1;
+  txn_c   p;
+  rule_c  repeat_on_xy;
+  longint start;
+  ctrl.timeout = TimeoutW'(600);
+  quiet_fabric();
+  versioned_dst = 14;
+  void'(add_rule(1'b1, 14, 0, 0, RuleDrop));
+  void'(add_rule(1'b0, 14, 1, 0, RuleDrop));
+  void'(add_rule(1'b0, 14, 0, 1, RuleHold, 200, 0, int'(AlgXy)));
+  void'(add_rule(1'b1, 14, 1, 0, RuleHold, 350));
+  void'(add_rule(1'b0, 14, 2, 0, RuleUnreach, 0, 0, int'(AlgXy)));
+  repeat_on_xy = add_rule(1'b0, 14, 1, 1, RuleUnreach, 0, 1, int'(AlgXy));
+  r0 = line_read(14, 0, 1);
+  r1 = line_read(14, 1, 1);
+  p = line_read(14, 2, 2);
+  issue(r0);
+  wait_cycles(20);
+  issue(r1);
+  wait_cycles(20);
+  dr[PortN] <= '0;
+
+  start = cycle;
+  while ((r0.copies < 2 || r1.copies < 2) && cycle - start < 2000) @(posedge clk);
+  if (r0.copies < 2 || r1.copies < 2) fail("R0 or R1 was not resent");
+  if (last_alg[14] != AlgXy) fail("R1's resend did not take XY while YX was ruled out");
+  dr[PortN] <= edge_distance(tile_coord(Tile), PortN);
+  restore <= 1'b1;
+  @(posedge clk);
+  restore <= 1'b0;
+  wait_cycles(10);
+  issue(p);
+  drain();
+  while (late_requests.size() != 0 || late_responses.size() != 0) @(posedge clk);
+  wait_cycles(100);
+  for (int i = 0; i < 5; i++) if (!rules[i].used) fail($sformatf("fault rule %0d never applied", i));
+  if (repeat_on_xy.used) fail("R1 was repeated on XY after its health bit was set");
+  if (r0.got_resp != RespOkay || r1.got_resp != RespOkay || p.got_resp != RespOkay) begin
+    fail($sformatf("responses %0d %0d %0d, expected OKAY OKAY OKAY", r0.got_resp, r1.got_resp, p.got_resp));
+  end
+  if (reexecutions != 2) fail($sformatf("%0d re-executions, two expected (R0's resend and R1's repeat)",
+                                        reexecutions));
+  if (version_checks != 12) fail($sformatf("%0d version checks, 12 beats expected", version_checks));
+  if (last_alg[14] != AlgYx) fail("the last copy to target 14 did not take YX");
+endtask
+
 // A short endpoint reset while every answer is still on its way: the answers
 // of the old transactions are dropped, and requests taken after the reset wait
 // until every slot is free, so none of them gets an old answer.
@@ -1036,6 +1137,8 @@ task automatic run_test();
     "ini_nack_copy": test_nack_copy();
     "ini_repeat_waiting": test_repeat_waiting();
     "ini_repeat_switch": test_repeat_switch();
+    "ini_repeat_health": test_repeat_health();
+    "ini_repeat_own_path": test_repeat_own_path();
     "ini_ep_reset_short": test_ep_reset_short();
     "ini_xfill": test_xfill();
     "ini_qos_limit": test_qos_limit();
