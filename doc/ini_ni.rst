@@ -440,7 +440,7 @@ Timing
 
 ``make synth TOP=tmw_ini_ni`` synthesizes the NI at the ASAP7 slow corner
 against the team's constraints, which put 40 % of the period on every input.
-Every path meets them, with 81.9 ps of slack at the worst one (from the
+Every path meets them, with 34.7 ps of slack at the worst one (from the
 answer offered by the reorder unit into the state of a slot). Two changes
 took the earlier worst paths out of the way: the write split starts from its
 own progress registers (see "Write path"), and each slot checks an answer
