@@ -349,10 +349,11 @@ read order go backwards. Therefore:
   domain registers allow. The repeat does not wait for the destination's
   algorithm to change and does not hold the change back, so it also takes
   the preferred algorithm while a copy of another piece, or the copy it
-  replaces, still holds the current one in place. A repeat therefore never
-  takes an algorithm whose health bit is set while the other one is allowed
-  and healthy. Its refusal there would be a failure of the slot, and a slot
-  that had failed once before would end with SLVERR although a path exists.
+  replaces, still holds the current one in place. A non-critical repeat
+  therefore never takes an algorithm whose health bit is set while the other
+  one is allowed and its health bit is clear. Its refusal there would be a
+  failure of the slot, and a slot that had failed once before would end with
+  SLVERR although a path exists.
 - The copies that a repeat leaves behind may still execute at the target.
   This is harmless for a read at an idempotent target, and the only place
   where a live copy can outlast its slot.
