@@ -565,7 +565,8 @@ watchdog.
    * - ``ini_repeat_health``
      - a read that failed once is repeated after a timeout set the XY
        health bit, while a read of another ID waits early on XY and keeps
-       XY as the current algorithm: the repeat takes YX
+       XY as the current algorithm: the repeat takes YX (the case that ended
+       a read of sweep map 179 in SLVERR, where a cut write kept XY current)
    * - ``ini_repeat_own_path``
      - a read resent on XY while the source registers ruled YX out is
        repeated after a restore and an unreachable NACK on XY, once its own
