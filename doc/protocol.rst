@@ -355,8 +355,10 @@ read order go backwards. Therefore:
   failure of the slot, and a slot that had failed once before would end with
   SLVERR although a path exists.
 - The copies that a repeat leaves behind may still execute at the target.
-  This is harmless for a read at an idempotent target, and the only place
-  where a live copy can outlast its slot.
+  This is harmless for a read at an idempotent target.
+- A copy also outlasts its slot when the slot ends with SLVERR while the
+  copy is still in the mesh, for example when the local router dies. Such a
+  copy runs at most once at its target, or the window drops it there.
 - A repeat on the preferred algorithm can overtake copies that are still on
   the current one. When such an older copy has not executed yet, the repeat
   arrives early and gets an early NACK, which is no failure. When it is the

@@ -255,9 +255,8 @@ endtask
 // Extended-YX, enters column 0, so that response is lost. From then on Extended-XY no longer
 // reaches tile 12, Extended-YX does, and responses return on Extended-XY. A lost piece times
 // out, which sets the Extended-XY health bit, and its resend on Extended-YX executes again, so
-// the younger pieces are repeated. They must take the destination's current algorithm, which
-// is Extended-YX once no copy is left on Extended-XY, and the read must end OKAY with correct
-// data. Fewer than five executions mean that no piece executed again and the case was missed.
+// the younger pieces are repeated. They must take the preferred algorithm, Extended-YX, and
+// the read must end OKAY with correct data. Fewer than five executions mean that no piece executed again and the case was missed.
 task automatic sweep_repeat_path();
   int src = 2;
   int dst = 12;
