@@ -588,10 +588,10 @@ on success.
        and router 2 is killed by software with the requests waiting at the
        target port and in the mesh. Every read must end in SLVERR. When the
        slave takes addresses again, the target port presents the requests it
-       still holds, after their SLVERR, and the scoreboard reports them as
-       phantom reads. The interface note does not forbid such a late
-       execution, so the test is marked ``xfail=sb-late-read-after-slverr``
-       until the scoreboard rule and the note agree
+       still holds, after their SLVERR. The interface note allows such a late
+       execution (Initiator ports, Responses), and the scoreboard matches it
+       to the read that ended in the error. It reported phantom reads here
+       before that rule was added
      - reads taken at tile 12
 
 The stress tests change the fault map several times under one transaction.

@@ -621,7 +621,7 @@ begin
       a := other(slots[s].alg);
       if dr_dead[a] then a := slots[s].alg; end;
     else
-      a := cur_alg;
+      a := preferred();
     end;
     slots[s].alg := a;
     send_copy(s, a);
