@@ -75,7 +75,7 @@ Every figure below was printed by the named make target on this repository. A co
 | live pairs delivered by the protocol over the sweep's 240 maps (routing model) | 1.0000 single, 0.9632 double | printed against the model | `make test TESTS=tb_route_sweep` |
 | router synthesis, worst slack at the slow corner | +94.7 ps at 2604 ps for tile 0, -54.2 ps for tile 7, the only one of the sixteen tiles that misses (commit e0c5a58) | no negative slack | `make synth TOP=tmw_router`, `SYNTH_PARAMS="Tile=7"` for tile 7 |
 | 4x4 mesh of routers, synthesis worst slack | -33.0 ps at 2604 ps (commit e0c5a58) | no negative slack | `make synth TOP=tmw_mesh` |
-| initiator NI with macros, synthesis worst slack | +81.9 ps at 2604 ps (RTL of commit 52ba664) | no negative slack | `make synth TOP=tmw_ini_ni` |
+| initiator NI with macros, synthesis worst slack | +34.7 ps at 2604 ps (RTL of commit 5c5b899) | no negative slack | `make synth TOP=tmw_ini_ni` |
 | target NI with macros, synthesis worst slack | +146.2 ps at 2604 ps (RTL of commit 52ba664) | no negative slack | `make synth TOP=tmw_tgt_ni` |
 | tile 0 (64-bit initiator and target), synthesis worst slack, fabric / endpoint clock | +99.7 ps / +117.7 ps (commit ae57148) | no negative slack | `make synth TOP=tmw_tile` |
 | tile 12 (256-bit initiator, 64-bit target), synthesis worst slack, fabric / endpoint clock | +42.7 ps / +77.7 ps (commit ae57148) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"` |
@@ -116,7 +116,9 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - The downsizer ends a failed exclusive write without the crossing, so at a 256-bit initiator port such a write and its data can be taken during a fabric reset, against the reset rules of the port. This was found by reading the RTL, and no test covers it.
 - The full top netlist and gate-level runs with layout delays are not run. The router and mesh gate-level runs simulate without delays, so they do not see the synthesis misses of tile 7's router and of the mesh.
 - The fault sweep under traffic (`make sweep`, outside CI) has run 100 of its 240 maps (all 40 single maps, two-fault maps 40 to 99) on commit f899591, in 7,635 s on three jobs beside other work. No completion was corrupted or duplicated and no response was missing, and the live pairs delivered equal the model. A line of two maps takes 173 to 605 s, so the whole sweep (DR-15) is estimated at about 4.2 hours on three jobs, not measured. Two-fault maps 100 to 239 have not run.
-- `read-slverr-after-fault` (expected failure of `sweep_072` and `sweep_075`, maps 144 and 150, from the run before this release): a read in flight at the faults ended in SLVERR where the model predicts OKAY, because its younger pieces were repeated on Extended-XY after that path broke (Verification note, case 4). The initiator NI now moves a destination to its new algorithm once no copy holds the old one, also while a resend or early re-send is due, which fixed maps 4, 32, 42, 49, 50, 86 and 136 and the directed tests `top_repeat_path` and `ini_repeat_switch`. Maps 144 and 150 have not run on the new RTL. A repeat whose slot last sent on the current algorithm can still hold the change for a few cycles, which no test covers, and the protocol note does not yet say whether a repeat may take an algorithm whose health bit is set while another copy holds it. The NI with this change was not synthesized.
+- A non-critical repeat takes the preferred algorithm of its destination (Protocol note, Resent reads and younger same-ID reads), which fixed sweep maps 144, 150 and 179 and is tested by `ini_repeat_health` and `ini_repeat_own_path`. An early re-send keeps its own algorithm even when that algorithm's health bit is set, so a slot that failed once could end with SLVERR while the other path is healthy. This needs a restore between the two failures and is not tested. The protocol model's variants with reads have no path faults, so the repeat rule is not model-checked.
+- A slow target with no fault on its paths gives fabric SLVERRs once requests wait at it past the initiator NI's timeouts, which the protocol note allows (a slot times out while its copy waits in a queue). In `stress_hot_target_10` (sweep list, expected failure `hot-target-early-slverr`) reads of tiles 2 and 3 to the congested tile 10 ended in SLVERR 1,209 and 1,733 cycles after their request, sooner than two timeouts, with both algorithms reaching the target. The cause was not found.
+- The scoreboard models each fault map alone. A non-critical transaction cut under one map whose resend fails under a later one ends in SLVERR, which only the stress tests allow (Verification note, stress tests). Sweep maps whose two faults come apart can meet the same case, which would show as a false failure.
 - Coverage is short of the requirement. In CI, `make coverage-ci` measures every test outside the whole fabric and lists the figure and all 23 cover points as expected misses, because the whole-fabric Verilator build takes about 40 minutes (2,254 s on a loaded machine, 368 MB of C++) and its tests run at about 4.6 fabric cycles per second. The whole-fabric figures (79.5% of lines, 78.7% of branches per instance, 18 of 23 cover points) were merged by hand from `make coverage-ci` and the whole-fabric tests rerun on the coverage image with every register starting at one, because on Verilator with random start values every whole-fabric test stops at 1 ns on a reset check of the AXI master model, and `top_restore` fails with every register at one. The four whole-fabric tests that reach the missing cover points on the simulator (`top_resp_skip`, `top_copy_window`, `top_copy_behind`, `top_row_faults`) were added to the coverage selection after that run. A smaller mesh at the top would need the register block and the top's port arrays sized by parameter.
 - The top-level forms of `completion_after_lap`, `confirm_cap_sync` and `late_sync` in CI are cut down, to a lap of the 32-entry window and to a test build with a confirmation cap of 8 at tile 0. Their full forms, a lap of the whole sequence space and the shipped cap of 4,095, run only from the sweep list (`make sweep TESTS="protocol_completion_after_seq_lap protocol_confirm_cap_sync_shipped protocol_late_sync_shipped"`, 980 s, 755 s and 848 s, all pass). `repeat_then_give_up` needs a lifetime at the target longer than the source's timeout, because the initiator NI holds a repeat until the copy before it has timed out (Verification note, Limits of the testbench).
 - The testbench's credit hold cannot give credits of a response VC back, and its count takes config flits for VC 0 flits, so `top_copy_window` and `top_copy_behind` skip the final check of that count. The target NI's response skip is driven only in the whole fabric (`top_resp_skip`).
