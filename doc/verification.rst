@@ -1574,20 +1574,22 @@ which is now its list setting and passes. The cases below remain.
    only for a due repeat whose slot last sent on the current algorithm, and
    ``ini_repeat_switch`` fails on the earlier RTL and passes. With that,
    ``sweep_025`` and ``sweep_068`` (maps 50, 51, 136 and 137) pass and lose
-   their tags. ``sweep_072`` and ``sweep_075`` keep the tag and have not run
-   on the new RTL. These reruns predate the converter changes of this
-   release.
+   their tags. ``sweep_072`` and ``sweep_075`` (maps 144 and 150) passed in
+   the sweep run on commit ``fe905c5`` and lost theirs too.
 
-   A gap in the specification remains after the fix. While another
-   non-critical copy to the destination is still out on the old algorithm,
-   the protocol note keeps that algorithm current and lets a repeat leave
-   on it, also when its health bit is set. If the path is broken, the
-   repeat's NACK counts as a failure, and a piece that already failed once
-   ends in SLVERR while the other algorithm would deliver it. The interface
-   note lists no such SLVERR, and the model does not predict it. No run has
-   shown this yet. The protocol note should say whether a repeat may take
-   an algorithm whose health bit is set, or whether the failure of a repeat
-   counts against the slot.
+   That run showed the gap the fix had left. On map 179 (``sweep_089``,
+   router (3,1) and link (3,2)-(3,3) in one cycle), read #834 of tile 14, a
+   FIXED burst of four pieces to target 3, ended in SLVERR. The responses
+   of two pieces were lost at the fault, both timed out, which set the
+   Extended-XY health bit, and were resent on Extended-YX. The re-executed
+   response of the first marked the second for a repeat, and because a cut
+   write was still out on Extended-XY, that algorithm stayed current and
+   the repeat left on it. It was refused as unreachable, its second
+   failure. The protocol note now sends a non-critical repeat on the
+   preferred algorithm, which neither waits for nor holds the change of the
+   current one. ``ini_repeat_health`` and ``ini_repeat_own_path`` fail on
+   the earlier RTL and pass, and ``sweep_089`` passes with the change
+   (``make sweep TESTS=sweep_089``).
 
 Limits of the testbench
 -----------------------
