@@ -39,12 +39,17 @@ module tb_axi_master #(
   // RESET SYNCHRONIZER
   logic [1:0] rst_sync;
   logic       rst_n;
+  bit         reset_clocked = 1'b0;  // a clock edge has passed in reset
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) rst_sync <= 2'b00;
     else rst_sync <= {rst_sync[0], 1'b1};
   end
   assign rst_n = rst_sync[1];
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) reset_clocked <= 1'b1;
+  end
 
   // Outstanding transactions end without a response when the master itself is reset
   always @(negedge rst_n) begin
@@ -289,12 +294,16 @@ module tb_axi_master #(
                    rsp_i.r_valid && !req_o.r_ready |=> rsp_i.r_valid && $stable(rsp_i.r))
   else fail("R changed before it was taken");
 
-  assert property (@(posedge clk_i) !rst_sync[0] |-> !rsp_i.b_valid && !rsp_i.r_valid)
+  // The reset rules start at the second clock edge of the first reset. A simulator without
+  // unknown values gives a register behind a reset synchronizer whose output starts low no
+  // reset edge, so that register keeps its random start value until the first clock edge.
+  assert property (@(posedge clk_i) !rst_sync[0] && reset_clocked |-> !rsp_i.b_valid
+                   && !rsp_i.r_valid)
   else fail($sformatf("response valid while the endpoint is in reset (B %b R %b)",
                       rsp_i.b_valid, rsp_i.r_valid));
 
-  assert property (@(posedge clk_i) !rst_sync[0] && check_ready_in_reset |-> !rsp_i.aw_ready
-                   && !rsp_i.w_ready && !rsp_i.ar_ready)
+  assert property (@(posedge clk_i) !rst_sync[0] && reset_clocked && check_ready_in_reset
+                   |-> !rsp_i.aw_ready && !rsp_i.w_ready && !rsp_i.ar_ready)
   else fail($sformatf("ready while the endpoint is in reset (AW %b W %b AR %b)",
                       rsp_i.aw_ready, rsp_i.w_ready, rsp_i.ar_ready));
 

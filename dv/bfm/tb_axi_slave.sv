@@ -79,12 +79,17 @@ module tb_axi_slave #(
   // RESET SYNCHRONIZER
   logic [1:0] rst_sync;
   logic       rst_n;
+  bit         reset_clocked = 1'b0;  // a clock edge has passed in reset
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) rst_sync <= 2'b00;
     else rst_sync <= {rst_sync[0], 1'b1};
   end
   assign rst_n = rst_sync[1];
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) reset_clocked <= 1'b1;
+  end
 
   // A reset of the slave loses every request it has not executed, but not the memory
   always @(negedge rst_n) begin
@@ -334,14 +339,16 @@ module tb_axi_slave #(
   else fail("AR changed before it was taken");
 
   // AXI wants the valids low in reset. The fabric also holds its ready signals low, which only
-  // the reset tests check, because AXI itself allows any value there.
-  assert property (@(posedge clk_i) !rst_sync[0] |-> !req_i.aw_valid && !req_i.w_valid
-                   && !req_i.ar_valid)
+  // the reset tests check, because AXI itself allows any value there. As in the master model,
+  // the rules start at the second clock edge of the first reset, by which the first edge has
+  // cleared the fabric's registers on a simulator without unknown values.
+  assert property (@(posedge clk_i) !rst_sync[0] && reset_clocked |-> !req_i.aw_valid
+                   && !req_i.w_valid && !req_i.ar_valid)
   else fail($sformatf("request valid while the endpoint is in reset (AW %b W %b AR %b)",
                       req_i.aw_valid, req_i.w_valid, req_i.ar_valid));
 
-  assert property (@(posedge clk_i) !rst_sync[0] && check_ready_in_reset |-> !req_i.b_ready
-                   && !req_i.r_ready)
+  assert property (@(posedge clk_i) !rst_sync[0] && reset_clocked && check_ready_in_reset
+                   |-> !req_i.b_ready && !req_i.r_ready)
   else fail($sformatf("ready while the endpoint is in reset (B %b R %b)", req_i.b_ready,
                       req_i.r_ready));
 
