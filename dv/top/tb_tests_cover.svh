@@ -96,10 +96,9 @@ task automatic test_resp_skip();
                          ini_after - ini_before));
   end
 
-  // Bring (2,0)-(2,1) back, then free the held copies by killing the held link. The hold
-  // refunds a credit only in an idle credit word of the held VC, and no credit of this
-  // response VC came back that way in a trial. The XY copy is drained with the link, and the
-  // read must end OKAY after its timeout from a resend answered on Extended-YX.
+  // Bring (2,0)-(2,1) back, then free the held copies by killing the held link instead of
+  // refunding its credits. The XY copy is drained with the link, and the read must end OKAY
+  // after its timeout from a resend answered on Extended-YX.
   apb_write(RegLinkKillV, 32'h0);
   begin
     logic [31:0] status;
@@ -285,11 +284,7 @@ task automatic test_copy_left_behind(bit behind);
     end
   end
   drain(5000);
-
-  // The credit count of the hold is not checked here, because the config flits of the router
-  // kill and the restore also cross the held bundle, and the count takes them for flits of
-  // VC 0 that owe a credit.
-  hold_tracking = 1'b0;
+  hold_check_settled(500);
 endtask
 
 // TWO FAULTS IN ONE ROW UNDER TRAFFIC

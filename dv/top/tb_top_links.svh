@@ -64,15 +64,14 @@ endfunction
 
 // CREDIT HOLD
 // Credits of one VC on one bundle are withheld so that the upstream router keeps the flits of
-// that VC. Only the check bits of the credit word are forced. A withheld credit is turned
-// into an idle word by check bits that point at its valid bit, a single error that the
-// receiver corrects away, and a refund turns an idle word back into a credit the same way.
-// The data bits stay driven by the router, so every credit it sends is still seen and
-// counted.
-// The check bits are computed on both clock edges and on every change of the hold settings
-// instead of from a continuous assignment, because Verilator cannot watch the forced link
-// array for changes. The credit word is registered, so the falling edge brings the check
-// bits up to date before the receiver samples them.
+// that VC. A withheld credit reaches the sender as an idle word, and a refund turns an idle
+// word of any VC number into a credit of the held VC. Each changed word goes out with the
+// check bits of the new word and the valid bit of the old one, a single error that the
+// receiver corrects away. The heartbeat and every other word pass unchanged.
+// A changed word is forced from the falling edge until just past the next rising edge, and
+// the bundle is released for the rest of the cycle. The credit word is registered, so the
+// testbench reads the router's own word at the falling edge, which it could not do through
+// a force.
 localparam int HoldOff = 0;
 localparam int HoldBlock = 1;
 localparam int HoldRefund = 2;
@@ -83,38 +82,68 @@ int             hold_y = 0;
 int             hold_x = 0;
 logic [VcW-1:0] hold_vc = '0;
 int             hold_owed = 0;      // credits withheld and not yet refunded
-int             hold_sent = 0;      // flits of the VC sent since hold_prepare
+int             hold_sent = 0;      // flits of the VC sent since hold_prepare, no config flits
 int             hold_credited = 0;  // credits of the VC the sender received since then
 bit             hold_tracking = 1'b0;
 
-function automatic logic [CreditCodeW-CreditWordW-1:0] hold_check_bits(
-    logic [CreditWordW-1:0] live, int mode, logic [VcW-1:0] vc, int owed);
-  link_credit_t word = link_credit_t'(live);
+// Word the sender decodes from a credit codeword, with a single data error corrected
+function automatic link_credit_t credit_seen(logic [CreditCodeW-1:0] code);
+  logic [CreditWordW-1:0] data = code[CreditWordW-1:0];
+  if (credit_code(link_credit_t'(data)) == code) return link_credit_t'(data);
+  for (int unsigned index = 0; index < CreditWordW; index++) begin
+    logic [CreditWordW-1:0] flipped = data ^ (CreditWordW'(1) << index);
+    if (credit_code(link_credit_t'(flipped)) == {code[CreditCodeW-1:CreditWordW], flipped}) begin
+      return link_credit_t'(flipped);
+    end
+  end
+  return link_credit_t'(data);
+endfunction
+
+// Decides the word of one cycle from the router's own word and returns whether it changes
+function automatic bit hold_change(logic [CreditCodeW-1:0] live,
+                                   output logic [CreditCodeW-1:0] forced);
+  link_credit_t word = link_credit_t'(live[CreditWordW-1:0]);
+  link_credit_t sent_word = word;
   logic [CreditCodeW-1:0] code;
-  if (mode == HoldBlock && word.valid && word.vc == vc) word.valid = 1'b0;
-  else if (mode == HoldRefund && !word.valid && word.vc == vc && owed > 0) word.valid = 1'b1;
-  code = credit_code(word);
-  return code[CreditCodeW-1:CreditWordW];
+  forced = live;
+  if (hold_mode == HoldBlock && word.valid && word.vc == hold_vc) begin
+    sent_word.valid = 1'b0;
+    hold_owed++;
+  end else if (hold_mode == HoldRefund && !word.valid && hold_owed > 0) begin
+    sent_word.valid = 1'b1;
+    sent_word.vc = hold_vc;
+    hold_owed--;
+  end else begin
+    return 1'b0;
+  end
+  code = credit_code(sent_word);
+  sent_word.valid = word.valid;
+  forced = {code[CreditCodeW-1:CreditWordW], CreditWordW'(sent_word)};
+  return 1'b1;
 endfunction
 
 `define TB_LINK_BUNDLE(fwd, bwd, d, yy, xx) \
-  logic [CreditCodeW-CreditWordW-1:0] hold_check_``fwd; \
-  always @(clk, hold_mode, hold_dir, hold_y, hold_x, hold_vc, hold_owed) \
-    hold_check_``fwd = (hold_mode != HoldOff && hold_dir == d && hold_y == yy && hold_x == xx) \
-        ? hold_check_bits(u_dut.u_mesh.bwd[yy][xx][CreditWordW-1:0], hold_mode, hold_vc, hold_owed) \
-        : '0; \
+  logic [CreditCodeW-1:0] hold_word_``fwd; \
+  bit hold_forcing_``fwd = 1'b0; \
   initial forever begin \
     wait (hold_mode != HoldOff && hold_dir == d && hold_y == yy && hold_x == xx); \
-    force u_dut.u_mesh.bwd[yy][xx][CreditCodeW-1:CreditWordW] = hold_check_``fwd; \
-    wait (hold_mode == HoldOff); \
-    release u_dut.u_mesh.bwd[yy][xx][CreditCodeW-1:CreditWordW]; \
+    @(negedge clk); \
+    if (hold_mode != HoldOff && hold_dir == d && hold_y == yy && hold_x == xx \
+        && hold_change(u_dut.u_mesh.bwd[yy][xx], hold_word_``fwd)) begin \
+      hold_forcing_``fwd = 1'b1; \
+      force u_dut.u_mesh.bwd[yy][xx] = hold_word_``fwd; \
+      @(posedge clk); \
+      #1; \
+      release u_dut.u_mesh.bwd[yy][xx]; \
+      hold_forcing_``fwd = 1'b0; \
+    end \
   end \
   always @(posedge clk) begin : link_``fwd \
     link_ctrl_t control; \
     link_credit_t credit; \
     flit_t flit; \
     control = link_ctrl_t'(u_dut.u_mesh.fwd[yy][xx].ctrl[CtrlW-1:0]); \
-    credit = link_credit_t'(u_dut.u_mesh.bwd[yy][xx][CreditWordW-1:0]); \
+    credit = credit_seen(u_dut.u_mesh.bwd[yy][xx]); \
     flit = flit_t'(u_dut.u_mesh.fwd[yy][xx].flit[FlitW-1:0]); \
     if (!link_monitor_on) disable link_``fwd; \
     head_crossed[d][yy][xx] = control.ctrl.valid && control.ctrl.ftype == FlitHead; \
@@ -124,8 +153,9 @@ endfunction
                              head: head_t'(flit.payload)}); \
     end \
     if (hold_tracking && hold_dir == d && hold_y == yy && hold_x == xx) begin \
-      if (hold_mode == HoldOff && (credit_code(credit) != u_dut.u_mesh.bwd[yy][xx] \
-          || CtrlCodeW'(secded_encode(FlitW'(control), CtrlW)) != u_dut.u_mesh.fwd[yy][xx].ctrl)) \
+      if (hold_mode == HoldOff && !hold_forcing_``fwd \
+          && (credit_code(credit) != u_dut.u_mesh.bwd[yy][xx] \
+              || CtrlCodeW'(secded_encode(FlitW'(control), CtrlW)) != u_dut.u_mesh.fwd[yy][xx].ctrl)) \
       begin \
         code_errors++; \
         if (code_errors <= 5) begin \
@@ -133,15 +163,11 @@ endfunction
                  bundle_name(d, yy, xx), u_dut.u_mesh.bwd[yy][xx], u_dut.u_mesh.fwd[yy][xx].ctrl); \
         end \
       end \
-      if (control.ctrl.valid && control.ctrl.vc == hold_vc) hold_sent++; \
-      if (credit.valid && credit.vc == hold_vc) begin \
-        if (hold_mode == HoldBlock) hold_owed <= hold_owed + 1; \
-        else hold_credited++; \
-      end else if (hold_mode == HoldRefund && !credit.valid && credit.vc == hold_vc \
-                   && hold_owed > 0) begin \
-        hold_owed <= hold_owed - 1; \
-        hold_credited++; \
+      if (control.ctrl.valid && control.ctrl.vc == hold_vc \
+          && control.ctrl.ftype != FlitConfig) begin \
+        hold_sent++; \
       end \
+      if (credit.valid && credit.vc == hold_vc) hold_credited++; \
     end \
   end
 
