@@ -7,10 +7,17 @@ task automatic wait_ep(int tile, int cycles);
   repeat (cycles) @(posedge ep_clk[tile]);
 endtask
 
+// The assertions stay off until every clock has had an edge in the first reset. A simulator
+// without unknown values gives a register behind a reset synchronizer whose output starts low
+// no reset edge, so the register keeps its random start value up to the first clock edge.
+// The endpoint clocks have all ticked before the second fabric edge.
 task automatic reset_all();
+  $assertoff;
   rst_n = 1'b0;
   ep_rst_n = '0;
-  wait_fabric(20);
+  wait_fabric(2);
+  $asserton;
+  wait_fabric(18);
   #(FabricPeriod / 3);
   rst_n = 1'b1;
   ep_rst_n = '1;
