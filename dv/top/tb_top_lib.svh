@@ -3,8 +3,17 @@ task automatic wait_fabric(int cycles);
   repeat (cycles) @(posedge clk);
 endtask
 
+// The task waits on the whole clock vector and picks the rising edge of its tile, because
+// Verilator 5.052 mishandles an event control on ep_clk[tile] in processes that run at once
+// for several tiles. Such waits hung or returned on the edges of other clocks.
 task automatic wait_ep(int tile, int cycles);
-  repeat (cycles) @(posedge ep_clk[tile]);
+  logic [NumTiles-1:0] previous;
+  repeat (cycles) begin
+    do begin
+      previous = ep_clk;
+      @(ep_clk);
+    end while (!ep_clk[tile] || previous[tile]);
+  end
 endtask
 
 // The assertions stay off until every clock has had an edge in the first reset. A simulator
@@ -239,19 +248,19 @@ task automatic random_master(int tile, traffic_t c);
   while (sent < c.count && !traffic_stop && !master_stop[tile]) begin
     axi_txn t;
     int tries = 0;
-    while (open_count(tile) >= c.max_open && !traffic_stop) @(posedge ep_clk[tile]);
+    while (open_count(tile) >= c.max_open && !traffic_stop) wait_ep(tile, 1);
     if (traffic_stop) break;
     do begin
       t = random_txn(tile, c);
       tries++;
     end while (conflicts(t) && tries < 16);
     if (conflicts(t)) begin
-      @(posedge ep_clk[tile]);
+      wait_ep(tile, 1);
       continue;
     end
     issue(t);
     sent++;
-    @(posedge ep_clk[tile]);
+    wait_ep(tile, 1);
   end
 endtask
 
