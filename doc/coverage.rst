@@ -68,12 +68,14 @@ The simulator and the coverage build read the same testbench files. Two
 constructs of the top-level testbench were written in forms that Verilator
 5.052 accepts:
 
-* The credit hold computes the check bits it forces from an always block on
-  both clock edges and on the hold settings, instead of from a continuous
-  assignment that reads the forced link array. Verilator stopped on the
-  assignment ("Cannot detect changes on expression of complex type
-  VlForceVec"). The credit word is registered, so the check bits are up to
-  date at every rising edge.
+* The credit hold forces a changed credit word from a procedural block,
+  from the falling edge to just past the next rising edge, and reads the
+  link array only at clock edges. An earlier form computed the forced check
+  bits in a continuous assignment that read the forced link array, and
+  Verilator stopped on it ("Cannot detect changes on expression of complex
+  type VlForceVec"). The present form builds into the whole-fabric image,
+  but no test that holds credits has run on Verilator. A small testbench with the same force, release and
+  reads on an array of nets gave the same values on Verilator as on Icarus.
 * The token bucket case waits with ``wait_ep`` instead of an event control
   on ``ep_clk[src]`` inside a fork. Verilator evaluated that event at every
   step, also before the task ran, and stopped at time 0 on a null pointer.
@@ -249,26 +251,26 @@ hit: ``cp_config_bypass``, ``cp_copy_behind_window``,
 ``cp_copy_window_reused``, ``cp_link_killed_mid_packet`` and
 ``cp_restore_under_traffic``. Note that ``top_lifetime`` and
 ``top_fault_link_mid`` passed without hitting ``cp_copy_behind_window`` and
-``cp_link_killed_mid_packet``, the points they are aimed at.
+``cp_link_killed_mid_packet``, the points they are aimed at. The random
+masters ran only a small part of their traffic on Verilator (see Failures on
+Verilator only), which may explain it.
 
 Failures on Verilator only
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These tests pass on the simulator and fail on Verilator. They are not in
-the two testbench files that this work changed, so they are listed here and
-in the README's known issues.
+These tests passed on the simulator and failed on Verilator.
 
-* Every whole-fabric test with random start values stops at the first edge
+* Every whole-fabric test with random start values stopped at the first edge
   of an endpoint clock (1 ns) with "response valid while the endpoint is in
   reset" from ``tb_axi_master``. Verilator resets a register on the edge of
   its asynchronous reset, not on its level. A reset synchronizer whose
   output starts at zero sees no falling edge, so the registers behind it
   keep their random values until the first clock edge, at which the master
-  samples a random response valid. With every register starting at one the
+  sampled a random response valid. With every register starting at one the
   reset edge is seen everywhere and the tests get past this point.
 * Every test of the router testbenches that runs to the first age pulse
   (``router_random_*``, ``router_perf``, ``router_local_credits``,
-  ``router_age`` and the same in ``tb_router_corner``) stops on
+  ``router_age`` and the same in ``tb_router_corner``) stopped on
   ``a_age_moves_on_pulse`` of ``tmw_input_unit``. A trace of
   ``router_random_s1`` shows that the slot ages by one while it is free and
   is cleared on the edge at which it is written, as the RTL intends.
@@ -276,9 +278,9 @@ in the README's known issues.
   its value after that edge, but takes the age for ``$stable`` with its
   value before it, and so reports a change that did not happen in the
   sampled values.
-* ``top_restore`` fails with "restore: no packet crossed the restored link"
-  when started with every register at one. The cause was not found.
-* ``tb_route_sweep`` stops at time 0 with "map 1 (router (0,0)) is drawn
+* ``top_restore`` failed with "restore: no packet crossed the restored link"
+  when started with every register at one.
+* ``tb_route_sweep`` stopped at time 0 with "map 1 (router (0,0)) is drawn
   twice". The map is declared with its initializer inside the loop of the
   testbench's initial block, where it is a static variable, so Verilator
   initializes it once and every pass of the loop sees map 0. With the
@@ -288,7 +290,54 @@ in the README's known issues.
 The assertion now works out ``held`` inside the property from ``count_q``
 and ``read_ptr_q``, and the route sweep testbench assigns its map after the
 declaration, so the router tests and ``tb_route_sweep`` pass on Verilator.
-The reset check of ``tb_axi_master`` and ``top_restore`` are not changed.
+
+The reset checks of the master and slave models now start at the second
+clock edge of the first reset, and a later reset is checked from its first
+edge as before. On the image of that change, ``top_smoke`` and
+``top_restore`` with random start values got past the master's check and
+stopped at the first fabric clock edge on ``a_write_in_range`` of the
+flit RAM of an input of router (1,0), for the same reason: the write enable
+and address behind a reset synchronizer still held random values. The
+whole-fabric testbench therefore turns every assertion off at time 0 and on
+again after the second fabric edge of the first reset, by which every clock
+has had an edge in reset.
+
+With both changes the whole-fabric image was built again by ``make coverage
+TESTS="top_smoke top_restore" JOBS=2 COVERAGE_CC_JOBS=2``, in 2,713 s on the
+loaded machine, and both tests ran with random start values (seed 1):
+
+=================  ======  ========  ===================================================
+Test               Result  Wall (s)  End
+=================  ======  ========  ===================================================
+``top_smoke``      pass    221       846 fabric cycles in 187 s of CPU time, 205 MB
+``top_restore``    fail    421       "restore: no packet crossed the restored link"
+=================  ======  ========  ===================================================
+
+``top_restore`` revived the link with the first restore (cycle 1,091), the
+domain registers and the dead ports read as the model gives them, and then
+no head crossed (1,1)-(2,1) in the 800 cycles the test waits. Run again
+with every register at one and the error limit raised, it ran to its end
+with 109 transactions in 2,078 cycles, all OKAY, where the simulator runs
+1,328 in 2,092 cycles. The cause lies in the testbench. The random masters
+are forked once per tile and wait on ``@(posedge ep_clk[tile])``, and a small
+testbench with four such processes showed on Verilator that three of them
+never woke again and the fourth woke on the edges of every clock, while the
+simulator woke each on its own clock. ``wait_ep`` now waits on the whole
+clock vector and picks the rising edge of its tile, which gave the
+simulator's counts on Verilator in the small testbench, and the random
+masters wait with it. This change passed ``top_smoke``, ``top_restore``,
+``top_reset_first`` and ``top_copy_window`` on the simulator, but the
+whole-fabric image was not built again with it, so ``top_restore`` has not
+been shown to pass on Verilator. Other tests still wait on an endpoint clock
+picked by a variable index (seven places in ``tb_tests_traffic.svh``,
+``tb_tests_reset.svh``, ``tb_tests_review.svh`` and
+``tb_tests_protocol.svh``), which Verilator may get wrong in the same way
+where several such waits run at once.
+
+The coverage data of this run hold ``top_smoke`` alone, so its figures
+(76.7% of lines and 78.3% of branches per instance, 4 of the 23 cover
+points) are not those of the coverage target, and the list of expected
+misses was not changed.
 
 The CI stage
 ------------

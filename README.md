@@ -116,9 +116,9 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - The router and mesh gate-level runs and the top run with every router at gate level predate the last router changes. The full top netlist and runs with layout delays are not run.
 - The fault sweep under traffic (`make sweep`, outside CI) has run 100 of its 240 maps (all 40 single maps, two-fault maps 40 to 99) on commit f899591, in 7,635 s on three jobs beside other work. No completion was corrupted or duplicated and no response was missing, and the live pairs delivered equal the model. A line of two maps takes 173 to 605 s, so the whole sweep (DR-15) is estimated at about 4.2 hours on three jobs, not measured. Two-fault maps 100 to 239 have not run.
 - `read-slverr-after-fault` (expected failure of `sweep_072` and `sweep_075`, maps 144 and 150, from the run before this release): a read in flight at the faults ended in SLVERR where the model predicts OKAY, because its younger pieces were repeated on Extended-XY after that path broke (Verification note, case 4). The initiator NI now moves a destination to its new algorithm once no copy holds the old one, also while a resend or early re-send is due, which fixed maps 4, 32, 42, 49, 50, 86 and 136 and the directed tests `top_repeat_path` and `ini_repeat_switch`. Maps 144 and 150 have not run on the new RTL. A repeat whose slot last sent on the current algorithm can still hold the change for a few cycles, which no test covers, and the protocol note does not yet say whether a repeat may take an algorithm whose health bit is set while another copy holds it. The NI with this change was not synthesized.
-- Coverage is short of the requirement. In CI, `make coverage-ci` measures every test outside the whole fabric and lists the figure and all 23 cover points as expected misses, because the whole-fabric Verilator build takes about 40 minutes (2,254 s on a loaded machine, 368 MB of C++) and its tests run at about 4.6 fabric cycles per second. The whole-fabric figures (79.5% of lines, 78.7% of branches per instance, 18 of 23 cover points) were merged by hand from `make coverage-ci` and the whole-fabric tests rerun on the coverage image with every register starting at one, because on Verilator with random start values every whole-fabric test stops at 1 ns on a reset check of the AXI master model, and `top_restore` fails with every register at one. The four whole-fabric tests that reach the missing cover points on the simulator (`top_resp_skip`, `top_copy_window`, `top_copy_behind`, `top_row_faults`) were added to the coverage selection after that run. A smaller mesh at the top would need the register block and the top's port arrays sized by parameter.
+- Coverage is short of the requirement. In CI, `make coverage-ci` measures every test outside the whole fabric and lists the figure and all 23 cover points as expected misses, because the whole-fabric Verilator build takes about 40 minutes (2,254 s on a loaded machine, 368 MB of C++) and its tests run at about 4.6 fabric cycles per second. The whole-fabric figures (79.5% of lines, 78.7% of branches per instance, 18 of 23 cover points) were merged by hand from `make coverage-ci` and the whole-fabric tests rerun on the coverage image with every register starting at one, because with random start values every whole-fabric test then stopped at 1 ns on a reset check of the AXI master model. That check and the fabric's assertions now wait for the first clock edge in reset (Coverage note, Failures on Verilator only), and `top_smoke` then passed on Verilator with random start values. `top_restore` still failed there, because the random masters waited on `ep_clk[tile]`, which Verilator mishandles in processes that run at once, so only a twelfth of the traffic ran. The masters now wait on the whole clock vector, which has not been run on the whole-fabric Verilator image, and seven other waits of the tests keep the old form. The full `make coverage` run with random start values has not been made. The four whole-fabric tests that reach the missing cover points on the simulator (`top_resp_skip`, `top_copy_window`, `top_copy_behind`, `top_row_faults`) were added to the coverage selection after that run. A smaller mesh at the top would need the register block and the top's port arrays sized by parameter.
 - The top-level forms of `completion_after_lap`, `confirm_cap_sync`, `late_sync` and `repeat_then_give_up` reach their cases in part: a lap of the 32-entry window rather than of the sequence space, a test build with a confirmation cap of 8 at tile 0, a sync whose base is already behind when it leaves, and a repeat that fails by timeout with a longer lifetime at the target (Verification note, Limits of the testbench).
-- The testbench's credit hold cannot give credits of a response VC back, and its count takes config flits for VC 0 flits, so `top_copy_window` and `top_copy_behind` skip the final check of that count. The target NI's response skip is driven only in the whole fabric (`top_resp_skip`).
+- The target NI's response skip is driven only in the whole fabric (`top_resp_skip`). The testbench's credit hold refunds credits of any VC, but a hold of a response VC that ends in a refund has run only as a probe outside the test list.
 - `make formal`: the allocator's bound of threshold plus 21 cycles is proved for threshold 0 only. The reorder release (9 cycles, slots 0 to 3, IDs 0 and 1) and the target NI window (8 cycles, sequence numbers 0 to 7 of two sources, complete packets only, no slave reset) are bounded proofs. The asynchronous FIFO is proved at depth 2 without metastability, and its proofs and the reorder proof took up to 30 minutes on the loaded machine beside the other CI stages (the visible-entry proof once ran past the former 30-minute limit), against the one-hour limit. The ID queue proofs do not cover the staged push or the head-by-lane mode.
 - The window proof assumes that every copy of one sequence number carries the same opcode, because stage F checks resources against the copy's opcode and stage W decides on the recorded one.
 - A link that stays alive but stops returning the credits of one VC is not a fault the routers detect. When the held copy sits in the source router's own local input VC, the resend queues behind it and the master waits as long as the VC stays blocked (End-to-end protocol note, Open items). A credit hold also stalls copies of the other algorithm behind it in the source router's local input.
