@@ -62,14 +62,15 @@ from the interface note, and checks that model against every control and
 credit word of a bundle before it forces anything on it.
 
 A test can hold the packets of one VC in the router upstream of a link
-without killing the link. The testbench forces only the check bits of the
-credit word coming back over that link. For a credit of the held VC it forces
-the check bits of the same word with the valid bit clear, which is a single
-error on the valid bit that the receiving router corrects away, so the
-credit is lost and counted by the testbench. The heartbeat and every other
-credit pass unchanged. When the hold ends, each withheld credit is given back
-the same way, by turning an idle credit word of that VC into a credit. At the
-end the test checks that the sender again owns every credit of the VC. The
+without killing the link. The testbench changes the credit word coming back
+over that link. For a credit of the held VC it sends the same word with the
+valid bit clear and the check bits of the original, which is a single error
+on the valid bit that the receiving router corrects away, so the credit is
+lost and counted by the testbench. The heartbeat and every other credit pass
+unchanged. When the hold ends, each withheld credit is given back by turning
+an idle credit word, of any VC, into a credit of the held VC, again as a
+single error. Config flits use no credit and are not counted. At the end the
+test checks that the sender again owns every credit of the VC. The
 corrections show up as correctable events of that router port.
 
 Every test seeds ``$urandom`` from ``+seed`` and selects itself with
@@ -964,15 +965,16 @@ copy with an unwritten entry taken as owned (``top_copy_window``), every
 sequence number taken as inside the window (``top_copy_behind``), and a
 fault announced with count 2 (``top_row_faults``).
 
-Two limits of the testbench's credit hold showed up here. The hold gives
-credits back by turning idle credit words of the held VC into credits, and
-in a hold of the class 0 response VC on (2,1) west none of the six withheld
-credits came back within 500 cycles. In ``top_copy_window`` the count of
-the hold ended two flits above the credits returned, after a router kill, a
-restore and a link kill had sent config flits over the held bundle. We take
-these to be config flits, which use no credit but which the count does not
-tell apart from flits of VC 0. ``top_copy_window`` and ``top_copy_behind``
-therefore skip the final check of that count.
+Two limits of the testbench's credit hold showed up here and are fixed.
+The hold gave credits back only through idle credit words of the held VC,
+so in a hold of the class 0 response VC none of the six withheld credits
+came back, and its count took config flits for flits of VC 0. Refunds now
+use any idle credit word and config flits are left out of the count, so
+``top_copy_window`` and ``top_copy_behind`` check at the end that every
+withheld credit came back. With the old count both fail that check (13
+flits sent and 11 credits returned), as they do with the count started at
+one. A hold of a response VC with its refund has run only as a probe
+outside the test list.
 
 The events that no test drove before are driven as follows:
 
@@ -1607,9 +1609,8 @@ Limits of the testbench
   once on one link and once on one router.
 - The update time of the domain registers after a kill (4 cycles per hop) is
   not measured.
-- The credit hold has been used on request VC 0 only. A refund turns an
-  idle credit word of the held VC into a credit, so it needs idle words that
-  carry that VC number; on VC 0 every refund went through at once.
+- The tests of the list hold request VCs only. A hold of a response VC
+  with its refund ran as a probe outside the list.
 - ``top_square`` loads the 2x2 square from its four corners only. It shows
   that this traffic completes, not that the routing classes break every
   cycle, which the channel dependency test of the routing model covers.
@@ -1648,9 +1649,7 @@ Limits of the testbench
   timed out (Initiator NI note, Recovery), so with one lifetime on every
   tile R1's resend would have expired before it arrived. R1's resend waits
   in router (1,1), whose west port dies with the kill of (0,1)-(1,1), and
-  goes on when the hold ends. The credit hold counts the kill's config
-  flit on the held bundle as a flit of VC 0, so the test counts config
-  flits there itself and leaves them out of its settle check.
+  goes on when the hold ends.
 - The CI forms of ``completion_after_lap`` and ``confirm_cap_sync``, with
   the checks they still have, were each run once against a copy of the RTL
   with its rule broken, and each failed by its own checks. A completion that writes any pending entry of
