@@ -1077,8 +1077,9 @@ and the sweep come from that run.
        executed again at an idempotent target)
    * - ``top_protocol_repeat_overtakes``
      - pass
-     - the repeat left on Extended-XY behind the held original, which
-       executed first; both reads returned the new data
+     - the held original crossed after the hold and executed first, and the
+       repeat then left on Extended-YX and executed again; both reads
+       returned the new data
    * - ``top_protocol_completion_after_lap``
      - pass
      - W0 drew sequence number 0 and W1 32; W0's slot gave up at cycle 730
@@ -1619,10 +1620,10 @@ Limits of the testbench
   forms of ``completion_after_lap``, ``confirm_cap_sync`` and
   ``late_sync`` are cut down, and their full forms run from the sweep list,
   because they take 13 to 17 minutes each.
-- In ``repeat_overtakes_original`` the design sends the repeat behind the
-  held original rather than past it, which the protocol note allows, so the
-  drop rule of that case (a copy left behind, dropped without a NACK) is not
-  reached at the top level.
+- In ``repeat_overtakes_original`` the design holds the repeat until the
+  held original has been answered, so the repeat never passes it, which the
+  protocol note allows. The drop rule of that case (a copy left behind,
+  dropped without a NACK) is therefore not reached at the top level.
 - ``top_protocol_completion_after_lap`` runs over a lap of the 32-entry
   window. A completion matched by the window index alone would fail it,
   but one matched by the full sequence number, the rule that the model

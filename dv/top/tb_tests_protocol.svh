@@ -45,12 +45,12 @@ endtask
 // Extended-YX and returns the new data, so R1 is repeated. The hold ends 200 cycles after R0,
 // within R1's lifetime.
 //
-// The protocol note does not say whether the destination's algorithm has moved to
-// Extended-YX by the time the repeat leaves. If it has, the repeat overtakes the original
-// copy, which must then be dropped as a second copy (target dup_drop up by one). If not, the
-// repeat waits behind the original, which executes as the next sequence number, and the
-// repeat executes again. Either way both reads must return the new data with one response
-// each, and the target must drop nothing as stale or corrupt.
+// The repeat leaves on the preferred algorithm, Extended-YX, because R0's timeout set the
+// health bit of Extended-XY. If it reaches the target first, the original copy must then be
+// dropped as a second copy (target dup_drop up by one). If not, the original executes as the
+// next sequence number and the repeat executes again. Either way only the original copy of R1
+// crosses the held link after the hold, both reads must return the new data with one
+// response each, and the target must drop nothing as stale or corrupt.
 task automatic protocol_repeat_overtakes();
   int src = 0;
   int dst = 6;
@@ -118,11 +118,9 @@ task automatic protocol_repeat_overtakes();
     crossed++;
     $display("repeat_overtakes: a copy of R1 (seq %0d, attempt %0d) crossed at cycle %0d, %0d cycles after R1's request",
              h.seq, h.attempt, link_heads[i].cycle, link_heads[i].cycle - r1.request_cycle);
+    if (h.attempt != 1'b0) test_error("R1's repeat took the held link on Extended-XY");
   end
-  if (crossed != (overtook ? 1 : 2)) begin
-    test_error($sformatf("%0d copies of R1 crossed after the hold, expected %0d", crossed,
-                         overtook ? 1 : 2));
-  end
+  if (crossed != 1) test_error($sformatf("%0d copies of R1 crossed after the hold, expected 1", crossed));
   apb_read(RegCntTgt + 4 * EventDupDrop, dup_after);
   apb_read(RegCntTgt + 4 * EventStaleDrop, stale_after);
   apb_read(RegCntTgt + 4 * EventCrcDrop, crc_after);
@@ -917,8 +915,8 @@ task automatic protocol_late_sync();
   hold_check_settled(500);
 endtask
 
-// Config flits that cross (1,1)-(2,1) while the credit hold tracks it. The hold counts them as
-// flits of VC 0, although they take no credit.
+// Config flits that cross (1,1)-(2,1) while the credit hold tracks it. They take no credit and
+// the hold leaves them out of its count.
 int hold_configs = 0;
 
 always @(posedge clk) begin : count_hold_configs
@@ -929,19 +927,6 @@ always @(posedge clk) begin : count_hold_configs
     hold_configs++;
   end
 end
-
-// The same settle check as hold_check_settled, for a hold on (1,1)-(2,1) that config flits
-// crossed
-task automatic hold_check_settled_configs(int max_cycles);
-  longint deadline = fabric_cycle + longint'(max_cycles);
-  while (hold_sent - hold_configs != hold_credited && fabric_cycle < deadline) @(posedge clk);
-  if (hold_sent - hold_configs != hold_credited) begin
-    test_error($sformatf("%s VC %0d: %0d flits and %0d config flits sent, %0d credits returned after the hold",
-                         bundle_name(hold_dir, hold_y, hold_x), hold_vc, hold_sent - hold_configs,
-                         hold_configs, hold_credited));
-  end
-  hold_tracking = 1'b0;
-endtask
 
 // A repeat followed by a give-up, in the model's order. Tile 0 reads tile 6 twice with ID 3
 // (R0, then R1 a few cycles later), both on Extended-XY. Before that, the credits of request
@@ -1134,7 +1119,7 @@ task automatic protocol_repeat_then_give_up();
   if (dup_after != dup_before) test_error("the target dropped a second copy");
   drain(3000);
   $display("repeat_then_give_up: %0d config flits crossed (1,1)-(2,1) during the hold", hold_configs);
-  hold_check_settled_configs(500);
+  hold_check_settled(500);
 endtask
 
 task automatic test_protocol();
