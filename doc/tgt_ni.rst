@@ -490,6 +490,13 @@ Open items
   the head. A VC holds at most six flits, and each of them reaches the head
   within one lifetime of arriving, which the wait bound of the protocol note
   ("Widths and lifetime") allows for.
+* F drops only expired copies, so a read that reaches F late in its lifetime
+  still executes, although its response cannot reach the initiator before
+  the slot times out. At a non-idempotent target the resend then finds the
+  entry done and is refused with SLVERR, as the protocol note prescribes, so
+  the master sees SLVERR after one timeout with both paths healthy. A
+  congested target gives this without any fault on its paths (sweep line
+  ``stress_hot_target_10`` of ``make sweep``, tile 10).
 * Events leave one or two cycles late.
 * No test reaches the second copy of a response that loses its path after
   the first copy left, nor a write whose last data flit is poisoned into a
