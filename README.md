@@ -117,7 +117,7 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - The full top netlist and gate-level runs with layout delays are not run. The router and mesh gate-level runs simulate without delays, so they do not see the synthesis misses of tile 7's router and of the mesh.
 - The fault sweep under traffic (`make sweep`, outside CI) has run 100 of its 240 maps (all 40 single maps, two-fault maps 40 to 99) on commit f899591, in 7,635 s on three jobs beside other work. No completion was corrupted or duplicated and no response was missing, and the live pairs delivered equal the model. A line of two maps takes 173 to 605 s, so the whole sweep (DR-15) is estimated at about 4.2 hours on three jobs, not measured. Two-fault maps 100 to 239 have not run.
 - A non-critical repeat takes the preferred algorithm of its destination (Protocol note, Resent reads and younger same-ID reads), which fixed sweep maps 144, 150 and 179 and is tested by `ini_repeat_health` and `ini_repeat_own_path`. An early re-send keeps its own algorithm even when that algorithm's health bit is set, so a slot that failed once could end with SLVERR while the other path is healthy. This needs a restore between the two failures and is not tested. The protocol model's variants with reads have no path faults, so the repeat rule is not model-checked.
-- A slow target with no fault on its paths gives fabric SLVERRs once requests wait at it past the initiator NI's timeouts, which the protocol note allows (a slot times out while its copy waits in a queue). In `stress_hot_target_10` (sweep list, expected failure `hot-target-early-slverr`) reads of tiles 2 and 3 to the congested tile 10 ended in SLVERR 1,209 and 1,733 cycles after their request, sooner than two timeouts, with both algorithms reaching the target. The cause was not found.
+- A read that reaches a non-idempotent target late in its lifetime still executes. Its response arrives after the slot's timeout and is dropped as expired, and the resend is refused with SLVERR, as the protocol note prescribes for a non-idempotent target. A congested non-idempotent target therefore gives SLVERR after one timeout with both paths healthy (`stress_hot_target_10`, sweep list, expected failure `hot-target-early-slverr`, reads executed at ages 971 to 1,021 of the 1,024-cycle lifetime; Target NI note, Open items). Dropping such a copy at the target some margin before its lifetime ends would narrow this, at the cost of a protocol change not yet made.
 - The scoreboard models each fault map alone. A non-critical transaction cut under one map whose resend fails under a later one ends in SLVERR, which only the stress tests allow (Verification note, stress tests). Sweep maps whose two faults come apart can meet the same case, which would show as a false failure.
 - Coverage is short of the requirement. In CI, `make coverage-ci` measures every test outside the whole fabric and lists the figure and all 23 cover points as expected misses, because the whole-fabric Verilator build takes about 40 minutes (2,254 s on a loaded machine, 368 MB of C++) and its tests run at about 4.6 fabric cycles per second. The whole-fabric figures (79.5% of lines, 78.7% of branches per instance, 18 of 23 cover points) were merged by hand from `make coverage-ci` and the whole-fabric tests rerun on the coverage image with every register starting at one, because with random start values every whole-fabric test then stopped at 1 ns on a reset check of the AXI master model. That check and the fabric's assertions now wait for the first clock edge in reset (Coverage note, Failures on Verilator only), and `top_smoke` then passed on Verilator with random start values. `top_restore` still failed there, because the random masters waited on `ep_clk[tile]`, which Verilator mishandles in processes that run at once, so only a twelfth of the traffic ran. The masters now wait on the whole clock vector, which has not been run on the whole-fabric Verilator image, and seven other waits of the tests keep the old form. The full `make coverage` run with random start values has not been made. The four whole-fabric tests that reach the missing cover points on the simulator (`top_resp_skip`, `top_copy_window`, `top_copy_behind`, `top_row_faults`) were added to the coverage selection after that run. A smaller mesh at the top would need the register block and the top's port arrays sized by parameter.
 - The top-level forms of `completion_after_lap`, `confirm_cap_sync` and `late_sync` in CI are cut down, to a lap of the 32-entry window and to a test build with a confirmation cap of 8 at tile 0. Their full forms, a lap of the whole sequence space and the shipped cap of 4,095, run only from the sweep list (`make sweep TESTS="protocol_completion_after_seq_lap protocol_confirm_cap_sync_shipped protocol_late_sync_shipped"`, 980 s, 755 s and 848 s, all pass). `repeat_then_give_up` needs a lifetime at the target longer than the source's timeout, because the initiator NI holds a repeat until the copy before it has timed out (Verification note, Limits of the testbench).
