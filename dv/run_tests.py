@@ -265,10 +265,10 @@ def main():
               f"{len(xpassed)} passed unexpectedly")
     for name in xpassed:
         print(f"NOTE: {name} is marked xfail but passed; drop its marker")
-    if not plain:
+    if not results:
         print("error: ran no test", file=sys.stderr)
     print(f"{passed} passed, {failed} failed")
-    return 1 if failed or not plain else 0
+    return 1 if failed or not results else 0
 
 
 if __name__ == "__main__":
