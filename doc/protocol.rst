@@ -723,6 +723,11 @@ What the models leave out
 
 - One source and one destination in the message model, and one AXI ID per
   opcode. Several sources meet only in the pipeline model.
+- Reads and path faults never meet in one variant. The message model sends
+  a repeat on the preferred algorithm, as the initiator NI does, but with
+  no path faults the preferred and the current algorithm agree, so that
+  rule is not explored. The variants with reads reach the same number of
+  states as with the earlier rule.
 - No single variant mixes reads with writes, critical with non-critical
   pieces, or path faults with poison and slave errors, and the critical
   variant has one slot. Each combination that was cut is covered by the
