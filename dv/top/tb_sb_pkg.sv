@@ -282,18 +282,23 @@ package tb_sb_pkg;
         if (x.where[i] + 1 > hi) hi = x.where[i] + 1;
       end
       // The oldest read that covers the bytes and still needs them takes the execution; with
-      // none left, the oldest that covers them read them again. A read that ended in an error
-      // can still execute afterwards, from a copy that had left before its source router died.
+      // none left, the oldest that covers them read them again. Only then does a read that
+      // ended in an error take it, as a late execution of a copy that had left before the
+      // error, for example before its source router died.
       if (streams.exists(key)) begin
         int hit = -1;
-        for (int pass = 0; pass < 2 && hit < 0; pass++) begin
+        for (int pass = 0; pass < 3 && hit < 0; pass++) begin
           for (int i = 0; i < streams[key].size(); i++) begin
             sb_entry e = streams[key][i];
             addr_t piece_lo = e.span_lo & ~addr_t'(PieceBytes - 1);
             addr_t piece_hi = (e.span_hi + addr_t'(PieceBytes - 1)) & ~addr_t'(PieceBytes - 1);
             if (x.where.size() > 0 && (lo < piece_lo || hi > piece_hi)) continue;
-            if (e.t.done && !ended_in_error(e) && x.valid_cycle > e.t.done_cycle) continue;
-            if (pass == 0 && !still_needed(e, x) || pass == 1 && !touches(e, x)) continue;
+            if (pass < 2) begin
+              if (e.t.done && !e.t.abandoned && x.valid_cycle > e.t.done_cycle) continue;
+              if (pass == 0 && !still_needed(e, x) || pass == 1 && !touches(e, x)) continue;
+            end else if (!ended_in_error(e) || !touches(e, x)) begin
+              continue;
+            end
             hit = i;
             break;
           end
