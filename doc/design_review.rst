@@ -169,7 +169,7 @@ The cases above are run by these tests of the test list. Where a row names no te
    * - DR-14
      - ``ini_throughput`` prints the read stream of one initiator
    * - DR-15
-     -
+     - ``make sweep`` outside CI: every map in 10,747 s on four jobs (Verification note, Fault sweep under traffic)
    * - SR-1
      - ``tgt_route``
    * - SR-2

@@ -797,7 +797,7 @@ Review cases
      -
    * - DR-15
      - ``make sweep`` (the fault sweep under traffic), run time below
-     - not all 240 maps ran, see Results
+     - every map ran on commit ``fe905c5``, see Results
    * - SR-1
      - ``make sweep``, ``top_fault_sweep_*``, ``top_fault_single_*``,
        ``top_fault_double_*``
@@ -1244,21 +1244,14 @@ fault of the scoreboard (a write that had ended in SLVERR and never executed
 still held its place in the expected order), which is fixed; the rerun of
 maps 0 and 1 passes, and the delivered counts above did not depend on it.
 
-Fault sweep under traffic. ``make sweep JOBS=3`` ran on commit ``f899591``
-(the RTL of this release, with the testbench of that commit) while other work
-loaded the machine (load average 19 to 33 on 8 cores). It ran in five parts.
-Twice it was stopped and restarted on the lines left (``TESTS``) with two
-jobs, for 11 and 15 minutes, to free a simulation slot for the traces of
-case 4, and then restarted with three jobs again. Lines that were running at
-a stop were run again from their start, and the last part was stopped
-before the end. In 7,635 s of wall time the sweep finished both
-long random lines and 50 of the 120 sweep lines. The maps that reported
-are entries 0 to 39 (single) and 40 to 99 (two faults) of the
-enumeration, 100 maps in all, and the other 140 did not run. A sweep
-line took 173 to 605 s, 359 s on average, for 4,334 to 15,846 fabric
-cycles. At that average the 120 lines and the two long ones take about
-4.2 hours on three jobs on this machine, so DR-15 still has an
-estimate, not a measured run of all 240 maps.
+Fault sweep under traffic. ``make sweep JOBS=4`` ran every map on commit
+``fe905c5`` in one run, while other work loaded the machine (load average
+18 to 28 on 8 cores). The list's lines were run in another order, the
+two-fault maps 100 to 239 first, then maps 0 to 99, then the long random
+lines, which were stopped unfinished once every map line had ended. The
+120 map lines took 10,747 s of wall time, which is the measured run time
+of DR-15 on four jobs. A line took 144 to 869 s, 352 s on average, for
+4,334 to 16,744 fabric cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1275,35 +1268,37 @@ estimate, not a measured run of all 240 maps.
    * - single
      - 40
      - 33,600
-     - OKAY 32,490, SLVERR 811, DECERR 299
-     - 0, 0, 0, 0, 0, 1
+     - OKAY 32,491, SLVERR 810, DECERR 299
+     - 0, 0, 0, 0, 0, 0
      - 9,120
      - 9,120 (1.0000)
      - 9,120 (1.0000)
    * - two faults
-     - 60
-     - 49,168
-     - OKAY 45,663, SLVERR 3,011, DECERR 494
-     - 0, 0, 0, 0, 0, 3
-     - 13,064
-     - 12,614 (0.9656)
-     - 12,614 (0.9656)
+     - 200
+     - 163,728
+     - OKAY 151,898, SLVERR 10,294, DECERR 1,536
+     - 0, 0, 0, 0, 0, 1
+     - 43,464
+     - 41,866 (0.9632)
+     - 41,866 (0.9632)
 
-In every map that ran, every transaction had exactly one response, no
-completion was corrupted or duplicated, no response was missing, and the
-live pairs delivered equal the pairs the model predicts. For every map the
-live pairs and the model's figure equal those of the routing model's sweep
-(``make test TESTS=tb_route_sweep``), which gives for all 240 maps 9,120
-live pairs on the single maps, every one delivered by the protocol, and
-43,464 on the two-fault maps, of which the protocol delivers 41,866
-(0.9632) and either algorithm alone 42,344 (0.9742). All 40 single maps
-ran, so the single figure of the sweep under traffic is complete. Maps 32,
-49, 50 and 86 (lines ``sweep_016``, ``_024``, ``_025`` and ``_043``) fail,
-each on one read that was in flight at the fault and ended in SLVERR where
-the model predicts OKAY. These are the responses outside the model in the
-table, and every one is case 4. Maps 4 and 42, tagged after the earlier
-run, pass on this RTL. The figures above are the sums of the map reports
-of every line's log, as the summary of ``make sweep`` adds them.
+In every map, every transaction had exactly one response, no completion was
+corrupted or duplicated, no response was missing, and the live pairs
+delivered equal the pairs the model predicts. The live pairs and the model's
+figure of every map equal those of the routing model's sweep (``make test
+TESTS=tb_route_sweep``), whose protocol figure for the two-fault maps is the
+same 41,866 of 43,464, against 42,344 (0.9742) for either algorithm alone.
+One map failed: on map 179 one read ended in SLVERR where the model predicts
+OKAY, the response outside the model in the table (case 4 below). The
+figures are the sums of the map reports of every line's log, as the summary
+of ``make sweep`` adds them.
+
+The repeat rule that fixed map 179 and the converter and router changes of
+this release came after that run. On the RTL of this release we ran the
+lines of every map that had failed in an earlier run (maps 4, 5, 32, 33,
+42, 43, 48 to 51, 86, 87, 136, 137, 144, 145, 150, 151, 178 and 179), and
+all pass. An earlier partial run on commit ``f899591`` had covered maps 0
+to 99.
 
 Long random seeds. ``random_long_s2`` and ``random_long_s3`` ran in the
 sweep run of this release (``make sweep JOBS=3``, commit ``f899591``) and

@@ -95,9 +95,8 @@ Every figure below was printed by the named make target on this repository. A co
 | line / branch coverage per instance, every test outside the whole fabric | 83.2% / 77.3%, no cover point (each sits in the whole fabric) | 90% / 90% of the whole design, every cover point | `make coverage-ci` |
 | line / branch coverage per instance, with the whole-fabric tests (merged by hand, see the Coverage note) | 79.5% / 78.7%, 18 of 23 cover points | 90% / 90% of the whole design, every cover point | `make coverage` (in parts) |
 | mutants | 28 killed, 2 waived | every row killed or waived (at most two waivers) | `make mutants` |
-| fault sweep under traffic, 100 of the 240 maps (all 40 single, two-fault 40 to 99), commit f899591 | no corrupted or duplicated completion, no missing response; live pairs 1.0000 (single) and 0.9656 (double), equal to the model; maps 32, 49, 50 and 86 end one read in SLVERR | zero corrupted or duplicated, pairs as the model | `make sweep` |
-| fault sweep, the lines of the failing maps again after the first initiator NI fix (commit 46cd44d) | maps 4, 5, 32, 33, 42, 43, 48, 49, 86, 87 pass; map 50 ends one read in SLVERR | as above | `make sweep TESTS="sweep_002 sweep_016 sweep_021 sweep_024 sweep_025 sweep_043"` |
-| fault sweep, after the second initiator NI fix (RTL of commit bcc90a1) | maps 50, 51, 136 and 137 pass | as above | `make sweep TESTS="sweep_025 sweep_068"` |
+| fault sweep under traffic, all 240 maps (40 single, 200 two-fault) in one run, commit fe905c5 | 239 maps pass; no corrupted or duplicated completion, no missing response; map 179 ended one read in SLVERR where the model predicts OKAY (fixed since, next row); live pairs 9,120 of 9,120 single (1.0000) and 41,866 of 43,464 two-fault (0.9632), equal to the model; 10,747 s wall time on four jobs | zero corrupted or duplicated, pairs as the model | `make sweep JOBS=4` |
+| fault sweep on this release's RTL, the lines of every map that failed in an earlier run (maps 4, 5, 32, 33, 42, 43, 48 to 51, 86, 87, 136, 137, 144, 145, 150, 151, 178, 179) | pass (commits 9f1d3e5 and FINALCOMMIT) | as above | `make sweep TESTS="sweep_002 sweep_016 sweep_021 sweep_024 sweep_025 sweep_043 sweep_068 sweep_072 sweep_075 sweep_089"` |
 | long random traffic, seeds 2 and 3 (6,400 and 9,600 transactions), commit f899591 | pass | pass | `make sweep TESTS="random_long_s2 random_long_s3"` |
 
 The top-level tests and their results are listed in `doc/verification.rst`, the proofs in `doc/formal.rst` and the coverage by unit in `doc/coverage.rst`.
@@ -115,7 +114,7 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - The AW and W outputs of the target ports, and AR of the 128- and 256-bit ones, leave through combinational logic after the crossing's head registers (the downsizer's split arithmetic, the W FIFO's read select, the upsizer's packing logic), so a slave gets the 40% output budget rather than a registered port. The 64-bit target ports send AR from a register slice, which adds one cycle to reads into them, so the worst pair of every hop count of `top_latency` but 5 is now at its limit (10, 14, 18, 22, 26, 29 and 34 cycles). Slices on AW and W there as well, with W held until its address had left, took `top_throughput` to 0.480 and were not kept. The 128- and 256-bit target ports have latency pairs at the limit already. Inside the tile, AWLOCK from the target crossing still reaches the AWREADY of the target downsizer, through the wait of an exclusive write.
 - The downsizer ends a failed exclusive write without the crossing, so at a 256-bit initiator port such a write and its data can be taken during a fabric reset, against the reset rules of the port. This was found by reading the RTL, and no test covers it.
 - The full top netlist and gate-level runs with layout delays are not run. The router and mesh gate-level runs simulate without delays, so they do not see the synthesis misses of tile 7's router and of the mesh.
-- The fault sweep under traffic (`make sweep`, outside CI) has run 100 of its 240 maps (all 40 single maps, two-fault maps 40 to 99) on commit f899591, in 7,635 s on three jobs beside other work. No completion was corrupted or duplicated and no response was missing, and the live pairs delivered equal the model. A line of two maps takes 173 to 605 s, so the whole sweep (DR-15) is estimated at about 4.2 hours on three jobs, not measured. Two-fault maps 100 to 239 have not run.
+- The fault sweep under traffic (`make sweep`, outside CI) ran all 240 maps in one run on commit fe905c5, before this release's repeat rule, converter and router changes. Its 120 map lines took 10,747 s on four jobs beside other work (DR-15), a line of two maps 144 to 869 s. On this release's RTL only the lines of the maps that had failed before were run again. The long random seeds last ran on commit f899591, and the long lines added in this release (three protocol cases and the stress seeds) ran once each, not in a sweep run.
 - A non-critical repeat takes the preferred algorithm of its destination (Protocol note, Resent reads and younger same-ID reads), which fixed sweep maps 144, 150 and 179 and is tested by `ini_repeat_health` and `ini_repeat_own_path`. An early re-send keeps its own algorithm even when that algorithm's health bit is set, so a slot that failed once could end with SLVERR while the other path is healthy. This needs a restore between the two failures and is not tested. The protocol model's variants with reads have no path faults, so the repeat rule is not model-checked.
 - A read that reaches a non-idempotent target late in its lifetime still executes. Its response arrives after the slot's timeout and is dropped as expired, and the resend is refused with SLVERR, as the protocol note prescribes for a non-idempotent target. A congested non-idempotent target therefore gives SLVERR after one timeout with both paths healthy (`stress_hot_target_10`, sweep list, expected failure `hot-target-early-slverr`, reads executed at ages 971 to 1,021 of the 1,024-cycle lifetime; Target NI note, Open items). Dropping such a copy at the target some margin before its lifetime ends would narrow this, at the cost of a protocol change not yet made.
 - The scoreboard models each fault map alone. A non-critical transaction cut under one map whose resend fails under a later one ends in SLVERR, which only the stress tests allow (Verification note, stress tests). Sweep maps whose two faults come apart can meet the same case, which would show as a false failure.
