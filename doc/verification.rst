@@ -1297,7 +1297,9 @@ The repeat rule that fixed map 179 and the converter and router changes of
 this release came after that run. On the RTL of this release we ran the
 lines of every map that had failed in an earlier run (maps 4, 5, 32, 33,
 42, 43, 48 to 51, 86, 87, 136, 137, 144, 145, 150, 151, 178 and 179), and
-all pass. An earlier partial run on commit ``f899591`` had covered maps 0
+all pass (``sweep_072`` and ``sweep_089`` on commit ``7a425d6``, the others
+on ``9f1d3e5``, before the last change of the scoreboard's rule for late
+executions of failed reads). An earlier partial run on commit ``f899591`` had covered maps 0
 to 99.
 
 Long random seeds. ``random_long_s2`` and ``random_long_s3`` ran in the
