@@ -537,6 +537,11 @@ Property               Statement
 The pool of 4 entries and four IDs on shared lanes reached frame 10 of pdr
 in 10 minutes without an answer, so the proofs use 3 entries.
 
+The proofs run the queue with its default parameters. The staged push
+(``PushRegister``), the head taken by lane (``HeadByLane``) and the pop by
+lane a cycle later (``PopByLane``), which the converters use, are covered by
+the converter tests only.
+
 Reorder release
 ---------------
 

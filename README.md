@@ -121,7 +121,7 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - Coverage is short of the requirement. In CI, `make coverage-ci` measures every test outside the whole fabric and lists the figure and all 23 cover points as expected misses, because the whole-fabric Verilator build takes about 40 minutes (2,254 s on a loaded machine, 368 MB of C++) and its tests run at about 4.6 fabric cycles per second. The whole-fabric figures (79.5% of lines, 78.7% of branches per instance, 18 of 23 cover points) were merged by hand from `make coverage-ci` and the whole-fabric tests rerun on the coverage image with every register starting at one, because with random start values every whole-fabric test then stopped at 1 ns on a reset check of the AXI master model. That check and the fabric's assertions now wait for the first clock edge in reset (Coverage note, Failures on Verilator only), and `top_smoke` then passed on Verilator with random start values. `top_restore` still failed there, because the random masters waited on `ep_clk[tile]`, which Verilator mishandles in processes that run at once, so only a twelfth of the traffic ran. The masters now wait on the whole clock vector, which has not been run on the whole-fabric Verilator image, and seven other waits of the tests keep the old form. The full `make coverage` run with random start values has not been made. The four whole-fabric tests that reach the missing cover points on the simulator (`top_resp_skip`, `top_copy_window`, `top_copy_behind`, `top_row_faults`) were added to the coverage selection after that run. A smaller mesh at the top would need the register block and the top's port arrays sized by parameter.
 - The top-level forms of `completion_after_lap`, `confirm_cap_sync` and `late_sync` in CI are cut down, to a lap of the 32-entry window and to a test build with a confirmation cap of 8 at tile 0. Their full forms, a lap of the whole sequence space and the shipped cap of 4,095, run only from the sweep list (`make sweep TESTS="protocol_completion_after_seq_lap protocol_confirm_cap_sync_shipped protocol_late_sync_shipped"`, 980 s, 755 s and 848 s, all pass). `repeat_then_give_up` needs a lifetime at the target longer than the source's timeout, because the initiator NI holds a repeat until the copy before it has timed out (Verification note, Limits of the testbench).
 - The target NI's response skip is driven only in the whole fabric (`top_resp_skip`). The testbench's credit hold refunds credits of any VC, but a hold of a response VC that ends in a refund has run only as a probe outside the test list.
-- `make formal`: the allocator's bound of threshold plus 21 cycles is proved for threshold 0 only. The reorder release (9 cycles, slots 0 to 3, IDs 0 and 1) and the target NI window (8 cycles, sequence numbers 0 to 7 of two sources, complete packets only, no slave reset) are bounded proofs. The asynchronous FIFO is proved at depth 2 without metastability, and its proofs and the reorder proof took up to 30 minutes on the loaded machine beside the other CI stages (the visible-entry proof once ran past the former 30-minute limit), against the one-hour limit. The ID queue proofs do not cover the staged push or the head-by-lane mode.
+- `make formal`: the allocator's bound of threshold plus 21 cycles is proved for threshold 0 only. The reorder release (9 cycles, slots 0 to 3, IDs 0 and 1) and the target NI window (8 cycles, sequence numbers 0 to 7 of two sources, complete packets only, no slave reset) are bounded proofs. The asynchronous FIFO is proved at depth 2 without metastability, and its proofs and the reorder proof took up to 30 minutes on the loaded machine beside the other CI stages (the visible-entry proof once ran past the former 30-minute limit), against the one-hour limit. The ID queue proofs do not cover the staged push, the head-by-lane mode or the pop by lane that the downsizer now uses.
 - The window proof assumes that every copy of one sequence number carries the same opcode, because stage F checks resources against the copy's opcode and stage W decides on the recorded one.
 - A link that stays alive but stops returning the credits of one VC is not a fault the routers detect. When the held copy sits in the source router's own local input VC, the resend queues behind it and the master waits as long as the VC stays blocked (End-to-end protocol note, Open items). A credit hold also stalls copies of the other algorithm behind it in the source router's local input.
 - The wait of a copy is bounded in the routers and at the target NI (End-to-end protocol note, Widths and lifetime). A response carries its request's tick, so the time at a slow slave counts toward its age, and no test holds a response at the slave past the bound. How long the initiator NI can hold a stamped packet while its local input gives no credit is not examined.
