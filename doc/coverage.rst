@@ -367,9 +367,9 @@ tests passed                               160 of 172
 The builds end after about 27 minutes with three at a time, and with three
 tests at once the tests keep pace with them. In ``make ci`` the stage runs
 beside ``test`` with five jobs and ``formal`` with three. In a run of
-``.ci/run`` from a fresh clone at commit ``a24a895``, on the 8-core machine
-with other work running, it took 1,605 s, and 175 of 175 tests passed, with
-83.2% of lines (11901/14301) and 77.3% of branches (17202/22246) per
+``.ci/run`` from a fresh clone at commit ``bc1b8e8``, on the 8-core machine
+with other work running, it took 1,429 s, and 178 of 178 tests passed, with
+83.3% of lines (11909/14305) and 77.3% of branches (17233/22302) per
 instance.
 
 The stage checks the line and branch limit on the unit testbenches only.

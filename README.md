@@ -91,10 +91,11 @@ Every figure below was printed by the named make target on this repository. A co
 | tile layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr PNR_TOPS=tmw_tile` |
 | gate-level runs: tile netlist reset from unknown values, top smoke test with tile 0 at gate level | pass, pass (tile netlist of commit f899591) | pass | `make gate` |
 | gate-level runs: router and mesh netlists, top smoke test with every router at gate level | 16 of 16 pass (netlists of commit e0c5a58) | pass | `make gate` |
-| formal proofs | 16 CI proofs: 15 pass in the CI run at commit a24a895, and `cdc_fifo_visible` was stopped there at the former 1,800 s limit; it passed alone in 1,182 s on the same FIFO RTL (commit f899591) | every proof passes | `make formal` |
-| line / branch coverage per instance, every test outside the whole fabric | 83.2% / 77.3%, no cover point (each sits in the whole fabric) | 90% / 90% of the whole design, every cover point | `make coverage-ci` |
+| formal proofs | 16 CI proofs, all pass in the CI run at commit bc1b8e8 (the longest, `cdc_fifo_order`, in 1,588 s) | every proof passes | `make formal` |
+| line / branch coverage per instance, every test outside the whole fabric | 83.3% / 77.3% (commit bc1b8e8), no cover point (each sits in the whole fabric) | 90% / 90% of the whole design, every cover point | `make coverage-ci` |
 | line / branch coverage per instance, with the whole-fabric tests (merged by hand, see the Coverage note) | 79.5% / 78.7%, 18 of 23 cover points | 90% / 90% of the whole design, every cover point | `make coverage` (in parts) |
 | mutants | 28 killed, 2 waived | every row killed or waived (at most two waivers) | `make mutants` |
+| CI wall time from a fresh clone, 8 cores with other work running | 2,189 s at commit bc1b8e8 (lint 254 s, then test 1,635 s and mutants 102 s beside coverage-ci 1,429 s and formal 1,935 s) | about half an hour, well inside two hours | `.ci/run` (`make ci`) |
 | fault sweep under traffic, all 240 maps (40 single, 200 two-fault) in one run, commit fe905c5 | 239 maps pass; no corrupted or duplicated completion, no missing response; map 179 ended one read in SLVERR where the model predicts OKAY (fixed since, next row); live pairs 9,120 of 9,120 single (1.0000) and 41,866 of 43,464 two-fault (0.9632), equal to the model; 10,747 s wall time on four jobs | zero corrupted or duplicated, pairs as the model | `make sweep JOBS=4` |
 | fault sweep on this release's RTL, the lines of every map that failed in an earlier run (maps 4, 5, 32, 33, 42, 43, 48 to 51, 86, 87, 136, 137, 144, 145, 150, 151, 178, 179) | pass: `sweep_072` and `sweep_089` on commit 7a425d6, the others on commit 9f1d3e5, whose scoreboard gave late executions to failed reads before other reads | as above | `make sweep TESTS="sweep_002 sweep_016 sweep_021 sweep_024 sweep_025 sweep_043 sweep_068 sweep_072 sweep_075 sweep_089"` |
 | long random traffic, seeds 2 and 3 (6,400 and 9,600 transactions), commit f899591 | pass | pass | `make sweep TESTS="random_long_s2 random_long_s3"` |
