@@ -77,7 +77,7 @@ package tmw_ini_pkg;
   typedef struct packed {
     logic [SlotW-1:0] slot;
     logic             fresh;
-    logic             early;     // re-send of early copies, the other copy keeps its state
+    logic             early;     // re-send of early copies, an outstanding copy keeps its state
     logic [1:0]       plan;      // copies put out, index alg_e
     logic             attempt;
     logic             floor;     // move the acceptance floor to this send

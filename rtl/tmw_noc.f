@@ -30,6 +30,7 @@ rtl/tmw_tgt_ni.sv
 rtl/tmw_cdc_fifo.sv
 rtl/tmw_sync_fifo.sv
 rtl/tmw_skid_buffer.sv
+rtl/tmw_axi_req_slice.sv
 rtl/tmw_id_queue.sv
 rtl/tmw_axi_burst_split.sv
 rtl/tmw_axi_upsize.sv

@@ -211,7 +211,8 @@ package tmw_pkg;
     logic [7:0]          ue_threshold;     // uncorrectable flits before a port is dead
     logic [7:0]          hb_timeout;       // cycles without an accepted word
     logic [7:0]          age_threshold;    // cycles before a VC is raised to the top level
-    logic [TimeoutW-1:0] ni_timeout;       // per-attempt timeout and packet lifetime
+    logic [TimeoutW-1:0] ni_timeout;       // per-attempt timeout and packet lifetime, one for the fabric
+    logic [TimeoutW-1:0] answer_allowance; // ticks kept back from the lifetime for the answer
     logic [15:0]         corr_irq_threshold;
     logic [5:0]          rd_outstanding;
     logic [5:0]          wr_outstanding;
@@ -269,6 +270,7 @@ package tmw_pkg;
     cfg.limits.hb_timeout = 8'd16;
     cfg.limits.age_threshold = 8'd64;
     cfg.limits.ni_timeout = TimeoutW'(1024);
+    cfg.limits.answer_allowance = TimeoutW'(256);
     cfg.limits.corr_irq_threshold = 16'd16;
     cfg.limits.rd_outstanding = 6'd32;
     cfg.limits.wr_outstanding = 6'd32;
@@ -315,6 +317,7 @@ package tmw_pkg;
     logic            tail;
     port_e           out_port;
     logic [VcW-1:0]  out_vc;
+    logic            early;  // head may take class 1 at this hop
     logic [QosW-1:0] qos;
   } vc_front_t;
 
@@ -344,7 +347,8 @@ package tmw_pkg;
   localparam int unsigned AxQosLevels = 16;
 
   typedef struct packed {
-    logic [TimeoutW-1:0]                  timeout;         // per attempt, also the packet lifetime
+    logic [TimeoutW-1:0]                  timeout;         // per attempt and lifetime, same at every NI
+    logic [TimeoutW-1:0]                  allowance;       // answer allowance, below the timeout
     logic                                 force_critical;
     logic [AxQosLevels-1:0][QosW-1:0]     qos_map;         // AxQOS to fabric level
     logic [7:0]                           bucket_rate;     // flits per 256 cycles
@@ -353,9 +357,12 @@ package tmw_pkg;
     logic [5:0]                           wr_limit;
   } ni_ctrl_t;
 
-  // An NI raises each event kind at most twice in one cycle. The count of a
-  // kind is its flag plus its bit in second, which is indexed by event code.
+  // An NI raises most event kinds at most twice in one cycle. The count of
+  // a kind is its flag plus its bit in second, which is indexed by event
+  // code. The initiator NI can end every slot with SLVERR in one cycle, so
+  // the count of SLVERR adds slverr_more.
   localparam int unsigned NiEventKinds = 12;
+  localparam int unsigned NiSlverrMoreW = $clog2(NumSlots + 2);  // a slot each, two bursts ended at once
 
   typedef enum logic [3:0] {
     NiTimeout       = 4'd0,
@@ -386,6 +393,7 @@ package tmw_pkg;
     logic              unexpected_rsp; // B or R beat from the slave with no request waiting
     logic              late_drop;      // copy of a finished sequence number, normal operation
     logic [NiEventKinds-1:0] second;   // a second event of the kind in this cycle
+    logic [NiSlverrMoreW-1:0] slverr_more;  // SLVERR events past the first in this cycle
     logic [SeqW-1:0]   seq;            // of the first event this cycle
     logic [AddrW-1:0]  addr;
   } ni_events_t;

@@ -28,11 +28,16 @@ package tmw_regs_pkg;
   localparam offset_t OffInstance = 10'h002;
   localparam offset_t OffFaultCtrl = 10'h004;
   localparam offset_t OffRestore = 10'h005;
+  localparam offset_t OffLifetime = 10'h006;
   localparam offset_t OffLinkKillH = 10'h008;
   localparam offset_t OffLinkKillV = 10'h009;
   localparam offset_t OffRouterKill = 10'h00A;
 
   localparam word_t IdValue = 32'h544D_574E;  // "TMWN"
+
+  // LIFETIME fields
+  localparam int unsigned LifetimeLsb = 0;
+  localparam int unsigned AllowanceLsb = 16;
   localparam logic [7:0] VersionMajor = 8'd1;
   localparam logic [7:0] VersionMinor = 8'd0;
 

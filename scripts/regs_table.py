@@ -9,6 +9,7 @@ UE_THRESHOLD = 4
 HB_TIMEOUT = 16
 AGE_THRESHOLD = 64
 NI_TIMEOUT = 1024
+ANSWER_ALLOWANCE = 256
 CORR_IRQ_THRESHOLD = 16
 RD_OUTSTANDING = 32
 WR_OUTSTANDING = 32
@@ -61,6 +62,10 @@ REGISTERS = [
         field("START", 0, 1, "WO"),
         field("BUSY", 1, 1, "RO"),
     ]),
+    register("LIFETIME", 0x0018, [
+        field("LIFETIME", 0, 11, "RW", NI_TIMEOUT),
+        field("ALLOWANCE", 16, 11, "RW", ANSWER_ALLOWANCE),
+    ]),
     register("LINK_KILL_H", 0x0020, [field("LINKS", 0, LINKS_H, "RW")]),
     register("LINK_KILL_V", 0x0024, [field("LINKS", 0, LINKS_V, "RW")]),
     register("ROUTER_KILL", 0x0028, [field("ROUTERS", 0, TILES, "RW")]),
@@ -81,7 +86,6 @@ REGISTERS = [
 
     # NETWORK INTERFACES
     register("NI_CTRL", 0x2000, [
-        field("TIMEOUT", 0, 11, "RW", NI_TIMEOUT),
         field("FORCE_CRITICAL", 16, 1, "RW", 0),
     ], count=TILES, stride=0x10),
     register("NI_QOS_MAP", 0x2004,
