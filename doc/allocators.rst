@@ -12,8 +12,10 @@ decides when a new packet may enter the fabric.
 Allocation scheme
 -----------------
 
-The route unit fixes the output VC of every packet (``out_vc`` of the front),
-so VC allocation has no choice to make. It only has to tell whether that
+The input unit fixes the output VC of every packet (``out_vc`` of the front),
+except that a head on an early hop may take either routing class of its
+message class (section Class choice). The choice is settled before the
+cycle starts, so in every cycle VC allocation only has to tell whether one
 output VC is free. We therefore use a combined scheme instead of speculative
 switch allocation. A head requests the switch only when its output VC is free,
 and the switch grant of a head is also its VC grant, in the same cycle.
@@ -41,9 +43,16 @@ therefore first in the next cycle and is offered again for as long as it
 requests, and a VC that was idle when the pick passed it falls behind it.
 
 Both stages arbitrate by level first and round robin within a level. An
-arbiter keeps one pointer per level, resolves all four levels in parallel and
-takes the result of the highest level that has a request. The round robin of
-one level is therefore not disturbed by grants at other levels.
+arbiter keeps one pointer per level, which marks the requesters after the
+last winner of that level. The pointers and the levels put the requesters in
+order: a higher level goes first, and within a level the marked requesters go
+before the others, each group by index. A requester wins when it requests and
+no requester ahead of it does. In the input stage the order comes from flops
+alone (pointers, age flags and the levels of the fronts), so the grant is one
+AND-OR term behind the requests. The output stage orders by the level of each
+input's pick, a one-hot vector that the input stage forms from its requests
+without waiting for its round robin. The round robin of one level is not
+disturbed by grants at other levels.
 
 Ownership is two sets of flops: one bit per output VC (owned) and one bit per
 input VC (its packet owns an output VC). A granted head sets both and a
@@ -62,6 +71,54 @@ next cycle, and the output unit sends the config flit in that slot.
 
 ``xbar_sel_valid_o`` and ``xbar_sel_o`` are flops that hold ``out_grant_o``
 and the index of the winning input port, for the crossbar in stage 3.
+
+Class choice
+------------
+
+A head whose ``early`` flag is set (routing note, "Early switch") may take
+the output VC of either class of its message class. The input units set the
+flag on responses only. Requests take a fixed class on an early hop, so that
+the packets of one source and destination keep their order. ``tmw_vc_alloc`` takes
+the fronts of the input units, puts the chosen class into bit 0 of
+``out_vc``, and passes them on as ``front_o`` to the switch allocator and to
+its own ownership logic. ``out_class_o`` gives the class of every front to
+its input unit, which puts the class of the granted flit into its outgoing
+control word.
+
+===============  ==============================================================
+Front            Class it takes
+===============  ==============================================================
+early head       ``choice_q`` of its input VC
+other head       bit 0 of its ``out_vc``
+body, tail       ``held_class_q`` of its input VC, the class its head took
+===============  ==============================================================
+
+``choice_q`` is one flop per input VC. In every cycle it is loaded from the
+output VCs of the front's port and message class: class 1 when that VC is
+free and has a credit, else class 0 when that one is, else it keeps its
+value. It resets to class 1. The class that a front shows therefore comes
+from flops through one select, and the switch allocator's request path is
+as long as without the choice. The cost is that the choice follows the VC
+state of the previous cycle. A head whose chosen VC was taken or ran out of
+credit in that cycle requests nothing in this one and moves to the other
+class in the next, and a new front starts with the choice made for the
+front before it. Class 1 goes first because class 0 also carries every
+packet that may not switch.
+
+``held_class_q`` is loaded when a head that opens a packet is granted, and
+the body and tail flits use it, so a packet never spreads over two VCs. A
+head that arrives in class 1 or turns into west has ``out_vc`` class 1 and no
+``early`` flag, so no packet returns to class 0 (``a_early_from_zero``,
+``a_class_not_lowered``).
+
+The class choice adds three properties to the harness of the proofs
+(``dv/formal/alloc``). A head without the early flag keeps its output VC
+(``a_head_class``), an early head is offered a usable VC when its two output
+VCs kept their state for a cycle (``a_choice_usable``), and the class that a
+packet's body flits use is the one its head took (``a_held_class``).
+``alloc_safety`` proves them with the others, and with the choice's
+preference turned round in a copy of the RTL it fails on ``a_choice_usable``
+at step 3.
 
 Wires between the two modules
 -----------------------------
@@ -87,7 +144,12 @@ The allocators rely on these rules of the fronts, and assertions in
 * a valid front stays valid and unchanged until it is granted,
 * a body or tail flit is at the front only in a VC whose packet owns its
   output VC, and a head only in a VC whose packet does not,
-* ``out_port`` is one of the five ports.
+* ``out_port`` is one of the five ports,
+* ``early`` is set only on a head whose ``out_vc`` is class 0 and whose
+  ``out_port`` is N, S or W.
+
+The message class of a body or tail flit's ``out_vc`` must be that of its
+head, and its class bit is not read.
 
 Age escalation
 --------------
@@ -154,12 +216,20 @@ a trace. Moving the pointer onto a losing pick changes the saturation
 throughput of the mesh only within its spread over seeds (section
 Verification).
 
-``alloc_progress`` proves the bound for T = 0 by induction, with the steps
-above as invariants, and ``alloc_progress_reach`` shows that a wait of
+``alloc_progress`` proves the bound for T = 0 by induction,
+with the steps above as invariants, and ``alloc_progress_reach`` shows that a wait of
 T + 20 cycles without a grant is reached, so the bound is exact for T = 0.
 The allocator test checks the 19 cycles at the top level on every front in
 random traffic. A front whose own credit comes and goes is not eligible in
 every cycle and has no bound from the allocator.
+
+For an early head, eligible means eligible with the class that ``choice_q``
+offers, and the bound holds unchanged for that definition, because the
+switch allocator sees an ordinary front. An early head whose two output VCs
+keep their state from one cycle to the next is offered a usable one
+(``a_choice_usable``). A VC state that swaps the usable class in every
+cycle would keep the offer one cycle behind, so an early head has no bound
+from the allocator while its two VCs change in turn (section Limits).
 
 QoS regulator
 -------------
@@ -201,9 +271,11 @@ Both tests run in ``make test`` and also build and pass on Verilator.
 ``tb_alloc`` drives both allocators as the router connects them. It models the
 input VC buffers (random packets of 1 to 5 flits on every port and VC, random
 output ports, output VCs and levels), the credit counters with a return after
-6 cycles or more, dead outputs and config flits. It holds its own reference of
-the allocation (eligibility, ages, per-level round robin of both stages) and
-checks every cycle that:
+6 cycles or more, dead outputs and config flits. In three phases of four a
+random share of the heads that the contract allows are early. It holds its
+own reference of the allocation (eligibility, ages, per-level round robin of
+both stages, and the class choice from the VC state of the previous cycle)
+and checks every cycle that:
 
 * each input and each output has at most one grant, and the grants agree
   with each other and with the reference exactly,
@@ -214,7 +286,8 @@ checks every cycle that:
 * ``xbar_sel_o`` and ``xbar_sel_valid_o`` are the previous cycle's grant,
 * a front that is eligible at the top level goes at most 19 cycles without
   a grant (section Bound in cycles),
-* a final drain empties every VC and frees every output VC.
+* a final drain empties every VC and frees every output VC,
+* early heads were granted in both classes.
 
 The DR-9 case (``alloc_dr9``) lets a 5-flit QoS-0 packet from input E take
 output W, VC 0, and then offers a saturating QoS-3 stream from the same input
@@ -233,8 +306,9 @@ to the same output and a second one from input N. The bound allows
    * - ``alloc_dr9``, threshold 0
      - tail 16 cycles after the head (bound 20)
    * - ``alloc_random``, seeds 1 to 3
-     - 244,000 to 249,000 grants each, longest wait of an eligible top-level front
-       10 cycles (limit 19)
+     - 247,000 to 249,000 grants each, 9,200 to 10,700 early heads granted
+       in both classes, longest wait of an eligible top-level front 10
+       cycles (limit 19), on commit ``42a24f9``
 
 The pointer rule of step 3 was checked against the mesh throughput test
 (``mesh_throughput``, saturation with every source backlogged, requirement
@@ -257,14 +331,61 @@ mean      0.504                  0.505
 ========  =====================  ===================
 
 The figure moves by about 0.01 from seed to seed with either rule, and the
-means are the same. With either rule some seeds fall below 0.500, so the
-requirement is met by the seed in the test list, not with a margin.
+means are the same. With either rule some seeds fell below 0.500, because
+without the early switch each message class had one VC per port (section
+Throughput with the early switch).
 
 The whole fabric with its NIs (``top_throughput``, uniform random reads and
 writes) accepted 0.504 and 0.509 flits per node per cycle on seeds 1 and 2
 with the new rule, against 0.514 and 0.517 with the old one, so there the
 new rule costs about 0.01 on both seeds. Seed 2 was run on a test list of
 its own.
+
+The arbiter took its order form in commit ``9417b4b``, the VC grants their
+own AND-OR term in commit ``d7c6020``, and the taken flag of the input
+arbiters one of its own in commit ``7d8fb5a``. On the RTL of each of the
+three commits, ``tmw_sw_alloc`` was proved equal to that of commit ``7b0b6ae``
+(with the arbiter that searches each level and selects the top one) by a
+SymbiYosys miter kept outside the repository. With both copies on the same
+inputs from reset, k-induction of depth 2 proved the same outputs, pointers
+and age counters in every cycle. The miter failed at its second step on a
+copy of the new arbiter that ordered the requesters of a group by falling
+index.
+
+Throughput with the early switch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the early switch (routing note) both tests run on eight seeds, each a
+row of ``dv/tests.txt`` (``mesh_throughput``, ``mesh_throughput_s2`` to
+``mesh_throughput_s8``, and the same for ``top_throughput``). The figures
+below are from ``make test`` on commit ``42a24f9``, in accepted flits per
+node per cycle, against the requirement of at least 0.500.
+
+========  ===========================  ==================
+Seed      ``mesh_throughput``          ``top_throughput``
+          (backlogged)
+========  ===========================  ==================
+1         0.530                        0.527
+2         0.531                        0.535
+3         0.535                        0.542
+4         0.532                        0.523
+5         0.536                        0.533
+6         0.540                        0.507
+7         0.529                        0.516
+8         0.530                        0.524
+========  ===========================  ==================
+
+Every seed now meets the requirement, with a margin of 0.029 or more in the
+mesh and 0.007 or more at the top level. On the same commit ``top_latency``
+met 10 + 4 cycles per hop at every hop count, ``top_read_stream`` gave one
+read every 5.00 cycles, and ``router_perf`` gave the same zero-load hops (4,
+3 and 4 cycles) and one flit a cycle on one VC as before. A free class choice for requests as well gave 0.525 to 0.556 in the
+mesh on commit ``3b0d303``, but 0.474 to 0.500 at the top level on the same
+commit, because requests of one source and destination overtook each other
+and the target answered them with a NACK (reason early). A counter added to
+a copy of the target's filter, outside the repository, showed these NACKs
+on seed 1. The fixed class of a request (routing note, "Early switch")
+removed that loss.
 
 ``tb_qos`` checks the level map for all 16 AxQOS values under eight tables,
 the full bucket out of reset, the rate over a window of 25,600 cycles, bursts
@@ -295,6 +416,10 @@ Limits
   change step 1 alone, which rests on the derivation. ``alloc_dr9`` measures
   raised packets at thresholds 16 and 64 against its own bound. A threshold
   written during a wait can lower a raised front again and is not covered.
+* An early head has no wait bound from the allocator while its two output
+  VCs change state in turn, because the class choice follows the VC state
+  of the previous cycle. ``a_choice_usable`` covers a VC state that holds
+  for a cycle only.
 * The allocator test draws output VCs at random and does not restrict them
   to the message class of the input VC, so it covers more pairs than the
   router produces but no class-specific case.

@@ -16,7 +16,7 @@ Module                  Job
 ======================  =====================================================
 ``tmw_input_unit``      link decode, heartbeat check, VC buffers, lookahead
                         route (``tmw_route_unit``), tail synthesis, credits
-``tmw_vc_alloc``        output VC ownership
+``tmw_vc_alloc``        output VC ownership, class choice of early heads
 ``tmw_sw_alloc``        switch allocation and the registered crossbar select
 ``tmw_crossbar``        5x5 multiplexer, combinational
 ``tmw_output_unit``     credit counters, link encode, heartbeat, config
@@ -120,7 +120,7 @@ RAM (the 19-bit outgoing control word), both ``tmw_ram_1r1w`` and below the
 * the route of the packet being written (output port, output VC, QoS), which
   its body flits copy,
 * the front register: head, tail, synthesized-tail flag, output port, output
-  VC and QoS of the oldest entry.
+  VC, early flag and QoS of the oldest entry.
 
 The same fields are kept for every entry. The front register is loaded from
 the entry behind the front when a VC is popped, or from the flit being
@@ -147,9 +147,36 @@ Output VC and class
 ~~~~~~~~~~~~~~~~~~~
 
 A head's output VC is ``{message class, class_after(class, in_port,
-out_port)}``. A head that arrives with the unreachable flag set leaves by the
-local port and keeps the flag, so the NI sees the verdict. A head whose own
-output port is local needs no lookahead.
+out_port)}``, except on an early hop. A head that arrives with the
+unreachable flag set leaves by the local port and keeps the flag, so the NI
+sees the verdict. A head whose own output port is local needs no lookahead.
+
+Beside each route unit the input unit evaluates the early-hop rule of the
+routing note ("Early switch") for the same neighbour, from the same mirrored
+registers. The head's output port picks the flag like the route result. A
+request on an early hop takes class 1 when the parity of its source and
+destination tile numbers is 1, which the input unit reads from the header,
+so the packets of one pair keep their order. A response whose class after
+this hop would still be 0 stores the flag as ``early``, and the VC front
+shows it. The VC allocator then gives the head either output VC of its
+message class (allocator note, "Class choice"), and returns the class of
+every front on ``out_class_o``. The input unit stores
+the class of the granted front in a register and writes it into the VC field
+of the outgoing control word in stage 3. The buffer itself keeps the class
+the packet had without the early switch, so body and tail flits, which take
+the class their head took, need no write into the RAM.
+
+A head that leaves in class 1 whatever the allocator does (it arrived in
+class 1, or it turns from N or S into W here) and whose lookahead names E
+leaves instead with the unreachable flag and port L, so the next router
+ejects it. No path of the routing function makes this case. It keeps a
+header outside every path from moving east in class 1.
+
+The input unit asserts that a front of a class-1 VC is never early and asks
+for a class-1 output VC (``a_class_one_kept``), that a granted class-1 front
+leaves in class 1 (``a_class_one_leaves_in_class_one``), and that a head that
+may leave in class 1 never carries E as its lookahead
+(``a_early_never_east``).
 
 Each input unit holds one route unit per direction a head can leave by (not
 its own input port, not toward the mesh edge), each with that neighbour's
@@ -421,6 +448,20 @@ figures, the RTL variants tried and their results are in the Physical design
 note (Router synthesis, 4x4 mesh synthesis). They come from synthesis alone,
 before placement and routing.
 
+With the early switch the same run reports +72.4 ps for tile 0 on commit
+``490a732``, against +94.7 ps on ``d1af724`` just before it, again on the
+stage 2 loop, from a front register of one input into an ownership flop of
+the VC allocator. The class a front shows adds one select of flops in front
+of the allocators (allocator note, "Class choice").
+
+With the order-form arbiter and the separate grant nets of the allocators
+(commit ``7d8fb5a``, early switch included), tiles 2, 4 and 5 miss by 12.4,
+58.0 and 22.2 ps and the mesh by 127.0 ps, each on the local input path: the
+algorithm bit of the local flit drives the lookahead route and the early flag
+into the control buffer. Before the early switch the same allocator changes
+met at every tile and in the mesh (commit ``d7c6020``). The Physical design
+note gives each figure.
+
 The dead flags of the five ports come from one flop per port in the fault
 manager (see Dead ports). With one router-dead register driving all five
 ports, every one of the worst paths of the router started there, and the
@@ -468,8 +509,9 @@ parts.
 * Port pairs: one router at (1,1) gets four packets of one to five flits on
   every pair of input and output ports (21 pairs, U-turns left out) on
   random VCs. The scoreboard checks payload, flit type, poison, output VC
-  (class switch included) and the lookahead port of every head against a
-  dimension-order route written in the testbench.
+  (class switch included, and either class on an early hop of a fault-free
+  mesh) and the lookahead port of every head against a dimension-order
+  route written in the testbench.
 * Errors, on the same router: a packet with a single-bit error in every
   control and flit word arrives intact with one correction counted per
   word, a double error in a body flit arrives poisoned, and a head with a

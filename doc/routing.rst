@@ -226,7 +226,9 @@ above:
 - the detour line is not clear for the lines to pass,
 - the row search meets a dead hop along Q, or reaches the destination's row
   (column) with the hop back dead,
-- the final leg is blocked.
+- the final leg is blocked,
+- the packet leaves the router before in class 1 and its output port here
+  would be E (section "East move in class 1").
 
 No rule ever sends a packet out of its input port, and no path passes the
 destination's row (column) on the detour line.
@@ -246,25 +248,152 @@ Routing class
 
 Every packet starts in class 0. The class of the channel that leaves a router
 is the class on arrival, set to 1 when the input port is N or S and the output
-port is W, that is, when the packet turns from north or south into west. A
-packet never returns to class 0. The routing function above does not depend
-on the class.
+port is W, that is, when the packet turns from north or south into west. On an
+early hop (below) a packet still in class 0 may also take class 1. A packet
+never returns to class 0. The routing function above does not depend on the
+class.
 
 Class 0 therefore contains every turn except the two into west (the west-first
 turn model), and every path uses west in class 0 only before its first turn.
 In class 1 the paths use only the turns north to west, south to west, west to
 north and west to south, and class 1 never moves east:
 
-- Extended-XY reaches class 1 only on an east-side detour, where it turns back
-  west and then moves along Y.
+- Extended-XY reaches class 1 on an east-side detour, where it turns back
+  west and then moves along Y, or on an early hop.
 - Extended-YX reaches class 1 when it turns west at the destination row, or
-  turns west into the detour row, and then moves only west and along Y.
+  turns west into the detour row, and then moves only west and along Y, or on
+  an early hop.
 
 Both classes are acyclic on their own and the switch goes one way, so the
 channel dependency graph has no cycle under any fault map. The routing class
 rule of the paper (switch at the turn back) is not used, because with both
 algorithms in one pair of classes four packets around a 2x2 square close a
 cycle even without faults.
+
+Early switch
+~~~~~~~~~~~~
+
+With no fault, Extended-XY never turns from a column into west, so without
+more class 1 would carry nothing and each message class would have one VC per
+port. A packet may therefore move to class 1 before it has to, on a hop after
+which every move left to it is west, north or south, whatever the registers
+that it cannot see yet hold. We call such a hop an early hop.
+
+The hop is from router ``r`` to its neighbour ``n``. Let ``(dx, dy)`` be the
+destination and ``DRn`` the domain registers of ``n``. The hop is early when
+both of the following hold:
+
+- The hop does not move east. In terms of the route unit's inputs, the input
+  port at ``n`` is N, E or S. A packet that leaves ``r`` on its local port
+  takes no hop.
+- For Extended-YX, ``n`` lies at or east of the destination column
+  (``n.x >= dx``). For Extended-XY, one of these holds:
+
+  - ``n`` is in the destination column (``n.x = dx``) and ``DRn`` toward the
+    destination covers the remaining rows, that is
+    ``DRn[qdir] >= |dy - n.y|``, where ``qdir`` is N when ``dy > n.y`` and S
+    when ``dy < n.y``. At ``n.y = dy`` (``n`` is the destination) this holds
+    with no register read.
+  - ``n`` is in the destination row east of the destination
+    (``n.y = dy`` and ``n.x > dx``) and the hops west to the destination are
+    clear, that is ``DRn[W] >= n.x - dx``.
+
+The rule reads neither the route state nor the class, and it holds for a hop
+into a router that returns the unreachable verdict as for any other. Router
+``r`` decides it, in the same stage and from the same inputs as the lookahead
+route for ``n``: the coordinates of ``n``, the registers of ``n`` as mirrored
+on the link from ``n`` (never the registers of ``r``), the side of ``n`` that
+faces ``r``, and the destination and algorithm in the header. The input unit
+of ``r`` computes it as the early flag beside the route unit's output port
+for ``n`` and keeps it with the head. The source router decides the first hop
+in the same way from its local input, so the network interface takes no part
+in it.
+
+On an early hop a class-0 packet may move to class 1. A packet that arrives
+in class 1, or turns from N or S into W at ``r``, takes class 1 as before,
+and on any other hop the class on arrival is kept. Which class an early hop
+gives depends on the message class:
+
+- A response takes the output VC of either class of its message class,
+  whichever the allocator of ``r`` finds free. Which one it takes depends on
+  the load.
+- A request takes class 1 exactly when the parity of its source and
+  destination tile numbers (the exclusive OR of their eight bits) is 1, and
+  class 0 otherwise. All requests of one source and destination therefore
+  take the same VCs and arrive in the order they were sent. The target
+  answers a request that overtook an earlier one of its source with a NACK
+  (reason early) and the initiator sends it again (protocol note), so a free
+  choice would turn every overtaking into a resend.
+
+The rule is stricter for Extended-XY because an Extended-XY detour that
+leaves the destination column westward turns back east, and the registers of
+that column are seen only from inside it. For example, with link (1,1)-(1,2)
+dead, an Extended-XY packet from (3,0) to (1,3) that took class 1 on its
+first hop would find column 1 short at (1,0), detour west, and need to move
+east at (0,2). Under the rule its first hop into the destination column, to
+(1,0), is not early (``DRn[N] = 1`` is less than the three rows left), and
+its only early hop is the last one, from (1,2) to (1,3).
+
+A packet takes the same path in either class, because after an early hop the
+route can only be:
+
+- Extended-YX at or east of the destination column: along Y, then west, with
+  a detour along Y and a turn back along Y. Its X moves are all west.
+- Extended-XY with the column covered: the route unit at ``r`` has already
+  put the turn into the column (or the final leg) into the header for ``n``,
+  and the final phase moves only along Y and never detours.
+- Extended-XY in the destination row: the approach, or the turn back of an
+  east-side detour, moves west to the destination and never detours.
+
+This holds also when the registers change after the hop. A fault that the
+packet meets later gives the unreachable verdict at the same router in
+either class, so which class a packet took never decides whether it is
+delivered, and the delivered fractions below are those without the early
+switch.
+
+East move in class 1
+~~~~~~~~~~~~~~~~~~~~
+
+Router ``r`` also checks the lookahead against the class. When the packet
+leaves ``r`` in class 1 whatever the allocator chooses (it arrived in class
+1, it turns from N or S into W at ``r``, or it is a request that switches on
+this hop) and the route unit gives E as the output port of ``n``, the header gets the unreachable verdict instead, and
+``n`` ejects the packet on its local port. The end-to-end protocol recovers
+the transaction as it recovers any packet cut by a fault (a NACK with reason
+unreachable for a request, the source's timeout for a response). On every
+path of this note the check never fires, because no class-1 route asks for
+east, so the routing model needs no rule for it. It keeps a header outside
+every path, for example one that a faulty upstream router sent in class 1,
+from moving east in class 1. An early hop never has E as the output port of
+``n``, so neither the allocator's choice nor a request's switch can make
+this case.
+
+Deadlock freedom
+~~~~~~~~~~~~~~~~
+
+A channel is a directed link with a routing class and a message class. The
+two message classes use VCs of their own, so each is argued alone.
+
+- Class 0 never turns into west, because every turn from N or S into W puts
+  the packet in class 1, and the early switch only moves packets out of
+  class 0. Class 0 is the west-first turn model and has no cycle.
+- Class 1 never moves east. Its channels move west, north and south, and no
+  route makes a U-turn, so a cycle would need a hop north after a hop south
+  in one column (a U-turn) or a return east after a hop west. Class 1 has no
+  cycle.
+- A packet switches at most once, from class 0 to class 1, and never back,
+  so every dependency between the classes goes from class 0 to class 1.
+
+The channel dependency graph of both classes together therefore has no
+cycle, with or without faults and whichever class the allocators choose on
+early hops. The local ports are sources and sinks of the graph, and config
+flits use no VC.
+
+The routing model takes both classes on every early hop of a class-0 packet,
+whatever its message class: the channel dependency graph contains the
+channels of every such choice, and every path keeps its output ports and
+verdicts. No packet returns from class 1 to class 0, and class 1 never moves
+east.
 
 Lookahead
 ---------
@@ -282,15 +411,17 @@ computes the output port that ``n`` will use from:
 - the route state in the header, which is the state on arrival at ``n``.
 
 The result (output port, unreachable flag and next state) replaces the routing
-fields of the header. A router whose header says unreachable ejects the packet
-on its local port.
+fields of the header. The early flag of the hop from ``r`` to ``n`` is
+computed from the same inputs and stays in ``r``, where the allocator uses it.
+A router whose header says unreachable ejects the packet on its local port.
 
 Worked examples
 ---------------
 
 Paths list the routers visited, as ``(x, y)``. Classes give the routing class
-of each link in order. Every row of this table is checked against the routing
-reference model by the CDG test.
+of each link in order when the allocators never take the early switch. Early
+marks each link that is an early hop (y) or not (n). Every row of this table
+is checked against the routing reference model by the CDG test.
 
 .. list-table::
    :header-rows: 1
@@ -301,6 +432,7 @@ reference model by the CDG test.
      - faults
      - path
      - classes
+     - early
      - outcome
    * - XY
      - (0,0)
@@ -308,6 +440,7 @@ reference model by the CDG test.
      - none
      - (0,0) (1,0) (2,0) (2,1) (2,2) (2,3)
      - 0 0 0 0 0
+     - n n y y y
      - delivered
    * - YX
      - (2,0)
@@ -315,6 +448,7 @@ reference model by the CDG test.
      - none
      - (2,0) (2,1) (2,2) (1,2) (0,2)
      - 0 0 1 1
+     - y y y y
      - delivered
    * - XY
      - (0,0)
@@ -322,6 +456,7 @@ reference model by the CDG test.
      - router (2,2)
      - (0,0) (1,0) (2,0) (3,0) (3,1) (3,2) (3,3) (2,3)
      - 0 0 0 0 0 0 1
+     - n n n n n y y
      - delivered
    * - XY
      - (0,0)
@@ -329,6 +464,7 @@ reference model by the CDG test.
      - link (2,1)-(2,2)
      - (0,0) (1,0) (2,0) (3,0) (3,1) (3,2) (2,2) (2,3)
      - 0 0 0 0 0 1 1
+     - n n n n n y y
      - delivered
    * - XY
      - (3,0)
@@ -336,6 +472,7 @@ reference model by the CDG test.
      - link (1,1)-(1,2)
      - (3,0) (2,0) (1,0) (0,0) (0,1) (0,2) (1,2) (1,3)
      - 0 0 0 0 0 0 0
+     - n n n n n n y
      - delivered
    * - XY
      - (1,0)
@@ -343,6 +480,7 @@ reference model by the CDG test.
      - link (1,1)-(1,2)
      - (1,0) (2,0) (2,1) (2,2) (1,2) (1,3)
      - 0 0 0 1 1
+     - n n n y y
      - delivered
    * - XY
      - (1,0)
@@ -350,12 +488,14 @@ reference model by the CDG test.
      - links (1,1)-(1,2) and (1,0)-(2,0)
      - (1,0) (0,0) (0,1) (0,2) (1,2) (1,3)
      - 0 0 0 0 0
+     - n n n n y
      - delivered
    * - XY
      - (0,1)
      - (3,1)
      - router (2,1)
      - (0,1)
+     - none
      - none
      - unreachable at (0,1)
    * - YX
@@ -364,6 +504,7 @@ reference model by the CDG test.
      - router (2,1)
      - (0,1) (0,2) (1,2) (2,2) (3,2) (3,1)
      - 0 0 0 0 0
+     - n n n n y
      - delivered
    * - YX
      - (3,0)
@@ -371,6 +512,7 @@ reference model by the CDG test.
      - link (0,2)-(1,2)
      - (3,0) (3,1) (3,2) (3,3) (2,3) (1,3) (0,3) (0,2)
      - 0 0 0 1 1 1 1
+     - y y y y y y y
      - delivered
    * - XY
      - (0,0)
@@ -378,7 +520,12 @@ reference model by the CDG test.
      - link (3,1)-(3,2)
      - (0,0) (1,0) (2,0) (3,0)
      - 0 0 0
+     - n n n
      - unreachable at (3,0)
+
+The fifth row is the case of section "Early switch": its only early hop is
+the last. In the tenth row Extended-YX may switch on its first hop, because
+every router of its path lies at or east of column 0.
 
 The third row shows the row search: the packet may turn back after two rows,
 at (3,2), but the hop west is dead because router (2,2) is dead, so it moves

@@ -5,15 +5,15 @@ module tmw_arbiter
   parameter  int unsigned NumReq = 4,
   localparam int unsigned IndexW = (NumReq > 1) ? $clog2(NumReq) : 1
 ) (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
-  input  logic [NumReq-1:0]           req_i,
-  input  logic [NumReq-1:0][QosW-1:0] level_i,
-  input  logic                        taken_i,        // the grant was taken
-  output logic                        valid_o,
-  output logic [NumReq-1:0]           grant_o,        // one-hot
-  output logic [IndexW-1:0]           grant_index_o,
-  output logic [  QosW-1:0]           grant_level_o
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  logic [NumReq-1:0]             req_i,
+  input  logic [NumReq-1:0][NumQos-1:0] level_i,        // one-hot per requester
+  input  logic                          taken_i,        // the grant was taken
+  output logic                          valid_o,
+  output logic [NumReq-1:0]             grant_o,        // one-hot
+  output logic [IndexW-1:0]             grant_index_o,
+  output logic [NumQos-1:0]             grant_level_o   // one-hot, zero without a request
 );
 
   // REQUESTS BY LEVEL
@@ -24,7 +24,7 @@ module tmw_arbiter
   always_comb begin
     for (int l = 0; l < NumQos; l++) begin
       for (int i = 0; i < NumReq; i++) begin
-        level_req[l][i] = req_i[i] && (level_i[i] == QosW'(l));
+        level_req[l][i] = req_i[i] && level_i[i][l];
       end
       level_any[l] = |level_req[l];
     end
@@ -39,36 +39,41 @@ module tmw_arbiter
     end
   end
 
-  // ROUND ROBIN PER LEVEL
+  // ORDER OF THE REQUESTERS
   // A set bit of prio_q[l] marks a requester after the last winner of level l.
-  // Every level resolves in parallel and the top level picks the result.
+  // Within a level the marked requesters go first, each group by index, and a
+  // higher level goes before a lower one. ahead[i][j] says that j goes before
+  // i. It depends on the levels and the pointers only, so the grant is a
+  // single AND-OR term behind the requests instead of a search per level and
+  // a select of the top level.
   logic [NumQos-1:0][NumReq-1:0] prio_q;
-  logic [NumQos-1:0][NumReq-1:0] level_grant;
+  logic [NumReq-1:0][NumReq-1:0] ahead;
 
   always_comb begin
-    for (int l = 0; l < NumQos; l++) begin
-      logic [NumReq-1:0] upper;
-      logic              upper_seen;
-      logic              any_seen;
-      logic [NumReq-1:0] upper_first;
-      logic [NumReq-1:0] any_first;
-      upper = level_req[l] & prio_q[l];
-      upper_seen = 1'b0;
-      any_seen = 1'b0;
-      for (int i = 0; i < NumReq; i++) begin
-        upper_first[i] = upper[i] && !upper_seen;
-        any_first[i] = level_req[l][i] && !any_seen;
-        upper_seen = upper_seen || upper[i];
-        any_seen = any_seen || level_req[l][i];
+    for (int i = 0; i < NumReq; i++) begin
+      for (int j = 0; j < NumReq; j++) begin
+        logic higher;
+        logic earlier;
+        higher  = 1'b0;
+        earlier = 1'b0;
+        for (int a = 0; a < NumQos; a++) begin
+          for (int b = a + 1; b < NumQos; b++) begin
+            higher |= level_i[i][a] && level_i[j][b];
+          end
+          if (prio_q[a][j] != prio_q[a][i]) begin
+            earlier |= level_i[i][a] && level_i[j][a] && prio_q[a][j];
+          end else begin
+            earlier |= level_i[i][a] && level_i[j][a] && (j < i);
+          end
+        end
+        ahead[i][j] = (j != i) && (higher || earlier);
       end
-      level_grant[l] = upper_seen ? upper_first : any_first;
     end
   end
 
   always_comb begin
-    grant_o = '0;
-    for (int l = 0; l < NumQos; l++) begin
-      if (level_top[l]) grant_o |= level_grant[l];
+    for (int i = 0; i < NumReq; i++) begin
+      grant_o[i] = req_i[i] && (req_i & ahead[i]) == '0;
     end
   end
 
@@ -82,12 +87,7 @@ module tmw_arbiter
     end
   end
 
-  always_comb begin
-    grant_level_o = '0;
-    for (int l = 0; l < NumQos; l++) begin
-      if (level_top[l]) grant_level_o |= QosW'(l);
-    end
-  end
+  assign grant_level_o = level_top;
 
   // POINTER UPDATE
   // The pointer of the top level present moves in every cycle with a request:
@@ -125,13 +125,18 @@ module tmw_arbiter
   // Lint takes the reset in disable iff for a synchronous use of it.
   /* verilator lint_off SYNCASYNCNET */
   // verilog_format: off
-  logic [QosW-1:0] max_level;
+  logic [NumQos-1:0] max_level;  // one-hot
 
   always_comb begin
     max_level = '0;
     for (int i = 0; i < NumReq; i++) begin
       if (req_i[i] && level_i[i] > max_level) max_level = level_i[i];
     end
+  end
+
+  for (genvar i = 0; i < NumReq; i++) begin : g_assert_level
+    a_level_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) req_i[i] |-> $onehot(level_i[i]));
   end
 
   a_grant_onehot :

@@ -17,6 +17,7 @@ module tmw_input_unit
   output vc_front_t [ NumVcs-1:0] front_o,
   input  logic                    grant_i,
   input  logic      [    VcW-1:0] grant_vc_i,
+  input  logic      [ NumVcs-1:0] out_class_i,  // class of the output VC each front takes
   output flit_bus_t               xbar_o,
   output cfg_msg_t                cfg_o,
   input  logic                    dead_i,
@@ -47,8 +48,31 @@ module tmw_input_unit
     logic            synth;
     port_e           out_port;
     logic [VcW-1:0]  out_vc;
+    logic            early;
     logic [QosW-1:0] qos;
   } front_fields_t;
+
+  // EARLY SWITCH
+  // The hop in direction dir to router next may take class 1 when every move
+  // left to the packet from there is west, north or south, whatever faults
+  // it can't see yet. An Extended-XY detour can turn back east, so Extended-XY
+  // qualifies only once its column, or its westward row, is clear from next.
+  function automatic logic early_hop(coord_t next, dr_t north, dr_t south, dr_t west, port_e dir,
+                                     coord_t dst, alg_e alg);
+    logic [CoordW-1:0] rows;
+    logic [CoordW-1:0] columns;
+    logic              column_clear;
+    logic              row_clear;
+
+    rows = dst.y > next.y ? dst.y - next.y : next.y - dst.y;
+    columns = next.x - dst.x;
+    column_clear = next.x == dst.x
+        && DrW'(rows) <= (dst.y > next.y ? north : south);
+    row_clear = next.y == dst.y && next.x > dst.x && DrW'(columns) <= west;
+    if (!(dir inside {PortN, PortS, PortW})) return 1'b0;
+    if (alg == AlgXy) return column_clear || row_clear;
+    return next.x >= dst.x;
+  endfunction
 
   function automatic ptr_t ptr_next(ptr_t ptr);
     return (ptr == ptr_t'(VcDepth - 1)) ? '0 : ptr + 1'b1;
@@ -197,7 +221,7 @@ module tmw_input_unit
   logic           in_head;
   logic           in_tail;
   logic [VcW-1:0] in_vc;
-  // Only the destination and the QoS level of a header are read at a hop
+  // Only the source, destination and QoS level of a header are read at a hop
   /* verilator lint_off UNUSEDSIGNAL */
   head_t          in_header;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -261,14 +285,28 @@ module tmw_input_unit
   port_e        [NumDirs-1:0]  ahead_port;
   route_state_t [NumDirs-1:0]  ahead_state;
   logic         [NumDirs-1:0]  ahead_unreachable;
+  logic         [NumDirs-1:0]  ahead_early;
   port_e                       next_port;
   route_state_t                next_state;
   logic                        next_unreachable;
+  logic                        next_early;
   logic                        out_class;
   logic         [   VcW-1:0]   out_vc;
+  logic                        class_east;
+  logic                        request;
+  logic                        pair_parity;
+
+  // The target drops a request that overtook an earlier one of its source with
+  // a NACK (reason early), so every request of one source and destination
+  // takes the same classes. An early hop switches a request only when the
+  // parity of the pair is 1. Responses take whichever class the VC allocator
+  // finds free.
+  assign request = in_vc[1] == VcReq0[1];
+  assign pair_parity = ^{in_header.src, in_header.dst};
 
   assign here_port = in_ctrl.unreachable ? PortL : in_ctrl.out_port;
-  assign out_class = class_after(in_vc[0], Port, here_port);
+  assign out_class = class_after(in_vc[0], Port, here_port)
+      || (request && next_early && pair_parity);
   assign out_vc = {in_vc[1], out_class};
 
   for (genvar d = 0; d < NumDirs; d++) begin : g_ahead
@@ -289,10 +327,21 @@ module tmw_input_unit
         .state_o      (ahead_state[d]),
         .unreachable_o(ahead_unreachable[d])
       );
+
+      assign ahead_early[d] = early_hop(
+          neighbor(tile_coord(Tile), port_e'(d)),
+          neighbor_dr_i[d][PortN],
+          neighbor_dr_i[d][PortS],
+          neighbor_dr_i[d][PortW],
+          port_e'(d),
+          tile_coord(in_header.dst),
+          in_ctrl.alg
+      );
     end else begin : g_none
       assign ahead_port[d] = PortL;
       assign ahead_state[d] = '0;
       assign ahead_unreachable[d] = 1'b1;
+      assign ahead_early[d] = 1'b0;
 
       logic unused_dr;
       assign unused_dr = ^neighbor_dr_i[d];
@@ -303,14 +352,21 @@ module tmw_input_unit
     next_port = PortL;
     next_state = '0;
     next_unreachable = 1'b1;
+    next_early = 1'b0;
     for (int d = 0; d < NumDirs; d++) begin
       if (here_port == port_e'(d)) begin
         next_port = ahead_port[d];
         next_state = ahead_state[d];
         next_unreachable = ahead_unreachable[d];
+        next_early = ahead_early[d];
       end
     end
   end
+
+  // A packet that leaves in class 1 must never move east at the next router.
+  // No path of the routing function asks for it, so only a header outside
+  // every path gets here, and it is ejected there as unreachable.
+  assign class_east = out_class && next_port == PortE;
 
   // OUTGOING CONTROL
   // A head gets the next router's routing fields, the other flits carry type,
@@ -329,6 +385,9 @@ module tmw_input_unit
         in_out_ctrl.unreachable = 1'b1;
       end else if (here_port == PortL) begin
         in_out_ctrl.out_port = PortL;
+      end else if (class_east) begin
+        in_out_ctrl.out_port = PortL;
+        in_out_ctrl.unreachable = 1'b1;
       end else begin
         in_out_ctrl.out_port = next_port;
         in_out_ctrl.unreachable = next_unreachable;
@@ -364,6 +423,7 @@ module tmw_input_unit
   logic           write_synth;
   port_e          write_port;
   logic [VcW-1:0] write_out_vc;
+  logic           write_early;
   logic [QosW-1:0] write_qos;
   ctrl_t          write_ctrl;
   flit_t          write_flit;
@@ -400,9 +460,11 @@ module tmw_input_unit
       write_ctrl.poison = 1'b1;
       write_flit = '0;
     end
+    write_early = 1'b0;
     if (!dead_i && in_head) begin
       write_port = here_port;
       write_out_vc = out_vc;
+      write_early = next_early && !out_class && !request;
       write_qos = in_header.qos;
     end else begin
       write_port = packet_port_q[write_vc];
@@ -508,9 +570,22 @@ module tmw_input_unit
     end
   end
 
+  // The buffer holds the class the packet arrived with. The class that the
+  // VC allocator gave it is kept from the grant.
+  logic pop_class_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_class_q <= 1'b0;
+    end else begin
+      pop_class_q <= out_class_i[grant_vc_i];
+    end
+  end
+
   // An old head leaves poisoned, so the NI at its destination drops the copy
   always_comb begin
     xbar_o.ctrl = read_ctrl;
+    xbar_o.ctrl.vc[0] = pop_class_q;
     xbar_o.ctrl.valid = pop_q;
     xbar_o.ctrl.poison = read_ctrl.poison || pop_old_q;
     xbar_o.flit = read_flit;
@@ -695,6 +770,7 @@ module tmw_input_unit
           synth: write_synth,
           out_port: write_port,
           out_vc: write_out_vc,
+          early: write_early,
           qos: write_qos
       };
 
@@ -742,6 +818,7 @@ module tmw_input_unit
       front_o[v].tail = front_q[v].tail;
       front_o[v].out_port = front_q[v].out_port;
       front_o[v].out_vc = front_q[v].out_vc;
+      front_o[v].early = front_q[v].head && front_q[v].early;
       front_o[v].qos = front_q[v].qos;
     end
   end
@@ -810,6 +887,26 @@ module tmw_input_unit
   a_age_poisons_heads_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pop_q && pop_old_q |-> is_head(xbar_o.ctrl.ftype));
+
+  // CLASS RULE
+  // A class-1 packet stays in class 1, only a class-0 head may switch early,
+  // and nothing that may leave in class 1 is routed east at the next router
+  for (genvar v = 0; v < NumVcs; v++) begin : g_class_checks
+    if (v % 2 == 1) begin : g_class_one
+      a_class_one_kept :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        front_o[v].valid |-> front_o[v].out_vc[0] && !front_o[v].early);
+    end
+  end
+
+  a_class_one_leaves_in_class_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grant_i && grant_vc_i[0] |-> out_class_i[grant_vc_i]);
+
+  a_early_never_east :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_valid && write_head && (write_early || write_out_vc[0])
+        |-> write_ctrl.unreachable || write_ctrl.out_port != PortE);
 
   a_xbar_follows_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i |=> xbar_o.ctrl.valid);

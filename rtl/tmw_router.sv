@@ -38,6 +38,8 @@ module tmw_router
   // PER-PORT SIGNALS
   logic         [NumPorts-1:0] port_dead;  // a killed router silences every port, the local one too
   vc_front_t    [NumPorts-1:0][NumVcs-1:0] front;
+  vc_front_t    [NumPorts-1:0][NumVcs-1:0] front_chosen;  // output VC class chosen
+  logic         [NumPorts-1:0][NumVcs-1:0] out_class;
   flit_bus_t    [NumPorts-1:0] xbar_in;
   flit_bus_t    [NumPorts-1:0] xbar_out;
   logic         [NumPorts-1:0][NumVcs-1:0] has_credit;
@@ -146,6 +148,7 @@ module tmw_router
       .front_o         (front[p]),
       .grant_i         (in_grant[p]),
       .grant_vc_i      (in_grant_vc[p]),
+      .out_class_i     (out_class[p]),
       .xbar_o          (xbar_in[p]),
       .cfg_o           (cfg),
       .dead_i          (port_dead[p]),
@@ -170,17 +173,20 @@ module tmw_router
   end
 
   tmw_vc_alloc u_vc_alloc (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .front_i   (front),
-    .vc_grant_i(vc_grant),
-    .vc_ready_o(vc_ready)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .front_i     (front),
+    .has_credit_i(has_credit),
+    .front_o     (front_chosen),
+    .out_class_o (out_class),
+    .vc_grant_i  (vc_grant),
+    .vc_ready_o  (vc_ready)
   );
 
   tmw_sw_alloc u_sw_alloc (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
-    .front_i         (front),
+    .front_i         (front_chosen),
     .has_credit_i    (has_credit),
     .out_dead_i      (port_dead),
     .cfg_pending_i   (cfg_pending),

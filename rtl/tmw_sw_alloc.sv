@@ -38,6 +38,7 @@ module tmw_sw_alloc
   logic [NumPorts-1:0][NumVcs-1:0]               bypass_block;
   logic [NumPorts-1:0][NumVcs-1:0]               request;
   logic [NumPorts-1:0][NumVcs-1:0][    QosW-1:0] level;
+  logic [NumPorts-1:0][NumVcs-1:0][  NumQos-1:0] level_onehot;
   logic [NumPorts-1:0][NumVcs-1:0]               aged_q;
 
   always_comb begin
@@ -55,6 +56,9 @@ module tmw_sw_alloc
         request[p][v] = front_i[p][v].valid && vc_ready_i[p][v] && credit_ok[p][v]
             && !bypass_block[p][v];
         level[p][v] = aged_q[p][v] ? TopLevel : front_i[p][v].qos;
+        for (int l = 0; l < NumQos; l++) begin
+          level_onehot[p][v][l] = level[p][v] == QosW'(l);
+        end
       end
     end
   end
@@ -63,9 +67,10 @@ module tmw_sw_alloc
   logic [NumPorts-1:0]               pick_valid;
   logic [NumPorts-1:0][  NumVcs-1:0] pick;
   logic [NumPorts-1:0][     VcW-1:0] pick_index;
-  logic [NumPorts-1:0][    QosW-1:0] pick_level;
+  logic [NumPorts-1:0][  NumQos-1:0] pick_level;  // one-hot
   logic [NumPorts-1:0][NumPorts-1:0] pick_port;
   logic [NumPorts-1:0][     VcW-1:0] pick_out_vc;
+  logic [NumPorts-1:0]               pick_taken;  // in_grant_o, apart for the pointers
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_input
     tmw_arbiter #(
@@ -74,8 +79,8 @@ module tmw_sw_alloc
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (request[p]),
-      .level_i      (level[p]),
-      .taken_i      (in_grant_o[p]),
+      .level_i      (level_onehot[p]),
+      .taken_i      (pick_taken[p]),
       .valid_o      (pick_valid[p]),
       .grant_o      (pick[p]),
       .grant_index_o(pick_index[p]),
@@ -129,6 +134,11 @@ module tmw_sw_alloc
   /* verilator lint_on PINCONNECTEMPTY */
 
   // GRANTS
+  // The VC grants equal in_grant_o masked by the pick, and pick_taken equals
+  // in_grant_o, but both are formed from the output winners on their own. The
+  // VC ownership, age and pointer flops then sit on other nets than the grant
+  // into the input unit. All of them end the stage 2 loop, and one shared net
+  // was its slowest part in synthesis.
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       in_grant_o[p] = 1'b0;
@@ -136,7 +146,16 @@ module tmw_sw_alloc
         in_grant_o[p] |= out_win[o][p];
       end
       in_grant_vc_o[p] = pick_index[p];
-      vc_grant_o[p] = in_grant_o[p] ? pick[p] : '0;
+      pick_taken[p] = 1'b0;
+      for (int o = 0; o < NumPorts; o++) begin
+        pick_taken[p] |= pick_port[p][o] && out_win[o][p];
+      end
+      for (int v = 0; v < NumVcs; v++) begin
+        vc_grant_o[p][v] = 1'b0;
+        for (int o = 0; o < NumPorts; o++) begin
+          vc_grant_o[p][v] |= pick[p][v] && dest_port[p][v][o] && out_win[o][p];
+        end
+      end
     end
   end
 

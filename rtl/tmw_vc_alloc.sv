@@ -1,17 +1,81 @@
-// Output VC ownership: a head takes its output VC when it wins the switch, its tail gives it back.
+// Output VC ownership and class choice: a head takes its output VC when it wins the switch, its tail gives it back.
 module tmw_vc_alloc
   import tmw_pkg::*;
 (
   input  logic                                 clk_i,
   input  logic                                 rst_ni,
-  input  vc_front_t [NumPorts-1:0][NumVcs-1:0] front_i,
-  input  logic      [NumPorts-1:0][NumVcs-1:0] vc_grant_i,  // [input][vc], from tmw_sw_alloc
-  output logic      [NumPorts-1:0][NumVcs-1:0] vc_ready_o   // [input][vc], to tmw_sw_alloc
+  input  vc_front_t [NumPorts-1:0][NumVcs-1:0] front_i,      // as the input units give them
+  input  logic      [NumPorts-1:0][NumVcs-1:0] has_credit_i, // [output][out vc]
+  output vc_front_t [NumPorts-1:0][NumVcs-1:0] front_o,      // with the output VC chosen
+  output logic      [NumPorts-1:0][NumVcs-1:0] out_class_o,  // [input][vc] class of front_o
+  input  logic      [NumPorts-1:0][NumVcs-1:0] vc_grant_i,   // [input][vc], from tmw_sw_alloc
+  output logic      [NumPorts-1:0][NumVcs-1:0] vc_ready_o    // [input][vc], to tmw_sw_alloc
 );
 
+  localparam int unsigned MsgClasses = NumVcs / 2;
+
   // OWNERSHIP STATE
-  logic [NumPorts-1:0][NumVcs-1:0] busy_q;  // [output][out vc] owned by a packet
-  logic [NumPorts-1:0][NumVcs-1:0] held_q;  // [input][vc] its packet owns an output VC
+  logic [NumPorts-1:0][NumVcs-1:0] busy_q;        // [output][out vc] owned by a packet
+  logic [NumPorts-1:0][NumVcs-1:0] held_q;        // [input][vc] its packet owns an output VC
+  logic [NumPorts-1:0][NumVcs-1:0] held_class_q;  // [input][vc] class of that output VC
+  logic [NumPorts-1:0][NumVcs-1:0] choice_q;      // [input][vc] class offered to an early head
+
+  // CLASS CHOICE
+  // An early head may take either output VC of its message class. The choice
+  // comes from a flop, set from the VC state of the previous cycle, so it adds
+  // only a select in front of the allocators. A stale choice costs the head a
+  // cycle and never a wrong VC. Class 1 goes first, because class 0 also
+  // carries every packet that may not switch.
+  logic [NumPorts-1:0][NumVcs-1:0] usable;  // [output][out vc] free with a credit
+  logic [NumPorts-1:0][NumVcs-1:0] choice_next;
+
+  assign usable = ~busy_q & has_credit_i;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        logic [MsgClasses-1:0] class_usable;
+        choice_next[p][v] = choice_q[p][v];
+        class_usable = '0;
+        for (int o = 0; o < NumPorts; o++) begin
+          if (front_i[p][v].out_port == port_e'(o)) begin
+            class_usable[0] = usable[o][{front_i[p][v].out_vc[1], 1'b0}];
+            class_usable[1] = usable[o][{front_i[p][v].out_vc[1], 1'b1}];
+          end
+        end
+        if (class_usable[1]) begin
+          choice_next[p][v] = 1'b1;
+        end else if (class_usable[0]) begin
+          choice_next[p][v] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      choice_q <= '1;
+    end else begin
+      choice_q <= choice_next;
+    end
+  end
+
+  // A head takes its own class or the choice, a body or tail flit the class its head took
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (!front_i[p][v].head) begin
+          out_class_o[p][v] = held_class_q[p][v];
+        end else if (front_i[p][v].early) begin
+          out_class_o[p][v] = choice_q[p][v];
+        end else begin
+          out_class_o[p][v] = front_i[p][v].out_vc[0];
+        end
+        front_o[p][v] = front_i[p][v];
+        front_o[p][v].out_vc = {front_i[p][v].out_vc[1], out_class_o[p][v]};
+      end
+    end
+  end
 
   // DESTINATION DECODE
   logic [NumPorts-1:0][NumVcs-1:0][NumPorts-1:0][NumVcs-1:0] dest;
@@ -22,7 +86,7 @@ module tmw_vc_alloc
         for (int o = 0; o < NumPorts; o++) begin
           for (int w = 0; w < NumVcs; w++) begin
             dest[p][v][o][w] = front_i[p][v].out_port == port_e'(o)
-                && front_i[p][v].out_vc == VcW'(w);
+                && front_o[p][v].out_vc == VcW'(w);
           end
         end
       end
@@ -73,6 +137,18 @@ module tmw_vc_alloc
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_class_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          if (opens[p][v]) held_class_q[p][v] <= out_class_o[p][v];
+        end
+      end
+    end
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   // Lint takes the reset in disable iff for a synchronous use of it.
@@ -101,6 +177,15 @@ module tmw_vc_alloc
       a_held_owns :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         front_i[p][v].valid && held_q[p][v] |-> (dest[p][v] & busy_q) != '0);
+
+      // Only a class-0 head may switch early, so no packet returns to class 0
+      a_early_from_zero :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        front_i[p][v].valid && front_i[p][v].head && front_i[p][v].early
+            |-> !front_i[p][v].out_vc[0] && front_i[p][v].out_port inside {PortN, PortS, PortW});
+      a_class_not_lowered :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        front_i[p][v].valid && front_i[p][v].head |-> out_class_o[p][v] >= front_i[p][v].out_vc[0]);
     end
   end
 

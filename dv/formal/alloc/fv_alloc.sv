@@ -29,18 +29,26 @@ module fv_alloc
   logic  [NumPorts-1:0]             xbar_sel_valid;
   port_e [NumPorts-1:0]             xbar_sel;
 
+  // The switch allocator and every check below see the fronts with the
+  // output VC class chosen, the contract binds the fronts as given
+  vc_front_t [NumPorts-1:0][NumVcs-1:0] front_chosen;
+  logic      [NumPorts-1:0][NumVcs-1:0] out_class;
+
   tmw_vc_alloc u_vc_alloc (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .front_i   (front_i),
-    .vc_grant_i(vc_grant_o),
-    .vc_ready_o(vc_ready)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .front_i     (front_i),
+    .has_credit_i(has_credit_i),
+    .front_o     (front_chosen),
+    .out_class_o (out_class),
+    .vc_grant_i  (vc_grant_o),
+    .vc_ready_o  (vc_ready)
   );
 
   tmw_sw_alloc u_sw_alloc (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
-    .front_i         (front_i),
+    .front_i         (front_chosen),
     .has_credit_i    (has_credit_i),
     .out_dead_i      (out_dead_i),
     .cfg_pending_i   (cfg_pending_i),
@@ -68,8 +76,8 @@ module fv_alloc
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
         for (int v = 0; v < NumVcs; v++) begin
-          if (vc_grant_o[p][v] && front_i[p][v].head && !front_i[p][v].tail) open_q[p][v] <= 1'b1;
-          if (vc_grant_o[p][v] && front_i[p][v].tail && !front_i[p][v].head) open_q[p][v] <= 1'b0;
+          if (vc_grant_o[p][v] && front_chosen[p][v].head && !front_chosen[p][v].tail) open_q[p][v] <= 1'b1;
+          if (vc_grant_o[p][v] && front_chosen[p][v].tail && !front_chosen[p][v].head) open_q[p][v] <= 1'b0;
         end
       end
     end
@@ -78,9 +86,9 @@ module fv_alloc
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) begin
-        if (vc_grant_o[p][v] && front_i[p][v].head) begin
-          dest_port_q[p][v] <= front_i[p][v].out_port;
-          dest_vc_q[p][v]   <= front_i[p][v].out_vc;
+        if (vc_grant_o[p][v] && front_chosen[p][v].head) begin
+          dest_port_q[p][v] <= front_chosen[p][v].out_port;
+          dest_vc_q[p][v]   <= front_chosen[p][v].out_vc;
         end
       end
     end
@@ -98,11 +106,11 @@ module fv_alloc
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
         for (int v = 0; v < NumVcs; v++) begin
-          if (vc_grant_o[p][v] && front_i[p][v].head && !front_i[p][v].tail) begin
-            own_q[front_i[p][v].out_port][front_i[p][v].out_vc] <= 1'b1;
+          if (vc_grant_o[p][v] && front_chosen[p][v].head && !front_chosen[p][v].tail) begin
+            own_q[front_chosen[p][v].out_port][front_chosen[p][v].out_vc] <= 1'b1;
           end
-          if (vc_grant_o[p][v] && front_i[p][v].tail && !front_i[p][v].head) begin
-            own_q[front_i[p][v].out_port][front_i[p][v].out_vc] <= 1'b0;
+          if (vc_grant_o[p][v] && front_chosen[p][v].tail && !front_chosen[p][v].head) begin
+            own_q[front_chosen[p][v].out_port][front_chosen[p][v].out_vc] <= 1'b0;
           end
         end
       end
@@ -112,8 +120,8 @@ module fv_alloc
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) begin
-        if (vc_grant_o[p][v] && front_i[p][v].head && !front_i[p][v].tail) begin
-          owner_q[front_i[p][v].out_port][front_i[p][v].out_vc] <= OwnerW'({p[2:0], v[1:0]});
+        if (vc_grant_o[p][v] && front_chosen[p][v].head && !front_chosen[p][v].tail) begin
+          owner_q[front_chosen[p][v].out_port][front_chosen[p][v].out_vc] <= OwnerW'({p[2:0], v[1:0]});
         end
       end
     end
@@ -135,10 +143,10 @@ module fv_alloc
     win_vc = '0;
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) begin
-        if (vc_grant_o[p][v] && front_i[p][v].out_port <= PortL) begin
-          to_out[front_i[p][v].out_port][p] = 1'b1;
-          win_port[front_i[p][v].out_port] = port_e'(p);
-          win_vc[front_i[p][v].out_port] = front_i[p][v].out_vc;
+        if (vc_grant_o[p][v] && front_chosen[p][v].out_port <= PortL) begin
+          to_out[front_chosen[p][v].out_port][p] = 1'b1;
+          win_port[front_chosen[p][v].out_port] = port_e'(p);
+          win_vc[front_chosen[p][v].out_port] = front_chosen[p][v].out_vc;
         end
       end
     end
@@ -149,9 +157,9 @@ module fv_alloc
       for (int v = 0; v < NumVcs; v++) begin
         port_e          o;
         logic [VcW-1:0] w;
-        o = front_i[p][v].out_port;
-        w = front_i[p][v].out_vc;
-        if (front_i[p][v].head) begin
+        o = front_chosen[p][v].out_port;
+        w = front_chosen[p][v].out_vc;
+        if (front_chosen[p][v].head) begin
           own_ok[p][v] = !own_q[o][w];
         end else begin
           own_ok[p][v] = own_q[o][w] && owner_q[o][w] == OwnerW'({p[2:0], v[1:0]});
@@ -160,11 +168,36 @@ module fv_alloc
         cfg_ok[p][v] = !cfg_pending_i[o];
         // A head is eligible with its output VC free, a body or tail flit always
         // holds its VC under the contract.
-        eligible[p][v] = front_i[p][v].valid && (!front_i[p][v].head || !own_q[o][w])
+        eligible[p][v] = front_chosen[p][v].valid && (!front_chosen[p][v].head || !own_q[o][w])
             && credit_ok[p][v] && cfg_ok[p][v];
       end
     end
   end
+
+  // CLASS CHOICE VIEW
+  // The two output VCs an early head may take, usable when free and with a
+  // credit, and the same of the previous cycle
+  logic [NumPorts-1:0][NumVcs-1:0][1:0] usable;
+  logic [NumPorts-1:0][NumVcs-1:0][1:0] usable_q;
+  logic [NumPorts-1:0][NumVcs-1:0]      early_head;
+  logic [NumPorts-1:0][NumVcs-1:0]      choice_ok;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        port_e o;
+        o = front_i[p][v].out_port;
+        early_head[p][v] = front_i[p][v].valid && front_i[p][v].head && front_i[p][v].early;
+        for (int c = 0; c < 2; c++) begin
+          usable[p][v][c] = o <= PortL && !own_q[o][{front_i[p][v].out_vc[1], 1'(c)}]
+              && has_credit_i[o][{front_i[p][v].out_vc[1], 1'(c)}];
+        end
+        choice_ok[p][v] = usable[p][v][out_class[p][v]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) usable_q <= usable;
 
   // PREVIOUS CYCLE
   // started_q is set from the second cycle after reset, when the previous
@@ -317,8 +350,8 @@ module fv_alloc
       for (int v = 0; v < NumVcs; v++) begin
         in_ahead[p][v] = OthersW'(ahead(8'(in_prio[p]), v));
         out_ahead[p][v] = '0;
-        if (front_i[p][v].out_port <= PortL) begin
-          out_ahead[p][v] = LostW'(ahead(8'(out_prio[front_i[p][v].out_port]), p));
+        if (front_chosen[p][v].out_port <= PortL) begin
+          out_ahead[p][v] = LostW'(ahead(8'(out_prio[front_chosen[p][v].out_port]), p));
         end
       end
     end
@@ -351,7 +384,11 @@ module fv_alloc
       m_body_open :
       assume property (@(posedge clk_i) !rst_ni || !front_i[p][v].valid || front_i[p][v].head
           || (open_q[p][v] && front_i[p][v].out_port == dest_port_q[p][v]
-              && front_i[p][v].out_vc == dest_vc_q[p][v]));
+              && front_i[p][v].out_vc[1] == dest_vc_q[p][v][1]));
+      // Only a class-0 head toward N, S or W may switch early
+      m_early :
+      assume property (@(posedge clk_i) !rst_ni || !early_head[p][v]
+          || (!front_i[p][v].out_vc[0] && front_i[p][v].out_port inside {PortN, PortS, PortW}));
     end
   end
 
@@ -425,13 +462,23 @@ module fv_alloc
 
     for (genvar v = 0; v < NumVcs; v++) begin : g_vc
       a_grant_valid :
-      assert property (@(posedge clk_i) !rst_ni || !vc_grant_o[p][v] || front_i[p][v].valid);
+      assert property (@(posedge clk_i) !rst_ni || !vc_grant_o[p][v] || front_chosen[p][v].valid);
       a_exclusive :
       assert property (@(posedge clk_i) !rst_ni || !vc_grant_o[p][v] || own_ok[p][v]);
       a_credit :
       assert property (@(posedge clk_i) !rst_ni || !vc_grant_o[p][v] || credit_ok[p][v]);
       a_cfg_bypass :
       assert property (@(posedge clk_i) !rst_ni || !vc_grant_o[p][v] || cfg_ok[p][v]);
+      // A head that may not switch keeps its VC. An early head that waited
+      // through a cycle in which its two VCs did not change is offered a
+      // usable one.
+      a_head_class :
+      assert property (@(posedge clk_i) !rst_ni || !front_i[p][v].valid || !front_i[p][v].head
+          || front_i[p][v].early || front_chosen[p][v].out_vc == front_i[p][v].out_vc);
+      a_choice_usable :
+      assert property (@(posedge clk_i) !started_q || !early_head[p][v] || grant_q[p][v]
+          || !front_q[p][v].valid || usable[p][v] != usable_q[p][v] || usable[p][v] == '0
+          || choice_ok[p][v]);
     end
   end
 
@@ -462,6 +509,14 @@ module fv_alloc
   assert property (@(posedge clk_i) !rst_ni || u_vc_alloc.busy_q == own_q);
   a_held_open :
   assert property (@(posedge clk_i) !rst_ni || u_vc_alloc.held_q == open_q);
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_inv_class
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      a_held_class :
+      assert property (@(posedge clk_i) !rst_ni || !open_q[p][v]
+          || u_vc_alloc.held_class_q[p][v] == dest_vc_q[p][v][0]);
+    end
+  end
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_inv_input
     for (genvar v = 0; v < NumVcs; v++) begin : g_vc
@@ -500,7 +555,11 @@ module fv_alloc
       assume property (@(posedge clk_i) disable iff (!rst_ni)
         front_i[p][v].valid && !front_i[p][v].head |-> open_q[p][v]
             && front_i[p][v].out_port == dest_port_q[p][v]
-            && front_i[p][v].out_vc == dest_vc_q[p][v]);
+            && front_i[p][v].out_vc[1] == dest_vc_q[p][v][1]);
+      m_early :
+      assume property (@(posedge clk_i) disable iff (!rst_ni)
+        early_head[p][v] |-> !front_i[p][v].out_vc[0]
+            && front_i[p][v].out_port inside {PortN, PortS, PortW});
     end
   end
 
@@ -516,23 +575,31 @@ module fv_alloc
     for (genvar v = 0; v < NumVcs; v++) begin : g_vc
       a_grant_valid :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        vc_grant_o[p][v] |-> front_i[p][v].valid);
+        vc_grant_o[p][v] |-> front_chosen[p][v].valid);
       a_exclusive_head :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        vc_grant_o[p][v] && front_i[p][v].head
-            |-> !own_q[front_i[p][v].out_port][front_i[p][v].out_vc]);
+        vc_grant_o[p][v] && front_chosen[p][v].head
+            |-> !own_q[front_chosen[p][v].out_port][front_chosen[p][v].out_vc]);
       a_exclusive_body :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        vc_grant_o[p][v] && !front_i[p][v].head
-            |-> own_q[front_i[p][v].out_port][front_i[p][v].out_vc]
-            && owner_q[front_i[p][v].out_port][front_i[p][v].out_vc] == OwnerW'({p[2:0], v[1:0]}));
+        vc_grant_o[p][v] && !front_chosen[p][v].head
+            |-> own_q[front_chosen[p][v].out_port][front_chosen[p][v].out_vc]
+            && owner_q[front_chosen[p][v].out_port][front_chosen[p][v].out_vc] == OwnerW'({p[2:0], v[1:0]}));
       a_credit :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        vc_grant_o[p][v] |-> out_dead_i[front_i[p][v].out_port]
-            || has_credit_i[front_i[p][v].out_port][front_i[p][v].out_vc]);
+        vc_grant_o[p][v] |-> out_dead_i[front_chosen[p][v].out_port]
+            || has_credit_i[front_chosen[p][v].out_port][front_chosen[p][v].out_vc]);
       a_cfg_bypass :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        vc_grant_o[p][v] |-> !cfg_pending_i[front_i[p][v].out_port]);
+        vc_grant_o[p][v] |-> !cfg_pending_i[front_chosen[p][v].out_port]);
+      a_head_class :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        front_i[p][v].valid && front_i[p][v].head && !front_i[p][v].early
+            |-> front_chosen[p][v].out_vc == front_i[p][v].out_vc);
+      a_choice_usable :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        early_head[p][v] && !vc_grant_o[p][v] ##1 early_head[p][v] && usable[p][v] != '0
+            && usable[p][v] == $past(usable[p][v]) |-> choice_ok[p][v]);
       a_progress :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         (eligible[p][v] && !vc_grant_o[p][v]) [* Bound - 1] ##1 eligible[p][v]
@@ -568,6 +635,14 @@ module fv_alloc
   assert property (@(posedge clk_i) disable iff (!rst_ni) u_vc_alloc.busy_q == own_q);
   a_held_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni) u_vc_alloc.held_q == open_q);
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_inv_class
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      a_held_class :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        open_q[p][v] |-> u_vc_alloc.held_class_q[p][v] == dest_vc_q[p][v][0]);
+    end
+  end
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_inv_input
     for (genvar v = 0; v < NumVcs; v++) begin : g_vc

@@ -52,12 +52,14 @@ module tb_fv_alloc;
         f.tail = left[p][v] == 1;
         f.out_port = port_e'($urandom_range(NumPorts - 1));
         f.out_vc = VcW'($urandom_range(NumVcs - 1));
+        f.early = !f.out_vc[0] && f.out_port inside {PortN, PortS, PortW} && $urandom_range(1);
         f.qos = QosW'($urandom_range(NumQos - 1));
         left[p][v]--;
       end
     end else begin
       f.valid = 1'b1;
       f.head = 1'b0;
+      f.early = 1'b0;
       f.tail = left[p][v] == 1;
       f.qos = QosW'($urandom_range(NumQos - 1));
       left[p][v]--;
