@@ -29,15 +29,23 @@ cycle, except in ``local_credits``.
 Packets are made by walking the model's path from a random source to a
 random destination until it enters the router on the wanted port, so every
 head carries the output port, route state and verdict that the upstream
-routers would have written. The scoreboard checks for every packet:
+routers would have written. A packet whose path took an early hop before the
+router (routing note, "Early switch") is sent in class 1 as an upstream
+router would have sent it: a request when the parity of its source and
+destination is 1, a response in half the cases. The scoreboard checks for
+every packet:
 
 - it leaves by the port the lookahead named, on VC
-  ``{message class, class_after(class, in port, out port)}``,
+  ``{message class, class_after(class, in port, out port)}``, except on an
+  early hop, where a request leaves in class 1 exactly when its parity is 1
+  and a response may leave on either VC of its message class (the early
+  rule is written in the testbench, apart from the RTL),
 - its flits are unchanged, in order and never interleaved with another
   packet on one output VC, and packets of one input VC keep their order,
 - the head leaves with the next router's output port and verdict from the
   model, evaluated with the mirrored registers, and with the route state of
-  the route unit copy,
+  the route unit copy, or with the unreachable verdict where it leaves in
+  class 1 and the model would move east at the next router,
 - a head that arrives with the verdict is ejected locally and keeps it,
 - a head that stayed two age periods (``2**TimeoutW`` cycles each) or more
   in the router leaves poisoned, and one that stayed one period or less
@@ -119,6 +127,19 @@ Test                      What it checks
                           packets (heads poisoned, body and tail flits
                           clean). A round fails unless every head that
                           waited falls in the band it checks.
+``early``                 Tile 5 only. Streams toward W and toward N from
+                          every other input under backpressure, in which
+                          responses on early hops must leave in both
+                          classes.
+                          Then DR-16 in our coordinates: with link
+                          (2,1)-(2,2) dead, an Extended-XY packet from (3,0)
+                          to (2,3) enters from S and leaves by N, and the
+                          next router would turn back east. In class 0 it
+                          leaves with port E, in class 1 with the
+                          unreachable verdict. Last, port W is killed under
+                          streams of class-1 packets from E, N and S, and
+                          every packet must end delivered or accounted for
+                          at the dead port.
 ========================  ===================================================
 
 Every fatal fault must kill the port within three cycles with the right
@@ -135,7 +156,11 @@ The network interface models inject packets with the source router's output
 port and route state and sink every flit by its unique id. A packet made on a
 settled map must come out exactly once and intact at the tile where the
 model delivers or ejects it, with the verdict where the model gives one and
-on the VC of its last link's class.
+on the VC of its last link's class. Where the path has an early hop on which
+the packet is still in class 0 (Routing note, Early switch), class 1 is
+accepted as well. The testbench decides the early hops itself from the rule
+of the routing note and the model's path and registers, and prints how many
+strict packets arrived in class 1 that way.
 
 ==============  =============================================================
 Test            What it checks
@@ -175,8 +200,9 @@ Test            What it checks
                 switch, waited for a credit, waited for the output VC, lost
                 the switch) and the output cycles left idle while a front
                 could have used them. With ``+transactions`` each load unit
-                is a 64-byte read or write instead, a one-flit and a
-                five-flit packet in opposite directions.
+                is a 64-byte read or write instead: a request and the answer
+                that its target makes once the request has arrived (see
+                Throughput).
 ==============  =============================================================
 
 A packet in flight when a fault is made may end delivered, ejected with the
@@ -207,44 +233,98 @@ config flit in to config flit out (router)      4         4
 mesh announcement, cycles per hop (worst)       4.00      4
 mesh, kill bit to the registers beside it       1
 mesh, frozen link to the registers beside it    5
-mesh, 64-byte packets, backlogged, accepted     0.507     at least 0.5
+mesh, 64-byte packets, backlogged, worst of 8   0.525     at least 0.5
+mesh, reads and writes, backlogged, worst of 8  0.571     at least 0.5
 ==============================================  ========  ==================
 
 Throughput
 ~~~~~~~~~~
 
 ``mesh_throughput`` and ``mesh_throughput_rw`` (the same test with
-``+transactions``) measured, in accepted flits per node per cycle, on seeds 1
-and 3:
+``+transactions``, eight seeds as ``mesh_throughput_rw`` and
+``mesh_throughput_rw_s2`` to ``_s8``) measure accepted flits per node per
+cycle. With ``+transactions`` the testbench carries reads and writes as the
+tiles do at the top level:
 
-==========================================  ============  ============
-Traffic                                     offered 0.5   backlogged
-==========================================  ============  ============
-64-byte packets                             0.507, 0.497  0.507, 0.506
-64-byte reads and writes (1 + 5 flits)      0.498, 0.499  0.369, 0.423
-the same, XY packets also on class 1 VCs    0.505, 0.508  0.400, 0.467
-==========================================  ============  ============
+* A request leaves its initiator on XY, the algorithm that every destination
+  has when no fault is known, on request VC 0. A read request has one flit
+  and a write request five.
+* The target makes the answer once the request's tail has arrived, on the
+  algorithm opposite to the request's, on response VC 0: five flits for a
+  read and one for a write.
+* Each tile's local port sends one flit a cycle, in round robin between the
+  initiator's and the target's packets, and each side sends its packets
+  whole and in order.
+* An initiator keeps at most the configured outstanding reads and writes
+  open (32 of each). When backlogged it keeps four of its own requests
+  queued, and the answers its target owes do not count towards them.
 
-With packets the mesh meets the requirement by about 1%. With the read and
-write mix, which is what the fabric carries at the top level, it accepts the
-offered 0.5 while its source queues grow slowly (about 130 packets after
-5,000 cycles), and falls to 0.37 to 0.42 when every source is backlogged.
-On seed 1, backlogged, the valid link fronts won the switch in 42% of their
-cycles, waited for a credit in 24%, waited as heads for their output VC in
-20% and lost the switch in 15%. Output cycles that a front could have used
-but the separable allocator left idle were 10% of the granted ones. The loss
-is therefore mostly flow control: each packet has exactly one VC per hop (its
-message and routing class), so a stalled packet blocks every later packet of
-its class toward that output, and the blocking spreads back once the sources
-are backlogged. Letting XY packets start on the class 1 VCs
-(``+class1_xy``, which only this testbench does) gains 3 to 4 points.
+The test also prints the completed transactions times six flits, as
+``top_throughput`` counts them. ``make test`` on commit ``241440b`` (the RTL
+of commit ``9417b4b``) gave:
+
+========  ============  ============  ===============================
+Seed      offered 0.5   backlogged    backlogged, completed x 6
+========  ============  ============  ===============================
+1         0.499         0.542         0.538
+2         0.501         0.547         0.541
+3         0.512         0.527         0.529
+4         0.502         0.549         0.546
+5         0.508         0.526         0.528
+6         0.503         0.530         0.530
+7         0.492         0.535         0.533
+8         0.501         0.544         0.541
+========  ============  ============  ===============================
+
+``mesh_throughput`` (64-byte packets, seed 1) accepted 0.506 at the offered
+0.5 and 0.500 backlogged on the same commit, so the packet test met the
+requirement without a margin.
+
+With the early switch to class 1 (commit ``4af0344``, which holds the merge
+of the early switch and the mesh testbench's acceptance of class 1 after an
+early hop) the backlogged figures of seeds 1 to 8 were:
+
+==========================================  =============================================
+Traffic                                     backlogged, seeds 1 to 8
+==========================================  =============================================
+64-byte packets (``mesh_throughput``)       0.545, 0.525, 0.543, 0.541, 0.541, 0.556,
+                                            0.551, 0.554
+reads and writes (``mesh_throughput_rw``)   0.573, 0.571, 0.574, 0.578, 0.582, 0.587,
+                                            0.579, 0.572
+==========================================  =============================================
+
+Before commit ``241440b`` the testbench made both packets of a transaction
+at once, the answer queued at the target in the same cycle as the request at
+the initiator, each on a random algorithm, and an initiator's queue depth
+counted the answers its own target owed. Backlogged, seed 1 then reached
+0.386. We measured the parts of the change on seed 1 with switches in a
+working copy of the testbench that were not kept:
+
+===============================================================  ==========
+Testbench                                                        backlogged
+===============================================================  ==========
+answers made at once, random algorithms (before ``241440b``)     0.386
+answers made at once, requests on XY, answers opposite           0.473
+answers made on arrival, random algorithms                       0.412
+answers made on arrival, requests on XY, answers opposite        0.494
+as above, own requests only in the depth, outstanding limits     0.549
+as above, with the local port arbiter (``241440b``)              0.542
+===============================================================  ==========
+
+The algorithms gave the largest part, the depth rule the second. In the run
+before the change the local fronts waited for a credit in 39% of their
+cycles. An initiator whose queue was full of the answers its target owed made
+no request of its own, so its local port had packets on one VC only and
+waited whenever that VC's packet stalled. With the fabric's own rules the
+mesh accepts the read and write mix above the requirement on all eight
+seeds. The local port arbiter changes the figure by less than the spread
+between seeds.
 
 Simulators
 ----------
 
-Every test of this note passes ``make test`` on the simulator, except
-``mesh_throughput_rw`` (see Known issues). Every router test passed ``make
-test SIM=verilator`` before the event and buffer changes of the router note.
+Every test of this note passes ``make test`` on the simulator. Every router
+test passed ``make test SIM=verilator`` before the event and buffer changes of the router note.
 After them we reran ``random_s1``, ``perf``, ``swallow``, ``kill``,
 ``config``, ``local_credits``, ``hb_credit``, ``mirror_double``, both
 ``corrected_burst`` seeds, ``corner_random_s1``, ``tb_router_smoke``,
@@ -258,10 +338,6 @@ backlogged, with Verilator's own random stream) and ``all2all`` on seed 1.
 
 Known issues
 ------------
-
-- ``mesh_throughput_rw`` (tag ``mesh-throughput-mix``) fails: backlogged
-  64-byte reads and writes reach 0.369 flits per node per cycle against 0.5
-  (see Throughput).
 
 ``local_credits`` failed until the output unit took local credits on several
 VCs in the same cycle.

@@ -153,6 +153,7 @@ module tb_mesh;
     bit        alg;
     int        vc;
     int        expect_vc;  // message class and the routing class of the last link
+    bit        may_switch;  // an early hop lets it arrive in class 1 instead
     flit_bus_t flits[$];
     int        expect_tile;  // where the model ejects it
     bit        expect_unreachable;
@@ -164,10 +165,14 @@ module tb_mesh;
     int        out_tile;
     bit        done;
     bit        poisoned_end;
+    int        answer_flits;  // a request: the length of the answer its target makes
+    bit        write;
+    bit        answer;  // an answer: its tail completes a transaction
   endclass
 
   packet pkts[int];
   int    next_id = 1;
+  int    switched_early = 0;  // strict packets that arrived in class 1 after an early hop
 
   // Network interfaces
   int send_q[NumTiles][NumVcs][$];
@@ -181,6 +186,16 @@ module tb_mesh;
   bit class1_xy = 1'b0;  // XY packets may start on the class 1 VCs
   int ejected_flits = 0;
   int dead_since[NumTiles];
+
+  // Transactions: the local port of a tile as the tile drives it, with the
+  // requests of its initiator on the request VCs and the answers of its
+  // target on the response VCs
+  bit tile_port = 1'b0;
+  int side_vc[NumTiles][2];  // VC of the packet each side sends, -1 between packets
+  bit prefer_answer[NumTiles];
+  int answer_q[$];  // requests whose tail reached the target
+  int outstanding[NumTiles][2];  // open transactions of each initiator, [tile][write]
+  int completed = 0;
 
   // Fault map and expected registers
   ref_fault_map_t map_now;
@@ -210,6 +225,25 @@ module tb_mesh;
     repeat (WatchdogCycles) @(posedge clk);
     $fatal(1, "watchdog: test %s did not end after %0d cycles", test_name, WatchdogCycles);
   end
+
+  // EARLY HOPS
+  // A hop into router n may move a class-0 packet to class 1 when it does not
+  // move east and every move left after it is west, north or south, whatever
+  // the registers of routers beyond n hold
+  function automatic bit early_hop(int n, ref_port_e port, int dst, bit alg);
+    int nx = tile_x(n);
+    int ny = tile_y(n);
+    int dx = tile_x(dst);
+    int dy = tile_y(dst);
+    if (port == RefE) return 1'b0;
+    if (alg) return nx >= dx;
+    if (nx == dx) begin
+      if (ny == dy) return 1'b1;
+      if (dy > ny) return int'(dr_model[n][0]) >= dy - ny;
+      return int'(dr_model[n][2]) >= ny - dy;
+    end
+    return ny == dy && nx > dx && int'(dr_model[n][3]) >= nx - dx;
+  endfunction
 
   // PACKET MAKER
   // The network interface routes the first hop with its own router's registers and takes the
@@ -252,6 +286,12 @@ module tb_mesh;
     p.expect_unreachable = (path.outcome == OutUnreachable);
     p.expect_tile = int'(path.router[path.hops]);
     p.expect_vc = p.vc | ((path.hops > 0 && path.cls[path.hops-1]) ? 1 : 0);
+    p.may_switch = 1'b0;
+    for (int i = 0; i < int'(path.hops); i++) begin
+      if ((p.vc & 1) == 0 && !path.cls[i] && early_hop(int'(path.router[i+1]), ref_port_e'(path.port[i]), dst, alg)) begin
+        p.may_switch = 1'b1;
+      end
+    end
     if (path.outcome != OutDelivered && path.outcome != OutUnreachable) fail("routing model gave no outcome");
     p.out_tile = -1;
     if (nflits == 0) nflits = $urandom_range(1, MaxFlits);
@@ -316,8 +356,12 @@ module tb_mesh;
       if (int'(bus.ctrl.vc) / 2 != p.vc / 2) fail($sformatf("%s delivered on VC %0d, sent on %0d", pkt_name(p), bus.ctrl.vc, p.vc));
       p.out_tile = tile;
       if (p.strict) begin
-        if (int'(bus.ctrl.vc) != p.expect_vc) fail($sformatf("%s delivered on VC %0d, model says %0d", pkt_name(p),
-                                                             bus.ctrl.vc, p.expect_vc));
+        if (int'(bus.ctrl.vc) != p.expect_vc && p.may_switch && int'(bus.ctrl.vc) == (p.vc | 1)) begin
+          switched_early++;
+        end else if (int'(bus.ctrl.vc) != p.expect_vc) begin
+          fail($sformatf("%s delivered on VC %0d, model says %0d%s", pkt_name(p), bus.ctrl.vc, p.expect_vc,
+                         p.may_switch ? " or, after an early hop, the class 1 VC" : ""));
+        end
         if (tile != p.expect_tile || bus.ctrl.unreachable != p.expect_unreachable) begin
           fail($sformatf("%s ejected at %s unreachable %0b, model says %s unreachable %0b", pkt_name(p), tile_name(tile),
                          bus.ctrl.unreachable, tile_name(p.expect_tile), p.expect_unreachable));
@@ -328,8 +372,12 @@ module tb_mesh;
         fail($sformatf("%s reached its destination with the verdict", pkt_name(p)));
       end
       p.received = 1;
-      if (is_tail(bus.ctrl.ftype)) p.done = 1'b1;
-      else open_id[tile][vc] = id;
+      if (is_tail(bus.ctrl.ftype)) begin
+        p.done = 1'b1;
+        complete(p);
+      end else begin
+        open_id[tile][vc] = id;
+      end
       return;
     end
     p = pkts[open_id[tile][vc]];
@@ -358,6 +406,16 @@ module tb_mesh;
     if (is_tail(bus.ctrl.ftype)) begin
       p.done = 1'b1;
       open_id[tile][vc] = -1;
+      complete(p);
+    end
+  endfunction
+
+  // A request that arrives whole waits for its answer, an answer closes its transaction
+  function automatic void complete(packet p);
+    if (p.answer_flits > 0 && p.out_tile == p.dst) answer_q.push_back(p.id);
+    if (p.answer) begin
+      outstanding[p.dst][p.write]--;
+      completed++;
     end
   endfunction
 
@@ -411,7 +469,15 @@ module tb_mesh;
       end
 
       if (local_dead[t] || $urandom_range(99) >= inject_rate) continue;
-      if (active_vc[t] >= 0 && send_credit[t][active_vc[t]] > 0 && $urandom_range(3) != 0) begin
+      if (tile_port) begin
+        // Round robin between the initiator and the target, flit by flit
+        int request_vc = side_next(t, 0);
+        int answer_vc = side_next(t, 1);
+        bit take_answer = answer_vc >= 0 && (request_vc < 0 || prefer_answer[t]);
+        if (request_vc < 0 && answer_vc < 0) continue;
+        v = take_answer ? answer_vc : request_vc;
+        prefer_answer[t] = !take_answer;
+      end else if (active_vc[t] >= 0 && send_credit[t][active_vc[t]] > 0 && $urandom_range(3) != 0) begin
         v = active_vc[t];
       end else begin
         for (int u = 0; u < NumVcs; u++) if (send_q[t][u].size() > 0 && send_credit[t][u] > 0) choices.push_back(u);
@@ -426,11 +492,47 @@ module tb_mesh;
       if (p.sent == p.flits.size()) begin
         void'(send_q[t][v].pop_front());
         active_vc[t] = -1;
+        side_vc[t][v/2] = -1;
       end else begin
         active_vc[t] = v;
+        side_vc[t][v/2] = v;
       end
     end
   endfunction
+
+  // The VC that one side of a tile sends on next: the packet it has begun, or
+  // the first VC of its message class with a packet and a credit
+  function automatic int side_next(int t, int side);
+    if (side_vc[t][side] >= 0) return send_credit[t][side_vc[t][side]] > 0 ? side_vc[t][side] : -1;
+    for (int u = 2 * side; u < 2 * side + 2; u++) begin
+      if (send_q[t][u].size() > 0 && send_credit[t][u] > 0) return u;
+    end
+    return -1;
+  endfunction
+
+  // TARGETS
+  // The target of a request makes its answer after the tail has arrived, on
+  // the algorithm opposite to the request's, so that it comes back over the
+  // links the request used. The answers are made after the network interface
+  // models have run, before the next cycle starts.
+  initial begin
+    forever begin
+      @(negedge clk);
+      #4;
+      while (answer_q.size() > 0) begin
+        automatic packet q = pkts[answer_q.pop_front()];
+        int id;
+        make_packet(q.dst, q.src, !q.alg, q.answer_flits, id, 1);
+        if (id == 0) begin
+          fail($sformatf("%s: no answer could be made", pkt_name(q)));
+          continue;
+        end
+        pkts[id].answer = 1'b1;
+        pkts[id].write = q.write;
+        send_q[q.dst][pkts[id].vc].push_back(id);
+      end
+    end
+  end
 
   // CONTROL
   task automatic wait_cycles(int n);
@@ -447,6 +549,9 @@ module tb_mesh;
       ctrl[t].age_threshold = TmwCfgDefault.limits.age_threshold;
       active_vc[t] = -1;
       dead_since[t] = -1;
+      side_vc[t] = '{-1, -1};
+      prefer_answer[t] = 1'b0;
+      outstanding[t] = '{0, 0};
       for (int v = 0; v < NumVcs; v++) begin
         send_credit[t][v] = VcDepth;
         open_id[t][v] = -1;
@@ -471,7 +576,7 @@ module tb_mesh;
   endfunction
 
   function automatic int queued();
-    int n = 0;
+    int n = answer_q.size();
     for (int t = 0; t < NumTiles; t++) for (int v = 0; v < NumVcs; v++) n += send_q[t][v].size();
     return n;
   endfunction
@@ -527,6 +632,7 @@ module tb_mesh;
     $display("packets: %0d delivered, %0d ejected with the verdict, %0d closed by a poisoned tail, %0d drained by the fault",
              delivered, ejected, cut_closed, lost);
     $display("events: %0d flits drained, %0d unreachable verdicts", ev_drained_total, ev_unreachable_total);
+    $display("early switch: %0d strict packets arrived in class 1 where the model's path stays in class 0", switched_early);
   endfunction
 
   `include "tb_mesh_tests.svh"

@@ -353,9 +353,12 @@
   // Uniform random 64-byte packets (a head and four data flits). Sources keep
   // their queues at least some packets deep when backlogged, or make a packet
   // with the probability that gives the offered load. With +transactions each
-  // packet is a read or write of 64 bytes between two tiles: a one-flit
-  // request and a five-flit response, or the other way round, both made at
-  // once, as the fabric carries them at the top level.
+  // load unit is a read or write of 64 bytes between two tiles, carried as at
+  // the top level: a request of one flit (read) or five (write) on XY, the
+  // algorithm of every destination without faults, and an answer of five or
+  // one made by the target once the request has arrived. An initiator keeps
+  // at most the configured outstanding reads and writes open, and only its
+  // own requests count towards the depth of its queue.
   localparam int SourceDepth = 4;
 
   bit transactions = 1'b0;
@@ -368,16 +371,22 @@
     end else begin
       int id;
       bit write = 1'($urandom_range(1));
-      make_packet(s, d, 1'($urandom_range(1)), write ? MaxFlits : 1, id, 1'b0);
-      if (id > 0) send_q[s][pkts[id].vc].push_back(id);
-      make_packet(d, s, 1'($urandom_range(1)), write ? 1 : MaxFlits, id, 1'b1);
-      if (id > 0) send_q[d][pkts[id].vc].push_back(id);
+      int limit = write ? int'(TmwCfgDefault.limits.wr_outstanding) : int'(TmwCfgDefault.limits.rd_outstanding);
+      if (outstanding[s][write] >= limit) return;
+      make_packet(s, d, 1'b0, write ? MaxFlits : 1, id, 1'b0);
+      if (id == 0) return;
+      pkts[id].answer_flits = write ? 1 : MaxFlits;
+      pkts[id].write = write;
+      outstanding[s][write]++;
+      send_q[s][pkts[id].vc].push_back(id);
     end
   endtask
 
   function automatic int queued_at(int s);
     int n = 0;
-    for (int v = 0; v < NumVcs; v++) n += send_q[s][v].size();
+    for (int v = 0; v < NumVcs; v++) begin
+      if (!transactions || int'(v) < int'(VcRsp0)) n += send_q[s][v].size();
+    end
     return n;
   endfunction
 
@@ -399,18 +408,24 @@
   task automatic measure(input real offered, input int warmup, input int window, output real accepted,
                          output int backlog);
     int start_flits;
+    int start_completed;
     throughput_gen = 1'b1;
     fork
       offer(offered);
     join_none
     wait_cycles(warmup);
     start_flits = ejected_flits;
+    start_completed = completed;
     probe_clear();
     probe_on = 1'b1;
     wait_cycles(window);
     probe_on = 1'b0;
     accepted = real'(ejected_flits - start_flits) / real'(NumTiles) / real'(window);
     probe_print(window);
+    if (transactions) begin
+      $display("completed transactions: %0d, %.3f flits per node per cycle at six flits each",
+               completed - start_completed, real'(completed - start_completed) * 6.0 / real'(NumTiles) / real'(window));
+    end
     backlog = queued();
     throughput_gen = 1'b0;
     wait_cycles(2);
@@ -423,8 +438,9 @@
     real accepted;
     int  backlog;
     transactions = $test$plusargs("transactions");
+    tile_port = transactions;
     class1_xy = $test$plusargs("class1_xy");
-    $display("traffic: %s%s", transactions ? "64-byte reads and writes (1 + 5 flits)" : "64-byte packets (5 flits)",
+    $display("traffic: %s%s", transactions ? "64-byte reads and writes (1 + 5 flits), answers made on arrival" : "64-byte packets (5 flits)",
              class1_xy ? ", XY packets also on the class 1 VCs" : "");
     measure(ThroughputTarget, 1000, 4000, accepted, backlog);
     $display("offered %.3f flits per node per cycle: accepted %.3f, %0d packets still queued at the sources",

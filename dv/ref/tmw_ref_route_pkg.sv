@@ -1,4 +1,4 @@
-// Routing reference model: fault maps, domain registers, Extended-XY and Extended-YX.
+// Routing reference model: fault maps, domain registers, both algorithms and the routing class.
 package tmw_ref_route_pkg;
 
   // MESH
@@ -63,10 +63,22 @@ package tmw_ref_route_pkg;
     OutOverrun     = 2'd3   // model bug: no end within MaxHops
   } ref_outcome_e;
 
+  // Early switch rules. The naive rule lets any westbound hop take class 1 and exists only
+  // to show the case that the real rule avoids.
+  typedef enum logic [1:0] {
+    EarlyNever = 2'd0,
+    EarlyRule  = 2'd1,
+    EarlyNaive = 2'd2
+  } ref_early_e;
+
   // Hop i leaves router[i] by port[i] on class cls[i] and reaches router[i+1].
-  // in_port[i] and state[i] are what router[i] saw on arrival.
+  // in_port[i] and state[i] are what router[i] saw on arrival. early[i] is set when hop i may
+  // take class 1 before its turn, and east_stop when the walk ended because a class 1 packet
+  // asked for an east move.
   typedef struct packed {
     ref_outcome_e                             outcome;
+    logic                                     east_stop;
+    logic [MaxHops-1:0]                       early;
     logic [$clog2(MaxHops+1)-1:0]             hops;
     logic [MaxHops:0][3:0]                    router;
     logic [MaxHops:0][2:0]                    in_port;
@@ -349,8 +361,52 @@ package tmw_ref_route_pkg;
     return cls_in || ((in_port == RefN || in_port == RefS) && out_port == RefW);
   endfunction
 
+  // A class 1 packet never moves east, so a route that asks for it is unreachable
+  function automatic ref_step_t route_step_class(int x, int y, ref_dr_t dr, ref_port_e in_port,
+                                                 int dst_x, int dst_y, ref_alg_e alg,
+                                                 ref_state_t state, bit cls);
+    /*verilator no_inline_task*/
+    ref_step_t result = route_step(x, y, dr, in_port, dst_x, dst_y, alg, state);
+    if (cls && !result.unreachable && result.port == RefE) begin
+      result.port = RefL;
+      result.unreachable = 1'b1;
+    end
+    return result;
+  endfunction
+
+  // EARLY SWITCH
+  // Whether the hop that leaves by port and reaches the router at (next_x, next_y), whose
+  // registers are next_dr, may take class 1 before the packet turns into west. Every move
+  // left to the packet must be west, north or south under any registers it has not seen.
+  // Extended-YX never moves east once its next router lies at or east of the destination
+  // column. Extended-XY may still detour east of a blocked column, so it switches only where
+  // the next router's registers show that the rest is one clear leg: along the destination
+  // column toward the destination, or west along the destination row.
+  function automatic bit early_allowed(int next_x, int next_y, ref_dr_t next_dr, ref_port_e port,
+                                       int dst_x, int dst_y, ref_alg_e alg, ref_early_e rule);
+    /*verilator no_inline_task*/
+    ref_port_e toward_row = (dst_y > next_y) ? RefN : RefS;
+    bit in_column;
+    bit in_row;
+    if (port == RefE || port == RefL) return 1'b0;
+    case (rule)
+      EarlyRule: begin
+        if (alg == RefYx) return next_x >= dst_x;
+        in_column = next_x == dst_x && int'(next_dr[toward_row]) >= abs_diff(dst_y, next_y);
+        in_row = next_y == dst_y && next_x >= dst_x && int'(next_dr[RefW]) >= next_x - dst_x;
+        return in_column || in_row;
+      end
+      EarlyNaive: return port == RefW;
+      default: return 1'b0;
+    endcase
+  endfunction
+
   // PATH WALK
-  function automatic ref_path_t walk(ref_dr_table_t dr_table, int src, int dst, ref_alg_e alg);
+  // With switch_hop at or above 0 the packet takes class 1 at that hop when the rule allows
+  // it there. The output ports do not depend on the class, except that a class 1 packet that
+  // asks for an east move ends with the unreachable verdict.
+  function automatic ref_path_t walk(ref_dr_table_t dr_table, int src, int dst, ref_alg_e alg,
+                                     int switch_hop = -1, ref_early_e rule = EarlyRule);
     /*verilator no_inline_task*/
     ref_path_t path = '0;
     ref_state_t state = RefStateInit;
@@ -359,16 +415,20 @@ package tmw_ref_route_pkg;
     bit cls = 1'b0;
     int at = src;
     int hops = 0;
+    int next;
 
     path.outcome = OutOverrun;
     path.router[0] = 4'(src);
     for (int guard = 0; guard <= MaxHops; guard++) begin
       path.in_port[hops] = in_port;
       path.state[hops] = state;
-      step = route_step(x_of(at), y_of(at), dr_table[at], in_port, x_of(dst), y_of(dst), alg,
-                        state);
+      step = route_step_class(x_of(at), y_of(at), dr_table[at], in_port, x_of(dst), y_of(dst),
+                              alg, state, cls);
       if (step.unreachable) begin
+        step = route_step(x_of(at), y_of(at), dr_table[at], in_port, x_of(dst), y_of(dst), alg,
+                          state);
         path.outcome = OutUnreachable;
+        path.east_stop = !step.unreachable && step.port == RefE;
         break;
       end
       if (step.port == RefL) begin
@@ -380,10 +440,14 @@ package tmw_ref_route_pkg;
         path.outcome = OutOffMesh;
         break;
       end
+      next = neighbour(at, step.port);
       cls = class_after(cls, in_port, step.port);
+      path.early[hops] = early_allowed(x_of(next), y_of(next), dr_table[next], step.port,
+                                       x_of(dst), y_of(dst), alg, rule);
+      if (hops == switch_hop && path.early[hops]) cls = 1'b1;
       path.port[hops] = step.port;
       path.cls[hops] = cls;
-      at = neighbour(at, step.port);
+      at = next;
       hops++;
       path.router[hops] = 4'(at);
       in_port = opposite(step.port);
@@ -400,6 +464,20 @@ package tmw_ref_route_pkg;
     if (map.dead_router[src] || map.dead_router[dst]) return 1'b0;
     path = walk(compute_dr(map), src, dst, alg);
     return path.outcome == OutDelivered;
+  endfunction
+
+  // A pair counts as delivered with an early switch only when every class choice that the rule
+  // allows delivers it, because the allocator may take either class at every such hop.
+  function automatic bit delivered_any_class(ref_dr_table_t dr_table, int src, int dst,
+                                             ref_alg_e alg, ref_early_e rule);
+    /*verilator no_inline_task*/
+    ref_path_t path = walk(dr_table, src, dst, alg, -1, rule);
+    if (path.outcome != OutDelivered) return 1'b0;
+    for (int hop = 0; hop < int'(path.hops); hop++) begin
+      if (!path.early[hop] || path.cls[hop]) continue;
+      if (walk(dr_table, src, dst, alg, hop, rule).outcome != OutDelivered) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   // Bit dst of entry src is set when src reaches dst

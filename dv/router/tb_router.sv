@@ -110,6 +110,8 @@ module tb_router;
     int           src;
     int           dst;
     bit           arrive_unreachable;
+    bit           may_switch;  // the hop out is early, either class is right
+    bit           class_east;  // leaves in class 1 toward a router that would move east
     flit_bus_t    flits[$];
     int           next_port;  // lookahead fields the head must leave with
     bit           next_unreachable;
@@ -216,6 +218,10 @@ module tb_router;
   int              exp_hb_missed[NumDirs];
   int              exp_unreachable;
   int              exp_eject_unreachable;
+  int              exp_class_east;  // class-1 heads whose next router would move east
+  int              early_class[2];  // heads that could switch early, by the class they took
+  int              early_arrivals;  // heads sent in class 1 after an early hop upstream
+  int              early_requests;  // requests on an early hop, whose class is fixed
   int              ev_corrected[NumDirs];
   int              ev_uncorrectable[NumDirs];
   int              ev_hb_missed[NumDirs];
@@ -294,24 +300,51 @@ module tb_router;
     return head;
   endfunction
 
+  // EARLY SWITCH
+  // The hop in direction dir into tile next may take class 1, by the rule of the routing
+  // note: never east; Extended-YX at or east of the destination column; Extended-XY in the
+  // destination column with the rows left clear, or in the destination row east of the
+  // destination with the columns left clear.
+  function automatic bit pair_parity(int src, int dst);
+    return ^{4'(src), 4'(dst)};
+  endfunction
+
+  function automatic bit early_expected(int next, dr_set_t dr, int dir, int dst, bit alg);
+    int nx = tile_x(next);
+    int ny = tile_y(next);
+    int dx = tile_x(dst);
+    int dy = tile_y(dst);
+    if (dir == int'(PortE) || dir == Local) return 1'b0;
+    if (alg) return nx >= dx;
+    if (nx == dx && dy > ny) return int'(dr[PortN]) >= dy - ny;
+    if (nx == dx) return int'(dr[PortS]) >= ny - dy;
+    if (ny == dy && nx > dx) return int'(dr[PortW]) >= nx - dx;
+    return 1'b0;
+  endfunction
+
   // Build a packet that enters the router on in_port. With want_out >= 0 only packets that
-  // leave by that port are taken. Returns 0 when none was found.
+  // leave by that port are taken. Returns 0 when none was found. The forced source,
+  // destination, algorithm and class fix those of a directed packet.
   task automatic make_packet(input int in_port, input ref_dr_table_t world, input int want_out,
-                             input int want_flits, input bit want_msg_random, output int id);
+                             input int want_flits, input bit want_msg_random, output int id,
+                             input int force_src = -1, input int force_dst = -1,
+                             input int force_alg = -1, input int force_class = -1);
     ref_path_t    path;
     ref_step_t    step_here;
     ref_step_t    step_next;
     packet        p;
     int           src, dst, hop, nflits, out_port, next_out, next_tile_index;
     bit           alg, msg, unreachable, next_unreachable, cls_in, found;
+    bit           early_before = 1'b0;
     route_state_t state, state_here, state_next;
     id = 0;
     found = 1'b0;
     for (int attempt = 0; attempt < 4000 && !found; attempt++) begin
-      alg = 1'($urandom_range(1));
+      alg = (force_alg >= 0) ? 1'(force_alg) : 1'($urandom_range(1));
       if (in_port == Local) begin
         src = Tile;
         do dst = $urandom_range(NumTiles - 1); while (dst == Tile);
+        if (force_dst >= 0) dst = force_dst;
         step_here = route_step(tile_x(Tile), tile_y(Tile), world[Tile], RefL, tile_x(dst),
                                tile_y(dst), ref_alg_e'(alg), RefStateInit);
         if (step_here.unreachable) continue;
@@ -324,8 +357,8 @@ module tb_router;
         path.state[0] = RefStateInit;
       end else begin
         if (!link_exists[in_port]) return;
-        src = $urandom_range(NumTiles - 1);
-        dst = $urandom_range(NumTiles - 1);
+        src = (force_src >= 0) ? force_src : $urandom_range(NumTiles - 1);
+        dst = (force_dst >= 0) ? force_dst : $urandom_range(NumTiles - 1);
         if (src == Tile || src == dst) continue;
         path = walk(world, src, dst, ref_alg_e'(alg));
         if (path.outcome != OutDelivered && path.outcome != OutUnreachable) continue;
@@ -340,10 +373,28 @@ module tb_router;
         out_port = step_here.unreachable ? Local : int'(step_here.port);
         if (want_out >= 0 && out_port != want_out) continue;
         cls_in = path.cls[hop-1];
+        early_before = 1'b0;
+        for (int k = 0; k < hop; k++) begin
+          if (early_expected(int'(path.router[k+1]), dr_set_t'(world[int'(path.router[k+1])]),
+                             int'(path.port[k]), dst, alg)) begin
+            early_before = 1'b1;
+          end
+        end
       end
       found = 1'b1;
     end
     if (!found) return;
+    msg = 1'($urandom_range(1));
+
+    // After an early hop upstream the packet may already be in class 1: a
+    // response in half the cases, a request whenever its pair parity is 1
+    if (in_port != Local && !cls_in && early_before) begin
+      if (msg ? $urandom_range(1) == 1 : pair_parity(src, dst)) begin
+        cls_in = 1'b1;
+        early_arrivals++;
+      end
+    end
+    if (force_class >= 0) cls_in = 1'(force_class);
 
     // Route states along the path, produced by the route unit itself
     state = RouteStateInit;
@@ -374,10 +425,11 @@ module tb_router;
     p.dst = dst;
     p.arrive_unreachable = unreachable;
     p.out_port = out_port;
-    msg = 1'($urandom_range(1));
     p.in_vc = int'({msg, cls_in});
     p.out_vc = int'({msg, (out_port == Local) ? cls_in
                           : tmw_pkg::class_after(cls_in, port_e'(in_port), port_e'(out_port))});
+    p.may_switch = 1'b0;
+    p.class_east = 1'b0;
     p.next_port = Local;
     p.next_unreachable = 1'b0;
     p.next_state = '0;
@@ -398,7 +450,23 @@ module tb_router;
       p.next_unreachable = step_next.unreachable;
       p.next_port = step_next.unreachable ? Local : int'(step_next.port);
       p.next_state = state_next;
-      if (step_next.unreachable) exp_unreachable++;
+      p.may_switch = p.out_vc % 2 == 0
+          && early_expected(next_tile_index, mirror_dr[out_port], out_port, dst, alg);
+      // A request switches on an early hop exactly when its pair parity is 1
+      if (!msg && p.may_switch) begin
+        if (pair_parity(src, dst)) p.out_vc++;
+        p.may_switch = 1'b0;
+        early_requests++;
+      end
+      // A packet that leaves in class 1 gets the verdict rather than move east
+      if (p.out_vc % 2 == 1 && p.next_port == int'(PortE)) begin
+        p.next_unreachable = 1'b1;
+        p.next_port = Local;
+        p.next_state = '0;
+        p.class_east = 1'b1;
+        exp_class_east++;
+      end
+      if (p.next_unreachable) exp_unreachable++;
     end
 
     // Flits
@@ -470,7 +538,11 @@ module tb_router;
       if (p.dropped) fail($sformatf("%s left by %s although it was never taken", pkt_name(p), dir_name(port)));
       if (p.received != 0) fail($sformatf("%s left a second time by %s", pkt_name(p), dir_name(port)));
       if (p.out_port != port) fail($sformatf("%s left by %s", pkt_name(p), dir_name(port)));
-      if (p.out_vc != vc) fail($sformatf("%s left on VC %0d, expected %0d", pkt_name(p), vc, p.out_vc));
+      if (p.out_vc != vc && !(p.may_switch && vc == p.out_vc + 1)) begin
+        fail($sformatf("%s left on VC %0d, expected %0d%s", pkt_name(p), vc, p.out_vc,
+                       p.may_switch ? " or the next one" : ""));
+      end
+      if (p.may_switch) early_class[vc%2]++;
       if (order_q[p.in_port][p.in_vc][port].size() == 0 || order_q[p.in_port][p.in_vc][port][0] != id) begin
         fail($sformatf("%s left out of order (next expected %0d)", pkt_name(p),
                        (order_q[p.in_port][p.in_vc][port].size() > 0) ? order_q[p.in_port][p.in_vc][port][0] : -1));
@@ -1363,6 +1435,8 @@ module tb_router;
     // The event marks the router that acts on the verdict, that is, ejects the packet
     if (ev_unreachable != exp_eject_unreachable) fail($sformatf("%0d unreachable events, %0d packets ejected with the verdict",
                                                                 ev_unreachable, exp_eject_unreachable));
+    $display("early switch: %0d responses could switch, %0d left in class 0 and %0d in class 1, %0d requests on an early hop, %0d sent in class 1 after an early hop, %0d class-1 verdicts for an east move",
+             early_class[0] + early_class[1], early_class[0], early_class[1], early_requests, early_arrivals, exp_class_east);
     if (cfg_exp_port.size() > 0) begin
       fail($sformatf("%0d config flits never seen, first count %0d toward %s", cfg_exp_port.size(), cfg_exp_count[0],
                      dir_name(cfg_exp_port[0])));

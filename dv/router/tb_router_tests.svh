@@ -622,6 +622,80 @@
     end
   endtask
 
+  // EARLY SWITCH
+  // Heads that may switch early meet busy and free output VCs of both classes.
+  // Then the case of DR-16: with link (2,1)-(2,2) dead, an Extended-XY packet
+  // from (3,0) to (2,3) detours west through column 1 and turns back east at
+  // (1,2). In class 0 it goes on, in class 1 it must leave with the verdict.
+  // Last, the west link dies under a stream of class-1 packets.
+  task automatic test_early();
+    localparam int DeadSite = NumRouters + NumHLinks + 1 * tmw_pkg::MeshX + 2;
+    ref_dr_table_t  world;
+    ref_fault_map_t map;
+    int             id;
+    int             east_before;
+    int             d;
+
+    if (Tile != 5) begin
+      fail("the early switch test is written for router (1,1)");
+      return;
+    end
+
+    // Both choices
+    world = current_world();
+    backpressure(1'b1);
+    for (int q = 0; q < 5; q++) begin
+      if (q != int'(PortW) && input_live(q)) stream(world, q, int'(PortW), 25, 0, -1);
+      if (q != int'(PortN) && input_live(q)) stream(world, q, int'(PortN), 25, 0, -1);
+    end
+    drain(30000);
+    $display("early heads: %0d left in class 0, %0d in class 1", early_class[0], early_class[1]);
+    if (early_class[0] == 0 || early_class[1] == 0) fail("early heads did not take both classes");
+
+    // East move after an early switch
+    map = add_fault('0, DeadSite);
+    $display("fault map %s", map_name(map));
+    // The whole map, since the detour starts two routers away
+    world = compute_dr(map);
+    set_world(world, 1'b1);
+    backpressure(1'b0);
+    east_before = exp_class_east;
+    for (int cls = 0; cls < 2; cls++) begin
+      make_packet(int'(PortS), world, int'(PortN), 3, 1'b1, id, tile_of(3, 0), tile_of(2, 3), 0,
+                  cls);
+      if (id == 0) begin
+        fail($sformatf("no class-%0d packet from (3,0) to (2,3) through the router", cls));
+        continue;
+      end
+      if (pkts[id].next_unreachable != cls) begin
+        fail($sformatf("%s: the model gives verdict %0b at (1,2) in class %0d", pkt_name(pkts[id]),
+                       pkts[id].next_unreachable, cls));
+      end
+      queue_packet(id);
+      drain(2000);
+    end
+    if (exp_class_east != east_before + 1) fail("the class-1 east case was not made");
+
+    // A link dies under class-1 traffic
+    world = current_world();
+    backpressure(1'b1);
+    d = int'(PortW);
+    stream(world, int'(PortE), d, 20, 0, int'(VcReq1));
+    stream(world, int'(PortN), d, 20, 0, int'(VcRsp1));
+    stream(world, int'(PortS), d, 20, 0, int'(VcRsp1));
+    send_rate[d] = 60;
+    wait_cycles(40);
+    reason_expect[d] = DeadKill;
+    fault_cycle[d] = cycle + 1;
+    dead_expect[d] = 1'b1;
+    send_hold[d] = 1'b1;
+    @(negedge clk);
+    #1;
+    ctrl.kill_port[d] = 1'b1;
+    drain(30000);
+    if (!dead_seen[d]) fail($sformatf("port %s alive after its kill", dir_name(d)));
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "random":           test_random();
@@ -647,6 +721,7 @@
       "corrected_burst":  test_corrected_burst();
       "corrected_storm":  test_corrected_storm();
       "age":              test_age();
+      "early":            test_early();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask

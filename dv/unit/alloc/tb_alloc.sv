@@ -18,6 +18,7 @@ module tb_alloc;
     bit tail;
     int out_port;
     int out_vc;
+    bit early;
     int qos;
     int packet;
   } flit_m_t;
@@ -41,18 +42,24 @@ module tb_alloc;
 
   always #5 clk = ~clk;
 
+  vc_front_t [NumPorts-1:0][NumVcs-1:0] front_chosen;
+  logic      [NumPorts-1:0][NumVcs-1:0] out_class;
+
   tmw_vc_alloc u_vc_alloc (
-    .clk_i     (clk),
-    .rst_ni    (rst_n),
-    .front_i   (front),
-    .vc_grant_i(vc_grant),
-    .vc_ready_o(vc_ready)
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .front_i     (front),
+    .has_credit_i(has_credit),
+    .front_o     (front_chosen),
+    .out_class_o (out_class),
+    .vc_grant_i  (vc_grant),
+    .vc_ready_o  (vc_ready)
   );
 
   tmw_sw_alloc u_sw_alloc (
     .clk_i           (clk),
     .rst_ni          (rst_n),
-    .front_i         (front),
+    .front_i         (front_chosen),
     .has_credit_i    (has_credit),
     .out_dead_i      (out_dead),
     .cfg_pending_i   (cfg_pending),
@@ -74,6 +81,9 @@ module tb_alloc;
   int gen_port[NumPorts][NumVcs];
   int gen_vc[NumPorts][NumVcs];
   int gen_qos[NumPorts][NumVcs];
+  bit gen_early[NumPorts][NumVcs];
+  int choice[NumPorts][NumVcs];  // class offered to an early head, from the previous cycle
+  int taken_vc[NumPorts][NumVcs];  // output VC of the packet whose head was granted
   int gen_packet[NumPorts][NumVcs];
   int owner[NumPorts][NumVcs];  // [output][out vc]: input VC id or -1
   int credits[NumPorts][NumVcs];
@@ -94,6 +104,7 @@ module tb_alloc;
   int credit_extra;
   int cfg_pct;
   int top_qos_pct;
+  int early_pct;
   bit generate_on;
 
   // Results
@@ -104,6 +115,7 @@ module tb_alloc;
   longint cfg_blocks;
   longint aged_grants;
   longint packets_done;
+  longint early_grants[2];  // early heads granted in class 0 and class 1
   int max_eligible_wait;
   int max_wait;
   bit last_out_grant[NumPorts];
@@ -145,6 +157,8 @@ module tb_alloc;
         credits[p][v] = VcDepth;
         age_m[p][v] = 0;
         eligible_wait[p][v] = 0;
+        choice[p][v] = 1;
+        taken_vc[p][v] = 0;
       end
     end
     credit_due.delete();
@@ -161,6 +175,9 @@ module tb_alloc;
     gen_vc[p][v] = out_vc;
     gen_qos[p][v] = qos;
     gen_packet[p][v] = next_packet++;
+    // Only a class-0 head toward N, S or W may switch early
+    gen_early[p][v] = out_vc % 2 == 0 && out_port inside {int'(PortN), int'(PortS), int'(PortW)}
+        && $urandom_range(99) < early_pct;
   endtask
 
   task automatic arrive(int p, int v);
@@ -169,6 +186,7 @@ module tb_alloc;
     f.tail = gen_left[p][v] == 1;
     f.out_port = gen_port[p][v];
     f.out_vc = gen_vc[p][v];
+    f.early = f.head && gen_early[p][v];
     f.qos = gen_qos[p][v];
     f.packet = gen_packet[p][v];
     buffer[p][v].push_back(f);
@@ -218,6 +236,7 @@ module tb_alloc;
           front[p][v].tail = buffer[p][v][0].tail;
           front[p][v].out_port = port_e'(buffer[p][v][0].out_port);
           front[p][v].out_vc = VcW'(buffer[p][v][0].out_vc);
+          front[p][v].early = buffer[p][v][0].early;
           front[p][v].qos = QosW'(buffer[p][v][0].qos);
         end else begin
           // Idle fronts carry noise in every field but valid
@@ -225,6 +244,7 @@ module tb_alloc;
           front[p][v].tail = 1'($urandom());
           front[p][v].out_port = port_e'($urandom_range(NumPorts - 1));
           front[p][v].out_vc = VcW'($urandom());
+          front[p][v].early = 1'($urandom());
           front[p][v].qos = QosW'($urandom());
         end
       end
@@ -232,14 +252,37 @@ module tb_alloc;
   endtask
 
   // REFERENCE ALLOCATION
+  // The output VC that the front of an input VC asks for: an early head the
+  // class of the choice, a body or tail flit the VC its head took
+  function automatic int model_vc(int p, int v);
+    flit_m_t f = buffer[p][v][0];
+    if (!f.head) return taken_vc[p][v];
+    if (f.early) return f.out_vc / 2 * 2 + choice[p][v];
+    return f.out_vc;
+  endfunction
+
+  // The choice of the next cycle: class 1 when its VC is free with a credit
+  // in this cycle, else class 0 when that one is, else unchanged. It follows
+  // the front as driven, noise of an idle front included.
+  function automatic int model_choice(int p, int v);
+    int o = int'(front[p][v].out_port);
+    int base = int'(front[p][v].out_vc) / 2 * 2;
+    if (o >= NumPorts) return choice[p][v];
+    if (owner[o][base+1] < 0 && has_credit[o][base+1]) return 1;
+    if (owner[o][base] < 0 && has_credit[o][base]) return 0;
+    return choice[p][v];
+  endfunction
+
   function automatic bit model_eligible(int p, int v);
     flit_m_t f;
+    int      w;
     if (buffer[p][v].size() == 0) return 1'b0;
     f = buffer[p][v][0];
+    w = model_vc(p, v);
     if (cfg[f.out_port]) return 1'b0;
-    if (!dead[f.out_port] && credits[f.out_port][f.out_vc] == 0) return 1'b0;
-    if (f.head) return owner[f.out_port][f.out_vc] < 0;
-    return owner[f.out_port][f.out_vc] == vc_id(p, v);
+    if (!dead[f.out_port] && credits[f.out_port][w] == 0) return 1'b0;
+    if (f.head) return owner[f.out_port][w] < 0;
+    return owner[f.out_port][w] == vc_id(p, v);
   endfunction
 
   function automatic int model_level(int p, int v);
@@ -271,12 +314,16 @@ module tb_alloc;
     int win_top [NumPorts];
     bit granted [NumPorts] [NumVcs];
     int taker   [NumPorts];
+    int want_vc [NumPorts] [NumVcs];
+    int choice_next[NumPorts][NumVcs];
 
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) begin
         elig[p][v] = model_eligible(p, v);
         lvl[p][v] = elig[p][v] ? model_level(p, v) : 0;
         granted[p][v] = 1'b0;
+        want_vc[p][v] = buffer[p][v].size() > 0 ? model_vc(p, v) : 0;
+        choice_next[p][v] = model_choice(p, v);
       end
     end
 
@@ -340,37 +387,37 @@ module tb_alloc;
       if (out_grant[f.out_port] !== 1'b1) begin
         fail($sformatf("input %0d granted toward output %0d without an output grant", p, f.out_port
              ));
-      end else if (int'(out_grant_vc[f.out_port]) != f.out_vc) begin
+      end else if (int'(out_grant_vc[f.out_port]) != want_vc[p][v]) begin
         fail($sformatf(
              "output %0d: out vc %0d, front wants %0d",
              f.out_port,
              out_grant_vc[f.out_port],
-             f.out_vc
+             want_vc[p][v]
              ));
       end
       if (cfg[f.out_port])
         fail($sformatf("output %0d: data grant with a config flit pending", f.out_port));
-      if (!dead[f.out_port] && credits[f.out_port][f.out_vc] <= 0) begin
-        fail($sformatf("output %0d vc %0d: grant without credit", f.out_port, f.out_vc));
+      if (!dead[f.out_port] && credits[f.out_port][want_vc[p][v]] <= 0) begin
+        fail($sformatf("output %0d vc %0d: grant without credit", f.out_port, want_vc[p][v]));
       end
-      if (f.head && owner[f.out_port][f.out_vc] >= 0) begin
+      if (f.head && owner[f.out_port][want_vc[p][v]] >= 0) begin
         fail($sformatf(
              "output %0d vc %0d: head of input %0d vc %0d while owned by %0d",
              f.out_port,
-             f.out_vc,
+             want_vc[p][v],
              p,
              v,
-             owner[f.out_port][f.out_vc]
+             owner[f.out_port][want_vc[p][v]]
              ));
       end
-      if (!f.head && owner[f.out_port][f.out_vc] != vc_id(p, v)) begin
+      if (!f.head && owner[f.out_port][want_vc[p][v]] != vc_id(p, v)) begin
         fail($sformatf(
              "output %0d vc %0d: body of input %0d vc %0d interleaved, owner %0d",
              f.out_port,
-             f.out_vc,
+             want_vc[p][v],
              p,
              v,
-             owner[f.out_port][f.out_vc]
+             owner[f.out_port][want_vc[p][v]]
              ));
       end
     end
@@ -414,6 +461,9 @@ module tb_alloc;
       for (int v = 0; v < NumVcs; v++) begin
         if (granted[p][v]) begin
           flit_m_t f = buffer[p][v].pop_front();
+          f.out_vc = want_vc[p][v];
+          if (f.head && !f.tail) taken_vc[p][v] = f.out_vc;
+          if (f.early) early_grants[f.out_vc%2]++;
           grants++;
           if (f.head) head_grants++;
           if (dead[f.out_port]) dead_grants++;
@@ -449,6 +499,9 @@ module tb_alloc;
       end
     end
     threshold_prev = int'(age_threshold);
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) choice[p][v] = choice_next[p][v];
+    end
   endtask
 
   // One clock cycle: drive after the edge, check before the next one
@@ -480,6 +533,7 @@ module tb_alloc;
     credit_extra = congested ? $urandom_range(40, 4) : 0;
     cfg_pct = ($urandom_range(3) == 0) ? 0 : $urandom_range(15);
     top_qos_pct = $urandom_range(60);
+    early_pct = $urandom_range(3) == 0 ? 0 : $urandom_range(100);
     age_threshold = 8'(thresholds[$urandom_range(5)]);
     for (int o = 0; o < NumPorts; o++) begin
       bit now_dead = $urandom_range(7) == 0;
@@ -534,10 +588,13 @@ module tb_alloc;
     drain();
     $display("grants %0d heads %0d packets %0d to dead outputs %0d aged %0d config cycles %0d",
              grants, head_grants, packets_done, dead_grants, aged_grants, cfg_blocks);
+    $display("early heads granted in class 0: %0d, in class 1: %0d", early_grants[0],
+             early_grants[1]);
     $display(
         "longest wait %0d cycles, longest eligible wait at the top level %0d cycles (limit %0d)",
         max_wait, max_eligible_wait, ProgressSlack);
-    if (head_grants < 1000 || dead_grants == 0 || aged_grants == 0 || cfg_blocks == 0) begin
+    if (head_grants < 1000 || dead_grants == 0 || aged_grants == 0 || cfg_blocks == 0
+        || early_grants[0] == 0 || early_grants[1] == 0) begin
       fail("random test missed a case it is meant to reach");
     end
   endtask
@@ -562,6 +619,7 @@ module tb_alloc;
     arrive_pct = 100;
     generate_on = 1'b0;
     credit_extra = 0;
+    early_pct = 0;
     start_packet(LowIn, LowVc, Out, 0, 0, len);
     low_packet = gen_packet[LowIn][LowVc];
     arrive(LowIn, LowVc);

@@ -21,7 +21,9 @@ module tb_router_smoke;
     port_e          out_port;
     logic [VcW-1:0] vc;
     logic [VcW-1:0] out_vc;
+    bit             may_switch;  // early hop, class 1 is right as well
     port_e          next_port;
+    bit             next_unreachable;
     flit_bus_t      flits[$];
   } packet_t;
 
@@ -33,6 +35,18 @@ module tb_router_smoke;
     dr_set_t drs;
     for (int d = 0; d < NumDirs; d++) drs[d] = edge_distance(tile_coord(tile), port_e'(d));
     return drs;
+  endfunction
+
+  // Early hop of the routing note on a fault-free mesh: never east, Extended-YX
+  // at or east of the destination column, Extended-XY into the destination
+  // column, or into the destination row east of the destination. A fault only
+  // lowers the registers, so with faults this allows more than the router.
+  function automatic bit early_fault_free(coord_t here, port_e out_port, coord_t dst, alg_e alg);
+    coord_t next;
+    if (out_port inside {PortE, PortL}) return 1'b0;
+    next = step(here, out_port);
+    if (alg == AlgYx) return next.x >= dst.x;
+    return next.x == dst.x || (next.y == dst.y && next.x > dst.x);
   endfunction
 
   // Fault-free dimension-order route, written apart from the route unit
@@ -283,6 +297,7 @@ module tb_router_smoke;
   logic    current_open[NumRouters][NumPorts][NumVcs];
   int unsigned current_index[NumRouters][NumPorts][NumVcs];
   int unsigned delivered_flits = 0;
+  int unsigned early_seen[2];  // heads on an early hop, by the class they left in
   int unsigned local_due[NumRouters][NumVcs][$];
   int unsigned cfg_expected[NumRouters][NumPorts];
   logic [DrW:0] cfg_count[NumRouters][NumPorts];
@@ -325,7 +340,9 @@ module tb_router_smoke;
       expected[r][o].delete(found);
       current_open[r][o][w] = 1'b1;
       current_index[r][o][w] = 0;
-      if (current[r][o][w].out_vc != w) begin
+      if (current[r][o][w].may_switch) early_seen[w[0]]++;
+      if (current[r][o][w].out_vc != w
+          && !(current[r][o][w].may_switch && current[r][o][w].out_vc + 1'b1 == w)) begin
         fail($sformatf(
              "packet %0d left on VC %0d, expected %0d",
              current[r][o][w].id,
@@ -333,13 +350,15 @@ module tb_router_smoke;
              current[r][o][w].out_vc
              ));
       end
-      if (o != PortL && (bus.ctrl.out_port != current[r][o][w].next_port || bus.ctrl.unreachable)) begin
+      if (o != PortL && (bus.ctrl.out_port != current[r][o][w].next_port
+                         || bus.ctrl.unreachable != current[r][o][w].next_unreachable)) begin
         fail($sformatf(
-             "packet %0d: lookahead port %0d unreachable %0d, expected port %0d",
+             "packet %0d: lookahead port %0d unreachable %0d, expected port %0d unreachable %0d",
              current[r][o][w].id,
              bus.ctrl.out_port,
              bus.ctrl.unreachable,
-             current[r][o][w].next_port
+             current[r][o][w].next_port,
+             current[r][o][w].next_unreachable
              ));
       end
     end
@@ -449,7 +468,12 @@ module tb_router_smoke;
     pkt.out_port = deliver_port;
     pkt.vc = vc;
     pkt.out_vc = out_vc;
-    pkt.next_port = next_port;
+    pkt.may_switch = !out_vc[0]
+        && early_fault_free(tile_coord(router_tile(deliver_r)), deliver_port, dst, alg);
+    // A packet that leaves in class 1 never moves east at the next router, it
+    // gets the verdict instead
+    pkt.next_unreachable = out_vc[0] && next_port == PortE;
+    pkt.next_port = pkt.next_unreachable ? PortL : next_port;
     for (int i = 0; i < length; i++) begin
       flit_bus_t f;
       f = '0;
@@ -577,7 +601,8 @@ module tb_router_smoke;
       if (status[r].dead != '0) fail($sformatf("router %0d declared a port dead", r));
       if (events[r].uncorrectable != '0) fail("uncorrectable event without a fault");
     end
-    $display("port pairs: %0d flits delivered", delivered_flits);
+    $display("port pairs: %0d flits delivered, early heads in class 0: %0d, in class 1: %0d",
+             delivered_flits, early_seen[0], early_seen[1]);
   endtask
 
   function automatic int unsigned total(int unsigned counts[NumDirs]);
