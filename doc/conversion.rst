@@ -32,6 +32,14 @@ are gray coded and cross through ``tmw_sync``. The storage is a flop array
 written in the source clock and read by the destination. Every FIFO of the
 crossing is 8 entries deep.
 
+The free entry at the write pointer is written on every source edge while the
+FIFO has room, and a push only moves the pointer past it. The write enables of
+the storage therefore start from the pointer and the full compare and do not
+wait for the valid of the source, which at the W FIFO of the target flavour
+comes out of the run arithmetic. The entry is hidden from the destination
+until the pointer has moved, and when the FIFO is full the entry at the
+pointer is the oldest one, which is not written.
+
 The AW and AR FIFOs of the target flavour offer their head entry from a
 register, which leaves the endpoint cycle to the converter and the port. The
 register loads the entry at the next read pointer on every edge. An entry is
@@ -55,14 +63,15 @@ third. The AR crossing into the fabric therefore takes between 2 and 3 fabric
 cycles, within the 3 cycles of the zero-load budget of the architecture note
 (section Router pipeline).
 
-A request pushed by the target interface on fabric edge F0 is offered to the
-slave after the second endpoint edge that follows, between 1 and 2 endpoint
-cycles (0.72 to 1.44 fabric cycles) after F0. The slave takes it one endpoint
-cycle later, between 1.44 and 2.16 fabric cycles after F0. The budget allows 2
-fabric cycles, so the request reaches the port within budget, and the
-handshake exceeds it by up to 0.16 fabric cycles when the two clocks line up
-badly. These figures are worked out from the synchronizer depth. No test
-measures them.
+A request pushed by the target interface on fabric edge F0 is offered by the
+crossing after the second endpoint edge that follows, between 1 and 2 endpoint
+cycles (0.72 to 1.44 fabric cycles) after F0. The register slice of the target
+port (section Target port slices) offers it to the slave one endpoint cycle
+later, between 1.44 and 2.16 fabric cycles after F0, and the slave takes it
+one endpoint cycle after that. The budget allows 2 fabric cycles, so the
+request reaches the port up to 0.16 fabric cycles late when the two clocks
+line up badly. These figures are worked out from the synchronizer depth.
+``top_latency`` measures the whole path, at one clock phase for each pair.
 
 Reset handshake
 ~~~~~~~~~~~~~~~
@@ -155,6 +164,10 @@ clock.
    * - ``slv_far_reset_o``
      - output, port clock
      - the far side was reset, and the port side is not up again since
+   * - ``slv_open_o``
+     - output, port clock
+     - the port side takes new requests now: the far side is out of reset, the
+       port side is up and, in the initiator flavour, not in flush
    * - ``mst_down_o``
      - output, far clock
      - the same as ``slv_down_o`` for the far side
@@ -227,10 +240,11 @@ most once per far reset. The simulation models resolve every edge cleanly, so
 no test exercises it.
 
 In a tile, ``mst_down_o`` of the initiator crossing is ``ep_reset_i`` of
-``tmw_ini_ni``, and ``slv_far_reset_o`` of the target crossing is
-``slave_reset_i`` of ``tmw_tgt_ni``. The target interface therefore sees an
-endpoint reset but not the round that follows a fabric reset, in which the
-crossing simply takes no request for a few cycles.
+``tmw_ini_ni``, ``slv_open_o`` of the initiator crossing is ``narrow_open_i``
+of the downsizer of a 256-bit initiator port, and ``slv_far_reset_o`` of the
+target crossing is ``slave_reset_i`` of ``tmw_tgt_ni``. The target interface
+therefore sees an endpoint reset but not the round that follows a fabric
+reset, in which the crossing simply takes no request for a few cycles.
 
 Initiator flavour
 ~~~~~~~~~~~~~~~~~
@@ -481,6 +495,16 @@ it as a failed exclusive:
   and drops the write data up to WLAST and answers OKAY with the ID of the
   burst. Later writes wait until that OKAY has left.
 
+The narrow side of a downsizer tells on ``narrow_open_i`` whether it takes new
+transfers, and the address and data of a failed exclusive write are taken only
+while it does. At a 256-bit initiator port the input is ``slv_open_o`` of the
+crossing, so such a write is not taken from the first edge of a fabric reset
+until the flush after it has ended, like every other write of the port
+(section What each reset does at the ports). Data of a failed write that was
+taken before the reset waits through it. Its OKAY may still leave during the
+reset, because it does not depend on the fabric. The target downsizer ties the
+input high, since its slave shares its reset.
+
 Among the bursts that AXI allows as exclusive (a power of two up to 128 bytes,
 aligned to that total, at most 16 beats), only a FIXED burst of more than one
 beat wider than the narrow port is cut. Others keep AxLOCK. Waiting for the
@@ -510,15 +534,6 @@ at most every other cycle. A wide beat of full size needs two narrow W beats,
 so only writes of one beat of 16 bytes or less are slowed by the address rate.
 The target downsizer takes its wide side from the crossing, whose AW FIFO
 already offers its head from a register, and has no copy.
-
-At a 64-bit target port (``ArRegister`` set) AR leaves through a register
-slice, so the slave sees it from flops and ARREADY ends at the slice. Reads
-to these ports take one more endpoint cycle, and ``top_latency`` then
-measures worst pairs of 10, 14, 18, 22, 26, 29 and 34 fabric cycles at 0 to 6
-hops, against 10 + 4 per hop, so every hop count but 5 is at its limit. AW
-and W have no slice. The data of a piece may leave the port only after its
-address, and slices on all three channels, with W held until its address
-had left, took ``top_throughput`` to 0.480 flits per node per cycle.
 
 The length of the first piece reaches the port in the cycle the address
 arrives, so the splitter builds it without a comparator or an adder: an INCR
@@ -551,6 +566,107 @@ between different IDs.
 The downsizer tracks reads and writes per ID in 8 lanes. When all lanes are in
 use, a new address waits even when its ID has a lane, because the full flag
 does not look at the incoming ID and so no path runs from an AXI ID to a ready.
+
+Target port slices
+~~~~~~~~~~~~~~~~~~
+
+``tmw_axi_req_slice`` puts a register slice of two entries
+(``tmw_skid_buffer``) on each of AW, W and AR of every target port, behind
+the downsizer of a 64-bit port, the upsizer of a 256-bit port, or the crossing
+of a 128-bit port. The slave sees these channels from flops, and their ready
+signals end at the slices. B and R pass through.
+
+Each slice takes a beat in every cycle, so a burst leaves without bubbles. W
+has a slice of its own and is not held behind its address. The crossing and
+the converters offer the data of a burst only after its address has been
+taken, which is now when the address enters the AW slice, so the first data
+beat reaches the slave one cycle after its address, as it did without the
+slices. A slave that stalls AW can see W first, which AXI allows.
+
+A request in a slice was taken from the crossing before it reached the slave.
+The crossing counts it as issued from that cycle, so the drain after a fabric
+reset waits for its response as well. An endpoint reset clears the slices
+together with the slave.
+
+Every slice adds one endpoint cycle to its channel. The cycle on AR is not
+taken back elsewhere. The crossing offers an entry from the edge at which its
+synchronized write pointer arrives, so a valid from a register can only follow
+one edge later, and the AR path through the converters and the initiator
+crossing holds no register that could be removed. The figures below were
+measured on commit ``2bd77fb``, which added the slices, and again, the same,
+on commit ``d2e630c``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured
+     - requirement
+     - make target
+   * - zero-load AR-to-AR latency, worst pair at 0 to 6 hops
+     - 10, 14, 18, 22, 26, 30 and 34 fabric cycles
+     - 10 + 4 per hop
+     - ``make test TESTS=top_latency``
+   * - accepted throughput, 16 masters
+     - 0.506 flits per node per cycle
+     - at least 0.5
+     - ``make test TESTS=top_throughput``
+   * - one initiator's read stream
+     - one read per 5.01 cycles (799 reads in the window of 4,000 cycles)
+     - one per 5 cycles
+     - ``make test TESTS=top_read_stream``
+
+After the merge of the early switch to class 1 (commit ``69b6b98``),
+``top_throughput`` gave 0.504 and the other two figures were unchanged. The
+throughput test then runs on eight seeds (``top_throughput`` and
+``top_throughput_s2`` to ``_s8``), and most of them miss 0.5 with and without
+the slices. The second row was measured on commit ``af1b2f4`` of the main line,
+which has the early switch and no slices.
+
+.. list-table::
+   :header-rows: 1
+
+   * - commit
+     - seed 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - ``69b6b98``, with the slices
+     - 0.504
+     - 0.499
+     - 0.493
+     - 0.514
+     - 0.481
+     - 0.491
+     - 0.483
+     - 0.506
+   * - ``af1b2f4``, without them
+     - 0.500
+     - 0.486
+     - 0.507
+     - 0.465
+     - 0.495
+     - 0.496
+     - 0.503
+     - 0.506
+
+The means over the eight seeds are 0.496 with the slices and 0.495 without,
+so the slices cost no throughput that these runs can resolve. Five seeds miss
+0.5 with the slices and four without.
+
+After the next merge of the main line (commit ``fb8a998``) ``top_throughput``
+gave 0.500, and ``top_latency`` and ``top_read_stream`` the figures of the
+table above.
+
+Before the slices the worst pairs were at 10, 14, 18, 22, 26, 29 and 34
+cycles, so only 5 hops had a cycle to spare, and now no hop count has. The
+test samples one clock phase for each pair, and by the figures of section
+Crossing latency a worse phase can take a 128- or 256-bit target one fabric
+cycle over.
 
 Per-ID queues
 -------------
@@ -632,7 +748,9 @@ Verification
        target interface (at least 100 writes of 9 to 64 beats), and a 256-bit
        initiator through the downsizer with bursts cut by a fabric reset
        between their pieces (no request taken before a reset reaches the
-       fabric after it); every process seeded from the test seed; exactly one
+       fabric after it) and one write in ten a failed exclusive write (OKAY,
+       memory unchanged, offered during fabric resets and never taken in
+       one); every process seeded from the test seed; exactly one
        response per transaction, data
        against a byte-level reference, SLVERR only after a fabric reset, no
        request replayed or lost across the crossing, write data at hand after
@@ -641,6 +759,11 @@ Verification
        handshake of the table in section Reset of the far side at the ports
        completes from the first edge of the other side's reset to its release;
        requests taken in the first cycle a port is up again
+   * - ``top_excl_reset``
+     - the whole fabric: failed exclusive writes handed to the four 256-bit
+       masters during three fabric resets; no AW, W or AR handshake at any
+       initiator port while the fabric reset is asserted, each write ends
+       with OKAY after the reset, and reads after it find memory unchanged
    * - ``tb_width_*``
      - 64 to 128 and 128 to 256 bits up, 256 to 128 and 128 to 64 bits down,
        10,000 bursts each against a byte-level reference of the master and a
@@ -663,14 +786,12 @@ Known gaps:
   target flavour are argued above, and a test that removes the level check
   fails only because some writes of the test leave their address before their
   data.
-* The crossing latency figures are derived, not measured.
-* AW and W of a target port, and AR of the 128- and 256-bit target ports,
-  leave the crossing's head register or read multiplexer directly or through
-  the downsizer's splitter or the upsizer's packing logic, so they do not
-  come straight from a register (section Downsizer for the throughput cost
-  at 64-bit ports). At the 128- and 256-bit target ports ``top_latency`` has
-  pairs at their limit already (tile 10 to itself at 0 hops, tiles 0 and 5
-  to tile 4 at 1 hop), so a register there costs the zero-load budget.
+* The crossing latency figures are derived, not measured on their own.
+* The AR slice of a target port adds one endpoint cycle that is not taken
+  back (section Target port slices). ``top_latency`` meets its limit at every
+  hop count with every sampled pair at the limit, and a clock phase that the
+  test does not sample can exceed it by one fabric cycle at a 128- or 256-bit
+  target.
 * RREADY and BREADY of the wide port reach the per-ID state of the
   downsizer and its pop registers, though no longer the lanes of its queues.
   A register slice on the wide R and B outputs would cut these paths, but

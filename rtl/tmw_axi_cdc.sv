@@ -20,6 +20,7 @@ module tmw_axi_cdc #(
   input  logic slv_ar_cont_i,
   output logic slv_down_o,       // either side in reset, or this side not up again since
   output logic slv_far_reset_o,  // the far side was reset, and this side is not up again
+  output logic slv_open_o,       // the port side takes new requests and write data
   // FAR SIDE, toward the slave
   input  logic mst_clk_i,
   input  logic mst_rst_ni,
@@ -289,6 +290,9 @@ module tmw_axi_cdc #(
     assign aw_cut_ok = slv_far_live && flush_q && slv_aw_cont_i
         && write_total_q != write_count_t'(MaxWrites);
     assign ar_cut_ok = slv_far_live && flush_q && slv_ar_cont_i && !rq_full;
+
+    // A converter in front that ends a burst itself takes it only when this side would
+    assign slv_open_o = slv_far_live && !slv_down_o && !flush_q;
 
     assign aw_src_valid = slv_req_i.aw_valid && aw_ok;
     assign ar_src_valid = slv_req_i.ar_valid && ar_ok;
@@ -797,6 +801,7 @@ module tmw_axi_cdc #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Port side toward the target NI, write channels above
+    assign slv_open_o         = slv_far_live && !slv_down_o;
     assign ar_src_valid       = slv_req_i.ar_valid && !slv_down_o && slv_far_live;
     assign slv_rsp_o.ar_ready = ar_src_ready && !slv_down_o && slv_far_live;
     assign slv_rsp_o.b        = b_dst_data;

@@ -9,7 +9,6 @@ module tmw_axi_downsize #(
   parameter int unsigned MaxWrites = 48,
   parameter int unsigned MaxPieces = 4,   // write pieces accepted ahead of their data
   parameter bit AwRegister = 1'b0,       // take the wide AW from a register, a cycle late
-  parameter bit ArRegister = 1'b0,       // send the narrow AR from a register slice
   parameter type wide_req_t = tmw_axi_pkg::ini256_req_t,
   parameter type wide_rsp_t = tmw_axi_pkg::ini256_rsp_t,
   parameter type narrow_req_t = tmw_axi_pkg::ini128_req_t,
@@ -23,7 +22,10 @@ module tmw_axi_downsize #(
   input  narrow_rsp_t narrow_rsp_i,
   // A burst is between its pieces: the address on offer, and more after it, continue it
   output logic        aw_cont_o,
-  output logic        ar_cont_o
+  output logic        ar_cont_o,
+  // The narrow side takes new transfers. A failed exclusive write, which ends here, and its
+  // data are taken only while it does.
+  input  logic        narrow_open_i
 );
 
   import tmw_conv_pkg::*;
@@ -107,45 +109,11 @@ module tmw_axi_downsize #(
     assign wide_rsp_o = wide_rsp;
   end
 
-  // NARROW READ ADDRESS REGISTER
-  // With ArRegister set, AR leaves through a register slice, so a slave behind the port sees
-  // it from flops and its ARREADY ends at the slice. Reads take one more cycle. AW and W keep
-  // no slice, because the data of a piece may leave only after its address, and holding W
-  // for that cost more throughput than the fabric has to spare.
   narrow_req_t narrow_req;
   narrow_rsp_t narrow_rsp;
 
-  if (ArRegister) begin : g_ar_register
-    typedef logic [$bits(narrow_req_o.ar)-1:0] ar_bits_t;
-
-    logic     ar_out_valid;
-    logic     ar_in_ready;
-    ar_bits_t ar_out;
-
-    tmw_skid_buffer #(
-      .data_t(ar_bits_t)
-    ) u_ar_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (narrow_req.ar_valid),
-      .in_ready_o (ar_in_ready),
-      .in_data_i  (narrow_req.ar),
-      .out_valid_o(ar_out_valid),
-      .out_ready_i(narrow_rsp_i.ar_ready),
-      .out_data_o (ar_out)
-    );
-
-    always_comb begin
-      narrow_req_o          = narrow_req;
-      narrow_req_o.ar_valid = ar_out_valid;
-      narrow_req_o.ar       = ar_out;
-      narrow_rsp            = narrow_rsp_i;
-      narrow_rsp.ar_ready   = ar_in_ready;
-    end
-  end else begin : g_ar_direct
-    assign narrow_req_o = narrow_req;
-    assign narrow_rsp   = narrow_rsp_i;
-  end
+  assign narrow_req_o = narrow_req;
+  assign narrow_rsp   = narrow_rsp_i;
 
   // WRITE ADDRESS
   logic [7:0] aw_len;
@@ -172,6 +140,7 @@ module tmw_axi_downsize #(
   logic       aw_lock_seen_q;
   logic       aw_cut_lock_q;
   logic       drop_w_q;      // taking and dropping the data of a failed exclusive
+  logic       drop_w_take;
   logic       drop_b_q;      // its OKAY is owed
   logic [IdW-1:0] drop_id_q;
   logic       bq_empty;
@@ -251,8 +220,12 @@ module tmw_axi_downsize #(
   assign aw_lock_wait = aw_first && wide_req.aw.lock && !aw_lock_seen_q;
   assign aw_drop = aw_first && aw_lock_seen_q && aw_cut_lock_q;
   // The drop's ready leaves AWVALID out, so the port has no path from AWVALID to AWREADY. An
-  // offer whose test is registered is still on the port.
-  assign aw_drop_ready = aw_drop && !drop_w_q && !drop_b_q && bq_empty && wq_empty;
+  // offer whose test is registered is still on the port. The drop also keeps the reset rules
+  // of the port, so neither the address nor its data is taken while the narrow side takes
+  // nothing (a fabric reset behind an initiator port).
+  assign aw_drop_ready = aw_drop && !drop_w_q && !drop_b_q && bq_empty && wq_empty
+      && narrow_open_i;
+  assign drop_w_take = drop_w_q && narrow_open_i && wide_req.w_valid;
   assign aw_drop_take = aw_valid && aw_drop_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -274,7 +247,7 @@ module tmw_axi_downsize #(
       if (aw_drop_take) begin
         drop_w_q  <= 1'b1;
         drop_id_q <= wide_req.aw.id;
-      end else if (drop_w_q && wide_req.w_valid && wide_req.w.last) begin
+      end else if (drop_w_take && wide_req.w.last) begin
         drop_w_q <= 1'b0;
         drop_b_q <= 1'b1;
       end
@@ -335,7 +308,8 @@ module tmw_axi_downsize #(
   assign narrow_req.w.strb  = wide_req.w.strb[w_group*NarrowBytes+:NarrowBytes];
   assign narrow_req.w.last  = w_piece_end;
   assign narrow_req.w_valid = wide_req.w_valid && !wq_empty;
-  assign wide_rsp.w_ready   = drop_w_q || (narrow_rsp.w_ready && !wq_empty && w_wide_end);
+  assign wide_rsp.w_ready   = (drop_w_q && narrow_open_i)
+      || (narrow_rsp.w_ready && !wq_empty && w_wide_end);
   assign w_fire = narrow_req.w_valid && narrow_rsp.w_ready;
   assign wq_pop = w_fire && w_piece_end;
 
@@ -758,6 +732,9 @@ module tmw_axi_downsize #(
   a_failed_exclusive_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       drop_w_q || drop_b_q |-> !narrow_req.aw_valid && !narrow_req.w_valid && !b_slice_valid && bq_empty);
+  a_drop_only_when_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aw_drop_take || (drop_w_q && wide_req.w_valid && wide_rsp.w_ready) |-> narrow_open_i);
   a_cut_lock_registered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       aw_valid && aw_first && aw_lock_seen_q |-> aw_cut_lock_q == aw_cut_lock);

@@ -214,8 +214,12 @@ module tmw_cdc_fifo #(
     end
   end
 
+  // The free entry at the write pointer is written on every edge with room, so the storage
+  // enables do not wait for the valid of the source and its logic. The entry becomes
+  // visible only once the pointer has moved past it, and while the FIFO is full the entry at
+  // the pointer is the oldest one, which is left alone.
   always_ff @(posedge src_clk_i) begin
-    if (src_push) begin
+    if (src_ready_o) begin
       storage[src_wptr_bin_q[IdxW-1:0]] <= src_data_i;
     end
   end

@@ -71,6 +71,7 @@ module tmw_tile
   tmw_axi_pkg::ini128_rsp_t ini_ep_rsp;
   logic                     ini_aw_cont;  // pieces of a burst that the downsizer splits
   logic                     ini_ar_cont;
+  logic                     ini_ep_open;  // the crossing takes new requests
 
   if (IniWidth == Width64) begin : g_ini_up
     tmw_axi_upsize #(
@@ -105,14 +106,15 @@ module tmw_tile
       .narrow_req_t(tmw_axi_pkg::ini128_req_t),
       .narrow_rsp_t(tmw_axi_pkg::ini128_rsp_t)
     ) u_downsize (
-      .clk_i       (ep_clk_i),
-      .rst_ni      (ep_rst_n),
-      .wide_req_i  (ini256_req_i),
-      .wide_rsp_o  (ini256_rsp_o),
-      .narrow_req_o(ini_ep_req),
-      .narrow_rsp_i(ini_ep_rsp),
-      .aw_cont_o   (ini_aw_cont),
-      .ar_cont_o   (ini_ar_cont)
+      .clk_i        (ep_clk_i),
+      .rst_ni       (ep_rst_n),
+      .wide_req_i   (ini256_req_i),
+      .wide_rsp_o   (ini256_rsp_o),
+      .narrow_req_o (ini_ep_req),
+      .narrow_rsp_i (ini_ep_rsp),
+      .aw_cont_o    (ini_aw_cont),
+      .ar_cont_o    (ini_ar_cont),
+      .narrow_open_i(ini_ep_open)
     );
     assign ini64_rsp_o  = '0;
     assign ini128_rsp_o = '0;
@@ -149,6 +151,7 @@ module tmw_tile
     .slv_ar_cont_i  (ini_ar_cont),
     .slv_down_o     (ini_ep_down),
     .slv_far_reset_o(ini_fabric_reset),
+    .slv_open_o     (ini_ep_open),
     .mst_clk_i      (clk_i),
     .mst_rst_ni     (rst_ni),
     .mst_req_o      (ini_fab_req),
@@ -186,6 +189,7 @@ module tmw_tile
   logic                     slave_reset;
   logic                     tgt_fabric_down;
   logic                     tgt_ep_down;
+  logic                     tgt_fabric_open;
   flit_bus_t                tgt_inj;
   logic                     tgt_inj_ready;
   logic [1:0]               tgt_ej_credit;
@@ -225,6 +229,7 @@ module tmw_tile
     .slv_ar_cont_i  (1'b0),
     .slv_down_o     (tgt_fabric_down),
     .slv_far_reset_o(slave_reset),
+    .slv_open_o     (tgt_fabric_open),
     .mst_clk_i      (ep_clk_i),
     .mst_rst_ni     (ep_rst_n),
     .mst_req_o      (tgt_ep_req),
@@ -232,7 +237,9 @@ module tmw_tile
     .mst_down_o     (tgt_ep_down)
   );
 
-  // TARGET WIDTH CONVERSION
+  // TARGET WIDTH CONVERSION AND PORT SLICES
+  // AW, W and AR of every target port leave from register slices, so a slave sees its
+  // requests straight from flops.
   // Split pieces need no flag toward the slave
   /* verilator lint_off UNUSEDSIGNAL */
   logic tgt_aw_cont;
@@ -240,28 +247,47 @@ module tmw_tile
   /* verilator lint_on UNUSEDSIGNAL */
 
   if (TgtWidth == Width64) begin : g_tgt_down
+    tgt64_req_t port_req;
+    tgt64_rsp_t port_rsp;
+
     tmw_axi_downsize #(
       .WideW       (128),
       .NarrowW     (64),
       .IdW         (SlaveIdW),
-      .ArRegister  (1'b1),
       .wide_req_t  (tmw_axi_pkg::tgt128_req_t),
       .wide_rsp_t  (tmw_axi_pkg::tgt128_rsp_t),
       .narrow_req_t(tgt64_req_t),
       .narrow_rsp_t(tgt64_rsp_t)
     ) u_downsize (
-      .clk_i       (ep_clk_i),
-      .rst_ni      (ep_rst_n),
-      .wide_req_i  (tgt_ep_req),
-      .wide_rsp_o  (tgt_ep_rsp),
-      .narrow_req_o(tgt64_req_o),
-      .narrow_rsp_i(tgt64_rsp_i),
-      .aw_cont_o   (tgt_aw_cont),
-      .ar_cont_o   (tgt_ar_cont)
+      .clk_i        (ep_clk_i),
+      .rst_ni       (ep_rst_n),
+      .wide_req_i   (tgt_ep_req),
+      .wide_rsp_o   (tgt_ep_rsp),
+      .narrow_req_o (port_req),
+      .narrow_rsp_i (port_rsp),
+      .aw_cont_o    (tgt_aw_cont),
+      .ar_cont_o    (tgt_ar_cont),
+      .narrow_open_i(1'b1)
     );
+
+    tmw_axi_req_slice #(
+      .req_t(tgt64_req_t),
+      .rsp_t(tgt64_rsp_t)
+    ) u_port_slice (
+      .clk_i    (ep_clk_i),
+      .rst_ni   (ep_rst_n),
+      .slv_req_i(port_req),
+      .slv_rsp_o(port_rsp),
+      .mst_req_o(tgt64_req_o),
+      .mst_rsp_i(tgt64_rsp_i)
+    );
+
     assign tgt128_req_o = '0;
     assign tgt256_req_o = '0;
   end else if (TgtWidth == Width256) begin : g_tgt_up
+    tgt256_req_t port_req;
+    tgt256_rsp_t port_rsp;
+
     tmw_axi_upsize #(
       .NarrowW     (128),
       .WideW       (256),
@@ -277,16 +303,39 @@ module tmw_tile
       .rst_ni      (ep_rst_n),
       .narrow_req_i(tgt_ep_req),
       .narrow_rsp_o(tgt_ep_rsp),
-      .wide_req_o  (tgt256_req_o),
-      .wide_rsp_i  (tgt256_rsp_i)
+      .wide_req_o  (port_req),
+      .wide_rsp_i  (port_rsp)
     );
+
+    tmw_axi_req_slice #(
+      .req_t(tgt256_req_t),
+      .rsp_t(tgt256_rsp_t)
+    ) u_port_slice (
+      .clk_i    (ep_clk_i),
+      .rst_ni   (ep_rst_n),
+      .slv_req_i(port_req),
+      .slv_rsp_o(port_rsp),
+      .mst_req_o(tgt256_req_o),
+      .mst_rsp_i(tgt256_rsp_i)
+    );
+
     assign tgt64_req_o  = '0;
     assign tgt128_req_o = '0;
     assign tgt_aw_cont  = 1'b0;
     assign tgt_ar_cont  = 1'b0;
   end else begin : g_tgt_direct
-    assign tgt128_req_o = tgt_ep_req;
-    assign tgt_ep_rsp   = tgt128_rsp_i;
+    tmw_axi_req_slice #(
+      .req_t(tgt128_req_t),
+      .rsp_t(tgt128_rsp_t)
+    ) u_port_slice (
+      .clk_i    (ep_clk_i),
+      .rst_ni   (ep_rst_n),
+      .slv_req_i(tgt_ep_req),
+      .slv_rsp_o(tgt_ep_rsp),
+      .mst_req_o(tgt128_req_o),
+      .mst_rsp_i(tgt128_rsp_i)
+    );
+
     assign tgt64_req_o  = '0;
     assign tgt256_req_o = '0;
     assign tgt_aw_cont  = 1'b0;
@@ -330,7 +379,8 @@ module tmw_tile
   // request and the interface waits. The other flags are kept for debug visibility only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_down;
-  assign unused_down = ini_ep_down ^ ini_fabric_reset ^ tgt_fabric_down ^ tgt_ep_down;
+  assign unused_down = ini_ep_down ^ ini_fabric_reset ^ ini_ep_open ^ tgt_fabric_down
+      ^ tgt_ep_down ^ tgt_fabric_open;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS

@@ -138,6 +138,7 @@ module tb_axi_cdc;
     .slv_ar_cont_i  (1'b0),
     .slv_down_o     (),
     .slv_far_reset_o(),
+    .slv_open_o     (),
     .mst_clk_i      (fab_clk),
     .mst_rst_ni     (fab_rst_n),
     .mst_req_o      (ini_fab_req),
@@ -177,25 +178,28 @@ module tb_axi_cdc;
   ini128_rsp_t wide_fab_rsp;
   logic        wide_aw_cont;
   logic        wide_ar_cont;
+  logic        wide_open;
   logic        far_fabric_wide;
   int          wide_completed;
   int          wide_master_errors;
   int          wide_slave_errors;
   int          wide_slave_open;
   int          cut_pieces = 0;
+  int          cut_locks_in_reset = 0;  // edges with a failed exclusive write offered in a fabric reset
 
   assign far_fabric_wide = !fab_rst_raw_n || since_fabric_reset < GraceCycles || u_wide_cdc.slv_down_o;
 
   tb_cdc_master #(
-    .req_t    (ini256_req_t),
-    .rsp_t    (ini256_rsp_t),
-    .DataW    (256),
-    .IdW      (4),
-    .MaxLen   (15),
-    .DataFirst(1'b0),
-    .Base     (64'h4_0000),
-    .Channel  (2),
-    .Name     ("wide master")
+    .req_t     (ini256_req_t),
+    .rsp_t     (ini256_rsp_t),
+    .DataW     (256),
+    .IdW       (4),
+    .MaxLen    (15),
+    .DataFirst (1'b0),
+    .CutLockPct(10),
+    .Base      (64'h4_0000),
+    .Channel   (2),
+    .Name      ("wide master")
   ) u_wide_master (
     .clk_i      (ep_clk),
     .rst_ni     (ep_rst_n),
@@ -217,14 +221,15 @@ module tb_axi_cdc;
     .narrow_req_t(ini128_req_t),
     .narrow_rsp_t(ini128_rsp_t)
   ) u_wide_down (
-    .clk_i       (ep_clk),
-    .rst_ni      (ep_rst_n),
-    .wide_req_i  (wide_ep_req),
-    .wide_rsp_o  (wide_ep_rsp),
-    .narrow_req_o(wide_mid_req),
-    .narrow_rsp_i(wide_mid_rsp),
-    .aw_cont_o   (wide_aw_cont),
-    .ar_cont_o   (wide_ar_cont)
+    .clk_i        (ep_clk),
+    .rst_ni       (ep_rst_n),
+    .wide_req_i   (wide_ep_req),
+    .wide_rsp_o   (wide_ep_rsp),
+    .narrow_req_o (wide_mid_req),
+    .narrow_rsp_i (wide_mid_rsp),
+    .aw_cont_o    (wide_aw_cont),
+    .ar_cont_o    (wide_ar_cont),
+    .narrow_open_i(wide_open)
   );
 
   tmw_axi_cdc #(
@@ -241,6 +246,7 @@ module tb_axi_cdc;
     .slv_ar_cont_i  (wide_ar_cont),
     .slv_down_o     (),
     .slv_far_reset_o(),
+    .slv_open_o     (wide_open),
     .mst_clk_i      (fab_clk),
     .mst_rst_ni     (fab_rst_n),
     .mst_req_o      (wide_fab_req),
@@ -267,6 +273,7 @@ module tb_axi_cdc;
   );
 
   always @(posedge ep_clk) begin
+    if (ep_rst_n && !fab_rst_raw_n && wide_ep_req.aw_valid && wide_ep_req.aw.lock) cut_locks_in_reset++;
     if (ep_rst_n && u_wide_cdc.g_initiator.flush_q
         && (wide_mid_req.aw_valid && wide_mid_rsp.aw_ready || wide_mid_req.ar_valid && wide_mid_rsp.ar_ready))
       cut_pieces++;
@@ -320,6 +327,7 @@ module tb_axi_cdc;
     .slv_ar_cont_i  (1'b0),
     .slv_down_o     (),
     .slv_far_reset_o(),
+    .slv_open_o     (),
     .mst_clk_i      (ep_clk),
     .mst_rst_ni     (ep_rst_n),
     .mst_req_o      (tgt_ep_req),
@@ -561,6 +569,8 @@ module tb_axi_cdc;
     $display("tb_axi_cdc: target %0d writes of 9 to 64 beats", u_tgt_master.long_writes);
     $display("tb_axi_cdc: wide initiator %0d completed, %0d with SLVERR, %0d pieces of cut bursts",
              wide_completed, u_wide_master.slverr, cut_pieces);
+    $display("tb_axi_cdc: wide initiator %0d failed exclusive writes, %0d edges with one offered in a fabric reset",
+             u_wide_master.cut_locks, cut_locks_in_reset);
     if (ep_resets < 20 || fabric_resets < 20) fail("too few resets");
     if (ini_completed < 5000 || tgt_completed < 5000) fail("too few transactions");
     if (u_ini_master.slverr == 0) fail("no transaction was completed with SLVERR by a fabric reset");
@@ -568,6 +578,8 @@ module tb_axi_cdc;
     if (u_tgt_master.long_writes < 100) fail("too few target writes longer than the W FIFO");
     if (wide_completed < 2000) fail("too few wide transactions");
     if (cut_pieces == 0) fail("no burst was cut between its pieces by a fabric reset");
+    if (u_wide_master.cut_locks < 50) fail("too few failed exclusive writes");
+    if (cut_locks_in_reset == 0) fail("no failed exclusive write was offered in a fabric reset");
     if (first_accepts < 10) fail("too few requests in the first cycle after a reset");
     if (ep_quiet_edges < 100 || fab_quiet_edges < 100) fail("too few edges checked in a reset of the other side");
     if (errors == 0) $display("PASS tb_axi_cdc");

@@ -11,6 +11,7 @@ module tb_cdc_master #(
   parameter bit DataFirst = 1'b0,   // data offered with the request, not after its address
   parameter bit Pieces = 1'b0,      // shapes of the target interface, one 64-byte window each
   parameter int unsigned MaxOutstanding = 16,
+  parameter int unsigned CutLockPct = 0,  // writes made exclusive FIXED bursts that a downsizer cuts
   parameter longint unsigned Base = 64'h2_0000,
   parameter longint unsigned Span = 64'h2000,
   parameter int unsigned Channel = 0,  // index of the port pair in the tag records
@@ -43,6 +44,7 @@ module tb_cdc_master #(
     logic [Bytes-1:0] strb[$];
     int               beat;
     bit               far_reset;   // a reset hit while it was open
+    bit               cut_lock;    // a failed exclusive write, which never changes memory
     longint unsigned  touched[$];
   endclass
 
@@ -56,6 +58,7 @@ module tb_cdc_master #(
   int slverr = 0;
   int abandoned = 0;
   int long_writes = 0;  // written with more beats than a clock-crossing FIFO holds
+  int cut_locks = 0;    // failed exclusive writes answered OKAY
   int epoch = 0;
   bit generate_on = 1'b1;
   logic [10:0] next_aw_tag = '0;
@@ -119,6 +122,15 @@ module tb_cdc_master #(
     if (t.burst == BurstWrap || $urandom_range(1)) t.addr = (t.addr >> t.size) << t.size;
     while (crosses_page(t.addr, t.size, t.len, t.burst)) t.len = t.len / 2;
     if (Pieces) shape_piece(t);
+    // Two beats of the full width, aligned to their total, so the burst is a legal exclusive
+    // that a downsizer to half the width must cut
+    if (t.write && $urandom_range(99) < CutLockPct) begin
+      t.cut_lock = 1'b1;
+      t.burst = BurstFixed;
+      t.size = MaxSize;
+      t.len = 1;
+      t.addr = (t.addr >> (MaxSize + 1)) << (MaxSize + 1);
+    end
     for (int n = 0; n <= t.len; n++) begin
       longint unsigned first;
       longint unsigned last;
@@ -150,7 +162,7 @@ module tb_cdc_master #(
     end
     foreach (t.touched[i]) busy[t.touched[i]] = busy.exists(t.touched[i]) ? busy[t.touched[i]] + 1 : 1;
     // A write counts as unknown until its response tells
-    if (t.write) foreach (t.touched[i]) unknown[t.touched[i]] = 1'b1;
+    if (t.write && !t.cut_lock) foreach (t.touched[i]) unknown[t.touched[i]] = 1'b1;
   endfunction
 
   function automatic void apply_write(txn_t t);
@@ -258,7 +270,7 @@ module tb_cdc_master #(
           req_o.aw.len <= 8'(aw_current.len);
           req_o.aw.size <= 3'(aw_current.size);
           req_o.aw.burst <= 2'(aw_current.burst);
-          req_o.aw.lock <= 1'b0;
+          req_o.aw.lock <= aw_current.cut_lock;
           {req_o.aw.cache, req_o.aw.prot, req_o.aw.qos} <= aw_current.tag;
           req_o.aw.user <= 1'b0;
         end
@@ -313,7 +325,9 @@ module tb_cdc_master #(
         end else begin
           automatic txn_t t = b_expect[id].pop_front();
           if (t.beat != t.len + 1) fail($sformatf("write response for ID %0h before its data", id));
-          if (rsp_i.b.resp == 2'b00) begin
+          if (t.cut_lock && rsp_i.b.resp == 2'b00) begin
+            cut_locks++;
+          end else if (rsp_i.b.resp == 2'b00) begin
             apply_write(t);
             if (t.len >= 8) long_writes++;
           end else if (rsp_i.b.resp == 2'b10 && t.far_reset) begin

@@ -112,14 +112,15 @@ module tb_width;
     .narrow_req_t(ini128_req_t),
     .narrow_rsp_t(ini128_rsp_t)
   ) u_down256 (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .wide_req_i  (down256_master_req),
-    .wide_rsp_o  (down256_master_rsp),
-    .narrow_req_o(down256_slave_req),
-    .narrow_rsp_i(down256_slave_rsp),
-    .aw_cont_o   (),
-    .ar_cont_o   ()
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .wide_req_i   (down256_master_req),
+    .wide_rsp_o   (down256_master_rsp),
+    .narrow_req_o (down256_slave_req),
+    .narrow_rsp_i (down256_slave_rsp),
+    .aw_cont_o    (),
+    .ar_cont_o    (),
+    .narrow_open_i(1'b1)
   );
 
   tb_axi_mem_slave #(.req_t(ini128_req_t), .rsp_t(ini128_rsp_t), .DataW(128), .IdW(4),
@@ -143,20 +144,20 @@ module tb_width;
     .NarrowW     (64),
     .IdW         (8),
     .NumIdLanes  (8),
-    .ArRegister  (1'b1),
     .wide_req_t  (tgt128_req_t),
     .wide_rsp_t  (tgt128_rsp_t),
     .narrow_req_t(tgt64_req_t),
     .narrow_rsp_t(tgt64_rsp_t)
   ) u_down128 (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .wide_req_i  (down128_master_req),
-    .wide_rsp_o  (down128_master_rsp),
-    .narrow_req_o(down128_slave_req),
-    .narrow_rsp_i(down128_slave_rsp),
-    .aw_cont_o   (),
-    .ar_cont_o   ()
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .wide_req_i   (down128_master_req),
+    .wide_rsp_o   (down128_master_rsp),
+    .narrow_req_o (down128_slave_req),
+    .narrow_rsp_i (down128_slave_rsp),
+    .aw_cont_o    (),
+    .ar_cont_o    (),
+    .narrow_open_i(1'b1)
   );
 
   tb_axi_mem_slave #(.req_t(tgt64_req_t), .rsp_t(tgt64_rsp_t), .DataW(64), .IdW(8),
