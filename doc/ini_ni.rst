@@ -88,8 +88,8 @@ The ports are those of the tile interface, plus ``restore_i``.
        Taken a cycle late, like ``instance_id_i``.
    * - ``events_o``
      - out
-     - event pulses for the error manager, one cycle after the event, two
-       for an AR or AW burst that ends at once (see "Events")
+     - event pulses and the SLVERR count for the error manager, two cycles
+       after the event (see "Events")
 
 The answer header carries the algorithm of the request copy answered in
 ``head_t.copy_alg``. The NI uses it in NACKs.
@@ -197,8 +197,8 @@ kept away from wide loads:
   ahead, so it gives up a cycle later,
 - the head for a second critical copy is copied out of the output register
   a cycle later, and the read joins its ID list a cycle later,
-- the errors of a burst that ends at once are reported a cycle later than
-  other events (see "Events").
+- every event is registered before it is counted and reported (see
+  "Events").
 
 Write path
 ~~~~~~~~~~
@@ -234,9 +234,9 @@ preferred, YX when the source's registers rule XY out or the XY health bit of
 D is set. The current algorithm changes only when no non-critical copy to D
 is out or early on it. It changes then whether or not a new piece is
 waiting, so the syncs that follow take the new one. No re-send holds the
-change back. Resends and early re-sends keep their own algorithm, and a
-non-critical repeat takes the preferred algorithm at once, also while
-copies still hold the current one, so a repeat never leaves on a path
+change back. A resend takes the other algorithm of its last send. A
+non-critical repeat or early copy takes the preferred algorithm at once,
+also while copies still hold the current one, so it never leaves on a path
 whose health bit is set while the other path is allowed and healthy. A
 critical piece (AxUSER bit 0, or force-critical) goes on every algorithm
 the registers allow, the two copies with one header and one send tick. When
@@ -327,8 +327,10 @@ Recovery
        failure when no other copy is out or early. Unreachable sets the health
        bit.
    * - NACK early
-     - the copy goes early and is sent again on its algorithm, attempt bit
-       unchanged, once its sequence number is the oldest open one
+     - the copy goes early and is sent again, attempt bit unchanged, once
+       its sequence number is the oldest open one. A critical piece sends it
+       on its own algorithm, a non-critical one on the preferred algorithm,
+       and an early copy left unsent is dropped
    * - first failure
      - resend with attempt 1 on the other algorithm (the same one when the
        registers rule the other out), a critical piece on both
@@ -378,8 +380,15 @@ Events
 ------
 
 The NI reports the events of the error manager on ``events_o`` from flops,
-one cycle after the event. With them it reports one sequence number and one
-address, which the error manager keeps in its first-error record.
+two cycles after the event. Every event is registered once where it is
+raised, the slot table's in the slot table, and the count and the report
+are formed from these flops. The SLVERR flag counts one event and
+``slverr_more`` the others of the same cycle. Every slot that ends with
+SLVERR counts, so a dead local router that ends every waiting slot at once
+reports all of them, and a burst that ends at once in the same cycle adds
+one. With the events the NI reports one sequence number and one address,
+which the error manager keeps in its first-error record. They belong to the
+event with the lowest code, as the record does.
 
 .. list-table::
    :header-rows: 1
@@ -389,20 +398,20 @@ address, which the error manager keeps in its first-error record.
      - sequence number and address reported
    * - timeout, and SLVERR after a timeout
      - those of the expired slot
-   * - SLVERR after a re-send without a route
-     - those of the slot
-   * - SLVERR after a NACK, NACK, unreachable
-     - the sequence number of the answer, the address of its slot
-   * - SLVERR of a held write without a route or held too long by the cap
+   * - SLVERR of slots
+     - those of the lowest slot that ended with SLVERR in the cycle, and
+       zero as the sequence number of a held write
+   * - SLVERR of a read or write burst that ends at once (no route, held too
+       long by the cap, or a dead local router)
      - zero, the address of the piece
-   * - SLVERR of a read without a route or held too long by the cap
-     - zero, the address of the piece, a cycle later than other events
+   * - NACK, unreachable, drops
+     - the sequence number of the answer, the address of its slot
    * - DECERR
-     - the address of the burst, a cycle later than other events
+     - the address of the burst, unless a drop or an unreachable answer is
+       reported in the same cycle
 
-The errors of an AR or AW burst that ends at once follow the address decode
-of the arriving AR, so they are registered once more before they are
-reported, and only flops select the reported address.
+A slot reported for SLVERR is done, or still filling for a write, in the
+cycle after it ended, so its fields are read from the slot table then.
 
 RAMs and buffers
 ----------------
@@ -440,12 +449,14 @@ Timing
 
 ``make synth TOP=tmw_ini_ni`` synthesizes the NI at the ASAP7 slow corner
 against the team's constraints, which put 40 % of the period on every input.
-Every path meets them, with 34.7 ps of slack at the worst one (from the
-answer offered by the reorder unit into the state of a slot). Two changes
-took the earlier worst paths out of the way: the write split starts from its
-own progress registers (see "Write path"), and each slot checks an answer
-that names it against its own state, so its accept, NACK and answered
-events pass neither the tag's select of the slot nor the fanout of a shared
+Every path meets them, with 39.0 ps of slack at the worst one on the RTL of
+commit c85a819 (from the state of a slot into the count of the write
+queue). The run before, at 34.7 ps, had its worst path from the answer
+offered by the reorder unit into the state of a slot. Two changes took the
+earlier worst paths out of the way: the write split starts from its own
+progress registers (see "Write path"), and each slot checks an answer that
+names it against its own state, so its accept, NACK and answered events
+pass neither the tag's select of the slot nor the fanout of a shared
 result.
 
 In ``make synth TOP=tmw_tile`` the fabric clock has 93.5 ps of slack, and
@@ -571,6 +582,17 @@ watchdog.
      - a read resent on XY while the source registers ruled YX out is
        repeated after a restore and an unreachable NACK on XY, once its own
        answer has freed the last copy on XY: the repeat takes YX at once
+   * - ``ini_early_health``
+     - a read that failed once on XY is NACKed early on YX. A restore
+       clears the health bits and an older read's timeout sets the YX one:
+       the early copy takes XY, where a copy on YX would be refused and end
+       the read in SLVERR (``top_early_after_restore`` builds the same case in
+       the whole fabric)
+   * - ``ini_slverr_count``
+     - twelve single-piece reads and writes wait when the local router
+       dies: the error manager's SLVERR counter reads twelve, as many as the
+       master's SLVERR responses, and the first error names the lowest slot
+       with OVERFLOW set
    * - ``ini_ep_reset_short``
      - an endpoint reset of two cycles while every answer is still out: no
        request is taken before the last old answer has come
@@ -606,12 +628,6 @@ Not built, and known issues
 - A held read or write waits at the head of its queue for the span rule or a
   path change of its destination, and the requests behind it wait with it.
 - The token bucket is charged for one copy of a critical piece.
-- ``events_o`` has one SLVERR bit, so SLVERR events of several slots in one
-  cycle (a dead local router, or a slot and a burst that ends at once) count
-  as one.
-- The SLVERR events of slots ended by a dead local router, and of bursts
-  that end at once while it is dead, report the sequence number and address
-  of the latest answer, not their own.
 - A head sent in the cycle after a domain register fell may go toward a port
   that has just died; the router drains it and the timeout recovers it.
 - Repeats can amplify traffic under heavy loss, see "Recovery".

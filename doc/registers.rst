@@ -26,7 +26,7 @@ APB4 ``p*``              in   ``psel``, ``penable``, ``pwrite``, ``paddr[15:0]``
 ``router_ctrl_o[t]``     out  thresholds, kill bits and restore of router ``t``
 ``router_status_i[t]``   in   dead ports, reasons, domain registers, epoch, empty VCs
 ``router_events_i[t]``   in   event counts of router ``t`` in this cycle
-``ni_ctrl_o[t]``         out  settings of the initiator NI of tile ``t``
+``ni_ctrl_o[t]``         out  settings of the two NIs of tile ``t``
 ``restore_o``            out  the restore pulse, for the NIs
 ``ini_events_i[t]``      in   events of the initiator NI of tile ``t`` in this cycle
 ``tgt_events_i[t]``      in   events of the target NI of tile ``t`` in this cycle
@@ -53,8 +53,9 @@ transfer whose setup phase falls in those cycles is not lost: the block takes
 its first access cycle as the setup and answers with one wait state.
 
 * ``PSLVERR`` is returned for an address that no register occupies, for an
-  address whose two low bits are not zero, and for a restore refused while
-  busy. Such a transfer has no effect and reads zero.
+  address whose two low bits are not zero, for a restore refused while
+  busy, and for a write of ``LIFETIME`` that would leave the allowance at or
+  above the lifetime. Such a transfer has no effect and reads zero.
 * A write to a read-only register or field is ignored and answered OKAY.
 * ``pstrb`` selects the bytes that a write changes. A W1C bit is cleared only
   when its byte is written with a one.
@@ -101,6 +102,8 @@ Offset      Name             Access  Reset           Fields
                                                      ``AGE_THRESHOLD[23:16]``
 ``0x0014``  ``RESTORE``      WO, RO  ``0x00000000``  ``START[0]`` (WO),
                                                      ``BUSY[1]`` (RO)
+``0x0018``  ``LIFETIME``     RW      ``0x01000400``  ``LIFETIME[10:0]``,
+                                                     ``ALLOWANCE[26:16]``
 ``0x0020``  ``LINK_KILL_H``  RW      ``0x00000000``  ``LINKS[11:0]``
 ``0x0024``  ``LINK_KILL_V``  RW      ``0x00000000``  ``LINKS[11:0]``
 ``0x0028``  ``ROUTER_KILL``  RW      ``0x00000000``  ``ROUTERS[15:0]``
@@ -110,6 +113,27 @@ Offset      Name             Access  Reset           Fields
 router as ``ue_threshold``, ``hb_timeout`` and ``age_threshold``, whose
 meaning is given in the fault manager and allocator notes. Their reset values
 are those of ``Cfg.limits`` (4, 16 and 64 in the default configuration).
+
+Lifetime
+~~~~~~~~
+
+``LIFETIME`` holds the packet lifetime and the answer allowance of the whole
+fabric, both in cycles. They reach every NI alike, as ``timeout`` and
+``allowance`` of ``ni_ctrl_o[t]``, in the cycle after the access phase.
+``LIFETIME`` is also the per-slot timeout of every initiator NI. The
+allowance is used by the target NIs, which drop a copy that has not executed
+when its age is at least ``LIFETIME - ALLOWANCE`` (end-to-end protocol note,
+section "Answer allowance"). The reset values come from ``Cfg.limits``
+(``ni_timeout`` 1024 and ``answer_allowance`` 256 in the default
+configuration); the protocol note gives the budget behind 256.
+
+The allowance is kept below the lifetime. A write whose result, after its
+byte strobes are applied, has ``ALLOWANCE >= LIFETIME`` is refused with
+``PSLVERR`` and changes neither field. A lifetime of zero is therefore
+refused as well. Both fields sit in one register so that software can move
+them together in one write, for example a shorter lifetime with a smaller
+allowance. Software changes ``LIFETIME`` while no transaction is open,
+because a copy in flight is judged by the value in force when it arrives.
 
 Kill
 ~~~~
@@ -181,13 +205,13 @@ Network interface registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Tile ``t`` has four registers at ``0x2000 + 0x10*t``. They drive
-``ni_ctrl_o[t]`` directly.
+``ni_ctrl_o[t]`` directly, beside the lifetime and allowance of
+``LIFETIME``, which are the same for every tile.
 
 ==================  ================  ======  ==============  ====================
 Offset              Name              Access  Reset           Fields
 ==================  ================  ======  ==============  ====================
-``0x2000 + 0x10t``  ``NI_CTRL``       RW      ``0x00000400``  ``TIMEOUT[10:0]``,
-                                                              ``FORCE_CRITICAL[16]``
+``0x2000 + 0x10t``  ``NI_CTRL``       RW      ``0x00000000``  ``FORCE_CRITICAL[16]``
 ``0x2004 + 0x10t``  ``NI_QOS_MAP``    RW      ``0xFFAA5500``  ``QOS<q>[2q+1:2q]``
 ``0x2008 + 0x10t``  ``NI_BUCKET``     RW      ``0x000040FF``  ``RATE[7:0]``,
                                                               ``DEPTH[15:8]``
@@ -195,7 +219,8 @@ Offset              Name              Access  Reset           Fields
                                                               ``WR_LIMIT[13:8]``
 ==================  ================  ======  ==============  ====================
 
-``TIMEOUT`` is the per-attempt timeout and packet lifetime in cycles.
+``NI_CTRL`` has no timeout field: bits 10:0 are reserved, read zero and
+ignore writes, because the timeout is the fabric's ``LIFETIME``.
 ``QOS<q>`` is the fabric level of AxQOS value ``q``, and the reset map sends
 AxQOS 0 to 3 to level 0 and so on up to AxQOS 12 to 15 at level 3. ``RATE``
 is in flits per 256 cycles and ``DEPTH`` in flits. ``RD_LIMIT`` and
@@ -240,10 +265,12 @@ Events
 The event inputs carry, in every cycle, how many events of each kind
 happened. A router reports per port, and its ``corrected`` field holds up to
 4 events of a port and its ``uncorrectable`` and ``hb_missed`` fields up to 2,
-one for each word of the link that can carry the fault. An NI raises each kind
-at most twice in a cycle: its flag counts one, and the bit of the same code in
-``second`` counts another. ``second`` is set only with its flag. The code of
-an event is its counter slot ``k`` inside its unit.
+one for each word of the link that can carry the fault. An NI raises most
+kinds at most twice in a cycle: its flag counts one, and the bit of the same
+code in ``second`` counts another. SLVERR also adds ``slverr_more``, because
+the initiator NI can end every slot with SLVERR in one cycle. ``second`` and
+``slverr_more`` are set only with their flag. The code of an event is its
+counter slot ``k`` inside its unit.
 
 ====  ==================  ===========  ====  ==================  ===========
 Code  Router event        Cause        Code  NI event            Cause
@@ -373,8 +400,9 @@ Verification
 ``tmw_apb_bfm`` and drives the status and event inputs. Its model is written
 from this note, and its offsets, reset values and access types come from the
 register map package that the generator writes, never from the RTL. Each
-test is selected with ``+test=`` and runs in ``make test``. All eleven pass on
-the simulator and on Verilator (``make test SIM=verilator``).
+test is selected with ``+test=`` and runs in ``make test``. Every line of
+``dv/tests.txt`` that starts with ``regs_`` passes on the simulator and on
+Verilator (``make test SIM=verilator``).
 
 =========================  =======================================================
 Test                       What it checks
@@ -412,6 +440,13 @@ Test                       What it checks
                            the correctable threshold passed by one and by several
                            events, no second interrupt without a new pass, a
                            threshold written below the total
+``regs_lifetime``          the former per-tile timeout bits written apart on two
+                           tiles read zero and change no NI; edges of the legal
+                           values; allowance equal to or above the lifetime and a
+                           zero lifetime refused, also by byte strobes that leave
+                           such a value; 600 random writes and strobes against the
+                           model; in every cycle all NIs carry one lifetime and
+                           allowance, with the allowance below the lifetime
 ``regs_header``            the header and the testbench map match the generator
 =========================  =======================================================
 
@@ -426,6 +461,8 @@ Known gaps
 ~~~~~~~~~~
 
 * No formal proof covers the block.
+* A change of ``LIFETIME`` while transactions are open is not tested. The
+  note asks software to change it only when no transaction is open.
 * The counters are kept per event kind for the whole fabric, not per tile.
   Only the first-error record tells where an error was.
 * The record has no time stamp, and ``OVERFLOW`` does not tell how many

@@ -45,14 +45,18 @@ Port                   Dir  Meaning
 ``inj_credit_i[v]``    in   credit pulse for ``VcRsp0`` (0) and ``VcRsp1`` (1)
 ``dr_i``               in   domain registers of the local router
 ``local_dead_i``       in   the local router is killed or dead
-``ctrl_i``             in   NI settings; only ``timeout`` is used here
+``ctrl_i``             in   NI settings; only ``timeout`` and ``allowance`` are
+                            used here
 ``events_o``           out  events of one cycle, one or two cycles after them
 =====================  ===  =====================================================
 
 The NI keeps its own tick counter, reset by ``rst_ni`` and advanced every
 cycle, as every NI of the fabric does. The packet lifetime is
-``ctrl_i.timeout``, taken through a register, so a new value applies one
-cycle after it is written.
+``ctrl_i.timeout``, the same at every NI, and the answer span is the
+lifetime less ``ctrl_i.allowance``. Both are taken through registers (the
+span as one subtraction ahead of its register), so a new value applies one
+cycle after it is written. The NI asserts that the allowance is below the
+lifetime, which the register block guarantees.
 
 Request path
 ------------
@@ -115,19 +119,21 @@ Only when neither buffer holds a complete packet does F look at a
 single-flit packet in its arrival cycle. Its header comes straight from the
 local output, late in the cycle, so F does not classify it in full. F
 executes it at once when it is a good read of this instance and tile, not
-ejected as unreachable, alive, and its ``seq`` equals the ``expected`` of its
-source, and when the slave is out of reset and W, an outstanding entry and AR
-room are free. Such a copy is next whatever its ``base_offset``, and its base
-never moves ``expected``. The check uses one equality per source and two
-comparisons of the send tick against bounds taken from registers (the copy is
-alive while its send tick lies in the last lifetime ticks up to the current
-one). Every other single-flit packet stays in its buffer and is classified
-in full in the next cycle, so a sync, a NACK, a drop or a read that must wait
-costs one cycle more.
+ejected as unreachable, inside the answer span, and its ``seq`` equals the
+``expected`` of its source, and when the slave is out of reset and W, an
+outstanding entry and AR room are free. Such a copy is next whatever its
+``base_offset``, and its base never moves ``expected``. The check uses one
+equality per source and two comparisons of the send tick against bounds
+taken from registers (the copy is inside the answer span while its send
+tick lies in the last span ticks up to the current one). Every other
+single-flit packet stays in its buffer and is classified in full in the next
+cycle, so a sync, a NACK, a drop or a read that must wait costs one cycle
+more.
 
 For a request F takes the verdict, checks the instance ID, the opcode and the
 destination (any destination when the router ejected the packet as
-unreachable), and the age. It applies the base and classifies the copy:
+unreachable), and the age against the lifetime and the answer span. It
+applies the base and classifies the copy:
 
 ==============================================  =======================================
 Copy                                            F outcome
@@ -139,6 +145,7 @@ expired                                         dropped (``stale_drop``)
 sync                                            to W: acknowledge
 ejected as unreachable                          to W: NACK unreachable
 next, poisoned                                  to W: NACK lost
+next, past the answer span                      dropped (``late_drop``), nothing applied
 next, slave in reset                            to W: SLVERR; ``expected`` advances
 next                                            executed: issued, entry allocated,
                                                 ``expected`` advances
@@ -154,7 +161,13 @@ hold an execution from a whole sequence lap earlier, so F clears their
 written bits (all 32 when the jump is 32 or more). A sync whose base is
 behind changes nothing and is acknowledged all the same. An expired copy, a
 dropped one and a copy ejected as unreachable apply no base, because the
-last one belongs to another destination's sequence.
+last one belongs to another destination's sequence. A copy that would be
+next but is past the answer span applies nothing either, so that its
+sequence number stays unrecorded and its resend executes as a first copy.
+The span is checked again in every cycle that a copy waits at the head of
+F, so a copy that waits there for the slave is dropped once it passes the
+span. Every other class keeps its outcome past the span (end-to-end
+protocol note, section "Answer allowance").
 
 Drops do not need W and go ahead while W holds. Every other outcome waits
 while W holds or re-executes. An execution also waits for a free outstanding
@@ -342,9 +355,11 @@ Field                  Raised for
 =====================  =====================================================
 ``crc_drop``           bad verdict, foreign instance, wrong destination,
                        a sync ejected here as unreachable, a flit outside
-                       a packet, buffers emptied by a dead router
+                       a packet, a packet in each buffer emptied by a dead
+                       router
 ``stale_drop``         expired, window entry not owned by a write
-``late_drop``          stale, window entry not owned by a read
+``late_drop``          stale, window entry not owned by a read, next but
+                       past the answer span
 ``dup_drop``           second copy (window, attempt 0)
 ``nack``               every NACK queued
 ``unreachable``        NACK unreachable, response dropped without a path
@@ -353,19 +368,22 @@ Field                  Raised for
 ``unexpected_rsp``     B or R beat from the slave that no entry waits for
 =====================  =====================================================
 
-A late drop is a copy of a sequence number that has finished, which the
-protocol allows: the copy of a read that its repeat left behind, or any copy
-older than the window. It is counted apart from ``stale_drop`` so that it
-raises no error.
+A late drop is a copy that the protocol expects to drop in normal
+operation: the copy of a read that its repeat left behind, any copy older
+than the window, or a copy that arrives too late to be answered in time.
+It is counted apart from ``stale_drop`` so that it raises no error.
 
 Drops in F are registered once more before the merge, so they leave two
 cycles after the copy, and every other event one cycle after it.
 
-Two sources can raise one kind in the same cycle: ``crc_drop`` (F and the
-request buffers), ``stale_drop`` and ``late_drop`` (F and W), ``unreachable``
-(W and the injector) and ``unexpected_rsp`` (B and R). Both are reported in
-that cycle, the second as the kind's bit in ``second``, so the error manager
-adds two. ``seq`` and ``addr`` are those of the first event of the cycle, and
+Two sources can raise one kind in the same cycle: ``stale_drop`` and
+``late_drop`` (F and W), ``unreachable`` (W and the injector) and
+``unexpected_rsp`` (B and R). Both are reported in that cycle, the second as
+the kind's bit in ``second``, so the error manager adds two. ``crc_drop``
+can have three sources, F and each of the two request buffers, which a dead
+local router flushes in one cycle. At most two are reported in a cycle, and
+a third is carried in a small count and reported in a later cycle, so no
+drop is lost. ``seq`` and ``addr`` are those of the first event of the cycle, and
 for an unexpected response they are its AXI ID and zero.
 
 Memories
@@ -445,6 +463,22 @@ Test                          Checks
                               waits at the slave in the first entry and around
                               new requests; all dropped and counted, every real
                               response intact
+``tgt_allowance``             lifetime 600 and allowance 200: reads one tick
+                              inside and at the answer span (exact, at idle),
+                              writes 20 inside and 5 past it; late first
+                              copies dropped and their resends executed once;
+                              a late resend of a recorded write answered from
+                              the cache; a critical read whose late first copy
+                              is dropped and whose second copy executes, and
+                              one whose late second copy is a duplicate; a
+                              late resend parked; late poisoned and early
+                              copies NACKed; a first copy and resend both late,
+                              skipped by a later base; a late resend of a done
+                              read executed again or refused; a late copy
+                              during a slave reset dropped and executed after
+                              it
+``tgt_flush_pair``            a dead local router flushes a part packet in each
+                              request buffer in one cycle: two CRC drops
 ============================  ====================================================
 
 The model counts every event of the unit, and each test compares the counts
@@ -459,10 +493,21 @@ Timing
 
 ``make synth TOP=tmw_tgt_ni`` synthesizes the NI at the ASAP7 slow corner
 against the team's constraints, which put 40 % of the period on every input.
-Every path meets the fabric clock, with 146.2 ps of slack at the worst one
-(from the R capture register through the table match into the beat state of
-the matched entry). The full top has run about 200 ps worse than this block
-on the same path, so the block is held to a margin of about 150 ps.
+On the RTL of commit 07fbeea every path meets the fabric clock, with 107.8
+ps of slack at the worst one. That path runs from the front select of a
+request buffer through the class of stage F into the write queue's job
+count, the push of an execution. The full top has run about 200 ps worse
+than this block, so the margin of about 150 ps that the block is held to
+is not met now.
+
+Synthesis results of this block vary from run to run by more than the
+change they are meant to judge. On the RTL before the answer span (commit
+7b0b6ae) one run gave -186.6 ps on the filter path into the expected update
+register, and one run of commit 507f914, with the answer span but with the
+expected update still taken from the fate, gave +33.3 ps on the R capture
+path into the beat state. Each figure is from a single run. The expected
+update is now selected from the class bits, off the fate priority, which
+the assertions ``a_applies_fate`` and ``a_advances_fate`` tie to the fate.
 
 The structure behind that figure:
 
@@ -490,13 +535,13 @@ Open items
   the head. A VC holds at most six flits, and each of them reaches the head
   within one lifetime of arriving, which the wait bound of the protocol note
   ("Widths and lifetime") allows for.
-* F drops only expired copies, so a read that reaches F late in its lifetime
-  still executes, although its response cannot reach the initiator before
-  the slot times out. At a non-idempotent target the resend then finds the
-  entry done and is refused with SLVERR, as the protocol note prescribes, so
-  the master sees SLVERR after one timeout with both paths healthy. A
-  congested target gives this without any fault on its paths (sweep line
-  ``stress_hot_target_10`` of ``make sweep``, tile 10).
+* A copy that waits at the head of F for the slave, and passes the answer
+  span while it waits, is dropped and costs its slot one timeout. Under a
+  congested target both attempts of a slot can be dropped this way, and the
+  slot then ends with SLVERR although nothing executed.
+* The answer allowance covers only the time after F. A response that is
+  held longer than the allowance (a slave slower than the budget of the
+  protocol note) still reaches its initiator expired.
 * Events leave one or two cycles late.
 * No test reaches the second copy of a response that loses its path after
   the first copy left, nor a write whose last data flit is poisoned into a

@@ -25,8 +25,10 @@ module tmw_err_mgr
   localparam int unsigned PopW = 128;
   localparam int unsigned PopLevels = $clog2(PopW);
   localparam int unsigned SourceW = CorrectedW;  // events of one kind from one source and cycle
-  localparam int unsigned NiSourceW = 2;
-  localparam int unsigned IncW = SourceW + PopLevels;
+  localparam int unsigned NiSourceW = NiSlverrMoreW + 1;  // flag, second bit and slverr_more
+  localparam int unsigned NiLevels = $clog2(NumTiles);
+  localparam int unsigned IncW = (SourceW + PopLevels > NiSourceW + NiLevels) ? SourceW + PopLevels
+      : NiSourceW + NiLevels;
   localparam int unsigned SumSlots = 32;
   localparam int unsigned SumLevels = $clog2(SumSlots);
   localparam int unsigned UncorrIncW = IncW + SumLevels;
@@ -47,12 +49,13 @@ module tmw_err_mgr
   typedef logic [NumFaultCauses-1:0] causes_t;
   typedef logic [SourceW-1:0] source_count_t;
   typedef source_count_t [NumRouterEvents-1:0][NumPorts-1:0] router_counts_t;
-  typedef logic [NumNiEvents-1:0][NiSourceW-1:0] ni_counts_t;
+  typedef logic [NiSourceW-1:0] ni_count_t;
+  typedef ni_count_t [NumNiEvents-1:0] ni_counts_t;
   typedef logic [NumNiEvents-1:0] ni_flags_t;
 
-  if (NumTiles * NumPorts > PopW || NumCounters > SumSlots
+  if (NumTiles * NumPorts > PopW || NumCounters > SumSlots || NumTiles != (1 << NiLevels)
       || NumRouterEvents > (1 << CounterSlotW) || NumNiEvents > (1 << CounterSlotW)
-      || NiSourceW > SourceW || WordEventW > SourceW) begin : g_bad_cfg
+      || WordEventW > SourceW) begin : g_bad_cfg
     $error("error manager counts at most %0d event sources of one kind", PopW);
   end
 
@@ -97,6 +100,17 @@ module tmw_err_mgr
     // Pairwise, so the sum is a balanced tree
     for (int level = 0; level < PopLevels; level++) begin
       for (int i = 0; i < (PopW >> (level + 1)); i++) begin
+        partial[i] = partial[2*i] + partial[2*i+1];
+      end
+    end
+    return partial[0];
+  endfunction
+
+  function automatic inc_t add_tiles(ni_count_t [NumTiles-1:0] counts);
+    inc_t partial[NumTiles];
+    for (int i = 0; i < NumTiles; i++) partial[i] = inc_t'(counts[i]);
+    for (int level = 0; level < NiLevels; level++) begin
+      for (int i = 0; i < (NumTiles >> (level + 1)); i++) begin
         partial[i] = partial[2*i] + partial[2*i+1];
       end
     end
@@ -168,9 +182,13 @@ module tmw_err_mgr
     assign ini_first[t] = first_flags(ini_events_i[t]);
     assign tgt_first[t] = first_flags(tgt_events_i[t]);
 
+    // SLVERR adds its further events to the flag and the second bit
     for (genvar e = 0; e < NumNiEvents; e++) begin : g_ni_kind
-      assign ini_counts[t][e] = NiSourceW'(ini_first[t][e]) + NiSourceW'(ini_events_i[t].second[e]);
-      assign tgt_counts[t][e] = NiSourceW'(tgt_first[t][e]) + NiSourceW'(tgt_events_i[t].second[e]);
+      localparam logic HasMore = e == int'(NiSlverr);
+      assign ini_counts[t][e] = NiSourceW'(ini_first[t][e]) + NiSourceW'(ini_events_i[t].second[e])
+          + (HasMore ? NiSourceW'(ini_events_i[t].slverr_more) : '0);
+      assign tgt_counts[t][e] = NiSourceW'(tgt_first[t][e]) + NiSourceW'(tgt_events_i[t].second[e])
+          + (HasMore ? NiSourceW'(tgt_events_i[t].slverr_more) : '0);
     end
   end
 
@@ -210,24 +228,31 @@ module tmw_err_mgr
   for (genvar k = 0; k < NumCounters; k++) begin : g_count
     localparam int unsigned Cause = (k < NumRouterEvents) ? RouterCause[k%NumRouterEvents]
         : NiCause[(k - NumRouterEvents) % NumNiEvents];
-    source_count_t [PopW-1:0] sources;
+    if (k < NumRouterEvents) begin : g_router
+      source_count_t [PopW-1:0] sources;
 
-    always_comb begin
-      sources = '0;
-      for (int t = 0; t < NumTiles; t++) begin
-        if (k < NumRouterEvents) begin
+      always_comb begin
+        sources = '0;
+        for (int t = 0; t < NumTiles; t++) begin
           for (int p = 0; p < NumPorts; p++) begin
             sources[t*NumPorts+p] = router_q[t][k%NumRouterEvents][p];
           end
-        end else if (k < FirstTgtCounter) begin
-          sources[t] = SourceW'(ini_q[t][(k-FirstIniCounter)%NumNiEvents]);
-        end else begin
-          sources[t] = SourceW'(tgt_q[t][(k-FirstTgtCounter)%NumNiEvents]);
         end
       end
-    end
 
-    assign count_d[k] = add_sources(sources);
+      assign count_d[k] = add_sources(sources);
+    end else begin : g_ni
+      ni_count_t [NumTiles-1:0] sources;
+
+      always_comb begin
+        for (int t = 0; t < NumTiles; t++) begin
+          sources[t] = (k < FirstTgtCounter) ? ini_q[t][(k-FirstIniCounter)%NumNiEvents]
+              : tgt_q[t][(k-FirstTgtCounter)%NumNiEvents];
+        end
+      end
+
+      assign count_d[k] = add_tiles(sources);
+    end
 
     if (Cause == CauseNone) begin : g_info
       assign fault_count[k] = '0;

@@ -168,22 +168,18 @@ module tmw_ini_inject
   endfunction
 
   // The plan needs the kind, the algorithm and the critical bit of the
-  // candidate. A repeat takes the preferred algorithm, not the current one,
-  // because a refusal on a path known to be broken would count as a failure
-  // of its slot.
+  // candidate. A repeat or a non-critical early copy takes the preferred
+  // algorithm, not the current one or its own, because a refusal on a path
+  // known to be broken would count as a failure of its slot.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic plan_t resend_plan(send_cand_t c, logic [1:0] ok, logic xy_failed);
   /* verilator lint_on UNUSEDSIGNAL */
     plan_t p = '0;
     alg_e  first;
-    if (c.kind.resend || c.kind.repeat_rd) begin
-      first = c.kind.resend ? other(c.last_alg) : preferred_alg(ok, xy_failed);
-      if (c.piece.critical) p.plan = ok;
-      else if (ok[first]) p.plan = one_alg(first);
-      else p.plan = ok & one_alg(other(first));
-    end else begin
-      p.plan = c.kind.early & ok;
-    end
+    first = c.kind.resend ? other(c.last_alg) : preferred_alg(ok, xy_failed);
+    if (c.piece.critical) p.plan = (c.kind.resend || c.kind.repeat_rd) ? ok : c.kind.early & ok;
+    else if (ok[first]) p.plan = one_alg(first);
+    else p.plan = ok & one_alg(other(first));
     p.go = p.plan != 2'b00;
     p.fail = p.plan == 2'b00;
     return p;
@@ -239,8 +235,8 @@ module tmw_ini_inject
 
     // The algorithm also changes without a new piece once no copy holds the
     // old one in place, so later syncs take the new one. Re-sends never hold
-    // it: resends and early re-sends keep their own algorithm, and repeats
-    // take the preferred one.
+    // it: resends take the other algorithm of their last send, and repeats
+    // and non-critical early copies the preferred one.
     assign idle_switch_o[d] = route_ok[d] != 2'b00
         && preferred_alg(route_ok[d], health_i[d][AlgXy]) != cur_alg_i[d]
         && !out_any_i[d][cur_alg_i[d]];
@@ -1077,11 +1073,12 @@ module tmw_ini_inject
   a_read_first_ctrl :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_valid_i |-> rd_first_ctrl == rd_ctrl.copy[rd_ctrl.first]);
-  // A non-critical repeat never leaves on an algorithm whose health bit is
-  // set while the other one is allowed and its health bit is clear
+  // A non-critical repeat or early copy never leaves on an algorithm whose
+  // health bit is set while the other one is allowed and its health bit is
+  // clear
   a_repeat_healthy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rs_go && rs_cand_i.kind.repeat_rd && !rs_cand_i.kind.resend && !rs_cand_i.piece.critical
+    rs_go && !rs_cand_i.kind.resend && !rs_cand_i.piece.critical
     |-> !(rs_plan.plan == 2'b01 && health_i[rs_cand_i.piece.dst][AlgXy]
           && route_ok[rs_cand_i.piece.dst][AlgYx] && !health_i[rs_cand_i.piece.dst][AlgYx])
         && !(rs_plan.plan == 2'b10 && health_i[rs_cand_i.piece.dst][AlgYx]

@@ -180,7 +180,7 @@ module tmw_ini_ni
   logic                          resend_event;
   logic                          inject_slverr;
   logic                          slots_timeout;
-  logic                          slots_slverr;
+  logic [SlotW:0]                slots_slverr;
   logic                          slots_nack;
   logic                          slots_unreachable;
   logic                          slots_stale;
@@ -341,7 +341,7 @@ module tmw_ini_ni
     .resp_o           (resp),
     .has_seq_o        (has_seq),
     .timeout_o        (slots_timeout),
-    .slverr_o         (slots_slverr),
+    .slverr_count_o   (slots_slverr),
     .nack_o           (slots_nack),
     .unreachable_o    (slots_unreachable),
     .stale_drop_o     (slots_stale),
@@ -550,53 +550,83 @@ module tmw_ini_ni
   );
 
   // EVENTS
-  // Registered, a cycle after the event, so the port is driven from flops.
-  // The errors of an AR or AW burst that ends at once (DECERR, a read without
-  // a route, held too long by the cap or cut by a dead router) follow the
-  // address decode, so they are registered first and reported a cycle later
-  // than the other events. Only flops then select the reported address.
-  logic             burst_decerr_q;
-  logic [AddrW-1:0] burst_decerr_addr_q;
-  logic             burst_slverr_q;
-  logic             read_no_seq_q;    // the read SLVERR carries no sequence number
+  // Every event is registered before it is counted and again at the port,
+  // so the port is driven from flops. The slot table registers its own. A
+  // read or write burst that ends at once takes a slot without a sequence
+  // number and reports its address. The report follows the event with the
+  // lowest code, as the error record does.
+  typedef logic [NiSlverrMoreW:0] slverr_count_t;
+
+  logic             resend_q;
+  logic             crc_drop_q;
+  logic             ejected_drop_q;
+  logic             decerr_q;
+  logic [AddrW-1:0] decerr_addr_q;
+  logic             read_slverr_q;    // a read burst ended at once with SLVERR
   logic [AddrW-1:0] read_addr_q;
+  logic             write_slverr_q;   // the same for a write burst
+  logic [AddrW-1:0] write_addr_q;
+  slverr_count_t    slverr_count;
   ni_events_t       events;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      burst_decerr_q <= 1'b0;
-      burst_slverr_q <= 1'b0;
-      read_no_seq_q <= 1'b0;
+      resend_q <= 1'b0;
+      crc_drop_q <= 1'b0;
+      ejected_drop_q <= 1'b0;
+      decerr_q <= 1'b0;
+      read_slverr_q <= 1'b0;
+      write_slverr_q <= 1'b0;
     end else begin
-      burst_decerr_q <= split_decerr;
-      burst_slverr_q <= inject_slverr || (split_rd_error && split_rd_error_resp == RespSlvErr);
-      read_no_seq_q <= inject_slverr;
+      resend_q <= resend_event;
+      crc_drop_q <= crc_drop;
+      ejected_drop_q <= ejected_drop;
+      decerr_q <= split_decerr;
+      read_slverr_q <= inject_slverr || (split_rd_error && split_rd_error_resp == RespSlvErr);
+      write_slverr_q <= wr_alloc && wr_error && wr_error_resp == RespSlvErr;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    burst_decerr_addr_q <= split_decerr_addr;
+    decerr_addr_q <= split_decerr_addr;
     read_addr_q <= rd_piece.addr;
+    write_addr_q <= wr_piece.addr;
   end
+
+  // A DECERR is no error of the fabric, so a fault of the same cycle keeps
+  // the report
+  logic other_fault;
+
+  assign other_fault = slots_stale || slots_unreachable || crc_drop_q || ejected_drop_q;
+
+  assign slverr_count = slverr_count_t'(slots_slverr) + slverr_count_t'(read_slverr_q)
+      + slverr_count_t'(write_slverr_q);
 
   always_comb begin
     events = '0;
     events.timeout = slots_timeout;
-    events.resend = resend_event;
-    events.slverr = slots_slverr || burst_slverr_q || (wr_alloc && wr_error && wr_error_resp == RespSlvErr);
-    events.decerr = burst_decerr_q;
+    events.resend = resend_q;
+    events.slverr = slverr_count != '0;
+    events.slverr_more = (slverr_count != '0) ? NiSlverrMoreW'(slverr_count - 1'b1) : '0;
+    events.decerr = decerr_q;
     events.nack = slots_nack;
-    events.crc_drop = crc_drop;
+    events.crc_drop = crc_drop_q;
     events.stale_drop = slots_stale;
     events.dup_drop = slots_dup;
-    events.unreachable = slots_unreachable || ejected_drop;
+    events.unreachable = slots_unreachable || ejected_drop_q;
+    events.second[NiUnreachable] = slots_unreachable && ejected_drop_q;
     events.seq = slots_seq;
     events.addr = slots_addr;
-    if (burst_decerr_q) begin
-      events.addr = burst_decerr_addr_q;
-    end else if (read_no_seq_q) begin
-      events.seq = '0;
-      events.addr = read_addr_q;
+    if (!slots_timeout && slots_slverr == '0) begin
+      if (read_slverr_q) begin
+        events.seq = '0;
+        events.addr = read_addr_q;
+      end else if (write_slverr_q) begin
+        events.seq = '0;
+        events.addr = write_addr_q;
+      end else if (decerr_q && !other_fault) begin
+        events.addr = decerr_addr_q;
+      end
     end
   end
 
@@ -622,7 +652,11 @@ module tmw_ini_ni
 
   a_events_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !$isunknown(event_flags) && (!(events_o.timeout || events_o.decerr) || !$isunknown({events_o.seq, events_o.addr})));
+    !$isunknown({event_flags, events_o.second, events_o.slverr_more})
+    && (!(events_o.timeout || events_o.decerr || events_o.slverr) || !$isunknown({events_o.seq, events_o.addr})));
+  // The slot table and the two bursts never count more than a slot each
+  a_slverr_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slverr_count <= slverr_count_t'(NumSlots));
   a_read_slot_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_send && rd_error));
 `endif

@@ -77,9 +77,9 @@ module tmw_ini_slots
   output logic [NumSlots-1:0][1:0]          resp_o,
   output logic [NumSlots-1:0]               has_seq_o,
 
-  // Events
+  // Events, a cycle late
   output logic                              timeout_o,
-  output logic                              slverr_o,
+  output logic [SlotW:0]                    slverr_count_o,
   output logic                              nack_o,
   output logic                              unreachable_o,
   output logic                              stale_drop_o,
@@ -177,9 +177,11 @@ module tmw_ini_slots
       n.floor = e.tick;
       n.sent = e.plan;
     end
+    // An early copy that was not sent again is dropped, because a
+    // non-critical one may leave on the other algorithm
     for (int a = 0; a < 2; a++) begin
       if (e.plan[a]) n.copy[a] = CopyOut;
-      else if (!e.early) n.copy[a] = CopyIdle;
+      else if (!e.early || s.copy[a] == CopyEarly) n.copy[a] = CopyIdle;
     end
     if (!e.early) begin
       n.resend = 1'b0;
@@ -836,26 +838,83 @@ module tmw_ini_slots
   end
 
   // EVENTS
-  assign timeout_o = timeout_fire;
-  assign slverr_o = |slverr_set;
-  assign nack_o = nack_take;
-  assign unreachable_o = nack_take && rsp_i.head.status == NackUnreachable;
-  assign stale_drop_o = rsp_valid_i && !rsp_accept_o && !nack_take && (!rsp_young || !rsp_above_floor);
-  assign dup_drop_o = rsp_valid_i && !rsp_accept_o && !nack_take && rsp_young && rsp_above_floor;
-  // A held write that ends without a sequence number reports its address. A
-  // re-send without a route reports its own slot, which it may end.
+  // Events leave from flops a cycle late. Every slot that ended with SLVERR
+  // is counted, and the report names the lowest of them, which is done or
+  // still filling in that cycle and keeps its fields. A slot without a
+  // sequence number reports zero. A timeout goes first, because the error
+  // record takes the lowest event code.
+  function automatic logic [SlotW:0] count_ones(logic [NumSlots-1:0] bits);
+    logic [SlotW:0] partial[NumSlots];
+    for (int s = 0; s < NumSlots; s++) partial[s] = (SlotW + 1)'(bits[s]);
+    for (int level = 0; level < SlotW; level++) begin
+      for (int s = 0; s < (NumSlots >> (level + 1)); s++) partial[s] = partial[2*s] + partial[2*s+1];
+    end
+    return partial[0];
+  endfunction
+
+  logic [NumSlots-1:0] slverr_q;
+  logic                timeout_q;
+  logic                nack_q;
+  logic                unreachable_q;
+  logic                stale_drop_q;
+  logic                dup_drop_q;
+  logic [SeqW-1:0]     event_seq;
+  logic [AddrW-1:0]    event_addr;
+  logic [SeqW-1:0]     event_seq_q;
+  logic [AddrW-1:0]    event_addr_q;
+  logic [SlotW-1:0]    slverr_first;
+
   always_comb begin
-    event_seq_o = rsp_i.head.seq;
-    event_addr_o = rsp_piece.addr;
+    event_seq = rsp_i.head.seq;
+    event_addr = rsp_piece.addr;
     if (timeout_fire) begin
-      event_seq_o = sweep_slot.seq;
-      event_addr_o = piece_q[expired_slot_q].addr;
-    end else if (fail_valid_i) begin
-      event_seq_o = '0;
-      event_addr_o = piece_q[fail_slot_i].addr;
-    end else if (noroute_valid_i) begin
-      event_seq_o = slot_q[noroute_slot_i].seq;
-      event_addr_o = piece_q[noroute_slot_i].addr;
+      event_seq = sweep_slot.seq;
+      event_addr = piece_q[expired_slot_q].addr;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slverr_q <= '0;
+      timeout_q <= 1'b0;
+      nack_q <= 1'b0;
+      unreachable_q <= 1'b0;
+      stale_drop_q <= 1'b0;
+      dup_drop_q <= 1'b0;
+      event_seq_q <= '0;
+      event_addr_q <= '0;
+    end else begin
+      slverr_q <= slverr_set;
+      timeout_q <= timeout_fire;
+      nack_q <= nack_take;
+      unreachable_q <= nack_take && rsp_i.head.status == NackUnreachable;
+      stale_drop_q <= rsp_valid_i && !rsp_accept_o && !nack_take && (!rsp_young || !rsp_above_floor);
+      dup_drop_q <= rsp_valid_i && !rsp_accept_o && !nack_take && rsp_young && rsp_above_floor;
+      event_seq_q <= event_seq;
+      event_addr_q <= event_addr;
+    end
+  end
+
+  always_comb begin
+    slverr_first = '0;
+    for (int s = NumSlots - 1; s >= 0; s--) begin
+      if (slverr_q[s]) slverr_first = SlotW'(s);
+    end
+  end
+
+  assign timeout_o = timeout_q;
+  assign slverr_count_o = count_ones(slverr_q);
+  assign nack_o = nack_q;
+  assign unreachable_o = unreachable_q;
+  assign stale_drop_o = stale_drop_q;
+  assign dup_drop_o = dup_drop_q;
+
+  always_comb begin
+    event_seq_o = event_seq_q;
+    event_addr_o = event_addr_q;
+    if (!timeout_q && slverr_q != '0) begin
+      event_seq_o = slot_q[slverr_first].has_seq ? slot_q[slverr_first].seq : '0;
+      event_addr_o = piece_q[slverr_first].addr;
     end
   end
 
@@ -928,6 +987,9 @@ module tmw_ini_slots
   a_rel_used :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     dst_sel_valid_q |-> dst_sel_hot_q == NumTiles'(1) << dst_sel_q && rel_used == rel_used_sub);
+  a_slverr_reported_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slverr_q != '0 |-> slot_q[slverr_first].state inside {SlotDone, SlotFill});
   a_rd_alloc_sends :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_alloc_i |-> !send_valid_i && rd_send_i.slot == rd_pick_o && rd_pick_valid_o && rd_valid_i);

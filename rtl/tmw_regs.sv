@@ -47,10 +47,16 @@ module tmw_regs
       || NumLinksH > ApbDataW || NumLinksV > ApbDataW) begin : g_bad_cfg
     $error("register block supports the %0dx%0d mesh of the package only", MeshX, MeshY);
   end
+  if (Cfg.limits.answer_allowance >= Cfg.limits.ni_timeout) begin : g_bad_allowance
+    $error("the answer allowance must be below the lifetime");
+  end
 
+  // The lifetime and the allowance are the fabric's, so the per-tile copy
+  // leaves them at zero and the outputs take them from LIFETIME
   function automatic ni_ctrl_t ni_reset();
     ni_ctrl_t value;
-    value.timeout = Cfg.limits.ni_timeout;
+    value.timeout = '0;
+    value.allowance = '0;
     value.force_critical = 1'b0;
     // AxQOS 0-3 to level 0 up to AxQOS 12-15 to level 3
     for (int q = 0; q < AxQosLevels; q++) value.qos_map[q] = QosW'(q / (AxQosLevels / NumQos));
@@ -96,6 +102,7 @@ module tmw_regs
   strb_t                          strb_q;
   word_t                          rdata_q;
   logic                           restore_req_q;
+  logic                           lifetime_bad_q;
   logic                           err_write_q;
 
   assign setup = psel_i && (!penable_i || !access_q);
@@ -104,16 +111,39 @@ module tmw_regs
   logic           [          7:0] ue_threshold_q;
   logic           [          7:0] hb_timeout_q;
   logic           [          7:0] age_threshold_q;
+  logic           [ TimeoutW-1:0] lifetime_q;
+  logic           [ TimeoutW-1:0] allowance_q;
   logic           [NumLinksH-1:0] kill_h_q;
   logic           [NumLinksV-1:0] kill_v_q;
   logic           [ NumTiles-1:0] kill_router_q;
+  // Only the per-tile fields of ni_q are read
+  /* verilator lint_off UNUSEDSIGNAL */
   ni_ctrl_t       [ NumTiles-1:0] ni_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   router_status_t [ NumTiles-1:0] status_q;
   logic                           restore_q;
   logic           [    BusyW-1:0] busy_count_q;
   logic                           busy;
 
   assign busy = busy_count_q != '0;
+
+  // LIFETIME CHECK
+  // The write is judged in its setup phase, on the value it would leave
+  word_t lifetime_word;
+  /* verilator lint_off UNUSEDSIGNAL */
+  word_t lifetime_next;  // only its two fields are compared
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  lifetime_legal;
+
+  always_comb begin
+    lifetime_word = '0;
+    lifetime_word[LifetimeLsb+:TimeoutW] = lifetime_q;
+    lifetime_word[AllowanceLsb+:TimeoutW] = allowance_q;
+  end
+
+  assign lifetime_next = apply_strobe(lifetime_word, pwdata_i, pstrb_i);
+  assign lifetime_legal =
+      lifetime_next[AllowanceLsb+:TimeoutW] < lifetime_next[LifetimeLsb+:TimeoutW];
 
   // READ MUX
   function automatic word_t router_word(router_status_t status, logic [UnitRegW-1:0] register);
@@ -136,13 +166,12 @@ module tmw_regs
     return word;
   endfunction
 
+  // The lifetime fields of a tile are not in its registers
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic word_t ni_word(ni_ctrl_t ni, logic [UnitRegW-1:0] register);
     word_t word = '0;
     case (register)
-      RegNiCtrl: begin
-        word[TimeoutW-1:0] = ni.timeout;
-        word[16] = ni.force_critical;
-      end
+      RegNiCtrl: word[16] = ni.force_critical;
       RegNiQosMap: word = ni.qos_map;
       RegNiBucket: word[15:0] = {ni.bucket_depth, ni.bucket_rate};
       RegNiLimits: begin
@@ -153,6 +182,7 @@ module tmw_regs
     endcase
     return word;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     hit = 1'b0;
@@ -166,6 +196,7 @@ module tmw_regs
           OffInstance: read_word = word_t'(instance_id_i);
           OffFaultCtrl: read_word = {8'h00, age_threshold_q, hb_timeout_q, ue_threshold_q};
           OffRestore: read_word = word_t'({busy, 1'b0});
+          OffLifetime: read_word = lifetime_word;
           OffLinkKillH: read_word = word_t'(kill_h_q);
           OffLinkKillV: read_word = word_t'(kill_v_q);
           OffRouterKill: read_word = word_t'(kill_router_q);
@@ -200,6 +231,7 @@ module tmw_regs
       strb_q <= '0;
       rdata_q <= '0;
       restore_req_q <= 1'b0;
+      lifetime_bad_q <= 1'b0;
       err_write_q <= 1'b0;
     end else begin
       access_q <= setup;
@@ -212,14 +244,18 @@ module tmw_regs
         rdata_q <= pwrite_i ? '0 : read_word;
         restore_req_q <= pwrite_i && hit && block == BlockGlobal && offset == OffRestore
             && pstrb_i[0] && pwdata_i[0];
+        lifetime_bad_q <= pwrite_i && hit && block == BlockGlobal && offset == OffLifetime
+            && !lifetime_legal;
         err_write_q <= pwrite_i && hit && block == BlockErr;
       end
     end
   end
 
   // APB ACCESS PHASE
-  // A restore is refused when BUSY is set in the access phase. The response
-  // is PSLVERR and the write has no effect.
+  // A restore is refused when BUSY is set in the access phase, and a
+  // LIFETIME write whose allowance would not stay below its lifetime is
+  // refused whatever the state. The response is PSLVERR and the write has
+  // no effect.
   logic                     refuse;
   logic                     write;
   logic    [    BlockW-1:0] write_block;
@@ -227,7 +263,7 @@ module tmw_regs
   logic    [UnitIndexW-1:0] write_index;
   logic    [  UnitRegW-1:0] write_reg;
 
-  assign refuse = restore_req_q && busy;
+  assign refuse = (restore_req_q && busy) || lifetime_bad_q;
   assign write = access_q && write_q && hit_q && !refuse;
   assign write_block = addr_q[WordAddrW-1-:BlockW];
   assign write_offset = addr_q[OffsetW-1:0];
@@ -247,6 +283,7 @@ module tmw_regs
   always_comb begin
     case (write_offset)
       OffFaultCtrl: merged = {8'h00, age_threshold_q, hb_timeout_q, ue_threshold_q};
+      OffLifetime: merged = lifetime_word;
       OffLinkKillH: merged = word_t'(kill_h_q);
       OffLinkKillV: merged = word_t'(kill_v_q);
       default: merged = word_t'(kill_router_q);
@@ -259,12 +296,18 @@ module tmw_regs
       ue_threshold_q <= Cfg.limits.ue_threshold;
       hb_timeout_q <= Cfg.limits.hb_timeout;
       age_threshold_q <= Cfg.limits.age_threshold;
+      lifetime_q <= Cfg.limits.ni_timeout;
+      allowance_q <= Cfg.limits.answer_allowance;
       kill_h_q <= '0;
       kill_v_q <= '0;
       kill_router_q <= '0;
     end else if (write_global) begin
       case (write_offset)
         OffFaultCtrl: {age_threshold_q, hb_timeout_q, ue_threshold_q} <= merged[23:0];
+        OffLifetime: begin
+          lifetime_q <= merged[LifetimeLsb+:TimeoutW];
+          allowance_q <= merged[AllowanceLsb+:TimeoutW];
+        end
         OffLinkKillH: kill_h_q <= merged[NumLinksH-1:0];
         OffLinkKillV: kill_v_q <= merged[NumLinksV-1:0];
         OffRouterKill: kill_router_q <= merged[NumTiles-1:0];
@@ -307,10 +350,7 @@ module tmw_regs
         ni_q[t] <= NiReset;
       end else if (write_tile) begin
         case (write_reg)
-          RegNiCtrl: begin
-            ni_q[t].timeout <= ni_merged[TimeoutW-1:0];
-            ni_q[t].force_critical <= ni_merged[16];
-          end
+          RegNiCtrl: ni_q[t].force_critical <= ni_merged[16];
           RegNiQosMap: ni_q[t].qos_map <= ni_merged;
           RegNiBucket: {ni_q[t].bucket_depth, ni_q[t].bucket_rate} <= ni_merged[15:0];
           RegNiLimits: begin
@@ -323,7 +363,13 @@ module tmw_regs
     end
   end
 
-  assign ni_ctrl_o = ni_q;
+  always_comb begin
+    for (int t = 0; t < NumTiles; t++) begin
+      ni_ctrl_o[t] = ni_q[t];
+      ni_ctrl_o[t].timeout = lifetime_q;
+      ni_ctrl_o[t].allowance = allowance_q;
+    end
+  end
 
   // ROUTER STATUS
   // Taken into registers first because the status comes from every tile
@@ -461,6 +507,9 @@ module tmw_regs
 
   a_restore_only_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) restore_start |-> !busy);
+
+  a_allowance_below_lifetime :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) allowance_q < lifetime_q);
 
   a_restore_starts_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

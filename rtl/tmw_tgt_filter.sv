@@ -11,6 +11,7 @@ module tmw_tgt_filter
   input logic [   TickW-1:0] tick_i,
   input logic [   InstW-1:0] instance_id_i,
   input logic [TimeoutW-1:0] lifetime_i,
+  input logic [TimeoutW-1:0] answer_span_i,  // lifetime less the answer allowance
   input logic                slave_reset_i,
 
   // Request packets: complete ones in the buffers, and a single-flit one
@@ -196,13 +197,16 @@ module tmw_tgt_filter
   assign w_free = !w_valid_q || !w_hold;
   assign w_pass = w_free && !w_reexec;
 
-  // LIFETIME
+  // LIFETIME AND ANSWER SPAN
   // A copy is alive while its send tick lies in the last lifetime ticks, up
-  // to the current one. The bounds come from registers, so a late header
+  // to the current one, and may still execute while it lies in the last
+  // answer span ticks. The bounds come from registers, so a late header
   // meets two comparisons rather than a subtraction and a comparison.
   logic [TickW:0] alive_low;  // one bit more, for a window that wraps below zero
+  logic [TickW:0] answer_low;
 
   assign alive_low = {1'b0, tick_i} - (TickW + 1)'(lifetime_i) + 1'b1;
+  assign answer_low = {1'b0, tick_i} - (TickW + 1)'(answer_span_i) + 1'b1;
 
   function automatic logic alive(logic [TickW-1:0] send_tick, logic [TickW-1:0] now,
                                  logic [TickW:0] low, logic [TimeoutW-1:0] lifetime);
@@ -254,10 +258,12 @@ module tmw_tgt_filter
     FateNackEarly   = 4'd6,
     FateNackUnreach = 4'd7,
     FateWindow      = 4'd8,
-    FateSync        = 4'd9
+    FateSync        = 4'd9,
+    FateDropLate    = 4'd10   // would execute, but too old to be answered in time
   } fate_e;
 
   logic             expired;
+  logic             late;
   logic             sync;
   logic             bad;
   logic [BaseW-1:0] base_offset;
@@ -271,6 +277,7 @@ module tmw_tgt_filter
   fate_e            front_fate;
 
   assign expired = !alive(front_hdr.send_tick, tick_i, alive_low, lifetime_i);
+  assign late = !alive(front_hdr.send_tick, tick_i, answer_low, answer_span_i);
   assign sync = front_hdr.opcode == OpSync;
 
   // A sync ejected here as unreachable was meant for another tile, so it
@@ -318,6 +325,7 @@ module tmw_tgt_filter
     else if (sync) front_fate = FateSync;
     else if (front.unreachable) front_fate = FateNackUnreach;
     else if (is_next && front.status == PktPoisoned) front_fate = FateNackLost;
+    else if (is_next && late) front_fate = FateDropLate;
     else if (is_next && slave_reset_i) front_fate = FateRefuse;
     else if (is_next) front_fate = FateExec;
     else if (is_early) front_fate = FateNackEarly;
@@ -331,22 +339,25 @@ module tmw_tgt_filter
   // entry and AR room are free, and nothing else allocates before W, so W
   // never waits for them.
   logic request;  // trusted, alive, neither a sync nor ejected as unreachable
+  logic late_next;  // would record its sequence number, but is late
   logic needs_entry;
   logic room;
   logic front_drop;
   logic front_go;
 
   assign request = !bad && !expired && !sync && !front.unreachable;
+  assign late_next = request && is_next && front.status != PktPoisoned && late;
   assign needs_entry = request && ((is_next && front.status != PktPoisoned && !slave_reset_i)
       || (is_window && front_hdr.opcode == OpRead && front_hdr.attempt && !NonIdempotent));
   assign room = (front_hdr.opcode == OpWrite) ? wr_room_i : ar_room_i;
-  assign front_drop = bad || expired || (request && !is_next && !is_early && !is_window);
+  assign front_drop = bad || expired || late_next
+      || (request && !is_next && !is_early && !is_window);
   assign front_go = front_drop || (w_pass && (!needs_entry || (free_valid_i && room)));
 
   // STAGE F: SINGLE-FLIT PACKET IN ITS ARRIVAL CYCLE
-  // F executes a read at once when it is good, alive and exactly the
-  // expected sequence number of its source, and the slave, W, an entry and
-  // AR room are ready. Such a copy is next whatever its offset, and its base
+  // F executes a read at once when it is good, inside the answer span and
+  // exactly the expected sequence number of its source, and the slave, W, an
+  // entry and AR room are ready. Such a copy is next whatever its offset, and its base
   // never moves. Every other single-flit packet stays in its buffer and is
   // classified in full in the next cycle. The header comes straight from the
   // local output, so this check is kept to equalities and two comparisons.
@@ -368,14 +379,16 @@ module tmw_tgt_filter
   assign single_exec = single_i.status == PktGood && !single_i.unreachable
       && single_hdr.instance_id == instance_id_i && single_hdr.opcode == OpRead
       && single_hdr.dst == Tile && single_match_of[single_hdr.src] && !slave_reset_i
-      && alive(single_hdr.send_tick, tick_i, alive_low, lifetime_i);
+      && alive(single_hdr.send_tick, tick_i, answer_low, answer_span_i);
   assign single_go = single_exec && w_pass && free_valid_i && ar_room_i;
 
   // STAGE F: RESULT
   fate_e           fate;
   logic            go;
   logic            fate_drop;
-  logic            fate_drop_bad;  // header not trusted, or expired
+  logic            fate_drop_bad;  // header not trusted, expired or late: nothing applied
+  logic            applies;        // moves expected or applies the base
+  logic            advances;       // expected moves past the copy's own seq
   logic            base_moves;
   logic [SeqW-1:0] floor;
   logic [SeqW-1:0] expected;
@@ -383,7 +396,15 @@ module tmw_tgt_filter
   assign fate = any_front ? front_fate : FateExec;
   assign go = any_front ? front_go : single_go;
   assign fate_drop = any_front && front_drop;
-  assign fate_drop_bad = any_front && (front_fate == FateDropBad || front_fate == FateDropExpired);
+  assign fate_drop_bad = any_front && (front_fate == FateDropBad || front_fate == FateDropExpired
+      || front_fate == FateDropLate);
+
+  // The expected update is taken from the class bits rather than from the
+  // fate, which keeps the priority of every class off the update register.
+  // A late copy and one in a slave reset are next alike, and only the first
+  // of them is kept from the update by applies.
+  assign applies = !any_front || !(bad || expired || late_next || front.unreachable);
+  assign advances = !any_front || (request && is_next && front.status != PktPoisoned);
   assign base_moves = any_front && front_moves;
   assign floor = any_front ? front_floor : single_expected;
   assign expected = any_front ? front_expected : single_expected;
@@ -448,7 +469,7 @@ module tmw_tgt_filter
   logic [ WindowDepth-1:0] clear_run;
   logic [ WindowDepth-1:0] clear_mask;
 
-  assign base_applied = req_go && base_moves && !fate_drop_bad && fate != FateNackUnreach;
+  assign base_applied = req_go && base_moves && applies;
 
   always_comb begin
     if (clear_all_q) clear_run = '1;
@@ -485,9 +506,9 @@ module tmw_tgt_filter
       // head of each VC has its age checked while F stalls
       if (req_go || (req_valid && !pick_cpl && both_valid)) rr_q <= !sel;
       expected_q <= expected_now;
-      update_q <= req_go && !fate_drop_bad && fate != FateNackUnreach;
+      update_q <= req_go && applies;
       update_src_q <= hdr.src;
-      update_seq_q <= (fate == FateExec || fate == FateRefuse) ? hdr.seq + 1'b1 : floor;
+      update_seq_q <= advances ? hdr.seq + 1'b1 : floor;
     end
   end
 
@@ -768,7 +789,7 @@ module tmw_tgt_filter
 
   assign f_crc_drop   = req_go && fate == FateDropBad;
   assign f_stale_drop = req_go && fate == FateDropExpired;
-  assign f_late_drop  = req_go && fate == FateDropStale;
+  assign f_late_drop  = req_go && (fate == FateDropStale || fate == FateDropLate);
 
   // Registered here, because the drop decision is the last of F's cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -832,7 +853,22 @@ module tmw_tgt_filter
   assign floor_step = floor - expected;
   a_expected_forward :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_go && fate != FateDropBad && fate != FateDropExpired |-> !floor_step[SeqW-1]);
+    req_go && !fate_drop_bad |-> !floor_step[SeqW-1]);
+  // An execution in F always has the answer span left
+  a_exec_answerable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    f_exec |-> alive(hdr.send_tick, tick_i, answer_low, answer_span_i));
+  // The settings registers still hold zero in the first cycle after reset
+  a_span_in_lifetime :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lifetime_i != '0 |-> answer_span_i != '0 && answer_span_i <= lifetime_i);
+  // The class bits give the same update as the fate
+  a_applies_fate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_go |-> applies == (!fate_drop_bad && fate != FateNackUnreach));
+  a_advances_fate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_go && applies |-> advances == (fate == FateExec || fate == FateRefuse));
   a_cpl_not_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_take_o |-> !take_o[0] && !take_o[1]);
   // verilog_format: on

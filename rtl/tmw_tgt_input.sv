@@ -24,7 +24,7 @@ module tmw_tgt_input
   // Taken: the front packet of the VC, or the single packet when the VC has none
   input logic [NumReqVcs-1:0] take_i,
 
-  output logic discard_o  // flit or packet thrown away here
+  output logic [NumReqVcs-1:0] discard_o  // flit or packet thrown away here, per VC
 );
 
   localparam int unsigned PtrW = $clog2(Depth);
@@ -339,7 +339,7 @@ module tmw_tgt_input
 `endif
   end
 
-  assign discard_o = |vc_discard;
+  assign discard_o = vc_discard;
 
   // SINGLE-FLIT PACKET
   assign single_valid_o = |bypass_vc;

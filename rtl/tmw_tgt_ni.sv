@@ -24,7 +24,7 @@ module tmw_tgt_ni
 
   input  dr_set_t    dr_i,
   input  logic       local_dead_i,
-  // Only the timeout, which is also the packet lifetime, concerns the target side
+  // Only the lifetime and the answer allowance concern the target side
   /* verilator lint_off UNUSEDSIGNAL */
   input  ni_ctrl_t   ctrl_i,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -41,13 +41,20 @@ module tmw_tgt_ni
   end
 
   // SETTINGS
-  // The lifetime is taken through a register, because it meets the age of
-  // every copy late in stage F. A new setting applies one cycle later.
+  // The lifetime and the answer span are taken through registers, because
+  // they meet the age of every copy late in stage F. A new setting applies
+  // one cycle later.
   logic [TimeoutW-1:0] lifetime_q;
+  logic [TimeoutW-1:0] answer_span_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) lifetime_q <= '0;
-    else lifetime_q <= ctrl_i.timeout;
+    if (!rst_ni) begin
+      lifetime_q <= '0;
+      answer_span_q <= '0;
+    end else begin
+      lifetime_q <= ctrl_i.timeout;
+      answer_span_q <= ctrl_i.timeout - ctrl_i.allowance;
+    end
   end
 
   // REQUEST BUFFERS
@@ -57,7 +64,7 @@ module tmw_tgt_ni
   logic                     single_vc;
   req_pkt_t                 single;
   logic     [NumReqVcs-1:0] pkt_take;
-  logic                     input_discard;
+  logic     [NumReqVcs-1:0] input_discard;
 
   tmw_tgt_input u_input (
     .clk_i         (clk_i),
@@ -116,6 +123,7 @@ module tmw_tgt_ni
     .tick_i        (tick_q),
     .instance_id_i (instance_id_i),
     .lifetime_i    (lifetime_q),
+    .answer_span_i (answer_span_q),
     .slave_reset_i (slave_reset_i),
     .front_valid_i (front_valid),
     .front_i       (front),
@@ -301,17 +309,37 @@ module tmw_tgt_ni
       || w_events.slverr || w_events.nack || w_events.unreachable;
   assign f_any = f_events.crc_drop || f_events.stale_drop || f_events.late_drop;
 
+  // CRC DROP COUNT
+  // F and both request buffers can each drop in one cycle (a dead local
+  // router flushes both buffers at once), and the report carries two a
+  // cycle. A third drop is owed and reported in a later cycle.
+  localparam int unsigned CrcOwedW = 2;
+  localparam int unsigned CrcSumW = 3;
+
+  logic [CrcOwedW-1:0] crc_owed_q;
+  logic [ CrcSumW-1:0] crc_sum;
+  logic [ CrcSumW-1:0] crc_report;
+
+  assign crc_sum = CrcSumW'(f_events.crc_drop) + CrcSumW'(input_discard[0])
+      + CrcSumW'(input_discard[1]) + CrcSumW'(crc_owed_q);
+  assign crc_report = (crc_sum > CrcSumW'(2)) ? CrcSumW'(2) : crc_sum;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) crc_owed_q <= '0;
+    else crc_owed_q <= CrcOwedW'(crc_sum - crc_report);
+  end
+
   ni_events_t events;
 
   always_comb begin
     events = w_events;
-    events.crc_drop = f_events.crc_drop || input_discard;
+    events.crc_drop = crc_report != '0;
     events.stale_drop = f_events.stale_drop || w_events.stale_drop;
     events.late_drop = f_events.late_drop || w_events.late_drop;
     events.unreachable = w_events.unreachable || rsp_drop;
     events.unexpected_rsp = unexpected_b || unexpected_r;
     events.second = '0;
-    events.second[NiCrcDrop] = f_events.crc_drop && input_discard;
+    events.second[NiCrcDrop] = crc_report == CrcSumW'(2);
     events.second[NiStaleDrop] = f_events.stale_drop && w_events.stale_drop;
     events.second[NiLateDrop] = f_events.late_drop && w_events.late_drop;
     events.second[NiUnreachable] = w_events.unreachable && rsp_drop;
@@ -343,6 +371,11 @@ module tmw_tgt_ni
   a_no_initiator_events :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !events_o.timeout && !events_o.resend && !events_o.decerr);
+  a_crc_owed_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    crc_sum - crc_report <= CrcSumW'((1 << CrcOwedW) - 1));
+  a_allowance_below_lifetime :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_i.allowance < ctrl_i.timeout);
   a_response_vc :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     inj_o.ctrl.valid |-> inj_o.ctrl.vc == VcRsp0);

@@ -218,6 +218,7 @@ module fv_tgt_window
     .tick_i        ('0),
     .instance_id_i ('0),
     .lifetime_i    ('1),
+    .answer_span_i ('1),
     .slave_reset_i (1'b0),
     .front_valid_i (pkt_valid_q),
     .front_i       (pkt),

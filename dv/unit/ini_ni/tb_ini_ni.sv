@@ -60,6 +60,61 @@ module tb_ini_ni;
     .events_o     (events)
   );
 
+  // ERROR MANAGER
+  // The counters and the first-error record of the register block, fed by
+  // this NI alone and read through the word offsets of the register note
+  localparam logic [9:0] OffErrFirst = 10'h000;
+  localparam logic [9:0] OffErrFirstSeq = 10'h001;
+  localparam logic [9:0] OffErrFirstAddrLo = 10'h002;
+  localparam logic [9:0] OffErrFirstAddrHi = 10'h003;
+  localparam logic [9:0] OffCntIni = 10'h050;
+  localparam int         UnitIniCode = 1;
+  localparam int         CodeSlverr = 2;
+
+  router_events_t [NumTiles-1:0] err_router_events;
+  ni_events_t     [NumTiles-1:0] err_ini_events;
+  ni_events_t     [NumTiles-1:0] err_tgt_events;
+  logic [9:0]                    err_offset;
+  logic                          err_hit;
+  logic [31:0]                   err_data;
+  logic                          irq_fault;
+  logic                          irq_corr;
+
+  always_comb begin
+    err_router_events = '0;
+    err_tgt_events = '0;
+    err_ini_events = '0;
+    err_ini_events[Tile] = events;
+  end
+
+  tmw_err_mgr #(
+    .Cfg(Cfg)
+  ) u_err_mgr (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .instance_id_i  (2'd2),
+    .router_events_i(err_router_events),
+    .ini_events_i   (err_ini_events),
+    .tgt_events_i   (err_tgt_events),
+    .rd_offset_i    (err_offset),
+    .rd_hit_o       (err_hit),
+    .rd_data_o      (err_data),
+    .wr_valid_i     (1'b0),
+    .wr_offset_i    ('0),
+    .wr_data_i      ('0),
+    .wr_strb_i      ('0),
+    .irq_fault_o    (irq_fault),
+    .irq_corr_o     (irq_corr)
+  );
+
+  task automatic err_read(logic [9:0] offset, output logic [31:0] data);
+    @(negedge clk);
+    err_offset = offset;
+    #0.5;
+    if (!err_hit) fail($sformatf("error manager offset %h is not mapped", offset));
+    data = err_data;
+  endtask
+
   // KNOBS
   string  test_name;
   int     seed;
@@ -109,6 +164,7 @@ module tb_ini_ni;
   logic [AddrW-1:0] write_ptr[NumTiles];
   logic [AddrW-1:0] read_ptr[NumTiles];
   int     ev_timeout, ev_resend, ev_slverr, ev_decerr, ev_nack, ev_crc, ev_stale, ev_dup, ev_unreach;
+  int     slverr_most;  // SLVERR events of the busiest cycle
   bit     slverr_addr[logic [AddrW-1:0]];  // addresses the SLVERR events reported
 
   // What the NI reports with an event, and the first error as the error
@@ -677,6 +733,7 @@ module tb_ini_ni;
     end
     if (h.attempt) resends_seen++;
     t.copies++;
+    t.tag = int'(h.tag);
 
     // First sends draw in sequence order, and never more than the cap past the confirmed number
     key = {h.dst, h.seq};
@@ -1338,7 +1395,9 @@ module tb_ini_ni;
     if (rst_n) begin
       ev_timeout += int'(events.timeout);
       ev_resend += int'(events.resend);
-      ev_slverr += int'(events.slverr);
+      ev_slverr += int'(events.slverr) + int'(events.slverr_more);
+      if (events.slverr && int'(events.slverr_more) + 1 > slverr_most) slverr_most = int'(events.slverr_more) + 1;
+      if (!events.slverr && events.slverr_more != '0) fail("SLVERR count without its flag");
       if (events.slverr) slverr_addr[events.addr] = 1'b1;
       if (events.timeout) timeout_reports.push_back('{cycle, events.seq, events.addr});
       if (events.slverr) slverr_reports.push_back('{cycle, events.seq, events.addr});
@@ -1525,6 +1584,7 @@ module tb_ini_ni;
       last_sync[t] = -1;
     end
     for (int d = 0; d < 4; d++) dr[d] = edge_distance(tile_coord(Tile), port_e'(d));
+    err_offset = '0;
     ctrl = '0;
     ctrl.timeout = TimeoutW'(600);
     for (int q = 0; q < AxQosLevels; q++) ctrl.qos_map[q] = QosW'(q / 4);

@@ -94,6 +94,7 @@ package tb_ini_pkg;
     int             beats_seen;
     int             exec_beats;
     int             copies;      // request copies the interface sent for it
+    int             tag = -1;    // slot of its latest request copy
     bit             completed;
     bit             abandoned;   // its master was reset before the response
     logic [1:0]     got_resp;

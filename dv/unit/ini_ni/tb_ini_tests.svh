@@ -835,6 +835,122 @@ task automatic test_repeat_own_path();
   if (last_alg[14] != AlgYx) fail("the last copy to target 14 did not take YX");
 endtask
 
+// R0's copies are lost on XY and then on YX, so R0 ends with SLVERR after two
+// timeouts. R1's first copy is lost on XY too, and its resend on YX arrives
+// while R0 has not run, so it is NACKed early. A restore then clears the
+// health bits, and R0's second timeout sets the YX health bit. Once R0 has
+// ended, R1's early copy is due. It must leave on the preferred algorithm, XY.
+// On YX it is refused as unreachable, R1's second failure, and R1 ends with
+// SLVERR although XY is healthy.
+task automatic test_early_health();
+  txn_c  r0;
+  txn_c  r1;
+  rule_c early_on_yx;
+  longint start;
+  ctrl.timeout = TimeoutW'(300);
+  quiet_fabric();
+  void'(add_rule(1'b0, 9, 0, 0, RuleDrop, 0, 0, int'(AlgXy)));
+  void'(add_rule(1'b0, 9, 0, 1, RuleDrop, 0, 0, int'(AlgYx)));
+  void'(add_rule(1'b0, 9, 1, 0, RuleDrop, 0, 0, int'(AlgXy)));
+  early_on_yx = add_rule(1'b0, 9, 1, 1, RuleUnreach, 0, 1, int'(AlgYx));
+  r0 = line_read(9, 0, 1);
+  r1 = line_read(9, 1, 2);
+  r0.exp_resp = RespSlvErr;
+  issue(r0);
+  wait_cycles(20);
+  issue(r1);
+
+  start = cycle;
+  while (nacks_sent[NackEarly] == 0 && cycle - start < 2000) @(posedge clk);
+  if (nacks_sent[NackEarly] == 0) fail("R1's resend was never NACKed early");
+  if (r0.completed) fail("R0 ended before R1's resend was NACKed early");
+  restore <= 1'b1;
+  @(posedge clk);
+  restore <= 1'b0;
+  wait_done(r0, 2000);
+  wait_done(r1, 2000);
+  drain();
+  for (int i = 0; i < 3; i++) if (!rules[i].used) fail($sformatf("fault rule %0d never applied", i));
+  if (early_on_yx.used) fail("R1's early copy was sent again on YX after a restore left XY healthy");
+  if (r0.got_resp != RespSlvErr) fail($sformatf("R0 ended with %0d, SLVERR expected", r0.got_resp));
+  if (r1.got_resp != RespOkay) fail($sformatf("R1 ended with %0d, OKAY expected", r1.got_resp));
+  if (ev_timeout != 3) fail($sformatf("%0d timeouts, three expected (R0 twice, R1 once)", ev_timeout));
+  if (nacks_sent[NackEarly] != 1) fail($sformatf("%0d early NACKs, one expected", nacks_sent[NackEarly]));
+  if (last_alg[9] != AlgXy) fail("R1's last copy did not take XY");
+endtask
+
+// Twelve single-piece reads and writes to target 9, whose copies all vanish,
+// are waiting when the local router dies, so each of them ends with SLVERR in
+// the same cycle. The error manager's SLVERR counter must equal the number of
+// SLVERR responses the master saw, and the first error must name the piece of
+// the lowest slot with its own sequence number and address, with OVERFLOW set.
+task automatic test_slverr_count();
+  txn_c        waiting[$];
+  txn_c        lowest;
+  int          seen;
+  logic [31:0] count;
+  logic [31:0] first;
+  logic [31:0] first_seq;
+  logic [31:0] addr_lo;
+  logic [31:0] addr_hi;
+  longint      start;
+  ctrl.timeout = TimeoutW'(2000);
+  quiet_fabric();
+  mix.dst_mask = 16'h0001 << 9;
+  mix.max_len = 0;
+  mix.strobe_mode = 1;
+  mix.id_count = 4;
+  blackhole_dst = 9;
+  for (int i = 0; i < 12; i++) begin
+    txn_c t = (i % 3 == 2) ? make_txn(1'b1, 1) : line_read(9, i, IdW'(i % 4));
+    t.exp_resp = RespSlvErr;
+    issue(t);
+    waiting.push_back(t);
+  end
+  start = cycle;
+  foreach (waiting[i]) begin
+    while (waiting[i].copies == 0 && cycle - start < 2000) @(posedge clk);
+    if (waiting[i].copies == 0) fail($sformatf("%s never left", waiting[i].text()));
+  end
+  wait_cycles(10);
+  if (ev_slverr != 0) fail("SLVERR before the router died");
+
+  local_dead <= 1'b1;
+  wait_cycles(20);
+  local_dead <= 1'b0;
+  restore <= 1'b1;
+  @(posedge clk);
+  restore <= 1'b0;
+  drain();
+  wait_cycles(10);
+
+  seen = 0;
+  lowest = null;
+  foreach (waiting[i]) begin
+    if (waiting[i].got_resp == RespSlvErr) seen++;
+    if (lowest == null || waiting[i].tag < lowest.tag) lowest = waiting[i];
+  end
+  err_read(OffCntIni + 10'(CodeSlverr), count);
+  err_read(OffErrFirst, first);
+  err_read(OffErrFirstSeq, first_seq);
+  err_read(OffErrFirstAddrLo, addr_lo);
+  err_read(OffErrFirstAddrHi, addr_hi);
+  $display("slverr_count: %0d SLVERR responses, %0d SLVERR events (%0d in the busiest cycle), counter %0d",
+           seen, ev_slverr, slverr_most, count);
+  if (seen != 12) fail($sformatf("%0d SLVERR responses, twelve expected", seen));
+  if (slverr_most != 12) fail($sformatf("%0d SLVERR events in the busiest cycle, twelve expected", slverr_most));
+  if (ev_slverr != seen) fail($sformatf("%0d SLVERR events for %0d SLVERR responses", ev_slverr, seen));
+  if (count != 32'(seen)) fail($sformatf("SLVERR counter %0d after %0d SLVERR responses", count, seen));
+  if (!first[0] || first[9:8] != 2'(UnitIniCode) || first[15:12] != 4'(Tile) || first[27:24] != 4'(CodeSlverr)) begin
+    fail($sformatf("first error %h, a SLVERR of this initiator expected", first));
+  end
+  if (!first[1]) fail("OVERFLOW clear although twelve errors arrived in the capture cycle");
+  if (first_seq[SeqW-1:0] != seq_of(lowest) || {addr_hi[7:0], addr_lo} != lowest.addr) begin
+    fail($sformatf("first error seq %0d addr %h, expected seq %0d addr %h of %s in slot %0d", first_seq,
+                   {addr_hi[7:0], addr_lo}, seq_of(lowest), lowest.addr, lowest.text(), lowest.tag));
+  end
+endtask
+
 // A short endpoint reset while every answer is still on its way: the answers
 // of the old transactions are dropped, and requests taken after the reset wait
 // until every slot is free, so none of them gets an old answer.
@@ -1139,6 +1255,8 @@ task automatic run_test();
     "ini_repeat_switch": test_repeat_switch();
     "ini_repeat_health": test_repeat_health();
     "ini_repeat_own_path": test_repeat_own_path();
+    "ini_early_health": test_early_health();
+    "ini_slverr_count": test_slverr_count();
     "ini_ep_reset_short": test_ep_reset_short();
     "ini_xfill": test_xfill();
     "ini_qos_limit": test_qos_limit();

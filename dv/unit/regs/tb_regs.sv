@@ -189,6 +189,7 @@ module tb_regs;
   int reg_kill_h;
   int reg_kill_v;
   int reg_kill_router;
+  int reg_lifetime;
 
   function automatic int counter_reg(int k);
     if (k < NumRouterEvents) return find_offset(16'h3100 + 16'(4 * k));
@@ -254,6 +255,20 @@ module tb_regs;
     if (index == reg_err_first && !model[index][0]) model[index] = model[index] & 32'h2;
   endfunction
 
+  // A LIFETIME write is taken only when the allowance it leaves is below
+  // the lifetime it leaves
+  function automatic logic lifetime_legal(logic [31:0] data, logic [3:0] strb);
+    logic [31:0] mask = byte_mask(strb);
+    logic [31:0] rw = RegInfo[reg_lifetime].rw;
+    logic [31:0] next = (model[reg_lifetime] & ~(rw & mask)) | (data & rw & mask);
+    return field_of(next, LifetimeAllowanceLsb, LifetimeAllowanceWidth)
+        < field_of(next, LifetimeLifetimeLsb, LifetimeLifetimeWidth);
+  endfunction
+
+  function automatic logic write_refused(int index, logic [31:0] data, logic [3:0] strb);
+    return index == reg_lifetime && !lifetime_legal(data, strb);
+  endfunction
+
   // Router control and NI settings that the model registers imply
   function automatic router_ctrl_t expected_ctrl(int tile);
     router_ctrl_t ctrl = '0;
@@ -280,7 +295,10 @@ module tb_regs;
     logic [31:0] qos = model[find_offset(NiQosMapOffset + 16'(tile) * NiQosMapStride)];
     logic [31:0] bucket = model[find_offset(NiBucketOffset + 16'(tile) * NiBucketStride)];
     logic [31:0] limits = model[find_offset(NiLimitsOffset + 16'(tile) * NiLimitsStride)];
-    ni.timeout = TimeoutW'(field_of(ctrl, NiCtrlTimeoutLsb, NiCtrlTimeoutWidth));
+    ni.timeout = TimeoutW'(field_of(model[reg_lifetime], LifetimeLifetimeLsb,
+                                    LifetimeLifetimeWidth));
+    ni.allowance = TimeoutW'(field_of(model[reg_lifetime], LifetimeAllowanceLsb,
+                                      LifetimeAllowanceWidth));
     ni.force_critical = ctrl[NiCtrlForceCriticalLsb];
     for (int q = 0; q < AxQosLevels; q++) ni.qos_map[q] = QosW'(field_of(qos, 2 * q, 2));
     ni.bucket_rate = 8'(field_of(bucket, NiBucketRateLsb, NiBucketRateWidth));
@@ -386,12 +404,18 @@ module tb_regs;
     wait (!output_pending);
   endtask
 
+  // A write that the register note refuses must get PSLVERR and change nothing
   task automatic reg_write(int index, logic [31:0] data, logic [3:0] strb = 4'hF);
     logic [31:0] unused_data;
     logic        slverr;
+    logic        refused;
+    refused = write_refused(index, data, strb);
     apb(1'b1, RegInfo[index].offset, data, strb, unused_data, slverr);
-    if (slverr) fail($sformatf("write %s: PSLVERR", names[index]));
-    model_write(index, data, strb);
+    if (slverr !== refused) begin
+      fail($sformatf("write %h (strobes %b) of %s: PSLVERR %b, expected %b", data, strb,
+                     names[index], slverr, refused));
+    end
+    if (!refused) model_write(index, data, strb);
   endtask
 
   task automatic check_reg(int index, string where = "");
@@ -723,6 +747,24 @@ module tb_regs;
       restore_prev = restore;
     end else begin
       restore_prev = 1'b0;
+    end
+  end
+
+  // Every cycle: every NI gets the same lifetime and allowance, and the
+  // allowance is below the lifetime
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int t = 0; t < NumTiles; t++) begin
+        if (ni_ctrl[t].timeout !== ni_ctrl[0].timeout || ni_ctrl[t].allowance !== ni_ctrl[0].allowance) begin
+          fail($sformatf("NI %0d: lifetime %0d and allowance %0d, NI 0: %0d and %0d", t,
+                         ni_ctrl[t].timeout, ni_ctrl[t].allowance, ni_ctrl[0].timeout,
+                         ni_ctrl[0].allowance));
+        end
+      end
+      if (!(ni_ctrl[0].allowance < ni_ctrl[0].timeout)) begin
+        fail($sformatf("allowance %0d not below the lifetime %0d", ni_ctrl[0].allowance,
+                       ni_ctrl[0].timeout));
+      end
     end
   end
 
@@ -1308,6 +1350,82 @@ module tb_regs;
     check_event_regs("irq end");
   endtask
 
+  // One lifetime for every NI. The former per-tile timeout bits of NI_CTRL
+  // are written apart on two tiles and change nothing; LIFETIME reaches all
+  // NIs alike, and every write that would leave the allowance at or above
+  // the lifetime is refused with PSLVERR, including writes by strobes.
+  function automatic logic [31:0] lifetime_value(int lifetime, int allowance);
+    return put(LifetimeLifetimeLsb, LifetimeLifetimeWidth, 32'(lifetime))
+        | put(LifetimeAllowanceLsb, LifetimeAllowanceWidth, 32'(allowance));
+  endfunction
+
+  task automatic lifetime_write(int lifetime, int allowance, logic [3:0] strb, logic refuse,
+                                string what);
+    logic [31:0] data = lifetime_value(lifetime, allowance);
+    if (write_refused(reg_lifetime, data, strb) !== refuse) begin
+      fail($sformatf("%s: the model %s the write", what, refuse ? "takes" : "refuses"));
+    end
+    reg_write(reg_lifetime, data, strb);
+    check_reg(reg_lifetime, what);
+    check_outputs(what);
+  endtask
+
+  task automatic test_lifetime();
+    int ni_ctrl0 = find_offset(NiCtrlOffset);
+    int ni_ctrl3 = find_offset(NiCtrlOffset + 16'd3 * NiCtrlStride);
+    int refused = 0;
+    int taken = 0;
+
+    check_reg(reg_lifetime, "reset");
+    check_outputs("reset");
+
+    // Tiles (0,0) and (3,0) programmed 400 and 2000 apart in the old timeout bits
+    reg_write(ni_ctrl0, 32'd400);
+    reg_write(ni_ctrl3, 32'd2000 | 32'h0001_0000);
+    check_reg(ni_ctrl0, "per-tile timeout bits");
+    check_reg(ni_ctrl3, "per-tile timeout bits");
+    check_outputs("per-tile timeout bits");
+    if (ni_ctrl[0].timeout !== ni_ctrl[3].timeout) fail("tiles 0 and 3 have different lifetimes");
+
+    // Legal values, the edges among them
+    lifetime_write(400, 300, 4'hF, 1'b0, "lifetime 400, allowance 300");
+    lifetime_write(400, 399, 4'hF, 1'b0, "allowance one below the lifetime");
+    lifetime_write(1, 0, 4'hF, 1'b0, "lifetime 1, allowance 0");
+    lifetime_write(2047, 2046, 4'hF, 1'b0, "largest values");
+
+    // Refused: equal, above, a zero lifetime
+    lifetime_write(500, 500, 4'hF, 1'b1, "allowance equal to the lifetime");
+    lifetime_write(500, 501, 4'hF, 1'b1, "allowance above the lifetime");
+    lifetime_write(0, 0, 4'hF, 1'b1, "lifetime zero");
+    lifetime_write(2047, 2047, 4'hF, 1'b1, "both at the largest value");
+
+    // Strobes: each write alone is judged with the bytes it leaves
+    lifetime_write(300, 290, 4'hF, 1'b0, "lifetime 300, allowance 290");
+    lifetime_write(0, 0, 4'h1, 1'b1, "low lifetime byte to 256, below the allowance");
+    lifetime_write(0, 0, 4'h3, 1'b1, "lifetime bytes to zero");
+    lifetime_write(0, 700, 4'hC, 1'b1, "allowance bytes above the lifetime");
+    lifetime_write(0, 299, 4'hC, 1'b0, "allowance bytes just below the lifetime");
+    lifetime_write(0, 0, 4'h1, 1'b1, "low lifetime byte to 256, below the new allowance");
+    lifetime_write(0, 0, 4'h0, 1'b0, "no strobe");
+    lifetime_write(1024, 256, 4'hF, 1'b0, "back to the reset values");
+
+    // Random values and strobes against the model
+    for (int n = 0; n < 600; n++) begin
+      logic [31:0] data = $urandom;
+      logic [3:0] strb = 4'($urandom);
+      if (n % 3 == 0) data = lifetime_value($urandom_range(2047), $urandom_range(2047));
+      if (write_refused(reg_lifetime, data, strb)) refused++;
+      else taken++;
+      reg_write(reg_lifetime, data, strb);
+      if (n % 10 == 0) check_reg(reg_lifetime, "random");
+      if (n % 25 == 0) check_outputs("random");
+    end
+    if (refused < 50 || taken < 50) fail($sformatf("%0d writes refused and %0d taken", refused, taken));
+    $display("tb_regs lifetime: %0d random writes refused, %0d taken", refused, taken);
+    check_all("end");
+    check_outputs("end");
+  endtask
+
   // MAIN
   initial begin
     void'($value$plusargs("seed=%d", seed));
@@ -1326,6 +1444,7 @@ module tb_regs;
     reg_kill_h = find_reg("LINK_KILL_H");
     reg_kill_v = find_reg("LINK_KILL_V");
     reg_kill_router = find_reg("ROUTER_KILL");
+    reg_lifetime = find_reg("LIFETIME");
 
     router_events = '0;
     ini_events = '0;
@@ -1344,6 +1463,7 @@ module tb_regs;
       "first_error": test_first_error();
       "counters": test_counters();
       "irq": test_irq();
+      "lifetime": test_lifetime();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

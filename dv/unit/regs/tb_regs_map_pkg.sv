@@ -11,7 +11,7 @@ package tb_regs_map_pkg;
     logic        live;
   } reg_info_t;
 
-  localparam int unsigned NumRegs = 160;
+  localparam int unsigned NumRegs = 161;
 
   localparam logic [15:0] IdOffset = 16'h0000;
   localparam int unsigned IdValueLsb = 0;
@@ -40,6 +40,11 @@ package tb_regs_map_pkg;
   localparam int unsigned RestoreStartWidth = 1;
   localparam int unsigned RestoreBusyLsb = 1;
   localparam int unsigned RestoreBusyWidth = 1;
+  localparam logic [15:0] LifetimeOffset = 16'h0018;
+  localparam int unsigned LifetimeLifetimeLsb = 0;
+  localparam int unsigned LifetimeLifetimeWidth = 11;
+  localparam int unsigned LifetimeAllowanceLsb = 16;
+  localparam int unsigned LifetimeAllowanceWidth = 11;
   localparam logic [15:0] LinkKillHOffset = 16'h0020;
   localparam int unsigned LinkKillHLinksLsb = 0;
   localparam int unsigned LinkKillHLinksWidth = 12;
@@ -81,8 +86,6 @@ package tb_regs_map_pkg;
   localparam int unsigned RouterDomainWWidth = 2;
   localparam logic [15:0] NiCtrlOffset = 16'h2000;
   localparam logic [15:0] NiCtrlStride = 16'h0010;
-  localparam int unsigned NiCtrlTimeoutLsb = 0;
-  localparam int unsigned NiCtrlTimeoutWidth = 11;
   localparam int unsigned NiCtrlForceCriticalLsb = 16;
   localparam int unsigned NiCtrlForceCriticalWidth = 1;
   localparam logic [15:0] NiQosMapOffset = 16'h2004;
@@ -298,6 +301,7 @@ package tb_regs_map_pkg;
     '{16'h0008, 32'h00000000, 32'h00000000, 32'h00000003, 32'h00000000, 32'h00000000, 1'b1},  // INSTANCE
     '{16'h0010, 32'h00401004, 32'h00FFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // FAULT_CTRL
     '{16'h0014, 32'h00000000, 32'h00000000, 32'h00000002, 32'h00000000, 32'h00000001, 1'b0},  // RESTORE
+    '{16'h0018, 32'h01000400, 32'h07FF07FF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // LIFETIME
     '{16'h0020, 32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // LINK_KILL_H
     '{16'h0024, 32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // LINK_KILL_V
     '{16'h0028, 32'h00000000, 32'h0000FFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // ROUTER_KILL
@@ -349,22 +353,22 @@ package tb_regs_map_pkg;
     '{16'h10D8, 32'h00000000, 32'h00000000, 32'h00003333, 32'h00000000, 32'h00000000, 1'b1},  // ROUTER_DOMAIN[13]
     '{16'h10E8, 32'h00000000, 32'h00000000, 32'h00003333, 32'h00000000, 32'h00000000, 1'b1},  // ROUTER_DOMAIN[14]
     '{16'h10F8, 32'h00000000, 32'h00000000, 32'h00003333, 32'h00000000, 32'h00000000, 1'b1},  // ROUTER_DOMAIN[15]
-    '{16'h2000, 32'h00000400, 32'h000107FF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[0]
-    '{16'h2010, 32'h00000400, 32'h000107FF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[1]
-    '{16'h2020, 32'h00000400, 32'h000107FF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[2]
-    '{16'h2030, 32'h00000400, 32'h000107FF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[3]
-    '{16'h2040, 32'h00000400, 32'h000107FF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[4]
-    '{16'h2050, 32'h00000400, 32'h000107FF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[5]
-    '{16'h2060, 32'h00000400, 32'h000107FF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[6]
-    '{16'h2070, 32'h00000400, 32'h000107FF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[7]
-    '{16'h2080, 32'h00000400, 32'h000107FF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[8]
-    '{16'h2090, 32'h00000400, 32'h000107FF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[9]
-    '{16'h20A0, 32'h00000400, 32'h000107FF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[10]
-    '{16'h20B0, 32'h00000400, 32'h000107FF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[11]
-    '{16'h20C0, 32'h00000400, 32'h000107FF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[12]
-    '{16'h20D0, 32'h00000400, 32'h000107FF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[13]
-    '{16'h20E0, 32'h00000400, 32'h000107FF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[14]
-    '{16'h20F0, 32'h00000400, 32'h000107FF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[15]
+    '{16'h2000, 32'h00000000, 32'h00010000, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[0]
+    '{16'h2010, 32'h00000000, 32'h00010000, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[1]
+    '{16'h2020, 32'h00000000, 32'h00010000, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[2]
+    '{16'h2030, 32'h00000000, 32'h00010000, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[3]
+    '{16'h2040, 32'h00000000, 32'h00010000, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[4]
+    '{16'h2050, 32'h00000000, 32'h00010000, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[5]
+    '{16'h2060, 32'h00000000, 32'h00010000, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[6]
+    '{16'h2070, 32'h00000000, 32'h00010000, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[7]
+    '{16'h2080, 32'h00000000, 32'h00010000, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[8]
+    '{16'h2090, 32'h00000000, 32'h00010000, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[9]
+    '{16'h20A0, 32'h00000000, 32'h00010000, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[10]
+    '{16'h20B0, 32'h00000000, 32'h00010000, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[11]
+    '{16'h20C0, 32'h00000000, 32'h00010000, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[12]
+    '{16'h20D0, 32'h00000000, 32'h00010000, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[13]
+    '{16'h20E0, 32'h00000000, 32'h00010000, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[14]
+    '{16'h20F0, 32'h00000000, 32'h00010000, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_CTRL[15]
     '{16'h2004, 32'hFFAA5500, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_QOS_MAP[0]
     '{16'h2014, 32'hFFAA5500, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_QOS_MAP[1]
     '{16'h2024, 32'hFFAA5500, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0},  // NI_QOS_MAP[2]
@@ -462,161 +466,162 @@ package tb_regs_map_pkg;
       2: return "INSTANCE";
       3: return "FAULT_CTRL";
       4: return "RESTORE";
-      5: return "LINK_KILL_H";
-      6: return "LINK_KILL_V";
-      7: return "ROUTER_KILL";
-      8: return "ROUTER_STATUS[0]";
-      9: return "ROUTER_STATUS[1]";
-      10: return "ROUTER_STATUS[2]";
-      11: return "ROUTER_STATUS[3]";
-      12: return "ROUTER_STATUS[4]";
-      13: return "ROUTER_STATUS[5]";
-      14: return "ROUTER_STATUS[6]";
-      15: return "ROUTER_STATUS[7]";
-      16: return "ROUTER_STATUS[8]";
-      17: return "ROUTER_STATUS[9]";
-      18: return "ROUTER_STATUS[10]";
-      19: return "ROUTER_STATUS[11]";
-      20: return "ROUTER_STATUS[12]";
-      21: return "ROUTER_STATUS[13]";
-      22: return "ROUTER_STATUS[14]";
-      23: return "ROUTER_STATUS[15]";
-      24: return "ROUTER_REASON[0]";
-      25: return "ROUTER_REASON[1]";
-      26: return "ROUTER_REASON[2]";
-      27: return "ROUTER_REASON[3]";
-      28: return "ROUTER_REASON[4]";
-      29: return "ROUTER_REASON[5]";
-      30: return "ROUTER_REASON[6]";
-      31: return "ROUTER_REASON[7]";
-      32: return "ROUTER_REASON[8]";
-      33: return "ROUTER_REASON[9]";
-      34: return "ROUTER_REASON[10]";
-      35: return "ROUTER_REASON[11]";
-      36: return "ROUTER_REASON[12]";
-      37: return "ROUTER_REASON[13]";
-      38: return "ROUTER_REASON[14]";
-      39: return "ROUTER_REASON[15]";
-      40: return "ROUTER_DOMAIN[0]";
-      41: return "ROUTER_DOMAIN[1]";
-      42: return "ROUTER_DOMAIN[2]";
-      43: return "ROUTER_DOMAIN[3]";
-      44: return "ROUTER_DOMAIN[4]";
-      45: return "ROUTER_DOMAIN[5]";
-      46: return "ROUTER_DOMAIN[6]";
-      47: return "ROUTER_DOMAIN[7]";
-      48: return "ROUTER_DOMAIN[8]";
-      49: return "ROUTER_DOMAIN[9]";
-      50: return "ROUTER_DOMAIN[10]";
-      51: return "ROUTER_DOMAIN[11]";
-      52: return "ROUTER_DOMAIN[12]";
-      53: return "ROUTER_DOMAIN[13]";
-      54: return "ROUTER_DOMAIN[14]";
-      55: return "ROUTER_DOMAIN[15]";
-      56: return "NI_CTRL[0]";
-      57: return "NI_CTRL[1]";
-      58: return "NI_CTRL[2]";
-      59: return "NI_CTRL[3]";
-      60: return "NI_CTRL[4]";
-      61: return "NI_CTRL[5]";
-      62: return "NI_CTRL[6]";
-      63: return "NI_CTRL[7]";
-      64: return "NI_CTRL[8]";
-      65: return "NI_CTRL[9]";
-      66: return "NI_CTRL[10]";
-      67: return "NI_CTRL[11]";
-      68: return "NI_CTRL[12]";
-      69: return "NI_CTRL[13]";
-      70: return "NI_CTRL[14]";
-      71: return "NI_CTRL[15]";
-      72: return "NI_QOS_MAP[0]";
-      73: return "NI_QOS_MAP[1]";
-      74: return "NI_QOS_MAP[2]";
-      75: return "NI_QOS_MAP[3]";
-      76: return "NI_QOS_MAP[4]";
-      77: return "NI_QOS_MAP[5]";
-      78: return "NI_QOS_MAP[6]";
-      79: return "NI_QOS_MAP[7]";
-      80: return "NI_QOS_MAP[8]";
-      81: return "NI_QOS_MAP[9]";
-      82: return "NI_QOS_MAP[10]";
-      83: return "NI_QOS_MAP[11]";
-      84: return "NI_QOS_MAP[12]";
-      85: return "NI_QOS_MAP[13]";
-      86: return "NI_QOS_MAP[14]";
-      87: return "NI_QOS_MAP[15]";
-      88: return "NI_BUCKET[0]";
-      89: return "NI_BUCKET[1]";
-      90: return "NI_BUCKET[2]";
-      91: return "NI_BUCKET[3]";
-      92: return "NI_BUCKET[4]";
-      93: return "NI_BUCKET[5]";
-      94: return "NI_BUCKET[6]";
-      95: return "NI_BUCKET[7]";
-      96: return "NI_BUCKET[8]";
-      97: return "NI_BUCKET[9]";
-      98: return "NI_BUCKET[10]";
-      99: return "NI_BUCKET[11]";
-      100: return "NI_BUCKET[12]";
-      101: return "NI_BUCKET[13]";
-      102: return "NI_BUCKET[14]";
-      103: return "NI_BUCKET[15]";
-      104: return "NI_LIMITS[0]";
-      105: return "NI_LIMITS[1]";
-      106: return "NI_LIMITS[2]";
-      107: return "NI_LIMITS[3]";
-      108: return "NI_LIMITS[4]";
-      109: return "NI_LIMITS[5]";
-      110: return "NI_LIMITS[6]";
-      111: return "NI_LIMITS[7]";
-      112: return "NI_LIMITS[8]";
-      113: return "NI_LIMITS[9]";
-      114: return "NI_LIMITS[10]";
-      115: return "NI_LIMITS[11]";
-      116: return "NI_LIMITS[12]";
-      117: return "NI_LIMITS[13]";
-      118: return "NI_LIMITS[14]";
-      119: return "NI_LIMITS[15]";
-      120: return "ERR_FIRST";
-      121: return "ERR_FIRST_SEQ";
-      122: return "ERR_FIRST_ADDR_LO";
-      123: return "ERR_FIRST_ADDR_HI";
-      124: return "CORR_TOTAL";
-      125: return "UNCORR_TOTAL";
-      126: return "CORR_IRQ_THRESHOLD";
-      127: return "IRQ_STATUS";
-      128: return "IRQ_ENABLE";
-      129: return "CNT_ROUTER_CORRECTED";
-      130: return "CNT_ROUTER_UNCORRECTABLE";
-      131: return "CNT_ROUTER_HB_MISSED";
-      132: return "CNT_ROUTER_HEAD_SWALLOWED";
-      133: return "CNT_ROUTER_PORT_DIED";
-      134: return "CNT_ROUTER_DRAINED";
-      135: return "CNT_ROUTER_UNREACHABLE";
-      136: return "CNT_INI_TIMEOUT";
-      137: return "CNT_INI_RESEND";
-      138: return "CNT_INI_SLVERR";
-      139: return "CNT_INI_DECERR";
-      140: return "CNT_INI_NACK";
-      141: return "CNT_INI_CRC_DROP";
-      142: return "CNT_INI_STALE_DROP";
-      143: return "CNT_INI_DUP_DROP";
-      144: return "CNT_INI_UNREACHABLE";
-      145: return "CNT_INI_NON_IDEMPOTENT";
-      146: return "CNT_INI_UNEXPECTED_RSP";
-      147: return "CNT_INI_LATE_DROP";
-      148: return "CNT_TGT_TIMEOUT";
-      149: return "CNT_TGT_RESEND";
-      150: return "CNT_TGT_SLVERR";
-      151: return "CNT_TGT_DECERR";
-      152: return "CNT_TGT_NACK";
-      153: return "CNT_TGT_CRC_DROP";
-      154: return "CNT_TGT_STALE_DROP";
-      155: return "CNT_TGT_DUP_DROP";
-      156: return "CNT_TGT_UNREACHABLE";
-      157: return "CNT_TGT_NON_IDEMPOTENT";
-      158: return "CNT_TGT_UNEXPECTED_RSP";
-      159: return "CNT_TGT_LATE_DROP";
+      5: return "LIFETIME";
+      6: return "LINK_KILL_H";
+      7: return "LINK_KILL_V";
+      8: return "ROUTER_KILL";
+      9: return "ROUTER_STATUS[0]";
+      10: return "ROUTER_STATUS[1]";
+      11: return "ROUTER_STATUS[2]";
+      12: return "ROUTER_STATUS[3]";
+      13: return "ROUTER_STATUS[4]";
+      14: return "ROUTER_STATUS[5]";
+      15: return "ROUTER_STATUS[6]";
+      16: return "ROUTER_STATUS[7]";
+      17: return "ROUTER_STATUS[8]";
+      18: return "ROUTER_STATUS[9]";
+      19: return "ROUTER_STATUS[10]";
+      20: return "ROUTER_STATUS[11]";
+      21: return "ROUTER_STATUS[12]";
+      22: return "ROUTER_STATUS[13]";
+      23: return "ROUTER_STATUS[14]";
+      24: return "ROUTER_STATUS[15]";
+      25: return "ROUTER_REASON[0]";
+      26: return "ROUTER_REASON[1]";
+      27: return "ROUTER_REASON[2]";
+      28: return "ROUTER_REASON[3]";
+      29: return "ROUTER_REASON[4]";
+      30: return "ROUTER_REASON[5]";
+      31: return "ROUTER_REASON[6]";
+      32: return "ROUTER_REASON[7]";
+      33: return "ROUTER_REASON[8]";
+      34: return "ROUTER_REASON[9]";
+      35: return "ROUTER_REASON[10]";
+      36: return "ROUTER_REASON[11]";
+      37: return "ROUTER_REASON[12]";
+      38: return "ROUTER_REASON[13]";
+      39: return "ROUTER_REASON[14]";
+      40: return "ROUTER_REASON[15]";
+      41: return "ROUTER_DOMAIN[0]";
+      42: return "ROUTER_DOMAIN[1]";
+      43: return "ROUTER_DOMAIN[2]";
+      44: return "ROUTER_DOMAIN[3]";
+      45: return "ROUTER_DOMAIN[4]";
+      46: return "ROUTER_DOMAIN[5]";
+      47: return "ROUTER_DOMAIN[6]";
+      48: return "ROUTER_DOMAIN[7]";
+      49: return "ROUTER_DOMAIN[8]";
+      50: return "ROUTER_DOMAIN[9]";
+      51: return "ROUTER_DOMAIN[10]";
+      52: return "ROUTER_DOMAIN[11]";
+      53: return "ROUTER_DOMAIN[12]";
+      54: return "ROUTER_DOMAIN[13]";
+      55: return "ROUTER_DOMAIN[14]";
+      56: return "ROUTER_DOMAIN[15]";
+      57: return "NI_CTRL[0]";
+      58: return "NI_CTRL[1]";
+      59: return "NI_CTRL[2]";
+      60: return "NI_CTRL[3]";
+      61: return "NI_CTRL[4]";
+      62: return "NI_CTRL[5]";
+      63: return "NI_CTRL[6]";
+      64: return "NI_CTRL[7]";
+      65: return "NI_CTRL[8]";
+      66: return "NI_CTRL[9]";
+      67: return "NI_CTRL[10]";
+      68: return "NI_CTRL[11]";
+      69: return "NI_CTRL[12]";
+      70: return "NI_CTRL[13]";
+      71: return "NI_CTRL[14]";
+      72: return "NI_CTRL[15]";
+      73: return "NI_QOS_MAP[0]";
+      74: return "NI_QOS_MAP[1]";
+      75: return "NI_QOS_MAP[2]";
+      76: return "NI_QOS_MAP[3]";
+      77: return "NI_QOS_MAP[4]";
+      78: return "NI_QOS_MAP[5]";
+      79: return "NI_QOS_MAP[6]";
+      80: return "NI_QOS_MAP[7]";
+      81: return "NI_QOS_MAP[8]";
+      82: return "NI_QOS_MAP[9]";
+      83: return "NI_QOS_MAP[10]";
+      84: return "NI_QOS_MAP[11]";
+      85: return "NI_QOS_MAP[12]";
+      86: return "NI_QOS_MAP[13]";
+      87: return "NI_QOS_MAP[14]";
+      88: return "NI_QOS_MAP[15]";
+      89: return "NI_BUCKET[0]";
+      90: return "NI_BUCKET[1]";
+      91: return "NI_BUCKET[2]";
+      92: return "NI_BUCKET[3]";
+      93: return "NI_BUCKET[4]";
+      94: return "NI_BUCKET[5]";
+      95: return "NI_BUCKET[6]";
+      96: return "NI_BUCKET[7]";
+      97: return "NI_BUCKET[8]";
+      98: return "NI_BUCKET[9]";
+      99: return "NI_BUCKET[10]";
+      100: return "NI_BUCKET[11]";
+      101: return "NI_BUCKET[12]";
+      102: return "NI_BUCKET[13]";
+      103: return "NI_BUCKET[14]";
+      104: return "NI_BUCKET[15]";
+      105: return "NI_LIMITS[0]";
+      106: return "NI_LIMITS[1]";
+      107: return "NI_LIMITS[2]";
+      108: return "NI_LIMITS[3]";
+      109: return "NI_LIMITS[4]";
+      110: return "NI_LIMITS[5]";
+      111: return "NI_LIMITS[6]";
+      112: return "NI_LIMITS[7]";
+      113: return "NI_LIMITS[8]";
+      114: return "NI_LIMITS[9]";
+      115: return "NI_LIMITS[10]";
+      116: return "NI_LIMITS[11]";
+      117: return "NI_LIMITS[12]";
+      118: return "NI_LIMITS[13]";
+      119: return "NI_LIMITS[14]";
+      120: return "NI_LIMITS[15]";
+      121: return "ERR_FIRST";
+      122: return "ERR_FIRST_SEQ";
+      123: return "ERR_FIRST_ADDR_LO";
+      124: return "ERR_FIRST_ADDR_HI";
+      125: return "CORR_TOTAL";
+      126: return "UNCORR_TOTAL";
+      127: return "CORR_IRQ_THRESHOLD";
+      128: return "IRQ_STATUS";
+      129: return "IRQ_ENABLE";
+      130: return "CNT_ROUTER_CORRECTED";
+      131: return "CNT_ROUTER_UNCORRECTABLE";
+      132: return "CNT_ROUTER_HB_MISSED";
+      133: return "CNT_ROUTER_HEAD_SWALLOWED";
+      134: return "CNT_ROUTER_PORT_DIED";
+      135: return "CNT_ROUTER_DRAINED";
+      136: return "CNT_ROUTER_UNREACHABLE";
+      137: return "CNT_INI_TIMEOUT";
+      138: return "CNT_INI_RESEND";
+      139: return "CNT_INI_SLVERR";
+      140: return "CNT_INI_DECERR";
+      141: return "CNT_INI_NACK";
+      142: return "CNT_INI_CRC_DROP";
+      143: return "CNT_INI_STALE_DROP";
+      144: return "CNT_INI_DUP_DROP";
+      145: return "CNT_INI_UNREACHABLE";
+      146: return "CNT_INI_NON_IDEMPOTENT";
+      147: return "CNT_INI_UNEXPECTED_RSP";
+      148: return "CNT_INI_LATE_DROP";
+      149: return "CNT_TGT_TIMEOUT";
+      150: return "CNT_TGT_RESEND";
+      151: return "CNT_TGT_SLVERR";
+      152: return "CNT_TGT_DECERR";
+      153: return "CNT_TGT_NACK";
+      154: return "CNT_TGT_CRC_DROP";
+      155: return "CNT_TGT_STALE_DROP";
+      156: return "CNT_TGT_DUP_DROP";
+      157: return "CNT_TGT_UNREACHABLE";
+      158: return "CNT_TGT_NON_IDEMPOTENT";
+      159: return "CNT_TGT_UNEXPECTED_RSP";
+      160: return "CNT_TGT_LATE_DROP";
       default: return "";
     endcase
   endfunction

@@ -140,6 +140,7 @@ module tb_tgt_ni #(
   int m_crc, m_stale, m_late, m_dup, m_nack, m_slverr, m_nonidem, m_unreach, m_unexpected;
   // DUT event counts
   int d_crc, d_stale, d_late, d_dup, d_nack, d_slverr, d_nonidem, d_unreach, d_unexpected;
+  int m_answer_late;  // late drops for want of answer span, part of m_late
   int crc_pairs;     // cycles with two CRC drops
   int unexpected_pairs;
   bit strict_drops;  // late drops checked apart from stale drops
@@ -155,6 +156,7 @@ module tb_tgt_ni #(
     int     poison;         // -1 none, 0 head, n data flit n
     bit     corrupt;
     bit     expire;         // the model takes it as expired
+    bit     late;           // the model takes it as past the answer span
     int     vc;
     longint last_flit;
   } copy_t;
@@ -362,6 +364,7 @@ module tb_tgt_ni #(
       c.poison = -1;
       c.corrupt = 1'b0;
       c.expire = 1'b0;
+      c.late = 1'b0;
       c.vc = src % 2;
       c.head = '0;
       c.head.dst = Tile;
@@ -398,6 +401,7 @@ module tb_tgt_ni #(
       c.poison = -1;
       c.corrupt = 1'b0;
       c.expire = 1'b0;
+      c.late = 1'b0;
       c.vc = src % 2;
       c.head = '0;
       c.head.dst = Tile;
@@ -549,6 +553,21 @@ module tb_tgt_ni #(
       end
 
       low = seq_add(c.seq, -int'(h.base_offset));
+
+      // A copy that would be next, unpoisoned, and has no answer span left
+      // is dropped as late and applies nothing
+      begin
+        int floor_seq;
+        floor_seq = (seq_diff(low, expected_seq[c.src]) > 0) ? low : expected_seq[c.src];
+        if (c.seq == floor_seq && c.poison < 0 && (c.late || int'(TickW'(tick - h.send_tick))
+            >= int'(ctrl.timeout) - int'(ctrl.allowance))) begin
+          m_stale++;
+          m_late++;
+          m_answer_late++;
+          return;
+        end
+      end
+
       apply_base(c.src, low);
       d = seq_diff(c.seq, expected_seq[c.src]);
 
@@ -1231,8 +1250,8 @@ module tb_tgt_ni #(
     $display("%s %s: %0d copies, %0d executions, %0d responses, AR latency %0d (%0d reads timed)",
              TopName, test_name, copies.size(), execs.size(), exp_rsps.size(), ar_latency_worst,
              ar_latency_checked);
-    $display("  events crc %0d stale %0d dup %0d nack %0d slverr %0d non-idempotent %0d unreachable %0d",
-             d_crc, d_stale, d_dup, d_nack, d_slverr, d_nonidem, d_unreach);
+    $display("  events crc %0d stale %0d late %0d (answer span %0d) dup %0d nack %0d slverr %0d non-idempotent %0d unreachable %0d",
+             d_crc, d_stale, d_late, m_answer_late, d_dup, d_nack, d_slverr, d_nonidem, d_unreach);
     if (errors == 0) $display("PASS %s", TopName);
     else $display("FAIL %s: %0d errors", TopName, errors);
     $finish;

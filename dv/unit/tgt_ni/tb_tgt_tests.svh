@@ -922,6 +922,186 @@ task automatic test_age_wrap();
   tb.check_count("expired copy dropped", m_stale, 1);
 endtask
 
+// ANSWER ALLOWANCE: copies at ages just inside and just past the answer span
+// (lifetime less allowance), reads and writes, first copies and resends,
+// critical second copies, a parked resend, a poisoned and an early copy.
+// At idle a single-flit read queued now is checked by F one tick later, so
+// its age at F is exact; a write is taken a few ticks after it is queued,
+// and its ages keep a margin of 20 inside and 5 past the span.
+task automatic answer_read(int s, int seq, bit attempt, int base, alg_e alg, int age, bit late);
+  int id;
+  id = tb.make_copy(s, seq, attempt, base, alg, tick - TickW'(age));
+  copies[id].late = late;
+  tb.send_copy(id);
+  wait_processed();
+endtask
+
+task automatic test_allowance();
+  int s;
+  int span;
+  int x;
+  int id;
+  s = 4;
+  strict_drops = 1'b1;
+  p_inject_idle = 0;
+  ctrl.timeout = TimeoutW'(600);
+  ctrl.allowance = TimeoutW'(200);
+  span = 400;
+  negedges(5);
+
+  // A read just inside executes; one just past is dropped and its resend
+  // executes as a first copy, also at a non-idempotent target
+  tb.define_piece(s, 0, 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
+  answer_read(s, 0, 1'b0, 0, AlgXy, span - 2, 1'b0);
+  drain(3000);
+  tb.check_count("read inside the span", execs.size(), 1);
+  tb.define_piece(s, 1, 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
+  answer_read(s, 1, 1'b0, 0, AlgXy, span - 1, 1'b1);
+  drain(3000);
+  tb.check_count("read past the span", execs.size(), 1);
+  tb.check_count("late drops", m_answer_late, 1);
+  answer_read(s, 1, 1'b1, 0, AlgYx, 0, 1'b0);
+  drain(3000);
+  tb.check_count("resend after a late drop", execs.size(), 2);
+  tb.check_count("no SLVERR", m_slverr, 0);
+
+  // A write past the span, its resend inside, and a late resend after that
+  // finds the sequence number recorded and is answered from the cache
+  tb.define_piece(s, 2, 1'b1, TbIncr, 3'd4, 3, 0, 1'b0);
+  void'(tb.make_copy(s, 2, 1'b0, 0, AlgXy, tick - TickW'(span + 5)));
+  tb.send_copy(copies.size() - 1);
+  drain(3000);
+  tb.check_count("write past the span", execs.size(), 2);
+  void'(tb.make_copy(s, 2, 1'b1, 0, AlgYx, tick - TickW'(span - 20)));
+  tb.send_copy(copies.size() - 1);
+  drain(3000);
+  tb.check_count("write resend inside the span", execs.size(), 3);
+  void'(tb.make_copy(s, 2, 1'b1, 0, AlgXy, tick - TickW'(span + 5)));
+  tb.send_copy(copies.size() - 1);
+  drain(3000);
+  tb.check_count("late resend of a recorded write", execs.size(), 3);
+  tb.define_piece(s, 3, 1'b1, TbIncr, 3'd4, 3, 0, 1'b0);
+  void'(tb.make_copy(s, 3, 1'b0, 0, AlgXy, tick - TickW'(span - 20)));
+  tb.send_copy(copies.size() - 1);
+  drain(3000);
+  tb.check_count("write inside the span", execs.size(), 4);
+  tb.check_count("late drops", m_answer_late, 2);
+
+  // Critical read: the first copy is late, the second is in time and next.
+  // Then a critical read whose second copy is late finds it recorded.
+  tb.define_piece(s, 4, 1'b0, TbIncr, 3'd4, 3, 0, 1'b1);
+  answer_read(s, 4, 1'b0, 0, AlgXy, span - 1, 1'b1);
+  answer_read(s, 4, 1'b0, 0, AlgYx, span - 2, 1'b0);
+  drain(3000);
+  tb.check_count("critical read, second copy executes", execs.size(), 5);
+  tb.define_piece(s, 5, 1'b0, TbIncr, 3'd4, 3, 0, 1'b1);
+  answer_read(s, 5, 1'b0, 0, AlgXy, span - 2, 1'b0);
+  answer_read(s, 5, 1'b0, 0, AlgYx, span + 50, 1'b0);
+  drain(3000);
+  tb.check_count("critical read, late second copy", execs.size(), 6);
+  tb.check_count("duplicates", m_dup, 1);
+
+  // A late resend while the execution waits at the slave is parked
+  tb.define_piece(s, 6, 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
+  hold_next = 1'b1;
+  answer_read(s, 6, 1'b0, 0, AlgXy, 0, 1'b0);
+  hold_next = 1'b0;
+  x = exec_of(s, 6);
+  wait_issued(x);
+  answer_read(s, 6, 1'b1, 0, AlgYx, span + 50, 1'b0);
+  negedges(20);
+  if (!execs[x].parked) tb.fail("late resend of a pending read not parked");
+  execs[x].hold = 1'b0;
+  drain(3000);
+  tb.check_count("parked late resend", execs.size(), 7);
+
+  // A late poisoned write gets NACK lost, and a late early read NACK early
+  tb.define_piece(s, 7, 1'b1, TbIncr, 3'd4, 2, 0, 1'b0);
+  id = tb.make_copy(s, 7, 1'b0, 0, AlgXy, tick - TickW'(span + 5));
+  copies[id].poison = 2;
+  tb.send_copy(id);
+  drain(3000);
+  tb.check_count("NACKs", m_nack, 1);
+  tb.define_piece(s, 9, 1'b0, TbIncr, 3'd4, 0, 0, 1'b0);
+  answer_read(s, 9, 1'b0, 2, AlgXy, span + 50, 1'b0);           // base 7, expected stays
+  drain(3000);
+  tb.check_count("NACKs", m_nack, 2);
+  void'(tb.make_copy(s, 7, 1'b1, 0, AlgYx, tick - TickW'(span - 20)));
+  tb.send_copy(copies.size() - 1);
+  tb.define_piece(s, 8, 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
+  answer_read(s, 8, 1'b0, 1, AlgXy, 0, 1'b0);
+  answer_read(s, 9, 1'b0, 1, AlgXy, 0, 1'b0);
+  drain(3000);
+  tb.check_count("after the NACKs", execs.size(), 10);
+  tb.check_count("late drops", m_answer_late, 3);
+
+  // A read whose first copy and resend are both late never executes. The
+  // source gives up, and a later base skips it.
+  tb.define_piece(s, 10, 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
+  answer_read(s, 10, 1'b0, 0, AlgXy, span - 1, 1'b1);
+  answer_read(s, 10, 1'b1, 0, AlgYx, span + 100, 1'b0);
+  tb.define_piece(s, 11, 1'b1, TbIncr, 3'd4, 1, 0, 1'b0);
+  void'(tb.send(s, 11, 1'b0, 0, AlgXy));
+  drain(3000);
+  tb.check_count("late first copy and resend", execs.size(), 11);
+  tb.check_count("late drops", m_answer_late, 5);
+
+  // A late resend of an executed read is judged by its entry: executed
+  // again at an idempotent target, refused at a non-idempotent one
+  answer_read(s, 0, 1'b1, 0, AlgYx, span + 50, 1'b0);
+  drain(3000);
+  tb.check_count("late resend of a done read", execs.size(), NonIdempotent ? 11 : 12);
+  tb.check_count("non-idempotent refusals", m_nonidem, NonIdempotent ? 1 : 0);
+
+  // A late copy of the next sequence number while the slave is in reset is
+  // dropped, so nothing is recorded and its resend executes after the reset
+  tb.define_piece(s, 12, 1'b1, TbIncr, 3'd4, 1, 0, 1'b0);
+  slave_reset = 1'b1;
+  negedges(5);
+  void'(tb.make_copy(s, 12, 1'b0, 0, AlgXy, tick - TickW'(span + 5)));
+  tb.send_copy(copies.size() - 1);
+  wait_processed();
+  negedges(20);
+  slave_reset = 1'b0;
+  negedges(5);
+  void'(tb.send(s, 12, 1'b1, 0, AlgYx));
+  drain(3000);
+  tb.check_count("late copy during a slave reset", execs.size(), NonIdempotent ? 12 : 13);
+  tb.check_count("late drops", m_answer_late, 6);
+  tb.check_count("SLVERR", m_slverr, NonIdempotent ? 1 : 0);
+endtask
+
+// Both request buffers hold part of a packet when the local router dies:
+// two CRC drops in one cycle, both counted
+task automatic test_flush_pair();
+  flit_bus_t f;
+  p_inject_idle = 0;
+  for (int v = 0; v < 2; v++) begin
+    f = '0;
+    f.ctrl.valid = 1'b1;
+    f.ctrl.vc = VcW'(v);
+    f.ctrl.ftype = FlitHead;
+    f.flit.payload = '1;
+    raw_flit(v, f);
+    f.ctrl.ftype = FlitBody;
+    raw_flit(v, f);
+  end
+  wait_processed();
+  negedges(5);
+  local_dead = 1'b1;
+  m_crc += 2;
+  negedges(20);
+  tb.check_count("CRC drops of the flush", d_crc, 2);
+  local_dead = 1'b0;
+  negedges(5);
+  tb.define_piece(3, 0, 1'b1, TbIncr, 3'd4, 2, 0, 1'b0);
+  tb.define_piece(4, 0, 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
+  void'(tb.send(3, 0, 1'b0, 0, AlgXy));
+  void'(tb.send(4, 0, 1'b0, 0, AlgYx));
+  drain(3000);
+  tb.check_count("executions", execs.size(), 2);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic":        test_basic();
@@ -942,6 +1122,8 @@ task automatic run_test(string name);
     "crc_pairs":    test_crc_pairs();
     "unexpected_rsp": test_unexpected_rsp();
     "random":       test_random();
+    "allowance":    test_allowance();
+    "flush_pair":   test_flush_pair();
     default:        tb.fail($sformatf("unknown test %s", name));
   endcase
 endtask
