@@ -32,6 +32,8 @@ Terms
 - The *age* of a packet is ``(now - send_tick) mod 2**TickW``, where ``now``
   is the fabric tick counter that every NI keeps. A packet has *expired* when
   its age is at least the lifetime.
+- A request copy is *late* when its age is at least the lifetime less the
+  answer allowance and it has not expired.
 - A sequence number is *open* from its first send until its slot has a final
   result (a response accepted, or SLVERR after the second failure), and again
   while it is being repeated.
@@ -103,10 +105,24 @@ The default widths are ``SeqW = 13``, ``TickW = 16`` and a window of 32.
 Widths and lifetime
 -------------------
 
-The lifetime equals the per-slot timeout register ``ni_timeout`` (at most
-``2**TimeoutW - 1`` cycles). A target drops a request or sync that has
-expired when it reaches the filter, and an initiator drops an expired
-response, NACK or sync acknowledge. The sequence width must satisfy
+The lifetime is one figure for the whole fabric. It is the ``LIFETIME``
+field of the register block (reset ``ni_timeout`` of ``Cfg.limits``, at most
+``2**TimeoutW - 1`` cycles), which reaches every NI as ``ctrl_i.timeout``.
+It is also the per-slot timeout of every initiator NI. A target drops a
+request or sync that has expired when it reaches the filter, and an
+initiator drops an expired response, NACK or sync acknowledge.
+
+A target judges the copies of every source, so the figure must be the same
+at every NI. With a lifetime per tile, a target programmed longer than a
+source would execute that source's copies after the source had timed out
+and resent them, and a write's resend could then execute after its slot
+had already ended with SLVERR. The register block therefore holds one
+``LIFETIME`` field and no per-tile timeout. A new value reaches every NI in
+the same cycle and is taken into a register there, so all NIs switch within
+one cycle of each other. Software changes it while no transaction is open,
+because a copy in flight is judged by the value in force when it arrives.
+
+The sequence width must satisfy
 
 ``2**(SeqW-1) >= 32 + I``
 
@@ -170,6 +186,113 @@ the default widths). The wait is bounded in two places.
   two, and checks that the first leave clean and the second poisoned.
 
 The same rule protects the age check of response copies at the initiator.
+
+Answer allowance
+~~~~~~~~~~~~~~~~
+
+A copy that executes must leave time for its response to reach the
+initiator before the slot times out. Otherwise the response is dropped
+there as expired, the slot resends, and the resend finds a recorded
+sequence number: a write is answered from the cache, but a read at a
+non-idempotent target is refused with SLVERR although no path is faulty. A
+congested target produces exactly this when copies reach its filter near the
+end of their lifetime.
+
+The target therefore keeps back an answer allowance ``A`` from the lifetime
+``L`` (field ``ALLOWANCE`` of the register block, reset
+``answer_allowance`` of ``Cfg.limits``). The rule is:
+
+- A copy whose sequence number is not yet recorded at the target, and
+  whose age is at least ``L - A``, is dropped unexecuted and counted as a
+  late drop (``late_drop``, no interrupt and no first-error record).
+- It leaves nothing recorded: ``expected`` does not move, its base is not
+  applied and no window entry is written, exactly as for an expired copy.
+  The slot then times out at the initiator and its resend executes as a
+  first copy, if it arrives younger than ``L - A``.
+- The allowance is always below the lifetime (``0 <= A < L``). The
+  register block refuses a write that would break this, so ``L - A`` is at
+  least one tick. With ``A = 0`` the rule is the lifetime drop alone.
+
+The age is checked in every cycle that a copy waits at the head of the
+filter, as the lifetime is. A copy that waits there for the slave therefore
+becomes late while it waits and is dropped then, rather than executing
+without time to answer.
+
+The rule applies where a copy would execute or record its sequence number,
+and nowhere else. The table gives its effect on every class of copy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - copy, when late
+     - action
+   * - next, good (first copy, early re-send or resend)
+     - dropped as late. Nothing is recorded, so a later copy in time
+       executes as a first copy.
+   * - next, good, slave in reset
+     - dropped as late. Its SLVERR is not recorded, so a resend after the
+       reset can still execute.
+   * - next, poisoned
+     - NACK lost, as in time. Nothing executes, and the NACK ends the
+       attempt no later than the timeout would.
+   * - early
+     - NACK early, as in time. Nothing executes, and the early re-send
+       carries a new ``send_tick``.
+   * - window, attempt 0 (second copy of a critical piece)
+     - dropped as a duplicate, as in time, because its sequence number is
+       recorded. When the first copy was late and dropped, the second copy
+       is next and takes the first row.
+   * - window, attempt 1, entry pending (parked resend)
+     - parked, as in time. The sequence number is recorded, and the
+       slave's answer goes out on both algorithms.
+   * - window, attempt 1, entry done
+     - answered from the cache, executed again or refused with SLVERR, as in
+       time. The allowance never turns a recorded sequence number into a
+       drop.
+   * - window, entry not recorded; stale
+     - dropped as in time (``late_drop`` for a read, ``stale_drop`` for a
+       write or a stale copy as before)
+   * - sync, or ejected as unreachable
+     - acknowledged, or NACK unreachable, as in time. Neither executes.
+
+A late resend is dropped like a late first copy. Its slot then fails a
+second time and ends with SLVERR, which tells the master the truth: the
+transaction has not executed.
+
+The reset value of ``A`` is 256 ticks, a quarter of the default lifetime.
+It must cover the time from the last age check in the filter to the
+initiator's acceptance of the response, for the slowest slave that the
+testbenches configure. The budget below is an estimate from the pipeline
+depths and the slave settings, in fabric cycles (2.604 ns), and was not
+measured:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 64 36
+
+   * - part of the answer
+     - cycles
+   * - issue behind three reads in the AR queue, or one write job
+     - 16
+   * - target crossing, both ways (synchronizers of both clocks)
+     - 10
+   * - slowest tested slave (hot-target stress): up to 60 endpoint cycles
+       of latency, AR ready 35 % and R valid 50 % of the cycles, eight
+       64-bit beats of a 64-byte piece, at 533 MHz
+     - 80
+   * - read assembly, response queue and injection of five flits
+     - 10
+   * - way back over the longest route (eight hops with a detour)
+     - 40
+   * - subtotal
+     - 156
+   * - margin for load on the response VCs of the way back
+     - 100
+
+A slave slower than this needs a larger allowance. A larger allowance
+leaves less of the lifetime for the request's own trip and wait, so the
+lifetime may have to rise with it.
 
 Sequence comparison
 -------------------
@@ -302,13 +425,20 @@ Sending and failures
   are not held by the span rule, the cap or the QoS gates, and resends and
   repeats to one destination leave in sequence order.
 - After the second failure the slot is done with SLVERR.
-- An early copy is sent again on its own algorithm with its attempt bit
-  unchanged (a new ``send_tick`` and the current ``base_offset``) once its
-  sequence number is the oldest open one to its destination.
+- An early copy is sent again with its attempt bit unchanged (a new
+  ``send_tick`` and the current ``base_offset``) once its sequence number is
+  the oldest open one to its destination. A critical piece sends each early
+  copy on its own algorithm. A non-critical piece sends it on the
+  destination's preferred algorithm, like a repeat, because the path of the
+  early copy may have broken while it waited. A refusal there would be a
+  failure of the slot, and a slot that had failed once before would end with
+  SLVERR although the other path is healthy. The early copy that the re-send
+  replaces is forgotten. It has not executed, so the re-send is its only
+  copy at the target.
 - The destination's current algorithm binds first sends and syncs only. A
-  resend takes the other algorithm of its slot's last send, an early re-send
-  its own, and a repeat the preferred one (section "Resent reads and younger
-  same-ID reads"), whatever the current algorithm is.
+  resend takes the other algorithm of its slot's last send, and a repeat and
+  a non-critical early re-send the preferred one (section "Resent reads and
+  younger same-ID reads"), whatever the current algorithm is.
 
 Accepting a response or NACK
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -409,7 +539,8 @@ flag, and the parked fields (parked bit, and the tick of the parked resend).
 Arriving request copy
 ~~~~~~~~~~~~~~~~~~~~~
 
-An expired copy is dropped first and applies nothing. Otherwise the target
+An expired copy is dropped first and applies nothing, and so does a late
+copy that would be next (section "Answer allowance"). Otherwise the target
 applies the base: if ``seq - base_offset`` is early with respect to
 ``expected``, ``expected`` moves up to it and the written bits of the
 skipped entries are cleared. Then:
@@ -422,6 +553,8 @@ skipped entries are cleared. Then:
      - action
    * - CRC bad, foreign instance ID, or expired
      - dropped, counted, logged
+   * - next, good, late
+     - dropped and counted as late, nothing recorded
    * - next, good
      - executed, ``expected`` advances, entry written pending
    * - next, poisoned (head good, a data flit poisoned)
@@ -505,7 +638,7 @@ slave never waits for it. The filter has two stages.
      - work
    * - F
      - select a completion if one is waiting, else the request at the head
-       of its queue. For a request: lifetime and CRC verdict, read
+       of its queue. For a request: lifetime, allowance and CRC verdict, read
        ``expected`` (flops), apply the base, classify. Next and good: issue
        to the endpoint request queue and write ``expected``. A moved base
        clears the written bits of the skipped entries. Reserve an
@@ -576,13 +709,17 @@ ejected with the unreachable verdict, which returns an unreachable NACK.
 Request copies carry their algorithm. Responses and NACKs carry no route,
 because their loss is already free in the model. The initiator implements
 the slot rules, span rule, base, confirmation cap and sync, path choice and
-switch, timeouts, resends, early re-sends and repeats. The target implements
-the window table, the outstanding jobs at the slave (completed in order per
-opcode, after any number of ticks), parking and the response cache.
+switch, timeouts, resends, early re-sends and repeats, with a non-critical
+early re-send and a repeat on the preferred algorithm. The target implements
+the window table, the answer allowance, the outstanding jobs at the slave
+(completed in order per opcode, after any number of ticks), parking and the
+response cache.
 
 Time is a tick counter. Every packet and every slot timer ages at a tick,
-the lifetime equals the timeout, and a packet that expires is removed at
-that tick, which stands for the drop by whichever NI receives it. At most
+the lifetime equals the timeout and is the same for both NIs, and a packet
+that expires is removed at that tick, which stands for the drop by whichever
+NI receives it. A request copy that would be next and has an age of at
+least ``LIFE - ALLOW`` is dropped at the target and applies nothing. At most
 ``DRAWS_PER_TICK`` new sequence numbers are drawn per tick.
 
 Sequence numbers are real ``SeqW``-bit values in every comparison the NIs
@@ -640,12 +777,28 @@ finishes within the time limit (see the table).
 Variants and results
 ~~~~~~~~~~~~~~~~~~~~
 
-Every message variant uses a lifetime of one tick, two draws per tick, a
-window and span of 2, ``SeqW = 3`` (8 values) and a cap of 3. The pipeline
-variants use a window of 2 and 8 sequence values. The figures are from one
+Every message variant uses a window and span of 2, ``SeqW = 3`` (8
+values) and a cap of 3. The variants named ``msg_allow`` use a lifetime of
+two ticks, an answer allowance of one and one draw per tick, so a copy can
+be late without having expired. ``msg_reads_paths`` uses a lifetime of one
+tick and one draw per tick, and every other message variant a lifetime of
+one tick, no allowance and two draws per tick. All of them meet the width
+rule of section "Widths and lifetime". The pipeline variants use a window of
+2 and 8 sequence values.
+
+The figures of ``msg_writes``, ``msg_critical``, ``msg_reads``,
+``msg_reads_nonidem``, ``msg_narrow`` and the pipeline variants are from one
 run of ``make -C dv/model`` on the shared 8-core build machine while other
-jobs were running (load average between about 50 and 8), so the times are
-only a guide. The number of states does not depend on the machine.
+jobs were running (load average between about 50 and 8), with the verifier
+on every core. Those message variants were not run again after the answer
+allowance and the early re-send rule were added, because neither can act in
+them: their allowance is zero, and without path faults the preferred
+algorithm is always Extended-XY. The figures of ``msg_paths``, run again
+because its early re-sends now take the preferred algorithm, and of the
+newer variants (``msg_allow_writes`` to ``msg_reads_paths_nonidem``) are
+from single runs with ``RUMUR_FLAGS="--threads 2"`` while other jobs were
+running (load averages between about 22 and 34 were seen during them). The times are only a guide. The number of states does not depend
+on the machine.
 
 .. list-table::
    :header-rows: 1
@@ -671,8 +824,8 @@ only a guide. The number of states does not depend on the machine.
    * - ``msg_paths``
      - two slots, non-critical writes, health bits, one algorithm ruled out,
        path switches, 2 packets, slave depth 1, no poison or slave errors
-     - 692,476
-     - 31 s
+     - 717,047
+     - 282 s
      - pass
    * - ``msg_reads``
      - two slots, non-critical same-ID reads, idempotent target, one write by
@@ -692,6 +845,40 @@ only a guide. The number of states does not depend on the machine.
      - 0 s
      - pass (alias found after 18 steps: a live sync moved expected by a
        wrapped distance)
+   * - ``msg_allow_writes``
+     - two slots, non-critical writes, poison, slave SLVERR, lifetime 2,
+       allowance 1, 2 packets, slave depth 1, no path faults
+     - 581,286
+     - 42 s
+     - pass
+   * - ``msg_allow_reads_nonidem``
+     - two slots, non-critical same-ID reads, non-idempotent target,
+       lifetime 2, allowance 1, 2 packets, slave depth 1, no write by another
+       master, no path faults
+     - 185,742
+     - 34 s
+     - pass
+   * - ``msg_allow_probe``
+     - as ``msg_allow_writes``, with every late drop an error; must report
+       one
+     - 15
+     - 0 s
+     - pass (late drop found after 3 steps: a write sent, one tick, then
+       delivered)
+   * - ``msg_reads_paths``
+     - two slots, non-critical same-ID reads, idempotent target, health
+       bits, one algorithm ruled out, path switches, early re-sends and
+       repeats on the preferred algorithm, one draw per tick, no write by
+       another master, 2 packets, slave depth 1
+     - 1,365,487
+     - 201 s
+     - pass
+   * - ``msg_reads_paths_nonidem``
+     - as ``msg_reads_paths`` with a non-idempotent target and two draws
+       per tick
+     - 724,947
+     - 269 s
+     - pass
    * - ``pipe_writes``
      - one source, two jobs, writes, deadlock check only
      - 383,830
@@ -723,11 +910,25 @@ What the models leave out
 
 - One source and one destination in the message model, and one AXI ID per
   opcode. Several sources meet only in the pipeline model.
-- Reads and path faults never meet in one variant. The message model sends
-  a repeat on the preferred algorithm, as the initiator NI does, but with
-  no path faults the preferred and the current algorithm agree, so that
-  rule is not explored. The variants with reads reach the same number of
-  states as with the earlier rule.
+- Reads meet path faults in ``msg_reads_paths`` and
+  ``msg_reads_paths_nonidem`` only, which have no answer allowance (a
+  lifetime of one tick), and the allowance variants have no path faults
+  and no critical pieces. With the allowance, the variant of reads at a
+  non-idempotent target with path faults explored more than 2.4 million
+  states without finishing in the time limit, so it was cut to the two
+  variants.
+  Neither path variant has the write by another master, so the check that
+  same-ID read data never goes backwards has nothing to compare in them.
+  With that write, ``msg_reads_paths_nonidem`` ran past the limit after more
+  than 2.45 million states, and ``msg_reads_paths`` after more than 2.04
+  million with one draw per tick. The read-order check with repeats is left to ``msg_reads``,
+  without path faults, and to the directed same-ID reread tests.
+  ``msg_reads_paths`` also draws one sequence number per tick rather than
+  two, which still lets a younger read be live beside a resend or
+  repeat.
+- A repeat happens only at an idempotent target, so the repeat rule on the
+  preferred algorithm is explored by ``msg_reads_paths`` alone, and the
+  early re-send on the preferred algorithm by both path variants.
 - No single variant mixes reads with writes, critical with non-critical
   pieces, or path faults with poison and slave errors, and the critical
   variant has one slot. Each combination that was cut is covered by the
@@ -869,6 +1070,15 @@ Design review cases
        sequence order. Reordering in the fabric still delivers later
        sequence numbers first. Such a copy gets an early NACK, which the
        initiator handles without a failure, and liveness holds.
+   * - DR-19
+     - ``msg_allow_writes``, ``msg_allow_reads_nonidem``,
+       ``msg_allow_probe``
+     - Both NIs use one lifetime, and a copy that would be next with an age
+       of at least ``LIFE - ALLOW`` is dropped and applies nothing. The probe
+       shows that such a drop is reached, and the ghost checks and liveness
+       hold with it. That a per-tile value can no longer break the rule is
+       a property of the register block, tested by ``regs_lifetime`` and
+       ``top_regs_lifetime``, not of the model.
 
 The team rule for a resent read that executes again after younger same-ID
 reads is covered by ``msg_reads`` (the check on released read data). The
@@ -877,6 +1087,28 @@ reset are not part of these models.
 
 Open items
 ----------
+
+- ``top_protocol_repeat_then_give_up`` (tag ``one-lifetime-resend-expires``)
+  fails. Its scenario gave tile 6 a lifetime of 1,500 cycles against tile
+  0's timeout of 300, so that R1's resend, held on a link, still arrived
+  alive after the hold. With one lifetime for the fabric the resend expires
+  on its way and is counted as a stale drop, not as the late drop the test
+  expects. The rule itself (a read copy at a window entry that a base
+  skipped is a late drop) is still covered by ``tgt_repeat_give_up``, but
+  the whole-fabric case needs a hold that ends within one lifetime.
+- ``top_stress_ep_reset_critical`` (tag
+  ``allowance-drops-answerable-read``) fails with the answer allowance of
+  256 and passes on the RTL before it. Two reads from tiles 11 and 14 to
+  tile 0 never execute and end with SLVERR, where the scoreboard expects
+  OKAY: the first attempt is not executed, and the resend on Extended-YX
+  meets the dead link (1,0)-(2,0). The same RTL with the reset allowance
+  set to zero passes, so the first copies were dropped as late although
+  they would have been answered in time. Neither the allowance nor the rule
+  has been changed for it yet.
+- A late resend is dropped like a late first copy, so a congested target
+  can drop both attempts of a slot, which then ends with SLVERR although
+  nothing executed. Before the allowance such a write or idempotent read
+  executed late and its resend was answered from the window.
 
 - The response to an executed request echoes the request's tick, so its age
   at the initiator also counts the time the request spent at the slave. The

@@ -2,6 +2,8 @@ SHELL := bash
 .SHELLFLAGS := -eu -o pipefail -c
 
 RUMUR ?= rumur
+# For example --threads 2 on a shared machine; the verifier uses every core otherwise
+RUMUR_FLAGS ?=
 CC := gcc
 CFLAGS ?= -O2 -mcx16
 BUILD ?= ../../build/model
@@ -14,6 +16,9 @@ TIME_LIMIT ?= 300
 MSG := e2e_messages.m
 PIPE := filter_pipeline.m
 COMMON := LIFE=1 DRAWS_PER_TICK=2
+# A lifetime of two ticks leaves one for the answer allowance, and one draw
+# per tick keeps the width rule at SeqW = 3
+ALLOWANCE := LIFE=2 ALLOW=1 DRAWS_PER_TICK=1
 
 msg_writes_src := $(MSG)
 msg_writes_set := $(COMMON) READS=false CRITICAL=false NET=3 PATHS=false
@@ -25,6 +30,14 @@ msg_reads_src := $(MSG)
 msg_reads_set := $(COMMON) WRITES=false CRITICAL=false NET=2 PATHS=false IDEMPOTENT=true SLAVE_DEPTH=1
 msg_reads_nonidem_src := $(MSG)
 msg_reads_nonidem_set := $(COMMON) WRITES=false CRITICAL=false NET=2 PATHS=false IDEMPOTENT=false
+msg_allow_writes_src := $(MSG)
+msg_allow_writes_set := $(ALLOWANCE) READS=false CRITICAL=false NET=2 PATHS=false SLAVE_DEPTH=1
+msg_allow_reads_nonidem_src := $(MSG)
+msg_allow_reads_nonidem_set := $(ALLOWANCE) WRITES=false CRITICAL=false NET=2 PATHS=false IDEMPOTENT=false SLAVE_DEPTH=1 VERSIONS=0
+msg_reads_paths_src := $(MSG)
+msg_reads_paths_set := LIFE=1 DRAWS_PER_TICK=1 WRITES=false CRITICAL=false NET=2 PATHS=true IDEMPOTENT=true SLAVE_DEPTH=1 VERSIONS=0
+msg_reads_paths_nonidem_src := $(MSG)
+msg_reads_paths_nonidem_set := $(COMMON) WRITES=false CRITICAL=false NET=2 PATHS=true IDEMPOTENT=false SLAVE_DEPTH=1 VERSIONS=0
 pipe_writes_src := $(PIPE)
 pipe_writes_set := SRCS=1 JOBS=2 READS=false DRAIN_CHECK=false
 pipe_reads_src := $(PIPE)
@@ -40,9 +53,15 @@ msg_narrow_src := $(MSG)
 msg_narrow_set := $(COMMON) READS=false CRITICAL=false NET=3 PATHS=false SEQ_N=4 GSEQ_N=8 CAP=1
 msg_narrow_expect := wrapped distance|of another sequence number|belongs to another sequence number
 
+# The allowance rule must be reached: with the probe on, a late drop is an error
+msg_allow_probe_src := $(MSG)
+msg_allow_probe_set := $(ALLOWANCE) READS=false CRITICAL=false NET=2 PATHS=false SLAVE_DEPTH=1 LATE_PROBE=true
+msg_allow_probe_expect := dropped as late
+
 PASS_VARIANTS := msg_writes msg_critical msg_paths msg_reads msg_reads_nonidem \
+  msg_allow_writes msg_allow_reads_nonidem msg_reads_paths msg_reads_paths_nonidem \
   pipe_writes pipe_reads pipe_reads_nonidem pipe_sources
-FAIL_VARIANTS := msg_narrow
+FAIL_VARIANTS := msg_narrow msg_allow_probe
 VARIANTS := $(PASS_VARIANTS) $(FAIL_VARIANTS)
 
 .PHONY: all clean $(VARIANTS)
@@ -63,7 +82,7 @@ $(BUILD)/%.m: $(MSG) $(PIPE) Makefile | $(BUILD)
 	done
 
 $(BUILD)/%.c: $(BUILD)/%.m
-	$(RUMUR) --output $@ $<
+	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
 
 $(BUILD)/%.bin: $(BUILD)/%.c
 	$(CC) $(CFLAGS) -o $@ $< -lpthread

@@ -7,6 +7,8 @@ const
   SEQ_N: 8;                -- 2^SeqW
   GSEQ_N: 16;              -- ghost sequence number, one bit wider than the real one
   LIFE: 1;                 -- lifetime and per-slot timeout, in ticks
+  ALLOW: 0;                -- answer allowance, in ticks, below LIFE
+  LATE_PROBE: false;       -- a late drop is reported as an error, to show that one is reached
   DRAWS_PER_TICK: 2;
   NET: 3;                  -- packets in flight, both directions
   SLAVE_DEPTH: 2;
@@ -415,13 +417,29 @@ var seq: seq_t;
     d: seq_t;
     e: entry_rec;
     found: boolean;
+    late: boolean;
 begin
   if m.age >= LIFE then return; end;
 
-  -- base moves expected up
   seq := m.gseq % SEQ_N;
   base := sdist(seq, m.offset);
   delta := sdist(base, gexp % SEQ_N);
+
+  -- a copy that would be next without time left for its answer is dropped
+  -- and applies nothing
+  if m.age >= LIFE - ALLOW & !m.poison then
+    if delta != 0 & delta < SEQ_N / 2 then
+      late := seq = base;
+    else
+      late := seq = gexp % SEQ_N;
+    end;
+    if late then
+      if LATE_PROBE then error "probe: a copy that would be next was dropped as late"; end;
+      return;
+    end;
+  end;
+
+  -- base moves expected up
   if delta != 0 & delta < SEQ_N / 2 then
     assert (m.gseq + GSEQ_N - m.offset) % GSEQ_N = (gexp + delta) % GSEQ_N
       "base moved expected by a wrapped distance";
@@ -523,6 +541,7 @@ end;
 -- STARTSTATE
 startstate "reset"
 begin
+  assert ALLOW < LIFE "the answer allowance must be below the lifetime";
   undefine slots;
   for s: slot_t do slots[s].state := FREE; end;
   next_gseq := 0;
@@ -629,13 +648,23 @@ begin
   slots[s].pend := NONE;
 end;
 
+-- a noncritical early re-send takes the preferred algorithm, as a repeat
+-- does; each copy of a critical piece keeps its own
 ruleset a: alg_t do
 rule "early re-send"
   slots[s].state = WAIT & slots[s].copy[a] = EARLY_WAIT & slots[s].pend = NONE
   & slots[s].gseq = oldest_open_gseq() & free_net() >= 1
 ==>
+var p: alg_t;
 begin
-  send_copy(s, a);
+  if slots[s].crit then
+    send_copy(s, a);
+  else
+    p := preferred();
+    slots[s].copy[a] := IDLE;
+    slots[s].alg := p;
+    send_copy(s, p);
+  end;
 end;
 end;
 
