@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed against the requirements before design work began. Each reviewer worked concrete cases through the plan and reported only faults that could be shown with a failing case. A second round of cases was raised against the plan later and is entered below with the same columns. Every fix is folded into the specification. The last column names the test or run that covers the case. Where that test is not yet in the suite, the known-issues list in the README says so.
+The plan was reviewed against the requirements before design work began. Each reviewer worked concrete cases through the plan and reported only faults that could be shown with a failing case. A second round of cases was raised against the plan later, and a third against the early switch and the answer allowance. Both are entered below with the same columns. Every fix is folded into the specification. The last column names the test or run that covers the case. Where that test is not yet in the suite, the known-issues list in the README says so.
 
 First review
 ------------
@@ -129,6 +129,41 @@ Second review
      - The local port is monitored as well. A killed router reports this to both NIs of its tile, and the initiator NI ends every outstanding and every new transaction with exactly one SLVERR.
      - Fault test that kills a router with reads outstanding from its own tile. Every read ends with exactly one SLVERR.
 
+Review of the early switch and the answer allowance
+---------------------------------------------------
+
+The early switch to class 1 and the answer allowance were reviewed in the same way before their RTL was written. A deadlock check of the early switch over both algorithms, critical copies, the local ports and config flits found no cycle. The cases below were raised and fixed in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 36 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+   * - DR-16
+     - high
+     - Link (1,1)-(1,2) is dead. An Extended-XY request from (3,0) to (1,3) that takes class 1 on its first hop, where only row 0's registers are visible, reaches (1,0) and finds column 1 short. Its detour goes west and turns back east at (0,2), which class 1 forbids, so the pair is refused as unreachable although class 0 delivers it. With a second fault that rules Extended-YX out the transaction ends in SLVERR, and delivery depends on which VC happened to be free.
+     - Extended-XY switches early only on a hop into the destination column whose register toward the destination covers the remaining rows, or in the destination row with the remaining hops west clear. Extended-YX switches on any hop whose next router lies at or east of the destination column, because its detours never move east.
+     - Channel dependency test and routing sweep with the early switch over every single and double map, pairs delivered equal to those without it; router test of the verdict for an east move in class 1.
+   * - DR-17
+     - high
+     - Responses on the request's algorithm. Link (1,0)-(2,0) is dead and a read from (1,3) to a non-idempotent target at (3,0) executes over Extended-XY. Its Extended-XY response cannot pass row 0, the resend on Extended-YX is refused, and the master gets SLVERR after the read has executed.
+     - The plan's text was corrected to the rule already built: a response or NACK takes the algorithm opposite to the request copy it answers, and the request's own only where the target's registers rule the opposite out.
+     - Existing target NI response path test.
+   * - DR-18
+     - high
+     - Reads do not execute exactly once. A lost response makes a resent read execute again at an idempotent target after a younger read of the same ID, so reads of one ID could return data out of order.
+     - The plan's text was corrected to the rule already built: a re-executed response is flagged, and younger reads of the same ID to that destination drop their data and repeat.
+     - Existing reread tests of the initiator NI and the whole fabric.
+   * - DR-19
+     - high
+     - The timeout was a register per tile, and a target judged copies from every source against its own value. With tile (0,0) at 400, tile (3,0) at 2000 and an allowance of 300, a read from (0,0) that arrives at age 450 executes after (0,0) has resent, and the resend is refused with SLVERR on a fault-free fabric. A write's resend can execute after its slot has already ended in SLVERR.
+     - One lifetime register for every NI, and an allowance that the register block keeps below it.
+     - Register test of the one lifetime and the refused allowance, and a whole-fabric test of the lifetime every NI uses.
+
 Tests in the suite
 ------------------
 
@@ -170,6 +205,14 @@ The cases above are run by these tests of the test list. Where a row names no te
      - ``ini_throughput`` prints the read stream of one initiator
    * - DR-15
      - ``make sweep`` outside CI: every map in 10,747 s on four jobs (Verification note, Fault sweep under traffic)
+   * - DR-16
+     - ``tb_route_cdg``, ``tb_route_sweep``, ``tb_route_early``, ``router_early``, ``top_kill_westbound_s1``, ``top_kill_westbound_sw_s2``
+   * - DR-17
+     - ``tgt_route``
+   * - DR-18
+     - ``ini_reexec``, ``ini_reexec_s2``, ``top_reread_order``
+   * - DR-19
+     - ``regs_lifetime``, ``top_regs_lifetime``, ``tgt_allowance``, ``tgt_allowance_nonidem``, ``top_allowance_idempotent``, ``top_allowance_non_idempotent``
    * - SR-1
      - ``tgt_route``
    * - SR-2

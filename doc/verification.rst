@@ -139,6 +139,23 @@ and the fault map.
   cycle at which a revived router serves its tile again.
 - A source or target router that is dead ends every piece in SLVERR.
 
+A transaction can live under several fault maps, from its acceptance to its
+response, and the model also judges it over that sequence of maps. Each
+attempt of a piece is sent under one map of the sequence, and a leg of it
+(request or response) is lost when the route it was sent on does not deliver
+under that map, or when a later map kills a router or link on that route,
+which cuts a copy still in flight. A resend is sent under the same or a later
+map, on the algorithm that the source's registers allow then. A
+non-critical piece whose first attempt is cut under one map and whose resend
+fails under a later one therefore may end in SLVERR, although no single map
+gives that. A transaction that starts within the settling time after a change
+(300 cycles in the fault tests) begins its sequence with the map before the
+change. Extended-YX may take a first attempt once a copy on Extended-XY of
+the same pair may have failed under any map of the sequence, or was on a
+route that a change cut before the transaction started, because the timeout
+of that copy sets the health bit. Those hints are cleared by a fabric reset.
+With one map the sequence gives the same outcomes as the single map.
+
 Memory is updated when a response arrives. OKAY and EXOKAY writes are
 applied, a failed exclusive write (OKAY for an exclusive access of at most 64
 bytes) is not, an exclusive access over 64 bytes is applied as a normal
@@ -594,15 +611,76 @@ on success.
        to the read that ended in the error. It reported phantom reads here
        before that rule was added
      - reads taken at tile 12
+   * - ``top_fault_apart``
+     - SR-1 and DR-5 with two faults far apart: random traffic on all
+       sixteen masters (up to 8 open, 25 % critical, never the own tile),
+       tiles 0, 1, 4 and 5 sending to columns 2 and 3 only. Link
+       (1,0)-(2,0) is forced dead under a head, and link (2,0)-(2,1), on
+       the Extended-YX detours around it, under a head one timeout and 40
+       cycles later, while the resends of the copies cut by the first fault
+       are out. Every transaction is judged
+       over the maps it lived under, and then every live pair writes and
+       reads back one piece, delivered where the model of the final map
+       delivers it
+     - live pairs delivered, responses only the sequence of maps allows
+   * - ``top_resend_cut``
+     - the directed form: tile 0 writes 64 bytes to tile 3 along row 0 on
+       an idle fabric. Link (1,0)-(2,0) dies under the write's head, and
+       link (2,0)-(2,1) under the head of its resend, whose Extended-YX
+       detour crosses it and shows that the first fault was announced. The
+       write must end in SLVERR and never reach the slave. The routing model delivers the pair under each map alone, so
+       the test also checks that the scoreboard counts this SLVERR as one
+       that only the sequence of maps allows. A write and read-back of the
+       pair afterwards must end OKAY
+     -
+   * - ``top_slow_write``, ``top_slow_read``,
+       ``top_slow_read_non_idempotent``
+     - DR-2 and DR-4 at a slow slave: tile 0 sends one 64-byte piece to
+       tile 6 (tile 5 for the non-idempotent read), whose slave holds it, so
+       the slot times out and resends on Extended-YX. First the resend is
+       held in router (0,1) by a credit hold on (0,1)-(1,1) while the slave
+       is let go, so the slave's response reaches tile 0 past the lifetime
+       and is dropped there. When the hold ends the resend finds the
+       execution done: the write must end OKAY from the response cache with
+       one execution, the idempotent read OKAY with correct data after a
+       second execution, and the non-idempotent read in SLVERR with one
+       execution. Then a second piece is held at the slave until its resend
+       has crossed the last link into the target, and must end OKAY after
+       one execution (the parked resend)
+     -
+   * - ``top_response_hold``
+     - the credit hold on a response VC with its refund: the credits of the
+       class 0 response VC on (1,1) east to (2,1) are withheld and used up by
+       responses from tile 5 to tile 6. The responses of a read and a write
+       of tile 6 to tile 5 then wait in router (1,1) for 300 cycles. After
+       the refund both must end OKAY, both responses must cross after it, no
+       request may be resent, and the sender must own every credit of the VC
+       again. The held responses move east, where no hop is early, so they
+       cannot leave on the class 1 VC instead
+     -
+   * - ``top_allowance_idempotent``, ``top_allowance_non_idempotent``
+     - DR-19, the answer allowance: tile 0 sends one 64-byte piece at a
+       time to tile 6 (idempotent) or tile 10 (non-idempotent) on
+       Extended-XY, and the credit hold on (1,0)-(2,0) keeps its only copy in
+       router (1,0) until the copy reaches the last link into the target at a
+       chosen age: 80 cycles inside the limit (lifetime less allowance, 768
+       at reset), 80 cycles past it, and for a read also 50 cycles before
+       the lifetime. Writes and reads. Every piece must end OKAY and execute
+       once. Inside the limit there must be no resend and no late drop. Past
+       it the target must count one late drop, and the slave must see
+       nothing before the resend leaves. The age measured between the first
+       and the last link must fall in the band aimed at. A restore after
+       each piece past the limit clears the health bit that its timeout set,
+       so that every piece leaves on Extended-XY
+     - ages at the last link
 
 The stress tests change the fault map several times under one transaction.
-The scoreboard gives each transaction the outcomes of every fault state it
-lived through, one state at a time, but a non-critical piece whose first
-attempt is cut in one state and whose resend fails in a later one ends in
-SLVERR, which no single state gives. These tests therefore also allow SLVERR
-for a non-critical transaction once two of the states it lived through each
-have a failing attempt for its pair. Critical transactions keep the
-scoreboard's rule.
+The scoreboard judges each transaction over the sequence of maps it lived
+under (Reference model). Before it did, these tests added a looser rule of
+their own, which allowed SLVERR for a non-critical transaction once two of
+the states it lived through each had a failing attempt for its pair. That
+rule is gone. The scoreboard counts the responses that only the sequence of
+maps allows and prints the first twenty.
 
 Each stress test fails through the scoreboard (a response outside the
 model's set, wrong read data, a write executed twice or out of order, a
@@ -627,6 +705,127 @@ error planted in its models, and both failed:
      - ``stress_excl_fault_router_s1``
      - spoiled exclusive writes answered EXOKAY, reported by the scoreboard
        (expected OKAY) and by the test's own spoiled-reservation check
+
+Routing tests
+~~~~~~~~~~~~~
+
+The routing reference model (``tmw_ref_route_pkg``) includes the early
+switch to class 1 with the hop rule of the routing note (section "Early
+switch"). For every hop of a walk it marks whether the hop is early, judged
+on the router the hop reaches and that router's own registers. A walk can be
+asked to take class 1 at one early hop, and a class 1 packet whose route
+asks for an east move ends there with the unreachable verdict. The allocator
+may take either class on an early hop, so a pair counts as delivered with
+the early switch only when the walk without the switch and the walks that
+switch at each early hop all deliver it. For contrast the model also has a
+naive rule that switches on any westbound hop. The protocol model still
+walks without the switch, which is sound only because the switch never
+changes which pairs are delivered, as the two tests below show.
+
+Each figure below was printed by ``make test TESTS=<test>``. The first two
+tests run the model alone, and the RTL that the others ran on is named with
+their figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - test
+     - what it checks
+     - figure
+   * - ``tb_route_cdg``
+     - Besides the checks of the routing note (early hops of the worked
+       examples included), every class choice of the early switch, on both
+       algorithms over the fault-free map and all 40 single and 780 double
+       fault maps. Each such walk must keep the ports
+       and the outcome of the walk without the switch, must never ask for an
+       east move in class 1, never return to class 0 or turn into west in
+       class 0, and joins the channel dependency graph of its map, which
+       must stay free of cycles. A fault then appears, or is cleared, after
+       each hop of every walk of the fault-free and single fault maps (the
+       maps of ``tb_route_cmp_change``), and no walk that switched early may
+       ask for an east move in class 1. The same changes under the naive rule
+       must bring such requests, or the check is blind.
+     - 672, 22,788 and 375,606 walks with a switch (no fault, single,
+       double); live pairs delivered by either algorithm equal with and
+       without the switch (240, 9,120 and 164,108), 9,064 and 161,962 under
+       the naive rule; 6,009,030 walks under map changes with no east
+       request, 121,398 such requests of 2,642,420 under the naive rule
+   * - ``tb_route_sweep``
+     - Over the 240 maps of the fault sweep, for every live pair and each
+       algorithm, delivery with the early switch must equal delivery without
+       it, and both totals are printed. The case of the second design review
+       (link (1,1)-(1,2) dead, Extended-XY from (3,0) to (1,3)) is delivered
+       under the rule in every class choice. The naive rule loses it: with
+       class 1 from the first hop the detour west of column 1 turns back east
+       at (0,2). Of the second faults that also cut the pair on Extended-YX,
+       the naive rule loses the pair on every one and the rule on none.
+     - either algorithm 9,120 of 9,120 single and 42,344 of 43,464 double,
+       the same with and without the switch; DR-16 lost under the naive rule
+       in 9 two-fault maps, under the rule in none
+   * - ``tb_route_early``
+     - One input unit on every port of every tile (16 local and 48 link
+       ports). A head-tail flit enters with this router's output port and
+       the initial route state, on a link port as a code word with a toggled
+       heartbeat. It is sent for every output port with a neighbour other
+       than the input side, every destination and algorithm, all four VCs
+       (class 1 neither leaving east nor arriving on the W side) and every
+       set of the neighbour's mirrored registers within the mesh edges. The
+       VC front must show the output port, the output VC that the turn rule
+       gives and the early flag of the model, which is set only for a
+       response still in class 0. A request on an early hop shows no flag and
+       the class of its pair parity (routing note, "Early switch"). After a
+       grant, with a random output class for a response on an early hop and
+       the parity class for a request, the lookahead word must match the
+       model wherever the head
+       reaches the neighbour in the approach phase, including the
+       unreachable verdict for a class-1 head whose next output would be E.
+       The test fails on any error flag of an input unit, and when no early
+       hop or no such verdict was driven.
+     - 429,568 heads, 32,888 with the early flag, 108,224 lookahead words
+       compared, 2,520 of them class-1 east verdicts (commit ``df03d08``, with
+       the parity class of requests; a copy of the RTL with the parity
+       inverted failed on 32,888 heads). On the RTL of commit
+       af1b2f4, before that rule, 65,776 heads had the flag
+   * - ``top_kill_westbound_s1``, ``_sw_s2``
+     - The masters of (0,0) and (1,0) read from the targets of columns 2 and
+       3 above row 0, so their responses return on Extended-YX and run west
+       along row 0 in class 1 after the turn. The masters of (2,0) and (3,0)
+       write to (0,0) and (1,0), west along the destination row, where the
+       early switch may also take class 1. No transaction uses the slave
+       error or unmapped regions, so every SLVERR comes from the fabric. A
+       monitor decodes the heads that enter (2,0) from (3,0) and counts those
+       whose output at (2,0) is W, by class, and the class 1 heads that
+       entered the mesh at (3,0), which can only have switched early. Link
+       (1,0)-(2,0) dies by force (``_s1``) or by the software kill
+       (``_sw_s2``) right after a multi-flit class 1 head bound for it has
+       entered (2,0). The test fails when no such head comes within 3,000
+       cycles. Every transaction must end once as the model allows under
+       either map, with correct data and no hang. The model delivers every
+       pair under this map, and a read of the non-idempotent target 10 that
+       was open at the change may end in SLVERR.
+     - RTL of commit af1b2f4: killed 3 and 4 cycles after the head; 35 and
+       48 class 1 heads bound for the link before the kill, 6 and 6 after
+       it; 18 and 26 early class 1 heads from (3,0); 160 transactions each,
+       158 OKAY and 2 SLVERR (reads of target 10), none outside the model's
+       set. RTL of commit 7b0b6ae, without the early switch: 27 and 28
+       class 1 heads before the kill, 2 and 2 after it, none from (3,0);
+       159 OKAY and 1 SLVERR, 157 OKAY and 3 SLVERR (all reads of target
+       10)
+
+The early flag is computed in the input unit, beside the lookahead route,
+and the route unit's ports are unchanged, so ``tb_route_early`` compares
+the input unit and ``tb_route_cmp`` the route unit alone, as before. The
+lookahead is compared only for a head in the approach phase with the initial
+route state. The other phases of the lookahead are those of the route unit,
+which ``tb_route_cmp`` checks.
+
+``tb_route_early`` builds 64 differently parameterized input units, which is
+slow on Verilator. Built with the options of the Verilator test template and
+without coverage, on the shared machine under a load of about 30, it took
+1,807 s to build and 1,594 s to run (it passed), against about 45 s for both
+on the simulator. It is therefore left out of the coverage runs (Coverage
+note).
 
 Fault sweep under traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -757,16 +956,18 @@ Review cases
      - ``tb_route_cdg`` (routing model) and ``top_square``
      -
    * - DR-2
-     - ``top_lost_response``
+     - ``top_lost_response``, ``top_slow_write`` (response cache after a
+       response that expired)
      -
    * - DR-3
      - ``top_lifetime``
      -
    * - DR-4
-     - ``top_hold_response``
+     - ``top_hold_response``, ``top_slow_write``, ``top_slow_read``,
+       ``top_slow_read_non_idempotent``
      -
    * - DR-5
-     - ``top_fault_link_mid``
+     - ``top_fault_link_mid``, ``top_fault_apart``
      -
    * - DR-6
      - ``top_late_wdata``
@@ -800,7 +1001,7 @@ Review cases
      - every map ran on commit ``fe905c5``, see Results
    * - SR-1
      - ``make sweep``, ``top_fault_sweep_*``, ``top_fault_single_*``,
-       ``top_fault_double_*``
+       ``top_fault_double_*``, ``top_fault_apart``, ``top_resend_cut``
      -
    * - SR-2
      - ``top_reread_order``
@@ -813,6 +1014,12 @@ Review cases
      -
    * - SR-5
      - ``top_kill_router``
+     -
+   * - DR-19
+     - ``top_allowance_idempotent``, ``top_allowance_non_idempotent``,
+       ``stress_hot_target_10`` (sweep list). The lifetime is one register
+       for the whole fabric, so two tiles can no longer be programmed apart,
+       and no top-level test tries to
      -
 
 Test plan
@@ -932,13 +1139,15 @@ Four top-level tests were written for points and events that the other
 tests did not reach. Each runs in about a minute on the simulator.
 
 * ``top_resp_skip`` drives the drop of a second response copy whose path
-  was lost after the first copy was sent. Tile 0 reads tile 6 as a critical
-  transaction. The credits of the class 0 response VC on (2,1) west to
-  (1,1) are withheld, so the XY response copy fills the local input of
-  router (2,1) and the YX copy cannot start. Link (2,0)-(2,1) is then
-  killed. The routing model must refuse YX from tile 6 to tile 0 at router
-  (2,1) itself and keep XY. The target unreachable counter must rise by
-  exactly one and the initiator one must not. After a restore of that link
+  was lost after the first copy was sent. Tile 3 reads tile 6 as a critical
+  transaction. The credits of the class 0 response VC on (2,1) east to
+  (3,1) are withheld and filled with responses to tile 7, so the XY
+  response copy fills the local input of router (2,1) and the YX copy
+  cannot start. The held hop is eastbound because a westbound response may
+  take the class 1 VC on an early hop and leave the held VC unfilled. Link
+  (2,0)-(2,1) is then killed. The routing model must refuse YX from tile 6
+  to tile 3 at router (2,1) itself and keep XY. The target unreachable
+  counter must rise by exactly one and the initiator one must not. After a restore of that link
   the held link is killed, because the withheld credits of a response VC
   cannot be given back (see below), and the read must end OKAY with
   correct data from its resend.
@@ -960,7 +1169,8 @@ tests did not reach. Each runs in about a minute on the simulator.
   end OKAY with correct data.
 
 Each of the four was shown to fail on a copy of the RTL with one line
-changed: the skip of the second copy disabled (``top_resp_skip``), a window
+changed: the skip of the second copy disabled (``top_resp_skip``, run when
+its hold was on (2,1) west to (1,1) and not repeated since), a window
 copy with an unwritten entry taken as owned (``top_copy_window``), every
 sequence number taken as inside the window (``top_copy_behind``), and a
 fault announced with count 2 (``top_row_faults``).
@@ -1335,6 +1545,121 @@ to 5 went out in both directions, critical and not. The rarest shape was a
 FIXED burst of size 5, with 16 reads and 17 writes (6 critical) in ``_s2``
 and 34 reads and 48 writes (19 critical) in ``_s3``.
 
+End-to-end tests at slow slaves, held credits and faults apart. These ran
+with ``make test`` one or two at a time, on the commits given, most of them
+on ``412f372`` or ``3e1f2a9``, which have the scoreboard's judgement over
+several maps but not the answer allowance of the target NI. The last rows
+ran on ``a3e4ec8``, the merge that brought the allowance.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - test
+     - result
+     - figure or first failure
+   * - ``top_fault_apart``
+     - pass
+     - the links died at cycles 492 and 1,560 with 127 and 128 transactions
+       open; 2,333 transactions (OKAY 2,159, SLVERR 142, DECERR 32), 218 of
+       240 live pairs delivered, equal to the model. No response of this
+       seed needed the sequence of maps. Run on commit ``3e1f2a9``. It
+       failed on ``a3e4ec8`` and passes again on ``3bf410c`` (Open cases,
+       case 6)
+   * - ``top_resend_cut``
+     - pass
+     - (1,0)-(2,0) died at cycle 82 under the write, which was NACKed and
+       resent at once, (2,0)-(2,1) at 144 under the resend; the write ended
+       SLVERR at 188 with no execution, the one response of the run that
+       only the sequence of maps allows, and the pair then wrote and read
+       OKAY. With the scoreboard and reference model of commit ``7b0b6ae``
+       the same test fails: ``response SLVERR, expected OKAY``
+   * - ``top_slow_write``
+     - pass
+     - late: resent at 1,151, slave let go at 1,172, OKAY at 1,516 from the
+       cache after one execution; parked: OKAY after one execution
+   * - ``top_slow_read``
+     - pass
+     - late: resent at 1,120, OKAY at 1,520 after two executions; parked:
+       OKAY after one execution
+   * - ``top_slow_read_non_idempotent``
+     - pass
+     - late: resent at 1,120, SLVERR at 1,484 after one execution; parked:
+       OKAY after one execution
+   * - ``top_response_hold``
+     - pass
+     - in its first form, which held (2,1) west to (1,1) before the early
+       switch to class 1 was merged: refund from cycle 535, the write and the
+       read OKAY at 560 and 564, two responses across after the refund, no
+       resend, every credit back
+   * - ``top_allowance_idempotent``, ``top_allowance_non_idempotent``
+     - fail (then tagged ``answer-allowance-missing``)
+     - without the allowance, copies that reach the last link at age 845
+       execute, with no late drop and no resend. A read that reaches tile 6
+       at age 971 executes, its response expires at tile 0, and the resend
+       executes again (two executions, OKAY). At tile 10 the same read's
+       resend is refused: ``read ... response SLVERR, expected OKAY``. Both
+       ran on commit ``3e1f2a9``
+   * - ``top_fault_random_s1``, ``top_fault_sweep_40``,
+       ``top_stress_kill_restore_s1``, ``top_stress_excl_fault_s1``,
+       ``top_stress_hot_target``
+     - pass
+     - on commit ``3e1f2a9``, with the judgement over several maps
+   * - the ``top_stress_*`` tests of the list but ``top_stress_hot_target``,
+       ``stress_kill_restore_rounds_s3``, ``stress_excl_fault_router_s1``
+       (sweep list)
+     - pass
+     - without the stress tests' own rule for SLVERR over two fault states,
+       on a copy of commit ``c2215b0`` with that rule taken out, before it was
+       removed in ``1f9cc57``
+   * - the seven ``top_stress_*`` tests of the list
+     - pass
+     - on commit ``fb865fd``, without that rule, with the early switch to
+       class 1 and before the answer allowance
+   * - ``top_slow_write``, ``top_slow_read``,
+       ``top_slow_read_non_idempotent``, ``top_response_hold``,
+       ``top_resend_cut``
+     - pass
+     - on ``a3e4ec8``, with the response hold in its eastbound form
+   * - ``top_random_s3``, ``top_random_long_s1``
+     - pass
+     - on ``a3e4ec8``
+   * - ``top_allowance_idempotent``, ``top_allowance_non_idempotent``
+     - pass
+     - on ``a3e4ec8``: every copy aimed inside the limit reached the last
+       link at age 685 and executed without a resend or a late drop, every
+       copy aimed past it reached the last link at 845 or 971, was counted as
+       one late drop, and its resend executed once; ten pieces, all OKAY
+   * - ``stress_hot_target_10`` (sweep list)
+     - pass
+     - on ``a3e4ec8``: 500 transactions, 867 executions at tile 10, 14
+       transactions overdue, none of which ended in a fabric SLVERR
+       (``make sweep TESTS=stress_hot_target_10``, 223 s)
+   * - ``sweep_029``, ``sweep_068``, ``sweep_089`` (sweep list)
+     - pass
+     - maps 58, 59, 136, 137, 178 and 179, all with their two faults apart
+       except 179; 4,884 transactions, 1,246 of 1,290 live pairs delivered,
+       equal to the model; no response needed the sequence of maps;
+       ``make sweep JOBS=2``, 763 s
+
+The allowance tests and ``stress_hot_target_10`` were also run on a copy of
+this testbench with the target NI and register block of the answer allowance
+(commit ``6d8639c`` of its branch, before it was merged), and the allowance
+tests again on a copy of commit ``1f9cc57`` with the RTL of that branch at
+``4027aaa``. Both allowance tests passed each time, with the same figures: every copy aimed inside the limit reached the last link at age 685
+and executed without a resend, every copy aimed past it reached it at 845
+or 971, was counted as one late drop, and its resend executed once, all
+OKAY. ``stress_hot_target_10`` passed there as well, with 957 executions at
+tile 10 and 20 overdue transactions. Three of them still ended in a fabric
+SLVERR, a write of tile 12 and two reads of tile 8, 2,559, 2,090 and 2,104
+cycles after their requests, with both algorithms serving their pairs. Each
+had been open for more than two timeouts, which the test allows because a
+resend that arrives late is dropped too and the slot then fails a second
+time (End-to-end protocol note, Answer allowance). On commit ``3e1f2a9``,
+without the allowance, the line still fails as expected: three reads of
+tiles 5, 2 and 8 end in SLVERR 1,241 to 1,847 cycles after their requests
+with both paths healthy, outside the model.
+
 Memory of a run
 ---------------
 
@@ -1431,8 +1756,8 @@ Open cases
 ----------
 
 Each case gives the stimulus, what the specification expects, and what the
-fabric did. No top-level test of the test list carries an expected-failure
-tag now. Lines of the sweep list do (case 4). The cases of earlier versions of this note (exclusive responses lost
+fabric did. No test of case 6 carries an expected-failure tag any longer,
+and no line of the sweep list does. The cases of earlier versions of this note (exclusive responses lost
 between ports of one width, single-beat reads of a 64-bit port ending in
 SLVERR, a new read after a fabric reset ending in SLVERR, router assertions
 under short packets, overflow of the target W FIFO by long writes, the
@@ -1591,6 +1916,52 @@ which is now its list setting and passes. The cases below remain.
    the earlier RTL and pass, and ``sweep_089`` passes with the change
    (``make sweep TESTS=sweep_089``).
 
+5. Closed, no longer tagged: a copy that reached its target late in its
+   lifetime still executed. At the non-idempotent tile 10 a read that
+   reached the target at age 971 of the 1,024-cycle lifetime executed, its
+   response arrived at tile 0 after the timeout and was dropped, and the
+   resend was refused with SLVERR on a fault-free fabric. The long
+   hot-target line ``stress_hot_target_10`` met the same case in traffic
+   (tag ``hot-target-early-slverr``). With the answer allowance of the
+   End-to-end protocol note such a copy is dropped as late and its resend
+   executes as a first copy. ``top_allowance_idempotent``,
+   ``top_allowance_non_idempotent`` and ``stress_hot_target_10`` fail on
+   commit ``3e1f2a9``, before the allowance, and pass on ``a3e4ec8``, with
+   it (Results). The allowance tests carried the tag
+   ``answer-allowance-missing`` until then.
+
+6. Formerly tagged ``fault-apart-serial-failures`` (``top_fault_apart``): passes on
+   commit ``3e1f2a9`` and fails on ``a3e4ec8``, the merge of the answer
+   allowance, the initiator NI's early re-send path and the registered
+   target ports. Stimulus: the test's seed 1, link (1,0)-(2,0) dead at cycle
+   493 and link (2,0)-(2,1) at 1,584. Router (2,0) is then left with its
+   east port only, so no response from tile 2 reaches tile 13, while
+   requests of tile 13 still reach tile 2 on Extended-XY. The model
+   therefore expects SLVERR for every write of tile 13 to tile 2, after two
+   failures of each piece. Seen: the pieces of tile 13 to tile 2 leave one
+   at a time, about 1,090 cycles apart. Each first copy goes on Extended-YX
+   and is ejected as unreachable at router (1,0), the resend on
+   Extended-XY executes at the slave (its response is lost), and only when
+   that resend has timed out does the next piece leave. Five writes of tile
+   13, among them one to an unmapped address that the fabric answers
+   itself, had no response 6,000 cycles after they were handed over, and
+   the scoreboard stopped the test at cycle 8,192. Expected: each piece ends
+   in SLVERR within two timeouts of its first send and the pieces of one
+   destination do not wait for each other's timeouts. The End-to-end
+   protocol note bounds no such wait, so whether this is a fault of the
+   fabric or only a slow drain that the testbench's limit of 6,000 cycles
+   calls a hang was not settled. With this test laid over earlier states
+   of main, it passes on ``7d51204`` (the answer allowance) and
+   ``9077579`` (with the early re-send path) and fails on ``d8fce20``, the
+   merge of the registered target ports, whose extra cycle shifts the
+   timing of the run. Whether the slices cause the serial failures or only
+   expose them was not examined. On commit ``3bf410c``, after the router's
+   class and allocator changes, the test passes with the limit of 6,000
+   cycles: all 2,462 transactions complete (OKAY 2,276, SLVERR 148, DECERR
+   38) and 218 of 240 live pairs are delivered, as the model says. Its
+   expected-failure tag was therefore removed. Why the pieces left one at a
+   time on the earlier commits is not explained.
+
 Limits of the testbench
 -----------------------
 
@@ -1607,8 +1978,19 @@ Limits of the testbench
   once on one link and once on one router.
 - The update time of the domain registers after a kill (4 cycles per hop) is
   not measured.
-- The tests of the list hold request VCs only. A hold of a response VC
-  with its refund ran as a probe outside the list.
+- A hold of a response VC with its refund is tested on one link and one
+  VC (``top_response_hold``), for 300 cycles, within the lifetime.
+- The judgement over several maps has no notion of time. Any leg may be
+  cut by any later map of its transaction, also one that came after the leg
+  had arrived, so it allows SLVERR more often than the fabric can give it. A
+  leg counts as cut only when the route it was sent on crosses a router or
+  link that a later map kills. A copy that the routers send on a new route
+  after a change is taken to follow the route of the map it was sent under.
+- The slow-slave tests hold one 64-byte piece of tile 0 at a time, and the
+  allowance tests age one piece of tile 0 at a time on one path, at the
+  reset values of the lifetime and the allowance. The ages are measured
+  between the first link and the last link into the target, which leaves
+  out a few cycles in each NI.
 - ``top_square`` loads the 2x2 square from its four corners only. It shows
   that this traffic completes, not that the routing classes break every
   cycle, which the channel dependency test of the routing model covers.

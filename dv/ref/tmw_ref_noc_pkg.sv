@@ -264,25 +264,175 @@ package tmw_ref_noc_pkg;
       end
       return outcome;
     endfunction
+
+    // A leg sent on this state's route is cut by a later map that kills a router or link on it
+    function bit path_cut(int src, int dst, ref_alg_e alg, ref_fault_map_t later);
+      ref_path_t path;
+      if (src == dst) return later.dead_router[src];
+      path = walk(dr, src, dst, alg);
+      if (path.outcome != OutDelivered) return 1'b0;
+      if (later.dead_router[src]) return 1'b1;
+      for (int hop = 0; hop < int'(path.hops); hop++) begin
+        if (!hop_alive(later, int'(path.router[hop]), ref_port_e'(path.port[hop]))) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
   endclass
 
+  // FAULT HISTORY
+  // A transaction can live under several fault maps, in the order they were in force. Each
+  // attempt of a piece is sent under one of them, and its legs can be cut by any later one,
+  // so a piece can fail in one map and have its resend fail in another.
+
+  // Leg sent under states[h]: bit 0 it can arrive, bit 1 it can be lost
+  function automatic logic [1:0] leg_outcome(ref_fabric states[$], int h, int src, int dst,
+                                             ref_alg_e alg);
+    logic [1:0] outcome = 2'b01;
+    if (!states[h].reach(src, dst, alg)) return 2'b10;
+    for (int j = h + 1; j < states.size(); j++) begin
+      if (states[h].path_cut(src, dst, alg, states[j].map)) outcome[1] = 1'b1;
+    end
+    return outcome;
+  endfunction
+
+  // Attempt of a non-critical piece sent under states[i] on one algorithm: bit 0 answered,
+  // bit 1 failed before it executed, bit 2 failed after it executed (its response lost)
+  function automatic logic [2:0] attempt_outcome(ref_fabric states[$], int i, int src, int dst,
+                                                 ref_alg_e alg);
+    logic [2:0] outcome = 3'b000;
+    logic [1:0] request = leg_outcome(states, i, src, dst, alg);
+    outcome[1] = request[1];
+    if (!request[0]) return outcome;
+    for (int h = i; h < states.size(); h++) begin
+      logic [1:0] response = leg_outcome(states, h, dst, src, states[h].response_alg(src, dst, alg));
+      outcome[0] |= response[0];
+      outcome[2] |= response[1];
+    end
+    return outcome;
+  endfunction
+
+  // Attempt of a critical piece under states[i]: one copy on every algorithm the source allows,
+  // and the response of its execution on every algorithm the target allows
+  function automatic logic [2:0] critical_outcome(ref_fabric states[$], int i, int src, int dst);
+    logic [2:0] outcome = 3'b000;
+    bit arrives = 1'b0;
+    bit all_lost = 1'b1;
+    for (int a = 0; a < 2; a++) begin
+      logic [1:0] request;
+      if (!states[i].first_hop_ok(src, dst, ref_alg_e'(a))) continue;
+      request = leg_outcome(states, i, src, dst, ref_alg_e'(a));
+      arrives |= request[0];
+      all_lost &= request[1];
+    end
+    outcome[1] = all_lost;
+    if (!arrives) return outcome;
+    for (int h = i; h < states.size(); h++) begin
+      bit back = 1'b0;
+      bit none_back = 1'b1;
+      for (int r = 0; r < 2; r++) begin
+        logic [1:0] response;
+        if (!states[h].first_hop_ok(dst, src, ref_alg_e'(r))) continue;
+        response = leg_outcome(states, h, dst, src, ref_alg_e'(r));
+        back |= response[0];
+        none_back &= response[1];
+      end
+      outcome[0] |= back;
+      outcome[2] |= none_back;
+    end
+    return outcome;
+  endfunction
+
+  // Possible outcomes of one piece over the states it lived under: bit 0 delivered with the
+  // slave's answer, bit 1 SLVERR. xy_hint says that the source may already hold the health bit
+  // of Extended-XY toward dst from a copy cut before the piece was accepted.
+  function automatic logic [1:0] piece_outcome_seq(ref_fabric states[$], int src, int dst,
+                                                   bit write, bit critical, bit xy_hint);
+    logic [1:0] outcome = 2'b00;
+    bit xy_failed = xy_hint;
+    bit refused_once = !write && non_idempotent(dst);
+    for (int i = 0; i < states.size(); i++) begin
+      bit allowed_xy = states[i].first_hop_ok(src, dst, RefXy);
+      bit allowed_yx = states[i].first_hop_ok(src, dst, RefYx);
+      logic [2:0] xy_try = 3'b000;
+      if (states[i].router_dead(src) || !allowed_xy && !allowed_yx) begin
+        outcome[1] = 1'b1;
+        continue;
+      end
+      if (allowed_xy) begin
+        xy_try = attempt_outcome(states, i, src, dst, RefXy);
+        xy_failed |= xy_try[1] | xy_try[2];
+      end
+      for (int start = 0; start < 2; start++) begin
+        ref_alg_e first = ref_alg_e'(start);
+        logic [2:0] first_try;
+        if (critical && start > 0) break;
+        if (!critical) begin
+          if (first == RefXy && !allowed_xy) continue;
+          if (first == RefYx && !(allowed_yx && (!allowed_xy || xy_failed))) continue;
+        end
+        first_try = critical ? critical_outcome(states, i, src, dst)
+            : (first == RefXy) ? xy_try : attempt_outcome(states, i, src, dst, first);
+        outcome[0] |= first_try[0];
+        if (!first_try[1] && !first_try[2]) continue;
+
+        // The resend, on the other algorithm unless the source rules it out
+        for (int j = i; j < states.size(); j++) begin
+          ref_alg_e second = states[j].first_hop_ok(src, dst, states[j].other(first))
+              ? states[j].other(first) : first;
+          logic [2:0] second_try;
+          if (states[j].router_dead(src)
+              || !critical && !states[j].first_hop_ok(src, dst, second)) begin
+            outcome[1] = 1'b1;
+            continue;
+          end
+          second_try = critical ? critical_outcome(states, j, src, dst)
+              : attempt_outcome(states, j, src, dst, second);
+          if (second_try[1] || second_try[2]) outcome[1] = 1'b1;
+          if (second_try[0]) begin
+            if (first_try[1]) outcome[0] = 1'b1;
+            if (first_try[2]) begin
+              if (refused_once) outcome[1] = 1'b1;
+              else outcome[0] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+    return outcome;
+  endfunction
+
   // EXPECTED RESPONSE
-  // Responses a master may see for a transaction issued under the fabric state given.
+  // What the slave answers when a piece reaches it, or DECERR outside every target's range.
   // Exclusive success is decided by the caller from its monitor.
-  function automatic logic [3:0] expected_resp(ref_fabric fabric, axi_txn t, bit excl_holds);
+  function automatic logic [3:0] slave_answer(axi_txn t, bit excl_holds);
     int dst = target_of(t.addr);
     int unsigned total = (t.len + 1) << t.size;
-    logic [1:0] outcome;
-    logic [3:0] answer;
     addr_t lo, hi;
     if (dst < 0) return AllowDecErr;
     byte_span(t, lo, hi);
     if (target_of(lo) != dst || target_of(hi - 1) != dst) return AllowDecErr;
-    if (slave_error(t.addr)) answer = AllowSlvErr;
-    else if (t.lock && total <= PieceBytes && !t.write) answer = AllowExOkay;
-    else if (t.lock && total <= PieceBytes && t.write) answer = excl_holds ? AllowExOkay : AllowOkay;
-    else answer = AllowOkay;
-    outcome = fabric.piece_outcome(t.tile, dst, t.write, t.user);
+    if (slave_error(t.addr)) return AllowSlvErr;
+    if (t.lock && total <= PieceBytes && !t.write) return AllowExOkay;
+    if (t.lock && total <= PieceBytes && t.write) return excl_holds ? AllowExOkay : AllowOkay;
+    return AllowOkay;
+  endfunction
+
+  // Responses a master may see for a transaction issued under the fabric state given
+  function automatic logic [3:0] expected_resp(ref_fabric fabric, axi_txn t, bit excl_holds);
+    logic [3:0] answer = slave_answer(t, excl_holds);
+    logic [1:0] outcome;
+    if (answer == AllowDecErr) return answer;
+    outcome = fabric.piece_outcome(t.tile, target_of(t.addr), t.write, t.user);
+    return (outcome[0] ? answer : 4'b0000) | (outcome[1] ? AllowSlvErr : 4'b0000);
+  endfunction
+
+  // The same over every fault state the transaction lived under, in order
+  function automatic logic [3:0] expected_resp_seq(ref_fabric states[$], axi_txn t, bit excl_holds,
+                                                   bit xy_hint);
+    logic [3:0] answer = slave_answer(t, excl_holds);
+    logic [1:0] outcome;
+    if (answer == AllowDecErr) return answer;
+    outcome = piece_outcome_seq(states, t.tile, target_of(t.addr), t.write, t.user, xy_hint);
     return (outcome[0] ? answer : 4'b0000) | (outcome[1] ? AllowSlvErr : 4'b0000);
   endfunction
 

@@ -2,6 +2,8 @@
 package tb_sb_pkg;
   import tb_axi_pkg::*;
   import tmw_ref_noc_pkg::*;
+  import tmw_ref_route_pkg::ref_fault_map_t;
+  import tmw_ref_route_pkg::RefXy;
   import tmw_pkg::NumTiles;
   import tmw_pkg::PieceBytes;
   import tmw_pkg::RespOkay;
@@ -27,6 +29,10 @@ package tb_sb_pkg;
     longint       last_exec_cycle;
     longint       cut_cycle;         // fabric reset asserted while outstanding
     bit           retired;
+    ref_fabric    states[$];         // fault states lived under, from acceptance on
+    bit           xy_hint;           // Extended-XY to its target may have failed before
+    logic [3:0]   map_allowed;       // allowed by some single map or the change rules
+    logic [3:0]   seq_allowed;       // allowed over the sequence of maps
   endclass
 
   class tb_scoreboard;
@@ -53,6 +59,7 @@ package tb_sb_pkg;
     int unsigned  unmatched = 0;   // executions that match no master request
     int unsigned  wrong_resp = 0;  // responses outside the model's set
     int unsigned  missing = 0;     // transactions found without a response
+    int unsigned  seq_judged = 0;  // responses that only the sequence of maps allows
     longint       hang_limit = 6000;    // fabric cycles without a response
     bit           reset_allow = 1'b0;   // a fabric reset is in progress
     bit           restore_allow = 1'b0; // a restore is reviving dead ports
@@ -62,6 +69,8 @@ package tb_sb_pkg;
     ref_fabric    prior;                // fabric state before the latest fault change
     longint       settle_cycles = 0;    // after a fault change, new transactions may end as before
     longint       settle_until = -1;
+    ref_fabric    state_cache[ref_fault_map_t];
+    bit           xy_hint[NumTiles][NumTiles];  // a copy on Extended-XY may have been cut
 
     function new();
       fabric = new();
@@ -74,6 +83,21 @@ package tb_sb_pkg;
     function void error(string msg);
       errors++;
       if (errors <= 30) $error("scoreboard: %s", msg);
+    endfunction
+
+    // One fabric state object per fault map, shared by the transactions that lived under it
+    function ref_fabric state_of(ref_fault_map_t map);
+      if (!state_cache.exists(map)) begin
+        state_cache[map] = new();
+        state_cache[map].set_map(map);
+      end
+      return state_cache[map];
+    endfunction
+
+    function void live_under(sb_entry e, ref_fault_map_t map);
+      ref_fabric state = state_of(map);
+      if (e.states.size() > 0 && e.states[e.states.size()-1] == state) return;
+      e.states.push_back(state);
     endfunction
 
     function int stream_key(int target, int src, int id, bit write);
@@ -105,9 +129,17 @@ package tb_sb_pkg;
       if (fabric_cycle <= settle_until) begin
         e.allowed |= expected_resp(prior, t, e.excl_holds);
         if (!t.write && e.target >= 0 && non_idempotent(e.target)) e.allowed |= AllowSlvErr;
+        live_under(e, prior.map);
       end
-      if (reset_allow || restore_allow) e.allowed |= AllowSlvErr;
-      if (e.target >= 0 && ep_reset_allow[e.target]) e.allowed |= AllowSlvErr;
+      live_under(e, fabric.map);
+      if (e.target >= 0) e.xy_hint = xy_hint[t.tile][e.target];
+      e.map_allowed = e.allowed;
+      e.seq_allowed = expected_resp_seq(e.states, t, e.excl_holds, e.xy_hint);
+      e.allowed |= e.seq_allowed;
+      if (reset_allow || restore_allow || e.target >= 0 && ep_reset_allow[e.target]) begin
+        e.allowed |= AllowSlvErr;
+        e.map_allowed |= AllowSlvErr;
+      end
       if (e.target >= 0) streams[stream_key(e.target, t.tile, int'(t.id), t.write)].push_back(e);
       if (t.shared && t.write) begin
         foreach (e.bytes[i]) shared_values[e.where[i]].push_back(e.bytes[i]);
@@ -126,19 +158,37 @@ package tb_sb_pkg;
     // With settle_cycles set, transactions that start within that many cycles of the change may
     // also end as the old map allows, because their packets can leave before the routers have
     // detected and announced the fault.
+    //
+    // Each open transaction is also judged over the whole sequence of maps it lived under, so
+    // that a piece whose first attempt is cut under one map and whose resend fails under a
+    // later one may end in SLVERR. A copy on Extended-XY cut by the change may set the health
+    // bit of its pair, which moves later pieces of that pair to Extended-YX.
     function void fault_change(tmw_ref_route_pkg::ref_fault_map_t map);
+      ref_fabric old_state = state_of(fabric.map);
+      ref_fabric new_state = state_of(map);
       if (settle_cycles > 0) begin
         prior = new();
         prior.set_map(fabric.map);
         settle_until = fabric_cycle + settle_cycles;
       end
+      for (int src = 0; src < NumTiles; src++) begin
+        for (int dst = 0; dst < NumTiles; dst++) begin
+          if (src == dst || xy_hint[src][dst]) continue;
+          xy_hint[src][dst] = old_state.path_cut(src, dst, RefXy, map)
+              || old_state.path_cut(dst, src, old_state.response_alg(src, dst, RefXy), map)
+              || !new_state.attempt_ok(src, dst, RefXy);
+        end
+      end
       fabric.set_map(map);
       foreach (outstanding[i]) begin
         sb_entry e = outstanding[i];
-        e.allowed |= expected_resp(fabric, e.t, e.excl_holds);
+        e.map_allowed |= expected_resp(fabric, e.t, e.excl_holds);
         if (e.t.issued && !e.t.write && e.target >= 0 && non_idempotent(e.target)) begin
-          e.allowed |= AllowSlvErr;
+          e.map_allowed |= AllowSlvErr;
         end
+        live_under(e, map);
+        e.seq_allowed = expected_resp_seq(e.states, e.t, e.excl_holds, e.xy_hint);
+        e.allowed |= e.map_allowed | e.seq_allowed;
       end
     endfunction
 
@@ -148,8 +198,10 @@ package tb_sb_pkg;
     function void fabric_reset_begin();
       reset_allow = 1'b1;
       fabric_cut = fabric_cycle;
+      foreach (xy_hint[src, dst]) xy_hint[src][dst] = 1'b0;
       foreach (outstanding[i]) begin
         outstanding[i].allowed |= AllowSlvErr;
+        outstanding[i].map_allowed |= AllowSlvErr;
         if (outstanding[i].cut_cycle < 0 && outstanding[i].t.issued) begin
           outstanding[i].cut_cycle = fabric_cycle;
         end
@@ -164,7 +216,10 @@ package tb_sb_pkg;
     function void ep_reset_begin(int tile);
       ep_reset_allow[tile] = 1'b1;
       foreach (outstanding[i]) begin
-        if (outstanding[i].target == tile) outstanding[i].allowed |= AllowSlvErr;
+        if (outstanding[i].target == tile) begin
+          outstanding[i].allowed |= AllowSlvErr;
+          outstanding[i].map_allowed |= AllowSlvErr;
+        end
       end
     endfunction
 
@@ -417,6 +472,13 @@ package tb_sb_pkg;
       end
       completed++;
       resp_count[t.resp]++;
+      if (e.allowed[t.resp] && e.seq_allowed[t.resp] && !e.map_allowed[t.resp]) begin
+        seq_judged++;
+        if (seq_judged <= 20) begin
+          $display("scoreboard: %s ended %s, which no single map of its %0d allows", t.describe(),
+                   resp_name(t.resp), e.states.size());
+        end
+      end
       if (!e.allowed[t.resp]) begin
         wrong_resp++;
         error($sformatf("%s: response %s, expected %s (handed over at cycle %0d, taken at %0d, answered at %0d, %0d of %0d bytes or %0d reads executed, first at %0d, last at %0d)",
@@ -564,10 +626,10 @@ package tb_sb_pkg;
     function string summary();
       return $sformatf({"%0d started, %0d completed (OKAY %0d, EXOKAY %0d, SLVERR %0d, DECERR %0d), ",
                         "%0d abandoned, %0d reads checked, %0d bytes compared, %0d unknown, ",
-                        "%0d slave executions"},
+                        "%0d slave executions, %0d judged over several maps"},
                        started, completed, resp_count[0], resp_count[1], resp_count[2],
                        resp_count[3], abandoned, reads_checked, bytes_checked, bytes_unknown,
-                       executions_seen);
+                       executions_seen, seq_judged);
     endfunction
   endclass
 

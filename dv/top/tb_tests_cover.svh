@@ -1,14 +1,16 @@
 // SECOND RESPONSE COPY WHOSE PATH IS LOST
-// Tile 0 reads tile 6 as a critical transaction, so tile 6 answers on both algorithms, the
-// Extended-XY copy first (west from (2,1)) and then the Extended-YX copy (south from (2,1)).
-// Credits of the class 0 response VC on (2,1) west to (1,1) are withheld, and a write
-// response from tile 6 to tile 5 waits in the local input of router (2,1) ahead of the read's
+// Tile 3 reads tile 6 as a critical transaction, so tile 6 answers on both algorithms, the
+// Extended-XY copy first (east from (2,1)) and then the Extended-YX copy (south from (2,1)).
+// Credits of the class 0 response VC on (2,1) east to (3,1) are withheld, and a write
+// response from tile 6 to tile 7 waits in the local input of router (2,1) ahead of the read's
 // XY copy, so that copy takes the last credit of the local input and the YX copy cannot
-// start. Link (2,0)-(2,1) is then killed by software. The routing model must show that router
-// (2,1) itself now rules the YX path to tile 0 out while the XY path stays. The target NI
-// must drop the waiting copy as unreachable (one target unreachable event, none at an
-// initiator). After a restore of that link the held link is killed, and the read must end
-// with one OKAY and correct data from its resend.
+// start. The held hop is eastbound because a westbound response may take the class 1 VC on
+// an early hop, which would leave the held class 0 VC unfilled. Link (2,0)-(2,1) is then
+// killed by software. The routing model must show that router (2,1) itself now rules the YX
+// path to tile 3 out while the XY path stays. The target NI must drop the waiting copy as
+// unreachable (one target unreachable event, none at an initiator). After a restore of that
+// link the held link is killed, and the read must end with one OKAY and correct data from
+// its resend.
 localparam int EventUnreachable = 8;
 
 // The slave has seen the request of a transaction still open
@@ -20,8 +22,9 @@ function automatic bit seen_at_slave(axi_txn t);
 endfunction
 
 task automatic test_resp_skip();
-  int src = 0;
+  int src = 3;
   int dst = 6;
+  int filler = 7;
   int unsigned bus = ini_bytes(src);
   ref_fault_map_t map = map_of(NumRouters + NumHLinks + 2, -1);  // link (2,0)-(2,1)
   ref_path_t yx_path;
@@ -47,24 +50,26 @@ task automatic test_resp_skip();
   issue(setup);
   wait_txn(setup);
 
-  // Use up the credits of the held VC with responses from tile 6 to tile 5
-  hold_prepare(DirWest, 1, 1, VcRsp0);
+  // Use up the credits of the held VC with responses from tile 6 to tile 7
+  hold_prepare(DirEast, 1, 2, VcRsp0);
   wait_fabric(20);
   hold_start();
   while (hold_available() > 0) begin
-    int unsigned bus5 = ini_bytes(5);
+    int unsigned filler_bus = ini_bytes(filler);
     bit write = hold_available() < 5;
-    axi_txn t = make_txn(5, write, private_base(5, dst) + addr_t'(64 * hold_available()),
-                         PieceBytes / bus5 - 1, log2_bytes(bus5), BurstIncr, 1);
+    axi_txn t = make_txn(filler, write,
+                         private_base(filler, dst) + addr_t'(64 * hold_available()),
+                         PieceBytes / filler_bus - 1, log2_bytes(filler_bus), BurstIncr, 1);
     issue(t);
     wait_txn(t);
     wait_fabric(20);
   end
-  $display("resp_skip: router (2,1) holds no credit of VC %0d west at cycle %0d", VcRsp0,
+  $display("resp_skip: router (2,1) holds no credit of VC %0d east at cycle %0d", VcRsp0,
            fabric_cycle);
 
-  blocker = make_txn(5, 1'b1, private_base(5, dst) + addr_t'('h800), PieceBytes / ini_bytes(5) - 1,
-                     log2_bytes(ini_bytes(5)), BurstIncr, 2);
+  blocker = make_txn(filler, 1'b1, private_base(filler, dst) + addr_t'('h800),
+                     PieceBytes / ini_bytes(filler) - 1, log2_bytes(ini_bytes(filler)),
+                     BurstIncr, 2);
   issue(blocker);
   while (!seen_at_slave(blocker)) @(posedge clk);
   wait_fabric(40);
@@ -115,8 +120,8 @@ task automatic test_resp_skip();
     if ((status[3:0] | other[3:0]) != '0) test_error("(2,0)-(2,1) still dead after the restores");
   end
   if (read.done) test_error("the critical read ended while its XY copy was still held");
-  apb_write(RegLinkKillH, 32'(1) << 4);
-  sb.fault_change(map_of(NumRouters + 4, -1));  // link (1,1)-(2,1)
+  apb_write(RegLinkKillH, 32'(1) << 5);
+  sb.fault_change(map_of(NumRouters + 5, -1));  // link (2,1)-(3,1)
   wait_fabric(20);
   hold_mode = HoldOff;
   hold_tracking = 1'b0;
@@ -185,8 +190,7 @@ task automatic test_copy_left_behind(bit behind);
 
   // A lifetime of 2000 cycles at the source and the target leaves the held copy alive at its
   // release, also after the 40 reads
-  apb_write_check(ni_reg(src, 0), Lifetime);
-  apb_write_check(ni_reg(dst, 0), Lifetime);
+  set_lifetime(Lifetime);
 
   if (reachable(side, src, dst, RefXy) || !reachable(side, src, dst, RefYx)) begin
     test_error($sformatf("routing model: %s does not leave tile %0d only Extended-YX to %0d",

@@ -259,13 +259,14 @@ task automatic protocol_completion_after_lap(int unsigned fillers);
   sb_entry w0_entry;
   int w0_key;
   bit w0_kept;
+  sb_entry w0_stream[$];
   axi_txn reads[$];
   int head0, head1, resend1;
   longint exec0, exec1;
   int count0, count1;
   watchdog_limit = fabric_cycle + 12_000 + 3 * longint'(fillers);
   aw_log_on = 1'b1;
-  apb_write_check(ni_reg(src, 0), 32'(timeout));
+  set_lifetime(timeout);
   watch_bundle(DirEast, 0, 0, 1'b1);
   watch_bundle(DirNorth, 0, 0, 1'b1);
   aw_gate(1'b1);
@@ -325,7 +326,13 @@ task automatic protocol_completion_after_lap(int unsigned fillers);
   w0_key = sb.stream_key(w0_entry.target, src, int'(w0.id), 1'b1);
   w0_kept = 1'b0;
   if (sb.streams.exists(w0_key)) foreach (sb.streams[w0_key][i]) w0_kept |= sb.streams[w0_key][i] == w0_entry;
-  if (!w0_kept) sb.streams[w0_key].push_front(w0_entry);
+  // The stream is changed in a copy, because Verilator 5.052 gives a method called on an
+  // element of another object's associative array a read-only element
+  if (!w0_kept) begin
+    w0_stream = sb.streams[w0_key];
+    w0_stream.push_front(w0_entry);
+    sb.streams[w0_key] = w0_stream;
+  end
   wait_fabric(60);
   aw_pass_one(src, 400);
   while (find_head(src, dst, OpWrite, int'(link_heads[head1].head.seq), 1, link_heads[head1].cycle) < 0
@@ -419,7 +426,7 @@ task automatic protocol_confirm_cap_sync();
   end
   watchdog_limit = fabric_cycle + 12_000;
   aw_log_on = 1'b1;
-  apb_write_check(ni_reg(src, 0), 32'(timeout));
+  set_lifetime(timeout);
   apb_write_check(RegFaultCtrl, FaultCtrlReset | 32'h0000_00FF);
   watch_bundle(DirEast, 0, 0, 1'b1);
   watch_bundle(DirNorth, 0, 0, 1'b1);
@@ -583,7 +590,7 @@ task automatic protocol_confirm_cap_shipped();
   end
   watchdog_limit = fabric_cycle + 40_000;
   aw_log_on = 1'b1;
-  apb_write_check(ni_reg(src, 0), 32'(fault_timeout));
+  set_lifetime(fault_timeout);
   apb_write_check(RegFaultCtrl, FaultCtrlReset & 32'hFFFF_FF00);
   apb_read(RegCntIni + 4 * EventTimeout, timeouts_before);
   watch_bundle(DirEast, 0, 0, 1'b1);
@@ -648,7 +655,7 @@ task automatic protocol_confirm_cap_shipped();
   end
 
   // After the fault one sync must carry tile 6 over 4,095 sequence numbers
-  apb_write_check(ni_reg(src, 0), 32'(timeout));
+  set_lifetime(timeout);
   apb_read(RegCntTgt + 4 * EventStaleDrop, stale_before);
   apb_read(RegCntTgt + 4 * EventDupDrop, dup_before);
   apb_read(RegCntTgt + 4 * EventLateDrop, late_before);
@@ -748,8 +755,7 @@ task automatic protocol_late_sync();
   logic [31:0] stale_after, late_after, nack_after, tgt_nack_after, dup_after;
   watchdog_limit = fabric_cycle + 15_000 + 6 * longint'(given_up);
   aw_log_on = 1'b1;
-  apb_write_check(ni_reg(src, 0), 32'(fault_timeout));
-  apb_write_check(ni_reg(dst, 0), 32'(fault_timeout));
+  set_lifetime(fault_timeout);
   apb_write_check(RegFaultCtrl, shipped ? FaultCtrlReset & 32'hFFFF_FF00
                                         : FaultCtrlReset | 32'h0000_00FF);
   wait_fabric(20);
@@ -787,8 +793,7 @@ task automatic protocol_late_sync();
   watch_bundle(DirNorth, 0, 0, 1'b1);
   watch_bundle(DirEast, 0, 1, 1'b1);
   watch_bundle(DirWest, 0, 0, 1'b1);
-  apb_write_check(ni_reg(src, 0), 32'(timeout));
-  apb_write_check(ni_reg(dst, 0), 32'(timeout));
+  set_lifetime(timeout);
   hold_prepare(DirEast, 0, 1, VcReq0);
   wait_fabric(20);
   apb_read(RegCntTgt + 4 * EventStaleDrop, stale_before);
@@ -975,8 +980,7 @@ task automatic protocol_repeat_then_give_up();
     test_error("the fault map does not cut Extended-YX alone");
   end
   watchdog_limit = fabric_cycle + 10_000;
-  apb_write_check(ni_reg(src, 0), 32'(timeout));
-  apb_write_check(ni_reg(dst, 0), 32'(lifetime));
+  set_lifetime(timeout);
   apb_write_check(RegFaultCtrl, FaultCtrlReset | 32'h0000_00FF);
   slave_min_latency[dst] = 60;
   slave_max_latency[dst] = 60;

@@ -345,3 +345,101 @@ task automatic test_restore_router();
   wait fork;
   drain(20_000);
 endtask
+
+// ONE LIFETIME FOR THE FABRIC
+// Tiles (0,0) and (3,0) get 400 and 2,000 written where their per-tile timeouts used to be.
+// Those bits read zero, and every NI keeps the fabric's lifetime and allowance. A LIFETIME of
+// 400 then reaches all 32 NIs. A read from each of the two tiles to the other, held at the
+// slave, must time out after 400 cycles at both initiators. A write that would leave the
+// allowance at or above the lifetime is refused and changes nothing.
+task automatic check_ni_settings(int unsigned lifetime, int unsigned allowance, string when);
+  for (int t = 0; t < NumTiles; t++) begin
+    if (u_dut.ini_ctrl[t].timeout != TimeoutW'(lifetime) || u_dut.tgt_ctrl[t].timeout != TimeoutW'(lifetime)
+        || u_dut.ini_ctrl[t].allowance != TimeoutW'(allowance)
+        || u_dut.tgt_ctrl[t].allowance != TimeoutW'(allowance)) begin
+      test_error($sformatf("%s: tile %0d NIs have lifetimes %0d and %0d, allowances %0d and %0d, expected %0d and %0d",
+                           when, t, u_dut.ini_ctrl[t].timeout, u_dut.tgt_ctrl[t].timeout,
+                           u_dut.ini_ctrl[t].allowance, u_dut.tgt_ctrl[t].allowance, lifetime,
+                           allowance));
+    end
+  end
+endtask
+
+task automatic lifetime_timeout_case(int src, int dst, int unsigned lifetime);
+  int unsigned bus = ini_bytes(src);
+  logic [31:0] count_before, count_now;
+  longint sent;
+  longint seen = -1;
+  axi_txn t = make_txn(src, 1'b0, private_base(src, dst) + addr_t'('h40), PieceBytes / bus - 1,
+                       log2_bytes(bus), BurstIncr, 1);
+  apb_read(RegCntIni + 4 * EventTimeout, count_before);
+  slave_hold[dst] = 1'b1;
+  sent = fabric_cycle;
+  issue(t);
+  while (fabric_cycle - sent < longint'(lifetime) + 300) begin
+    wait_fabric(4);
+    apb_read(RegCntIni + 4 * EventTimeout, count_now);
+    if (count_now != count_before) begin
+      seen = fabric_cycle - sent;
+      break;
+    end
+  end
+  slave_hold[dst] = 1'b0;
+  wait_txn(t);
+  $display("regs_lifetime: read from tile %0d to tile %0d timed out %0d cycles after it was issued",
+           src, dst, seen);
+  if (seen < 0) begin
+    test_error($sformatf("%s never timed out with a lifetime of %0d", t.describe(), lifetime));
+  end else if (seen < longint'(lifetime) || seen > longint'(lifetime) + 100) begin
+    test_error($sformatf("%s timed out after %0d cycles, the lifetime is %0d", t.describe(), seen,
+                         lifetime));
+  end
+  if (t.resp != RespOkay) test_error($sformatf("%s ended %s", t.describe(), resp_name(t.resp)));
+endtask
+
+task automatic test_regs_lifetime();
+  logic [31:0] seen;
+  logic error;
+  watchdog_limit = fabric_cycle + 20_000;
+  random_knobs();
+  for (int t = 0; t < NumTiles; t++) begin
+    slave_min_latency[t] = 0;
+    slave_max_latency[t] = 4;
+  end
+
+  apb_read(RegLifetime, seen);
+  if (seen != LifetimeReset) test_error($sformatf("LIFETIME reads %h at reset, expected %h", seen, LifetimeReset));
+  check_ni_settings(int'(LifetimeReset[10:0]), int'(LifetimeReset[26:16]), "reset");
+
+  // The former per-tile timeouts
+  u_apb.write(ni_reg(0, 0), 32'd400, error);
+  if (error) test_error("NI_CTRL write of tile 0 answered PSLVERR");
+  u_apb.write(ni_reg(3, 0), 32'd2000, error);
+  if (error) test_error("NI_CTRL write of tile 3 answered PSLVERR");
+  for (int t = 0; t < 4; t += 3) begin
+    apb_read(ni_reg(t, 0), seen);
+    if (seen != '0) test_error($sformatf("NI_CTRL of tile %0d reads %h after a timeout was written", t, seen));
+  end
+  wait_fabric(4);
+  check_ni_settings(int'(LifetimeReset[10:0]), int'(LifetimeReset[26:16]), "per-tile timeouts written");
+
+  // One lifetime for every NI
+  set_lifetime(400, 100);
+  wait_fabric(4);
+  check_ni_settings(400, 100, "LIFETIME written");
+  lifetime_timeout_case(0, 3, 400);
+  lifetime_timeout_case(3, 0, 400);
+
+  // Refused writes
+  u_apb.write(RegLifetime, (32'd400 << 16) | 32'd400, error);
+  if (!error) test_error("LIFETIME with the allowance equal to the lifetime was taken");
+  u_apb.write(RegLifetime, 32'h0000_0000, error);
+  if (!error) test_error("LIFETIME of zero was taken");
+  apb_read(RegLifetime, seen);
+  if (seen != ((32'd100 << 16) | 32'd400)) test_error($sformatf("LIFETIME reads %h after refused writes", seen));
+  wait_fabric(4);
+  check_ni_settings(400, 100, "after refused writes");
+
+  apb_write_check(RegLifetime, LifetimeReset);
+  drain(10_000);
+endtask

@@ -167,8 +167,8 @@ task automatic test_square();
   longint begun;
   void'($value$plusargs("count=%d", count));
   watchdog_limit = fabric_cycle + 60_000;
-  apb_write_check(ni_reg(6, 0), 32'h0001_0000 | 32'(Cfg.limits.ni_timeout));
-  apb_write_check(ni_reg(9, 0), 32'h0001_0000 | 32'(Cfg.limits.ni_timeout));
+  apb_write_check(ni_reg(6, 0), NiCtrlForceCritical);
+  apb_write_check(ni_reg(9, 0), NiCtrlForceCritical);
   begun = fabric_cycle;
   foreach (flows[i]) begin
     automatic int src = flows[i][0];

@@ -50,41 +50,11 @@ task automatic kill_by_register(int site, bit on);
   end
 endtask
 
-// TWO FAULT STATES IN ONE LIFETIME
-// The scoreboard allows each transaction the outcomes of every fault state it lived through,
-// one state at a time. A non-critical piece whose first attempt is cut in one state and whose
-// resend fails in a later one ends in SLVERR, which no single state gives (a response cut by a
-// link kill, then a resend toward a router killed since). A non-critical transaction may
-// therefore also end in SLVERR once two of its states each have an attempt that fails for
-// its pair. Critical transactions keep the scoreboard's rule.
-int unsigned stress_state = 0;
-int unsigned stress_counted[int unsigned];     // per serial, the last state looked at
-int unsigned stress_fail_states[int unsigned]; // per serial, states with a failing attempt
-
-function automatic void count_fault_state(ref_fabric fabric, int unsigned state);
-  foreach (sb.outstanding[i]) begin
-    sb_entry e = sb.outstanding[i];
-    int unsigned serial = e.t.serial;
-    if (e.target < 0 || e.t.user || e.t.done) continue;
-    if (stress_counted.exists(serial) && stress_counted[serial] >= state) continue;
-    stress_counted[serial] = state;
-    if (fabric.attempt_ok(e.t.tile, e.target, RefXy) && fabric.attempt_ok(e.t.tile, e.target, RefYx))
-      continue;
-    if (!stress_fail_states.exists(serial)) stress_fail_states[serial] = 0;
-    stress_fail_states[serial]++;
-    if (stress_fail_states[serial] >= 2) e.allowed |= AllowSlvErr;
-  end
-endfunction
-
+// FAULT CHANGES
+// The scoreboard judges each transaction over every fault state it lived under, so a piece
+// cut in one state whose resend fails in a later one may end in SLVERR.
 task automatic stress_fault_change(ref_fault_map_t map);
-  ref_fabric old_state = new();
-  ref_fabric new_state = new();
-  old_state.set_map(sb.fabric.map);
-  new_state.set_map(map);
-  count_fault_state(old_state, stress_state);
-  stress_state++;
   sb.fault_change(map);
-  count_fault_state(new_state, stress_state);
 endtask
 
 // Forces one more site dead in the link bundles and tells the scoreboard
@@ -378,7 +348,7 @@ task automatic stress_ep_reset_critical();
     t.user = 1'b1;
     after.push_back(t);
   end
-  for (int i = masters.size(); i < after.size(); i++) issue(after[i]);
+  for (int i = $size(masters); i < after.size(); i++) issue(after[i]);
   foreach (after[i]) begin
     wait_txn(after[i]);
     if (sb.fabric.piece_outcome(after[i].tile, target, after[i].write, 1'b1) == 2'b01
@@ -609,7 +579,16 @@ task automatic stress_hot_target();
   wait fork;
   begin
     int failed = 0;
-    foreach (hot_overdue[i]) failed += hot_overdue[i].resp == RespSlvErr && !slave_error(hot_overdue[i].addr);
+    foreach (hot_overdue[i]) begin
+      axi_txn t = hot_overdue[i];
+      int dst = target_of(t.addr);
+      if (t.resp != RespSlvErr || slave_error(t.addr)) continue;
+      failed++;
+      $display("stress: %s ended in a fabric SLVERR %0d cycles after its request; under the fault map Extended-XY %s and Extended-YX %s its pair",
+               t.describe(), t.done_cycle - t.request_cycle,
+               sb.fabric.attempt_ok(t.tile, dst, RefXy) ? "serves" : "fails",
+               sb.fabric.attempt_ok(t.tile, dst, RefYx) ? "serves" : "fails");
+    end
     $display("stress: tile %0d executed %0d requests, %0d transactions overdue, %0d of them ended in a fabric SLVERR",
              target, sb.executions_seen, hot_overdue.size(), failed);
   end

@@ -259,6 +259,10 @@ module tb_top;
   `include "tb_tests_sweep.svh"
   `include "tb_tests_cover.svh"
   `include "tb_tests_stress.svh"
+  `include "tb_tests_route.svh"
+  `include "tb_tests_resend.svh"
+  `include "tb_tests_e2e.svh"
+  `include "tb_tests_conv.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -296,6 +300,7 @@ module tb_top;
       "square": test_square();
       "qos": test_qos();
       "restore": test_restore();
+      "regs_lifetime": test_regs_lifetime();
       "restore_router": test_restore_router();
       "reset_first": test_reset_first();
       "idle": test_idle();
@@ -306,6 +311,10 @@ module tb_top;
       "copy_behind": test_copy_left_behind(1'b1);
       "row_faults": test_row_faults();
       "stress": test_stress();
+      "kill_westbound": test_kill_westbound();
+      "resend": test_resend();
+      "e2e": test_e2e();
+      "excl_reset": test_excl_reset();
       default: $error("tb_top: unknown test %s", test_name);
     endcase
     finish_test();

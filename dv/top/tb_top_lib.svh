@@ -3,9 +3,10 @@ task automatic wait_fabric(int cycles);
   repeat (cycles) @(posedge clk);
 endtask
 
-// The task waits on the whole clock vector and picks the rising edge of its tile, because
-// Verilator 5.052 mishandles an event control on ep_clk[tile] in processes that run at once
-// for several tiles. Such waits hung or returned on the edges of other clocks.
+// The task waits on the whole clock vector and picks the rising edge of its tile, because an
+// event control on ep_clk[tile] in processes that run at once for several tiles hung or
+// returned on the edges of other clocks in Verilator 5.052. A comment line must not begin with
+// the tool's name, which Verilator reads as a directive.
 task automatic wait_ep(int tile, int cycles);
   logic [NumTiles-1:0] previous;
   repeat (cycles) begin

@@ -4,6 +4,7 @@
 localparam logic [15:0] RegId = 16'h0000;
 localparam logic [15:0] RegFaultCtrl = 16'h0010;
 localparam logic [15:0] RegRestore = 16'h0014;
+localparam logic [15:0] RegLifetime = 16'h0018;
 localparam logic [15:0] RegLinkKillV = 16'h0024;
 localparam logic [15:0] RegErrFirst = 16'h3000;
 localparam logic [15:0] RegIrqStatus = 16'h3020;
@@ -12,6 +13,8 @@ localparam logic [15:0] RegCntTgt = 16'h3180;
 
 localparam logic [31:0] IdValue = 32'h544D_574E;
 localparam logic [31:0] FaultCtrlReset = 32'h0040_1004;
+localparam logic [31:0] LifetimeReset = 32'h0100_0400;
+localparam logic [31:0] NiCtrlForceCritical = 32'h0001_0000;
 localparam logic [31:0] QosMapReset = 32'hFFAA_5500;
 localparam logic [31:0] BucketReset = 32'h0000_40FF;
 localparam logic [31:0] LimitsReset = 32'h0000_2020;
@@ -48,4 +51,11 @@ endtask
 task automatic clear_first_error();
   logic error;
   u_apb.write(RegErrFirst, 32'h3, error);
+endtask
+
+// The lifetime is one register for every NI. A test that shortens it keeps
+// the answer allowance at zero unless it asks for one, so that its copies are
+// judged by the lifetime alone.
+task automatic set_lifetime(int unsigned lifetime, int unsigned allowance = 0);
+  apb_write_check(RegLifetime, (32'(allowance) << 16) | 32'(lifetime));
 endtask
