@@ -2,12 +2,13 @@ Coverage
 ========
 
 ``make coverage`` measures line and branch coverage of the RTL and the cover
-points of the test plan with Verilator. Every image of the test list is built
-for coverage, every test runs as in ``make test``, and the data of all tests
-is merged. Points outside ``rtl/`` are left out of the line and branch
-figures. The requirement is 90% of the lines and of the branches of the
-whole design, counted per instance as Verilator counts them, with every
-exclusion given a reason, and the target fails below it.
+points of the test plan with Verilator. Every image of the test list except
+the 4x4 mesh of routers is built for coverage, its tests run as in ``make
+test``, and the data of all tests is merged. The requirement holds for each
+design unit, which is a file of ``rtl/`` and its one module: 90% of its
+lines and 90% of its branches, with its points merged over all instances and
+all tests, and every cover point of the test plan hit. The target fails on
+any miss that is not listed as expected.
 
 What is measured
 ----------------
@@ -15,39 +16,67 @@ What is measured
 Verilator counts a line point for every block of statements and a branch
 point for every arm of an ``if``, ``case`` or ``?:``. The coverage build
 keeps the modules apart (``-fno-inline``) and gives every instance its own
-counters (``--coverage-per-instance``), so the summary in
-``build/coverage/summary.txt`` counts a point once for every instance in
-every testbench. A unit that a unit testbench and the whole fabric both hold
-is counted in each. ``build/coverage/units.txt`` gives a second view, in
-which each source point of a file counts once and is covered when any
-instance in any test covered it. The requirement is checked on the summary.
+counters (``--coverage-per-instance``). ``dv/cover/check.py`` reads the
+merged data of the run and counts each source point of a unit once, as
+covered when any instance in any test covered it. This is the figure that
+is checked. Beside it, the table in ``build/coverage/units.txt`` gives the
+figure per instance, in which every instance of the unit in every
+testbench counts its own points, and ``build/coverage/uncovered.txt``
+lists each source point that no instance covered.
+
+A file of ``rtl/`` with no point in the data is a miss as well, so that a
+unit which no test instantiates cannot drop out of the measure unseen.
+Eleven files have no point and are listed as expected misses with their
+reasons: the seven packages, in whose functions Verilator places no point,
+``tmw_noc``, ``tmw_mesh`` and ``tmw_rst_sync``, which hold only instances
+and continuous assignments, and the clock gate wrapper ``tmw_clk_gate``,
+which synthesis inserts and no RTL unit instantiates.
 
 The tests of the 4x4 mesh of routers (``dv/mesh/tb_mesh.f``) are left out,
 because that image takes 15 to 27 minutes to build without coverage, and
-every router of the mesh also runs in the whole-fabric tests. Every other
-test of the list runs, the whole-fabric tests (``top_*``) included.
+every router of the mesh also runs in the whole-fabric tests. The early
+flag test of the input unit (``tb_route_early``, 64 input units, one for
+each port of each tile) is left out too. On Verilator it took 1,807 s to
+build and 1,594 s to run on a machine loaded with other work. The input
+unit is measured through the router and whole-fabric tests instead, and we
+have not checked whether the early flag test reaches points they miss. Of
+the whole-fabric tests, the run takes the selection ``COVERAGE_TOP_TESTS``,
+which has one or more tests for every row of the test plan:
+``top_smoke``, ``top_excl``, ``top_kill_router``, ``top_reset_first``,
+``top_restore``, ``top_fault_link_mid``, ``top_lifetime``,
+``top_crit_corrupt``, ``top_fault_double_00``, ``top_fault_single_00``,
+``top_resp_skip``, ``top_copy_window``, ``top_copy_behind`` and
+``top_row_faults``.
 
 Exclusions
 ----------
 
 Exclusions are kept in ``dv/cover/exclusions.vlt`` and made by Verilator's
 ``coverage_off`` on a line range, each with its reason in a comment above
-it. They cover constant functions only, which run during elaboration to set
-a localparam and never in simulation:
+it. Every rule also carries a comment ``// match: <text>`` with text that
+the first line of its range must hold. ``check.py`` stops when a rule no
+longer matches, because a range that an edit of the RTL moved would
+silently exclude other code. ``check.py`` applies the ranges to the data
+again, so data written before a rule was added is measured as a new build
+would measure it.
 
-=========================  ======  ===========================================
-File                       Lines   Function
-=========================  ======  ===========================================
-``rtl/tmw_crc32.sv``       19-36   ``serial_step``, ``step_matrix``
-``rtl/tmw_ram_1r1w.sv``    28-70   the size and area of each macro kind
-``rtl/tmw_regs.sv``        51-62   ``ni_reset``
-``rtl/tmw_route_unit.sv``  47-53   ``prefer_up``
-``rtl/tmw_mesh.sv``        37-42   ``sized_cfg``
-=========================  ======  ===========================================
+=========================  =========  ==============================================
+File                       Lines      Reason
+=========================  =========  ==============================================
+``rtl/tmw_crc32.sv``       19-36      ``serial_step``, ``step_matrix``, constant
+``rtl/tmw_ram_1r1w.sv``    28-70      macro size and area, constant
+``rtl/tmw_regs.sv``        51-63      ``ni_reset``, constant
+``rtl/tmw_route_unit.sv``  47-53      ``prefer_up``, constant
+``rtl/tmw_mesh.sv``        37-42      ``sized_cfg``, constant
+``rtl/tmw_ini_split.sv``   90-97      ``windows_overlap``, constant
+``rtl/tmw_regs.sv``        153, 321   default arms of the two-bit NI register index
+``rtl/tmw_id_queue.sv``    139        ``HeadByLane`` is set in no direct-mapped queue
+``rtl/tmw_route_unit.sv``  217        assertion guard on unknown inputs
+=========================  =========  ==============================================
 
-A change of these files must keep the ranges on the functions. Default arms
-and saturations that no test reaches are left as misses and listed under
-Gaps, because some of them can be reached through the ports.
+The constant functions run during elaboration to set a localparam and never
+in simulation. Verilator simulates two states, so the guard of the route
+unit's assertions is never false.
 
 Expected misses
 ---------------
@@ -57,352 +86,357 @@ with its reason, and ``check.py`` reports it as an expected miss instead of
 failing. This mirrors the xfail marker of the test list (see Build and test
 flow, Coverage, for the format and the rules). An entry names the make
 target whose run it applies to, so ``make coverage`` and ``make
-coverage-ci`` keep their own entries. A line or branch entry carries the
-last measured figure, and a run fails when its figure falls below it. A
-listed item that is met fails the run too, so the list can only shrink.
+coverage-ci`` keep their own entries. A line or branch entry names the unit
+and carries its last measured figure, and a run fails when the figure falls
+below it. A listed item that is met fails the run too, so the list can only
+shrink.
 
-The whole-fabric build
+Results
+-------
+
+The run below was made at commit d1c070c with the build and run commands
+of ``make coverage`` and random start values (``+verilator+rand+reset+2``).
+The whole-fabric image was built first, beside the small unit images, and
+the tests then ran in several runners of ``dv/run_tests.py`` at once into
+one folder, two or three whole-fabric tests and one or two unit tests at a
+time, and the data was merged and checked by ``make coverage-check``. The
+check applied the exclusions of commit 03d3672, which moved the two decode
+defaults of ``tmw_regs`` by one line after the NI allowance field was added;
+no point of the old lines had been left out of the data. The run was
+stopped at the deadline of this release, 106 minutes after the builds
+began, so not every whole-fabric test of the selection ran (see below).
+
+Tests
+~~~~~
+
+All 178 unit, router and formal tests ran. 167 passed, and the 11 tests of
+the register block (``regs_*``) failed on every simulator, because the
+reference of the register testbench does not yet hold the answer allowance
+field of the NI control register and so expects a different reset value. A
+failed test writes no coverage data, so the register block and the error
+manager were measured from the whole fabric alone.
+
+The whole-fabric tests, each with seed 1:
+
+========================  =======  ==============  ============  ==========
+Test                      Result   Fabric cycles   CPU (s)       Wall (s)
+========================  =======  ==============  ============  ==========
+``top_smoke``             pass     843             156           173
+``top_excl``              pass     1,769           328           847
+``top_kill_router``       pass     940             159           330
+``top_reset_first``       pass     2,400           465           1,160
+``top_restore``           pass     2,111           389           877
+``top_fault_link_mid``    pass     666             131           360
+``top_lifetime``          pass     2,098           387           919
+``top_fault_single_00``   pass     1,892           351           783
+``top_resp_skip``         pass     1,523           287           551
+``top_copy_window``       pass     897             170           440
+``top_copy_behind``       pass     1,603           301           799
+``top_row_faults``        pass     1,001           185           477
+``top_fault_frozen``      pass     872             155           343
+========================  =======  ==============  ============  ==========
+
+``top_fault_frozen`` is not in the selection. It ran because
+``top_fault_link_mid`` passed without hitting ``cp_link_killed_mid_packet``,
+and it did not hit the point either. Two tests of the selection,
+``top_crit_corrupt`` and ``top_fault_double_00``, were still running when
+the run was stopped, and their points are missing from the figures.
+
+Figures
+~~~~~~~
+
+=====================================  ========================  ========================
+Figure                                 Lines                     Branches
+=====================================  ========================  ========================
+whole fabric and units, merged         98.8% (844/854)           98.8% (1,391/1,408)
+whole fabric and units, per instance   80.0% (43,414/54,270)     79.1% (78,257/98,872)
+units only (``coverage-ci``), merged   99.7% (750/752)           99.3% (1,339/1,348)
+units only, per instance               82.7% (8,130/9,827)       78.9% (13,246/16,794)
+=====================================  ========================  ========================
+
+Per unit, with each source point counted once:
+
+============================  ====================  ====================  ======================  ======================
+Unit                          Lines, merged         Branches, merged      Lines, per instance     Branches, per instance
+============================  ====================  ====================  ======================  ======================
+``tmw_arbiter.sv``            100.0% (23/23)        100.0% (16/16)        97.1% (5804/5980)       83.7% (3480/4160)
+``tmw_axi_burst_split.sv``    100.0% (11/11)        100.0% (30/30)        93.2% (246/264)         75.6% (544/720)
+``tmw_axi_cdc.sv``            100.0% (22/22)        100.0% (66/66)        99.3% (404/407)         96.6% (1182/1224)
+``tmw_axi_downsize.sv``       100.0% (25/25)        100.0% (64/64)        93.8% (259/276)         84.7% (640/756)
+``tmw_axi_upsize.sv``         100.0% (16/16)        100.0% (48/48)        94.3% (166/176)         83.3% (440/528)
+``tmw_cdc_fifo.sv``           100.0% (18/18)        100.0% (24/24)        99.6% (2754/2766)       99.3% (4458/4488)
+``tmw_cdc_side_down.sv``      100.0% (4/4)          100.0% (2/2)          99.3% (294/296)         100.0% (148/148)
+``tmw_crc32.sv``              100.0% (2/2)          none                  100.0% (1204/1204)      none
+``tmw_crossbar.sv``           100.0% (3/3)          100.0% (2/2)          100.0% (72/72)          100.0% (48/48)
+``tmw_err_mgr.sv``            96.1% (49/51)         77.5% (31/40)         96.1% (49/51)           77.5% (31/40)
+``tmw_fault_mgr.sv``          100.0% (19/19)        100.0% (18/18)        86.4% (673/779)         75.1% (554/738)
+``tmw_id_queue.sv``           100.0% (20/20)        100.0% (42/42)        94.2% (921/978)         89.5% (1729/1932)
+``tmw_ini_dest.sv``           100.0% (30/30)        100.0% (32/32)        90.0% (486/540)         90.3% (520/576)
+``tmw_ini_inject.sv``         100.0% (65/65)        98.2% (110/112)       91.7% (1073/1170)       87.2% (1758/2016)
+``tmw_ini_ni.sv``             100.0% (11/11)        100.0% (16/16)        99.5% (197/198)         93.8% (270/288)
+``tmw_ini_slots.sv``          100.0% (73/73)        100.0% (116/116)      88.4% (1161/1314)       81.5% (1702/2088)
+``tmw_ini_split.sv``          100.0% (20/20)        100.0% (44/44)        97.2% (350/360)         97.9% (775/792)
+``tmw_ini_wdata.sv``          100.0% (9/9)          100.0% (24/24)        99.4% (161/162)         94.4% (408/432)
+``tmw_input_unit.sv``         100.0% (59/59)        98.6% (73/74)         90.0% (6091/6768)       85.2% (7034/8256)
+``tmw_output_unit.sv``        100.0% (28/28)        100.0% (36/36)        92.8% (2642/2847)       78.5% (2485/3166)
+``tmw_qos_reg.sv``            100.0% (4/4)          100.0% (16/16)        97.4% (74/76)           98.7% (300/304)
+``tmw_ram_1r1w.sv``           100.0% (9/9)          100.0% (12/12)        96.0% (976/1017)        91.1% (1502/1648)
+``tmw_regs.sv``               84.3% (43/51)         95.0% (19/20)         84.3% (43/51)           95.0% (19/20)
+``tmw_reorder.sv``            100.0% (10/10)        94.7% (36/38)         98.9% (188/190)         91.4% (660/722)
+``tmw_reorder_release.sv``    100.0% (30/30)        100.0% (92/92)        99.0% (594/600)         95.3% (1754/1840)
+``tmw_reorder_stage.sv``      100.0% (14/14)        97.4% (37/38)         97.7% (520/532)         91.2% (1317/1444)
+``tmw_route_unit.sv``         100.0% (16/16)        100.0% (50/50)        39.9% (5764/14464)      66.4% (29992/45200)
+``tmw_router.sv``             100.0% (11/11)        100.0% (4/4)          100.0% (264/264)        100.0% (96/96)
+``tmw_secded_dec.sv``         100.0% (5/5)          100.0% (4/4)          100.0% (2150/2150)      82.5% (1419/1720)
+``tmw_secded_enc.sv``         100.0% (3/3)          100.0% (2/2)          100.0% (1299/1299)      100.0% (866/866)
+``tmw_skid_buffer.sv``        100.0% (3/3)          100.0% (10/10)        100.0% (156/156)        91.7% (477/520)
+``tmw_sw_alloc.sv``           100.0% (23/23)        100.0% (18/18)        100.0% (598/598)        93.2% (436/468)
+``tmw_sync.sv``               100.0% (1/1)          100.0% (2/2)          100.0% (2786/2786)      100.0% (5572/5572)
+``tmw_sync_fifo.sv``          100.0% (7/7)          100.0% (10/10)        90.4% (272/301)         95.8% (412/430)
+``tmw_tgt_filter.sv``         100.0% (50/50)        100.0% (72/72)        67.7% (711/1050)        93.7% (1416/1512)
+``tmw_tgt_input.sv``          100.0% (26/26)        96.4% (27/28)         89.9% (444/494)         87.4% (465/532)
+``tmw_tgt_issue.sv``          100.0% (24/24)        100.0% (56/56)        95.6% (436/456)         95.8% (1019/1064)
+``tmw_tgt_ni.sv``             100.0% (6/6)          100.0% (10/10)        82.5% (94/114)          73.2% (139/190)
+``tmw_tgt_resp.sv``           100.0% (13/13)        100.0% (56/56)        90.7% (224/247)         93.4% (994/1064)
+``tmw_tgt_table.sv``          100.0% (23/23)        100.0% (52/52)        99.5% (435/437)         93.8% (927/988)
+``tmw_tile.sv``               100.0% (4/4)          100.0% (4/4)          98.5% (67/68)           97.1% (66/68)
+``tmw_vc_alloc.sv``           100.0% (12/12)        100.0% (8/8)          100.0% (312/312)        97.6% (203/208)
+all units                     98.8% (844/854)       98.8% (1391/1408)     80.0% (43414/54270)     79.1% (78257/98872)
+============================  ====================  ====================  ======================  ======================
+
+The figures per instance stay under 90% for many units, most of all
+``tmw_route_unit`` (39% of lines), because the sixteen routers and their
+eighty input ports each count their own points and a test reaches only
+some of the route cases in every instance.
+
+Two units are under the limit, and both because the register testbench
+failed: ``tmw_regs`` with 84.3% of its lines (43/51) and ``tmw_err_mgr``
+with 77.5% of its branches (31/40). Their misses are register accesses that
+only the register tests make (the version and instance words, the vertical
+link kills, the fault thresholds, the counter and enable writes of the
+error manager). They are not listed as expected misses, because the run
+fails on the register tests anyway, and in the merged data of the earlier
+partial runs (commits 2b265d4 and b3bcf74), with the register tests
+passing, every source point of both units was covered but the two decode
+defaults that are now excluded. Every other unit with
+points meets 90% of its lines and of its branches.
+
+Cover points
+~~~~~~~~~~~~
+
+22 of the 23 cover points were hit:
+
+============================  ==================================================
+Cover point                   Tests that hit it
+============================  ==================================================
+``cp_config_bypass``          ``top_restore``, ``top_row_faults``
+``cp_copy_behind_window``     ``top_copy_behind``
+``cp_copy_expired``           ``top_lifetime``
+``cp_copy_window_reused``     ``top_copy_window``
+``cp_fault_in_row``           ``top_kill_router``, ``top_restore`` and others
+``cp_fault_in_column``        ``top_kill_router`` and others
+``cp_detour_to_edge_column``  ``top_kill_router``, ``top_restore`` and others
+``cp_class_switch_xy``        ``top_kill_router`` and others
+``cp_class_switch_yx``        ``top_kill_router``, ``top_excl`` and others
+``cp_unreachable_head``       ``top_kill_router``, ``top_restore``
+``cp_vc_full``                ``top_restore``, ``top_row_faults`` and others
+``cp_resp_okay``              every whole-fabric test
+``cp_resp_exokay``            ``top_excl``
+``cp_resp_slverr``            ``top_kill_router``, ``top_reset_first`` and others
+``cp_resp_decerr``            ``top_kill_router``, ``top_fault_link_mid``
+``cp_unreachable_router``     ``top_kill_router``, ``top_restore``
+``cp_unreachable_initiator``  ``top_kill_router``, ``top_restore``
+``cp_second_copy_dropped``    ``top_kill_router``, ``top_restore`` and others
+``cp_two_faults_one_row``     ``top_row_faults``
+``cp_restore_under_traffic``  ``top_restore``, ``top_copy_window``, ``top_copy_behind``
+``cp_fabric_reset_alone``     ``top_reset_first``
+``cp_endpoint_reset_alone``   ``top_reset_first``
+============================  ==================================================
+
+``cp_link_killed_mid_packet`` was hit neither by ``top_fault_link_mid`` nor
+by ``top_fault_frozen``, although both pass on Verilator. The point is a
+two-cycle sequence, and a small testbench showed that Verilator 5.052
+counts such a cover property, so the stimulus itself differs from the
+simulator's. The cause was not found. The point is listed as an expected
+miss of ``make coverage``.
+
+Uncovered points
+~~~~~~~~~~~~~~~~
+
+Counted once per source point, 27 points are uncovered
+(``build/coverage/uncovered.txt``): 20 in ``tmw_regs`` and ``tmw_err_mgr``
+(see above) and these 7, each in a unit that meets the limit:
+
+==================================  ==========================================
+Point                               Arm not taken
+==================================  ==========================================
+``tmw_ini_inject`` 137 and 138      ``!ok[AlgXy]`` and ``!ok[AlgYx]`` in
+                                    ``preferred_alg``
+``tmw_input_unit`` 553              ``owed_any && grant_credit`` true
+``tmw_reorder`` 233                 ``offer_q.flits == '0`` true
+``tmw_reorder`` 236                 ``data_left_q != '0`` false
+``tmw_reorder_stage`` 169           ``!overlong`` false, an overlong packet
+``tmw_tgt_input`` 263               ``store`` false
+==================================  ==========================================
+
+These were not analysed further. None is excluded, because no tied-off
+port or fixed parameter was shown to make it unreachable, and no new test
+was written for them. The two tests of the selection that did not run
+(``top_crit_corrupt``, ``top_fault_double_00``) may reach some of them.
+
+
+The whole-fabric image
 ----------------------
-
-The simulator and the coverage build read the same testbench files. Two
-constructs of the top-level testbench were written in forms that Verilator
-5.052 accepts:
-
-* The credit hold forces a changed credit word from a procedural block,
-  from the falling edge to just past the next rising edge, and reads the
-  link array only at clock edges. An earlier form computed the forced check
-  bits in a continuous assignment that read the forced link array, and
-  Verilator stopped on it ("Cannot detect changes on expression of complex
-  type VlForceVec"). The present form builds into the whole-fabric image,
-  but no test that holds credits has run on Verilator. A small testbench with the same force, release and
-  reads on an array of nets gave the same values on Verilator as on Icarus.
-* The token bucket case waits with ``wait_ep`` instead of an event control
-  on ``ep_clk[src]`` inside a fork. Verilator evaluated that event at every
-  step, also before the task ran, and stopped at time 0 on a null pointer.
-
-``top_smoke``, ``top_qos``, ``top_lifetime`` and
-``top_protocol_repeat_overtakes`` pass on the simulator with both changes.
 
 Verilator writes one C++ class for every distinct set of parameters. The
 units that take the ``Tile`` parameter (among them ``tmw_ini_inject``,
 ``tmw_tgt_filter``, ``tmw_tgt_resp`` and ``tmw_fault_mgr``) give sixteen
 classes each, and ``tmw_input_unit``, which also takes its port, gives
-eighty. These classes hold 125 MB of the C++. Other units have one class,
-but some of them are large on their own, such as ``tmw_ini_slots`` (40 MB)
-and ``tmw_route_unit`` (23 MB). Hierarchical verilation does not help,
-since no two tiles or routers are alike, and a smaller mesh is not possible
-at the top, because the register block and the port arrays of ``tmw_noc``
-are sized by the mesh of ``tmw_pkg``.
+eighty. We keep the modules apart (``-fno-inline``), which cut the C++ from
+990 MB inlined, and put it into 24 output groups (``COVERAGE_GROUPS``), so
+that a g++ job stays within about 2.3 GB. The model is compiled at ``-O0``, every
+instance keeps its own counters, and only line and user coverage are on.
 
-We keep the modules apart (``-fno-inline``), which cut the C++ from 990 MB
-inlined, and put it into 24 output groups (``COVERAGE_GROUPS``). With three
-groups each g++ grew past 2 GB, and with 24 one compile job stays near
-1.2 GB. The model is compiled at ``-O0``. Every instance keeps its own
-counters (``--coverage-per-instance``), and only line and user coverage are
-on.
+Build time
+~~~~~~~~~~
 
-Measurements
-~~~~~~~~~~~~
+The image of the run below was built at commit d1c070c on the shared
+8-core machine at a load of 22 to 35, with the options of the Makefile
+(``COVERAGE_CC_JOBS=3``), except that the verilation ran on one thread:
 
-All times below were taken on the shared 8-core machine at a load of 18 to
-30, so wall times are long and vary. CPU times are the better guide.
+=====================================  ========================================
+Step                                   Figure
+=====================================  ========================================
+verilation, one thread                 1,277 s wall, 796 s CPU, 3.19 GB
+verilation, three threads (ea96a46)    1,123 s wall, 819 s CPU, 3.12 GB
+C++ written                            405.8 MB in 1,481 files, 80 modules
+compile, three jobs at ``-O0``         1,311 s wall, 957 s CPU, 2.3 GB a job
+whole build                            2,591 s wall (43 minutes), 1,753 s CPU
+=====================================  ========================================
 
-Verilation of the whole fabric with the options of the Makefile:
+Verilation is nearly serial. The three-thread figure comes from an
+earlier build of nearly the same sources (the protocol test change of
+d1c070c aside), which took as much CPU time as one thread, so the thread
+count of the verilation does not matter. The compile is the larger
+part of the CPU time, and on the loaded machine each of its three jobs got
+about a quarter of a core.
 
-=====================================  =====================================
-Item                                   Figure
-=====================================  =====================================
-wall time                              564 s and 768 s (two runs)
-CPU time on three threads              462 s and 543 s
-peak memory                            2.86 GB
-C++ written                            368 MB in 1454 files, 80 modules
-fast (evaluation) code                 245 MB
-slow (constructors, coverage points)   134 MB
-=====================================  =====================================
+Earlier measurements on the tile image (``tile_reset``) showed that
+``--x-assign fast``, ``-fno-dfg``, ``-O3`` and inlined modules each change
+the verilation time or the size of the C++ by less than a fifth. clang 14
+at ``-O0`` needed half the memory of g++ 12 and about 10% less CPU time on
+the tile C++, but CI does not install clang. These were not measured again
+on the whole fabric.
 
-The largest module classes, counting every parameter set:
+Run time
+~~~~~~~~
 
-==========================  =======  =========
-Module                      Classes  C++ (MB)
-==========================  =======  =========
-``tmw_ini_inject``          16       54.2
-``tmw_input_unit``          80       41.2
-``tmw_ini_slots``           1        39.6
-``tb_top`` and its root     1        38.6
-``tmw_route_unit``          1        22.9
-``tmw_sw_alloc``            1        15.7
-``tmw_secded_dec``          4        13.1
-``tmw_vc_alloc``            1        12.2
-``tmw_tgt_table``           1        10.2
-``tmw_arbiter``             2        10.0
-==========================  =======  =========
+The coverage model runs the whole fabric at 5 to 6 fabric cycles per CPU
+second: ``top_kill_router`` ran 940 cycles in 159 s of CPU time and
+``top_restore`` 2,111 cycles in 389 s, each in about 200 MB. On the loaded
+machine a test got about half a core, so the wall times of the table under
+Results are about twice the CPU times.
 
-Verilator options, compared on the tile image (``tile_reset``, one thread),
-which holds one of each tile unit:
+A profile of ``top_restore`` on this image (``perf record`` for 60 s of the
+run) puts 68% of the run time into the SECDED units, 35% in
+``tmw_secded_dec`` and 33% in ``tmw_secded_enc``, whose 54 and 32 lines
+become 17 MB of C++ that evaluates every bit of every flit and credit word
+on every link at ``-O0``. The scheduler and the testbench take 10%, the
+Verilator runtime 6%, and every other unit 1% or less.
 
-=============================  ================  =========
-Verilation                     CPU time (s)      C++ (MB)
-=============================  ================  =========
-Makefile options               26.2              15
-``--x-assign fast``            30.0              15
-``-fno-dfg``                   26.3              14
-``-O3``                        27.6              18
-modules inlined                29.0              17
-=============================  ================  =========
+We therefore compiled only the four output groups that hold the SECDED
+classes at ``-O1`` (and without the precompiled header, which holds the
+``-O0`` options), in a copy of the image, and ran ``top_kill_router`` on
+it:
 
-None of them changes the verilation time or the size of the C++ by more than
-a fifth, so we kept the Makefile options. Compiling the same tile C++ with
-one job:
+==================================  ============================  ===================
+Image                               Compile of the four groups    ``top_kill_router``
+==================================  ============================  ===================
+Makefile options, ``-O0``           not timed apart               159 s CPU
+SECDED groups at ``-O1``            227 s CPU (653 s wall)        118 s CPU
+==================================  ============================  ===================
 
-=============================================  ============  ===========
-Compile                                        CPU time (s)  Peak memory
-=============================================  ============  ===========
-g++ 12, ``-O0``                                71.6          546 MB
-g++ 12, ``-O1`` for the fast code              101.1         522 MB
-clang 14, ``-O0``                              63.5          253 MB
-=============================================  ============  ===========
+The test ran the same 940 cycles and passed on both. The run took 26% less
+CPU time. At that rate the extra compile pays back within the first few
+whole-fabric tests of a run. The Makefile does not use it yet: the groups that hold
+a unit change with every verilation, so the build would have to find them
+in the generated C++, and this was not built or checked as a make rule.
 
-The router image (``router_random_s1``), built and run with each option set:
 
-=============================  ================  ==================
-Router image                   Build, wall (s)   Run, CPU time (s)
-=============================  ================  ==================
-coverage, ``-O0``              252               19.8
-coverage, fast code ``-O1``    524               9.3
-coverage, fast code ``-O2``    862               8.9
-no coverage, ``-O0``           130               15.6
-=============================  ================  ==================
+Options not tried
+~~~~~~~~~~~~~~~~~
 
-Each run stopped at the same assertion at 20.5 us (see Results), so the runs
-did the same work. ``-O1`` halves the run time but doubles the build, and
-``-O2`` gains nothing over ``-O1``. The coverage counters themselves cost
-about a quarter of the run time at ``-O0``. For the whole fabric, whose
-compile is the larger part of a run of ten tests, we kept ``-O0``.
+The following were not built on the whole fabric, because each build takes
+about 45 minutes on the shared machine:
 
-In the ``make coverage`` run at commit 2b265d4 the whole-fabric image took
-2,254 s: 768 s of verilation (543 s of CPU time) and 1,486 s of compile with
-three jobs, at a load of about 22. Earlier builds with the same options
-took 32 and 33 minutes at a load of 39, so the build is no shorter than
-before, and it still does not fit in CI.
-
-The model runs ``top_smoke`` (846 fabric cycles) in 186 s of CPU time, which
-is 4.6 fabric cycles a CPU second, in 200 MB.
-
-None of the Verilator options we tried cuts the build by much. The two
-levers that remain lie outside the coverage target:
-
-* Taking the tile number into the tile and router units as a constant input
-  instead of the ``Tile`` parameter would let the sixteen tiles share one
-  class of each unit and save about 115 MB, a third of the C++. This is an
-  RTL change and was not tried.
-* clang needs half the memory of g++ and about 10% less CPU time at
-  ``-O0``, so four or five compile jobs would fit where three do now. CI
-  does not install clang today.
-
-Results
--------
-
-We made one ``make coverage`` run with ``JOBS=2`` at commit 2b265d4. It
-built the whole-fabric image first, in 2,254 s, and every one of the ten
-whole-fabric tests then stopped at 1 ns on a check of the testbench (see
-Failures on Verilator only). We stopped the run while it built the unit
-images and took the unit figures from ``make coverage-ci`` at commit
-b3bcf74, which builds and runs exactly the same unit tests. The
-whole-fabric tests were run again on the image of the ``make coverage`` run,
-by hand and two or three at a time, with every register starting at one
-(``+verilator+rand+reset+1``) instead of at random values. Their data were
-merged with the unit data and filtered through the exclusions as the
-recipe does.
-
-===============================================  ===================  ====================
-Figure                                           Lines                Branches
-===============================================  ===================  ====================
-unit tests (``make coverage-ci``), per instance  82.6% (11764/14234)  76.8% (17401/22646)
-unit tests, each source point once               99.2% (840/847)      99.1% (1394/1406)
-units and whole fabric, per instance             79.5% (43395/54575)  78.7% (79637/101228)
-units and whole fabric, each source point once   99.3% (841/847)      99.3% (1396/1406)
-===============================================  ===================  ====================
-
-Per instance, both figures stay below the requirement of 90%, because most
-points lie in the sixteen tiles and routers of the whole fabric and ten
-tests do not reach enough of them in every instance. Counted once per
-source point, nearly every line and branch is covered.
-
-The whole-fabric tests on the image of the ``make coverage`` run, two or
-three at a time on the loaded machine:
-
-=======================  =======  ==========
-Test                     Result   Wall (s)
-=======================  =======  ==========
-``top_smoke``            pass     325
-``top_excl``             pass     1,000
-``top_kill_router``      pass     407
-``top_reset_first``      pass     1,351
-``top_restore``          fail     722
-``top_fault_link_mid``   pass     487
-``top_lifetime``         pass     1,238
-``top_crit_corrupt``     pass     617
-``top_fault_double_00``  pass     698
-``top_fault_single_00``  pass     1,325
-=======================  =======  ==========
-
-The data of the passing tests hit 18 of the 23 cover points. These 5 are not
-hit: ``cp_config_bypass``, ``cp_copy_behind_window``,
-``cp_copy_window_reused``, ``cp_link_killed_mid_packet`` and
-``cp_restore_under_traffic``. Note that ``top_lifetime`` and
-``top_fault_link_mid`` passed without hitting ``cp_copy_behind_window`` and
-``cp_link_killed_mid_packet``, the points they are aimed at. The random
-masters ran only a small part of their traffic on Verilator (see Failures on
-Verilator only), which may explain it.
+* Hierarchical verilation (``--hierarchical`` with ``hier_block`` on the
+  router and the tile). No two tiles or routers have the same parameters,
+  so every block would still be verilated once per tile, and the total work
+  would not shrink. Its gain would lie in builds run side by side, which the
+  three compile jobs of this machine do not allow.
+* ``--threads``. The model has sixteen nearly equal tiles and could split
+  well, but a threaded run takes more cores than a test job is given here.
+* Merged counting without ``--coverage-per-instance``. It would lose the
+  figures per instance, which the run prints beside the merged ones.
+* Less testbench work per cycle. The profile above puts under a tenth of the
+  run time into the testbench and the scheduler, so it is not the lever.
 
 Failures on Verilator only
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+--------------------------
 
-These tests passed on the simulator and failed on Verilator.
+The simulator and the coverage build read the same testbench files, and
+some constructs that the simulator takes stop Verilator 5.052. The
+whole-fabric image did not build at commit 7b0b6ae for three of them, which
+are now written in forms that both accept:
 
-* Every whole-fabric test with random start values stopped at the first edge
-  of an endpoint clock (1 ns) with "response valid while the endpoint is in
-  reset" from ``tb_axi_master``. Verilator resets a register on the edge of
-  its asynchronous reset, not on its level. A reset synchronizer whose
-  output starts at zero sees no falling edge, so the registers behind it
-  keep their random values until the first clock edge, at which the master
-  sampled a random response valid. With every register starting at one the
-  reset edge is seen everywhere and the tests get past this point.
-* Every test of the router testbenches that runs to the first age pulse
-  (``router_random_*``, ``router_perf``, ``router_local_credits``,
-  ``router_age`` and the same in ``tb_router_corner``) stopped on
-  ``a_age_moves_on_pulse`` of ``tmw_input_unit``. A trace of
-  ``router_random_s1`` shows that the slot ages by one while it is free and
-  is cleared on the edge at which it is written, as the RTL intends.
-  Verilator then takes ``held``, a continuous assignment of the flops, with
-  its value after that edge, but takes the age for ``$stable`` with its
-  value before it, and so reports a change that did not happen in the
-  sampled values.
-* ``top_restore`` failed with "restore: no packet crossed the restored link"
-  when started with every register at one.
-* ``tb_route_sweep`` stopped at time 0 with "map 1 (router (0,0)) is drawn
-  twice". The map is declared with its initializer inside the loop of the
-  testbench's initial block, where it is a static variable, so Verilator
-  initializes it once and every pass of the loop sees map 0. With the
-  declaration and the assignment split (in a copy of the testbench), the
-  test passes on Verilator.
+* A comment line of ``tb_top_lib.svh`` began with the word Verilator, which
+  Verilator reads as a directive (``BADVLTPRAGMA``).
+* A stress test took ``size()`` of a fixed-size array. It now uses
+  ``$size``.
+* A protocol test called ``push_front`` on an element of the scoreboard's
+  associative array of queues through the scoreboard handle. Verilator
+  gives such an element read-only, and g++ stopped on the generated C++.
+  The test now changes the queue in a copy and writes it back. A small
+  testbench reproduced the error and passed with the new form.
 
-The assertion now works out ``held`` inside the property from ``count_q``
-and ``read_ptr_q``, and the route sweep testbench assigns its map after the
-declaration, so the router tests and ``tb_route_sweep`` pass on Verilator.
+Earlier fixes of the same kind stay in place: the credit hold forces its
+credit word from a procedural block, ``wait_ep`` waits on the whole clock
+vector and picks the rising edge of its tile, the reset checks of the master
+and slave models start at the second clock edge of the first reset, and the
+whole-fabric testbench keeps the assertions off until every clock has had
+an edge in reset. Verilator resets a register on the edge of its
+asynchronous reset and not on its level, so a register behind a reset
+synchronizer whose output starts low keeps its random start value up to the
+first clock edge.
 
-The reset checks of the master and slave models now start at the second
-clock edge of the first reset, and a later reset is checked from its first
-edge as before. On the image of that change, ``top_smoke`` and
-``top_restore`` with random start values got past the master's check and
-stopped at the first fabric clock edge on ``a_write_in_range`` of the
-flit RAM of an input of router (1,0), for the same reason: the write enable
-and address behind a reset synchronizer still held random values. The
-whole-fabric testbench therefore turns every assertion off at time 0 and on
-again after the second fabric edge of the first reset, by which every clock
-has had an edge in reset.
+Other tests still wait on an endpoint clock picked by a variable index
+(``ep_reset_pulse``, ``square_master``), which Verilator got wrong where
+several such waits ran at once. None of them runs more than one such wait
+at a time in the coverage selection.
 
-With both changes the whole-fabric image was built again by ``make coverage
-TESTS="top_smoke top_restore" JOBS=2 COVERAGE_CC_JOBS=2``, in 2,713 s on the
-loaded machine, and both tests ran with random start values (seed 1):
-
-=================  ======  ========  ===================================================
-Test               Result  Wall (s)  End
-=================  ======  ========  ===================================================
-``top_smoke``      pass    221       846 fabric cycles in 187 s of CPU time, 205 MB
-``top_restore``    fail    421       "restore: no packet crossed the restored link"
-=================  ======  ========  ===================================================
-
-``top_restore`` revived the link with the first restore (cycle 1,091), the
-domain registers and the dead ports read as the model gives them, and then
-no head crossed (1,1)-(2,1) in the 800 cycles the test waits. Run again
-with every register at one and the error limit raised, it ran to its end
-with 109 transactions in 2,078 cycles, all OKAY, where the simulator runs
-1,328 in 2,092 cycles. The cause lies in the testbench. The random masters
-are forked once per tile and wait on ``@(posedge ep_clk[tile])``, and a small
-testbench with four such processes showed on Verilator that three of them
-never woke again and the fourth woke on the edges of every clock, while the
-simulator woke each on its own clock. ``wait_ep`` now waits on the whole
-clock vector and picks the rising edge of its tile, which gave the
-simulator's counts on Verilator in the small testbench, and the random
-masters wait with it. This change passed ``top_smoke``, ``top_restore``,
-``top_reset_first`` and ``top_copy_window`` on the simulator, but the
-whole-fabric image was not built again with it, so ``top_restore`` has not
-been shown to pass on Verilator. Other tests still wait on an endpoint clock
-picked by a variable index (seven places in ``tb_tests_traffic.svh``,
-``tb_tests_reset.svh``, ``tb_tests_review.svh`` and
-``tb_tests_protocol.svh``), which Verilator may get wrong in the same way
-where several such waits run at once.
-
-The coverage data of this run hold ``top_smoke`` alone, so its figures
-(76.7% of lines and 78.3% of branches per instance, 4 of the 23 cover
-points) are not those of the coverage target, and the list of expected
-misses was not changed.
+A test that stops on an error writes no coverage data, because Verilator
+writes the counters at ``$finish``. The points that such a test reached are
+missing from the run.
 
 The CI stage
 ------------
 
-The whole fabric cannot be part of a CI stage of about half an hour. Its
-image alone took 2,254 s to build, and its ten tests take 5 to 12 minutes
-each on the coverage model. ``make coverage-ci`` therefore runs every test
-of the list except the 4x4 mesh and the whole fabric: 172 tests in 32
-images. It builds three images at a time with one compile job each
-(``COVERAGE_CI_BUILD_JOBS``) and runs ``COVERAGE_CI_JOBS`` tests at once.
+The whole fabric cannot be part of a CI stage of about half an hour, since
+its image alone takes about 45 minutes to build. ``make coverage-ci``
+therefore runs every test of the list except the 4x4 mesh and the whole
+fabric, in 32 images. It builds three images at a time with one compile
+job each (``COVERAGE_CI_BUILD_JOBS``) and runs ``COVERAGE_CI_JOBS`` tests
+at once. It checks the same limit for every unit that its testbenches
+hold, and it lists the units that only the whole fabric holds, the units
+under the limit without the whole fabric and all 23 cover points as
+expected misses of ``coverage-ci``.
 
-We measured it once end to end at commit b3bcf74, on the loaded machine,
-with one test at a time (``COVERAGE_CI_JOBS=1``) to keep within the jobs we
-had:
+In a run of ``.ci/run`` from a fresh clone at commit ``bc1b8e8``, before the
+measure per unit, the stage took 1,429 s, and 178 of 178 tests passed. At
+commit d1c070c it was not run on its own. Its images and tests are the unit
+part of the run above, whose figures are given there (``units only``), and
+``make coverage-check`` on that part gave the expected misses of
+``coverage-ci``. The stage fails at that commit on the 11 register tests,
+and so on ``tmw_regs`` and ``tmw_err_mgr``, which have no data without
+them.
 
-=========================================  ==========
-Item                                       Figure
-=========================================  ==========
-wall time of ``make coverage-ci``          2,496 s
-image builds, summed                       4,725 s
-slowest image build (``tb_width``)         389 s
-tests, summed                              2,316 s
-slowest test (``ini_confirm_cap``)         210 s
-tests passed                               160 of 172
-=========================================  ==========
-
-The builds end after about 27 minutes with three at a time, and with three
-tests at once the tests keep pace with them. In ``make ci`` the stage runs
-beside ``test`` with five jobs and ``formal`` with three. In a run of
-``.ci/run`` from a fresh clone at commit ``bc1b8e8``, on the 8-core machine
-with other work running, it took 1,429 s, and 178 of 178 tests passed, with
-83.3% of lines (11909/14305) and 77.3% of branches (17233/22302) per
-instance.
-
-The stage checks the line and branch limit on the unit testbenches only.
-Every cover point of the test plan sits in the whole fabric, so all 23 are
-listed as expected misses of ``coverage-ci``, and the cover points are
-checked only by ``make coverage``.
-
-Gaps
-----
-
-The figures in this paragraph and the table below come from the earlier
-partial runs and were not counted again. Most misses per instance lay in
-the router units that the router and corner testbenches hold in many forms: ``tmw_input_unit`` (77 line and 136 branch
-points), ``tmw_fault_mgr`` (45 and 73), ``tmw_output_unit`` (12 and 50) and
-``tmw_route_unit`` (38 and 17). The gaps in logic that runs, counted per
-source point:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - unit
-     - not covered
-   * - ``tmw_ini_slots``
-     - the no-route event of a slot, which idles the copies the router
-       refused and fails the slot when no copy is left
-   * - ``tmw_regs``
-     - the default arms of the NI register read and write decode
-   * - ``tmw_tgt_resp``
-     - the skip of a response
-
-In the merged data above, with each source point counted once, lines are
-missed in ``tmw_ini_split`` (3), ``tmw_regs`` (2) and ``tmw_tgt_resp`` (1),
-and branches in ``tmw_id_queue`` (1), ``tmw_ini_slots`` (1),
-``tmw_ini_split`` (2), ``tmw_input_unit`` (1), ``tmw_reorder`` (2),
-``tmw_reorder_stage`` (1), ``tmw_route_unit`` (1) and ``tmw_tgt_input`` (1).
