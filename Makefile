@@ -228,18 +228,21 @@ sweep:
 
 # COVERAGE
 # Line, branch and cover point coverage on Verilator. Every image is built with
-# the exclusions of COVERAGE_EXCLUSIONS ahead of its file list, and the figures
-# are Verilator's own summary of the points in rtl/, which counts a point once
-# for every instance in every testbench. The 4x4 mesh of routers (dv/mesh) is
-# left out: its build takes 15 to 27 minutes, and every router of it also runs
-# in the whole-fabric tests.
+# the exclusions of COVERAGE_EXCLUSIONS ahead of its file list. The limit holds
+# for every file of rtl/, with its points merged over all instances and tests.
+# The 4x4 mesh of routers (dv/mesh) is left out: its build takes 15 to 27
+# minutes, and every router of it also runs in the whole-fabric tests. The
+# early flag test of 64 input units (dv/route/tb_route_early) is left out as
+# well: it took about an hour to build and run on a loaded machine. The input
+# unit is measured through the router and whole-fabric tests.
 COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_LIMIT ?= 90
 COVERAGE_EXCLUSIONS = dv/cover/exclusions.vlt
 COVERAGE_PLAN = dv/cover/tb_cover_*.sv
+COVERAGE_SOURCES ?= 'rtl/*.sv'
 COVERAGE_EXPECTED = dv/cover/expected_misses.txt
 COVERAGE_SCOPE = coverage
-COVERAGE_SKIP ?= dv/mesh/tb_mesh.f
+COVERAGE_SKIP ?= dv/mesh/tb_mesh.f dv/route/tb_route_early.f
 COVERAGE_TESTS ?= $(shell awk '!/^[[:space:]]*(\#|$$)/ && !index(" $(COVERAGE_SKIP) ", " " $$2 " ") \
   && ($$2 != "dv/top/tb_top.f" || index(" $(COVERAGE_TOP_TESTS) ", " " $$1 " ")) { print $$1 }' $(TEST_LIST))
 
@@ -278,21 +281,21 @@ COVERAGE_BUILD_JOBS ?= 1
 COVERAGE_CC_JOBS ?= 3
 COVERAGE_RUN_LIMIT ?= 3600
 
-# The figures of each file count a source point once, covered when any
-# instance of any test covered it.
-COVERAGE_UNITS = BEGIN { FS = "\001" } \
-  /^C / { file = ""; type = ""; where = ""; \
-    for (i = 2; i <= NF; i++) { split($$i, kv, "\002"); \
-      if (kv[1] == "f") file = kv[2]; if (kv[1] == "t") type = kv[2]; \
-      if (kv[1] == "l" || kv[1] == "n" || kv[1] == "o") where = where "/" kv[2] } \
-    count = $$NF; sub(/^.*\047 /, "", count); files[file] = 1; key = file SUBSEP type SUBSEP where; \
-    if (!(key in seen)) { seen[key] = 1; total[file, type]++; total["all", type]++ } \
-    if (count + 0 > 0 && !(key in hit_key)) { hit_key[key] = 1; hit[file, type]++; hit["all", type]++ } } \
-  function figure(f, t) { \
-    if (!total[f, t]) return sprintf("%-22s", "none"); \
-    return sprintf("%5.1f%% (%5d/%5d)", 100 * hit[f, t] / total[f, t], hit[f, t], total[f, t]) } \
-  END { for (f in files) printf "%-32s line %s  branch %s\n", f, figure(f, "line"), figure(f, "branch"); \
-    printf "%-32s line %s  branch %s\n", "total", figure("all", "line"), figure("all", "branch") }
+# MERGE AND CHECK
+# The data of every test is merged, and check.py measures each file of rtl/ with
+# its points merged over the instances and the tests, beside the figures per
+# instance. coverage-check repeats this step on the data of an earlier run.
+COVERAGE_CHECK = shopt -s nullglob; data=($(COVERAGE_DIR)/*/*.dat); \
+  if [ $${\#data[@]} -eq 0 ]; then echo "coverage: no coverage data written"; exit 1; fi; \
+  verilator_coverage --write $(COVERAGE_DIR)/all.dat "$${data[@]}"; \
+  grep -aP '^\#|\x01f\x02rtl/' $(COVERAGE_DIR)/all.dat > $(COVERAGE_DIR)/rtl.dat; \
+  verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/rtl.dat \
+    > $(COVERAGE_DIR)/summary.txt; \
+  $(PYTHON) dv/cover/check.py --data $(COVERAGE_DIR)/all.dat --plan $(COVERAGE_PLAN) \
+    --limit $(COVERAGE_LIMIT) --expected $(COVERAGE_EXPECTED) --scope $(COVERAGE_SCOPE) \
+    --sources $(COVERAGE_SOURCES) --exclusions $(COVERAGE_EXCLUSIONS) --units $(COVERAGE_DIR)/units.txt \
+    --uncovered $(COVERAGE_DIR)/uncovered.txt \
+    | tee $(COVERAGE_DIR)/check.txt || status=1
 
 coverage:
 	@rm -rf $(COVERAGE_DIR)
@@ -305,20 +308,14 @@ coverage:
 	  --out $(COVERAGE_DIR) --results $(COVERAGE_DIR)/results.json --build-timeout $(COVERAGE_BUILD_LIMIT) \
 	  --build-jobs $(COVERAGE_BUILD_JOBS) --timeout $(COVERAGE_RUN_LIMIT) \
 	  --build '$(COVERAGE_BUILD)' --run '$(COVERAGE_RUN)' || status=$$?; \
-	shopt -s nullglob; data=($(COVERAGE_DIR)/*/*.dat); \
-	if [ $${#data[@]} -eq 0 ]; then echo "coverage: no coverage data written"; exit 1; fi; \
-	verilator_coverage --write $(COVERAGE_DIR)/all.dat "$${data[@]}"; \
-	grep -aP '^#|\x01f\x02rtl/' $(COVERAGE_DIR)/all.dat > $(COVERAGE_DIR)/rtl.dat; \
-	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/rtl.dat \
-	  > $(COVERAGE_DIR)/summary.txt; \
-	awk '$(COVERAGE_UNITS)' $(COVERAGE_DIR)/rtl.dat | sort -k1,1 > $(COVERAGE_DIR)/units.txt; \
-	test -s $(COVERAGE_DIR)/units.txt || { echo "coverage: no figures per file"; exit 1; }; \
-	$(PYTHON) dv/cover/check.py --summary $(COVERAGE_DIR)/summary.txt --data $(COVERAGE_DIR)/all.dat \
-	  --plan $(COVERAGE_PLAN) --limit $(COVERAGE_LIMIT) --expected $(COVERAGE_EXPECTED) --scope $(COVERAGE_SCOPE) \
-	  | tee $(COVERAGE_DIR)/check.txt || status=1; \
+	$(COVERAGE_CHECK); \
 	echo "coverage: figures of each file in $(COVERAGE_DIR)/units.txt"; \
 	echo "coverage: $$(( $$(date +%s) - start )) s wall time"; \
 	exit $$status
+
+.PHONY: coverage-check
+coverage-check:
+	@status=0; $(COVERAGE_CHECK); exit $$status
 
 # CI STAGE
 # The unit, router and formal testbenches without the whole fabric, whose

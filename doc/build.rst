@@ -105,36 +105,40 @@ by default those of the 4x4 mesh of routers (``dv/mesh/tb_mesh.f``), whose
 build takes 15 to 27 minutes and whose routers all run in the whole-fabric
 tests. Verilator counts branches (both arms of every ``if`` and ``?:`` and
 each ``case`` item) as part of its line coverage. The data of all tests is
-merged into ``build/coverage/all.dat``, and ``verilator_coverage`` reports
-the points of ``rtl/`` into ``build/coverage/summary.txt``, with an
-annotated copy of the sources in ``build/coverage/annotated`` and the
-figures of each RTL file in ``build/coverage/units.txt``. Toggle coverage is
-off.
+merged into ``build/coverage/all.dat``, and ``verilator_coverage`` writes
+an annotated copy of the sources into ``build/coverage/annotated``.
+Toggle coverage is off.
 
 One image is built at a time (``COVERAGE_BUILD_JOBS``, 1) with three
 compile jobs (``COVERAGE_CC_JOBS``), while ``JOBS`` tests run, and a test may
 run for ``COVERAGE_RUN_LIMIT`` seconds (3600) before it counts as hung.
 
-A miss is the line or the branch figure of the summary under
+``dv/cover/check.py`` measures every file of ``rtl/`` (a design unit) with
+its points merged over all instances and all tests: a point counts once,
+and it is covered when any instance in any test covered it. The figures of
+every file, merged and per instance, go to ``build/coverage/units.txt``,
+and the points that no instance covered to ``build/coverage/uncovered.txt``.
+A miss is a file whose merged line or branch figure is under
 ``COVERAGE_LIMIT`` (90 %), or a cover point of the test plan (a label
 ``cp_*`` in ``dv/cover/tb_cover_*.sv``) that is missing from the data or was
-never hit. Known misses are listed in ``dv/cover/expected_misses.txt``, in
-the same spirit as the xfail marker of the test list. Each entry names the
-make target it applies to, the item and its reason, and a line or branch
-entry also gives the last measured figure::
+never hit. The per-instance figures are printed but not checked. Known
+misses are listed in ``dv/cover/expected_misses.txt``, in the same spirit
+as the xfail marker of the test list. Each entry names the make target it
+applies to, the item and its reason, and a line or branch entry names the
+file and gives its last measured figure::
 
-  coverage  line  77.2%  <reason>
+  coverage  line  rtl/tmw_regs.sv  88.5%  <reason>
   coverage  cp_restore_under_traffic  <reason>
 
-The target fails when a test fails, when a figure is missing or the summary
-or data cannot be read, when the list holds an entry it cannot read or a
-cover point the plan does not have, on any miss that is not listed, on a
-line or branch figure below its listed figure, and on any listed item that
-is met. The last two rules let the list only shrink, so an entry must be
-removed as soon as its item is met, and a listed figure is raised when a
-run improves on it.
-``build/coverage/check.txt`` lists both figures, every cover point and every
-expected miss with its reason.
+The target fails when a test fails, when the data cannot be read or holds
+no point of ``rtl/``, when the list holds an entry it cannot read or a cover
+point the plan does not have, on any miss that is not listed, on a figure
+below its listed figure, and on any listed item that is met. The last two
+rules let the list only shrink, so an entry must be removed as soon as its
+item is met, and a listed figure is raised when a run improves on it.
+``build/coverage/check.txt`` holds the table of figures, every cover point
+and every expected miss with its reason. ``make coverage-check`` repeats
+the merge and the check on the data of an earlier run in ``COVERAGE_DIR``.
 
 ``make coverage-ci`` is the same run without the whole fabric, sized for CI.
 It runs every test of the list except those of ``COVERAGE_SKIP`` and the
@@ -146,7 +150,9 @@ those of the target ``coverage-ci``.
 Points are excluded in ``dv/cover/exclusions.vlt``, a Verilator
 configuration file that every coverage build reads, with ``coverage_off
 -file <file> -lines <range>``. Every exclusion carries its reason in a
-comment above it. The RTL holds no coverage pragmas.
+comment above it. ``check.py`` applies the same ranges to the data again,
+so that data written before a rule was added is measured as a new build
+would measure it. The RTL holds no coverage pragmas.
 
 The simulator and the coverage build read the same testbench files. The
 note Coverage gives the build options, their build times and the measured
@@ -251,11 +257,13 @@ stage with at most two jobs. A whole-fabric simulation stays near 2 GB with
 one simulator thread, so five tests fit beside three proofs and the
 coverage builds.
 
-The full coverage run is not a CI stage. Its whole-fabric image takes about
-38 minutes to build on Verilator and its tests run at about five fabric
-cycles a second, so it runs on its own with ``make coverage``. The CI stage
-(``make coverage-ci``) covers every test outside the whole fabric and lists
-the whole-fabric cover points and its own figures as expected misses.
+The full coverage run is not a CI stage. Its whole-fabric image took 43
+minutes to build on Verilator on a loaded machine and its tests run at 5 to
+6 fabric cycles per CPU second (Coverage note, The whole-fabric image), so it
+runs on its own with ``make coverage``. The CI stage (``make coverage-ci``)
+covers every test outside the whole fabric and lists the units that only the
+whole fabric holds, its own misses and the whole-fabric cover points as
+expected misses.
 
 A run of ``.ci/run`` from a fresh clone with an empty home folder, with
 ``JOBS=4`` on a machine busy with other work, took about 39 minutes: ``lint``

@@ -479,6 +479,110 @@ router's stage 2 loop to -107.3 ps. The status register took the last estimated 
 off the status port, after which synthesis traded the margin of the stage 2
 loop for area.
 
+Two later commits shorten the stage 2 loop without a cycle and without a
+change of the allocation (Allocators note, Allocation scheme). Commit
+``9417b4b`` gives the arbiter an order of its requesters that comes from the
+pointers and levels alone, so its grant is one AND-OR term behind the
+requests instead of a search per level and a select of the top level. The
+output stage takes the levels of the picks as one-hot vectors. Commit
+``d7c6020`` forms the VC grants from the output winners on their own, so the
+VC ownership and age flops no longer load the grant net into the input unit.
+Before these commits the same run on this machine gave -54.2 ps for tile 7
+on commit ``7b0b6ae``, as on ``e0c5a58``.
+
+Measured by ``make synth TOP=tmw_router SYNTH_PARAMS="Tile=<t>"
+SYNTH_THREADS=2``, one tile after the other:
+
+====  ============  ============
+Tile  ``9417b4b``   ``d7c6020``
+====  ============  ============
+0     +173.1        +146.9
+1     +126.3        +80.1
+2     +85.0         +128.9
+3     +229.8        +56.2
+4     -33.6         +199.7
+5     +20.4         +44.4
+6     +98.8         +84.8
+7     +129.9        +162.4
+8     +157.4        +142.5
+9     +38.4         +106.5
+10    +139.9        +248.3
+11    +16.0         +182.9
+12    +219.6        +166.6
+13    +137.0        +92.4
+14    -83.7         +104.5
+15    +149.8        +83.8
+====  ============  ============
+
+On ``9417b4b`` tiles 4 and 14 missed on the loop into an output VC
+ownership register (``u_vc_alloc.busy_q``). In both paths the input grant
+left the switch allocator through a gate with 21 or 22 loads and an
+inverter with 20 or 23. In the RTL that net drove the input unit, the input
+arbiter's pointers and, through the VC grants, the ownership and age flops.
+On ``d7c6020`` every tile meets. The worst of them, tile 5 at +44.4 ps, runs
+from a bit of the local flit (``local_in_i``, with the input delay of 40%)
+through the lookahead route of the local input unit into its control buffer.
+The worst stage 2 path is that of tile 3 at +56.2 ps, from a dead flop
+through both allocators into a front register of the south input
+(``g_input[2].u_input.front_q``).
+
+Tile 0 on ``d7c6020`` has 103,003 cells, 26,234 of them registers, and a
+cell area of 15,143.2. In 31 of the 32 runs of both commits the estimate of
+the layout names a path from a dead flop of the fault manager through the
+switch allocator to ``status_o`` as its latest, and meets it by 1 to 38 ps.
+The empty flag of an output unit waits on the output grant, and the status
+output has 40% of the period as output delay. Synthesis sizes the logic
+against that estimate, so the report's figure of the loop moves with it. On
+``9417b4b`` the sixteen figures spread over 313 ps, although the tiles differ
+only in their edge ports and route units, so a margin of some tens of
+picoseconds on one tile is no assurance for the others.
+
+Commit ``1420455`` merges the early switch to class 1 (Routing note, Early
+switch). Its VC allocator chooses the class of an early head from a flop and
+hands the switch allocator fronts whose output VC went through that choice.
+The sixteen tiles were synthesized as above on a copy of the repository whose
+``rtl`` folder is identical to that of ``1420455`` (``diff -r``), on the same
+machine:
+
+====  ============  ====  ============  ====  ============  ====  ============
+Tile  Slack (ps)    Tile  Slack (ps)    Tile  Slack (ps)    Tile  Slack (ps)
+====  ============  ====  ============  ====  ============  ====  ============
+0     +0.6          4     +16.6         8     +208.5        12    -2.1
+1     -54.4         5     -21.6         9     -75.5         13    +50.0
+2     +105.4        6     +28.7         10    +124.6        14    +106.5
+3     +154.0        7     +84.9         11    +121.2        15    +137.5
+====  ============  ====  ============  ====  ============  ====  ============
+
+Four tiles miss. In tiles 1, 5 and 9, and as the worst path of tiles 0, 2,
+3, 4, 6, 13 and 14, the path runs from a bit of the local flit (the
+algorithm bit ``local_in_i[171]``, in tile 6 a header bit), with the input
+delay of 40%, through the lookahead route of the local input unit, which now
+also decides the early flag, into its control buffer
+(``g_input[4].u_input.u_ctrl_ram``). Tile 12 misses by
+2.1 ps on the stage 2 loop, from a front register of the east input through
+both allocators into a front register of the north input.
+
+Commit ``7d8fb5a`` also forms the taken flag of the input arbiters, which
+moves their pointers, from the output winners on its own, so the grant net
+into the input unit drives only the input unit. The same runs on that
+commit gave:
+
+====  ============  ====  ============  ====  ============  ====  ============
+Tile  Slack (ps)    Tile  Slack (ps)    Tile  Slack (ps)    Tile  Slack (ps)
+====  ============  ====  ============  ====  ============  ====  ============
+0     +153.3        4     -58.0         8     +8.9          12    +175.2
+1     +21.8         5     -22.2         9     +38.3         13    +187.7
+2     -12.4         6     +93.7         10    +125.4        14    +101.1
+3     +155.9        7     +127.2        11    +97.8         15    +87.3
+====  ============  ====  ============  ====  ============  ====  ============
+
+Tiles 2, 4 and 5 miss, each on the local input path above, which is the
+worst path of thirteen tiles. Tiles 3, 10 and 15 have a stage 2 path as
+their worst, at +155.9, +125.4 and +87.3 ps. The report lists one path per
+tile, so in the thirteen others the stage 2 loop has at least the tile's
+figure, and for tiles 2, 4 and 5 it does not show whether the loop meets.
+The mesh was not synthesized on this commit.
+
 4x4 mesh synthesis
 ~~~~~~~~~~~~~~~~~~
 
@@ -552,6 +656,54 @@ paths off the list but moved its stage 2 loop further (-128.3 ps and
 -176.4 ps), so the mesh stays a miss of the report. The estimate's own worst path runs from a dead flop through the
 switch allocator into the status port (``status_o``), whose empty flags wait
 on the grant.
+
+On this machine the same run on commit ``7b0b6ae`` gave the figure above
+again (-33.0 ps, on the stage 2 loop of router (0,0), in 285 s and 2.9 GB).
+With the allocator changes of Router synthesis it gave the figures below.
+
+=====================================  ====================  ====================
+Figure                                 ``9417b4b``           ``d7c6020``
+=====================================  ====================  ====================
+cells                                  1,331,642             1,331,424
+registers                              337,474               337,474
+cell area                              195,548.2             195,580.3
+worst slack, ``clk`` (SS)              -8.7 (miss)           +2.5
+total negative slack                   -67.0                 0.0
+slack by the layout estimate           40                    26
+run time                               573 s                 500 s
+=====================================  ====================  ====================
+
+On both commits the worst path is no longer in stage 2. It runs from a bit of
+the local flit (``local_in_i``, with the input delay of 40%) through the
+lookahead route of the local input unit into its control buffer
+(``g_input[4].u_input.u_ctrl_ram``), in router (2,0) on ``9417b4b`` and in
+router (2,2) on ``d7c6020``. The input bit drives 38 loads at the port and
+an inverter 35 to 37 more, because synthesis leaves the input buffers to the
+layout. On ``d7c6020`` the mesh meets the clock, by 2.5 ps on that path, so
+the margin lies with the input unit's route of the local flit and not with
+the allocators. The estimate's latest path is again a dead flop through the
+switch allocator into ``status_o``.
+
+On commit ``4af0344``, whose RTL is that of the merge of the early switch
+(``1420455``), the same run gave 1,338,116 cells, 337,992 of them registers,
+and a cell area of 196,570.1 in 1,063 s on a machine with a load of about
+38. The report misses by 117.1 ps with a total negative slack of
+-14,138 ps, and the estimate meets by 35 ps. The worst path runs from a bit
+of the local flit of router (2,1) (``local_in_i[1245]``, with the input
+delay of 40%) through the lookahead route and early flag of its local input
+unit into the control buffer, with 23 cells after the input bit, which
+drives 40 loads and an inverter 43 more. The report lists only the worst
+path, so we do not know how much of the total negative slack lies on other
+paths.
+
+On commit ``7d8fb5a`` (pointers of the input arbiters off the input grant
+net) the run gave 1,342,467 cells, 337,992 of them registers, and a cell area
+of 197,154.1 in 378 s. The report misses by 127.0 ps with a total negative
+slack of -20,341 ps, and the estimate meets by 40 ps. The worst path is again
+the local input path, in router (2,0) (``local_in_i[529]``), with 25 cells
+after the input bit. Both figures of the mesh after the early switch are
+misses of the report, and the paths behind its total negative slack other
+than the worst one are not known.
 
 Router layout
 ~~~~~~~~~~~~~
@@ -1019,6 +1171,75 @@ crossing's W FIFO to the W data of ``tgt64_req_o``. The estimate of tile 12
 names a path from the R slice of the initiator downsizer to
 ``ini256_rsp_o``. Neither tile was laid out on this commit, and the full top
 was not synthesized.
+
+Commit ``7acb937`` sends AW, W and AR of every target port from register
+slices (Clock and width conversion note, section Target port slices), so the
+W data of ``tgt64_req_o`` no longer leaves the W FIFO's read multiplexer and AR
+no longer leaves the downsizer's own slice. The same two runs gave the
+figures below.
+
+=====================================  ====================  ====================
+Figure                                 tile 0                tile 12
+=====================================  ====================  ====================
+cells                                  236,760               255,103
+registers                              45,606                50,318
+cell area                              37,339.3              39,990.2
+worst slack, ``clk`` (SS)              34.0                  -21.2 (miss)
+worst slack, ``ep_clk`` (SS)           82.5                  44.0
+slack by the layout estimate           2                     1
+=====================================  ====================  ====================
+
+The miss of tile 12 runs on the fabric side of the target crossing, from the
+head of the write address queue (``u_tgt_cdc.g_target.u_pending.read_q``)
+through the beat address arithmetic of the W runs into the write enables of
+the W FIFO (``u_tgt_cdc.u_w_fifo.storage[3][17]``). The last 680 ps of the
+path drive a write enable with 142 loads. Commit ``d2e630c`` writes the free
+entry at the write pointer of every crossing FIFO on each edge with room, so
+the enables start from the pointer and the full compare, and only the
+pointer itself waits for the valid of the source. On that commit the runs
+gave:
+
+=====================================  ====================  ====================
+Figure                                 tile 0                tile 12
+=====================================  ====================  ====================
+cells                                  237,953               254,546
+registers                              45,606                50,309
+cell area                              37,495.3              39,944.2
+worst slack, ``clk`` (SS)              32.4                  -6.5 (miss)
+worst slack, ``ep_clk`` (SS)           111.6                 73.8
+slack by the layout estimate           25                    11
+=====================================  ====================  ====================
+
+Tile 12 still misses the fabric clock, now by 6.5 ps inside the issue unit of
+the target NI, from ``u_tgt_ni.u_issue.r0_q[137]`` to
+``u_tgt_ni.u_issue.beat_q[486]`` (the same pair of registers as the worst
+``clk`` path of commit ``5e1275b``, which met by 64.1 ps). The total negative
+slack is 32.1 ps. The crossing path above no longer is the worst one. The
+worst ``clk`` path of tile 0 lies in the initiator NI's slot table, and the
+worst ``ep_clk`` paths are those of commit ``ae57148`` (the read queue of
+the target downsizer in tile 0, ARSIZE of the 256-bit initiator port into the
+AR crossing FIFO in tile 12). Each run took 4 to 8 minutes with
+``SYNTH_THREADS=2`` on a loaded machine. Neither tile was laid out on these
+commits.
+
+Commit ``fb8a998`` merges the initiator NI's early re-send path, the answer
+allowance and the other changes of the main line of that time into the
+branch, and ``make synth TOP=tmw_tile SYNTH_THREADS=2 SYNTH_PARAMS="Tile=12"``
+then missed both clocks of tile 12 (254,323 cells, 50,394 registers, cell
+area 40,047.9, total negative slack 46.3 ps):
+
+* ``clk`` by 29.7 ps, inside the initiator NI's slot table, from
+  ``u_ini_ni.u_slots.slot_q[584]`` to ``u_ini_ni.u_slots.dst_sel_hot_q[1]``.
+* ``ep_clk`` by 14.7 ps, from the R slice of the initiator downsizer
+  (``g_ini_down.u_downsize.u_r_slice.main_data_q[132]``, the lane bits)
+  through the lane select of the wide read data to ``ini256_rsp_o[179]``,
+  the path that the layout estimate of commit ``ae57148`` named. The last
+  600 ps of it drive a select with 130 loads.
+
+The downsizer's read path was not changed between commit ``d2e630c``, where
+it met, and this one. Tile 0 met both clocks on this commit, with 3.9 ps at
+``clk`` (from the initiator NI's slot table into its reorder release) and
+58.2 ps at ``ep_clk`` (the read queue of the target downsizer).
 
 4x4 top synthesis
 ~~~~~~~~~~~~~~~~~

@@ -27,10 +27,10 @@ Tamaraw-NoC is a fault-tolerant 4x4 mesh network-on-chip in SystemVerilog. Each 
 ## Features
 
 - Three-stage routers (decode and buffer, VC and switch allocation, crossbar) with lookahead routing, so a hop costs four cycles at zero load, and a six-cycle credit loop that lets one VC stream a flit every cycle.
-- Extended-XY and Extended-YX routing against per-direction domain registers, with the one-column detour, row search and an unreachable verdict. The routing class follows the turn (west-first in class 0), which keeps both algorithms free of deadlock together.
+- Extended-XY and Extended-YX routing against per-direction domain registers, with the one-column detour, row search and an unreachable verdict. The routing class follows the turn (west-first in class 0), which keeps both algorithms free of deadlock together. A head may move to class 1 early, on a hop from which it can only move west, north or south whatever faults it cannot yet see, so the fault-free mesh uses both classes.
 - SECDED on every link word with inverted check bits, a heartbeat in every control and credit word, poisoned flits and synthesized poisoned tails, drains of dead ports, and config flits that update the domain registers within four cycles per hop.
-- End-to-end protocol with per-destination sequence numbers, a 32-deep window per source at the target, a response cache, a per-slot timeout with one resend on the other path, and critical transactions on both paths.
-- Clock crossing to a per-tile endpoint clock with FIFOs reset as a whole, and width conversion for 64-, 128- and 256-bit ports.
+- End-to-end protocol with per-destination sequence numbers, a 32-deep window per source at the target, a response cache, a per-slot timeout with one resend on the other path, and critical transactions on both paths. One lifetime holds for the whole fabric, and a target drops a copy unexecuted when too little of its lifetime is left to answer it (the answer allowance).
+- Clock crossing to a per-tile endpoint clock with FIFOs reset as a whole, width conversion for 64-, 128- and 256-bit ports, and target ports whose AW, W and AR leave from register slices.
 - QoS levels from AxQOS, token buckets and outstanding limits per initiator, and age escalation in the allocators.
 - APB4 registers for kill and restore of links and routers, fault status, domain registers, NI settings, first-error capture, counters and two interrupts. The C header is `sw/tmw_regs.h`.
 
@@ -65,20 +65,22 @@ Every figure below was printed by the named make target on this repository. A co
 | zero-load, local input to link (source router) | 3 cycles | 3 | `make test TESTS=router_perf` |
 | one VC, accepted flits per cycle | 1.000 | 1.0 (credit loop) | `make test TESTS=router_perf` |
 | domain registers after a link kill, worst cycles per hop | 4.00 | 4 | `make test TESTS="mesh_kill_link_s1 mesh_kill_link_s2 mesh_kill_link_s3"` |
-| zero-load AR-to-AR latency, worst pair, 0 to 6 hops | 10, 14, 18, 22, 26, 29, 34 cycles (commit ae57148) | 10 + 4 per hop | `make test TESTS=top_latency` |
-| accepted throughput, uniform random 64-byte reads and writes, 16 masters | 0.502 flits per node per cycle (commits 5e1275b and ae57148) | at least 0.5 | `make test TESTS=top_throughput` |
-| accepted throughput of the 4x4 mesh, 64-byte packets, every source backlogged | 0.500 flits per node per cycle | at least 0.5 | `make test TESTS=mesh_throughput` |
-| one initiator's read stream through the fabric | one read per 5.00 cycles | one per 5 cycles | `make test TESTS=top_read_stream` |
+| zero-load AR-to-AR latency, worst pair, 0 to 6 hops | 10, 14, 18, 22, 26, 30, 34 cycles (commit 3bf410c) | 10 + 4 per hop | `make test TESTS=top_latency` |
+| accepted throughput, uniform random 64-byte reads and writes, 16 masters, seeds 1 to 8 | 0.546, 0.537, 0.520, 0.525, 0.524, 0.525, 0.517, 0.541 flits per node per cycle (commit 3bf410c) | at least 0.5 | `make test TESTS="top_throughput top_throughput_s2 ... top_throughput_s8"` |
+| accepted throughput of the 4x4 mesh, 64-byte packets, every source backlogged, seeds 1 to 8 | 0.530, 0.531, 0.535, 0.532, 0.536, 0.540, 0.529, 0.530 flits per node per cycle (commit 3bf410c) | at least 0.5 | `make test TESTS="mesh_throughput mesh_throughput_s2 ... mesh_throughput_s8"` |
+| accepted throughput of the 4x4 mesh, 64-byte reads and writes, every source backlogged, seeds 1 to 8 | 0.566, 0.568, 0.576, 0.565, 0.567, 0.567, 0.560, 0.560 flits per node per cycle (commit 3bf410c) | at least 0.5 | `make test TESTS="mesh_throughput_rw mesh_throughput_rw_s2 ... mesh_throughput_rw_s8"` |
+| one initiator's read stream through the fabric | one read per 5.01 cycles (799 reads in a window of 4,000 cycles, commit 3bf410c) | one per 5 cycles | `make test TESTS=top_read_stream` |
 | one initiator's 64-byte read stream (NI with a modelled fabric) | one read per 5.59 cycles | one per 5 cycles (architectural limit) | `make test TESTS=ini_throughput` |
 | live pairs delivered by either algorithm, single faults (routing model) | 1.0000 | printed against the model | `make test TESTS=tb_route_cdg` |
 | live pairs delivered by either algorithm, double faults (routing model) | 0.9727 | printed against the model | `make test TESTS=tb_route_cdg` |
 | live pairs delivered by the protocol over the sweep's 240 maps (routing model) | 1.0000 single, 0.9632 double | printed against the model | `make test TESTS=tb_route_sweep` |
-| router synthesis, worst slack at the slow corner | +94.7 ps at 2604 ps for tile 0, -54.2 ps for tile 7, the only one of the sixteen tiles that misses (commit e0c5a58) | no negative slack | `make synth TOP=tmw_router`, `SYNTH_PARAMS="Tile=7"` for tile 7 |
-| 4x4 mesh of routers, synthesis worst slack | -33.0 ps at 2604 ps (commit e0c5a58) | no negative slack | `make synth TOP=tmw_mesh` |
-| initiator NI with macros, synthesis worst slack | +34.7 ps at 2604 ps (RTL of commit 5c5b899) | no negative slack | `make synth TOP=tmw_ini_ni` |
-| target NI with macros, synthesis worst slack | +146.2 ps at 2604 ps (RTL of commit 52ba664) | no negative slack | `make synth TOP=tmw_tgt_ni` |
-| tile 0 (64-bit initiator and target), synthesis worst slack, fabric / endpoint clock | +99.7 ps / +117.7 ps (commit ae57148) | no negative slack | `make synth TOP=tmw_tile` |
-| tile 12 (256-bit initiator, 64-bit target), synthesis worst slack, fabric / endpoint clock | +42.7 ps / +77.7 ps (commit ae57148) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"` |
+| live pairs delivered by either algorithm over the sweep's maps, with and without the early switch (routing model) | 9,120 of 9,120 single and 42,344 of 43,464 double, equal with and without | equal | `make test TESTS=tb_route_sweep` |
+| router synthesis, worst slack at the slow corner, sixteen tile builds | tiles 2, 4 and 5 miss by 12.4, 58.0 and 22.2 ps on the local input path, the others meet (commit 7d8fb5a, with the early switch); all sixteen met, worst +44.4 ps, before the early switch (commit d7c6020) | no negative slack | `make synth TOP=tmw_router SYNTH_PARAMS="Tile=N"` |
+| 4x4 mesh of routers, synthesis worst slack | -127.0 ps at 2604 ps on the local input path (commit 7d8fb5a); +2.5 ps before the early switch (commit d7c6020) | no negative slack | `make synth TOP=tmw_mesh` |
+| initiator NI with macros, synthesis worst slack | +39.0 ps at 2604 ps (commit c85a819) | no negative slack | `make synth TOP=tmw_ini_ni` |
+| target NI with macros, synthesis worst slack | +107.8 ps at 2604 ps (commit 07fbeea) | no negative slack | `make synth TOP=tmw_tgt_ni` |
+| tile 0 (64-bit initiator and target), synthesis worst slack, fabric / endpoint clock | +3.9 ps / +58.2 ps (commit fb8a998) | no negative slack | `make synth TOP=tmw_tile` |
+| tile 12 (256-bit initiator, 64-bit target), synthesis worst slack, fabric / endpoint clock | -29.7 ps / -14.7 ps (commit fb8a998) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"` |
 | full 4x4 top, synthesis worst slack, fabric clock / worst endpoint clock | -198.8 ps / -472.4 ps (commit 11dadb7, not run on this release's RTL) | no negative slack | `make synth TOP=tmw_noc` |
 | router layout, setup slack WC / BC | +169.8 ps / +863.4 ps (commit f899591) | no negative slack | `make pnr PNR_TOPS=tmw_router` |
 | router layout, hold slack WC / BC | +49.7 ps / +31.2 ps | no negative slack | `make pnr PNR_TOPS=tmw_router` |
@@ -91,11 +93,11 @@ Every figure below was printed by the named make target on this repository. A co
 | tile layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr PNR_TOPS=tmw_tile` |
 | gate-level runs: tile netlist reset from unknown values, top smoke test with tile 0 at gate level | pass, pass (tile netlist of commit f899591) | pass | `make gate` |
 | gate-level runs: router and mesh netlists, top smoke test with every router at gate level | 16 of 16 pass (netlists of commit e0c5a58) | pass | `make gate` |
-| formal proofs | 16 CI proofs, all pass in the CI run at commit bc1b8e8 (the longest, `cdc_fifo_order`, in 1,588 s) | every proof passes | `make formal` |
-| line / branch coverage per instance, every test outside the whole fabric | 83.3% / 77.3% (commit bc1b8e8), no cover point (each sits in the whole fabric) | 90% / 90% of the whole design, every cover point | `make coverage-ci` |
-| line / branch coverage per instance, with the whole-fabric tests (merged by hand, see the Coverage note) | 79.5% / 78.7%, 18 of 23 cover points | 90% / 90% of the whole design, every cover point | `make coverage` (in parts) |
-| mutants | 28 killed, 2 waived | every row killed or waived (at most two waivers) | `make mutants` |
-| CI wall time from a fresh clone, 8 cores with other work running | 2,189 s at commit bc1b8e8 (lint 254 s, then test 1,635 s and mutants 102 s beside coverage-ci 1,429 s and formal 1,935 s) | about half an hour, well inside two hours | `.ci/run` (`make ci`) |
+| formal proofs | 16 CI proofs, all pass in the CI run at commit 3bf410c (the longest, `cdc_fifo_visible`, in 1,452 s) | every proof passes | `make formal` |
+| line / branch coverage of every test outside the whole fabric, merged per unit / per instance | 99.8% / 99.3% merged, 83.1% / 77.1% per instance, every unit under 90% listed with its reason, no cover point (each sits in the whole fabric) (commit 3bf410c) | 90% / 90% of every unit, every cover point | `make coverage-ci` |
+| line / branch coverage with the whole-fabric tests, merged per unit / per instance (incomplete run, see the Coverage note) | 98.8% / 98.8% merged, two units under 90%; 80.0% / 79.1% per instance; 22 of 23 cover points (commit d1c070c, without `top_crit_corrupt` and `top_fault_double_00`) | 90% / 90% of every unit, every cover point | `make coverage` (run in parts) |
+| mutants | 28 killed, 2 waived (CI run at commit 3bf410c) | every row killed or waived (at most two waivers) | `make mutants` |
+| CI wall time from a fresh clone, 8 cores | about 2,330 s at commit 3bf410c (lint 283 s, then test 1,772 s and mutants 96 s beside coverage-ci 1,428 s and formal 2,015 s); that run failed on `tb_route_early`, whose expectation was then brought to the routing note's class rule for requests | about half an hour, well inside two hours | `.ci/run` (`make ci`) |
 | fault sweep under traffic, all 240 maps (40 single, 200 two-fault) in one run, commit fe905c5 | 239 maps pass; no corrupted or duplicated completion, no missing response; map 179 ended one read in SLVERR where the model predicts OKAY (fixed since, next row); live pairs 9,120 of 9,120 single (1.0000) and 41,866 of 43,464 two-fault (0.9632), equal to the model; 10,747 s wall time on four jobs | zero corrupted or duplicated, pairs as the model | `make sweep JOBS=4` |
 | fault sweep on this release's RTL, the lines of every map that failed in an earlier run (maps 4, 5, 32, 33, 42, 43, 48 to 51, 86, 87, 136, 137, 144, 145, 150, 151, 178, 179) | pass: `sweep_072` and `sweep_089` on commit 7a425d6, the others on commit 9f1d3e5, whose scoreboard gave late executions to failed reads before other reads | as above | `make sweep TESTS="sweep_002 sweep_016 sweep_021 sweep_024 sweep_025 sweep_043 sweep_068 sweep_072 sweep_075 sweep_089"` |
 | long random traffic, seeds 2 and 3 (6,400 and 9,600 transactions), commit f899591 | pass | pass | `make sweep TESTS="random_long_s2 random_long_s3"` |
@@ -104,32 +106,29 @@ The top-level tests and their results are listed in `doc/verification.rst`, the 
 
 ## Known issues
 
-Each line is a test that fails, a target that is missed, a feature that is not built, or a weakness found by a test or by reading. No top-level test of `dv/tests.txt` is an expected failure.
+Each line is a test that fails, a target that is missed, a feature that is not built, or a weakness found by a test or by reading. Two top-level tests of `dv/tests.txt` are expected failures, each named below with its tag.
 
-- `mesh-throughput-mix` (`mesh_throughput_rw`, expected failure): with every source backlogged, 64-byte reads and writes (one-flit and five-flit packets in opposite directions) reach only 0.386 flits per node per cycle in the 4x4 mesh, against 0.5. The loss is flow control, since each packet has exactly one VC per hop for its message and routing class, and the four VCs per port of the requirement leave no spare class.
-- Saturation throughput is at the requirement with no margin (`mesh_throughput` and `top_throughput` on their CI seeds), and some other seeds fall below 0.5 (Allocators note). An output register slice on the converters' R and B channels took `top_throughput` to 0.483 and was therefore not kept.
-- The tiles meet both clocks in synthesis (`make synth TOP=tmw_tile`, tile 0 and tile 12, commits 5e1275b and ae57148) but have not been laid out on this RTL. The endpoint clock closes through registered pops of the downsizer's ID queues, which cost one endpoint cycle between two bursts of one ID whose responses follow at once, and a registered copy of the 256-bit initiator's AW, which costs one endpoint cycle on each write address of those ports and takes addresses at most every other cycle. With both, `top_throughput` fell from 0.505 to 0.502. Figures of these blocks move by up to about 150 ps between nearly equal netlists, and the layout estimate of synthesis leaves tile 0 only 3 ps, on the W data of its target port, so the margins are thin.
-- The 4x4 mesh of routers misses in synthesis by 33.0 ps (`make synth TOP=tmw_mesh`, commit e0c5a58), on the stage 2 allocator loop of router (0,0), where the grant drives 23 loads through one gate. The local input paths of three routers follow at -13.2 ps. The router alone meets on fifteen of its sixteen tile builds and misses by 54.2 ps at tile 7 on the same loop (`make synth TOP=tmw_router SYNTH_PARAMS="Tile=7"`). These figures moved by up to 280 ps between RTL variants that add no cycle (Physical note, Router synthesis), so the margins of the other tiles are no guarantee either. The router and 2x2 mesh layouts meet at both corners on commit f899591, before the per-port dead flags.
-- The full 4x4 top was not synthesized on this release's RTL. Its last figures (`make synth TOP=tmw_noc`, commit 11dadb7) are -198.8 ps on the fabric clock, on a target NI path that has since been restructured (+146.2 ps at block level), and -472.4 ps on the worst endpoint clock, in the 256-bit initiator downsizer's write queue. The run needs about 15 GB, which the machine did not have beside the fault sweep.
-- The tile layout (`make pnr PNR_TOPS=tmw_tile`) meets at both corners, routes clean and proves equal on commit f899591, before this release's NI and converter changes. The layout buffers the synthesis misses of that netlist. Its BC hold of +8.0 ps sits at a macro pin whose library has a typical corner only, and the macros' write-mask polarity is assumed active high. The layout adds about 9,400 hold buffers, mostly because the minimum input delays are measured from an ideal clock (Physical note).
-- The AW and W outputs of the target ports, and AR of the 128- and 256-bit ones, leave through combinational logic after the crossing's head registers (the downsizer's split arithmetic, the W FIFO's read select, the upsizer's packing logic), so a slave gets the 40% output budget rather than a registered port. The 64-bit target ports send AR from a register slice, which adds one cycle to reads into them, so the worst pair of every hop count of `top_latency` but 5 is now at its limit (10, 14, 18, 22, 26, 29 and 34 cycles). Slices on AW and W there as well, with W held until its address had left, took `top_throughput` to 0.480 and were not kept. The 128- and 256-bit target ports have latency pairs at the limit already. Inside the tile, AWLOCK from the target crossing still reaches the AWREADY of the target downsizer, through the wait of an exclusive write.
-- The downsizer ends a failed exclusive write without the crossing, so at a 256-bit initiator port such a write and its data can be taken during a fabric reset, against the reset rules of the port. This was found by reading the RTL, and no test covers it.
-- The full top netlist and gate-level runs with layout delays are not run. The router and mesh gate-level runs simulate without delays, so they do not see the synthesis misses of tile 7's router and of the mesh.
-- The fault sweep under traffic (`make sweep`, outside CI) ran all 240 maps in one run on commit fe905c5, before this release's repeat rule, converter and router changes. Its 120 map lines took 10,747 s on four jobs beside other work (DR-15), a line of two maps 144 to 869 s. On this release's RTL only the lines of the maps that had failed before were run again. The long random seeds last ran on commit f899591, and the long lines added in this release (three protocol cases and the stress seeds) ran once each, not in a sweep run.
-- A non-critical repeat takes the preferred algorithm of its destination (Protocol note, Resent reads and younger same-ID reads), which fixed sweep maps 144, 150 and 179 and is tested by `ini_repeat_health` and `ini_repeat_own_path`. An early re-send keeps its own algorithm even when that algorithm's health bit is set, so a slot that failed once could end with SLVERR while the other path is healthy. This needs a restore between the two failures and is not tested. The protocol model's variants with reads have no path faults, so the repeat rule is not model-checked.
-- A read that reaches a non-idempotent target late in its lifetime still executes. Its response arrives after the slot's timeout and is dropped as expired, and the resend is refused with SLVERR, as the protocol note prescribes for a non-idempotent target. A congested non-idempotent target therefore gives SLVERR after one timeout with both paths healthy (`stress_hot_target_10`, sweep list, expected failure `hot-target-early-slverr`, reads executed at ages 971 to 1,021 of the 1,024-cycle lifetime; Target NI note, Open items). Dropping such a copy at the target some margin before its lifetime ends would narrow this, at the cost of a protocol change not yet made.
-- The scoreboard models each fault map alone. A non-critical transaction cut under one map whose resend fails under a later one ends in SLVERR, which only the stress tests allow (Verification note, stress tests). Sweep maps whose two faults come apart can meet the same case, which would show as a false failure.
-- Coverage is short of the requirement. In CI, `make coverage-ci` measures every test outside the whole fabric and lists the figure and all 23 cover points as expected misses, because the whole-fabric Verilator build takes about 40 minutes (2,254 s on a loaded machine, 368 MB of C++) and its tests run at about 4.6 fabric cycles per second. The whole-fabric figures (79.5% of lines, 78.7% of branches per instance, 18 of 23 cover points) were merged by hand from `make coverage-ci` and the whole-fabric tests rerun on the coverage image with every register starting at one, because with random start values every whole-fabric test then stopped at 1 ns on a reset check of the AXI master model. That check and the fabric's assertions now wait for the first clock edge in reset (Coverage note, Failures on Verilator only), and `top_smoke` then passed on Verilator with random start values. `top_restore` still failed there, because the random masters waited on `ep_clk[tile]`, which Verilator mishandles in processes that run at once, so only a twelfth of the traffic ran. The masters now wait on the whole clock vector, which has not been run on the whole-fabric Verilator image, and seven other waits of the tests keep the old form. The full `make coverage` run with random start values has not been made. The four whole-fabric tests that reach the missing cover points on the simulator (`top_resp_skip`, `top_copy_window`, `top_copy_behind`, `top_row_faults`) were added to the coverage selection after that run. A smaller mesh at the top would need the register block and the top's port arrays sized by parameter.
-- The top-level forms of `completion_after_lap`, `confirm_cap_sync` and `late_sync` in CI are cut down, to a lap of the 32-entry window and to a test build with a confirmation cap of 8 at tile 0. Their full forms, a lap of the whole sequence space and the shipped cap of 4,095, run only from the sweep list (`make sweep TESTS="protocol_completion_after_seq_lap protocol_confirm_cap_sync_shipped protocol_late_sync_shipped"`, 980 s, 755 s and 848 s, all pass). `repeat_then_give_up` needs a lifetime at the target longer than the source's timeout, because the initiator NI holds a repeat until the copy before it has timed out (Verification note, Limits of the testbench).
-- The target NI's response skip is driven only in the whole fabric (`top_resp_skip`). The testbench's credit hold refunds credits of any VC, but a hold of a response VC that ends in a refund has run only as a probe outside the test list.
-- `make formal`: the allocator's bound of threshold plus 21 cycles is proved for threshold 0 only. The reorder release (9 cycles, slots 0 to 3, IDs 0 and 1) and the target NI window (8 cycles, sequence numbers 0 to 7 of two sources, complete packets only, no slave reset) are bounded proofs. The asynchronous FIFO is proved at depth 2 without metastability, and its proofs and the reorder proof took up to 30 minutes on the loaded machine beside the other CI stages (the visible-entry proof once ran past the former 30-minute limit), against the one-hour limit. The ID queue proofs do not cover the staged push, the head-by-lane mode or the pop by lane that the downsizer now uses.
-- The window proof assumes that every copy of one sequence number carries the same opcode, because stage F checks resources against the copy's opcode and stage W decides on the recorded one.
-- A link that stays alive but stops returning the credits of one VC is not a fault the routers detect. When the held copy sits in the source router's own local input VC, the resend queues behind it and the master waits as long as the VC stays blocked (End-to-end protocol note, Open items). A credit hold also stalls copies of the other algorithm behind it in the source router's local input.
-- The wait of a copy is bounded in the routers and at the target NI (End-to-end protocol note, Widths and lifetime). A response carries its request's tick, so the time at a slow slave counts toward its age, and no test holds a response at the slave past the bound. How long the initiator NI can hold a stamped packet while its local input gives no credit is not examined.
-- A far reset that lands in the setup or hold window of a port edge while a handshake is offered can leave the master and the crossing disagreeing about that handshake (Conversion note). This is argued, not tested, and so is the one-cycle settle rule of the FIFO reset handshake, because simulated synchronizers are never metastable.
-- Packed writes at the memory-side upsizer pass one at a time, so a 64-byte write holds the narrow side for about seven cycles. Unaligned 64-byte bursts span three rows and are not packed. A cut exclusive write at the downsizer waits until every earlier write is answered, and an exclusive write now waits one endpoint cycle for its cut test.
-- The initiator NI reports several SLVERR events of one cycle as one, and slots ended by a dead local router report the latest answer's sequence number and address. When a dead local router flushes both request VCs of the target NI in one cycle, one CRC drop is counted instead of two. The target NI's merge read no longer waits for a slave reset, so the injector can lose one read cycle at the start of one.
-- Events reach the error manager one cycle after their cause, and drops found in the target NI's filter two cycles after. Counters count each event kind for the whole fabric, not per tile, and the first-error record has no time stamp.
+- `top_fault_apart` failed on the merged RTL of commit a3e4ec8: with links (1,0)-(2,0) and (2,0)-(2,1) dead, router (2,0) keeps only its east port, so requests from tile 13 still reach tile 2 but no response gets back. The pieces from tile 13 to tile 2 then left one at a time, about 1,090 cycles apart: each first copy on Extended-YX was refused as unreachable, and the resend on Extended-XY executed but its response was lost. Five writes had no response after the scoreboard's limit of 6,000 cycles, which the test treats as a hang. It passed on the RTL before the target port slices (commit 9077579), failed after them (d8fce20 and a3e4ec8), and passes again on commit 3bf410c after the router's class and allocator changes, where all 2,462 transactions complete (CI run of that commit). The one-at-a-time sending was not explained, and whether other timings bring it back is not known.
+- `allowance-drops-answerable-read` (`top_stress_ep_reset_critical`, expected failure, passed before the answer allowance): two reads to tile 0, delayed by an endpoint reset, are dropped as late at an age the 256-tick allowance rules out, although they would have been answered in time. Their resends meet a dead link and end in SLVERR where the scoreboard expects OKAY. With the allowance at zero the test passes. Whether the scoreboard must allow this, or the reset value of the allowance must change, is open (Protocol note, Answer allowance).
+- `one-lifetime-resend-expires` (`top_protocol_repeat_then_give_up`, expected failure): the top-level form of this protocol counterexample held its repeat by giving the target a longer lifetime than the source's timeout. With one lifetime for the fabric that setting no longer exists, and the test needs another way to hold the repeat inside one lifetime.
+- A resend that also reaches a congested target past the allowance is dropped as well, so a slot can end in SLVERR after two timeouts with nothing executed. `stress_hot_target_10` passed with none on commit a3e4ec8, but three such cases were seen on an earlier allowance RTL (commit 6d8639c). Changing `LIFETIME` while transactions are open is not tested, and the register note asks for it only on an idle fabric.
+- Router synthesis misses since the early switch, on the local input path: the algorithm bit of the local flit drives about 40 loads through the lookahead route and the early flag into the control buffer. Tiles 2, 4 and 5 miss by 12.4, 58.0 and 22.2 ps, and the 4x4 mesh by 127.0 ps with a total negative slack of 20,341 ps (`make synth TOP=tmw_router SYNTH_PARAMS="Tile=N"`, `make synth TOP=tmw_mesh`, commit 7d8fb5a). Before the early switch the same allocator changes met on all sixteen tiles (worst +44.4 ps) and in the mesh (+2.5 ps, commit d7c6020). An earlier variant with one route unit per algorithm, selected late, had removed these paths. Slack spreads by up to 313 ps across tiles with nearly equal logic.
+- Tile 12 misses both clocks in synthesis after the merge of this release's units: -29.7 ps on the fabric clock in the initiator NI's slot table and -14.7 ps on the endpoint clock from the 256-bit initiator downsizer's R lane bits to its output (`make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"`, commit fb8a998). Tile 0 meets with +3.9 ps and +58.2 ps. Before the merge tile 12 missed by 6.5 ps in the target NI issue unit (commit d2e630c). The tiles have not been laid out on this RTL.
+- The target ports now send AW, W and AR from register slices at every width, but the cycle that the AR slice adds is not taken back anywhere on the AR path, so the worst pair of every hop count of `top_latency` is at its limit (10, 14, 18, 22, 26, 30 and 34 cycles). `top_latency` samples one clock phase per pair, and a worse phase could exceed the limit by one cycle at a 128- or 256-bit target. A slave that stalls AW can now see W before AW, which AXI4 allows. `top_read_stream` counts 799 reads in its 4,000-cycle window (one every 5.01 cycles) where it counted 800 before the slices. The test prints the rate and does not check it against the limit.
+- Requests take a fixed class on an early hop, by the parity of their source and destination tiles, because a free choice let requests of one pair overtake each other and the target answered them with NACK (early), which took `top_throughput` below 0.5. Responses take either class, so the responses of one pair can overtake each other. The initiator matches them by slot, but no test aims at it. An early response has no wait bound from the allocator while its two output VCs swap state every cycle.
+- The credit hold of the testbench works only where the held hop is never early, so every hold is now on an eastbound bundle. The eastbound form of `top_resp_skip` has not been run against an RTL copy with the response skip disabled.
+- The full 4x4 top was not synthesized on this release's RTL. Its last figures (`make synth TOP=tmw_noc`, commit 11dadb7) are -198.8 ps on the fabric clock and -472.4 ps on the worst endpoint clock. The run needs about 15 GB.
+- The tile layout (`make pnr PNR_TOPS=tmw_tile`) met at both corners on commit f899591, before this release's NI, router and converter changes, and the router and 2x2 mesh layouts on the same commit, before the early switch. The gate-level netlists of `make gate` predate the changes of the NI control and event types and must be synthesized again. The router and mesh gate-level runs simulate without delays.
+- Coverage: no complete `make coverage` run has been made. The run of commit d1c070c, with random start values, stopped before `top_crit_corrupt` and `top_fault_double_00` ran. Merged per unit it gave 98.8% of lines and branches, with `tmw_regs` (84.3% of lines) and `tmw_err_mgr` (77.5% of branches) short because the register tests failed at that commit, and 80.0% / 79.1% per instance. 22 of the 23 cover points were hit on Verilator. `cp_link_killed_mid_packet` was not, although `top_fault_link_mid` and `top_fault_frozen` pass there, and the cause is not found. The whole-fabric build took 2,591 s on a loaded machine, and the tests run at 5 to 6 fabric cycles per CPU second, 68% of it in the SECDED encoder and decoder at -O0. A test that stops on an error writes no coverage data. The early flag test of 64 input units (`tb_route_early`) is left out of the coverage runs for its Verilator build and run time.
+- The fault sweep under traffic (`make sweep`, outside CI) ran all 240 maps in one run on commit fe905c5, before this release's router, protocol and converter changes. On this release's RTL only the lines `sweep_029`, `sweep_068` and `sweep_089` were run (commit 412f372, before the merge of the other units), and they pass. The long random seeds last ran on commit f899591.
+- The scoreboard now judges a transaction over every fault map it lived under, but it has no notion of time within them, so it allows SLVERR more often than the fabric can give it, and it treats a copy rerouted in flight as if it followed its first route. Only `top_resend_cut` produces a response that needs this judgement. It does not model a failed exclusive write that the 256-bit initiator downsizer cuts, so `top_excl_reset` keeps those writes out of the scoreboard and checks them itself.
+- The protocol model's variants with reads and path faults leave out the read-order check and run without an allowance, to stay within the five-minute limit. `msg_writes`, `msg_critical`, `msg_reads`, `msg_reads_nonidem` and `msg_narrow` were not run again after the allowance and the early re-send rule were added, because neither rule can act in them.
+- The top-level forms of `completion_after_lap`, `confirm_cap_sync` and `late_sync` in CI are cut down, to a lap of the 32-entry window and to a test build with a confirmation cap of 8 at tile 0. Their full forms run only from the sweep list and last passed before this release's changes.
+- `make formal`: the allocator's bound of threshold plus 21 cycles is proved for threshold 0 only. The reorder release (9 cycles, slots 0 to 3, IDs 0 and 1) and the target NI window (8 cycles, sequence numbers 0 to 7 of two sources, complete packets only, no slave reset) are bounded proofs. The asynchronous FIFO is proved at depth 2 without metastability. The ID queue proofs do not cover the staged push, the head-by-lane mode or the pop by lane that the downsizer uses. The window proof assumes that every copy of one sequence number carries the same opcode.
+- A link that stays alive but stops returning the credits of one VC is not a fault the routers detect. When the held copy sits in the source router's own local input VC, the resend queues behind it and the master waits as long as the VC stays blocked (End-to-end protocol note, Open items).
+- No test holds a response at a slave past the 61,440-cycle tick bound. The slow-slave and allowance tests age one piece from tile 0 at a time, at the reset lifetime and allowance. How long the initiator NI can hold a stamped packet while its local input gives no credit is not examined.
+- A far reset that lands in the setup or hold window of a port edge while a handshake is offered can leave the master and the crossing disagreeing about that handshake (Conversion note). This is argued, not tested, and so is the one-cycle settle rule of the FIFO reset handshake.
+- Packed writes at the memory-side upsizer pass one at a time, and unaligned 64-byte bursts are not packed. A cut exclusive write at the downsizer waits until every earlier write is answered.
+- Initiator NI events reach the error manager two cycles after their cause. With several SLVERR events in one cycle, the first-error record names the lowest slot and sets OVERFLOW. Counters count each event kind for the whole fabric, not per tile, and the first-error record has no time stamp.
 - The second reset of `top_reset_fabric` and `top_reset_ep` comes after their traffic has ended. `top_reset_ep_s2` has both endpoint resets in mid-traffic.
-- The channel dependency test covers the mesh links only. Injection and ejection channels, and dependencies between requests and responses, are outside it.
-- The scoreboard's skip-forward match for writes that may end in SLVERR can, for a FIXED burst whose later beats repeat address and data, take a re-execution for a later piece. It flagged a late repeat copy of a read that had already ended OKAY as a phantom read in one test draft, which the protocol note allows.
+- The channel dependency test covers the mesh links only. Injection and ejection channels, and dependencies between requests and responses, are outside it. The protocol model routes without the early switch, which holds only because the switch never changes which pairs are delivered (`tb_route_cdg`, `tb_route_sweep`).
