@@ -345,10 +345,16 @@ package tmw_ref_noc_pkg;
   // Possible outcomes of one piece over the states it lived under: bit 0 delivered with the
   // slave's answer, bit 1 SLVERR. xy_hint says that the source may already hold the health bit
   // of Extended-XY toward dst from a copy cut before the piece was accepted.
+  //
+  // With held set, one attempt of the piece may also fail before it executes without any fault,
+  // because its copies waited in a congested mesh until they were late or expired at the
+  // target. The other attempt is judged by the maps alone, so a held attempt ends the piece in
+  // SLVERR only where a fault takes the other one.
   function automatic logic [1:0] piece_outcome_seq(ref_fabric states[$], int src, int dst,
-                                                   bit write, bit critical, bit xy_hint);
+                                                   bit write, bit critical, bit xy_hint,
+                                                   bit held = 1'b0);
     logic [1:0] outcome = 2'b00;
-    bit xy_failed = xy_hint;
+    bit xy_failed = xy_hint || held;  // a held copy on Extended-XY times out and sets the bit
     bit refused_once = !write && non_idempotent(dst);
     for (int i = 0; i < states.size(); i++) begin
       bit allowed_xy = states[i].first_hop_ok(src, dst, RefXy);
@@ -365,6 +371,7 @@ package tmw_ref_noc_pkg;
       for (int start = 0; start < 2; start++) begin
         ref_alg_e first = ref_alg_e'(start);
         logic [2:0] first_try;
+        bit first_faulted;
         if (critical && start > 0) break;
         if (!critical) begin
           if (first == RefXy && !allowed_xy) continue;
@@ -372,6 +379,8 @@ package tmw_ref_noc_pkg;
         end
         first_try = critical ? critical_outcome(states, i, src, dst)
             : (first == RefXy) ? xy_try : attempt_outcome(states, i, src, dst, first);
+        first_faulted = first_try[1] | first_try[2];
+        if (held) first_try[1] = 1'b1;
         outcome[0] |= first_try[0];
         if (!first_try[1] && !first_try[2]) continue;
 
@@ -387,6 +396,7 @@ package tmw_ref_noc_pkg;
           end
           second_try = critical ? critical_outcome(states, j, src, dst)
               : attempt_outcome(states, j, src, dst, second);
+          if (held && first_faulted) second_try[1] = 1'b1;
           if (second_try[1] || second_try[2]) outcome[1] = 1'b1;
           if (second_try[0]) begin
             if (first_try[1]) outcome[0] = 1'b1;
@@ -428,11 +438,12 @@ package tmw_ref_noc_pkg;
 
   // The same over every fault state the transaction lived under, in order
   function automatic logic [3:0] expected_resp_seq(ref_fabric states[$], axi_txn t, bit excl_holds,
-                                                   bit xy_hint);
+                                                   bit xy_hint, bit held = 1'b0);
     logic [3:0] answer = slave_answer(t, excl_holds);
     logic [1:0] outcome;
     if (answer == AllowDecErr) return answer;
-    outcome = piece_outcome_seq(states, t.tile, target_of(t.addr), t.write, t.user, xy_hint);
+    outcome = piece_outcome_seq(states, t.tile, target_of(t.addr), t.write, t.user, xy_hint,
+                                held);
     return (outcome[0] ? answer : 4'b0000) | (outcome[1] ? AllowSlvErr : 4'b0000);
   endfunction
 
