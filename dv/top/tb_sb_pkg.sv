@@ -33,6 +33,8 @@ package tb_sb_pkg;
     bit           xy_hint;           // Extended-XY to its target may have failed before
     logic [3:0]   map_allowed;       // allowed by some single map or the change rules
     logic [3:0]   seq_allowed;       // allowed over the sequence of maps
+    bit           held = 1'b0;       // open long enough for one attempt to be held past the allowance
+    logic [3:0]   held_allowed = '0;  // added by that judgement
   endclass
 
   class tb_scoreboard;
@@ -60,6 +62,9 @@ package tb_sb_pkg;
     int unsigned  wrong_resp = 0;  // responses outside the model's set
     int unsigned  missing = 0;     // transactions found without a response
     int unsigned  seq_judged = 0;  // responses that only the sequence of maps allows
+    int unsigned  held_open = 0;   // transactions open past hold_after
+    int unsigned  held_widened = 0;  // of those, given a response no map allowed before
+    int unsigned  held_judged = 0;   // responses that only the hold judgement allows
     longint       hang_limit = 6000;    // fabric cycles without a response
     bit           reset_allow = 1'b0;   // a fabric reset is in progress
     bit           restore_allow = 1'b0; // a restore is reviving dead ports
@@ -69,6 +74,7 @@ package tb_sb_pkg;
     ref_fabric    prior;                // fabric state before the latest fault change
     longint       settle_cycles = 0;    // after a fault change, new transactions may end as before
     longint       settle_until = -1;
+    longint       hold_after = -1;      // cycles after its request at which an attempt may be held
     ref_fabric    state_cache[ref_fault_map_t];
     bit           xy_hint[NumTiles][NumTiles];  // a copy on Extended-XY may have been cut
 
@@ -189,6 +195,33 @@ package tb_sb_pkg;
         live_under(e, map);
         e.seq_allowed = expected_resp_seq(e.states, e.t, e.excl_holds, e.xy_hint);
         e.allowed |= e.map_allowed | e.seq_allowed;
+        if (e.held) judge_held(e);
+      end
+    endfunction
+
+    // HELD ATTEMPTS
+    // A test that overloads a target sets hold_after to the lifetime less the answer allowance.
+    // Congestion behind that target can then hold a copy to an idle target in the mesh until it
+    // is late or expired, and its attempt fails with nothing executed. No copy is sent before
+    // the request is taken, so only a transaction open for hold_after cycles can have an attempt
+    // held. From then on it is judged with one attempt of each piece free to fail that way, and
+    // the other attempt by the maps, so it gains SLVERR only where a fault takes the other path.
+    function void judge_held(sb_entry e);
+      logic [3:0] wide = expected_resp_seq(e.states, e.t, e.excl_holds, e.xy_hint, 1'b1);
+      logic [3:0] added = wide & ~e.allowed;
+      if (!e.held) held_open++;
+      if (added != '0 && e.held_allowed == '0) held_widened++;
+      e.held = 1'b1;
+      e.held_allowed |= added;
+      e.allowed |= wide;
+    endfunction
+
+    function void check_held();
+      if (hold_after < 0) return;
+      foreach (outstanding[i]) begin
+        sb_entry e = outstanding[i];
+        if (e.held || !e.t.issued || e.t.done || e.target < 0) continue;
+        if (fabric_cycle - e.t.request_cycle >= hold_after) judge_held(e);
       end
     endfunction
 
@@ -472,7 +505,13 @@ package tb_sb_pkg;
       end
       completed++;
       resp_count[t.resp]++;
-      if (e.allowed[t.resp] && e.seq_allowed[t.resp] && !e.map_allowed[t.resp]) begin
+      if (e.held_allowed[t.resp] && !e.map_allowed[t.resp] && !e.seq_allowed[t.resp]) begin
+        held_judged++;
+        if (held_judged <= 20) begin
+          $display("scoreboard: %s ended %s after %0d cycles, allowed only because one attempt may have been held past the allowance",
+                   t.describe(), resp_name(t.resp), t.done_cycle - t.request_cycle);
+        end
+      end else if (e.allowed[t.resp] && e.seq_allowed[t.resp] && !e.map_allowed[t.resp]) begin
         seq_judged++;
         if (seq_judged <= 20) begin
           $display("scoreboard: %s ended %s, which no single map of its %0d allows", t.describe(),
@@ -530,8 +569,9 @@ package tb_sb_pkg;
     endfunction
 
     // POLL
-    // Called once a fabric cycle: slave executions first, then completions, then hangs.
+    // Called once a fabric cycle: held attempts first, then slave executions, then completions.
     function void poll();
+      check_held();
       while (exec_log.size() > 0) begin
         exec_t x = exec_log.pop_front();
         take_exec(x);
@@ -626,10 +666,11 @@ package tb_sb_pkg;
     function string summary();
       return $sformatf({"%0d started, %0d completed (OKAY %0d, EXOKAY %0d, SLVERR %0d, DECERR %0d), ",
                         "%0d abandoned, %0d reads checked, %0d bytes compared, %0d unknown, ",
-                        "%0d slave executions, %0d judged over several maps"},
+                        "%0d slave executions, %0d judged over several maps, ",
+                        "%0d open past the hold limit, %0d of them widened, %0d judged by it"},
                        started, completed, resp_count[0], resp_count[1], resp_count[2],
                        resp_count[3], abandoned, reads_checked, bytes_checked, bytes_unknown,
-                       executions_seen, seq_judged);
+                       executions_seen, seq_judged, held_open, held_widened, held_judged);
     endfunction
   endclass
 
