@@ -270,10 +270,47 @@ endtask
 
 // ENDPOINT RESET UNDER CRITICAL WRITES
 // Six masters send critical traffic, mostly writes, to tile 6 while the other tiles run random
-// traffic. A link on the Extended-XY path of tiles 0 and 1 toward tile 6 dies, and while the
-// resends are under way the endpoint domain of tile 6 is reset with critical writes of several
-// masters in flight. Afterwards every critical master writes and reads back one piece, which
-// must end OKAY wherever the model gives a path.
+// traffic. A link on the Extended-XY path of tiles 0 and 1 toward tile 6 dies (+link=none keeps
+// it alive), and while the resends are under way the endpoint domain of tile 6 is reset with
+// critical writes of several masters in flight. Afterwards every critical master writes and
+// reads back one piece, which must end OKAY wherever the model gives a path.
+//
+// Tile 6 cannot keep up with this load, and the requests queued for it block the request VCs
+// of rows 1 and 2 and of column 0, so a copy to another target can wait there for most of a
+// lifetime. The scoreboard therefore lets one attempt of each piece fail once the transaction
+// has been open for the lifetime less the answer allowance. With the link alive, no
+// transaction may gain SLVERR that way.
+
+// Reference verdicts of the hold judgement for a read from tile 10 to tile 0. Its Extended-XY
+// path (west along row 2, then down column 0) avoids link (1,0)-(2,0), and its Extended-YX path
+// (down column 2, then west along row 0) crosses it.
+task automatic check_hold_case(string what, int link_site, bit dead, bit held,
+                               logic [3:0] expected);
+  ref_fabric state = new();
+  ref_fabric states[$];
+  axi_txn t = new();
+  logic [3:0] seen;
+  t.tile = 10;
+  t.write = 1'b0;
+  t.addr = target_base(0) + addr_t'('h100);
+  t.size = 3;
+  t.burst = BurstIncr;
+  if (dead) state.set_map(map_of(link_site, -1));
+  states.push_back(state);
+  seen = expected_resp_seq(states, t, 1'b0, 1'b0, held);
+  if (seen != expected) begin
+    test_error($sformatf("hold judgement, %s: %s allowed, %s expected", what, allowed_text(seen),
+                         allowed_text(expected)));
+  end
+endtask
+
+task automatic check_hold_rule(int link_site);
+  check_hold_case("fault-free, open briefly", link_site, 1'b0, 1'b0, AllowOkay);
+  check_hold_case("fault-free, held", link_site, 1'b0, 1'b1, AllowOkay);
+  check_hold_case("Extended-YX cut, open briefly", link_site, 1'b1, 1'b0, AllowOkay);
+  check_hold_case("Extended-YX cut, held", link_site, 1'b1, 1'b1, AllowOkay | AllowSlvErr);
+endtask
+
 task automatic stress_ep_reset_critical();
   traffic_t c = stress_traffic();
   traffic_t hot = stress_traffic();
@@ -281,11 +318,15 @@ task automatic stress_ep_reset_critical();
   int masters[6] = '{0, 1, 3, 9, 12, 15};
   bit [NumTiles-1:0] critical_mask = '0;
   int link_site = NumRouters + 1;  // (1,0)-(2,0)
+  string link = "";
+  bit keep_link;
   ref_fault_map_t map = '0;
   axi_txn after[$];
   bit busy;
   int in_flight;
   int sources;
+  void'($value$plusargs("link=%s", link));
+  keep_link = link == "none";
   foreach (masters[i]) critical_mask[masters[i]] = 1'b1;
   hot.targets = 16'(1) << target;
   hot.critical_pct = 100;
@@ -295,6 +336,7 @@ task automatic stress_ep_reset_critical();
   hot.shared_pct = 0;
   watchdog_limit = fabric_cycle + 40_000;
   sb.settle_cycles = 300;
+  sb.hold_after = longint'(Cfg.limits.ni_timeout) - longint'(Cfg.limits.answer_allowance);
   random_knobs();
   traffic_stop = 1'b0;
   fork
@@ -304,8 +346,12 @@ task automatic stress_ep_reset_critical();
   wait_fabric(300 + $urandom_range(200));
 
   wait_site_busy(link_site, -1, 400, busy);
-  $display("stress: %s dies at cycle %0d", site_name(link_site), fabric_cycle);
-  force_site(link_site, map);
+  if (keep_link) begin
+    $display("stress: %s stays alive", site_name(link_site));
+  end else begin
+    $display("stress: %s dies at cycle %0d", site_name(link_site), fabric_cycle);
+    force_site(link_site, map);
+  end
   wait_fabric(20 + $urandom_range(60));
 
   // Critical writes of several masters must be on their way to the target
@@ -358,6 +404,16 @@ task automatic stress_ep_reset_critical();
     end
   end
   drain(5000);
+  check_hold_rule(link_site);
+  $display("stress: %0d transactions open past %0d cycles, %0d given SLVERR by the hold judgement, %0d responses judged by it",
+           sb.held_open, sb.hold_after, sb.held_widened, sb.held_judged);
+  if (keep_link) begin
+    if (sb.held_open == 0) test_error("no transaction stayed open long enough to be judged as held");
+    if (sb.held_widened != 0) begin
+      test_error($sformatf("with every link alive the hold judgement allowed SLVERR for %0d transactions",
+                           sb.held_widened));
+    end
+  end
 endtask
 
 // EXCLUSIVE PAIRS RACING WITH FAULTS
