@@ -294,6 +294,79 @@ A slave slower than this needs a larger allowance. A larger allowance
 leaves less of the lifetime for the request's own trip and wait, so the
 lifetime may have to rise with it.
 
+Copies held by congestion
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The allowance budgets the answer, not the request's trip, and nothing
+bounds that trip below the lifetime. A target that cannot keep up with its
+load holds its input, the requests queued for it fill request VCs of the
+routers around it, and a copy to another target that shares one of those
+VCs waits behind them. Such a copy can reach an idle target late or
+expired. It is dropped unexecuted, and its slot times out and resends on
+the other algorithm. This is the timeout and resend that the requirements
+ask for: an attempt lost to the load is resent once, and the slot ends in
+SLVERR only when the resend fails as well.
+
+``top_stress_ep_reset_critical`` shows this. Six masters send critical
+traffic to tile 6, which cannot keep up with it. We traced the two reads
+of tile 10 and the read of tile 11 to tile 0 that ended in SLVERR, with
+probes in a copy of the testbench on the RTL of commit 5c4ddda
+(``make test TESTS=top_stress_ep_reset_critical``):
+
+- They left their sources on Extended-XY at cycles 362 to 385, before link
+  (1,0)-(2,0) died (cycle 493) and before the endpoint reset of tile 6
+  (cycle 528).
+- Each waited about 730 cycles at router (1,2) for its west output. That VC
+  was blocked by the south VC of router (0,2), which in turn was blocked at
+  router (0,1) by requests turning east toward tile 6.
+- The target NI of tile 0 had no request in its buffers for most of that
+  time. The reads reached it at ages 818 to 856 and were dropped as late.
+- Their resends on Extended-YX were refused as unreachable at the dead
+  link, and the slots ended in SLVERR. A write from tile 11 to tile 1 ended
+  in SLVERR with one of its five pieces never executed, which fits the same
+  case but was not traced.
+
+The same seed fails in the same way without the endpoint reset. In a run
+that programs the allowance to zero at its start (which shifts the traffic
+by a few cycles) the reads of tile 10 arrive at ages 1,045 and 1,062, past
+the lifetime, and end in SLVERR as well. With the link alive the test
+passes. Neither the allowance nor the endpoint reset caused these
+errors. A smaller allowance only moves the age at which a held copy is
+lost, and it brings back the case that the allowance removes, a read at a
+non-idempotent target executed with no time left to answer. We therefore
+keep the rule and its reset value of 256.
+
+The master sees exactly one SLVERR, nothing executed and no data is
+wrong, and the error needs a fault: the first attempt was lost to the
+load at a slave and the resend to a dead link. The scoreboard judges this
+case from what the testbench knows.
+
+- No copy is sent before its request is taken, so an attempt can be held
+  past the allowance only in a transaction that has been open for ``L - A``
+  cycles. A test that overloads a target gives the scoreboard that limit
+  (``hold_after``), computed from the lifetime and allowance in force.
+- From that point the reference model lets one attempt of each piece fail
+  before it executes without a fault, and judges the other attempt by the
+  fault maps as before. A held transaction therefore gains SLVERR only
+  where a map the transaction lived under takes its other path.
+- ``top_stress_ep_reset_alive`` runs the same traffic with the link alive.
+  It fails if no transaction passes the limit or if the rule adds SLVERR
+  to any of them. Both tests also check four verdicts of the rule for a
+  read from tile 10 to tile 0, which must allow SLVERR only when held with
+  the link dead.
+
+A resend can be held in the same way. When both attempts of a slot are
+held past the allowance, the slot ends in SLVERR with nothing executed. We
+consider this correct. The requirements resend once and then answer
+SLVERR, the answer is the truth, and the cause is a load beyond the rate
+of a slave. Before the allowance such a write or idempotent read executed
+late and its resend was answered from the window. Applying the allowance
+only to reads at a non-idempotent target would restore that, but the
+architecture's target NI table drops every late copy that is not yet
+recorded, so we leave it. The scoreboard does not allow two held attempts.
+``top_stress_hot_target`` allows SLVERR after two timeouts in its own
+check.
+
 Sequence comparison
 -------------------
 
@@ -1096,19 +1169,10 @@ Open items
   expects. The rule itself (a read copy at a window entry that a base
   skipped is a late drop) is still covered by ``tgt_repeat_give_up``, but
   the whole-fabric case needs a hold that ends within one lifetime.
-- ``top_stress_ep_reset_critical`` (tag
-  ``allowance-drops-answerable-read``) fails with the answer allowance of
-  256 and passes on the RTL before it. Two reads from tiles 11 and 14 to
-  tile 0 never execute and end with SLVERR, where the scoreboard expects
-  OKAY: the first attempt is not executed, and the resend on Extended-YX
-  meets the dead link (1,0)-(2,0). The same RTL with the reset allowance
-  set to zero passes, so the first copies were dropped as late although
-  they would have been answered in time. Neither the allowance nor the rule
-  has been changed for it yet.
 - A late resend is dropped like a late first copy, so a congested target
   can drop both attempts of a slot, which then ends with SLVERR although
-  nothing executed. Before the allowance such a write or idempotent read
-  executed late and its resend was answered from the window.
+  nothing executed (section "Copies held by congestion"). The scoreboard
+  allows one held attempt per piece only, in tests that set ``hold_after``.
 
 - The response to an executed request echoes the request's tick, so its age
   at the initiator also counts the time the request spent at the slave. The

@@ -562,8 +562,14 @@ on success.
        in the reset, and afterwards a critical write and its read-back from
        each of the six masters must end OKAY where the model delivers them.
        The test fails when critical writes of fewer than two masters are in
-       flight at the reset
-     - critical writes and masters in flight at the reset
+       flight at the reset. Tile 6 cannot keep up with this load, so the
+       scoreboard lets one attempt of each piece be held past the answer
+       allowance once a transaction has been open for the lifetime less the
+       allowance (Protocol note, Copies held by congestion).
+       ``top_stress_ep_reset_alive`` keeps the link alive and fails if that
+       rule allows SLVERR for any transaction
+     - critical writes and masters in flight at the reset, transactions
+       open past the limit and those given SLVERR by the rule
    * - ``top_stress_excl_fault_s1``
      - two exclusive threads per master (IDs 4 and 5) on their own locations
        in every target, beside random traffic on IDs 0 to 3. A pair is an
