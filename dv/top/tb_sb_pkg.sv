@@ -75,6 +75,8 @@ package tb_sb_pkg;
     longint       settle_cycles = 0;    // after a fault change, new transactions may end as before
     longint       settle_until = -1;
     longint       hold_after = -1;      // cycles after its request at which an attempt may be held
+    longint       lifetime = longint'(Cfg.limits.ni_timeout);  // a test that programs a longer one sets it
+    longint       resend_copy_margin = 100;  // filter to slave AR, fabric cycles
     ref_fabric    state_cache[ref_fault_map_t];
     bit           xy_hint[NumTiles][NumTiles];  // a copy on Extended-XY may have been cut
 
@@ -372,10 +374,12 @@ package tb_sb_pkg;
       // The oldest read that covers the bytes and still needs them takes the execution; with
       // none left, the oldest that covers them read them again. Only then does a read that
       // ended in an error take it, as a late execution of a copy that had left before the
-      // error, for example before its source router died.
+      // error, for example before its source router died. Last, a critical read that has been
+      // answered takes it at an idempotent target, because both copies of its resend carry
+      // attempt 1 and the later one executes again when it finds the entry done.
       if (streams.exists(key)) begin
         int hit = -1;
-        for (int pass = 0; pass < 3 && hit < 0; pass++) begin
+        for (int pass = 0; pass < 4 && hit < 0; pass++) begin
           for (int i = 0; i < streams[key].size(); i++) begin
             sb_entry e = streams[key][i];
             addr_t piece_lo = e.span_lo & ~addr_t'(PieceBytes - 1);
@@ -384,7 +388,8 @@ package tb_sb_pkg;
             if (pass < 2) begin
               if (e.t.done && !e.t.abandoned && x.valid_cycle > e.t.done_cycle) continue;
               if (pass == 0 && !still_needed(e, x) || pass == 1 && !touches(e, x)) continue;
-            end else if (!ended_in_error(e) || !touches(e, x)) begin
+            end else if (pass == 2 && !ended_in_error(e) || pass == 3 && !second_resend_copy(e, x)
+                         || !touches(e, x)) begin
               continue;
             end
             hit = i;
@@ -411,6 +416,12 @@ package tb_sb_pkg;
       unmatched++;
       error($sformatf("phantom read at target %0d, slave id %h, addr %h: no master read",
                       x.tile, x.slave_id, x.addr));
+    endfunction
+
+    // The later copy of a critical resend is alive for at most a lifetime after the response
+    function bit second_resend_copy(sb_entry e, const ref exec_t x);
+      return e.t.done && !e.t.abandoned && e.t.user && !e.t.lock && !non_idempotent(x.tile)
+          && x.valid_cycle <= e.t.done_cycle + lifetime + resend_copy_margin;
     endfunction
 
     // Bytes outside the read itself (the rest of a wider container) are not counted
