@@ -688,6 +688,13 @@ the states it lived through each had a failing attempt for its pair. That
 rule is gone. The scoreboard counts the responses that only the sequence of
 maps allows and prints the first twenty.
 
+Both copies of a critical resend carry attempt 1, so at an idempotent target
+the later copy executes again when it finds its entry done, which can be
+after the master has its data. The scoreboard gives such an execution to the
+answered critical read, if it comes within a lifetime and 100 cycles of the
+response, and reports any other execution of an answered read as a phantom.
+Seed 3 of ``top_stress_ep_reset_critical`` produces this at tile 4.
+
 Each stress test fails through the scoreboard (a response outside the
 model's set, wrong read data, a write executed twice or out of order, a
 phantom or missing execution, the memory image) and through its own checks
