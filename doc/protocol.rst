@@ -316,13 +316,17 @@ probes in a copy of the testbench on the RTL of commit 5c4ddda
 - They left their sources on Extended-XY at cycles 362 to 385, before link
   (1,0)-(2,0) died (cycle 493) and before the endpoint reset of tile 6
   (cycle 528).
-- Each waited about 730 cycles at router (1,2) for its west output. That VC
-  was blocked by the south VC of router (0,2), which in turn was blocked at
-  router (0,1) by requests turning east toward tile 6.
-- The target NI of tile 0 had no request in its buffers for most of that
-  time. The reads reached it at ages 818 to 856 and were dropped as late.
-- Their resends on Extended-YX were refused as unreachable at the dead
-  link, and the slots ended in SLVERR. A write from tile 11 to tile 1 ended
+- They waited 726 to 800 cycles at routers (2,2) and (1,2) for their west
+  outputs. The west VC of router (1,2) was blocked by the south VC of
+  router (0,2), which in turn was blocked at router (0,1) by requests
+  turning east toward tile 6.
+- The target NI of tile 0 was idle at every 25-cycle sample but the one in
+  which a read arrived, so the reads waited in the mesh and not at the
+  target. Two of them reached it at ages 818 and 856 and were dropped as
+  late. The third came at age 1,015, behind the dropped read of its own
+  source, and was answered with NACK (early).
+- The slots timed out, their resends on Extended-YX were refused as
+  unreachable at the dead link, and the slots ended in SLVERR. A write from tile 11 to tile 1 ended
   in SLVERR with one of its five pieces never executed, which fits the same
   case but was not traced.
 
