@@ -933,30 +933,46 @@ always @(posedge clk) begin : count_hold_configs
   end
 end
 
-// A repeat followed by a give-up, in the model's order. Tile 0 reads tile 6 twice with ID 3
-// (R0, then R1 a few cycles later), both on Extended-XY. Before that, the credits of request
-// VC 0 on (1,1)-(2,1), the last link of Extended-YX, are withheld until one is left, and tile
-// 6's slave answers after 60 cycles. R0 runs and its response is lost on (2,1)-(2,0). R1's
-// first copy is swallowed on (0,0)-(1,0). Both time out. R0's resend on Extended-YX takes the
-// last credit and runs again, and R1's resend is held in router (1,1). R0's re-executed data
-// marks R1 for a repeat, which waits until the resend has timed out at tile 0. Meanwhile the
-// links (0,1)-(1,1) and (0,2)-(1,2) are killed by software, which tile 0's own registers do
-// not see, so the repeat leaves on Extended-YX, detours north and is ejected as unreachable.
-// The unreachable NACK is R1's second failure, and R1 ends with SLVERR. A critical read R2 of
-// the same ID then runs through its Extended-XY copy with a base that skips R1. When the hold
+// First head of a request copy on one bundle after a given cycle, or -1
+function automatic int find_head_on(int dir, int y, int x, int src, int dst, opcode_e opcode,
+                                    int seq, int attempt, longint after);
+  foreach (link_heads[i]) begin
+    head_t h = link_heads[i].head;
+    if (link_heads[i].dir != dir || link_heads[i].y != y || link_heads[i].x != x) continue;
+    if (link_heads[i].cycle < after || h.src != src || h.dst != dst || h.opcode != opcode) continue;
+    if (seq >= 0 && int'(h.seq) != seq) continue;
+    if (attempt >= 0 && int'(h.attempt) != attempt) continue;
+    return i;
+  end
+  return -1;
+endfunction
+
+// A repeat followed by a give-up, in the model's order and inside one lifetime. Tile 0 reads
+// tile 6 twice with ID 3 (R0, then R1 a few cycles later), both on Extended-XY. Before that,
+// the credits of request VC 0 on (1,1)-(2,1), the last link of Extended-YX, are withheld until
+// one is left, and tile 6's slave answers after 60 cycles. R0 runs and its response is lost on
+// (2,1)-(2,0). R1's first copy is swallowed on (0,0)-(1,0). Both time out. R0's resend on
+// Extended-YX takes the last credit and runs again, and R1's resend is held in router (1,1).
+// R0's re-executed data marks R1 for a repeat. As that data reaches router (0,0), the links
+// (0,1)-(1,1) and (0,2)-(1,2) are killed by software, which tile 0's own registers do not see,
+// so the repeat leaves on Extended-YX, detours north and is ejected as unreachable. The
+// unreachable NACK is R1's second failure, and R1 ends with SLVERR. A critical read R2 of the
+// same ID then runs through its Extended-XY copy with a base that skips R1. When the hold
 // ends, R1's resend reaches a window entry that never executed and must be counted as a late
 // drop, not as stale.
 //
-// The initiator NI holds a repeat until the copy before it is answered or has timed out, so
-// with one lifetime on every tile the resend would have expired on its way. Tile 6 keeps a
-// lifetime of 1,500 cycles against tile 0's timeout of 300, so the resend is still alive
-// when it arrives.
+// Every NI judges copies by the one lifetime of 400 cycles. The allowance is zero, so that
+// the late drop count holds the window case alone. R1's resend must still be alive when it
+// reaches tile 6, so the hold ends 60 cycles before the resend expires at the latest, whether
+// or not R1 and R2 have run by then. Each event is checked on the links, at the slave or at
+// the master, so the test fails when the sequence is not reached in this order.
 task automatic protocol_repeat_then_give_up();
   int src = 0;
   int dst = 6;
   int unsigned bus = ini_bytes(src);
-  int unsigned timeout = 300;
-  int unsigned lifetime = 1500;
+  int unsigned lifetime = 400;
+  int unsigned release_margin = 60;  // cycles left of the resend's lifetime when the hold ends
+  int unsigned arrival_cycles = 20;  // (1,1)-(2,1) to the filter of tile 6, with room
   int unreachable_event = 8;  // declared as EventUnreachable further down the testbench
   ref_fault_map_t map = map_of(NumRouters + 3, NumRouters + 6);  // (0,1)-(1,1), (0,2)-(1,2)
   ref_path_t yx_path;
@@ -967,8 +983,8 @@ task automatic protocol_repeat_then_give_up();
   axi_txn r2;
   int seq0, seq1;
   int first0, first1, resend0, resend1, repeat1, reexec, nack1, copy2, through1;
-  int attempts1, detoured, early1;
-  longint killed, released;
+  int attempts1, detoured, early1, passed0;
+  longint killed, release_by, released, r2_ran;
   int unsigned reads_before;
   logic [31:0] stale_before, late_before, dup_before, unreach_before, nack_before;
   logic [31:0] stale_after, late_after, dup_after, unreach_after, nack_after;
@@ -980,7 +996,7 @@ task automatic protocol_repeat_then_give_up();
     test_error("the fault map does not cut Extended-YX alone");
   end
   watchdog_limit = fabric_cycle + 10_000;
-  set_lifetime(timeout);
+  set_lifetime(lifetime);
   apb_write_check(RegFaultCtrl, FaultCtrlReset | 32'h0000_00FF);
   slave_min_latency[dst] = 60;
   slave_max_latency[dst] = 60;
@@ -1022,35 +1038,74 @@ task automatic protocol_repeat_then_give_up();
   r1 = make_txn(src, 1'b0, private_base(src, dst) + addr_t'('h240), PieceBytes / bus - 1,
                 log2_bytes(bus), BurstIncr, 3);
   expect_slverr(r1);
+  first1 = -1;
+  while (first1 < 0 && fabric_cycle < watchdog_limit) begin
+    @(posedge clk);
+    first1 = find_head(src, dst, OpRead, -1, 0, first0 >= 0 ? link_heads[first0].cycle + 1 : 0);
+  end
+  seq1 = first1 >= 0 ? int'(link_heads[first1].head.seq) : -1;
 
-  // R0's re-executed data marks R1, then the links are killed before the repeat leaves
-  wait_txn(r0);
-  wait_fabric(10);
+  // The links are killed once R0's re-executed data has passed (1,1)-(0,1), before the repeat
+  // that the data starts can leave tile 0
+  reexec = -1;
+  while (reexec < 0 && !r0.done && fabric_cycle < watchdog_limit) begin
+    @(posedge clk);
+    foreach (link_heads[i]) begin
+      head_t h = link_heads[i].head;
+      if (h.src == dst && h.dst == src && h.opcode == OpReadRsp && int'(h.seq) == seq0 && h.attempt) reexec = i;
+    end
+  end
+  wait_fabric(2);
   killed = fabric_cycle;
   faults_injected = 1'b1;
   apb_write(RegLinkKillH, (32'(1) << 3) | (32'(1) << 6));
-  wait_txn(r1);
   sb.fault_change(map);
-  if (corrupt_hits != 1) test_error("R0's response was not corrupted");
-  if (swallow_left[DirEast][0][0] != 0) test_error("R1's first copy was not swallowed");
 
-  // R2 skips R1
-  r2 = make_txn(src, 1'b0, private_base(src, dst) + addr_t'('h280), PieceBytes / bus - 1,
-                log2_bytes(bus), BurstIncr, 3);
-  r2.user = 1'b1;
-  issue(r2);
-  wait_txn(r2);
-  wait_fabric(50);
+  // The hold ends when R2 has run at tile 6, or while R1's resend is still young enough
+  while (find_head_on(DirNorth, 0, 0, src, dst, OpRead, seq1, 1, 0) < 0 && !r1.done
+         && fabric_cycle < watchdog_limit) begin
+    @(posedge clk);
+  end
+  resend1 = find_head_on(DirNorth, 0, 0, src, dst, OpRead, seq1, 1, 0);
+  release_by = resend1 >= 0 ? link_heads[resend1].cycle + longint'(lifetime - release_margin) : fabric_cycle;
+  r2 = null;
+  r2_ran = -1;
+  while (fabric_cycle < release_by) begin
+    if (r2 == null && r1.done) begin
+      r2 = make_txn(src, 1'b0, private_base(src, dst) + addr_t'('h280), PieceBytes / bus - 1,
+                    log2_bytes(bus), BurstIncr, 3);
+      r2.user = 1'b1;
+      issue(r2);
+    end
+    if (r2 != null && slave_ar_taken[dst][src] - reads_before >= 3) begin
+      r2_ran = fabric_cycle;
+      break;
+    end
+    @(posedge clk);
+  end
   released = fabric_cycle;
   hold_end(500);
+
+  // Whatever happened during the hold, every read must end
+  wait_txn(r1);
+  if (r2 == null) begin
+    r2 = make_txn(src, 1'b0, private_base(src, dst) + addr_t'('h280), PieceBytes / bus - 1,
+                  log2_bytes(bus), BurstIncr, 3);
+    r2.user = 1'b1;
+    issue(r2);
+  end
+  wait_txn(r2);
   wait_fabric(200);
 
   // The sequence of events
-  first1 = find_head(src, dst, OpRead, -1, 0, r1.start_cycle);
-  seq1 = first1 >= 0 ? int'(link_heads[first1].head.seq) : -1;
-  resend0 = find_head(src, dst, OpRead, seq0, 1, 0);
-  resend1 = find_head(src, dst, OpRead, seq1, 1, 0);
-  repeat1 = resend1 >= 0 ? find_head(src, dst, OpRead, seq1, 1, link_heads[resend1].cycle + 1) : -1;
+  resend0 = find_head_on(DirNorth, 0, 0, src, dst, OpRead, seq0, 1, 0);
+  passed0 = count_on(DirEast, 1, 1, src, dst, OpRead, seq0, 1, 0, released);
+  repeat1 = -1;
+  if (resend1 >= 0) begin
+    int north = find_head_on(DirNorth, 0, 0, src, dst, OpRead, seq1, 1, link_heads[resend1].cycle + 1);
+    int east = find_head_on(DirEast, 0, 0, src, dst, OpRead, seq1, 1, link_heads[resend1].cycle + 1);
+    repeat1 = (east >= 0 && (north < 0 || east < north)) ? east : north;
+  end
   attempts1 = count_on(DirNorth, 0, 0, src, dst, OpRead, seq1, 1, 0, fabric_cycle)
       + count_on(DirEast, 0, 0, src, dst, OpRead, seq1, 1, 0, fabric_cycle);
   reexec = -1;
@@ -1063,7 +1118,7 @@ task automatic protocol_repeat_then_give_up();
   end
   detoured = count_on(DirNorth, 1, 0, src, dst, OpRead, -1, -1, killed, fabric_cycle);
   early1 = count_on(DirEast, 1, 1, src, dst, OpRead, seq1, -1, 0, released);
-  through1 = find_head(src, dst, OpRead, seq1, 1, released);
+  through1 = find_head_on(DirEast, 1, 1, src, dst, OpRead, seq1, 1, released);
   copy2 = find_head(src, dst, OpRead, -1, 0, r2.start_cycle);
   apb_read(RegCntTgt + 4 * EventStaleDrop, stale_after);
   apb_read(RegCntTgt + 4 * EventLateDrop, late_after);
@@ -1077,28 +1132,43 @@ task automatic protocol_repeat_then_give_up();
            seq1, first1 >= 0 ? link_heads[first1].cycle : -1, resend1 >= 0 ? link_heads[resend1].cycle : -1,
            repeat1 >= 0 ? link_heads[repeat1].cycle : -1, nack1 >= 0 ? link_heads[nack1].cycle : -1,
            resp_name(r1.resp), r1.done_cycle, killed);
-  $display("repeat_then_give_up: R2 seq %0d base offset %0d ended %s; R1's resend went on at %0d after the hold ended at %0d; %0d copies of tile 0 detoured north",
-           copy2 >= 0 ? int'(link_heads[copy2].head.seq) : -1, copy2 >= 0 ? int'(link_heads[copy2].head.base_offset) : -1,
-           resp_name(r2.resp), through1 >= 0 ? link_heads[through1].cycle : -1, released, detoured);
-  $display("repeat_then_give_up: target stale_drop %0d to %0d, late_drop %0d to %0d, dup_drop %0d to %0d, unreachable %0d to %0d; initiator nack %0d to %0d",
+  $display("repeat_then_give_up: the hold had to end by %0d and ended at %0d; R2 seq %0d base offset %0d %s, ended %s at %0d",
+           release_by, released, copy2 >= 0 ? int'(link_heads[copy2].head.seq) : -1,
+           copy2 >= 0 ? int'(link_heads[copy2].head.base_offset) : -1,
+           r2_ran >= 0 ? $sformatf("ran at tile 6 by %0d", r2_ran) : "had not run at tile 6 then",
+           resp_name(r2.resp), r2.done_cycle);
+  $display("repeat_then_give_up: R1's resend crossed (1,1)-(2,1) at %0d, %0d cycles after it left tile 0; %0d copies of tile 0 detoured north",
+           through1 >= 0 ? link_heads[through1].cycle : -1,
+           (through1 >= 0 && resend1 >= 0) ? link_heads[through1].cycle - link_heads[resend1].cycle : -1,
+           detoured);
+  $display("repeat_then_give_up: target stale_drop %0d to %0d, late_drop %0d to %0d, dup_drop %0d to %0d, unreachable %0d to %0d; initiator nack %0d to %0d; tile 6 ran %0d reads of tile 0",
            stale_before, stale_after, late_before, late_after, dup_before, dup_after, unreach_before,
-           unreach_after, nack_before, nack_after);
+           unreach_after, nack_before, nack_after, slave_ar_taken[dst][src] - reads_before);
+
+  // R0 and R1 time out, R0 runs again, R1's resend is held
   if (seq0 < 0 || first1 < 0) test_error("the first copies of R0 and R1 were not seen leaving tile 0");
-  if (r0.resp != RespOkay) test_error($sformatf("R0 ended %s", resp_name(r0.resp)));
-  if (r1.resp != RespSlvErr) test_error($sformatf("R1 ended %s", resp_name(r1.resp)));
-  if (r2.resp != RespOkay) test_error($sformatf("R2 ended %s", resp_name(r2.resp)));
-  if (slave_ar_taken[dst][src] - reads_before != 3) begin
-    test_error($sformatf("tile 6 ran %0d reads of tile 0, R0 twice and R2 once expected",
-                         slave_ar_taken[dst][src] - reads_before));
-  end
+  else if (seq1 != seq0 + 1) test_error($sformatf("R1 drew sequence number %0d after R0's %0d", seq1, seq0));
+  if (corrupt_hits != 1) test_error("R0's response was not corrupted");
+  if (swallow_left[DirEast][0][0] != 0) test_error("R1's first copy was not swallowed");
+  if (resend0 < 0 || passed0 != 1) test_error("R0's resend did not take the last credit of (1,1)-(2,1)");
+  if (resend1 < 0) test_error("R1's resend did not leave tile 0 on Extended-YX");
+  if (early1 != 0) test_error($sformatf("%0d copies of R1 crossed (1,1)-(2,1) during the hold", early1));
   if (reexec < 0) test_error("no re-executed response of R0 reached tile 0");
-  if (resend1 < 0 || reexec < 0 || link_heads[resend1].cycle >= link_heads[reexec].cycle) begin
+  else if (resend1 < 0 || link_heads[resend1].cycle >= link_heads[reexec].cycle) begin
     test_error("R1's resend had not left when R0's re-executed data arrived");
   end
+
+  // The repeat is refused and R1 gives up, all while its resend is held
   if (repeat1 < 0) test_error("R1 was not repeated");
   else begin
     if (link_heads[repeat1].cycle < killed) test_error("R1's repeat left before the links were killed");
     if (link_heads[repeat1].dir != DirNorth) test_error("R1's repeat did not leave on Extended-YX");
+    if (link_heads[repeat1].cycle >= released) begin
+      test_error($sformatf("R1's repeat left at %0d, %0d cycles after its resend, which had to be let go at %0d to arrive alive",
+                           link_heads[repeat1].cycle,
+                           resend1 >= 0 ? link_heads[repeat1].cycle - link_heads[resend1].cycle : -1,
+                           released));
+    end
   end
   if (attempts1 != 2) test_error($sformatf("%0d copies of R1 with attempt 1 left tile 0, a resend and a repeat expected", attempts1));
   if (nack1 < 0) test_error("no unreachable NACK of R1 reached tile 0");
@@ -1106,15 +1176,30 @@ task automatic protocol_repeat_then_give_up();
                              && link_heads[nack1].cycle <= r1.done_cycle)) begin
     test_error("R1 did not end after the unreachable NACK of its repeat");
   end
+  if (r1.resp != RespSlvErr) test_error($sformatf("R1 ended %s", resp_name(r1.resp)));
+  if (r1.done_cycle >= released) test_error($sformatf("R1 ended at %0d, after its held resend was let go at %0d", r1.done_cycle, released));
   if (unreach_after - unreach_before != detoured || detoured != 2) begin
     test_error($sformatf("%0d copies detoured north and %0d unreachable events at targets, R1's repeat and R2's Extended-YX copy expected",
                          detoured, unreach_after - unreach_before));
   end
+
+  // R2 skips R1 at tile 6 before the resend arrives there alive
   if (copy2 < 0 || int'(link_heads[copy2].head.seq) != seq1 + 1) test_error("R2 did not draw the sequence number after R1's");
   else if (link_heads[copy2].head.base_offset != '0) test_error("R2's base did not skip R1");
-  if (early1 != 0 || through1 < 0) begin
-    test_error($sformatf("%0d copies of R1 crossed (1,1)-(2,1) during the hold, %s after it",
-                         early1, through1 < 0 ? "none" : "one"));
+  if (r2_ran < 0) test_error("R2 had not run at tile 6 when R1's resend had to be let go");
+  if (r2.resp != RespOkay) test_error($sformatf("R2 ended %s", resp_name(r2.resp)));
+  if (through1 < 0) test_error("R1's resend did not cross (1,1)-(2,1) after the hold");
+  else if (resend1 >= 0 && link_heads[through1].cycle + longint'(arrival_cycles)
+           >= link_heads[resend1].cycle + longint'(lifetime)) begin
+    test_error($sformatf("R1's resend crossed (1,1)-(2,1) %0d cycles after it left, too late to reach tile 6 alive",
+                         link_heads[through1].cycle - link_heads[resend1].cycle));
+  end
+
+  // One late drop, R1 never ran, each read answered once
+  if (r0.resp != RespOkay) test_error($sformatf("R0 ended %s", resp_name(r0.resp)));
+  if (slave_ar_taken[dst][src] - reads_before != 3) begin
+    test_error($sformatf("tile 6 ran %0d reads of tile 0, R0 twice and R2 once expected",
+                         slave_ar_taken[dst][src] - reads_before));
   end
   if (late_after - late_before != 1) begin
     test_error($sformatf("%0d late drops at the target, one expected (R1's held resend)", late_after - late_before));
