@@ -966,7 +966,11 @@ endfunction
 // reaches tile 6, so the hold ends 60 cycles before the resend expires at the latest, whether
 // or not R1 and R2 have run by then. Each event is checked on the links, at the slave or at
 // the master, so the test fails when the sequence is not reached in this order.
-task automatic protocol_repeat_then_give_up();
+//
+// With by_router set, R1 gives up another way while its repeat waits. Router (0,0) is killed
+// by software once R0 has ended, which ends R1 with SLVERR at once, and is restored before the
+// links are killed. The repeat must then never leave, and the rest of the sequence is the same.
+task automatic protocol_repeat_then_give_up(bit by_router);
   int src = 0;
   int dst = 6;
   int unsigned bus = ini_bytes(src);
@@ -984,10 +988,11 @@ task automatic protocol_repeat_then_give_up();
   int seq0, seq1;
   int first0, first1, resend0, resend1, repeat1, reexec, nack1, copy2, through1;
   int attempts1, detoured, early1, passed0;
-  longint killed, release_by, released, r2_ran;
+  longint killed, router_killed, release_by, released, r2_ran;
   int unsigned reads_before;
   logic [31:0] stale_before, late_before, dup_before, unreach_before, nack_before;
   logic [31:0] stale_after, late_after, dup_after, unreach_after, nack_after;
+  logic [31:0] record;
   yx_path = walk(compute_dr(map), src, dst, RefYx);
   xy_path = walk(compute_dr(map), src, dst, RefXy);
   $display("repeat_then_give_up: with %s the routing model gives Extended-YX %s and Extended-XY %s",
@@ -1045,8 +1050,7 @@ task automatic protocol_repeat_then_give_up();
   end
   seq1 = first1 >= 0 ? int'(link_heads[first1].head.seq) : -1;
 
-  // The links are killed once R0's re-executed data has passed (1,1)-(0,1), before the repeat
-  // that the data starts can leave tile 0
+  // R0's re-executed data, which marks R1 for its repeat
   reexec = -1;
   while (reexec < 0 && !r0.done && fabric_cycle < watchdog_limit) begin
     @(posedge clk);
@@ -1055,19 +1059,42 @@ task automatic protocol_repeat_then_give_up();
       if (h.src == dst && h.dst == src && h.opcode == OpReadRsp && int'(h.seq) == seq0 && h.attempt) reexec = i;
     end
   end
-  wait_fabric(2);
-  killed = fabric_cycle;
-  faults_injected = 1'b1;
-  apb_write(RegLinkKillH, (32'(1) << 3) | (32'(1) << 6));
-  sb.fault_change(map);
 
-  // The hold ends when R2 has run at tile 6, or while R1's resend is still young enough
+  // The links are killed once that data has passed (1,1)-(0,1), before the repeat can leave
+  if (!by_router) begin
+    wait_fabric(2);
+    killed = fabric_cycle;
+    faults_injected = 1'b1;
+    apb_write(RegLinkKillH, (32'(1) << 3) | (32'(1) << 6));
+    sb.fault_change(map);
+  end
+
+  // R1's resend sets the cycle by which the hold must end
   while (find_head_on(DirNorth, 0, 0, src, dst, OpRead, seq1, 1, 0) < 0 && !r1.done
          && fabric_cycle < watchdog_limit) begin
     @(posedge clk);
   end
   resend1 = find_head_on(DirNorth, 0, 0, src, dst, OpRead, seq1, 1, 0);
-  release_by = resend1 >= 0 ? link_heads[resend1].cycle + longint'(lifetime - release_margin) : fabric_cycle;
+  release_by = resend1 >= 0 ? link_heads[resend1].cycle + longint'(lifetime) - longint'(release_margin) : fabric_cycle;
+
+  // A dead local router ends R1 while its repeat waits, and is restored before R2
+  router_killed = -1;
+  if (by_router) begin
+    wait_txn(r0);
+    wait_fabric(2);
+    router_killed = fabric_cycle;
+    faults_injected = 1'b1;
+    apb_write(RegRouterKill, 32'h1);
+    sb.fault_change(map_of(src, -1));
+    while (!r1.done && fabric_cycle < release_by) @(posedge clk);
+    apb_write(RegRouterKill, 32'h0);
+    revive_all("after the kill of router (0,0)");
+    killed = fabric_cycle;
+    apb_write(RegLinkKillH, (32'(1) << 3) | (32'(1) << 6));
+    sb.fault_change(map);
+  end
+
+  // R2 follows R1's end, and the hold ends once R2 has run at tile 6 or when time is up
   r2 = null;
   r2_ran = -1;
   while (fabric_cycle < release_by) begin
@@ -1083,6 +1110,7 @@ task automatic protocol_repeat_then_give_up();
     end
     @(posedge clk);
   end
+  clear_first_error();
   released = fabric_cycle;
   hold_end(500);
 
@@ -1125,6 +1153,7 @@ task automatic protocol_repeat_then_give_up();
   apb_read(RegCntTgt + 4 * EventDupDrop, dup_after);
   apb_read(RegCntTgt + 4 * unreachable_event, unreach_after);
   apb_read(RegCntIni + 4 * EventNack, nack_after);
+  apb_read(RegErrFirst, record);
   $display("repeat_then_give_up: R0 seq %0d left at %0d, resent at %0d, its re-executed data reached tile 0 at %0d, R0 ended %s",
            seq0, first0 >= 0 ? link_heads[first0].cycle : -1, resend0 >= 0 ? link_heads[resend0].cycle : -1,
            reexec >= 0 ? link_heads[reexec].cycle : -1, resp_name(r0.resp));
@@ -1132,6 +1161,7 @@ task automatic protocol_repeat_then_give_up();
            seq1, first1 >= 0 ? link_heads[first1].cycle : -1, resend1 >= 0 ? link_heads[resend1].cycle : -1,
            repeat1 >= 0 ? link_heads[repeat1].cycle : -1, nack1 >= 0 ? link_heads[nack1].cycle : -1,
            resp_name(r1.resp), r1.done_cycle, killed);
+  if (by_router) $display("repeat_then_give_up: router (0,0) killed at %0d", router_killed);
   $display("repeat_then_give_up: the hold had to end by %0d and ended at %0d; R2 seq %0d base offset %0d %s, ended %s at %0d",
            release_by, released, copy2 >= 0 ? int'(link_heads[copy2].head.seq) : -1,
            copy2 >= 0 ? int'(link_heads[copy2].head.base_offset) : -1,
@@ -1144,6 +1174,7 @@ task automatic protocol_repeat_then_give_up();
   $display("repeat_then_give_up: target stale_drop %0d to %0d, late_drop %0d to %0d, dup_drop %0d to %0d, unreachable %0d to %0d; initiator nack %0d to %0d; tile 6 ran %0d reads of tile 0",
            stale_before, stale_after, late_before, late_after, dup_before, dup_after, unreach_before,
            unreach_after, nack_before, nack_after, slave_ar_taken[dst][src] - reads_before);
+  $display("repeat_then_give_up: first error record %h since the hold ended", record);
 
   // R0 and R1 time out, R0 runs again, R1's resend is held
   if (seq0 < 0 || first1 < 0) test_error("the first copies of R0 and R1 were not seen leaving tile 0");
@@ -1159,28 +1190,36 @@ task automatic protocol_repeat_then_give_up();
   end
 
   // The repeat is refused and R1 gives up, all while its resend is held
-  if (repeat1 < 0) test_error("R1 was not repeated");
-  else begin
-    if (link_heads[repeat1].cycle < killed) test_error("R1's repeat left before the links were killed");
-    if (link_heads[repeat1].dir != DirNorth) test_error("R1's repeat did not leave on Extended-YX");
-    if (link_heads[repeat1].cycle >= released) begin
-      test_error($sformatf("R1's repeat left at %0d, %0d cycles after its resend, which had to be let go at %0d to arrive alive",
-                           link_heads[repeat1].cycle,
-                           resend1 >= 0 ? link_heads[repeat1].cycle - link_heads[resend1].cycle : -1,
-                           released));
+  if (by_router) begin
+    if (repeat1 >= 0) test_error($sformatf("R1 was repeated at %0d although its router had died first", link_heads[repeat1].cycle));
+    if (attempts1 != 1) test_error($sformatf("%0d copies of R1 with attempt 1 left tile 0, the resend alone expected", attempts1));
+    if (nack1 >= 0) test_error("an unreachable NACK of R1 reached tile 0");
+    if (router_killed < 0 || r1.done_cycle < router_killed) test_error("R1 ended before its router was killed");
+  end else begin
+    if (repeat1 < 0) test_error("R1 was not repeated");
+    else begin
+      if (link_heads[repeat1].cycle < killed) test_error("R1's repeat left before the links were killed");
+      if (link_heads[repeat1].dir != DirNorth) test_error("R1's repeat did not leave on Extended-YX");
+      if (link_heads[repeat1].cycle >= released) begin
+        test_error($sformatf("R1's repeat left at %0d, %0d cycles after its resend, which had to be let go at %0d to arrive alive",
+                             link_heads[repeat1].cycle,
+                             resend1 >= 0 ? link_heads[repeat1].cycle - link_heads[resend1].cycle : -1,
+                             released));
+      end
     end
-  end
-  if (attempts1 != 2) test_error($sformatf("%0d copies of R1 with attempt 1 left tile 0, a resend and a repeat expected", attempts1));
-  if (nack1 < 0) test_error("no unreachable NACK of R1 reached tile 0");
-  else if (repeat1 >= 0 && !(link_heads[repeat1].cycle < link_heads[nack1].cycle
-                             && link_heads[nack1].cycle <= r1.done_cycle)) begin
-    test_error("R1 did not end after the unreachable NACK of its repeat");
+    if (attempts1 != 2) test_error($sformatf("%0d copies of R1 with attempt 1 left tile 0, a resend and a repeat expected", attempts1));
+    if (nack1 < 0) test_error("no unreachable NACK of R1 reached tile 0");
+    else if (repeat1 >= 0 && !(link_heads[repeat1].cycle < link_heads[nack1].cycle
+                               && link_heads[nack1].cycle <= r1.done_cycle)) begin
+      test_error("R1 did not end after the unreachable NACK of its repeat");
+    end
   end
   if (r1.resp != RespSlvErr) test_error($sformatf("R1 ended %s", resp_name(r1.resp)));
   if (r1.done_cycle >= released) test_error($sformatf("R1 ended at %0d, after its held resend was let go at %0d", r1.done_cycle, released));
-  if (unreach_after - unreach_before != detoured || detoured != 2) begin
-    test_error($sformatf("%0d copies detoured north and %0d unreachable events at targets, R1's repeat and R2's Extended-YX copy expected",
-                         detoured, unreach_after - unreach_before));
+  if (unreach_after - unreach_before != detoured || detoured != (by_router ? 1 : 2)) begin
+    test_error($sformatf("%0d copies detoured north and %0d unreachable events at targets, %s expected",
+                         detoured, unreach_after - unreach_before,
+                         by_router ? "R2's Extended-YX copy" : "R1's repeat and R2's Extended-YX copy"));
   end
 
   // R2 skips R1 at tile 6 before the resend arrives there alive
@@ -1206,6 +1245,11 @@ task automatic protocol_repeat_then_give_up();
   end
   if (stale_after != stale_before) test_error("the target logged a copy as stale");
   if (dup_after != dup_before) test_error("the target dropped a second copy");
+  // The late drop must leave no record. R2's unreachable NACK is the one error event expected
+  // after the hold ends, so a second event shows up as OVERFLOW.
+  if (record[1] || (record[0] && record[9:8] == 2'd2 && record[15:12] == 4'(dst))) begin
+    test_error($sformatf("first error record %h after the hold, at most one initiator event expected", record));
+  end
   drain(3000);
   $display("repeat_then_give_up: %0d config flits crossed (1,1)-(2,1) during the hold", hold_configs);
   hold_check_settled(500);
@@ -1222,7 +1266,8 @@ task automatic test_protocol();
     "confirm_cap_sync": protocol_confirm_cap_sync();
     "confirm_cap_sync_shipped": protocol_confirm_cap_shipped();
     "late_sync": protocol_late_sync();
-    "repeat_then_give_up": protocol_repeat_then_give_up();
+    "repeat_then_give_up": protocol_repeat_then_give_up(1'b0);
+    "repeat_then_router_give_up": protocol_repeat_then_give_up(1'b1);
     default: test_error($sformatf("no top-level form of protocol case '%s'", name));
   endcase
 endtask
