@@ -1088,14 +1088,18 @@ reset are not part of these models.
 Open items
 ----------
 
-- ``top_protocol_repeat_then_give_up`` (tag ``one-lifetime-resend-expires``)
-  fails. Its scenario gave tile 6 a lifetime of 1,500 cycles against tile
-  0's timeout of 300, so that R1's resend, held on a link, still arrived
-  alive after the hold. With one lifetime for the fabric the resend expires
-  on its way and is counted as a stale drop, not as the late drop the test
-  expects. The rule itself (a read copy at a window entry that a base
-  skipped is a late drop) is still covered by ``tgt_repeat_give_up``, but
-  the whole-fabric case needs a hold that ends within one lifetime.
+- ``top_protocol_repeat_then_give_up`` (tag ``repeat-waits-for-resend``)
+  fails. The initiator NI holds a repeat until the copy it replaces is
+  answered, refused or timed out, and a slot times out no earlier than
+  its copy expires, so R1's repeat cannot leave while its held resend is
+  still alive. Released within its lifetime, the resend runs as the next
+  sequence number, and held longer it expires. The counterexample's state,
+  a live read copy at a window entry that a base skipped after its slot
+  gave up through a failed repeat, is therefore not reached in the whole
+  fabric. The target rule for that copy is reached there by
+  ``top_protocol_repeat_then_router_give_up``, where a dead local router
+  ends the slot while its repeat waits, and in the target NI alone by
+  ``tgt_repeat_give_up``.
 - ``top_stress_ep_reset_critical`` (tag
   ``allowance-drops-answerable-read``) fails with the answer allowance of
   256 and passes on the RTL before it. Two reads from tiles 11 and 14 to

@@ -427,17 +427,29 @@ on success.
        base 4,091
      -
    * - ``top_protocol_repeat_then_give_up``
-     - a repeat followed by a give-up, in the model's order: tile 0 reads
-       tile 6 twice with one ID. R0 runs and loses its response, R1's first
-       copy is swallowed, and both time out (300 cycles). R0's resend takes
-       the last credit of a hold on (1,1)-(2,1) and runs again, R1's resend
-       is held there, and R0's re-executed data marks R1 for a repeat. Links
-       (0,1)-(1,1) and (0,2)-(1,2) are killed by register, which the
-       routing model shows cuts Extended-YX alone, so the repeat is ejected
-       as unreachable and its NACK ends R1 with SLVERR. A critical read R2
-       then runs with a base that skips R1. Tile 6 has a lifetime of 1,500
-       cycles. When the hold ends, R1's resend must be counted as one late
-       drop at the target, with no stale drop and no second copy
+     - a repeat followed by a give-up, in the model's order and inside the
+       one lifetime of 400 cycles: tile 0 reads tile 6 twice with one ID.
+       R0 runs and loses its response, R1's first copy is swallowed, and
+       both time out. R0's resend takes the last credit of a hold on
+       (1,1)-(2,1) and runs again, R1's resend is held there, and R0's
+       re-executed data marks R1 for a repeat. As that data reaches router
+       (0,0), links (0,1)-(1,1) and (0,2)-(1,2) are killed by register,
+       which the routing model shows cuts Extended-YX alone, so the repeat
+       is ejected as unreachable and its NACK ends R1 with SLVERR. A
+       critical read R2 then runs with a base that skips R1. The hold ends
+       once R2 has run at tile 6, and at the latest 60 cycles before R1's
+       resend expires. The resend must then be counted as one late drop at
+       the target, with no stale drop, no second copy and no error record,
+       and tile 6 must run R0 twice and R2 once. Every event is checked in
+       order on the links, at the slave or at the master
+     -
+   * - ``top_protocol_repeat_then_router_give_up``
+     - the same sequence, except that R1 gives up because router (0,0) is
+       killed by register once R0 has ended, while R1's repeat still waits
+       for its held resend. The router is restored and the links killed
+       before R2. R1 must end with SLVERR at the kill and never be
+       repeated, and the held resend must again be one late drop without
+       an error record, inside the lifetime
      -
    * - ``top_repeat_path``
      - tile 2 reads target 12 in four FIXED pieces of one ID, and router
@@ -1330,13 +1342,22 @@ and the sweep come from that run.
        base 4,091, ``dup_drop`` up by four, no NACK, no stale or late drop;
        4,105 transactions in 18,180 cycles, 848 s
    * - ``top_protocol_repeat_then_give_up``
+     - fail (tagged ``repeat-waits-for-resend``)
+     - R1's resend left tile 0 at cycle 673 and R0's re-executed data
+       reached it at 733, but the repeat left only at 1,089, after the
+       resend's timeout. The hold had to end at 1,016, the resend crossed
+       (1,1)-(2,1) at 1,021 and ran as the next sequence number (four reads
+       of tile 0 at tile 6, no late drop). R1 then ended with SLVERR at
+       1,135 after the repeat's unreachable NACK, and R2 (base offset 0)
+       ended OKAY, so each read still had one response. Commit ``9a48cc7``
+   * - ``top_protocol_repeat_then_router_give_up``
      - pass
-     - R0 (sequence number 0) resent at cycle 544, its re-executed data
-       back at 636; R1 (1) resent at 577, repeated at 897 on Extended-YX,
-       unreachable NACK at 917, SLVERR at 939; R2 (2, base offset 0) OKAY;
-       R1's resend went on at 1,119; target ``late_drop`` and
-       ``unreachable`` up by one and two, ``stale_drop`` and ``dup_drop``
-       unchanged; 49 s
+     - R1's resend left at cycle 673, router (0,0) was killed at 764 and R1
+       ended with SLVERR at 784 without a repeat; R2 ran at tile 6 by 926,
+       the hold ended at 929, and the resend crossed (1,1)-(2,1) 261 cycles
+       after it left; target ``late_drop`` up by one, ``stale_drop`` and
+       ``dup_drop`` unchanged, three reads of tile 0 at tile 6, no error
+       record of tile 6. Commit ``9a48cc7``
    * - ``top_crit_corrupt``
      - pass
      - three corrupted response copies, three correct reads
@@ -2023,22 +2044,35 @@ Limits of the testbench
   found the case one sequence bit below the width rule. At the shipped
   width the late base is recognised as behind, which is what both forms
   check.
-- ``top_protocol_repeat_then_give_up`` follows the model's order, but tile
-  6 has a lifetime of 1,500 cycles against tile 0's timeout of 300. The
-  initiator NI holds a repeat until the copy before it is answered or has
-  timed out (Initiator NI note, Recovery), so with one lifetime on every
-  tile R1's resend would have expired before it arrived. R1's resend waits
-  in router (1,1), whose west port dies with the kill of (0,1)-(1,1), and
-  goes on when the hold ends.
+- ``top_protocol_repeat_then_give_up`` follows the model's order inside
+  one lifetime, and it fails on the present design. The initiator NI holds
+  a repeat until the copy it replaces is answered, refused or timed out
+  (Initiator NI note, Recovery). A held copy is none of these before the
+  slot's timeout, and a slot times out no earlier than its copy expires,
+  so the repeat cannot leave while R1's resend is still alive. If the
+  hold ends in time, the resend runs as the next sequence number. If it
+  does not, the resend expires. In neither case does a live read copy
+  reach a window entry that a base skipped. The model drops the copies
+  that a repeat replaces at once and reaches that state.
+- ``top_protocol_repeat_then_router_give_up`` reaches the target rule of
+  that case inside one lifetime by another cause of the give-up. A dead
+  local router ends R1 with SLVERR while its repeat waits, which the
+  protocol note gives as a case of a copy that outlives its slot. It is
+  not the model's order, because no repeat leaves.
+- In both forms R1's resend waits in router (1,1), whose west port dies
+  with the kill of (0,1)-(1,1), and goes on when the hold ends. The first
+  form has not been run against a design that sends a repeat while the
+  copy it replaces is out, so whether it passes there is argued from its
+  timing and not shown.
 - The CI forms of ``completion_after_lap`` and ``confirm_cap_sync``, with
   the checks they still have, were each run once against a copy of the RTL
   with its rule broken, and each failed by its own checks. A completion that writes any pending entry of
   its window index made W1 end SLVERR. A cap gate that never holds let 11
   sequence numbers out and sent no sync. The present forms of
-  ``late_sync`` and ``repeat_then_give_up`` were each run once from a copy
-  of the testbench whose expected count was off by one (five second copies
-  instead of four, two late drops instead of one), and each failed on that
-  check, and ``protocol_late_sync_shipped`` has the same checks. The other
+  ``late_sync`` and ``repeat_then_router_give_up`` were each run once from
+  a copy of the testbench whose expected count was off by one (five second
+  copies instead of four, two late drops instead of one), and each failed
+  on that check, and ``protocol_late_sync_shipped`` has the same checks. The other
   two sweep-list forms were not run against a broken copy. In the
   sequence lap, a completion that took W1's entry would answer W1's resend
   SLVERR before W1 ran, which the checks on W1's response and on its order
