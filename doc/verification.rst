@@ -787,7 +787,7 @@ their figures.
        the parity class of requests; a copy of the RTL with the parity
        inverted failed on 32,888 heads). On the RTL of commit
        af1b2f4, before that rule, 65,776 heads had the flag
-   * - ``top_kill_westbound_s1``, ``_sw_s2``
+   * - ``top_kill_westbound_s1`` to ``_s3``, ``_sw_s2`` to ``_sw_s4``
      - The masters of (0,0) and (1,0) read from the targets of columns 2 and
        3 above row 0, so their responses return on Extended-YX and run west
        along row 0 in class 1 after the turn. The masters of (2,0) and (3,0)
@@ -798,7 +798,7 @@ their figures.
        whose output at (2,0) is W, by class, and the class 1 heads that
        entered the mesh at (3,0), which can only have switched early. Link
        (1,0)-(2,0) dies by force (``_s1``) or by the software kill
-       (``_sw_s2``) right after a multi-flit class 1 head bound for it has
+       (``_sw_*``) right after a multi-flit class 1 head bound for it has
        entered (2,0). The test fails when no such head comes within 3,000
        cycles. Every transaction must end once as the model allows under
        either map, with correct data and no hang. The model delivers every
@@ -811,6 +811,11 @@ their figures.
        set. RTL of commit 7b0b6ae, without the early switch: 27 and 28
        class 1 heads before the kill, 2 and 2 after it, none from (3,0);
        159 OKAY and 1 SLVERR, 157 OKAY and 3 SLVERR (all reads of target
+       10). RTL of commit 5c4ddda, seeds 1, 2 and 3 by force and 2, 3 and
+       4 by software, each in 10 to 14 s: all pass, killed 3 cycles (force)
+       and 4 cycles (software) after the head, 35 to 52 class 1 heads bound
+       for the link before the kill and 3 to 6 after it, 10 to 21 early
+       class 1 heads from (3,0), 3 or 6 SLVERR of 160 (all reads of target
        10)
 
 The early flag is computed in the input unit, beside the lookahead route,
