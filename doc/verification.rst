@@ -1174,11 +1174,20 @@ tests did not reach. Each runs in about a minute on the simulator.
   end OKAY with correct data.
 
 Each of the four was shown to fail on a copy of the RTL with one line
-changed: the skip of the second copy disabled (``top_resp_skip``, run when
-its hold was on (2,1) west to (1,1) and not repeated since), a window
+changed: the skip of the second copy disabled (``top_resp_skip``), a window
 copy with an unwritten entry taken as owned (``top_copy_window``), every
 sequence number taken as inside the window (``top_copy_behind``), and a
 fault announced with count 2 (``top_row_faults``).
+
+The skip is row m36 of the mutant table, so ``make mutants`` runs the
+eastbound form of ``top_resp_skip`` against it. On commit 109ef14 the
+mutant was killed by the target unreachable count (0 where 1 is expected,
+``make mutants MUTANT_IDS=m36``). That count is the only check that sees
+the mutant. Its YX copy is not dropped, waits in the local input of router
+(2,1) behind the XY copy and leaves after the restore of (2,0)-(2,1),
+because the router takes its route afresh. The read then ends OKAY from
+that copy, with five slave executions where the unchanged RTL has six (the
+resend).
 
 Two limits of the testbench's credit hold showed up here and are fixed.
 The hold gave credits back only through idle credit words of the held VC,
