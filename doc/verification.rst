@@ -1183,11 +1183,11 @@ The skip is row m36 of the mutant table, so ``make mutants`` runs the
 eastbound form of ``top_resp_skip`` against it. On commit 109ef14 the
 mutant was killed by the target unreachable count (0 where 1 is expected,
 ``make mutants MUTANT_IDS=m36``). That count is the only check that sees
-the mutant. Its YX copy is not dropped, waits in the local input of router
-(2,1) behind the XY copy and leaves after the restore of (2,0)-(2,1),
-because the router takes its route afresh. The read then ends OKAY from
-that copy, with five slave executions where the unchanged RTL has six (the
-resend).
+the mutant. Its YX copy is not dropped and is sent into router (2,1). A
+probe run on the mutant, with a monitor on (2,1) south to (2,0), saw that
+copy cross at cycle 667, after the restore of (2,0)-(2,1) at cycle 588, and
+the read end OKAY from it at cycle 700, with five slave executions where
+the unchanged RTL has six (the resend).
 
 Two limits of the testbench's credit hold showed up here and are fixed.
 The hold gave credits back only through idle credit words of the held VC,
