@@ -263,6 +263,7 @@ module tb_top;
   `include "tb_tests_resend.svh"
   `include "tb_tests_e2e.svh"
   `include "tb_tests_conv.svh"
+  `include "tb_tests_order.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -315,6 +316,7 @@ module tb_top;
       "resend": test_resend();
       "e2e": test_e2e();
       "excl_reset": test_excl_reset();
+      "pair_order": test_pair_order();
       default: $error("tb_top: unknown test %s", test_name);
     endcase
     finish_test();
