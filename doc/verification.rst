@@ -832,6 +832,113 @@ without coverage, on the shared machine under a load of about 30, it took
 on the simulator. It is therefore left out of the coverage runs (Coverage
 note).
 
+Order of one pair's responses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Requests take a fixed class on an early hop, but responses take either, so
+two responses of one source and destination can overtake each other in the
+mesh and the initiator NI must put them back in order. The ``top_pair_order``
+tests aim at this. The master at (0,r) sends 300 reads and writes to the
+target at (3,r), with up to 16 open, on one AXI ID or on four (``_ids``).
+Every request is a full-width aligned INCR burst of one to four 64-byte
+pieces, 15% of them go to the slave error region, and the QoS level is
+random. Writes use 64 slots of 256 bytes in the master's private window, and
+reads come from a part of that window that nobody writes.
+
+The responses of the pair run on Extended-YX west along row r, and every hop
+is early. We load class 1 of the same links more than class 0:
+
+* The masters at (1,r) and (2,r) read 64-byte pieces from the targets of
+  the columns east of them in the other rows, with up to 24 open. Their
+  responses turn from the column into west and must stay in class 1.
+* Every master outside row r writes 64-byte pieces to the targets at (1,r)
+  and (2,r), with up to four open, which slows the local outputs where
+  those class 1 packets leave. With eight or more open, two probe runs
+  each ended one write to those targets in SLVERR with nothing executed,
+  which the scoreboard rejects.
+
+Monitors record the response heads of the pair as they enter the mesh at
+the target's local input, cross the first hop west of the target's router,
+and leave at the master's local output. A response is overtaken in the mesh
+when it leaves after one that entered after it. The test fails when no
+response was overtaken, or none by a response of its own ID, and when a
+response leaves without having been seen entering and on the first hop. A check at the master port takes
+every B and R beat as the answer to the oldest open request of its ID at
+the port. The response code must be that of the request's region (SLVERR in
+the error region, OKAY elsewhere), and the data of an OKAY read must be the
+slave model's initial content of its addresses. The scoreboard checks data,
+responses and executions as in every other test.
+
+The check at the port was shown to fail in a copy of the testbench that
+put every tenth request one place too early in its ID's queue (R beats
+reported with the data of the read issued one later). The overtaking check
+fails on runs of one transaction (``+count=1``, seeds 2 to 5).
+
+The figures below were printed by ``make test TESTS=<test>`` on the RTL of
+commit 5c4ddda. Each run took 120 to 235 s on the simulator under a load of
+about 30. The SLVERR responses are those of the slave error region.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 11 11 12 18 14
+
+   * - test
+     - responses of the pair
+     - first hop class 0 / 1
+     - last hop class 0 / 1
+     - overtaken in the mesh, of them by its own ID
+     - entered behind a higher sequence number (reads of them), left so
+     - transactions, SLVERR
+   * - ``top_pair_order_s1``
+     - 410
+     - 393 / 17
+     - 47 / 363
+     - 10, 10
+     - 77 (22 reads), 85
+     - 2,801, 45
+   * - ``top_pair_order_s2``
+     - 413
+     - 401 / 12
+     - 57 / 356
+     - 8, 8
+     - 99 (52), 103
+     - 2,957, 43
+   * - ``top_pair_order_ids_s1``
+     - 410
+     - 392 / 18
+     - 54 / 356
+     - 16, 5
+     - 82 (28), 96
+     - 2,859, 45
+   * - ``top_pair_order_ids_s2``
+     - 413
+     - 403 / 10
+     - 68 / 345
+     - 11, 4
+     - 88 (38), 95
+     - 2,910, 43
+   * - ``top_pair_order_row3_s1``
+     - 410
+     - 402 / 8
+     - 43 / 367
+     - 5, 5
+     - 80 (15), 84
+     - 3,532, 45
+   * - ``top_pair_order_row3_ids_s2``
+     - 413
+     - 391 / 22
+     - 60 / 353
+     - 12, 5
+     - 86 (27), 94
+     - 2,943, 43
+
+Most responses of the pair take class 0 on the first hop and class 1 on
+the last, so most of them switch on a later early hop. About one response in
+five already enters the mesh behind one with a higher sequence number,
+reads and writes alike, so the initiator NI reorders far more often than
+the mesh alone makes it. Overtaking in the mesh stays rare, 5 to 16 of
+about 410 responses a run.
+
 Fault sweep under traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

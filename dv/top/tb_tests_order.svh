@@ -45,6 +45,7 @@ typedef struct {
   int unsigned seq;
   int unsigned id;
   bit          route_class;
+  bit          write;
 } order_head_t;
 
 order_head_t order_in[$];   // entering at the target's local input
@@ -183,6 +184,7 @@ function automatic bit order_pair_head(ctrl_t ctrl, flit_t flit, output order_he
   record.seq = int'(head.seq);
   record.id = int'(head.axi_id);
   record.route_class = ctrl.vc[0];
+  record.write = head.opcode == OpWriteRsp;
   return ctrl.valid && ctrl.ftype inside {FlitHead, FlitHeadTail}
       && head.opcode inside {OpReadRsp, OpWriteRsp} && int'(head.src) == order_target
       && int'(head.dst) == order_master;
@@ -216,6 +218,9 @@ int unsigned order_overtaken_id;  // by a response of its own ID
 int unsigned order_overtaken_class[2][2];  // [first hop class][that of the latest one ahead]
 int unsigned order_hop_class[2];
 int unsigned order_seq_behind;  // left behind a higher sequence number
+int unsigned order_entered_behind;  // entered behind a higher sequence number
+int unsigned order_entered_behind_reads;
+int unsigned order_out_class[2];
 int unsigned order_repeats;
 int unsigned order_strays;
 
@@ -235,10 +240,22 @@ function automatic void order_analyse();
   order_seq_behind = 0;
   order_repeats = 0;
   order_strays = 0;
+  order_entered_behind = 0;
+  order_entered_behind_reads = 0;
+  order_out_class = '{0, 0};
   foreach (order_in[i]) begin
-    if (entered.exists(order_in[i].seq)) order_repeats++;
-    else entered[order_in[i].seq] = entered.num();
+    if (entered.exists(order_in[i].seq)) begin
+      order_repeats++;
+      continue;
+    end
+    entered[order_in[i].seq] = entered.num();
+    if (longint'(order_in[i].seq) < seq_high) begin
+      order_entered_behind++;
+      if (!order_in[i].write) order_entered_behind_reads++;
+    end
+    if (longint'(order_in[i].seq) > seq_high) seq_high = longint'(order_in[i].seq);
   end
+  seq_high = -1;
   foreach (order_hop[i]) begin
     if (hop_class.exists(order_hop[i].seq)) continue;
     hop_class[order_hop[i].seq] = order_hop[i].route_class;
@@ -249,6 +266,7 @@ function automatic void order_analyse();
     int index;
     if (left.exists(r.seq)) continue;
     left[r.seq] = 1'b1;
+    order_out_class[r.route_class]++;
     if (!entered.exists(r.seq) || !hop_class.exists(r.seq)) begin
       order_strays++;
       continue;
@@ -382,8 +400,9 @@ task automatic test_pair_order();
   $display("pair_order: %0d overtaken in the mesh, %0d of them by a response of their own ID; by first hop class (overtaken by latest ahead): 0 by 0 %0d, 0 by 1 %0d, 1 by 0 %0d, 1 by 1 %0d",
            order_overtaken, order_overtaken_id, order_overtaken_class[0][0],
            order_overtaken_class[0][1], order_overtaken_class[1][0], order_overtaken_class[1][1]);
-  $display("pair_order: %0d left the mesh behind a higher sequence number",
-           order_seq_behind);
+  $display("pair_order: %0d entered the mesh behind a higher sequence number (%0d of them reads), %0d left it so; last hop in class 0 %0d and class 1 %0d",
+           order_entered_behind, order_entered_behind_reads, order_seq_behind, order_out_class[0],
+           order_out_class[1]);
   $display("pair_order: master port %0d B, %0d R bursts in %0d beats checked in ID order",
            order_b_seen, order_r_bursts, order_r_beats);
   if (order_strays > 0) test_error($sformatf("%0d responses left the mesh without being seen entering it or on its first hop", order_strays));
