@@ -853,9 +853,8 @@ is early. We load class 1 of the same links more than class 0:
   responses turn from the column into west and must stay in class 1.
 * Every master outside row r writes 64-byte pieces to the targets at (1,r)
   and (2,r), with up to four open, which slows the local outputs where
-  those class 1 packets leave. With eight or more open, two probe runs
-  each ended one write to those targets in SLVERR with nothing executed,
-  which the scoreboard rejects.
+  those class 1 packets leave. With more open the fabric ends some of
+  those writes in SLVERR (below).
 
 Monitors record the response heads of the pair as they enter the mesh at
 the target's local input, cross the first hop west of the target's router,
@@ -938,6 +937,20 @@ five already enters the mesh behind one with a higher sequence number,
 reads and writes alike, so the initiator NI reorders far more often than
 the mesh alone makes it. Overtaking in the mesh stays rare, 5 to 16 of
 about 410 responses a run.
+
+``top_pair_order_row3_hot_s3`` runs the row 3 form with up to 24 open
+writes from each of the twelve masters outside row 3, and is an expected
+failure (tag ``congested-target-slverr``). On the RTL of commit 5c4ddda a
+64-byte write from tile 2 to tile 14, handed over at cycle 2,516 and taken
+at the port at cycle 2,517, ended in SLVERR at cycle 5,424 with nothing
+executed at the slave, where the scoreboard expects OKAY on a fabric
+without faults. The pair's own checks passed in that run (7 responses
+overtaken in the mesh). A probe with eight open writes a master, row 0,
+seed 1 and up to 28 open at the pair's master ended one write from tile 13
+to tile 1 in the same way. Whether the slot timed out twice at the congested target
+was not traced. The AXI rule of one error response holds, but the
+scoreboard has no notion of congestion, and a timeout that ends a write
+with nothing executed on a fabric without faults is not in the model's set.
 
 Fault sweep under traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~

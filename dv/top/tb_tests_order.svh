@@ -6,8 +6,8 @@
 // use class 1 on the same links, so class 1 drains slower than class 0 there. The masters of
 // the other rows write to the targets at (1,r) and (2,r), which slows the local outputs there
 // and the class 1 packets that wait for them. Their open writes are kept to four each. With
-// eight, some of those writes ended in SLVERR with nothing executed, which the scoreboard
-// rejects.
+// eight or more, a write to those targets ended in SLVERR with nothing executed, which the
+// scoreboard rejects.
 //
 // Monitors on the target's local input and the master's local output record the order in
 // which the pair's response heads enter and leave the mesh. The test fails when no response
