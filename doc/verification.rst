@@ -845,8 +845,9 @@ pieces, 15% of them go to the slave error region, and the QoS level is
 random. Writes use 64 slots of 256 bytes in the master's private window, and
 reads come from a part of that window that nobody writes.
 
-The responses of the pair run on Extended-YX west along row r, and every hop
-is early. We load class 1 of the same links more than class 0:
+The responses of the pair run west along row r on either algorithm, and
+every hop is early, on Extended-XY because the row is the destination's and
+clear. We load class 1 of the same links more than class 0:
 
 * The masters at (1,r) and (2,r) read 64-byte pieces from the targets of
   the columns east of them in the other rows, with up to 24 open. Their

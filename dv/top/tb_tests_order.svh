@@ -1,21 +1,22 @@
 // ORDER OF ONE PAIR'S RESPONSES UNDER THE EARLY SWITCH
 // The master at (0,r) sends reads and writes to the target at (3,r) with one ID or several.
-// Their responses run west along row r on Extended-YX, and every hop is early, so each may take
-// either response VC. The masters at (1,r) and (2,r) read 64-byte pieces from the targets of
-// columns 2 and 3 in the other rows. Those responses turn from the column into west and must
-// use class 1 on the same links, so class 1 drains slower than class 0 there. The masters of
-// the other rows write to the targets at (1,r) and (2,r), which slows the local outputs there
-// and the class 1 packets that wait for them. Their open writes are kept to four each. With
-// eight or more, a write to those targets ended in SLVERR with nothing executed, which the
-// scoreboard rejects.
+// Their responses run west along row r on either algorithm, and every hop is early (on
+// Extended-XY because the row is the destination's and clear), so each may take either
+// response VC. The masters at (1,r) and (2,r) read 64-byte pieces from the targets east of
+// them in the other rows. Those responses turn from the column into west and must use class 1
+// on the same links, to make class 1 drain slower than class 0 there. The masters of the other
+// rows write to the targets at (1,r) and (2,r), which slows the local outputs there and the
+// class 1 packets that wait for them. Their open writes are kept to four each. With eight or
+// more, a write to those targets ended in SLVERR with nothing executed, which the scoreboard
+// rejects.
 //
 // Monitors on the target's local input and the master's local output record the order in
 // which the pair's response heads enter and leave the mesh. The test fails when no response
-// of the pair, and none of one ID, was overtaken in the mesh. A check at the master port
-// takes each B and R beat as the answer to the oldest open request of its ID and compares it
-// with what that request must return: reads come from a region that nobody writes, so the
-// data is the slave model's initial content, and a random share of the requests goes to the
-// slave error region and must end in SLVERR.
+// was overtaken in the mesh by one of its own ID. A check at the master port takes each B and
+// R beat as the answer to the oldest open request of its ID and compares it with what that
+// request must return. Reads come from a region that nobody writes, so their data is the
+// slave model's initial content, and a random share of the requests goes to the slave error
+// region and must end in SLVERR.
 localparam addr_t OrderReadOffset = addr_t'(32'h0008_0000);
 localparam int OrderWriteSlots = 64;  // 256-byte slots of the write region
 localparam int OrderMaxIds = 1 << IdW;
@@ -26,11 +27,11 @@ typedef struct {
   logic [1:0]  resp;
 } order_expect_t;
 
-int     order_master = -1;
-int     order_target = -1;
-int     order_row = 0;
-bit     order_on = 1'b0;
-int     order_port_errors = 0;
+int order_master = -1;
+int order_target = -1;
+int order_row = 0;
+bit order_on = 1'b0;
+int order_port_errors = 0;
 
 // Master port
 order_expect_t order_reads[OrderMaxIds][$];
@@ -76,9 +77,9 @@ endfunction
 function automatic void order_take_request(bit write, int unsigned id, addr_t addr,
                                            int unsigned len);
   order_expect_t e;
-  e.addr = addr;
+  e.addr  = addr;
   e.beats = len + 1;
-  e.resp = order_expected_resp(addr);
+  e.resp  = order_expected_resp(addr);
   if (write) order_writes[id].push_back(e);
   else order_reads[id].push_back(e);
 endfunction
@@ -124,8 +125,9 @@ function automatic void order_take_r(int unsigned id, logic [1:0] resp, logic la
   e = order_reads[id][0];
   beat = order_beat[id];
   if (resp != e.resp) begin
-    order_port_error($sformatf("R beat %0d of ID %0d: %s where the oldest open read (from %h) must end %s",
-                               beat, id, resp_name(resp), e.addr, resp_name(e.resp)));
+    order_port_error($sformatf("R beat %0d of ID %0d: %s where the oldest open read (from %h) %s",
+                               beat, id, resp_name(resp), e.addr,
+                               $sformatf("must end %s", resp_name(e.resp))));
   end else if (e.resp == RespOkay && !order_beat_matches(e, beat, bus, data)) begin
     string other = "";
     for (int i = 1; i < order_reads[id].size(); i++) begin
@@ -136,8 +138,8 @@ function automatic void order_take_r(int unsigned id, logic [1:0] resp, logic la
         break;
       end
     end
-    order_port_error($sformatf("R beat %0d of ID %0d: data %h is not that of the oldest open read (from %h)%s",
-                               beat, id, data, e.addr, other));
+    order_port_error($sformatf("R beat %0d of ID %0d: data %h is not that of the oldest %s%s",
+                               beat, id, data, $sformatf("open read (from %h)", e.addr), other));
   end
   if (last != (beat + 1 == e.beats)) begin
     order_port_error($sformatf("RLAST %0d on beat %0d of ID %0d, the read from %h has %0d beats",
@@ -358,8 +360,9 @@ task automatic test_pair_order();
   others.critical_pct = 0;
   others.shared_pct = 0;
   others.full_pieces = 1'b1;
-  $display("pair_order: master %0d, target %0d, %0d transactions on %0d ID(s), cross traffic from tiles %0d and %0d",
-           order_master, order_target, count, ids, tile_of(1, row), tile_of(2, row));
+  $display("pair_order: master %0d, target %0d, %0d transactions on %0d ID(s), %s %0d and %0d",
+           order_master, order_target, count, ids, "cross traffic from tiles", tile_of(1, row),
+           tile_of(2, row));
 
   order_on = 1'b1;
   traffic_stop = 1'b0;
@@ -394,20 +397,30 @@ task automatic test_pair_order();
 
   // Results
   order_analyse();
-  $display("pair_order: %0d responses of the pair crossed the mesh, first hop in class 0 %0d and class 1 %0d, %0d entered again, %0d strays",
-           order_out.size() - order_repeats, order_hop_class[0], order_hop_class[1],
-           order_repeats, order_strays);
-  $display("pair_order: %0d overtaken in the mesh, %0d of them by a response of their own ID; by first hop class (overtaken by latest ahead): 0 by 0 %0d, 0 by 1 %0d, 1 by 0 %0d, 1 by 1 %0d",
-           order_overtaken, order_overtaken_id, order_overtaken_class[0][0],
-           order_overtaken_class[0][1], order_overtaken_class[1][0], order_overtaken_class[1][1]);
-  $display("pair_order: %0d entered the mesh behind a higher sequence number (%0d of them reads), %0d left it so; last hop in class 0 %0d and class 1 %0d",
-           order_entered_behind, order_entered_behind_reads, order_seq_behind, order_out_class[0],
-           order_out_class[1]);
+  $display("pair_order: %0d responses of the pair crossed the mesh, %0d entered again, %0d strays",
+           order_out.size() - order_repeats, order_repeats, order_strays);
+  $display("pair_order: first hop in class 0 %0d and class 1 %0d, last hop in %s",
+           order_hop_class[0], order_hop_class[1],
+           $sformatf("class 0 %0d and class 1 %0d", order_out_class[0], order_out_class[1]));
+  $display("pair_order: %0d overtaken in the mesh, %0d of them by a response of their own ID",
+           order_overtaken, order_overtaken_id);
+  $display("pair_order: overtaken by first hop class, by that of the latest response ahead: %s",
+           $sformatf("0 by 0 %0d, 0 by 1 %0d, 1 by 0 %0d, 1 by 1 %0d",
+                     order_overtaken_class[0][0], order_overtaken_class[0][1],
+                     order_overtaken_class[1][0], order_overtaken_class[1][1]));
+  $display("pair_order: %0d entered the mesh behind a higher sequence number (%0d reads), %s",
+           order_entered_behind, order_entered_behind_reads,
+           $sformatf("%0d left it so", order_seq_behind));
   $display("pair_order: master port %0d B, %0d R bursts in %0d beats checked in ID order",
            order_b_seen, order_r_bursts, order_r_beats);
-  if (order_strays > 0) test_error($sformatf("%0d responses left the mesh without being seen entering it or on its first hop", order_strays));
+  if (order_strays > 0) begin
+    test_error($sformatf("%0d responses left the mesh unseen at its entry or on the first hop",
+                         order_strays));
+  end
   if (order_overtaken == 0) test_error("no response of the pair was overtaken in the mesh");
-  if (order_overtaken_id == 0) test_error("no response was overtaken in the mesh by one of its own ID");
+  if (order_overtaken_id == 0) begin
+    test_error("no response was overtaken in the mesh by one of its own ID");
+  end
   foreach (order_reads[id]) begin
     if (order_reads[id].size() > 0 || order_writes[id].size() > 0) begin
       test_error($sformatf("ID %0d: %0d reads and %0d writes taken at the port never answered", id,
