@@ -812,7 +812,7 @@ their figures.
        the parity class of requests; a copy of the RTL with the parity
        inverted failed on 32,888 heads). On the RTL of commit
        af1b2f4, before that rule, 65,776 heads had the flag
-   * - ``top_kill_westbound_s1``, ``_sw_s2``
+   * - ``top_kill_westbound_s1`` to ``_s3``, ``_sw_s2`` to ``_sw_s4``
      - The masters of (0,0) and (1,0) read from the targets of columns 2 and
        3 above row 0, so their responses return on Extended-YX and run west
        along row 0 in class 1 after the turn. The masters of (2,0) and (3,0)
@@ -823,7 +823,7 @@ their figures.
        whose output at (2,0) is W, by class, and the class 1 heads that
        entered the mesh at (3,0), which can only have switched early. Link
        (1,0)-(2,0) dies by force (``_s1``) or by the software kill
-       (``_sw_s2``) right after a multi-flit class 1 head bound for it has
+       (``_sw_*``) right after a multi-flit class 1 head bound for it has
        entered (2,0). The test fails when no such head comes within 3,000
        cycles. Every transaction must end once as the model allows under
        either map, with correct data and no hang. The model delivers every
@@ -836,6 +836,11 @@ their figures.
        set. RTL of commit 7b0b6ae, without the early switch: 27 and 28
        class 1 heads before the kill, 2 and 2 after it, none from (3,0);
        159 OKAY and 1 SLVERR, 157 OKAY and 3 SLVERR (all reads of target
+       10). RTL of commit 5c4ddda, seeds 1, 2 and 3 by force and 2, 3 and
+       4 by software, each in 10 to 14 s: all pass, killed 3 cycles (force)
+       and 4 cycles (software) after the head, 35 to 52 class 1 heads bound
+       for the link before the kill and 3 to 6 after it, 10 to 21 early
+       class 1 heads from (3,0), 3 or 6 SLVERR of 160 (all reads of target
        10)
 
 The early flag is computed in the input unit, beside the lookahead route,
@@ -851,6 +856,127 @@ without coverage, on the shared machine under a load of about 30, it took
 1,807 s to build and 1,594 s to run (it passed), against about 45 s for both
 on the simulator. It is therefore left out of the coverage runs (Coverage
 note).
+
+Order of one pair's responses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Requests take a fixed class on an early hop, but responses take either, so
+two responses of one source and destination can overtake each other in the
+mesh and the initiator NI must put them back in order. The ``top_pair_order``
+tests aim at this. The master at (0,r) sends 300 reads and writes to the
+target at (3,r), with up to 16 open, on one AXI ID or on four (``_ids``).
+Every request is a full-width aligned INCR burst of one to four 64-byte
+pieces, 15% of them go to the slave error region, and the QoS level is
+random. Writes use 64 slots of 256 bytes in the master's private window, and
+reads come from a part of that window that nobody writes.
+
+The responses of the pair run west along row r on either algorithm, and
+every hop is early, on Extended-XY because the row is the destination's and
+clear. We load class 1 of the same links more than class 0:
+
+* The masters at (1,r) and (2,r) read 64-byte pieces from the targets of
+  the columns east of them in the other rows, with up to 24 open. Their
+  responses turn from the column into west and must stay in class 1.
+* Every master outside row r writes 64-byte pieces to the targets at (1,r)
+  and (2,r), with up to four open, which slows the local outputs where
+  those class 1 packets leave. With more open the fabric ends some of
+  those writes in SLVERR (below).
+
+Monitors record the response heads of the pair as they enter the mesh at
+the target's local input, cross the first hop west of the target's router,
+and leave at the master's local output. A response is overtaken in the mesh
+when it leaves after one that entered after it. The test fails when no
+response was overtaken, or none by a response of its own ID, and when a
+response leaves without having been seen entering and on the first hop. A check at the master port takes
+every B and R beat as the answer to the oldest open request of its ID at
+the port. The response code must be that of the request's region (SLVERR in
+the error region, OKAY elsewhere), and the data of an OKAY read must be the
+slave model's initial content of its addresses. The scoreboard checks data,
+responses and executions as in every other test.
+
+The check at the port was shown to fail in a copy of the testbench that
+put every tenth request one place too early in its ID's queue (R beats
+reported with the data of the read issued one later). The overtaking check
+fails on runs of one transaction (``+count=1``, seeds 2 to 5).
+
+The figures below were printed by ``make test TESTS=<test>`` on the RTL of
+commit 5c4ddda. Each run took 120 to 235 s on the simulator under a load of
+about 30. The SLVERR responses are those of the slave error region.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 11 11 12 18 14
+
+   * - test
+     - responses of the pair
+     - first hop class 0 / 1
+     - last hop class 0 / 1
+     - overtaken in the mesh, of them by its own ID
+     - entered behind a higher sequence number (reads of them), left so
+     - transactions, SLVERR
+   * - ``top_pair_order_s1``
+     - 410
+     - 393 / 17
+     - 47 / 363
+     - 10, 10
+     - 77 (22 reads), 85
+     - 2,801, 45
+   * - ``top_pair_order_s2``
+     - 413
+     - 401 / 12
+     - 57 / 356
+     - 8, 8
+     - 99 (52), 103
+     - 2,957, 43
+   * - ``top_pair_order_ids_s1``
+     - 410
+     - 392 / 18
+     - 54 / 356
+     - 16, 5
+     - 82 (28), 96
+     - 2,859, 45
+   * - ``top_pair_order_ids_s2``
+     - 413
+     - 403 / 10
+     - 68 / 345
+     - 11, 4
+     - 88 (38), 95
+     - 2,910, 43
+   * - ``top_pair_order_row3_s1``
+     - 410
+     - 402 / 8
+     - 43 / 367
+     - 5, 5
+     - 80 (15), 84
+     - 3,532, 45
+   * - ``top_pair_order_row3_ids_s2``
+     - 413
+     - 391 / 22
+     - 60 / 353
+     - 12, 5
+     - 86 (27), 94
+     - 2,943, 43
+
+Most responses of the pair take class 0 on the first hop and class 1 on
+the last, so most of them switch on a later early hop. About one response in
+five already enters the mesh behind one with a higher sequence number,
+reads and writes alike, so the initiator NI reorders far more often than
+the mesh alone makes it. Overtaking in the mesh stays rare, 5 to 16 of
+about 410 responses a run.
+
+``top_pair_order_row3_hot_s3`` runs the row 3 form with up to 24 open
+writes from each of the twelve masters outside row 3, and is an expected
+failure (tag ``congested-target-slverr``). On the RTL of commit 5c4ddda a
+64-byte write from tile 2 to tile 14, handed over at cycle 2,516 and taken
+at the port at cycle 2,517, ended in SLVERR at cycle 5,424 with nothing
+executed at the slave, where the scoreboard expects OKAY on a fabric
+without faults. The pair's own checks passed in that run (7 responses
+overtaken in the mesh). A probe with eight open writes a master, row 0,
+seed 1 and up to 28 open at the pair's master ended one write from tile 13
+to tile 1 in the same way. Whether the slot timed out twice at the congested target
+was not traced. The AXI rule of one error response holds, but the
+scoreboard has no notion of congestion, and a timeout that ends a write
+with nothing executed on a fabric without faults is not in the model's set.
 
 Fault sweep under traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1194,11 +1320,20 @@ tests did not reach. Each runs in about a minute on the simulator.
   end OKAY with correct data.
 
 Each of the four was shown to fail on a copy of the RTL with one line
-changed: the skip of the second copy disabled (``top_resp_skip``, run when
-its hold was on (2,1) west to (1,1) and not repeated since), a window
+changed: the skip of the second copy disabled (``top_resp_skip``), a window
 copy with an unwritten entry taken as owned (``top_copy_window``), every
 sequence number taken as inside the window (``top_copy_behind``), and a
 fault announced with count 2 (``top_row_faults``).
+
+The skip is row m36 of the mutant table, so ``make mutants`` runs the
+eastbound form of ``top_resp_skip`` against it. On commit 109ef14 the
+mutant was killed by the target unreachable count (0 where 1 is expected,
+``make mutants MUTANT_IDS=m36``). That count is the only check that sees
+the mutant. Its YX copy is not dropped and is sent into router (2,1). A
+probe run on the mutant, with a monitor on (2,1) south to (2,0), saw that
+copy cross at cycle 667, after the restore of (2,0)-(2,1) at cycle 588, and
+the read end OKAY from it at cycle 700, with five slave executions where
+the unchanged RTL has six (the resend).
 
 Two limits of the testbench's credit hold showed up here and are fixed.
 The hold gave credits back only through idle credit words of the held VC,
