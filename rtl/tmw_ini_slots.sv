@@ -554,11 +554,18 @@ module tmw_ini_slots
     end
   end
 
+  // The release looks up the done flag of every ID's head slot, so the flag has
+  // a register of its own rather than a decode of the state, which also drives
+  // the rest of the table.
+  logic [NumSlots-1:0] done_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < NumSlots; s++) slot_q[s] <= '0;
+      done_q <= '0;
     end else begin
       slot_q <= slot_d;
+      for (int s = 0; s < NumSlots; s++) done_q[s] <= slot_d[s].state == SlotDone;
     end
   end
 
@@ -613,6 +620,7 @@ module tmw_ini_slots
   logic                                  queue_pop;
   logic                                  wr_cand_q;
   logic [SlotW-1:0]                      wr_cand_slot_q;
+  logic [NumSlots-1:0]                   wr_cand_hot_q;  // the same, one-hot
   piece_t                                wr_cand_piece_q;
   logic [31:0]                           wr_cand_crc_q;
   logic                                  wr_cand_load;
@@ -638,6 +646,7 @@ module tmw_ini_slots
       queue_count_q <= '0;
       wr_cand_q <= 1'b0;
       wr_cand_slot_q <= '0;
+      wr_cand_hot_q <= '0;
       wr_cand_piece_q <= '0;
       wr_cand_crc_q <= '0;
     end else if (queue_clear) begin
@@ -653,6 +662,7 @@ module tmw_ini_slots
       if (wr_cand_load) begin
         wr_cand_q <= 1'b1;
         wr_cand_slot_q <= queue_q[queue_head_q];
+        wr_cand_hot_q <= NumSlots'(1) << queue_q[queue_head_q];
         wr_cand_piece_q <= piece_q[queue_q[queue_head_q]];
         wr_cand_crc_q <= crc_q[queue_q[queue_head_q]];
       end else if (wr_take_i || !wr_cand_valid_o) begin
@@ -665,7 +675,15 @@ module tmw_ini_slots
     if (fill_held) queue_q[queue_tail_q] <= filled_slot_i;
   end
 
-  assign wr_cand_valid_o = wr_cand_q && slot_q[wr_cand_slot_q].state == SlotHeld;
+  // Both candidates are checked against the table through a one-hot copy of
+  // their slot, because the check opens the injector's decision
+  logic [NumSlots-1:0] held_now;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) held_now[s] = slot_q[s].state == SlotHeld;
+  end
+
+  assign wr_cand_valid_o = wr_cand_q && (held_now & wr_cand_hot_q) != '0;
   always_comb begin
     wr_cand_o = '0;
     wr_cand_o.slot = wr_cand_slot_q;
@@ -683,11 +701,12 @@ module tmw_ini_slots
   resend_kind_t [NumSlots-1:0] kind_now;
   logic [NumTiles-1:0]     need_dst;
   tile_t                   dst_pick;
+  logic [NumTiles-1:0]     dst_pick_hot;
   logic                    dst_pick_valid;
   tile_t                   dst_sel_q;
   logic [NumTiles-1:0]     dst_sel_hot_q;  // the same, one-hot
   logic                    dst_sel_valid_q;
-  tile_t                   dst_last_q;
+  logic [NumTiles-1:0]     dst_after_last_q;  // the tiles numbered above the last one served
 
   always_comb begin
     need_dst = '0;
@@ -703,16 +722,25 @@ module tmw_ini_slots
   end
 
   // Round robin over destinations, starting after the last one served
+  // The lowest tile above the last one goes first, else the lowest of all. Each bit looks at
+  // the bits below it through its own OR tree, because a search that starts at a moving
+  // position synthesizes into a chain through all sixteen tiles.
+  function automatic logic [NumTiles-1:0] lowest_hot(logic [NumTiles-1:0] bits);
+    logic [NumTiles-1:0] hot;
+    for (int t = 0; t < NumTiles; t++) begin
+      hot[t] = bits[t] && (bits & ((NumTiles'(1) << t) - 1'b1)) == '0;
+    end
+    return hot;
+  endfunction
+
   always_comb begin
+    logic [NumTiles-1:0] above;
+    above = need_dst & dst_after_last_q;
+    dst_pick_hot = (above != '0) ? lowest_hot(above) : lowest_hot(need_dst);
+    dst_pick_valid = need_dst != '0;
     dst_pick = '0;
-    dst_pick_valid = 1'b0;
-    for (int i = NumTiles; i >= 1; i--) begin
-      tile_t d;
-      d = dst_last_q + tile_t'(i);
-      if (need_dst[d]) begin
-        dst_pick = d;
-        dst_pick_valid = 1'b1;
-      end
+    for (int t = 0; t < NumTiles; t++) begin
+      if (dst_pick_hot[t]) dst_pick |= tile_t'(t);
     end
   end
 
@@ -775,7 +803,14 @@ module tmw_ini_slots
   // An early copy goes again only once its sequence number is the oldest open one
   assign cand_eligible = cand_found_q && need[cand_pick_q] && (slot_q[cand_pick_q].resend
       || slot_q[cand_pick_q].repeat_rd || slot_q[cand_pick_q].seq == oldest_open_i[dst_pick_q]);
-  assign rs_cand_live = rs_cand_q && need[rs_cand_o.slot] && kind_now[rs_cand_o.slot] == rs_cand_o.kind;
+  logic [NumSlots-1:0] rs_cand_hot_q;
+  logic [NumSlots-1:0] still_needed;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) still_needed[s] = need[s] && kind_now[s] == rs_cand_o.kind;
+  end
+
+  assign rs_cand_live = rs_cand_q && (still_needed & rs_cand_hot_q) != '0;
   assign rs_cand_valid_o = rs_cand_live;
   assign rs_cand_held_o = rs_cand_q;
   assign rs_cand_load = cand_eligible && !rs_take_i && !rs_cand_live;
@@ -785,7 +820,7 @@ module tmw_ini_slots
       dst_sel_q <= '0;
       dst_sel_hot_q <= '0;
       dst_sel_valid_q <= 1'b0;
-      dst_last_q <= '0;
+      dst_after_last_q <= ~NumTiles'(1);
       rel_first_q <= '0;
       dst_rel_q <= '0;
       rel_valid_q <= 1'b0;
@@ -793,6 +828,7 @@ module tmw_ini_slots
       cand_pick_q <= '0;
       dst_pick_q <= '0;
       rs_cand_q <= 1'b0;
+      rs_cand_hot_q <= '0;
       rs_cand_o <= '0;
     end else if (local_dead_i) begin
       dst_sel_valid_q <= 1'b0;
@@ -804,7 +840,7 @@ module tmw_ini_slots
       dst_sel_valid_q <= dst_pick_valid && !rs_cand_load;
       if (dst_pick_valid && !rs_cand_load) begin
         dst_sel_q <= dst_pick;
-        dst_sel_hot_q <= NumTiles'(1) << dst_pick;
+        dst_sel_hot_q <= dst_pick_hot;
       end
       rel_valid_q <= dst_sel_valid_q && rel_used != '0 && !rs_cand_load;
       rel_first_q <= rel_first;
@@ -813,9 +849,10 @@ module tmw_ini_slots
       cand_pick_q <= cand_pick;
       dst_pick_q <= dst_rel_q;
       if (rs_cand_load) begin
-        dst_last_q <= dst_pick_q;
+        dst_after_last_q <= ~((NumTiles'(2) << dst_pick_q) - 1'b1);
         rs_cand_q <= 1'b1;
         rs_cand_o.slot <= cand_pick_q;
+        rs_cand_hot_q <= NumSlots'(1) << cand_pick_q;
         rs_cand_o.piece <= piece_q[cand_pick_q];
         rs_cand_o.data_crc <= crc_q[cand_pick_q];
         rs_cand_o.seq <= slot_q[cand_pick_q].seq;
@@ -831,7 +868,7 @@ module tmw_ini_slots
   // RESULTS
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
-      done_o[s] = slot_q[s].state == SlotDone;
+      done_o[s] = done_q[s];
       resp_o[s] = slot_q[s].resp;
       has_seq_o[s] = slot_q[s].has_seq;
     end
@@ -984,6 +1021,39 @@ module tmw_ini_slots
     end
   end
 
+  // The round robin against a search from the last tile served
+  tile_t dst_last_q;
+  tile_t dst_search;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) dst_last_q <= '0;
+    else if (!local_dead_i && rs_cand_load) dst_last_q <= dst_pick_q;
+  end
+
+  always_comb begin
+    dst_search = '0;
+    for (int i = NumTiles; i >= 1; i--) begin
+      if (need_dst[dst_last_q+tile_t'(i)]) dst_search = dst_last_q + tile_t'(i);
+    end
+  end
+
+  logic [NumSlots-1:0] done_of_state;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) done_of_state[s] = slot_q[s].state == SlotDone;
+  end
+
+  a_cand_checks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_cand_valid_o == (wr_cand_q && slot_q[wr_cand_slot_q].state == SlotHeld)
+        && rs_cand_live == (rs_cand_q && need[rs_cand_o.slot]
+        && kind_now[rs_cand_o.slot] == rs_cand_o.kind));
+  a_done_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_q == done_of_state);
+  a_round_robin :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dst_pick_valid |-> dst_pick == dst_search && dst_pick_hot == NumTiles'(1) << dst_pick
+        && dst_after_last_q == ~((NumTiles'(2) << dst_last_q) - 1'b1));
   a_rel_used :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     dst_sel_valid_q |-> dst_sel_hot_q == NumTiles'(1) << dst_sel_q && rel_used == rel_used_sub);
