@@ -198,10 +198,15 @@ module tmw_axi_burst_split #(
       size_q  <= '0;
       burst_q <= '0;
       lock_q  <= 1'b0;
-    end else if (out_valid_o && out_ready_i) begin
-      busy_q <= !out_last_o;
-      addr_q <= next;
-      left_q <= left_next;
+    end else begin
+      // Only busy_q waits for the valid of the port. The other registers are read only
+      // while busy_q is set, so they load in every idle cycle and on every taken piece,
+      // which keeps the port's valid off their enables.
+      if (out_valid_o && out_ready_i) busy_q <= !out_last_o;
+      if (!busy_q || out_ready_i) begin
+        addr_q <= next;
+        left_q <= left_next;
+      end
       if (!busy_q) begin
         start_q <= in_addr_i;
         len_q   <= in_len_i;

@@ -257,6 +257,7 @@ module tmw_axi_cdc #(
     /* verilator lint_off UNUSEDSIGNAL */
     logic [IdW-1:0] rq_head_lane;
     logic [IdW-1:0] rq_lookup_lane;
+    logic [NumIds-1:0][7:0] rq_lane_data;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [IdW-1:0] rq_head_id_q;  // the ID looked up in the table, a register
     logic [IdW-1:0] r_gen_id_next;
@@ -425,6 +426,7 @@ module tmw_axi_cdc #(
       .pop_lane_i   ('0),
       .lane_valid_o (rq_lane_valid),
       .lane_id_o    (rq_lane_id),
+      .lane_data_o  (rq_lane_data),
       .empty_o      (rq_empty)
     );
 

@@ -359,6 +359,7 @@ module tmw_axi_downsize #(
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NumIdLanes-1:0] bq_lane_valid;
   logic [NumIdLanes-1:0][IdW-1:0] bq_lane_id;
+  logic [NumIdLanes-1:0][8:0] bq_lane_data;
   logic [NumIdLanes-1:0] rq_lane_valid;
   logic [NumIdLanes-1:0][IdW-1:0] rq_lane_id;
   logic rq_empty;
@@ -410,6 +411,7 @@ module tmw_axi_downsize #(
     .pop_lane_i   (b_pop_lane_q),
     .lane_valid_o (bq_lane_valid),
     .lane_id_o    (bq_lane_id),
+    .lane_data_o  (bq_lane_data),
     .empty_o      (bq_empty)
   );
 
@@ -500,8 +502,10 @@ module tmw_axi_downsize #(
 
   logic [$bits(wide_req.ar)-1:0] ar_hold_q;
 
+  // The copy follows the port while the splitter is idle, so it holds the burst from the
+  // edge its first piece is taken, without the handshake on its enable
   always_ff @(posedge clk_i) begin
-    if (ar_fire && ar_first) begin
+    if (ar_first) begin
       ar_hold_q <= wide_req.ar;
     end
   end
@@ -557,6 +561,9 @@ module tmw_axi_downsize #(
   logic [NumIdLanes-1:0][1:0]         r_resp_q;
   logic [NumIdLanes-1:0][WideW-1:0]   r_buffer_q;
   logic [WideW-1:0]                   r_data;
+  rwalk_t [NumIdLanes-1:0]            rq_lane_data;
+  logic [NumIdLanes-1:0][Ratio-1:0]   r_take_of;  // groups of the wide beat that take the slice's data
+  logic [Ratio-1:0]                   r_take;
   logic                               r_pop_q;       // a read ended, its entry leaves now
   logic [LaneW-1:0]                   r_pop_lane_q;
   logic                               r_hold;        // the slice's lane has that pop still to take
@@ -614,6 +621,7 @@ module tmw_axi_downsize #(
     .pop_lane_i   (r_pop_lane_q),
     .lane_valid_o (rq_lane_valid),
     .lane_id_o    (rq_lane_id),
+    .lane_data_o  (rq_lane_data),
     .empty_o      (rq_empty)
   );
 
@@ -644,11 +652,26 @@ module tmw_axi_downsize #(
     r_next_final = r_next_end
         && (r_wide_end ? r_beat_q[rq_lane] + 8'd1 : r_beat_q[rq_lane]) == rq_head.len;
 
-    r_data = r_buffer_q[rq_lane];
-    if (r_split) begin
-      r_data[r_group*NarrowW+:NarrowW] = r_slice.data;
-    end else begin
-      r_data = {Ratio{r_slice.data}};
+  end
+
+  // The groups that take the slice's data are worked out for every lane from its head copy and
+  // selected by the slice's lane, like the buffer beside them. Selecting the head first and
+  // decoding after it put the size and address decode behind the lane multiplexer, in front
+  // of a select with a load on every bit of the wide port.
+  always_comb begin
+    for (int l = 0; l < NumIdLanes; l++) begin
+      group_t group;
+      group = r_first_q[l] ? rq_lane_data[l].addr[WideOffW-1:NarrowSize]
+          : r_addr_q[l][WideOffW-1:NarrowSize];
+      for (int g = 0; g < Ratio; g++) begin
+        r_take_of[l][g] = int'(rq_lane_data[l].size) <= NarrowSize || group == group_t'(g);
+      end
+    end
+    r_take = r_take_of[rq_lane];
+
+    for (int g = 0; g < Ratio; g++) begin
+      r_data[g*NarrowW+:NarrowW] = r_take[g] ? r_slice.data
+          : r_buffer_q[rq_lane][g*NarrowW+:NarrowW];
     end
   end
 
@@ -724,6 +747,9 @@ module tmw_axi_downsize #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && !r_hold |->
       r_wide_end == (!r_split || ends_container(r_addr, rq_head.size))
       && r_final == (r_wide_end && r_beat_q[rq_lane] == rq_head.len));
+  a_r_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && !r_hold |->
+      r_take == (r_split ? Ratio'(1) << r_group : '1));
   a_r_last_on_wide_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && !r_hold && r_slice.last |-> r_wide_end);
   a_wide_w_last :

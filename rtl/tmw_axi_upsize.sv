@@ -337,6 +337,7 @@ module tmw_axi_upsize #(
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NumIdLanes-1:0] rq_lane_valid;
   logic [NumIdLanes-1:0][IdW-1:0] rq_lane_id;
+  walk_t [NumIdLanes-1:0] rq_lane_data;
   logic rq_empty;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       rq_head_valid;
@@ -385,6 +386,7 @@ module tmw_axi_upsize #(
     .pop_lane_i   ('0),
     .lane_valid_o (rq_lane_valid),
     .lane_id_o    (rq_lane_id),
+    .lane_data_o  (rq_lane_data),
     .empty_o      (rq_empty)
   );
 

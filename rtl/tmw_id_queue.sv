@@ -36,6 +36,7 @@ module tmw_id_queue #(
   // LANES
   output logic [NumLanes-1:0]           lane_valid_o,
   output logic [NumLanes-1:0][IdW-1:0]  lane_id_o,
+  output data_t [NumLanes-1:0]          lane_data_o,  // head copy of each lane
   output logic                          empty_o
 );
 
@@ -204,6 +205,7 @@ module tmw_id_queue #(
   assign head_data_o  = lane_data_q[head_lane_o];
   assign lane_valid_o = lane_valid_q;
   assign lane_id_o    = lane_id_q;
+  assign lane_data_o  = lane_data_q;
   assign empty_o      = !(|lane_valid_q) && !(PushRegister && push);
 
   // POP
