@@ -170,15 +170,23 @@ module tmw_tgt_filter
   // array takes it in the next cycle. Readers see the array with the update
   // applied, which is built from registers alone, so F's decision drives one
   // register rather than the enables of every source.
+  // The update keeps both candidates, the copy's seq plus one and its base,
+  // and F's decision only picks one of them. The pick is made in the next
+  // cycle, on the data side of the source select, which arrives later.
   logic     [NumTiles-1:0][SeqW-1:0] expected_q;
   logic     [NumTiles-1:0][SeqW-1:0] expected_now;
   logic                              update_q;
   tile_t                             update_src_q;
-  logic     [    SeqW-1:0]           update_seq_q;
+  logic                              update_advances_q;
+  logic     [    SeqW-1:0]           update_next_q;  // seq plus one
+  logic     [    SeqW-1:0]           update_base_q;
+  logic     [    SeqW-1:0]           update_seq;
+
+  assign update_seq = update_advances_q ? update_next_q : update_base_q;
 
   always_comb begin
     expected_now = expected_q;
-    if (update_q) expected_now[update_src_q] = update_seq_q;
+    if (update_q) expected_now[update_src_q] = update_seq;
   end
 
   // STAGE W STATE
@@ -207,6 +215,40 @@ module tmw_tgt_filter
 
   assign alive_low = {1'b0, tick_i} - (TickW + 1)'(lifetime_i) + 1'b1;
   assign answer_low = {1'b0, tick_i} - (TickW + 1)'(answer_span_i) + 1'b1;
+
+  // Difference of two sequence numbers, modulo the sequence space
+  // The carries are formed by a parallel prefix, because both differences of F
+  // start from the expected of the copy's source, which arrives late through
+  // the front select and the source lookup, and a rippled carry across all
+  // sequence bits did not fit behind it.
+  function automatic logic [SeqW-1:0] seq_diff(logic [SeqW-1:0] a, logic [SeqW-1:0] b);
+    logic [SeqW-1:0] generate_bits;
+    logic [SeqW-1:0] propagate_bits;
+    logic [SeqW-1:0] group_generate;
+    logic [SeqW-1:0] group_propagate;
+    logic [SeqW-1:0] next_generate;
+    logic [SeqW-1:0] next_propagate;
+    logic [SeqW-1:0] carry;
+
+    // a - b as a + ~b + 1, with the carry in folded into bit 0
+    generate_bits = a & ~b;
+    propagate_bits = a ^ ~b;
+    group_generate = generate_bits;
+    group_propagate = propagate_bits;
+    group_generate[0] = generate_bits[0] || propagate_bits[0];
+    for (int span = 1; span < SeqW; span = 2 * span) begin
+      next_generate = group_generate;
+      next_propagate = group_propagate;
+      for (int i = span; i < SeqW; i++) begin
+        next_generate[i] = group_generate[i] || (group_propagate[i] && group_generate[i-span]);
+        next_propagate[i] = group_propagate[i] && group_propagate[i-span];
+      end
+      group_generate = next_generate;
+      group_propagate = next_propagate;
+    end
+    carry = {group_generate[SeqW-2:0], 1'b1};
+    return propagate_bits ^ carry;
+  endfunction
 
   function automatic logic alive(logic [TickW-1:0] send_tick, logic [TickW-1:0] now,
                                  logic [TickW:0] low, logic [TimeoutW-1:0] lifetime);
@@ -300,6 +342,7 @@ module tmw_tgt_filter
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SeqW-1:0] lead;
   logic [SeqW-1:0] lead_offset;
+  logic [SeqW-1:0] offset_low;  // seq less the base offset of the header, also for a sync
   logic            no_offset;
   logic            ahead_up;
   logic            offset_moves;
@@ -308,11 +351,13 @@ module tmw_tgt_filter
   assign no_offset = sync || front_hdr.base_offset == '0;
   assign low = front_hdr.seq - SeqW'(base_offset);
   assign front_expected = expected_now[front_hdr.src];
-  assign ahead = front_hdr.seq - front_expected;
-  assign lead_offset = front_hdr.seq - SeqW'(front_hdr.base_offset) - front_expected;
+  assign offset_low = front_hdr.seq - SeqW'(front_hdr.base_offset);
+  assign ahead = seq_diff(front_hdr.seq, front_expected);
+  assign lead_offset = seq_diff(offset_low, front_expected);
   assign lead = sync ? ahead : lead_offset;
-  assign ahead_up = !ahead[SeqW-1] && ahead != '0;
-  assign offset_moves = !lead_offset[SeqW-1] && lead_offset != '0;
+  // The zero tests compare the operands, beside the differences
+  assign ahead_up = !ahead[SeqW-1] && front_hdr.seq != front_expected;
+  assign offset_moves = !lead_offset[SeqW-1] && offset_low != front_expected;
   assign front_moves = sync ? ahead_up : offset_moves;
   assign is_next = no_offset ? !ahead[SeqW-1] : front_hdr.seq == front_expected;
   assign is_early = !no_offset && (offset_moves || ahead_up);
@@ -499,16 +544,21 @@ module tmw_tgt_filter
       expected_q <= '0;
       update_q <= 1'b0;
       update_src_q <= '0;
-      update_seq_q <= '0;
+      update_advances_q <= 1'b0;
+      update_next_q <= '0;
+      update_base_q <= '0;
       rr_q <= 1'b0;
     end else begin
       // A held request gives way to the other VC in the next cycle, so the
       // head of each VC has its age checked while F stalls
       if (req_go || (req_valid && !pick_cpl && both_valid)) rr_q <= !sel;
       expected_q <= expected_now;
-      update_q <= req_go && applies;
+      // A copy that neither advances nor moves the base leaves expected as it is
+      update_q <= req_go && applies && (advances || base_moves);
       update_src_q <= hdr.src;
-      update_seq_q <= advances ? hdr.seq + 1'b1 : floor;
+      update_advances_q <= advances;
+      update_next_q <= hdr.seq + 1'b1;
+      update_base_q <= low;
     end
   end
 
@@ -869,6 +919,18 @@ module tmw_tgt_filter
   a_advances_fate :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_go && applies |-> advances == (fate == FateExec || fate == FateRefuse));
+  // The update against the new expected worked out in F in one piece
+  logic [SeqW-1:0] expected_ref_q;
+
+  always_ff @(posedge clk_i) expected_ref_q <= advances ? hdr.seq + 1'b1 : floor;
+
+  a_seq_diff :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    any_front |-> ahead == SeqW'(front_hdr.seq - front_expected)
+        && lead_offset == SeqW'(front_hdr.seq - SeqW'(front_hdr.base_offset) - front_expected));
+  a_update_seq :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_go && applies |=> expected_now[$past(hdr.src)] == expected_ref_q);
   a_cpl_not_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_take_o |-> !take_o[0] && !take_o[1]);
   // verilog_format: on
