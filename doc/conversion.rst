@@ -70,7 +70,9 @@ port (section Target port slices) offers it to the slave one endpoint cycle
 later, between 1.44 and 2.16 fabric cycles after F0, and the slave takes it
 one endpoint cycle after that. The budget allows 2 fabric cycles, so the
 request reaches the port up to 0.16 fabric cycles late when the two clocks
-line up badly. These figures are worked out from the synchronizer depth.
+line up badly. The target interface pushes a read at zero load at the edge
+that ends the cycle of its request on the local output, within its own step
+of 1 cycle. These figures are worked out from the synchronizer depth.
 ``top_latency`` measures the whole path, at one clock phase for each pair.
 
 Reset handshake
@@ -544,6 +546,17 @@ length shifted by the beats of a piece, and the beats left after the first
 piece take one subtraction from the length. Whether a read beat ends its wide beat or its
 burst, and whether a write response is the last of its burst, is kept per ID a
 beat ahead, so the pops of the read and write queues wait for no arithmetic.
+Only the busy flag of the splitter waits for the valid of the port. Its other
+registers are read only while it is busy, so they load in every idle cycle and
+on every piece taken, and the copy of the wide AR follows the port while the
+splitter is idle. The port's valid then drives a few flops instead of the
+enables of the whole address.
+
+Which groups of a wide R beat take the narrow beat in the slice is worked out
+for every lane from its head copy, its first-beat flag and its address
+register, and the slice's lane selects the result beside the lane's buffer.
+Selecting the head copy first put the size and address decode behind the lane
+multiplexer, ahead of a select that loads every data bit of the wide port.
 
 The lane of each R and B response is looked up as the response enters its
 register slice, and the lane travels with it. The pop behind the slice then
@@ -588,13 +601,20 @@ The crossing counts it as issued from that cycle, so the drain after a fabric
 reset waits for its response as well. An endpoint reset clears the slices
 together with the slave.
 
-Every slice adds one endpoint cycle to its channel. The cycle on AR is not
-taken back elsewhere. The crossing offers an entry from the edge at which its
-synchronized write pointer arrives, so a valid from a register can only follow
-one edge later, and the AR path through the converters and the initiator
-crossing holds no register that could be removed. The figures below were
-measured on commit ``2bd77fb``, which added the slices, and again, the same,
-on commit ``d2e630c``.
+Every slice adds one endpoint cycle to its channel. The crossing offers an
+entry from the edge at which its synchronized write pointer arrives, so a
+valid from a register can only follow one edge later, and the AR path through
+the converters and the initiator crossing holds no register that could be
+removed. The cycle on AR is taken back on the fabric side instead, where the
+target NI used to hold every AR in its own queue for a cycle before the
+crossing. It now offers an AR to the crossing in the cycle it issues it when
+its queue is empty (Target network interface note, AXI master side).
+
+With the slices alone, on commit ``2bd77fb``, which added them, and again, the
+same, on commit ``d2e630c``, the worst pair of every hop count of
+``top_latency`` was at its limit (10, 14, 18, 22, 26, 30 and 34 fabric cycles)
+and ``top_read_stream`` counted 799 reads in its window. The figures below
+include the cycle taken back and were measured on commit ``a263744``.
 
 .. list-table::
    :header-rows: 1
@@ -604,15 +624,16 @@ on commit ``d2e630c``.
      - requirement
      - make target
    * - zero-load AR-to-AR latency, worst pair at 0 to 6 hops
-     - 10, 14, 18, 22, 26, 30 and 34 fabric cycles
+     - 9, 13, 17, 21, 25, 29 and 33 fabric cycles, every pair measured
+       one cycle under its limit
      - 10 + 4 per hop
      - ``make test TESTS=top_latency``
-   * - accepted throughput, 16 masters
-     - 0.506 flits per node per cycle
+   * - accepted throughput, 16 masters, seed 1
+     - 0.4998 flits per node per cycle (missed)
      - at least 0.5
      - ``make test TESTS=top_throughput``
    * - one initiator's read stream
-     - one read per 5.01 cycles (799 reads in the window of 4,000 cycles)
+     - one read per 5.00 cycles (800 reads in the window of 4,000 cycles)
      - one per 5 cycles
      - ``make test TESTS=top_read_stream``
 
@@ -660,13 +681,60 @@ so the slices cost no throughput that these runs can resolve. Five seeds miss
 
 After the next merge of the main line (commit ``fb8a998``) ``top_throughput``
 gave 0.500, and ``top_latency`` and ``top_read_stream`` the figures of the
-table above.
+slices alone.
+
+The last two rows below are commit ``5c4ddda``, the main line with the slices,
+and commit ``a263744``, which takes the AR cycle back. Each was run with
+``make test TESTS="top_throughput top_throughput_s2 ... top_throughput_s8"``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - commit
+     - seed 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - ``5c4ddda``
+     - 0.546
+     - 0.537
+     - 0.520
+     - 0.525
+     - 0.524
+     - 0.525
+     - 0.517
+     - 0.541
+   * - ``a263744``
+     - 0.4998 (missed)
+     - 0.532
+     - 0.539
+     - 0.526
+     - 0.545
+     - 0.516
+     - 0.535
+     - 0.535
+
+The means over the eight seeds are 0.529 and 0.528. A copy of commit
+``a263744`` with the target NI's AR queue of commit ``5c4ddda`` gave 0.546 on
+seed 1, the same 5,826 transactions as ``5c4ddda``, so the other changes of
+that commit leave the traffic cycle for cycle as it was, and the AR offered a
+cycle earlier moves the random traffic of seed 1 onto another course. Run by
+hand with a window of 12,000 cycles instead of 4,000, seed 1 gave 0.526 on
+``a263744`` and 0.536 on ``5c4ddda``. The miss is therefore mostly a low
+stretch of the 4,000-cycle window of that seed. Whether the AR offered a
+cycle earlier costs throughput at all is within the spread of these runs, and
+the test fails.
 
 Before the slices the worst pairs were at 10, 14, 18, 22, 26, 29 and 34
-cycles, so only 5 hops had a cycle to spare, and now no hop count has. The
-test samples one clock phase for each pair, and by the figures of section
-Crossing latency a worse phase can take a 128- or 256-bit target one fabric
-cycle over.
+cycles, with the slices alone at 10, 14, 18, 22, 26, 30 and 34, and with the
+cycle taken back every hop count has one cycle to spare. The test samples
+one clock phase for each pair, and by the figures of section Crossing
+latency a worse phase can add one fabric cycle at a 128- or 256-bit target,
+which would then reach the limit.
 
 Per-ID queues
 -------------
@@ -695,7 +763,9 @@ only a few flops. With ``HeadByLane`` set the user names the lane of the head
 it pops, found a cycle ahead on ``lookup_id_i``, and the lookup answers with the
 lane of a staged push of the same ID. With ``PopByLane`` set the pop takes its
 lane from ``pop_lane_i`` rather than from the head lane, for a user that
-registers its pop and reads another lane's head meanwhile.
+registers its pop and reads another lane's head meanwhile. The head copies of
+all lanes are also outputs (``lane_data_o``), for a user that decodes every
+lane before its lane select.
 
 What each reset does at the ports
 ---------------------------------
@@ -787,11 +857,13 @@ Known gaps:
   fails only because some writes of the test leave their address before their
   data.
 * The crossing latency figures are derived, not measured on their own.
-* The AR slice of a target port adds one endpoint cycle that is not taken
-  back (section Target port slices). ``top_latency`` meets its limit at every
-  hop count with every sampled pair at the limit, and a clock phase that the
-  test does not sample can exceed it by one fabric cycle at a 128- or 256-bit
-  target.
+* ``top_latency`` measures every pair one cycle under its limit, at one
+  clock phase for each pair (section Target port slices). A phase that the
+  test does not sample can add one fabric cycle at a 128- or 256-bit target,
+  which would then reach the limit with no cycle to spare.
+* ``top_throughput`` (seed 1) misses 0.5 with 0.4998 since the AR is offered a
+  cycle earlier, while the mean of the eight seeds is unchanged (section
+  Target port slices).
 * RREADY and BREADY of the wide port reach the per-ID state of the
   downsizer and its pop registers, though no longer the lanes of its queues.
   A register slice on the wide R and B outputs would cut these paths, but

@@ -449,9 +449,14 @@ Timing
 
 ``make synth TOP=tmw_ini_ni`` synthesizes the NI at the ASAP7 slow corner
 against the team's constraints, which put 40 % of the period on every input.
-Every path meets them, with 39.0 ps of slack at the worst one on the RTL of
-commit c85a819 (from the state of a slot into the count of the write
-queue). The run before, at 34.7 ps, had its worst path from the answer
+Every path meets them, with 47.6 ps of slack at the worst one on the RTL of
+commit a263744 (from ``inj_ready_i`` into the count of the write queue).
+That commit takes the round robin of the re-send scheduler from a mask of the
+tiles after the last one served, keeps the done flags for the reorder release
+in registers, and checks the write and re-send candidates through one-hot
+copies of their slots. On commit c85a819 the worst path had 39.0 ps (from
+the state of a slot into the count of the write queue). The run before, at
+34.7 ps, had its worst path from the answer
 offered by the reorder unit into the state of a slot. Two changes took the
 earlier worst paths out of the way: the write split starts from its own
 progress registers (see "Write path"), and each slot checks an answer that
@@ -459,10 +464,11 @@ names it against its own state, so its accept, NACK and answered events
 pass neither the tag's select of the slot nor the fanout of a shared
 result.
 
-In ``make synth TOP=tmw_tile`` the fabric clock has 93.5 ps of slack, and
-its worst path runs inside this NI, from the slot table into the write
-release of the reorder unit. Both figures are short of the margin of about
-150 ps that the full top needs on the NI paths.
+In ``make synth TOP=tmw_tile`` on commit a263744 the fabric clock has 88.2
+ps of slack in tile 0 and 85.8 ps in tile 12, and both worst paths run inside
+this NI, between the reorder unit and the slot table (Physical design note).
+These figures are short of the margin of about 150 ps that the full top
+needs on the NI paths.
 
 The read decision, the header and the state the decision loads follow the
 fabric-side AR, which these constraints let arrive 1041.6 ps into the cycle.

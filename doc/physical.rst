@@ -1241,6 +1241,66 @@ it met, and this one. Tile 0 met both clocks on this commit, with 3.9 ps at
 ``clk`` (from the initiator NI's slot table into its reorder release) and
 58.2 ps at ``ep_clk`` (the read queue of the target downsizer).
 
+Commit ``a263744`` changes the logic behind these paths and behind the ones
+that took their place while it was reworked:
+
+* the re-send scheduler of the slot table picks its destination from a mask
+  of the tiles after the last one served, with one OR tree per tile, where
+  the search from a moving start had synthesized into a chain through all
+  sixteen tiles,
+* the slot table keeps the done flag of every slot in a register for the
+  reorder release, and checks its write and re-send candidates against the
+  table through one-hot copies of their slots,
+* the initiator downsizer works out the groups of a wide R beat that take
+  the narrow beat for every lane, from the lane's head copy
+  (``lane_data_o`` of the ID queue), and the slice's lane selects the
+  result, so the lane select no longer runs through the size and address
+  decode into the select of every data bit of ``ini256_rsp_o``,
+* the burst splitter and the AR copy of the downsizer load their registers
+  without the valid of the port on the enables,
+* the target NI's filter forms both differences to ``expected`` by a
+  parallel prefix and selects the update of ``expected`` from registered
+  candidates (Target network interface note, Timing).
+
+The same commit also offers an AR to the target crossing in the cycle the
+filter issues it (Target network interface note, AXI master side), which
+adds the filter's decision to the crossing's write pointer inside the tile.
+``make synth TOP=tmw_tile SYNTH_THREADS=2`` then gave the figures below, for
+tile 12 with ``SYNTH_PARAMS="Tile=12"``. Both clocks meet in both tiles, and
+the total negative slack is zero.
+
+=====================================  ====================  ====================
+Figure                                 tile 0                tile 12
+=====================================  ====================  ====================
+cells                                  237,104               254,433
+registers                              45,811                50,587
+cell area                              37,497.9              40,060.4
+worst slack, ``clk`` (SS)              88.2                  85.8
+worst slack, ``ep_clk`` (SS)           49.7                  121.8
+slack by the layout estimate           29                    7
+=====================================  ====================  ====================
+
+The worst ``clk`` path of tile 0 runs from the reorder unit's offer
+(``u_ini_ni.u_reorder.offer_q[108]``) into the slot table, and that of tile
+12 from the reorder release's head pointers into its read offset
+(``u_release.rd_offset_q[5]``). The worst ``ep_clk`` paths lie in the read
+queue of the target downsizer in both tiles, from its staged push into a
+head copy (tile 0) and from its free entries into the pool (tile 12). While
+this was reworked, runs of nearly equal RTL moved the worst ``clk`` slack of
+tile 12 by more than 150 ps, each time on a path out of the target NI's
+stage F or the slot table that the list above then shortened, so these
+figures have less margin than they show. Neither tile was laid out on this
+commit, and the full top was not synthesized.
+
+On the same commit ``make synth TOP=tmw_ini_ni`` gave 47.6 ps (worst path
+from ``inj_ready_i`` into the write queue count of the slot table) and
+``make synth TOP=tmw_tgt_ni`` gave 120.0 ps (worst path into ARVALID of
+``axi_req_o``, which now follows the filter's decision, against the output
+budget of 40% that the block constraints give it). The layout estimate of
+the target NI block misses its clock by 1 ps on a path of the same kind.
+Inside the tile that output ends at the crossing's write pointer a few gates
+later, not at a port.
+
 4x4 top synthesis
 ~~~~~~~~~~~~~~~~~
 
