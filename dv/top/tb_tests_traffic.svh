@@ -142,57 +142,6 @@ task automatic test_late_wdata();
   drain(5000);
 endtask
 
-// ZERO-LOAD LATENCY
-// From the AR handshake at the initiator to the AR handshake at the target, counted in fabric
-// clock edges, one transaction at a time.
-task automatic test_latency();
-  int worst[7];
-  int pairs[7][$];
-  bit missed = 1'b0;
-  int order[NumTiles] = '{0, 5, 10, 15, 12, 3, 6, 9, 1, 14, 4, 11, 2, 7, 8, 13};
-  watchdog_limit = fabric_cycle + 60_000;
-  foreach (worst[h]) worst[h] = -1;
-  foreach (order[i]) begin
-    for (int dst = 0; dst < NumTiles; dst++) begin
-      int h = hops(order[i], dst);
-      if (pairs[h].size() < 5) pairs[h].push_back(order[i] * NumTiles + dst);
-    end
-  end
-  for (int h = 0; h <= 6; h++) begin
-    for (int i = 0; i < pairs[h].size(); i++) begin
-      int src = pairs[h][i] / NumTiles;
-      int dst = pairs[h][i] % NumTiles;
-      int unsigned bus = ini_bytes(src);
-      axi_txn t = make_txn(src, 1'b0, private_base(src, dst) + 64, 0, log2_bytes(bus), BurstIncr,
-                           1);
-      sb_entry e;
-      int cycles;
-      wait_fabric(60);
-      e = sb.start(t);
-      ini_queue[src].push_back(t);
-      wait_txn(t);
-      wait_fabric(2);
-      cycles = int'(e.first_exec_valid - t.request_cycle);
-      if (e.first_exec_valid < 0) begin
-        test_error($sformatf("latency: read %0d to %0d never reached the target", src, dst));
-        continue;
-      end
-      $display("latency: hops %0d tile %0d (%0d-bit) to %0d (%0d-bit): %0d fabric cycles, limit %0d%s",
-               h, src, 8 * bus, dst, 8 * tgt_bytes(dst), cycles, latency_limit(h),
-               cycles > latency_limit(h) ? ", MISSED" : "");
-      if (cycles > worst[h]) worst[h] = cycles;
-    end
-  end
-  $display("latency: hops  worst  limit  result");
-  for (int h = 0; h <= 6; h++) begin
-    $display("latency: %4d  %5d  %5d  %s", h, worst[h], latency_limit(h),
-             worst[h] <= latency_limit(h) ? "met" : "missed");
-    if (worst[h] > latency_limit(h)) missed = 1'b1;
-  end
-  if (missed) test_error("zero-load latency target missed");
-  drain(2000);
-endtask
-
 // THROUGHPUT
 // Every initiator keeps 64-byte reads and writes to uniform random targets in flight. A
 // completed transaction counts six flits: a write carries five flits out and one back, a read
@@ -225,42 +174,4 @@ task automatic test_throughput();
   traffic_stop = 1'b1;
   wait fork;
   drain(20_000);
-endtask
-
-// ONE TILE'S READ STREAM
-// Tile 5 keeps 64-byte reads to tile 6 in flight with a zero-latency slave. The local output
-// carries the five-flit responses, which limits the stream to one read every five cycles.
-task automatic test_read_stream();
-  int unsigned bus = ini_bytes(5);
-  int unsigned window = 4000;
-  int unsigned count_before;
-  real rate;
-  void'($value$plusargs("window=%d", window));
-  watchdog_limit = fabric_cycle + longint'(window) + 30_000;
-  traffic_stop = 1'b0;
-  fork
-    begin
-      int n = 0;
-      while (!traffic_stop) begin
-        axi_txn t;
-        while (open_count(5) >= 48 && !traffic_stop) @(posedge ep_clk[5]);
-        if (traffic_stop) break;
-        t = make_txn(5, 1'b0, private_base(5, 6) + addr_t'(64 * (n % 256)), PieceBytes / bus - 1,
-                     log2_bytes(bus), BurstIncr, n % 4);
-        issue(t);
-        n++;
-        @(posedge ep_clk[5]);
-      end
-    end
-  join_none
-  wait_fabric(1000);
-  count_before = sb.completed;
-  wait_fabric(window);
-  rate = real'(sb.completed - count_before) / real'(window);
-  $display("read_stream: %0d reads in %0d fabric cycles, one read every %.2f cycles, limit one every 5",
-           sb.completed - count_before, window, rate > 0.0 ? 1.0 / rate : 0.0);
-  if (sb.completed == count_before) test_error("no read completed in the measured window");
-  traffic_stop = 1'b1;
-  wait fork;
-  drain(10_000);
 endtask

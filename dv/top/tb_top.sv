@@ -263,6 +263,7 @@ module tb_top;
   `include "tb_tests_resend.svh"
   `include "tb_tests_e2e.svh"
   `include "tb_tests_conv.svh"
+  `include "tb_tests_perf.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
