@@ -286,11 +286,13 @@ on success.
        AW, with four reads to the same target behind it; no SLVERR, correct
        data, non-critical and critical
      - read latency while the write waits
-   * - ``top_latency``
+   * - ``top_latency_y0`` to ``_y3``
      - zero-load latency from the AR handshake at the initiator to the AR
-       handshake at the target, five pairs per hop count 0 to 6, against
-       10 plus 4 per hop; a miss fails the test
-     - worst latency per hop count
+       handshake at the target, one read at a time, for every pair whose
+       source lies in mesh row 0 to 3, each pair in up to 64 phase cells of
+       its clocks (Latency and read stream below). Every read over 10 plus 4
+       per hop fabric cycles fails the test
+     - worst latency per hop count and per width pair, longest elapsed time
    * - ``top_throughput``
      - uniform random 64-byte reads and writes from all sixteen masters with
        no faults, zero slave latency and no backpressure; 1,000 cycles of
@@ -299,8 +301,9 @@ on success.
      - accepted flits per node per cycle
    * - ``top_read_stream``
      - DR-14: tile 5 keeps up to 48 64-byte reads to tile 6 in flight with a
-       zero-latency slave for 4,000 cycles after 1,000 of warm-up
-     - reads per cycle beside the limit of one every five cycles
+       zero-latency slave. The 4,000 reads after the 100th completion must
+       complete within 5 × 4,000 + 1 fabric cycles, or the test fails
+     - fabric cycles per read
    * - ``top_reset_fabric``
      - two fabric resets 150 to 225 cycles apart under random traffic (20
        transactions per master), each with reads presented in its last and
@@ -917,6 +920,42 @@ write carries five flits out and one back and a read one out and five back.
 The figure is the number of completed transactions in the measured window
 times six, divided by sixteen nodes and by the window in fabric cycles.
 
+Latency and read stream
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The latency requirement is given in fabric cycles, and we count it as the
+architecture's budget does, in rising edges of the fabric clock. A read's
+latency is the number of fabric edges from the AR handshake at the initiator
+port up to, and not including, the target clock edge at which the target port
+offers its AR (the slave is always ready in this test). The hop count is
+worked out in the test from the tile coordinates (``x = t % 4``,
+``y = t / 4``), and the limit is 10 plus 4 per hop. The test also prints the
+elapsed time between the two handshakes in fabric periods. It is longer than
+the edge count by the phase at each end and is not checked.
+
+The latency of a pair depends on two phases: that of the initiator clock at
+the fabric clock, where the AR enters the fabric, and that of the target clock
+at the fabric clock, where it leaves. The fabric between the two crossings is
+synchronous, so the second phase is fixed by the fabric edge that follows the
+handshake. The test learns the first edge and the period of every clock and
+places each read at a chosen handshake edge. A pair is read in a grid of
+4 × 16 cells: the handshake's phase at the fabric clock in quarters of a
+fabric period, and the target clock's phase at the next fabric edge in
+sixteenths of its own period. Each cell takes one read. Pairs whose clocks
+never reach some cells within 4,000 endpoint cycles, such as a tile reading
+its own target or a target whose period shares a large factor with the
+fabric period, are read in every cell they reach. Each read starts 24 fabric
+cycles after the previous one completed, so the fabric is idle.
+
+The read stream is measured in steady state. The window opens at the 100th
+completion, well after the first response and after the 32 slots have turned
+over three times, and it spans the next 4,000 reads (20,000 cycles at the
+limit). Its ends are completions seen on the endpoint clock of tile 5, so the
+edge count between them can differ by one from the count between the fabric
+edges that delivered them. A stream at exactly one read every five cycles
+therefore reads at most 20,001 cycles, which is the bound. A stream that loses
+one cycle in 2,000 reads exceeds it.
+
 Checking the checker
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -988,7 +1027,7 @@ Review cases
      - ``top_crit_corrupt``
      -
    * - DR-12
-     - ``top_latency`` and the header budget assertion of the top
+     - ``top_latency_y0`` to ``_y3`` and the header budget assertion of the top
      -
    * - DR-13
      - ``top_strobe_resend``, ``top_strobe_resend_narrow``
@@ -1268,7 +1307,7 @@ and the sweep come from that run.
      - pass
      - reads done 65 to 108 cycles after their AR while the write data
        waited
-   * - ``top_latency``
+   * - ``top_latency_y0`` to ``_y3``
      - pass
      - see below
    * - ``top_throughput``
@@ -1277,7 +1316,8 @@ and the sweep come from that run.
        4,000 cycles after 1,000 of warm-up)
    * - ``top_read_stream``
      - pass
-     - one read every 5.00 cycles (800 reads in 4,000 cycles), at the limit
+     - one read every 5.0000 cycles (reads 100 to 4,100 in 20,000 cycles
+       against the bound of 20,001), at the limit
    * - ``top_hold_response``
      - pass
      -
@@ -1416,23 +1456,33 @@ and the sweep come from that run.
      - pass (earlier run)
      - see below
 
-Zero-load latency from AR to AR, worst of the pairs measured at each hop
-count, against 10 plus 4 per hop (``make test TESTS=top_latency``):
+Zero-load latency from AR to AR over every pair and every phase cell it
+reaches, against 10 plus 4 per hop (``make test TESTS="top_latency_y0
+top_latency_y1 top_latency_y2 top_latency_y3"``, commits 18fdb75 and
+703b810, the RTL of 5c4ddda). The longest elapsed time is printed, not
+checked:
 
-======  =====  =====  ======================================================
-hops    worst  limit  note
-======  =====  =====  ======================================================
-0       10     10     met, 9 on four pairs and 10 on one
-1       14     14     met, 13 or 14 on five pairs
-2       18     18     met, 17 or 18 on five pairs
-3       21     22     met, 21 on five pairs
-4       26     26     met, 25 or 26 on five pairs
-5       30     30     met, 29 or 30 on five pairs
-6       33     34     met, 33 on the four pairs of that distance
-======  =====  =====  ======================================================
+======  =====  =====  =====  ===============  ==============================
+hops    pairs  worst  limit  longest elapsed  note
+======  =====  =====  =====  ===============  ==============================
+0       16     10     10     10.88 periods    met, 10 in every read
+1       48     14     14     14.87 periods    met, 14 in every read
+2       68     18     18     18.88 periods    met, 18 in every read
+3       64     22     22     22.89 periods    met, 22 in every read
+4       40     26     26     26.88 periods    met, 26 in every read
+5       16     30     30     30.88 periods    met, 30 in every read
+6       4      34     34     34.87 periods    met, 34 in every read
+======  =====  =====  =====  ===============  ==============================
 
-Every read ended OKAY at its first attempt. Pairs of 0 to 2 hops meet the
-limit with no cycle to spare, as the architecture's budget has none.
+The four tests made 15,075 reads. 224 of the 256 pairs reached all 64
+phase cells, and the others every cell their clocks reach (7 to 46). Every read
+ended OKAY, and no pair took a different number of cycles in any cell, at any
+initiator and target width. The AR path therefore sits at its limit at every
+phase the testbench produces, with no cycle to spare, as the architecture's
+budget has none. In elapsed time the longest read of each hop count is 0.87
+to 0.89 fabric periods over the limit, and that of each width pair 0.82 to
+0.89. The edge count leaves out the time from the handshake to the next fabric edge and from the
+last fabric edge to the target's AR, and the elapsed time holds both.
 
 Fault maps on an idle fabric, from ``top_fault_single`` and
 ``top_fault_double`` on an earlier commit, with the faults forced before any
@@ -1978,6 +2028,16 @@ Limits of the testbench
   once on one link and once on one router.
 - The update time of the domain registers after a kill (4 cycles per hop) is
   not measured.
+- Zero-delay simulation never resolves a synchronizer late. Where an
+  endpoint edge falls inside the setup window of a fabric edge, or the
+  reverse, silicon can capture one cycle later and add one cycle to the
+  latency at that crossing, and the architecture's budget has no cycle for
+  it. No endpoint edge of the testbench ever coincides with a fabric edge,
+  so the latency tests cannot show this.
+- The read stream is measured from tile 5 to tile 6, one hop, whose round
+  trip is far shorter than the 160 cycles for which the architecture sizes
+  the 32 slots. The stream at a long round trip is measured only by
+  ``ini_throughput`` with a modelled fabric, at one read every 5.59 cycles.
 - A hold of a response VC with its refund is tested on one link and one
   VC (``top_response_hold``), for 300 cycles, within the lifetime.
 - The judgement over several maps has no notion of time. Any leg may be
