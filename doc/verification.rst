@@ -301,7 +301,7 @@ on success.
      - accepted flits per node per cycle
    * - ``top_read_stream``
      - DR-14: tile 5 keeps up to 48 64-byte reads to tile 6 in flight with a
-       zero-latency slave. The 4,000 reads after the 100th completion must
+       zero-latency slave. The 4,000 reads after the 101st completion must
        complete within 5 × 4,000 + 1 fabric cycles, or the test fails
      - fabric cycles per read
    * - ``top_reset_fabric``
@@ -947,7 +947,7 @@ its own target or a target whose period shares a large factor with the
 fabric period, are read in every cell they reach. Each read starts 24 fabric
 cycles after the previous one completed, so the fabric is idle.
 
-The read stream is measured in steady state. The window opens at the 100th
+The read stream is measured in steady state. The window opens at the 101st
 completion, well after the first response and after the 32 slots have turned
 over three times, and it spans the next 4,000 reads (20,000 cycles at the
 limit). Its ends are completions seen on the endpoint clock of tile 5, so the

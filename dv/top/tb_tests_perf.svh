@@ -250,8 +250,8 @@ endtask
 // Tile 5 keeps 64-byte reads to tile 6 in flight with a zero-latency slave. The local output
 // carries the five-flit responses, which limits the stream to one read every five cycles. The
 // window opens at a completion well after the first response, once the slots have turned over,
-// and spans enough reads that the endpoint clock edges at its two ends move the result by less
-// than one cycle in total.
+// and spans so many reads that the endpoint clock edges at its two ends, which can move the
+// count by one cycle, cannot decide the result.
 task automatic test_read_stream();
   int unsigned bus = ini_bytes(5);
   int unsigned skip = 100;
