@@ -202,7 +202,7 @@ The cases above are run by these tests of the test list. Where a row names no te
    * - DR-13
      - ``top_strobe_resend``, ``top_strobe_resend_narrow``
    * - DR-14
-     - ``ini_throughput`` prints the read stream of one initiator
+     - ``ini_throughput`` checks the read stream of one initiator at a 160-cycle round trip against one read every five cycles, and fails (expected failure ``slot-held-past-round-trip``)
    * - DR-15
      - ``make sweep`` outside CI: every map in 10,747 s on four jobs (Verification note, Fault sweep under traffic)
    * - DR-16

@@ -501,8 +501,9 @@ Results
      - 1 cycle (``ini_latency``)
    * - 64-byte reads at a 160-cycle fabric round trip
      - 32 slots cover the round trip, one read every 5 cycles
-     - one read every 5.6 cycles; a slot lives for the round trip plus
-       about 19 cycles of the NI (``ini_throughput``)
+     - missed: one read every 5.59 cycles, because a slot lives for the
+       round trip plus about 19 cycles of the NI (``ini_throughput``,
+       expected failure)
 
 Tests
 -----

@@ -2206,7 +2206,8 @@ Limits of the testbench
 - The read stream is measured from tile 5 to tile 6, one hop, whose round
   trip is far shorter than the 160 cycles for which the architecture sizes
   the 32 slots. The stream at a long round trip is measured only by
-  ``ini_throughput`` with a modelled fabric, at one read every 5.59 cycles.
+  ``ini_throughput`` with a modelled fabric, at one read every 5.59 cycles,
+  which misses the limit (expected failure ``slot-held-past-round-trip``).
 - A hold of a response VC with its refund is tested on one link and one
   VC (``top_response_hold``), for 300 cycles, within the lifetime.
 - The judgement over several maps has no notion of time. Any leg may be

@@ -138,10 +138,11 @@ task automatic test_throughput();
     end
     if (n != 0) $display("throughput: AR handshake to last R beat %0d cycles on average", sum / n);
   end
-  bound = 32.0 / 180.0;
+  // One read every five cycles at the modelled 160-cycle round trip
+  bound = 1.0 / 5.0;
   $display("throughput: %0d reads of 64 bytes in %0d cycles, %f reads per cycle (one per %f cycles)", reads,
            stop - start, rate, 1.0 / rate);
-  if (rate < bound) fail($sformatf("read rate %f below 32 slots over 180 cycles", rate));
+  if (rate < bound) fail($sformatf("read rate %f below one read every five cycles", rate));
   drain();
   expect_clean();
 endtask
