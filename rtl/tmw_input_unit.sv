@@ -278,23 +278,29 @@ module tmw_input_unit
   // LOOKAHEAD
   // The route unit works for the neighbour that the head goes to, with that
   // neighbour's mirrored domain registers. One route unit per possible
-  // direction runs with its neighbour's coordinates as constants, and the
-  // head's own output port only picks the result. This keeps the port mux
-  // off the front of the route function, the longest logic of stage 1.
-  port_e                       here_port;
-  port_e        [NumDirs-1:0]  ahead_port;
-  route_state_t [NumDirs-1:0]  ahead_state;
-  logic         [NumDirs-1:0]  ahead_unreachable;
-  logic         [NumDirs-1:0]  ahead_early;
-  port_e                       next_port;
-  route_state_t                next_state;
-  logic                        next_unreachable;
-  logic                        next_early;
-  logic                        out_class;
-  logic         [   VcW-1:0]   out_vc;
-  logic                        class_east;
-  logic                        request;
-  logic                        pair_parity;
+  // direction and per algorithm runs with the neighbour's coordinates and the
+  // algorithm as constants. The head's output port picks the result of each
+  // algorithm, and the algorithm bit picks between the two last. The bit
+  // arrives with the tile's flit and would otherwise steer the axis muxes of
+  // every route unit and early flag, about 40 loads deep in stage 1.
+  localparam int unsigned NumAlgs = 2;
+
+  // Routing fields and class of a head under one algorithm
+  typedef struct packed {
+    port_e        out_port;
+    logic         unreachable;
+    route_state_t route_state;
+    logic         out_class;
+    logic         early;
+  } head_route_t;
+
+  port_e                      here_port;
+  logic                       class_turn;  // the turn alone asks for class 1
+  logic                       request;
+  logic                       pair_parity;
+  head_route_t [NumAlgs-1:0]  alg_route;
+  head_route_t                head_route;
+  logic        [    VcW-1:0]  out_vc;
 
   // The target drops a request that overtook an earlier one of its source with
   // a NACK (reason early), so every request of one source and destination
@@ -305,68 +311,97 @@ module tmw_input_unit
   assign pair_parity = ^{in_header.src, in_header.dst};
 
   assign here_port = in_ctrl.unreachable ? PortL : in_ctrl.out_port;
-  assign out_class = class_after(in_vc[0], Port, here_port)
-      || (request && next_early && pair_parity);
-  assign out_vc = {in_vc[1], out_class};
+  assign class_turn = class_after(in_vc[0], Port, here_port);
 
-  for (genvar d = 0; d < NumDirs; d++) begin : g_ahead
-    // No head leaves by its own input port or toward the mesh edge
-    if (d != int'(Port)
-        && mesh_edge_distance(tile_coord(Tile), port_e'(d), Cfg.mesh_x, Cfg.mesh_y) != '0)
-    begin : g_route
-      tmw_route_unit #(
-        .Cfg(Cfg)
-      ) u_route (
-        .router_i     (neighbor(tile_coord(Tile), port_e'(d))),
-        .dr_i         (neighbor_dr_i[d]),
-        .in_port_i    (opposite(port_e'(d))),
-        .dst_i        (tile_coord(in_header.dst)),
-        .alg_i        (in_ctrl.alg),
-        .state_i      (in_ctrl.route_state),
-        .out_port_o   (ahead_port[d]),
-        .state_o      (ahead_state[d]),
-        .unreachable_o(ahead_unreachable[d])
-      );
+  for (genvar a = 0; a < NumAlgs; a++) begin : g_alg
+    port_e        [NumDirs-1:0] ahead_port;
+    route_state_t [NumDirs-1:0] ahead_state;
+    logic         [NumDirs-1:0] ahead_unreachable;
+    logic         [NumDirs-1:0] ahead_early;
+    port_e                      next_port;
+    route_state_t               next_state;
+    logic                       next_unreachable;
+    logic                       next_early;
+    logic                       out_class;
+    logic                       class_east;
 
-      assign ahead_early[d] = early_hop(
-          neighbor(tile_coord(Tile), port_e'(d)),
-          neighbor_dr_i[d][PortN],
-          neighbor_dr_i[d][PortS],
-          neighbor_dr_i[d][PortW],
-          port_e'(d),
-          tile_coord(in_header.dst),
-          in_ctrl.alg
-      );
-    end else begin : g_none
-      assign ahead_port[d] = PortL;
-      assign ahead_state[d] = '0;
-      assign ahead_unreachable[d] = 1'b1;
-      assign ahead_early[d] = 1'b0;
+    for (genvar d = 0; d < NumDirs; d++) begin : g_ahead
+      // No head leaves by its own input port or toward the mesh edge
+      if (d != int'(Port)
+          && mesh_edge_distance(tile_coord(Tile), port_e'(d), Cfg.mesh_x, Cfg.mesh_y) != '0)
+      begin : g_route
+        tmw_route_unit #(
+          .Cfg(Cfg)
+        ) u_route (
+          .router_i     (neighbor(tile_coord(Tile), port_e'(d))),
+          .dr_i         (neighbor_dr_i[d]),
+          .in_port_i    (opposite(port_e'(d))),
+          .dst_i        (tile_coord(in_header.dst)),
+          .alg_i        (alg_e'(a)),
+          .state_i      (in_ctrl.route_state),
+          .out_port_o   (ahead_port[d]),
+          .state_o      (ahead_state[d]),
+          .unreachable_o(ahead_unreachable[d])
+        );
 
-      logic unused_dr;
-      assign unused_dr = ^neighbor_dr_i[d];
+        assign ahead_early[d] = early_hop(
+            neighbor(tile_coord(Tile), port_e'(d)),
+            neighbor_dr_i[d][PortN],
+            neighbor_dr_i[d][PortS],
+            neighbor_dr_i[d][PortW],
+            port_e'(d),
+            tile_coord(in_header.dst),
+            alg_e'(a)
+        );
+      end else begin : g_none
+        assign ahead_port[d] = PortL;
+        assign ahead_state[d] = '0;
+        assign ahead_unreachable[d] = 1'b1;
+        assign ahead_early[d] = 1'b0;
+
+        logic unused_dr;
+        assign unused_dr = ^neighbor_dr_i[d];
+      end
     end
-  end
 
-  always_comb begin
-    next_port = PortL;
-    next_state = '0;
-    next_unreachable = 1'b1;
-    next_early = 1'b0;
-    for (int d = 0; d < NumDirs; d++) begin
-      if (here_port == port_e'(d)) begin
-        next_port = ahead_port[d];
-        next_state = ahead_state[d];
-        next_unreachable = ahead_unreachable[d];
-        next_early = ahead_early[d];
+    always_comb begin
+      next_port = PortL;
+      next_state = '0;
+      next_unreachable = 1'b1;
+      next_early = 1'b0;
+      for (int d = 0; d < NumDirs; d++) begin
+        if (here_port == port_e'(d)) begin
+          next_port = ahead_port[d];
+          next_state = ahead_state[d];
+          next_unreachable = ahead_unreachable[d];
+          next_early = ahead_early[d];
+        end
+      end
+    end
+
+    // A packet that leaves in class 1 must never move east at the next router.
+    // No path of the routing function asks for it, so only a header outside
+    // every path gets here, and it is ejected there as unreachable.
+    assign out_class = class_turn || (request && next_early && pair_parity);
+    assign class_east = out_class && next_port == PortE;
+
+    always_comb begin
+      alg_route[a] = '0;
+      alg_route[a].out_port = PortL;
+      alg_route[a].out_class = out_class;
+      alg_route[a].early = next_early && !out_class && !request;
+      if (in_ctrl.unreachable || class_east) begin
+        alg_route[a].unreachable = 1'b1;
+      end else if (here_port != PortL) begin
+        alg_route[a].out_port = next_port;
+        alg_route[a].unreachable = next_unreachable;
+        alg_route[a].route_state = next_state;
       end
     end
   end
 
-  // A packet that leaves in class 1 must never move east at the next router.
-  // No path of the routing function asks for it, so only a header outside
-  // every path gets here, and it is ejected there as unreachable.
-  assign class_east = out_class && next_port == PortE;
+  assign head_route = alg_route[in_ctrl.alg];
+  assign out_vc = {in_vc[1], head_route.out_class};
 
   // OUTGOING CONTROL
   // A head gets the next router's routing fields, the other flits carry type,
@@ -380,19 +415,9 @@ module tmw_input_unit
     in_out_ctrl.poison = in_ctrl.poison || in_flit_error;
     in_out_ctrl.alg = in_ctrl.alg;
     if (in_head) begin
-      if (in_ctrl.unreachable) begin
-        in_out_ctrl.out_port = PortL;
-        in_out_ctrl.unreachable = 1'b1;
-      end else if (here_port == PortL) begin
-        in_out_ctrl.out_port = PortL;
-      end else if (class_east) begin
-        in_out_ctrl.out_port = PortL;
-        in_out_ctrl.unreachable = 1'b1;
-      end else begin
-        in_out_ctrl.out_port = next_port;
-        in_out_ctrl.unreachable = next_unreachable;
-        in_out_ctrl.route_state = next_state;
-      end
+      in_out_ctrl.out_port = head_route.out_port;
+      in_out_ctrl.unreachable = head_route.unreachable;
+      in_out_ctrl.route_state = head_route.route_state;
     end
   end
 
@@ -464,7 +489,7 @@ module tmw_input_unit
     if (!dead_i && in_head) begin
       write_port = here_port;
       write_out_vc = out_vc;
-      write_early = next_early && !out_class && !request;
+      write_early = head_route.early;
       write_qos = in_header.qos;
     end else begin
       write_port = packet_port_q[write_vc];
