@@ -814,25 +814,27 @@ module tmw_input_unit
     end
   end
 
-  // Both outcomes are settled before the grant, which arrives late in stage
-  // 2, so only the last select waits for it.
+  // Every outcome is settled before the grant, which arrives late in stage 2.
+  // The VC index of the grant comes from the input arbiter and is earlier, so
+  // it picks first and the grant flag alone drives the last select of each
+  // front field.
   front_fields_t [NumVcs-1:0] front_after_pop;
-  logic          [NumVcs-1:0] load_after_pop;
-  logic          [NumVcs-1:0] load_without_pop;
+  front_fields_t [NumVcs-1:0] front_popped;   // next front when this VC is popped
+  front_fields_t [NumVcs-1:0] front_kept;     // next front without a pop
+  front_fields_t [NumVcs-1:0] front_granted;  // next front when some VC is popped
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
       front_after_pop[v] = (count_q[v] > count_t'(1)) ? behind[v] : written;
-      load_after_pop[v] = count_q[v] > count_t'(1) || push[v];
-      load_without_pop[v] = push[v] && count_q[v] == '0;
+      front_popped[v] = (count_q[v] > count_t'(1) || push[v]) ? front_after_pop[v] : front_q[v];
+      front_kept[v] = (push[v] && count_q[v] == '0) ? written : front_q[v];
+      front_granted[v] = grant_vc_i == VcW'(v) ? front_popped[v] : front_kept[v];
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int v = 0; v < NumVcs; v++) begin
-      if (pop[v] ? load_after_pop[v] : load_without_pop[v]) begin
-        front_q[v] <= pop[v] ? front_after_pop[v] : written;
-      end
+      front_q[v] <= grant_i ? front_granted[v] : front_kept[v];
     end
   end
 
