@@ -280,9 +280,9 @@ module tmw_input_unit
   // neighbour's mirrored domain registers. One route unit per possible
   // direction and per algorithm runs with the neighbour's coordinates and the
   // algorithm as constants. The head's output port picks the result of each
-  // algorithm, and the algorithm bit picks between the two last. The bit
-  // arrives with the tile's flit and would otherwise steer the axis muxes of
-  // every route unit and early flag, about 40 loads deep in stage 1.
+  // algorithm, and the algorithm bit picks between the two last. On the local
+  // port the bit arrives late with the tile's flit, and it would otherwise
+  // steer the axis selects of every route unit and early flag.
   localparam int unsigned NumAlgs = 2;
 
   // Routing fields and class of a head under one algorithm
@@ -300,6 +300,7 @@ module tmw_input_unit
   logic                       pair_parity;
   head_route_t [NumAlgs-1:0]  alg_route;
   head_route_t                head_route;
+  logic                       out_class;
   logic        [    VcW-1:0]  out_vc;
 
   // The target drops a request that overtook an earlier one of its source with
@@ -322,7 +323,7 @@ module tmw_input_unit
     route_state_t               next_state;
     logic                       next_unreachable;
     logic                       next_early;
-    logic                       out_class;
+    logic                       head_class;
     logic                       class_east;
 
     for (genvar d = 0; d < NumDirs; d++) begin : g_ahead
@@ -382,14 +383,14 @@ module tmw_input_unit
     // A packet that leaves in class 1 must never move east at the next router.
     // No path of the routing function asks for it, so only a header outside
     // every path gets here, and it is ejected there as unreachable.
-    assign out_class = class_turn || (request && next_early && pair_parity);
-    assign class_east = out_class && next_port == PortE;
+    assign head_class = class_turn || (request && next_early && pair_parity);
+    assign class_east = head_class && next_port == PortE;
 
     always_comb begin
       alg_route[a] = '0;
       alg_route[a].out_port = PortL;
-      alg_route[a].out_class = out_class;
-      alg_route[a].early = next_early && !out_class && !request;
+      alg_route[a].out_class = head_class;
+      alg_route[a].early = next_early && !head_class && !request;
       if (in_ctrl.unreachable || class_east) begin
         alg_route[a].unreachable = 1'b1;
       end else if (here_port != PortL) begin
@@ -401,7 +402,8 @@ module tmw_input_unit
   end
 
   assign head_route = alg_route[in_ctrl.alg];
-  assign out_vc = {in_vc[1], head_route.out_class};
+  assign out_class = head_route.out_class;
+  assign out_vc = {in_vc[1], out_class};
 
   // OUTGOING CONTROL
   // A head gets the next router's routing fields, the other flits carry type,
