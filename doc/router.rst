@@ -125,7 +125,10 @@ RAM (the 19-bit outgoing control word), both ``tmw_ram_1r1w`` and below the
 The same fields are kept for every entry. The front register is loaded from
 the entry behind the front when a VC is popped, or from the flit being
 written when the VC held one flit or none. The allocators thus start from
-flops. The RAM read address in stage 2 is the read pointer of the VC that the
+flops. The next front is prepared for a pop of the VC and for no pop, and the
+VC index of the grant, which leaves the input arbiter, picks between them
+before the grant flag, which leaves the output arbiters. The grant flag
+drives only the last select of every front field. The RAM read address in stage 2 is the read pointer of the VC that the
 input's switch arbiter picked, and the data is there in stage 3. The read
 registers load in every cycle in which the port holds a flit, so the late
 grant drives no read enable. Their word is used only in the cycle after a
@@ -178,11 +181,16 @@ leaves in class 1 (``a_class_one_leaves_in_class_one``), and that a head that
 may leave in class 1 never carries E as its lookahead
 (``a_early_never_east``).
 
-Each input unit holds one route unit per direction a head can leave by (not
-its own input port, not toward the mesh edge), each with that neighbour's
-coordinates as constants and its mirrored domain registers. The head's
-output port picks one result. The route function is the longest logic of
-stage 1, and this keeps the port selection off its inputs.
+Each input unit holds two route units per direction a head can leave by (not
+its own input port, not toward the mesh edge), one for each algorithm, each
+with that neighbour's coordinates and its algorithm as constants and the
+neighbour's mirrored domain registers. The early flag is formed the same way.
+For each algorithm the head's output port picks one result, and the class and
+routing fields follow from it. The algorithm bit of the head then picks one
+of the two sets. The route function is the longest logic of stage 1, and
+this keeps both the port selection and the algorithm off its inputs. On the
+local port the algorithm bit arrives late with the tile's flit, and it only
+steers the last select.
 
 Slot ages
 ~~~~~~~~~
