@@ -19,6 +19,7 @@ module tmw_vc_alloc
   logic [NumPorts-1:0][NumVcs-1:0] held_q;        // [input][vc] its packet owns an output VC
   logic [NumPorts-1:0][NumVcs-1:0] held_class_q;  // [input][vc] class of that output VC
   logic [NumPorts-1:0][NumVcs-1:0] choice_q;      // [input][vc] class offered to an early head
+  logic [NumPorts-1:0][NumVcs-1:0] refused_q;     // [input][vc] early head refused last cycle
 
   // CLASS CHOICE
   // An early head may take either output VC of its message class. The choice
@@ -26,6 +27,12 @@ module tmw_vc_alloc
   // only a select in front of the allocators. A stale choice costs the head a
   // cycle and never a wrong VC. Class 1 goes first, because class 0 also
   // carries every packet that may not switch.
+  //
+  // A head that is refused in its first cycle gets the choice made from its
+  // own two VCs in that cycle, and keeps it from then on until it is granted.
+  // A choice that kept following the VCs would stay one cycle behind them
+  // when they swap state every cycle, and the head would wait without a
+  // bound. Frozen, it waits for one VC like any other head.
   logic [NumPorts-1:0][NumVcs-1:0] usable;  // [output][out vc] free with a credit
   logic [NumPorts-1:0][NumVcs-1:0] choice_next;
 
@@ -43,7 +50,9 @@ module tmw_vc_alloc
             class_usable[1] = usable[o][{front_i[p][v].out_vc[1], 1'b1}];
           end
         end
-        if (class_usable[1]) begin
+        if (refused_q[p][v]) begin
+          choice_next[p][v] = choice_q[p][v];
+        end else if (class_usable[1]) begin
           choice_next[p][v] = 1'b1;
         end else if (class_usable[0]) begin
           choice_next[p][v] = 1'b0;
@@ -54,9 +63,16 @@ module tmw_vc_alloc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      choice_q <= '1;
+      choice_q  <= '1;
+      refused_q <= '0;
     end else begin
       choice_q <= choice_next;
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          refused_q[p][v] <= front_i[p][v].valid && front_i[p][v].head && front_i[p][v].early
+              && !vc_grant_i[p][v];
+        end
+      end
     end
   end
 
@@ -186,6 +202,11 @@ module tmw_vc_alloc
       a_class_not_lowered :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         front_i[p][v].valid && front_i[p][v].head |-> out_class_o[p][v] >= front_i[p][v].out_vc[0]);
+      // An early head refused twice keeps its class until it is granted
+      a_choice_frozen :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (front_i[p][v].valid && front_i[p][v].head && front_i[p][v].early && !vc_grant_i[p][v]) [* 2]
+            |=> $stable(out_class_o[p][v]));
     end
   end
 
