@@ -127,6 +127,62 @@ module fv_alloc
     end
   end
 
+  // CLASS CHOICE VIEW
+  // The two output VCs an early head may take, usable when free and with a
+  // credit, and the same of the previous cycle
+  logic [NumPorts-1:0][NumVcs-1:0][1:0] usable;
+  logic [NumPorts-1:0][NumVcs-1:0][1:0] usable_q;
+  logic [NumPorts-1:0][NumVcs-1:0]      early_head;
+  logic [NumPorts-1:0][NumVcs-1:0]      choice_ok;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        port_e o;
+        o = front_i[p][v].out_port;
+        early_head[p][v] = front_i[p][v].valid && front_i[p][v].head && front_i[p][v].early;
+        for (int c = 0; c < 2; c++) begin
+          usable[p][v][c] = o <= PortL && !own_q[o][{front_i[p][v].out_vc[1], 1'(c)}]
+              && has_credit_i[o][{front_i[p][v].out_vc[1], 1'(c)}];
+        end
+        choice_ok[p][v] = usable[p][v][out_class[p][v]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) usable_q <= usable;
+
+  // EARLY WAIT
+  // An early head may be offered a new class in its second cycle at the
+  // front. From its third cycle it waits for the VC of the class it was
+  // offered in its second.
+  logic [NumPorts-1:0][NumVcs-1:0] refused;          // early head not granted
+  logic [NumPorts-1:0][NumVcs-1:0] refused_q;        // in the last cycle
+  logic [NumPorts-1:0][NumVcs-1:0] refused_twice_q;  // in the last two cycles
+  logic [NumPorts-1:0][NumVcs-1:0] wait_class_q;
+
+  assign refused = early_head & ~vc_grant_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_q       <= '0;
+      refused_twice_q <= '0;
+    end else begin
+      refused_q       <= refused;
+      refused_twice_q <= refused & refused_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (refused[p][v] && refused_q[p][v] && !refused_twice_q[p][v]) begin
+          wait_class_q[p][v] <= out_class[p][v];
+        end
+      end
+    end
+  end
+
   // GRANT VIEW
   // Inputs granted toward each output, the last of them and its output VC.
   logic  [NumPorts-1:0][NumPorts-1:0] to_out;        // [output][input]
@@ -157,6 +213,7 @@ module fv_alloc
       for (int v = 0; v < NumVcs; v++) begin
         port_e          o;
         logic [VcW-1:0] w;
+        logic [VcW-1:0] w_wait;
         o = front_chosen[p][v].out_port;
         w = front_chosen[p][v].out_vc;
         if (front_chosen[p][v].head) begin
@@ -167,37 +224,17 @@ module fv_alloc
         credit_ok[p][v] = out_dead_i[o] || has_credit_i[o][w];
         cfg_ok[p][v] = !cfg_pending_i[o];
         // A head is eligible with its output VC free, a body or tail flit always
-        // holds its VC under the contract.
-        eligible[p][v] = front_chosen[p][v].valid && (!front_chosen[p][v].head || !own_q[o][w])
-            && credit_ok[p][v] && cfg_ok[p][v];
+        // holds its VC under the contract. An early head refused twice is
+        // eligible with the VC it waits for, whatever class the allocator
+        // offers it now.
+        w_wait = w;
+        if (early_head[p][v] && refused_twice_q[p][v]) w_wait[0] = wait_class_q[p][v];
+        eligible[p][v] = front_chosen[p][v].valid
+            && (!front_chosen[p][v].head || !own_q[o][w_wait])
+            && (out_dead_i[o] || has_credit_i[o][w_wait]) && cfg_ok[p][v];
       end
     end
   end
-
-  // CLASS CHOICE VIEW
-  // The two output VCs an early head may take, usable when free and with a
-  // credit, and the same of the previous cycle
-  logic [NumPorts-1:0][NumVcs-1:0][1:0] usable;
-  logic [NumPorts-1:0][NumVcs-1:0][1:0] usable_q;
-  logic [NumPorts-1:0][NumVcs-1:0]      early_head;
-  logic [NumPorts-1:0][NumVcs-1:0]      choice_ok;
-
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      for (int v = 0; v < NumVcs; v++) begin
-        port_e o;
-        o = front_i[p][v].out_port;
-        early_head[p][v] = front_i[p][v].valid && front_i[p][v].head && front_i[p][v].early;
-        for (int c = 0; c < 2; c++) begin
-          usable[p][v][c] = o <= PortL && !own_q[o][{front_i[p][v].out_vc[1], 1'(c)}]
-              && has_credit_i[o][{front_i[p][v].out_vc[1], 1'(c)}];
-        end
-        choice_ok[p][v] = usable[p][v][out_class[p][v]];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) usable_q <= usable;
 
   // PREVIOUS CYCLE
   // started_q is set from the second cycle after reset, when the previous
@@ -477,8 +514,8 @@ module fv_alloc
           || front_i[p][v].early || front_chosen[p][v].out_vc == front_i[p][v].out_vc);
       a_choice_usable :
       assert property (@(posedge clk_i) !started_q || !early_head[p][v] || grant_q[p][v]
-          || !front_q[p][v].valid || usable[p][v] != usable_q[p][v] || usable[p][v] == '0
-          || choice_ok[p][v]);
+          || !front_q[p][v].valid || refused_twice_q[p][v] || usable[p][v] != usable_q[p][v]
+          || usable[p][v] == '0 || choice_ok[p][v]);
     end
   end
 
@@ -515,8 +552,15 @@ module fv_alloc
       a_held_class :
       assert property (@(posedge clk_i) !rst_ni || !open_q[p][v]
           || u_vc_alloc.held_class_q[p][v] == dest_vc_q[p][v][0]);
+      // An early head refused twice is offered the class it waits for
+      a_choice_kept :
+      assert property (@(posedge clk_i) !rst_ni || !early_head[p][v] || !refused_twice_q[p][v]
+          || out_class[p][v] == wait_class_q[p][v]);
     end
   end
+
+  a_refused_tracked :
+  assert property (@(posedge clk_i) !rst_ni || u_vc_alloc.refused_q == refused_q);
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_inv_input
     for (genvar v = 0; v < NumVcs; v++) begin : g_vc
@@ -598,7 +642,7 @@ module fv_alloc
             |-> front_chosen[p][v].out_vc == front_i[p][v].out_vc);
       a_choice_usable :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        early_head[p][v] && !vc_grant_o[p][v] ##1 early_head[p][v] && usable[p][v] != '0
+        !refused[p][v] ##1 refused[p][v] ##1 early_head[p][v] && usable[p][v] != '0
             && usable[p][v] == $past(usable[p][v]) |-> choice_ok[p][v]);
       a_progress :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -641,8 +685,14 @@ module fv_alloc
       a_held_class :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         open_q[p][v] |-> u_vc_alloc.held_class_q[p][v] == dest_vc_q[p][v][0]);
+      a_choice_kept :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        early_head[p][v] && refused_twice_q[p][v] |-> out_class[p][v] == wait_class_q[p][v]);
     end
   end
+
+  a_refused_tracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_vc_alloc.refused_q == refused_q);
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_inv_input
     for (genvar v = 0; v < NumVcs; v++) begin : g_vc
