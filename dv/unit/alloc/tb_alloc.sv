@@ -12,6 +12,8 @@ module tb_alloc;
   // Cycles that a front eligible at the top level may go without a grant, the
   // bound of the allocator note
   localparam int ProgressSlack = NumPorts * NumVcs - 1;
+  localparam int SwapPackets = 40;
+  localparam int SwapLimit = 300;  // cycles a swap packet may take before the test gives up
 
   typedef struct {
     bit head;
@@ -83,6 +85,7 @@ module tb_alloc;
   int gen_qos[NumPorts][NumVcs];
   bit gen_early[NumPorts][NumVcs];
   int choice[NumPorts][NumVcs];  // class offered to an early head, from the previous cycle
+  bit refused[NumPorts][NumVcs];  // early head at the front and not granted in the last cycle
   int taken_vc[NumPorts][NumVcs];  // output VC of the packet whose head was granted
   int gen_packet[NumPorts][NumVcs];
   int owner[NumPorts][NumVcs];  // [output][out vc]: input VC id or -1
@@ -158,6 +161,7 @@ module tb_alloc;
         age_m[p][v] = 0;
         eligible_wait[p][v] = 0;
         choice[p][v] = 1;
+        refused[p][v] = 1'b0;
         taken_vc[p][v] = 0;
       end
     end
@@ -263,10 +267,12 @@ module tb_alloc;
 
   // The choice of the next cycle: class 1 when its VC is free with a credit
   // in this cycle, else class 0 when that one is, else unchanged. It follows
-  // the front as driven, noise of an idle front included.
+  // the front as driven, noise of an idle front included. An early head
+  // refused in the last cycle keeps the choice it has.
   function automatic int model_choice(int p, int v);
     int o = int'(front[p][v].out_port);
     int base = int'(front[p][v].out_vc) / 2 * 2;
+    if (refused[p][v]) return choice[p][v];
     if (o >= NumPorts) return choice[p][v];
     if (owner[o][base+1] < 0 && has_credit[o][base+1]) return 1;
     if (owner[o][base] < 0 && has_credit[o][base]) return 0;
@@ -500,7 +506,11 @@ module tb_alloc;
     end
     threshold_prev = int'(age_threshold);
     for (int p = 0; p < NumPorts; p++) begin
-      for (int v = 0; v < NumVcs; v++) choice[p][v] = choice_next[p][v];
+      for (int v = 0; v < NumVcs; v++) begin
+        choice[p][v] = choice_next[p][v];
+        refused[p][v] = !granted[p][v] && buffer[p][v].size() > 0 && buffer[p][v][0].head
+            && buffer[p][v][0].early;
+      end
     end
   endtask
 
@@ -667,6 +677,89 @@ module tb_alloc;
     end
   endtask
 
+  // SWAP
+  // One early packet at a time, alone in the allocators, while the two output
+  // VCs of its message class take turns: in every cycle exactly one of them
+  // has credits. Every second packet finds class 1 without credit in its
+  // first cycle, so a choice that follows the VC state of the previous cycle
+  // would never meet a usable VC. The head must be granted within the
+  // allocator's bound of threshold + 21 cycles.
+  task automatic set_swap_credits(int out_port, int base, int usable_class);
+    for (int i = credit_due.size() - 1; i >= 0; i--) begin
+      if ((credit_due[i] / 8) % 8 == out_port && credit_due[i] % 8 / 2 == base / 2) begin
+        credit_due.delete(i);
+      end
+    end
+    credits[out_port][base+usable_class] = VcDepth;
+    credits[out_port][base+1-usable_class] = 0;
+  endtask
+
+  task automatic run_swap(int threshold);
+    int inputs[4] = '{int'(PortN), int'(PortE), int'(PortS), int'(PortL)};
+    int outputs[3] = '{int'(PortW), int'(PortN), int'(PortS)};
+    int bound;
+    int longest;
+    int granted_late;
+
+    reset_all();
+    age_threshold = 8'(threshold);
+    threshold_prev = threshold;
+    generate_on = 1'b0;
+    arrive_pct = 100;
+    credit_extra = 0;
+    early_pct = 100;
+    bound = threshold + 1 + NumPorts * NumVcs;
+    longest = 0;
+    granted_late = 0;
+    for (int k = 0; k < SwapPackets && errors == 0; k++) begin
+      int p = inputs[k%4];
+      int v = $urandom_range(NumVcs - 1);
+      int o = outputs[(k/4)%3];
+      int base = 2 * $urandom_range(NumVcs / 2 - 1);
+      int first_class = k % 2;
+      int start;
+      int head_cycle;
+      int wait_cycles;
+
+      start_packet(p, v, o, base, $urandom_range(TopQos), $urandom_range(MaxFlits, 1));
+      if (!gen_early[p][v]) fail("swap packet is not early");
+      start = cyc;
+      head_cycle = -1;
+      while ((buffer[p][v].size() > 0 || gen_left[p][v] > 0) && cyc - start <= SwapLimit) begin
+        bit head_front;
+        set_swap_credits(o, base, (cyc - start + first_class) % 2);
+        if (gen_left[p][v] > 0 && buffer[p][v].size() < VcDepth) arrive(p, v);
+        head_front = buffer[p][v][0].head;
+        step();
+        if (head_front && head_cycle < 0 && (buffer[p][v].size() == 0 || !buffer[p][v][0].head))
+          head_cycle = cyc - 1;
+      end
+      if (head_cycle < 0) begin
+        fail($sformatf("swap packet %0d (input %0d vc %0d to output %0d vc %0d): head not granted in %0d cycles",
+                       k, p, v, o, base, SwapLimit));
+        break;
+      end
+      wait_cycles = head_cycle - start;
+      if (wait_cycles > longest) longest = wait_cycles;
+      if (wait_cycles > 0) granted_late++;
+      if (wait_cycles + 1 > bound) begin
+        fail($sformatf("swap packet %0d: head granted in cycle %0d of its wait (bound %0d)", k,
+                       wait_cycles + 1, bound));
+      end
+      if (buffer[p][v].size() > 0 || gen_left[p][v] > 0) fail("swap packet did not finish");
+
+      // Full credits on both VCs for a cycle before the next packet
+      set_swap_credits(o, base, 0);
+      credits[o][base+1] = VcDepth;
+      step();
+    end
+    $display("swap, threshold %0d: %0d early packets, %0d heads refused in their first cycle,",
+             threshold, SwapPackets, granted_late);
+    $display("  longest wait %0d cycles without a grant (bound %0d cycles to the grant)", longest,
+             bound);
+    if (granted_late == 0) fail("swap: no head was refused in its first cycle");
+  endtask
+
   // MAIN
   initial begin
     int seed;
@@ -685,6 +778,9 @@ module tb_alloc;
       run_dr9(64, MaxFlits);
       run_dr9(16, MaxFlits);
       run_dr9(0, MaxFlits);
+    end else if (test_name == "alloc_swap") begin
+      run_swap(0);
+      run_swap(8);
     end else begin
       run_random(phases);
     end
