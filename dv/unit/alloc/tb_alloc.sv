@@ -700,6 +700,7 @@ module tb_alloc;
     int bound;
     int longest;
     int granted_late;
+    bit stuck;
 
     reset_all();
     age_threshold = 8'(threshold);
@@ -711,7 +712,8 @@ module tb_alloc;
     bound = threshold + 1 + NumPorts * NumVcs;
     longest = 0;
     granted_late = 0;
-    for (int k = 0; k < SwapPackets && errors == 0; k++) begin
+    stuck = 1'b0;
+    for (int k = 0; k < SwapPackets && !stuck; k++) begin
       int p = inputs[k%4];
       int v = $urandom_range(NumVcs - 1);
       int o = outputs[(k/4)%3];
@@ -737,7 +739,8 @@ module tb_alloc;
       if (head_cycle < 0) begin
         fail($sformatf("swap packet %0d (input %0d vc %0d to output %0d vc %0d): head not granted in %0d cycles",
                        k, p, v, o, base, SwapLimit));
-        break;
+        stuck = 1'b1;
+        continue;
       end
       wait_cycles = head_cycle - start;
       if (wait_cycles > longest) longest = wait_cycles;
@@ -753,11 +756,13 @@ module tb_alloc;
       credits[o][base+1] = VcDepth;
       step();
     end
-    $display("swap, threshold %0d: %0d early packets, %0d heads refused in their first cycle,",
-             threshold, SwapPackets, granted_late);
-    $display("  longest wait %0d cycles without a grant (bound %0d cycles to the grant)", longest,
-             bound);
-    if (granted_late == 0) fail("swap: no head was refused in its first cycle");
+    if (!stuck) begin
+      $display("swap, threshold %0d: %0d early packets, %0d heads refused in their first cycle,",
+               threshold, SwapPackets, granted_late);
+      $display("  longest wait %0d cycles without a grant (bound %0d cycles to the grant)", longest,
+               bound);
+      if (granted_late == 0) fail("swap: no head was refused in its first cycle");
+    end
   endtask
 
   // MAIN
