@@ -105,20 +105,54 @@ class in the next, and a new front starts with the choice made for the
 front before it. Class 1 goes first because class 0 also carries every
 packet that may not switch.
 
+The choice is frozen while an early head waits. ``refused_q``, one flop per
+input VC, is set when an early head is at the front and not granted, and
+while it is set ``choice_q`` keeps its value. An early head is therefore
+offered at most two classes: the one it finds in its first cycle, which was
+chosen for the front before it, and the one chosen from its own two output
+VCs during that first cycle. From its second cycle until its grant it waits
+for that one VC, as a head without the early flag waits for its own. A
+choice that kept following the VC state would stay one cycle behind two VCs
+that swap state in every cycle, and the head would wait without a bound
+(section Bound in cycles). ``refused_q`` is loaded from the fronts and the
+grants and only feeds the load of ``choice_q``, so the request path is
+unchanged.
+
+===========  ==========================================================
+Early head   Class it is offered
+===========  ==========================================================
+cycle 1      ``choice_q`` as the front before it left it
+cycle 2      class 1 if usable in cycle 1, else class 0 if usable, else
+             the class of cycle 1
+cycle 3 on   the class of cycle 2
+===========  ==========================================================
+
+Usable means free and with a credit. The price of the freeze is that a head
+which loses its VC to another packet in its second cycle or later waits for
+that packet's tail, even when the other class is free.
+
 ``held_class_q`` is loaded when a head that opens a packet is granted, and
 the body and tail flits use it, so a packet never spreads over two VCs. A
 head that arrives in class 1 or turns into west has ``out_vc`` class 1 and no
 ``early`` flag, so no packet returns to class 0 (``a_early_from_zero``,
 ``a_class_not_lowered``).
 
-The class choice adds three properties to the harness of the proofs
-(``dv/formal/alloc``). A head without the early flag keeps its output VC
-(``a_head_class``), an early head is offered a usable VC when its two output
-VCs kept their state for a cycle (``a_choice_usable``), and the class that a
-packet's body flits use is the one its head took (``a_held_class``).
-``alloc_safety`` proves them with the others, and with the choice's
-preference turned round in a copy of the RTL it fails on ``a_choice_usable``
-at step 3.
+The class choice adds these properties to the harness of the proofs
+(``dv/formal/alloc``):
+
+* a head without the early flag keeps its output VC (``a_head_class``),
+* an early head in its second cycle is offered a usable VC when its two
+  output VCs kept their state from its first cycle (``a_choice_usable``),
+* an early head refused in its first two cycles is offered the class of its
+  second cycle until it is granted (``a_choice_kept``),
+* the class that a packet's body flits use is the one its head took
+  (``a_held_class``).
+
+``alloc_safety`` proves them with the others. On a copy of the RTL that
+freezes the choice from the head's first cycle, so that the head keeps the
+class it found, it failed on ``a_choice_usable`` at step 3. A copy that
+prefers class 0 passed, because that choice is usable as well.
+``tmw_vc_alloc`` also checks the freeze in simulation (``a_choice_frozen``).
 
 Wires between the two modules
 -----------------------------
@@ -223,13 +257,39 @@ The allocator test checks the 19 cycles at the top level on every front in
 random traffic. A front whose own credit comes and goes is not eligible in
 every cycle and has no bound from the allocator.
 
-For an early head, eligible means eligible with the class that ``choice_q``
-offers, and the bound holds unchanged for that definition, because the
-switch allocator sees an ordinary front. An early head whose two output VCs
-keep their state from one cycle to the next is offered a usable one
-(``a_choice_usable``). A VC state that swaps the usable class in every
-cycle would keep the offer one cycle behind, so an early head has no bound
-from the allocator while its two VCs change in turn (section Limits).
+An early head counts as eligible in its first two cycles with the class
+the allocator offers it, and from its third cycle with the VC it waits for
+(section Class choice), whatever class the allocator offers it then. The
+proof harness keeps that class itself, from the offer of the second cycle,
+and ``alloc_progress`` proves the bound of T + 21 cycles for every front
+with this definition. The class change between the first and second cycle
+does not touch the bound, because the output port stays the same and the
+switch allocator sees requests toward it, not VCs. ``a_choice_kept`` and a
+tie of ``refused_q`` to the harness's own copy close the induction.
+
+Without the freeze the bound does not hold. We checked this on a copy of
+the RTL with the hold of ``choice_q`` removed, which is the rule before the
+freeze, outside the repository:
+
+* ``alloc_progress`` did not pass. Its base case of 4 steps held and the
+  induction failed on ``a_choice_kept``, so the proof ended undecided.
+* A bounded check of 8 steps of the same harness failed on
+  ``a_choice_kept`` at step 4, from reset.
+* ``alloc_flicker_steady`` (section Verification) failed on ``a_progress``.
+  The early head stayed eligible with its class 0 VC and was not granted in
+  394 cycles, because the offer moved to class 1 whenever class 1 had had a
+  credit in the cycle before.
+
+A bounded check of ``a_progress`` alone on the copy did not reach a wait of
+the bound's length (it was stopped at step 8 of 28 after 5 minutes).
+
+An early head whose VC keeps losing and regaining its credit is not eligible
+in every cycle and has no bound from the allocator, as for any other head.
+Before the freeze, two VCs that swapped state in every cycle kept the offer
+on the unusable one, so such a head was never offered a usable VC even with
+no other traffic. With the freeze it waits for one VC and is granted in the
+first cycle that VC is usable and its switch request wins (``alloc_swap``,
+section Verification).
 
 QoS regulator
 -------------
@@ -274,8 +334,8 @@ output ports, output VCs and levels), the credit counters with a return after
 6 cycles or more, dead outputs and config flits. In three phases of four a
 random share of the heads that the contract allows are early. It holds its
 own reference of the allocation (eligibility, ages, per-level round robin of
-both stages, and the class choice from the VC state of the previous cycle)
-and checks every cycle that:
+both stages, and the class choice from the VC state of the previous cycle,
+frozen while an early head waits) and checks every cycle that:
 
 * each input and each output has at most one grant, and the grants agree
   with each other and with the reference exactly,
@@ -288,6 +348,34 @@ and checks every cycle that:
   a grant (section Bound in cycles),
 * a final drain empties every VC and frees every output VC,
 * early heads were granted in both classes.
+
+The swap case (``alloc_swap``) sends 40 early packets of 1 to 5 flits, one
+at a time, from inputs N, E, S and L toward W, N and S. While a packet is in
+the allocators, the two output VCs of its message class take turns to have
+credits, one in every cycle, and every second packet starts in a cycle in
+which class 1 has none. The reference allocation is checked in every cycle
+as in the random test, and each head must be granted within T + 21 cycles
+of its first cycle at the front. The case runs at thresholds 0 and 8. In
+both runs 20 of the 40 heads are refused in their first cycle, and the
+longest wait without a grant is 2 cycles. On a copy of the RTL and of the reference without
+the freeze, the first such head was not granted in 300 cycles and the test
+failed.
+
+``tb_alloc_flicker`` drives the proof harness (``fv_alloc``, with its
+concurrent properties) at threshold 0 with one directed case. Inputs N and
+E send endless packets at the top level on output W, VCs 2 and 3, so W
+grants them in turn. VC 1 of W has a credit in every second cycle. An early
+head from S asks for W in message class 0.
+
+* ``alloc_flicker_steady``: the head arrives in a cycle in which VC 1 has no
+  credit, so it waits for VC 0, which stays usable. It is granted in cycle 3
+  of its wait (bound 21).
+* ``alloc_flicker_frozen`` (expected failure,
+  ``early-frozen-on-flicker``): the head arrives in a cycle in which VC 1
+  has a credit and waits for VC 1. It requests in every second cycle only,
+  loses W each time to one of the streams, and is not granted in 395
+  cycles, although VC 0 is usable throughout. The rule before the freeze
+  failed this case in the same way (section Limits).
 
 The DR-9 case (``alloc_dr9``) lets a 5-flit QoS-0 packet from input E take
 output W, VC 0, and then offers a saturating QoS-3 stream from the same input
@@ -387,6 +475,29 @@ a copy of the target's filter, outside the repository, showed these NACKs
 on seed 1. The fixed class of a request (routing note, "Early switch")
 removed that loss.
 
+The freeze of the class choice (section Class choice) was measured with the
+same tests, with ``make test`` on commit ``5c4ddda`` before it and on commit
+``db445da`` with it.
+
+========  ==========  ==========  ==========  ==========
+Seed      mesh,       mesh,       top,        top,
+          before      frozen      before      frozen
+========  ==========  ==========  ==========  ==========
+1         0.530       0.541       0.546       0.523
+2         0.531       0.536       0.537       0.546
+3         0.535       0.528       0.520       0.549
+4         0.532       0.525       0.525       0.527
+5         0.536       0.535       0.524       0.518
+6         0.540       0.528       0.525       0.502
+7         0.529       0.523       0.517       0.521
+8         0.530       0.533       0.541       0.540
+mean      0.533       0.531       0.529       0.528
+========  ==========  ==========  ==========  ==========
+
+The means move by 0.002 in the mesh and 0.001 at the top level, within the
+spread over seeds, and every seed still meets the requirement. The margin
+of the worst seed at the top level fell from 0.017 to 0.002 (seed 6).
+
 ``tb_qos`` checks the level map for all 16 AxQOS values under eight tables,
 the full bucket out of reset, the rate over a window of 25,600 cycles, bursts
 after an idle period against a closed form of the bucket rule, the minimum
@@ -416,10 +527,19 @@ Limits
   change step 1 alone, which rests on the derivation. ``alloc_dr9`` measures
   raised packets at thresholds 16 and 64 against its own bound. A threshold
   written during a wait can lower a raised front again and is not covered.
-* An early head has no wait bound from the allocator while its two output
-  VCs change state in turn, because the class choice follows the VC state
-  of the previous cycle. ``a_choice_usable`` covers a VC state that holds
-  for a cycle only.
+* From its third cycle an early head has the bound of a head without the
+  early flag, for the VC of the class it was offered in its second cycle.
+  It does not move to the other class when that VC is taken by another
+  packet or loses its credit, and it then waits even if the other class is
+  usable. ``a_choice_usable`` covers the second cycle only.
+* A head whose VC is usable only in every second cycle can be passed over
+  for good by two streams at its output, which win the cycles in which it
+  requests. ``alloc_flicker_frozen`` shows this for an early head frozen on
+  such a VC while its other class stays usable. The rule before the freeze
+  starved the same head, and a head without the early flag on such a VC is
+  in the same position. In the router a free VC loses credits only to flits
+  sent on it, so such a pattern needs head-tail flits of other inputs on
+  that VC.
 * The allocator test draws output VCs at random and does not restrict them
   to the message class of the input VC, so it covers more pairs than the
   router produces but no class-specific case.
