@@ -205,8 +205,8 @@ module tmw_vc_alloc
       // An early head refused twice keeps its class until it is granted
       a_choice_frozen :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (front_i[p][v].valid && front_i[p][v].head && front_i[p][v].early && !vc_grant_i[p][v]) [* 2]
-            |=> $stable(out_class_o[p][v]));
+        (front_i[p][v].valid && front_i[p][v].head && front_i[p][v].early
+            && !vc_grant_i[p][v]) [* 2] |=> $stable(out_class_o[p][v]));
     end
   end
 
