@@ -1,4 +1,4 @@
-// Directed run of the allocator harness: an early head against two streams while one class of its VCs flickers.
+// Directed run of the allocator harness: an early head against two streams on a flickering VC.
 module tb_alloc_flicker;
   import tmw_pkg::*;
 

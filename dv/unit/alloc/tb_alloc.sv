@@ -737,8 +737,8 @@ module tb_alloc;
           head_cycle = cyc - 1;
       end
       if (head_cycle < 0) begin
-        fail($sformatf("swap packet %0d (input %0d vc %0d to output %0d vc %0d): head not granted in %0d cycles",
-                       k, p, v, o, base, SwapLimit));
+        fail($sformatf("swap packet %0d (input %0d vc %0d to output %0d vc %0d): %s %0d cycles",
+                       k, p, v, o, base, "head not granted in", SwapLimit));
         stuck = 1'b1;
         continue;
       end
