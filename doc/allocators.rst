@@ -394,9 +394,15 @@ to the same output and a second one from input N. The bound allows
    * - ``alloc_dr9``, threshold 0
      - tail 16 cycles after the head (bound 20)
    * - ``alloc_random``, seeds 1 to 3
-     - 247,000 to 249,000 grants each, 9,200 to 10,700 early heads granted
-       in both classes, longest wait of an eligible top-level front 10
-       cycles (limit 19), on commit ``42a24f9``
+     - 249,100 to 249,800 grants each, 8,800 to 10,700 early heads granted
+       in both classes, longest wait of an eligible top-level front 10 to
+       11 cycles (limit 19), on commit ``17fad62``
+   * - ``alloc_swap``, thresholds 0 and 8
+     - longest wait of a head 2 cycles (bounds 21 and 29)
+   * - ``alloc_flicker_steady``
+     - head granted in cycle 3 of its wait (bound 21)
+   * - ``alloc_flicker_frozen``
+     - head not granted in 395 cycles (expected failure)
 
 The pointer rule of step 3 was checked against the mesh throughput test
 (``mesh_throughput``, saturation with every source backlogged, requirement
