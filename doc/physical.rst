@@ -583,6 +583,38 @@ tile, so in the thirteen others the stage 2 loop has at least the tile's
 figure, and for tiles 2, 4 and 5 it does not show whether the loop meets.
 The mesh was not synthesized on this commit.
 
+Commit ``02b40cc`` forms the lookahead route and the early flag of every
+input unit for both algorithms, each route unit with its algorithm as a
+constant, and the algorithm bit of the head selects last (Router note,
+Output VC and class). On that commit tile 8 missed by 39.3 ps on the stage 2
+loop, from a front register of its south input through both allocators into
+another front register of the same input, and the other fifteen tiles met.
+Commit ``33f7ff2`` lets the grant flag drive only the last select of each
+front field (Router note, Buffers), and there all sixteen tiles met, tile 11
+being the worst at +50.2 ps. Neither commit adds a cycle, and
+``router_perf`` still measures four cycles a hop and three from the local
+input. The runs below are on commit ``6218ea4``, which merges these changes
+with the frozen class choice of the VC allocator (Allocators and QoS
+regulator, Class choice):
+
+====  ============  ====  ============  ====  ============  ====  ============
+Tile  Slack (ps)    Tile  Slack (ps)    Tile  Slack (ps)    Tile  Slack (ps)
+====  ============  ====  ============  ====  ============  ====  ============
+0     +90.7         4     +10.1         8     +71.4         12    +142.1
+1     +80.9         5     +65.2         9     +131.8        13    +126.2
+2     +97.6         6     +133.5        10    +100.7        14    +18.3
+3     +110.3        7     +155.8        11    +166.7        15    +156.7
+====  ============  ====  ============  ====  ============  ====  ============
+
+Every tile meets. The worst path of fifteen tiles is in stage 2, and tile 4
+has the least margin, +10.1 ps, from a front register of its east input
+through both allocators into a front register of the same input. Tile 14
+follows at +18.3 ps on a loop of the same kind. In tile 9 the worst path is
+the local input path, from a header bit of the local flit into the control
+buffer, at +131.8 ps, and the algorithm bit sets the worst path of no tile.
+The margins of tiles 4 and 14 are small against the spread of these runs,
+so stage 2 stays the stage to watch in layout.
+
 4x4 mesh synthesis
 ~~~~~~~~~~~~~~~~~~
 
@@ -704,6 +736,34 @@ the local input path, in router (2,0) (``local_in_i[529]``), with 25 cells
 after the input bit. Both figures of the mesh after the early switch are
 misses of the report, and the paths behind its total negative slack other
 than the worst one are not known.
+
+With the lookahead route of both algorithms (commit ``02b40cc``, Router
+synthesis) the mesh met by 24.2 ps, on a stage 2 loop of router (1,0). With
+the grant flag on the last select of the front fields as well (commit
+``33f7ff2``) it missed by 67.6 ps with a total negative slack of -402 ps, on
+a stage 2 loop of the west input of router (1,2). On the merge with the
+frozen class choice of the VC allocator (commit ``6218ea4``), ``make synth
+TOP=tmw_mesh SYNTH_THREADS=2`` gave the figures below.
+
+=====================================  =========================================
+Figure                                 Value
+=====================================  =========================================
+cells                                  1,349,258
+registers                              338,266
+cell area                              197,471.5
+worst slack, ``clk`` (SS)              +25.6
+total negative slack                   0.0
+slack by the layout estimate           40
+=====================================  =========================================
+
+The worst path runs from a destination bit of the local flit of router
+(2,0) (``local_in_i[480]``, with the input delay of 40%) through the
+lookahead route of its local input unit into the control buffer
+(``g_input[4].u_input.u_ctrl_ram``). The estimate's latest path is again a
+dead flop through the switch allocator into ``status_o``. The figure of
+``33f7ff2`` shows that the stage 2 loop of the mesh can still miss after a
+small RTL change, so we count the mesh as met by the report only on this
+commit.
 
 Router layout
 ~~~~~~~~~~~~~

@@ -470,6 +470,15 @@ into the control buffer. Before the early switch the same allocator changes
 met at every tile and in the mesh (commit ``d7c6020``). The Physical design
 note gives each figure.
 
+The input unit now forms the lookahead route and the early flag for both
+algorithms and lets the algorithm bit select last (see Output VC and class),
+and the grant flag drives only the last select of each front field (see
+Buffers). On commit ``6218ea4``, which also holds the frozen class choice of
+the VC allocator, all sixteen tiles meet, the worst being tile 4 at
++10.1 ps on the stage 2 loop, and the mesh meets by 25.6 ps on a local input
+path from a destination bit of the local flit. The Physical design note
+gives each figure and those of the commits between.
+
 The dead flags of the five ports come from one flop per port in the fault
 manager (see Dead ports). With one router-dead register driving all five
 ports, every one of the worst paths of the router started there, and the
@@ -504,6 +513,13 @@ watch in layout. Within it the input unit keeps its own part short:
 * one route unit per direction takes the output-port mux off the front of
   the lookahead route in stage 1 (before this change the local input path
   through the route unit was the worst path, at +8.0 ps).
+* one route unit per direction and algorithm takes the algorithm bit off
+  the front of the lookahead route and the early flag, and leaves it one
+  select at the end of stage 1 (before this change the local input path from
+  that bit was the worst path of tiles 2, 4 and 5 and of the mesh, all
+  misses);
+* the VC index of the grant picks the next front first and the grant flag
+  last, so the grant flag meets one select in every front field.
 
 Verification
 ------------
