@@ -125,7 +125,10 @@ RAM (the 19-bit outgoing control word), both ``tmw_ram_1r1w`` and below the
 The same fields are kept for every entry. The front register is loaded from
 the entry behind the front when a VC is popped, or from the flit being
 written when the VC held one flit or none. The allocators thus start from
-flops. The RAM read address in stage 2 is the read pointer of the VC that the
+flops. The next front is prepared for a pop of the VC and for no pop, and the
+VC index of the grant, which leaves the input arbiter, picks between them
+before the grant flag, which leaves the output arbiters. The grant flag
+drives only the last select of every front field. The RAM read address in stage 2 is the read pointer of the VC that the
 input's switch arbiter picked, and the data is there in stage 3. The read
 registers load in every cycle in which the port holds a flit, so the late
 grant drives no read enable. Their word is used only in the cycle after a
@@ -178,11 +181,16 @@ leaves in class 1 (``a_class_one_leaves_in_class_one``), and that a head that
 may leave in class 1 never carries E as its lookahead
 (``a_early_never_east``).
 
-Each input unit holds one route unit per direction a head can leave by (not
-its own input port, not toward the mesh edge), each with that neighbour's
-coordinates as constants and its mirrored domain registers. The head's
-output port picks one result. The route function is the longest logic of
-stage 1, and this keeps the port selection off its inputs.
+Each input unit holds two route units per direction a head can leave by (not
+its own input port, not toward the mesh edge), one for each algorithm, each
+with that neighbour's coordinates and its algorithm as constants and the
+neighbour's mirrored domain registers. The early flag is formed the same way.
+For each algorithm the head's output port picks one result, and the class and
+routing fields follow from it. The algorithm bit of the head then picks one
+of the two sets. The route function is the longest logic of stage 1, and
+this keeps both the port selection and the algorithm off its inputs. On the
+local port the algorithm bit arrives late with the tile's flit, and it only
+steers the last select.
 
 Slot ages
 ~~~~~~~~~
@@ -462,6 +470,15 @@ into the control buffer. Before the early switch the same allocator changes
 met at every tile and in the mesh (commit ``d7c6020``). The Physical design
 note gives each figure.
 
+The input unit now forms the lookahead route and the early flag for both
+algorithms and lets the algorithm bit select last (see Output VC and class),
+and the grant flag drives only the last select of each front field (see
+Buffers). On commit ``6218ea4``, which also holds the frozen class choice of
+the VC allocator, all sixteen tiles meet, the worst being tile 4 at
++10.1 ps on the stage 2 loop, and the mesh meets by 25.6 ps on a local input
+path from a destination bit of the local flit. The Physical design note
+gives each figure and those of the commits between.
+
 The dead flags of the five ports come from one flop per port in the fault
 manager (see Dead ports). With one router-dead register driving all five
 ports, every one of the worst paths of the router started there, and the
@@ -496,6 +513,13 @@ watch in layout. Within it the input unit keeps its own part short:
 * one route unit per direction takes the output-port mux off the front of
   the lookahead route in stage 1 (before this change the local input path
   through the route unit was the worst path, at +8.0 ps).
+* one route unit per direction and algorithm takes the algorithm bit off
+  the front of the lookahead route and the early flag, and leaves it one
+  select at the end of stage 1 (before this change the local input path from
+  that bit was the worst path of tiles 2, 4 and 5 and of the mesh, all
+  misses);
+* the VC index of the grant picks the next front first and the grant flag
+  last, so the grant flag meets one select in every front field.
 
 Verification
 ------------
