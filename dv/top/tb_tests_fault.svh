@@ -265,7 +265,40 @@ task automatic check_frozen_ports();
 endtask
 
 // A LINK KILLED MID-PACKET
-// Long writes stream over one link, which goes silent while a packet crosses it.
+// Long writes stream over one link, which goes silent while a packet crosses it. The kill
+// waits for a head on either bundle of link (1,0)-(2,0) whose tail has not crossed, because a
+// fixed cycle can fall after the last packet under another random stream. Only packets whose
+// head was seen count as open.
+task automatic kill_mid_packet(ref_fault_map_t map, int max_cycles);
+  logic [NumVcs-1:0] open_east = '0;
+  logic [NumVcs-1:0] open_west = '0;
+  longint deadline = fabric_cycle + longint'(max_cycles);
+  link_ctrl_t east;
+  link_ctrl_t west;
+  while (fabric_cycle < deadline) begin
+    @(posedge clk);
+    east = link_ctrl_t'(u_dut.u_mesh.fwd_east[0][1].ctrl[CtrlW-1:0]);
+    west = link_ctrl_t'(u_dut.u_mesh.fwd_west[0][1].ctrl[CtrlW-1:0]);
+    if (east.ctrl.valid && east.ctrl.ftype == FlitHead) open_east[east.ctrl.vc] = 1'b1;
+    if (east.ctrl.valid && east.ctrl.ftype == FlitTail) open_east[east.ctrl.vc] = 1'b0;
+    if (west.ctrl.valid && west.ctrl.ftype == FlitHead) open_west[west.ctrl.vc] = 1'b1;
+    if (west.ctrl.valid && west.ctrl.ftype == FlitTail) open_west[west.ctrl.vc] = 1'b0;
+    if (open_east != '0 || open_west != '0) break;
+  end
+  if (open_east == '0 && open_west == '0) begin
+    test_error($sformatf("fault_link_mid: no packet open on link (1,0)-(2,0) within %0d cycles",
+                         max_cycles));
+  end
+  $display("fault_link_mid: link killed at cycle %0d with open VCs %b east and %b west",
+           fabric_cycle, open_east, open_west);
+
+  // The next word on the link is already the dead one
+  #(FabricPeriod / 4);
+  faults_injected = 1'b1;
+  kill_h = map.dead_h;
+  kill_v = map.dead_v;
+endtask
+
 task automatic test_fault_link_mid();
   traffic_t c = traffic_default();
   ref_fault_map_t map = map_of(NumRouters + 1, -1);  // link (1,0)-(2,0)
@@ -278,8 +311,8 @@ task automatic test_fault_link_mid();
   fork
     random_all(c, 16'b0000_0000_0000_0011);
   join_none
-  wait_fabric(600);
-  force_fault_map(map);
+  wait_fabric(200);
+  kill_mid_packet(map, 2000);
   sb.fault_change(map);
   wait fork;
   drain(40_000);
