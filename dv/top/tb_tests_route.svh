@@ -20,9 +20,11 @@ longint west_class1_cycle = -1;
 
 always @(posedge clk) begin
   link_ctrl_t control;
+  flit_t flit;
   head_t head;
   control = link_ctrl_t'(u_dut.u_mesh.fwd_west[0][2].ctrl[CtrlW-1:0]);
-  head = head_t'(flit_t'(u_dut.u_mesh.fwd_west[0][2].flit[FlitW-1:0]).payload);
+  flit = flit_t'(u_dut.u_mesh.fwd_west[0][2].flit[FlitW-1:0]);
+  head = head_t'(flit.payload);
   if (west_count_on && control.ctrl.valid && control.ctrl.ftype inside {FlitHead, FlitHeadTail}
       && control.ctrl.out_port == PortW) begin
     west_heads[west_killed][control.ctrl.vc[0]]++;
