@@ -266,31 +266,46 @@ endtask
 
 // A LINK KILLED MID-PACKET
 // Long writes stream over one link, which goes silent while a packet crosses it. The kill
-// waits for a head on either bundle of link (1,0)-(2,0) whose tail has not crossed, because a
-// fixed cycle can fall after the last packet under another random stream. Only packets whose
-// head was seen count as open.
+// waits for a packet on either bundle of link (1,0)-(2,0) whose head crossed two cycles ago
+// and whose tail has not, because a fixed cycle can fall after the last packet under another
+// random stream. The receiver stores a head a cycle after it crosses and declares its port
+// dead in the cycle after the first dead word, so a younger packet would not yet be open
+// there. Only packets whose head was seen count.
 task automatic kill_mid_packet(ref_fault_map_t map, int max_cycles);
-  logic [NumVcs-1:0] open_east = '0;
-  logic [NumVcs-1:0] open_west = '0;
+  int open_east[NumVcs];  // cycles since the head, -1 outside a packet
+  int open_west[NumVcs];
+  int oldest = -1;
   longint deadline = fabric_cycle + longint'(max_cycles);
   link_ctrl_t east;
   link_ctrl_t west;
-  while (fabric_cycle < deadline) begin
+  foreach (open_east[v]) begin
+    open_east[v] = -1;
+    open_west[v] = -1;
+  end
+  while (fabric_cycle < deadline && oldest < 2) begin
     @(posedge clk);
     east = link_ctrl_t'(u_dut.u_mesh.fwd_east[0][1].ctrl[CtrlW-1:0]);
     west = link_ctrl_t'(u_dut.u_mesh.fwd_west[0][1].ctrl[CtrlW-1:0]);
-    if (east.ctrl.valid && east.ctrl.ftype == FlitHead) open_east[east.ctrl.vc] = 1'b1;
-    if (east.ctrl.valid && east.ctrl.ftype == FlitTail) open_east[east.ctrl.vc] = 1'b0;
-    if (west.ctrl.valid && west.ctrl.ftype == FlitHead) open_west[west.ctrl.vc] = 1'b1;
-    if (west.ctrl.valid && west.ctrl.ftype == FlitTail) open_west[west.ctrl.vc] = 1'b0;
-    if (open_east != '0 || open_west != '0) break;
+    foreach (open_east[v]) begin
+      if (open_east[v] >= 0) open_east[v]++;
+      if (open_west[v] >= 0) open_west[v]++;
+    end
+    if (east.ctrl.valid && east.ctrl.ftype == FlitHead) open_east[east.ctrl.vc] = 0;
+    if (east.ctrl.valid && east.ctrl.ftype == FlitTail) open_east[east.ctrl.vc] = -1;
+    if (west.ctrl.valid && west.ctrl.ftype == FlitHead) open_west[west.ctrl.vc] = 0;
+    if (west.ctrl.valid && west.ctrl.ftype == FlitTail) open_west[west.ctrl.vc] = -1;
+    oldest = -1;
+    foreach (open_east[v]) begin
+      if (open_east[v] > oldest) oldest = open_east[v];
+      if (open_west[v] > oldest) oldest = open_west[v];
+    end
   end
-  if (open_east == '0 && open_west == '0) begin
+  if (oldest < 2) begin
     test_error($sformatf("fault_link_mid: no packet open on link (1,0)-(2,0) within %0d cycles",
                          max_cycles));
   end
-  $display("fault_link_mid: link killed at cycle %0d with open VCs %b east and %b west",
-           fabric_cycle, open_east, open_west);
+  $display("fault_link_mid: link killed at cycle %0d, %0d cycles after the head of an open packet",
+           fabric_cycle, oldest);
 
   // The next word on the link is already the dead one
   #(FabricPeriod / 4);
