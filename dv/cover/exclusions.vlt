@@ -46,6 +46,12 @@ coverage_off -file "rtl/tmw_regs.sv" -lines 181
 // match: default: ;
 coverage_off -file "rtl/tmw_regs.sv" -lines 360
 
+// Conditions that the logic above them decides. No input can reach the other arm.
+
+// Only data flits are dropped, so store is always set with a head
+// match: if (store) begin
+coverage_off -file "rtl/tmw_tgt_input.sv" -lines 263
+
 // Parameters fixed in every instance. No input can change them.
 
 // HeadByLane is set only in the downsizers' queues, whose lane count is below the ID space,
