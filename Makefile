@@ -246,12 +246,14 @@ COVERAGE_SKIP ?= dv/mesh/tb_mesh.f dv/route/tb_route_early.f
 COVERAGE_TESTS ?= $(shell awk '!/^[[:space:]]*(\#|$$)/ && !index(" $(COVERAGE_SKIP) ", " " $$2 " ") \
   && ($$2 != "dv/top/tb_top.f" || index(" $(COVERAGE_TOP_TESTS) ", " " $$1 " ")) { print $$1 }' $(TEST_LIST))
 
-# The whole fabric runs at about five fabric cycles a second on Verilator with
-# coverage, so only these top-level tests run, one or more for each row of the
-# test plan.
+# The whole fabric runs at about twenty fabric cycles a second on Verilator
+# with coverage, so only these top-level tests run, one or more for each row of
+# the test plan. top_reset_fabric and top_reset_ep_s2 reach the reset points
+# of top_reset_first as well, which keeps them in the data when that test
+# fails.
 COVERAGE_TOP_TESTS ?= top_smoke top_excl top_kill_router top_reset_first top_restore \
   top_fault_link_mid top_lifetime top_crit_corrupt top_fault_double_00 top_fault_single_00 \
-  top_resp_skip top_copy_window top_copy_behind top_row_faults
+  top_resp_skip top_copy_window top_copy_behind top_row_faults top_reset_fabric top_reset_ep_s2
 
 # Verilator builds the whole fabric into about 370 MB of C++, with sixteen
 # classes of every unit that takes the Tile parameter. The model is
