@@ -45,8 +45,11 @@ which has one or more tests for every row of the test plan:
 ``top_smoke``, ``top_excl``, ``top_kill_router``, ``top_reset_first``,
 ``top_restore``, ``top_fault_link_mid``, ``top_lifetime``,
 ``top_crit_corrupt``, ``top_fault_double_00``, ``top_fault_single_00``,
-``top_resp_skip``, ``top_copy_window``, ``top_copy_behind`` and
-``top_row_faults``.
+``top_resp_skip``, ``top_copy_window``, ``top_copy_behind``,
+``top_row_faults``, ``top_reset_fabric`` and ``top_reset_ep_s2``. The
+other 59 whole-fabric tests of the list are not run for coverage, so the
+measure holds over the unit tests and this selection, not over every test
+of the list.
 
 Exclusions
 ----------
@@ -69,14 +72,19 @@ File                       Lines      Reason
 ``rtl/tmw_route_unit.sv``  47-53      ``prefer_up``, constant
 ``rtl/tmw_mesh.sv``        37-42      ``sized_cfg``, constant
 ``rtl/tmw_ini_split.sv``   90-97      ``windows_overlap``, constant
-``rtl/tmw_regs.sv``        153, 321   default arms of the two-bit NI register index
+``rtl/tmw_secded_enc.sv``  16-24      ``check_masks``, constant
+``rtl/tmw_secded_dec.sv``  21-29      ``check_masks``, constant
+``rtl/tmw_regs.sv``        181, 360   default arms of the two-bit NI register index
+``rtl/tmw_tgt_input.sv``   263        ``store`` is always set with a head
 ``rtl/tmw_id_queue.sv``    139        ``HeadByLane`` is set in no direct-mapped queue
 ``rtl/tmw_route_unit.sv``  217        assertion guard on unknown inputs
 =========================  =========  ==============================================
 
 The constant functions run during elaboration to set a localparam and never
-in simulation. Verilator simulates two states, so the guard of the route
-unit's assertions is never false.
+in simulation. In the target input, ``drop`` needs a flit that is not a
+head, so ``store`` is always true inside the branch for an arriving head and
+its false arm cannot be taken. Verilator simulates two states, so the guard
+of the route unit's assertions is never false.
 
 Expected misses
 ---------------
@@ -94,53 +102,58 @@ shrink.
 Results
 -------
 
-The run below was made at commit d1c070c with the build and run commands
-of ``make coverage`` and random start values (``+verilator+rand+reset+2``).
-The whole-fabric image was built first, beside the small unit images, and
-the tests then ran in several runners of ``dv/run_tests.py`` at once into
-one folder, two or three whole-fabric tests and one or two unit tests at a
-time, and the data was merged and checked by ``make coverage-check``. The
-check applied the exclusions of commit 03d3672, which moved the two decode
-defaults of ``tmw_regs`` by one line after the NI allowance field was added;
-no point of the old lines had been left out of the data. The run was
-stopped at the deadline of this release, 106 minutes after the builds
-began, so not every whole-fabric test of the selection ran (see below).
+The run below was made at commit a0bffc4 with the build and run commands
+of ``make coverage`` and random start values (``+verilator+rand+reset+2``),
+in three parts on the same commit. ``make coverage JOBS=3
+COVERAGE_CC_JOBS=3`` built the whole-fabric image and ran the whole-fabric
+tests of the selection of that commit. It would then have built the 33 unit
+images one at a time, which would have ended well after the deadline of
+this release, so it was stopped there. The unit images and their tests came
+from ``make coverage-ci`` of the same commit, run beside it. Because
+``top_reset_first`` failed (below), ``top_reset_fabric``, ``top_reset_ep``
+and ``top_reset_ep_s2`` then ran on the same whole-fabric image with
+``dv/run_tests.py`` and the run command of ``make coverage``. ``make
+coverage-check`` merged the data of all three parts and checked it with the
+exclusions of commit 6063752. The two tests of the confirmation
+cap build (``dv/top/tb_top_cap.f``) did not run, because that image does
+not build on Verilator (see Failures on Verilator only).
 
 Tests
 ~~~~~
 
-All 178 unit, router and formal tests ran. 167 passed, and the 11 tests of
-the register block (``regs_*``) failed on every simulator, because the
-reference of the register testbench does not yet hold the answer allowance
-field of the NI control register and so expects a different reset value. A
-failed test writes no coverage data, so the register block and the error
-manager were measured from the whole fabric alone.
+All 185 unit, router and formal tests of ``make coverage-ci`` passed. The
+whole-fabric tests, each with seed 1:
 
-The whole-fabric tests, each with seed 1:
+=========================  =======  ==============  ============  ==========
+Test                       Result   Fabric cycles   CPU (s)       Wall (s)
+=========================  =======  ==============  ============  ==========
+``top_smoke``              pass     735             35.8          54.2
+``top_excl``               pass     1,787           85.6          147.8
+``top_kill_router``        pass     889             41.3          76.4
+``top_reset_first``        fail     not reached     not printed   142.0
+``top_restore``            pass     2,112           100.5         122.0
+``top_fault_link_mid``     pass     2,203           110.2         187.9
+``top_lifetime``           pass     2,136           101.0         125.6
+``top_crit_corrupt``       pass     750             38.8          58.3
+``top_fault_double_00``    pass     1,795           95.8          143.4
+``top_fault_single_00``    pass     1,793           91.4          136.7
+``top_resp_skip``          pass     1,516           67.2          80.6
+``top_copy_window``        pass     894             40.7          49.3
+``top_copy_behind``        pass     1,600           76.6          90.0
+``top_row_faults``         pass     1,001           52.1          61.0
+``top_reset_fabric``       pass     768             35.4          43.2
+``top_reset_ep``           pass     778             41.5          47.8
+``top_reset_ep_s2``        pass     900             45.8          48.0
+=========================  =======  ==============  ============  ==========
 
-========================  =======  ==============  ============  ==========
-Test                      Result   Fabric cycles   CPU (s)       Wall (s)
-========================  =======  ==============  ============  ==========
-``top_smoke``             pass     843             156           173
-``top_excl``              pass     1,769           328           847
-``top_kill_router``       pass     940             159           330
-``top_reset_first``       pass     2,400           465           1,160
-``top_restore``           pass     2,111           389           877
-``top_fault_link_mid``    pass     666             131           360
-``top_lifetime``          pass     2,098           387           919
-``top_fault_single_00``   pass     1,892           351           783
-``top_resp_skip``         pass     1,523           287           551
-``top_copy_window``       pass     897             170           440
-``top_copy_behind``       pass     1,603           301           799
-``top_row_faults``        pass     1,001           185           477
-``top_fault_frozen``      pass     872             155           343
-========================  =======  ==============  ============  ==========
-
-``top_fault_frozen`` is not in the selection. It ran because
-``top_fault_link_mid`` passed without hitting ``cp_link_killed_mid_packet``,
-and it did not hit the point either. Two tests of the selection,
-``top_crit_corrupt`` and ``top_fault_double_00``, were still running when
-the run was stopped, and their points are missing from the figures.
+``top_reset_first`` stopped at its third reset, the fabric reset with an
+APB write at cycle 2204. The scoreboard reported write #2396 of tile 4 (ID
+0, address 0x0700401f40, four beats of 16 bytes) at target 7 in cycle
+2211, five cycles after the fabric reset of cycle 2206, where it allows at
+most four. The same test passes on the simulator. A failed test writes no
+coverage data, so its points are missing. Its reset cover points were
+reached by ``top_reset_fabric``, ``top_reset_ep`` and ``top_reset_ep_s2``
+instead, and the first and last of these are now in ``COVERAGE_TOP_TESTS``.
 
 Figures
 ~~~~~~~
@@ -148,78 +161,68 @@ Figures
 =====================================  ========================  ========================
 Figure                                 Lines                     Branches
 =====================================  ========================  ========================
-whole fabric and units, merged         98.8% (844/854)           98.8% (1,391/1,408)
-whole fabric and units, per instance   80.0% (43,414/54,270)     79.1% (78,257/98,872)
-units only (``coverage-ci``), merged   99.7% (750/752)           99.3% (1,339/1,348)
-units only, per instance               82.7% (8,130/9,827)       78.9% (13,246/16,794)
+whole fabric and units, merged         100.0% (890/890)          99.5% (1,425/1,432)
+whole fabric and units, per instance   80.5% (43,364/53,887)     79.9% (78,343/98,084)
+units only (``coverage-ci``), merged   99.8% (888/890)           99.4% (1,423/1,432)
+units only, per instance               82.2% (11,111/13,519)     76.5% (16,147/21,116)
 =====================================  ========================  ========================
 
 Per unit, with each source point counted once:
 
-============================  ====================  ====================  ======================  ======================
-Unit                          Lines, merged         Branches, merged      Lines, per instance     Branches, per instance
-============================  ====================  ====================  ======================  ======================
-``tmw_arbiter.sv``            100.0% (23/23)        100.0% (16/16)        97.1% (5804/5980)       83.7% (3480/4160)
-``tmw_axi_burst_split.sv``    100.0% (11/11)        100.0% (30/30)        93.2% (246/264)         75.6% (544/720)
-``tmw_axi_cdc.sv``            100.0% (22/22)        100.0% (66/66)        99.3% (404/407)         96.6% (1182/1224)
-``tmw_axi_downsize.sv``       100.0% (25/25)        100.0% (64/64)        93.8% (259/276)         84.7% (640/756)
-``tmw_axi_upsize.sv``         100.0% (16/16)        100.0% (48/48)        94.3% (166/176)         83.3% (440/528)
-``tmw_cdc_fifo.sv``           100.0% (18/18)        100.0% (24/24)        99.6% (2754/2766)       99.3% (4458/4488)
-``tmw_cdc_side_down.sv``      100.0% (4/4)          100.0% (2/2)          99.3% (294/296)         100.0% (148/148)
-``tmw_crc32.sv``              100.0% (2/2)          none                  100.0% (1204/1204)      none
-``tmw_crossbar.sv``           100.0% (3/3)          100.0% (2/2)          100.0% (72/72)          100.0% (48/48)
-``tmw_err_mgr.sv``            96.1% (49/51)         77.5% (31/40)         96.1% (49/51)           77.5% (31/40)
-``tmw_fault_mgr.sv``          100.0% (19/19)        100.0% (18/18)        86.4% (673/779)         75.1% (554/738)
-``tmw_id_queue.sv``           100.0% (20/20)        100.0% (42/42)        94.2% (921/978)         89.5% (1729/1932)
-``tmw_ini_dest.sv``           100.0% (30/30)        100.0% (32/32)        90.0% (486/540)         90.3% (520/576)
-``tmw_ini_inject.sv``         100.0% (65/65)        98.2% (110/112)       91.7% (1073/1170)       87.2% (1758/2016)
-``tmw_ini_ni.sv``             100.0% (11/11)        100.0% (16/16)        99.5% (197/198)         93.8% (270/288)
-``tmw_ini_slots.sv``          100.0% (73/73)        100.0% (116/116)      88.4% (1161/1314)       81.5% (1702/2088)
-``tmw_ini_split.sv``          100.0% (20/20)        100.0% (44/44)        97.2% (350/360)         97.9% (775/792)
-``tmw_ini_wdata.sv``          100.0% (9/9)          100.0% (24/24)        99.4% (161/162)         94.4% (408/432)
-``tmw_input_unit.sv``         100.0% (59/59)        98.6% (73/74)         90.0% (6091/6768)       85.2% (7034/8256)
-``tmw_output_unit.sv``        100.0% (28/28)        100.0% (36/36)        92.8% (2642/2847)       78.5% (2485/3166)
-``tmw_qos_reg.sv``            100.0% (4/4)          100.0% (16/16)        97.4% (74/76)           98.7% (300/304)
-``tmw_ram_1r1w.sv``           100.0% (9/9)          100.0% (12/12)        96.0% (976/1017)        91.1% (1502/1648)
-``tmw_regs.sv``               84.3% (43/51)         95.0% (19/20)         84.3% (43/51)           95.0% (19/20)
-``tmw_reorder.sv``            100.0% (10/10)        94.7% (36/38)         98.9% (188/190)         91.4% (660/722)
-``tmw_reorder_release.sv``    100.0% (30/30)        100.0% (92/92)        99.0% (594/600)         95.3% (1754/1840)
-``tmw_reorder_stage.sv``      100.0% (14/14)        97.4% (37/38)         97.7% (520/532)         91.2% (1317/1444)
-``tmw_route_unit.sv``         100.0% (16/16)        100.0% (50/50)        39.9% (5764/14464)      66.4% (29992/45200)
-``tmw_router.sv``             100.0% (11/11)        100.0% (4/4)          100.0% (264/264)        100.0% (96/96)
-``tmw_secded_dec.sv``         100.0% (5/5)          100.0% (4/4)          100.0% (2150/2150)      82.5% (1419/1720)
-``tmw_secded_enc.sv``         100.0% (3/3)          100.0% (2/2)          100.0% (1299/1299)      100.0% (866/866)
-``tmw_skid_buffer.sv``        100.0% (3/3)          100.0% (10/10)        100.0% (156/156)        91.7% (477/520)
-``tmw_sw_alloc.sv``           100.0% (23/23)        100.0% (18/18)        100.0% (598/598)        93.2% (436/468)
-``tmw_sync.sv``               100.0% (1/1)          100.0% (2/2)          100.0% (2786/2786)      100.0% (5572/5572)
-``tmw_sync_fifo.sv``          100.0% (7/7)          100.0% (10/10)        90.4% (272/301)         95.8% (412/430)
-``tmw_tgt_filter.sv``         100.0% (50/50)        100.0% (72/72)        67.7% (711/1050)        93.7% (1416/1512)
-``tmw_tgt_input.sv``          100.0% (26/26)        96.4% (27/28)         89.9% (444/494)         87.4% (465/532)
-``tmw_tgt_issue.sv``          100.0% (24/24)        100.0% (56/56)        95.6% (436/456)         95.8% (1019/1064)
-``tmw_tgt_ni.sv``             100.0% (6/6)          100.0% (10/10)        82.5% (94/114)          73.2% (139/190)
-``tmw_tgt_resp.sv``           100.0% (13/13)        100.0% (56/56)        90.7% (224/247)         93.4% (994/1064)
-``tmw_tgt_table.sv``          100.0% (23/23)        100.0% (52/52)        99.5% (435/437)         93.8% (927/988)
-``tmw_tile.sv``               100.0% (4/4)          100.0% (4/4)          98.5% (67/68)           97.1% (66/68)
-``tmw_vc_alloc.sv``           100.0% (12/12)        100.0% (8/8)          100.0% (312/312)        97.6% (203/208)
-all units                     98.8% (844/854)       98.8% (1391/1408)     80.0% (43414/54270)     79.1% (78257/98872)
-============================  ====================  ====================  ======================  ======================
+==============================  ======================  ======================  ========================  ========================
+Unit                            Lines, merged           Branches, merged        Lines, per instance       Branches, per instance
+==============================  ======================  ======================  ========================  ========================
+``tmw_arbiter.sv``              100.0% (23/23)          100.0% (12/12)          97.1% (5804/5980)         84.7% (2643/3120)
+``tmw_axi_burst_split.sv``      100.0% (11/11)          100.0% (30/30)          98.5% (260/264)           87.2% (628/720)
+``tmw_axi_cdc.sv``              100.0% (22/22)          100.0% (66/66)          98.8% (402/407)           95.8% (1173/1224)
+``tmw_axi_downsize.sv``         100.0% (24/24)          100.0% (64/64)          95.9% (259/270)           91.0% (688/756)
+``tmw_axi_req_slice.sv``        100.0% (1/1)            none                    100.0% (17/17)            none
+``tmw_axi_upsize.sv``           100.0% (16/16)          100.0% (48/48)          94.3% (166/176)           83.9% (443/528)
+``tmw_cdc_fifo.sv``             100.0% (18/18)          100.0% (24/24)          99.6% (2754/2766)         99.6% (4468/4488)
+``tmw_cdc_side_down.sv``        100.0% (4/4)            100.0% (2/2)            99.3% (294/296)           100.0% (148/148)
+``tmw_crc32.sv``                100.0% (2/2)            none                    100.0% (1204/1204)        none
+``tmw_crossbar.sv``             100.0% (3/3)            100.0% (2/2)            100.0% (72/72)            100.0% (48/48)
+``tmw_err_mgr.sv``              100.0% (54/54)          100.0% (42/42)          95.7% (155/162)           84.9% (107/126)
+``tmw_fault_mgr.sv``            100.0% (19/19)          100.0% (18/18)          88.6% (690/779)           77.2% (570/738)
+``tmw_id_queue.sv``             100.0% (20/20)          100.0% (42/42)          94.3% (922/978)           89.8% (1734/1932)
+``tmw_ini_dest.sv``             100.0% (30/30)          100.0% (32/32)          90.9% (491/540)           91.7% (528/576)
+``tmw_ini_inject.sv``           100.0% (65/65)          98.2% (110/112)         94.4% (1105/1170)         88.7% (1788/2016)
+``tmw_ini_ni.sv``               100.0% (12/12)          100.0% (20/20)          85.6% (185/216)           99.2% (357/360)
+``tmw_ini_slots.sv``            100.0% (79/79)          100.0% (124/124)        92.2% (1311/1422)         84.0% (1875/2232)
+``tmw_ini_split.sv``            100.0% (20/20)          100.0% (44/44)          99.2% (357/360)           98.6% (781/792)
+``tmw_ini_wdata.sv``            100.0% (9/9)            100.0% (24/24)          99.4% (161/162)           96.1% (415/432)
+``tmw_input_unit.sv``           100.0% (62/62)          97.6% (80/82)           89.8% (6401/7128)         85.1% (7847/9216)
+``tmw_output_unit.sv``          100.0% (28/28)          100.0% (36/36)          93.8% (2670/2847)         81.0% (2564/3166)
+``tmw_qos_reg.sv``              100.0% (4/4)            100.0% (16/16)          97.4% (74/76)             98.7% (300/304)
+``tmw_ram_1r1w.sv``             100.0% (9/9)            100.0% (12/12)          96.2% (978/1017)          91.1% (1502/1648)
+``tmw_regs.sv``                 100.0% (57/57)          100.0% (20/20)          87.7% (100/114)           95.0% (38/40)
+``tmw_reorder.sv``              100.0% (10/10)          94.7% (36/38)           98.9% (188/190)           91.6% (661/722)
+``tmw_reorder_release.sv``      100.0% (30/30)          100.0% (92/92)          99.0% (594/600)           97.3% (1791/1840)
+``tmw_reorder_stage.sv``        100.0% (14/14)          97.4% (37/38)           99.2% (528/532)           95.3% (1376/1444)
+``tmw_route_unit.sv``           100.0% (16/16)          100.0% (50/50)          41.6% (6022/14464)        66.9% (30245/45200)
+``tmw_router.sv``               100.0% (11/11)          100.0% (4/4)            100.0% (264/264)          100.0% (96/96)
+``tmw_secded_dec.sv``           100.0% (2/2)            100.0% (2/2)            100.0% (860/860)          82.3% (708/860)
+``tmw_secded_enc.sv``           100.0% (2/2)            none                    100.0% (866/866)          none
+``tmw_skid_buffer.sv``          100.0% (3/3)            100.0% (10/10)          100.0% (291/291)          91.2% (885/970)
+``tmw_sw_alloc.sv``             100.0% (27/27)          100.0% (16/16)          100.0% (702/702)          92.8% (386/416)
+``tmw_sync.sv``                 100.0% (1/1)            100.0% (2/2)            100.0% (2786/2786)        100.0% (5572/5572)
+``tmw_sync_fifo.sv``            100.0% (7/7)            100.0% (10/10)          90.4% (272/301)           95.8% (412/430)
+``tmw_tgt_filter.sv``           100.0% (51/51)          100.0% (72/72)          68.1% (729/1071)          94.2% (1424/1512)
+``tmw_tgt_input.sv``            100.0% (26/26)          100.0% (26/26)          90.1% (445/494)           90.5% (447/494)
+``tmw_tgt_issue.sv``            100.0% (24/24)          100.0% (56/56)          96.5% (440/456)           96.1% (1023/1064)
+``tmw_tgt_ni.sv``               100.0% (7/7)            100.0% (14/14)          88.0% (117/133)           80.5% (214/266)
+``tmw_tgt_resp.sv``             100.0% (13/13)          100.0% (56/56)          90.7% (224/247)           94.2% (1002/1064)
+``tmw_tgt_table.sv``            100.0% (23/23)          100.0% (52/52)          99.5% (435/437)           94.0% (929/988)
+``tmw_tile.sv``                 100.0% (4/4)            100.0% (4/4)            98.5% (67/68)             97.1% (66/68)
+``tmw_vc_alloc.sv``             100.0% (27/27)          100.0% (18/18)          100.0% (702/702)          98.5% (461/468)
+all units                       100.0% (890/890)        99.5% (1425/1432)       80.5% (43364/53887)       79.9% (78343/98084)
+==============================  ======================  ======================  ========================  ========================
 
-The figures per instance stay under 90% for many units, most of all
-``tmw_route_unit`` (39% of lines), because the sixteen routers and their
-eighty input ports each count their own points and a test reaches only
-some of the route cases in every instance.
-
-Two units are under the limit, and both because the register testbench
-failed: ``tmw_regs`` with 84.3% of its lines (43/51) and ``tmw_err_mgr``
-with 77.5% of its branches (31/40). Their misses are register accesses that
-only the register tests make (the version and instance words, the vertical
-link kills, the fault thresholds, the counter and enable writes of the
-error manager). They are not listed as expected misses, because the run
-fails on the register tests anyway, and in the merged data of the earlier
-partial runs (commits 2b265d4 and b3bcf74), with the register tests
-passing, every source point of both units was covered but the two decode
-defaults that are now excluded. Every other unit with
-points meets 90% of its lines and of its branches.
+Every unit with points meets 90% of its lines and of its branches merged
+over its instances and the tests. The figures per instance stay under 90%
+for many units, most of all ``tmw_route_unit`` (41.6% of lines), because
+the sixteen routers and their eighty input ports each count their own
+points and a test reaches only some of the route cases in every instance.
 
 Cover points
 ~~~~~~~~~~~~
@@ -229,61 +232,91 @@ Cover points
 ============================  ==================================================
 Cover point                   Tests that hit it
 ============================  ==================================================
-``cp_config_bypass``          ``top_restore``, ``top_row_faults``
+``cp_config_bypass``          ``top_row_faults``
 ``cp_copy_behind_window``     ``top_copy_behind``
 ``cp_copy_expired``           ``top_lifetime``
 ``cp_copy_window_reused``     ``top_copy_window``
 ``cp_fault_in_row``           ``top_kill_router``, ``top_restore`` and others
-``cp_fault_in_column``        ``top_kill_router`` and others
+``cp_fault_in_column``        ``top_kill_router``, ``top_fault_double_00``
 ``cp_detour_to_edge_column``  ``top_kill_router``, ``top_restore`` and others
-``cp_class_switch_xy``        ``top_kill_router`` and others
-``cp_class_switch_yx``        ``top_kill_router``, ``top_excl`` and others
-``cp_unreachable_head``       ``top_kill_router``, ``top_restore``
-``cp_vc_full``                ``top_restore``, ``top_row_faults`` and others
+``cp_class_switch_xy``        ``top_smoke``, ``top_excl`` and others
+``cp_class_switch_yx``        ``top_smoke``, ``top_kill_router`` and others
+``cp_unreachable_head``       ``top_kill_router``, ``top_fault_double_00``
+``cp_vc_full``                ``top_smoke``, ``top_restore`` and others
 ``cp_resp_okay``              every whole-fabric test
 ``cp_resp_exokay``            ``top_excl``
-``cp_resp_slverr``            ``top_kill_router``, ``top_reset_first`` and others
-``cp_resp_decerr``            ``top_kill_router``, ``top_fault_link_mid``
-``cp_unreachable_router``     ``top_kill_router``, ``top_restore``
-``cp_unreachable_initiator``  ``top_kill_router``, ``top_restore``
-``cp_second_copy_dropped``    ``top_kill_router``, ``top_restore`` and others
+``cp_resp_slverr``            ``top_kill_router``, ``top_fault_link_mid`` and others
+``cp_resp_decerr``            ``top_smoke``, ``top_kill_router`` and others
+``cp_unreachable_router``     ``top_kill_router``, ``top_fault_double_00``
+``cp_unreachable_initiator``  ``top_kill_router``, ``top_fault_double_00``
+``cp_second_copy_dropped``    ``top_crit_corrupt``, ``top_kill_router`` and others
 ``cp_two_faults_one_row``     ``top_row_faults``
-``cp_restore_under_traffic``  ``top_restore``, ``top_copy_window``, ``top_copy_behind``
-``cp_fabric_reset_alone``     ``top_reset_first``
-``cp_endpoint_reset_alone``   ``top_reset_first``
+``cp_restore_under_traffic``  ``top_restore``, ``top_copy_window`` and others
+``cp_fabric_reset_alone``     ``top_reset_fabric``
+``cp_endpoint_reset_alone``   ``top_reset_ep``, ``top_reset_ep_s2``
 ============================  ==================================================
 
-``cp_link_killed_mid_packet`` was hit neither by ``top_fault_link_mid`` nor
-by ``top_fault_frozen``, although both pass on Verilator. The point is a
-two-cycle sequence, and a small testbench showed that Verilator 5.052
-counts such a cover property, so the stimulus itself differs from the
-simulator's. The cause was not found. The point is listed as an expected
-miss of ``make coverage``.
+``cp_link_killed_mid_packet`` was not hit, and the cause is now known. The
+point needs a cycle in which a VC of the input holds an open packet while
+the port is still alive, followed by the dead port. The receiver stores a
+head in the cycle after it crosses the link and declares the port dead in
+the cycle after the first dead word, so the link must die at least two
+cycles after a head and before its tail. ``top_fault_link_mid`` killed the
+link at a fixed cycle, 600 cycles after its start, which on the simulator
+fell inside one of the last packets over the link. Verilator draws other
+random streams, and we did not trace what crossed the link at that cycle
+there. At commit a0bffc4 the test waited for a head instead and killed
+the link in the next cycle, which was still too early, and the point was
+missed again. The test now waits until a packet has been open on the link
+for two cycles (commit b935861). On the simulator, with a print added to a
+copy of the cover module, the point is then hit at the west input of router
+(2,0). That commit has not been run on Verilator, so the point stays an
+expected miss of ``make coverage`` until the next run.
 
 Uncovered points
 ~~~~~~~~~~~~~~~~
 
-Counted once per source point, 27 points are uncovered
-(``build/coverage/uncovered.txt``): 20 in ``tmw_regs`` and ``tmw_err_mgr``
-(see above) and these 7, each in a unit that meets the limit:
+Counted once per source point, 7 branch points are uncovered
+(``build/coverage/uncovered.txt``), each in a unit that meets the limit.
+
+Four of them are reached, but Verilator 5.052 does not count them. Each is
+the arm of an ``if`` whose only statement is a ``return`` inside a
+function. The calls of the function less the count of the other arm give
+the times the arm was taken:
+
+===============================  ==============================  ==================
+Point                            Arm                             Times taken
+===============================  ==============================  ==================
+``tmw_ini_inject`` 137           ``!ok[AlgXy]``, return YX       711,405
+``tmw_ini_inject`` 138           ``!ok[AlgYx]``, return XY       249,628
+``tmw_input_unit`` 72            not N, S or W, return 0         1,563,829
+``tmw_input_unit`` 73            ``alg == AlgXy``, return        4,055,896
+===============================  ==============================  ==================
+
+These are not excluded, because they are reachable. A form of the two
+functions with one result variable and a single ``return`` would let
+Verilator count them.
+
+The other three sit in the response path of the initiator NI. By our
+reading of the code each needs a malformed response packet, which no test
+drives:
 
 ==================================  ==========================================
 Point                               Arm not taken
 ==================================  ==========================================
-``tmw_ini_inject`` 137 and 138      ``!ok[AlgXy]`` and ``!ok[AlgYx]`` in
-                                    ``preferred_alg``
-``tmw_input_unit`` 553              ``owed_any && grant_credit`` true
-``tmw_reorder`` 233                 ``offer_q.flits == '0`` true
-``tmw_reorder`` 236                 ``data_left_q != '0`` false
-``tmw_reorder_stage`` 169           ``!overlong`` false, an overlong packet
-``tmw_tgt_input`` 263               ``store`` false
+``tmw_reorder`` 233                 ``offer_q.flits == '0`` true, a packet
+                                    that is neither a single flit nor holds a
+                                    data flit
+``tmw_reorder`` 236                 ``data_left_q != '0`` false, more data
+                                    flits popped than counted
+``tmw_reorder_stage`` 169           ``!overlong`` false, a response of more
+                                    than four data flits
 ==================================  ==========================================
 
-These were not analysed further. None is excluded, because no tied-off
-port or fixed parameter was shown to make it unreachable, and no new test
-was written for them. The two tests of the selection that did not run
-(``top_crit_corrupt``, ``top_fault_double_00``) may reach some of them.
-
+The reorder stage marks a packet of more than four data flits bad because
+only a fault that the link codes miss can make one. The arms can be
+reached at the unit, so they are not excluded. A test of the reorder
+testbench that pushes such packets would reach them, and was not written.
 
 The whole-fabric image
 ----------------------
@@ -300,26 +333,28 @@ instance keeps its own counters, and only line and user coverage are on.
 Build time
 ~~~~~~~~~~
 
-The image of the run below was built at commit d1c070c on the shared
-8-core machine at a load of 22 to 35, with the options of the Makefile
-(``COVERAGE_CC_JOBS=3``), except that the verilation ran on one thread:
+The image of the run above was built at commit a0bffc4 with the options of
+the Makefile (``COVERAGE_CC_JOBS=3``) on the shared 8-core machine at a load
+of about 25:
 
 =====================================  ========================================
 Step                                   Figure
 =====================================  ========================================
-verilation, one thread                 1,277 s wall, 796 s CPU, 3.19 GB
-verilation, three threads (ea96a46)    1,123 s wall, 819 s CPU, 3.12 GB
-C++ written                            405.8 MB in 1,481 files, 80 modules
-compile, three jobs at ``-O0``         1,311 s wall, 957 s CPU, 2.3 GB a job
-whole build                            2,591 s wall (43 minutes), 1,753 s CPU
+verilation                             2,149 s wall, 1,136 s CPU, 3.45 GB
+C++ written                            459.8 MB in 1,959 files
+compile, three jobs at ``-O0``         about 1,110 s wall
+whole build                            3,261 s wall (54 minutes)
+whole-fabric tests, three at a time    517 s wall after the build
 =====================================  ========================================
 
-Verilation is nearly serial. The three-thread figure comes from an
-earlier build of nearly the same sources (the protocol test change of
-d1c070c aside), which took as much CPU time as one thread, so the thread
-count of the verilation does not matter. The compile is the larger
-part of the CPU time, and on the loaded machine each of its three jobs got
-about a quarter of a core.
+The whole-fabric part of the run took 3,778 s from the start of the build
+to the end of the last test. ``make coverage-ci`` of the same commit ran
+beside it at a lower priority, with two builds at a time and one test job,
+and took 1,632 s wall. Verilation is nearly serial and got about half a core
+on the loaded machine. The build at commit d1c070c, on a similar load, took
+2,591 s (verilation 1,277 s wall and 796 s CPU, 405.8 MB of C++, compile
+1,311 s). The fabric has grown since, by the target port slices and the
+early switch among others.
 
 Earlier measurements on the tile image (``tile_reset``) showed that
 ``--x-assign fast``, ``-fno-dfg``, ``-O3`` and inlined modules each change
@@ -331,43 +366,44 @@ on the whole fabric.
 Run time
 ~~~~~~~~
 
-The coverage model runs the whole fabric at 5 to 6 fabric cycles per CPU
-second: ``top_kill_router`` ran 940 cycles in 159 s of CPU time and
-``top_restore`` 2,111 cycles in 389 s, each in about 200 MB. On the loaded
-machine a test got about half a core, so the wall times of the table under
-Results are about twice the CPU times.
+A profile of ``top_restore`` on the image of commit d1c070c put 68% of the
+run time into the SECDED units, whose bit loops became 17 MB of C++ that
+evaluated every bit of every link word at ``-O0``. The encoder and decoder
+now compute each check bit as one XOR reduction of the data under a
+constant mask, and the decoder corrects through a one-hot vector of the
+failing position whose runs between powers of two map onto the data bits.
+Verilator turns both into operations on whole machine words, and the
+SECDED C++ of the whole-fabric image is now 3.5 MB. The new units were
+proved equal to the old ones for every input at the four link widths (160,
+20, 4 and 8 bits) and seven other widths, with a miter of both versions and
+a SAT proof in Yosys on a copy outside ``rtl/``. A miter with one wrong
+bit range in the new decoder failed the proof. The proof was run once and
+is not kept.
 
-A profile of ``top_restore`` on this image (``perf record`` for 60 s of the
-run) puts 68% of the run time into the SECDED units, 35% in
-``tmw_secded_dec`` and 33% in ``tmw_secded_enc``, whose 54 and 32 lines
-become 17 MB of C++ that evaluates every bit of every flit and credit word
-on every link at ``-O0``. The scheduler and the testbench take 10%, the
-Verilator runtime 6%, and every other unit 1% or less.
+We measured the change on the router image (``tb_router``), built twice at
+commit a0bffc4 with the coverage options, once with the old units:
 
-We therefore compiled only the four output groups that hold the SECDED
-classes at ``-O1`` (and without the precompiled header, which holds the
-``-O0`` options), in a copy of the image, and ran ``top_kill_router`` on
-it:
+=========================  ====================  ====================
+Test                       Old SECDED, CPU       New SECDED, CPU
+=========================  ====================  ====================
+``router_random_s1``       41.6 s                6.9 s
+``router_perf``            18.7 s                1.1 s
+=========================  ====================  ====================
 
-==================================  ============================  ===================
-Image                               Compile of the four groups    ``top_kill_router``
-==================================  ============================  ===================
-Makefile options, ``-O0``           not timed apart               159 s CPU
-SECDED groups at ``-O1``            227 s CPU (653 s wall)        118 s CPU
-==================================  ============================  ===================
-
-The test ran the same 940 cycles and passed on both. The run took 26% less
-CPU time. At that rate the extra compile pays back within the first few
-whole-fabric tests of a run. The Makefile does not use it yet: the groups that hold
-a unit change with every verilation, so the build would have to find them
-in the generated C++, and this was not built or checked as a make rule.
-
+``router_random_s1`` runs 6,100 cycles, so the router image went from 147
+to 887 cycles per CPU second. On the whole fabric the tests now run at
+about 20 to 21 fabric cycles per CPU second (``top_restore`` 2,112 cycles in
+100.5 s, ``top_kill_router`` 889 cycles in 41.3 s), where the image of
+commit d1c070c ran 5.4 to 5.9 (``top_restore`` 2,111 cycles in 389 s,
+``top_kill_router`` 940 cycles in 159 s). The two whole-fabric figures come
+from different RTL and are not a controlled comparison. The whole model
+stays at ``-O0``. The fabric was not profiled again after the change.
 
 Options not tried
 ~~~~~~~~~~~~~~~~~
 
 The following were not built on the whole fabric, because each build takes
-about 45 minutes on the shared machine:
+about 45 to 55 minutes on the shared machine:
 
 * Hierarchical verilation (``--hierarchical`` with ``hier_block`` on the
   router and the tile). No two tiles or routers have the same parameters,
@@ -378,16 +414,16 @@ about 45 minutes on the shared machine:
   well, but a threaded run takes more cores than a test job is given here.
 * Merged counting without ``--coverage-per-instance``. It would lose the
   figures per instance, which the run prints beside the merged ones.
-* Less testbench work per cycle. The profile above puts under a tenth of the
-  run time into the testbench and the scheduler, so it is not the lever.
+* ``-O1`` for the whole model or for the groups that hold the hot units. An
+  ``-O1`` compile of the four SECDED groups alone had saved 26% of the run
+  time before the SECDED change, at 227 s of extra compile CPU time.
 
 Failures on Verilator only
 --------------------------
 
 The simulator and the coverage build read the same testbench files, and
-some constructs that the simulator takes stop Verilator 5.052. The
-whole-fabric image did not build at commit 7b0b6ae for three of them, which
-are now written in forms that both accept:
+some constructs that the simulator takes stop Verilator 5.052. These are
+now written in forms that both accept:
 
 * A comment line of ``tb_top_lib.svh`` began with the word Verilator, which
   Verilator reads as a directive (``BADVLTPRAGMA``).
@@ -396,8 +432,11 @@ are now written in forms that both accept:
 * A protocol test called ``push_front`` on an element of the scoreboard's
   associative array of queues through the scoreboard handle. Verilator
   gives such an element read-only, and g++ stopped on the generated C++.
-  The test now changes the queue in a copy and writes it back. A small
-  testbench reproduced the error and passed with the new form.
+  The test now changes the queue in a copy and writes it back.
+* The early switch test read the head of a westbound flit by casting the
+  bundle to a flit and selecting its payload in one expression, which
+  Verilator does not parse (a cast under a dotted name). It now reads the
+  flit into a variable first.
 
 Earlier fixes of the same kind stay in place: the credit hold forces its
 credit word from a procedural block, ``wait_ep`` waits on the whole clock
@@ -408,6 +447,19 @@ an edge in reset. Verilator resets a register on the edge of its
 asynchronous reset and not on its level, so a register behind a reset
 synchronizer whose output starts low keeps its random start value up to the
 first clock edge.
+
+The confirmation cap build of the whole-fabric testbench sets the cap of the
+initiator NI of tile 0 with a ``defparam`` into a generate block, which
+Verilator 5.052 refuses (defparam with an arrayed instance). Its two tests,
+``top_protocol_confirm_cap_sync`` and ``top_protocol_late_sync``, therefore
+do not build for coverage, and ``make coverage`` fails on them. The cap
+can only reach that instance through a parameter of the fabric, which is a
+change of the RTL.
+
+``top_reset_first`` fails on Verilator, as given under Tests. Whether the
+write that reached its target five cycles after the fabric reset is a fault
+of the fabric or a limit of the scoreboard that is too tight for the target
+port slices was not examined.
 
 Other tests still wait on an endpoint clock picked by a variable index
 (``ep_reset_pulse``, ``square_master``), which Verilator got wrong where
@@ -433,10 +485,9 @@ expected misses of ``coverage-ci``.
 
 In a run of ``.ci/run`` from a fresh clone at commit ``bc1b8e8``, before the
 measure per unit, the stage took 1,429 s, and 178 of 178 tests passed. At
-commit d1c070c it was not run on its own. Its images and tests are the unit
-part of the run above, whose figures are given there (``units only``), and
-``make coverage-check`` on that part gave the expected misses of
-``coverage-ci``. The stage fails at that commit on the 11 register tests,
-and so on ``tmw_regs`` and ``tmw_err_mgr``, which have no data without
-them.
+commit a0bffc4 it ran on its own as the unit part of the run above, with
+two builds at a time and one test job beside the whole-fabric build: 185
+of 185 tests passed in 1,632 s, with 36 expected misses and none
+unexpected. ``make coverage-check`` on its data with the exclusions of
+commit 6063752 gives the same.
 
