@@ -15,21 +15,6 @@ module tmw_secded_dec
   localparam int unsigned LastPos = DataW + HamW;
   localparam int unsigned PosW = 1 << HamW;
 
-  typedef logic [HamW-1:0][DataW-1:0] mask_table_t;
-
-  // Data bits of each check bit
-  function automatic mask_table_t check_masks();
-    mask_table_t masks = '0;
-    for (int unsigned i = 0; i < DataW; i++) begin
-      for (int unsigned b = 0; b < HamW; b++) begin
-        masks[b][i] = ((data_position(i) >> b) & 1) != 0;
-      end
-    end
-    return masks;
-  endfunction
-
-  localparam mask_table_t CheckMask = check_masks();
-
   logic [DataW-1:0] data;
   logic [HamW-1:0]  hamming;
   logic             parity;
@@ -43,10 +28,10 @@ module tmw_secded_dec
   assign parity = ~code_i[CodeW-1];
 
   // SYNDROME
-  always_comb begin
-    for (int unsigned b = 0; b < HamW; b++) begin
-      syndrome[b] = hamming[b] ^ (^(data & CheckMask[b]));
-    end
+  for (genvar b = 0; b < HamW; b++) begin : g_syndrome
+    localparam logic [DataW-1:0] Mask = DataW'(check_mask(DataW, b));
+
+    assign syndrome[b] = hamming[b] ^ (^(data & Mask));
   end
 
   assign parity_error = ^{data, hamming, parity};

@@ -31,12 +31,6 @@ coverage_off -file "rtl/tmw_mesh.sv" -lines 37-42
 // match: function automatic bit windows_overlap();
 coverage_off -file "rtl/tmw_ini_split.sv" -lines 90-97
 
-// check_masks gives the data bits of each SECDED check bit
-// match: function automatic mask_table_t check_masks();
-coverage_off -file "rtl/tmw_secded_enc.sv" -lines 16-24
-// match: function automatic mask_table_t check_masks();
-coverage_off -file "rtl/tmw_secded_dec.sv" -lines 21-29
-
 // Default arms of complete cases. No input can reach them.
 
 // The NI register index is two bits wide and each of its four values is an NI register, so
