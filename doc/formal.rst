@@ -372,6 +372,11 @@ wait of 20 cycles without a grant (the bound less one) for the last VC of
 the local input, which comes last in both round robins after reset. The
 bound of 21 cycles is therefore exact for a threshold of 0.
 
+An early head counts as eligible from its third cycle at the front with the
+VC of the class it was offered in its second, which the harness keeps
+itself. ``a_choice_kept`` and ``a_refused_tracked`` tie the frozen choice of
+the allocator to that copy.
+
 Before the allocator change the progress proof was a known failure. With
 the pointer of an input kept in place when its pick lost, a front eligible
 in every cycle was passed over for more than 22 cycles, and for more than 30
@@ -724,6 +729,14 @@ a planted fault, in the build folder, and failed with a trace from reset.
      - ``tmw_arbiter``: the pointer stays in place when the pick loses (the
        rule before the change)
      - FAIL, ``a_top_budget`` at step 3
+   * - ``alloc_progress``
+     - ``tmw_vc_alloc``: the choice of an early head keeps following its VCs
+       (the rule before the freeze)
+     - not proved: the base case of 4 steps holds and the induction fails on
+       ``a_choice_kept``; as bmc, ``a_choice_kept`` fails at step 4
+   * - ``alloc_safety``
+     - ``tmw_vc_alloc``: the choice frozen from the head's first cycle
+     - FAIL, ``a_choice_usable`` at step 3
    * - ``cdc_fifo_order``
      - ``tmw_cdc_fifo``: the source clears its pointer only while it
        acknowledges, not in a round of its own
