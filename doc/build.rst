@@ -257,9 +257,9 @@ stage with at most two jobs. A whole-fabric simulation stays near 2 GB with
 one simulator thread, so five tests fit beside three proofs and the
 coverage builds.
 
-The full coverage run is not a CI stage. Its whole-fabric image took 43
-minutes to build on Verilator on a loaded machine and its tests run at 5 to
-6 fabric cycles per CPU second (Coverage note, The whole-fabric image), so it
+The full coverage run is not a CI stage. Its whole-fabric image took 3,261 s
+to build on Verilator on a loaded machine and its tests run at about 20
+fabric cycles per CPU second (Coverage note, The whole-fabric image), so it
 runs on its own with ``make coverage``. The CI stage (``make coverage-ci``)
 covers every test outside the whole fabric and lists the units that only the
 whole fabric holds, its own misses and the whole-fabric cover points as
