@@ -63,24 +63,11 @@ module tmw_tgt_issue
   logic                    [  ArPtrW-1:0] ar_wr_q;
   logic                    [ArCountW-1:0] ar_count_q;
   logic                    [ArCountW-1:0] ar_count_kept;  // the count without this cycle's push
-  logic                                   ar_queued;
   logic                                   ar_fire;
-  logic                                   ar_pop;
-  logic                                   ar_straight;  // a push now would be taken at once
-  logic                                   ar_enqueue;
 
-  // A push into an empty queue is offered to the crossing in its own cycle and
-  // is queued only when the crossing has no room. This keeps the single-flit
-  // read at one cycle from the local output into the crossing FIFO. The push
-  // arrives late from F, so every term beside it is formed from registers and
-  // the crossing's ready alone.
   assign ar_room_o = ar_count_q != ArCountW'(ArDepth);
-  assign ar_queued = ar_count_q != '0;
   assign ar_fire   = axi_req_o.ar_valid && axi_rsp_i.ar_ready;
-  assign ar_pop    = ar_queued && axi_rsp_i.ar_ready && !slave_reset_i;
-  assign ar_straight = !ar_queued && axi_rsp_i.ar_ready && !slave_reset_i;
-  assign ar_enqueue = ar_push_i && !ar_straight;
-  assign ar_count_kept = ar_count_q - ArCountW'(ar_pop);
+  assign ar_count_kept = ar_count_q - ArCountW'(ar_fire);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -92,9 +79,9 @@ module tmw_tgt_issue
       ar_wr_q <= '0;
       ar_count_q <= '0;
     end else begin
-      if (ar_enqueue) ar_wr_q <= (ar_wr_q == ArPtrW'(ArDepth - 1)) ? '0 : ar_wr_q + 1'b1;
-      if (ar_pop) ar_rd_q <= (ar_rd_q == ArPtrW'(ArDepth - 1)) ? '0 : ar_rd_q + 1'b1;
-      ar_count_q <= ar_enqueue ? ar_count_kept + 1'b1 : ar_count_kept;
+      if (ar_push_i) ar_wr_q <= (ar_wr_q == ArPtrW'(ArDepth - 1)) ? '0 : ar_wr_q + 1'b1;
+      if (ar_fire) ar_rd_q <= (ar_rd_q == ArPtrW'(ArDepth - 1)) ? '0 : ar_rd_q + 1'b1;
+      ar_count_q <= ar_push_i ? ar_count_kept + 1'b1 : ar_count_kept;
     end
   end
 
@@ -195,8 +182,8 @@ module tmw_tgt_issue
 
   always_comb begin
     axi_req_o = '0;
-    axi_req_o.ar = ar_queued ? ar_q[ar_rd_q] : ar_i;
-    axi_req_o.ar_valid = (ar_queued || ar_push_i) && !slave_reset_i;
+    axi_req_o.ar = ar_q[ar_rd_q];
+    axi_req_o.ar_valid = ar_count_q != '0 && !slave_reset_i;
     axi_req_o.aw = job_q[aw_ptr_q].ax;
     axi_req_o.aw_valid = aw_left_q != '0 && !slave_reset_i;
     axi_req_o.w.data = w_job.data[w_flit].data;
@@ -450,9 +437,6 @@ module tmw_tgt_issue
   a_ar_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || slave_reset_i)
     axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid && $stable(axi_req_o.ar));
-  a_ar_pop_fires :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ar_pop == (ar_fire && ar_queued) && (ar_push_i && ar_straight) == (ar_fire && !ar_queued));
   a_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || slave_reset_i)
     axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> axi_req_o.aw_valid && $stable(axi_req_o.aw));

@@ -18,7 +18,7 @@ function automatic void raw_flit(int vc, flit_bus_t f);
   ej_queued[vc]++;
 endfunction
 
-// BASIC: one of each piece shape at idle, AR offered in the cycle of the request
+// BASIC: one of each piece shape at idle, AR one cycle after the request
 task automatic test_basic();
   int s;
   s = 3;
@@ -27,7 +27,7 @@ task automatic test_basic();
   tb.define_piece(s, 0, 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
   void'(tb.send(s, 0, 1'b0, 0, AlgXy));
   drain(2000);
-  if (ar_latency_last != 0) tb.fail($sformatf("AR %0d cycles after the read request at idle", ar_latency_last));
+  if (ar_latency_last != 1) tb.fail($sformatf("AR %0d cycles after the read request at idle", ar_latency_last));
 
   tb.define_piece(s, 1, 1'b1, TbIncr, 3'd4, 1, 16, 1'b0);
   void'(tb.send(s, 1, 1'b0, 0, AlgXy));
