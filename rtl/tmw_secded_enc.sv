@@ -14,15 +14,17 @@ module tmw_secded_enc
   logic            parity;
 
   // CHECK BITS
-  // Each check bit is one reduction of a masked word, which simulates a
-  // machine word at a time instead of a bit at a time.
-  for (genvar b = 0; b < HamW; b++) begin : g_check
-    localparam logic [DataW-1:0] Mask = DataW'(check_mask(DataW, b));
-
-    assign hamming[b] = ^(data_i & Mask);
+  always_comb begin
+    hamming = '0;
+    for (int unsigned i = 0; i < DataW; i++) begin
+      for (int unsigned b = 0; b < HamW; b++) begin
+        if (((data_position(i) >> b) & 1) != 0) begin
+          hamming[b] ^= data_i[i];
+        end
+      end
+    end
+    parity = ^{data_i, hamming};
   end
-
-  assign parity = ^{data_i, hamming};
 
   // Inverted checks make all-zero and all-one words uncorrectable
   assign code_o = {~parity, ~hamming, data_i};

@@ -23,15 +23,4 @@ package tmw_secded_pkg;
     return pos;
   endfunction
 
-  // Data bits that check bit b covers, for data words of up to MaxDataW bits
-  localparam int unsigned MaxDataW = 1000;
-
-  function automatic logic [MaxDataW-1:0] check_mask(int unsigned data_w, int unsigned b);
-    logic [MaxDataW-1:0] mask = '0;
-    for (int unsigned i = 0; i < data_w; i++) begin
-      mask[i] = ((data_position(i) >> b) & 1) != 0;
-    end
-    return mask;
-  endfunction
-
 endpackage
