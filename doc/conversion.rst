@@ -73,7 +73,7 @@ request reaches the port up to 0.16 fabric cycles late when the two clocks
 line up badly. The target interface pushes a read at zero load at the edge
 that ends the cycle of its request on the local output, within its own step
 of 1 cycle. These figures are worked out from the synchronizer depth.
-``top_latency`` measures the whole path, at one clock phase for each pair.
+``top_latency_y0`` to ``_y3`` measure the whole path of every pair over a grid of clock phases.
 
 Reset handshake
 ~~~~~~~~~~~~~~~
@@ -605,37 +605,22 @@ Every slice adds one endpoint cycle to its channel. The crossing offers an
 entry from the edge at which its synchronized write pointer arrives, so a
 valid from a register can only follow one edge later, and the AR path through
 the converters and the initiator crossing holds no register that could be
-removed. The cycle on AR is taken back on the fabric side instead, where the
-target NI used to hold every AR in its own queue for a cycle before the
-crossing. It now offers an AR to the crossing in the cycle it issues it when
-its queue is empty (Target network interface note, AXI master side).
+removed. The cycle on AR is not taken back. With the slices every pair of
+``top_latency_y0`` to ``_y3`` takes exactly its limit of 10 plus 4 fabric
+cycles per hop, counted in fabric clock edges between the two AR handshakes,
+at every phase cell the tests reach (Verification note).
 
-With the slices alone, on commit ``2bd77fb``, which added them, and again, the
-same, on commit ``d2e630c``, the worst pair of every hop count of
-``top_latency`` was at its limit (10, 14, 18, 22, 26, 30 and 34 fabric cycles)
-and ``top_read_stream`` counted 799 reads in its window. The figures below
-include the cycle taken back and were measured on commit ``a263744``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - figure
-     - measured
-     - requirement
-     - make target
-   * - zero-load AR-to-AR latency, worst pair at 0 to 6 hops
-     - 9, 13, 17, 21, 25, 29 and 33 fabric cycles, every pair measured
-       one cycle under its limit
-     - 10 + 4 per hop
-     - ``make test TESTS=top_latency``
-   * - accepted throughput, 16 masters, seed 1
-     - 0.4998 flits per node per cycle (missed)
-     - at least 0.5
-     - ``make test TESTS=top_throughput``
-   * - one initiator's read stream
-     - one read per 5.00 cycles (800 reads in the window of 4,000 cycles)
-     - one per 5 cycles
-     - ``make test TESTS=top_read_stream``
+We tried to take the cycle back on the fabric side, where the target NI holds
+every AR in its own queue for a cycle before the crossing. Commit ``a263744``
+offered an AR to the crossing in the cycle the NI issues it when its queue
+was empty, which put every pair one cycle under its limit. With it,
+``top_stress_reset_dead_link_s1`` saw a write first presented at a slave
+five fabric cycles after a fabric reset, against the four that the
+scoreboard allows, and ``top_stress_ep_reset_critical`` saw a write of one ID
+execute at a target ahead of an older write of the same ID that had not yet
+ended. Both tests pass without the change, which was taken out again
+(commit ``f84d0f2``). Both failures are writes, which the change does not
+touch, and neither was traced.
 
 After the merge of the early switch to class 1 (commit ``69b6b98``),
 ``top_throughput`` gave 0.504 and the other two figures were unchanged. The
@@ -683,58 +668,13 @@ After the next merge of the main line (commit ``fb8a998``) ``top_throughput``
 gave 0.500, and ``top_latency`` and ``top_read_stream`` the figures of the
 slices alone.
 
-The last two rows below are commit ``5c4ddda``, the main line with the slices,
-and commit ``a263744``, which takes the AR cycle back. Each was run with
-``make test TESTS="top_throughput top_throughput_s2 ... top_throughput_s8"``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - commit
-     - seed 1
-     - 2
-     - 3
-     - 4
-     - 5
-     - 6
-     - 7
-     - 8
-   * - ``5c4ddda``
-     - 0.546
-     - 0.537
-     - 0.520
-     - 0.525
-     - 0.524
-     - 0.525
-     - 0.517
-     - 0.541
-   * - ``a263744``
-     - 0.4998 (missed)
-     - 0.532
-     - 0.539
-     - 0.526
-     - 0.545
-     - 0.516
-     - 0.535
-     - 0.535
-
-The means over the eight seeds are 0.529 and 0.528. A copy of commit
-``a263744`` with the target NI's AR queue of commit ``5c4ddda`` gave 0.546 on
-seed 1, the same 5,826 transactions as ``5c4ddda``, so the other changes of
-that commit leave the traffic cycle for cycle as it was, and the AR offered a
-cycle earlier moves the random traffic of seed 1 onto another course. Run by
-hand with a window of 12,000 cycles instead of 4,000, seed 1 gave 0.526 on
-``a263744`` and 0.536 on ``5c4ddda``. The miss is therefore mostly a low
-stretch of the 4,000-cycle window of that seed. Whether the AR offered a
-cycle earlier costs throughput at all is within the spread of these runs, and
-the test fails.
-
-Before the slices the worst pairs were at 10, 14, 18, 22, 26, 29 and 34
-cycles, with the slices alone at 10, 14, 18, 22, 26, 30 and 34, and with the
-cycle taken back every hop count has one cycle to spare. The test samples
-one clock phase for each pair, and by the figures of section Crossing
-latency a worse phase can add one fabric cycle at a 128- or 256-bit target,
-which would then reach the limit.
+On the main line with the slices and the early switch (commit ``5c4ddda``)
+the eight seeds of ``top_throughput`` gave 0.546, 0.537, 0.520, 0.525,
+0.524, 0.525, 0.517 and 0.541. With the AR cycle taken back (commit
+``a263744``, since taken out) seed 1 fell to 0.4998 while the mean of the
+eight seeds stayed at 0.528, because the earlier AR moved the random traffic
+of that seed onto another course. Before the slices the worst pairs of
+``top_latency`` were at 10, 14, 18, 22, 26, 29 and 34 cycles.
 
 Per-ID queues
 -------------
@@ -857,13 +797,9 @@ Known gaps:
   fails only because some writes of the test leave their address before their
   data.
 * The crossing latency figures are derived, not measured on their own.
-* ``top_latency`` measures every pair one cycle under its limit, at one
-  clock phase for each pair (section Target port slices). A phase that the
-  test does not sample can add one fabric cycle at a 128- or 256-bit target,
-  which would then reach the limit with no cycle to spare.
-* ``top_throughput`` (seed 1) misses 0.5 with 0.4998 since the AR is offered a
-  cycle earlier, while the mean of the eight seeds is unchanged (section
-  Target port slices).
+* Every pair of the latency tests is at its limit, with no cycle to spare
+  (section Target port slices). A synchronizer that resolves one cycle late
+  in silicon would exceed it, and zero-delay simulation never shows that.
 * RREADY and BREADY of the wide port reach the per-ID state of the
   downsizer and its pop registers, though no longer the lanes of its queues.
   A register slice on the wide R and B outputs would cut these paths, but

@@ -72,8 +72,6 @@ File                       Lines      Reason
 ``rtl/tmw_route_unit.sv``  47-53      ``prefer_up``, constant
 ``rtl/tmw_mesh.sv``        37-42      ``sized_cfg``, constant
 ``rtl/tmw_ini_split.sv``   90-97      ``windows_overlap``, constant
-``rtl/tmw_secded_enc.sv``  16-24      ``check_masks``, constant
-``rtl/tmw_secded_dec.sv``  21-29      ``check_masks``, constant
 ``rtl/tmw_regs.sv``        181, 360   default arms of the two-bit NI register index
 ``rtl/tmw_tgt_input.sv``   263        ``store`` is always set with a head
 ``rtl/tmw_id_queue.sv``    139        ``HeadByLane`` is set in no direct-mapped queue
@@ -368,36 +366,35 @@ Run time
 
 A profile of ``top_restore`` on the image of commit d1c070c put 68% of the
 run time into the SECDED units, whose bit loops became 17 MB of C++ that
-evaluated every bit of every link word at ``-O0``. The encoder and decoder
-now compute each check bit as one XOR reduction of the data under a
-constant mask, and the decoder corrects through a one-hot vector of the
-failing position whose runs between powers of two map onto the data bits.
-Verilator turns both into operations on whole machine words, and the
-SECDED C++ of the whole-fabric image is now 3.5 MB. The new units were
-proved equal to the old ones for every input at the four link widths (160,
-20, 4 and 8 bits) and seven other widths, with a miter of both versions and
-a SAT proof in Yosys on a copy outside ``rtl/``. A miter with one wrong
-bit range in the new decoder failed the proof. The proof was run once and
-is not kept.
+evaluated every bit of every link word at ``-O0``.
 
-We measured the change on the router image (``tb_router``), built twice at
-commit a0bffc4 with the coverage options, once with the old units:
+For the run of commit a0bffc4 the encoder and decoder computed each check
+bit as one XOR reduction of the data under a constant mask, and the decoder
+corrected through a one-hot vector of the failing position. Verilator turns
+both into operations on whole machine words, and the SECDED C++ of the
+whole-fabric image fell to 3.5 MB. These units were proved equal to the
+bit-by-bit ones for every input at the four link widths (160, 20, 4 and 8
+bits) and seven other widths, with a miter of both versions and a SAT proof
+in Yosys on a copy outside ``rtl/``. On the router image (``tb_router``),
+built twice at commit a0bffc4 with the coverage options, the change gave:
 
 =========================  ====================  ====================
-Test                       Old SECDED, CPU       New SECDED, CPU
+Test                       Bit loops, CPU        Masked form, CPU
 =========================  ====================  ====================
 ``router_random_s1``       41.6 s                6.9 s
 ``router_perf``            18.7 s                1.1 s
 =========================  ====================  ====================
 
-``router_random_s1`` runs 6,100 cycles, so the router image went from 147
-to 887 cycles per CPU second. On the whole fabric the tests now run at
-about 20 to 21 fabric cycles per CPU second (``top_restore`` 2,112 cycles in
-100.5 s, ``top_kill_router`` 889 cycles in 41.3 s), where the image of
-commit d1c070c ran 5.4 to 5.9 (``top_restore`` 2,111 cycles in 389 s,
-``top_kill_router`` 940 cycles in 159 s). The two whole-fabric figures come
-from different RTL and are not a controlled comparison. The whole model
-stays at ``-O0``. The fabric was not profiled again after the change.
+On the whole fabric the masked form ran at about 20 to 21 fabric cycles per
+CPU second (``top_restore`` 2,112 cycles in 100.5 s), where the image of
+commit d1c070c ran 5.4 to 5.9. The masked form moved router synthesis,
+although no worst path runs through a SECDED unit: with it, tile 7 gave
+-6.3 ps and the 4x4 mesh -26.6 ps (commit 0e535e0), against +155.8 ps and
++25.6 ps with the bit loops on otherwise equal RTL (commit a46acfb). The
+encoder or the decoder alone in the masked form gave -55.6 ps and -34.3 ps
+in the mesh. The bit loops are therefore back in the RTL (commit a4279da),
+and the coverage image runs at the slower rate again until a form is found
+that keeps synthesis where it was.
 
 Options not tried
 ~~~~~~~~~~~~~~~~~

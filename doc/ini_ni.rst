@@ -464,11 +464,13 @@ names it against its own state, so its accept, NACK and answered events
 pass neither the tag's select of the slot nor the fanout of a shared
 result.
 
-In ``make synth TOP=tmw_tile`` on commit a263744 the fabric clock has 88.2
-ps of slack in tile 0 and 85.8 ps in tile 12, and both worst paths run inside
+In ``make synth TOP=tmw_tile`` on commit a263744 the fabric clock had 88.2
+ps of slack in tile 0 and 85.8 ps in tile 12, and both worst paths ran inside
 this NI, between the reorder unit and the slot table (Physical design note).
-These figures are short of the margin of about 150 ps that the full top
-needs on the NI paths.
+On commit f84d0f2, which differs from it only in the target NI, tile 12
+misses the fabric clock by 54.0 ps on a path inside the slot table and tile
+0 has 96.2 ps. These figures are short of the margin of about 150 ps that
+the full top needs on the NI paths.
 
 The read decision, the header and the state the decision loads follow the
 fabric-side AR, which these constraints let arrive 1041.6 ps into the cycle.

@@ -613,7 +613,12 @@ follows at +18.3 ps on a loop of the same kind. In tile 9 the worst path is
 the local input path, from a header bit of the local flit into the control
 buffer, at +131.8 ps, and the algorithm bit sets the worst path of no tile.
 The margins of tiles 4 and 14 are small against the spread of these runs,
-so stage 2 stays the stage to watch in layout.
+so stage 2 stays the stage to watch in layout. The router RTL of commit
+``a4279da`` is that of commit ``6218ea4``, and tile 7 gave +155.8 ps again
+on it. With the SECDED units in a masked form for simulation speed (commit
+``0e535e0``, Coverage note) the same sixteen runs gave between -6.3 ps
+(tile 7, on a stage 2 loop) and +183.3 ps, although no worst path ran
+through a SECDED unit, and the masked form was taken out.
 
 4x4 mesh synthesis
 ~~~~~~~~~~~~~~~~~~
@@ -1360,6 +1365,23 @@ budget of 40% that the block constraints give it). The layout estimate of
 the target NI block misses its clock by 1 ps on a path of the same kind.
 Inside the tile that output ends at the crossing's write pointer a few gates
 later, not at a port.
+
+The AR offered in the cycle of its issue was taken out again on commit
+``f84d0f2`` (Clock and width conversion note, Target port slices), and the
+rest of the list above stays. On that commit the same runs gave the figures
+below. Tile 0 misses the endpoint clock and tile 12 the fabric clock, on
+paths that the change does not touch: the read queue of the target
+downsizer (from its staged push into a lane's head copy) and the slot table
+of the initiator NI. ``make synth TOP=tmw_tgt_ni`` gave 206.6 ps (from
+``slave_reset_i`` into the read table) and ``make synth TOP=tmw_ini_ni``
+47.6 ps.
+
+=====================================  ====================  ====================
+Figure                                 tile 0                tile 12
+=====================================  ====================  ====================
+worst slack, ``clk`` (SS)              96.2                  -54.0
+worst slack, ``ep_clk`` (SS)           -48.5                 64.4
+=====================================  ====================  ====================
 
 4x4 top synthesis
 ~~~~~~~~~~~~~~~~~

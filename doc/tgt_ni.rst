@@ -76,8 +76,8 @@ head:
 
 A single-flit packet that finds its buffer empty is also offered to the
 filter in the cycle it arrives, with its verdict from the same CRC logic.
-Such a read is offered to the crossing in that cycle, and the crossing's AR
-FIFO takes it at the edge that ends it (section AXI master side). A data flit that belongs to no packet is dropped. A packet that
+This keeps a read at one cycle from the head on the local output to AR valid
+at the crossing. A data flit that belongs to no packet is dropped. A packet that
 passes four data flits is closed as bad at its fifth, and its remaining flits
 are dropped up to the tail.
 
@@ -260,15 +260,6 @@ Queue              Depth     Holds
 AR                 4         AR of executions and re-executions
 write              2 jobs    AW and all data flits of a piece
 =================  ========  =================================================
-
-An AR that F pushes into an empty AR queue is offered to the crossing in the
-same cycle, and it enters the queue only when the crossing has no room. A read
-at zero load therefore spends one fabric cycle in the NI, from the head on the
-local output to the edge at which the crossing takes it, which is the NI's
-step of the latency budget in the architecture note (Router pipeline). ARs
-already queued leave first, in order. The push reaches the queue count and the
-crossing's write pointer late in the cycle, so every other term of them comes
-from registers and the crossing's ready.
 
 A write job holds its whole piece, so AW always leaves with every W beat at
 hand. W beats follow their AW in job order.
@@ -505,17 +496,15 @@ Timing
 
 ``make synth TOP=tmw_tgt_ni`` synthesizes the NI at the ASAP7 slow corner
 against the team's constraints, which put 40 % of the period on every input.
-On the RTL of commit a263744 every path meets the fabric clock, with 120.0
-ps of slack at the worst one. That path ends at ARVALID of ``axi_req_o``,
-which follows F's decision since an AR is offered to the crossing in the
-cycle F issues it, and the constraints keep 40 % of the period for it
-beyond the port. The layout estimate of synthesis misses the clock by 1 ps
-on a path of the same kind. In the tile the output ends at the crossing's
-write pointer instead. On commit 07fbeea, before that change, the worst
-path had 107.8 ps and ran from the front select of a request buffer through
-the class of stage F into the write queue's job count. The full top has run
-about 200 ps worse than this block, so the margin of about 150 ps that the
-block is held to is not met now.
+On the RTL of commit f84d0f2 every path meets the fabric clock, with 206.6
+ps of slack at the worst one, from ``slave_reset_i`` into the read table.
+Commit a263744 had given 120.0 ps with an AR offered to the crossing in the
+cycle of its issue, which put ARVALID behind F's decision. That change was
+taken out again (Clock and width conversion note, Target port slices). On
+commit 07fbeea the worst path had 107.8 ps and ran from the front select of
+a request buffer through the class of stage F into the write queue's job
+count. The full top has run about 200 ps worse than this block, and the
+block now holds the margin of about 150 ps that it is held to.
 
 Synthesis results of this block vary from run to run by more than the
 change they are meant to judge. On the RTL before the answer span (commit
