@@ -74,7 +74,7 @@ File                       Lines      Reason
 ``rtl/tmw_ini_split.sv``   90-97      ``windows_overlap``, constant
 ``rtl/tmw_regs.sv``        181, 360   default arms of the two-bit NI register index
 ``rtl/tmw_tgt_input.sv``   263        ``store`` is always set with a head
-``rtl/tmw_id_queue.sv``    139        ``HeadByLane`` is set in no direct-mapped queue
+``rtl/tmw_id_queue.sv``    140        ``HeadByLane`` is set in no direct-mapped queue
 ``rtl/tmw_route_unit.sv``  217        assertion guard on unknown inputs
 =========================  =========  ==============================================
 
