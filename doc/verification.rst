@@ -968,8 +968,9 @@ the mesh alone makes it. Overtaking in the mesh stays rare, 5 to 16 of
 about 410 responses a run.
 
 ``top_pair_order_row3_hot_s3`` runs the row 3 form with up to 24 open
-writes from each of the twelve masters outside row 3, and is an expected
-failure (tag ``congested-target-slverr``). On the RTL of commit 5c4ddda a
+writes from each of the twelve masters outside row 3. It failed on the RTL
+of commit 5c4ddda and passes on that of commit c9d6c19, whose timing
+differs. On the RTL of commit 5c4ddda a
 64-byte write from tile 2 to tile 14, handed over at cycle 2,516 and taken
 at the port at cycle 2,517, ended in SLVERR at cycle 5,424 with nothing
 executed at the slave, where the scoreboard expects OKAY on a fabric
@@ -1563,9 +1564,11 @@ and the sweep come from that run.
      - pass
      - both reads returned the new value
    * - ``top_reset_fabric``
-     - pass
-     - 168 transactions open at the first reset (162 of them ended SLVERR),
-       none at the second
+     - expected failure (``new-request-after-fabric-reset``, commit c9d6c19)
+     - write #308 from tile 1 (a 128-byte wrap burst of 64-bit beats) was
+       first presented at the 256-bit target 11 at cycle 291, seven fabric
+       cycles after the fabric reset at 284; it passed on earlier RTL with
+       168 transactions open at the first reset
    * - ``top_reset_ep``, ``_s2``
      - pass
      - 18 and 0 transactions open at the two resets, and 343 and 146 in
@@ -1575,8 +1578,10 @@ and the sweep come from that run.
      - the old read ended SLVERR, the new read OKAY 444 cycles later, after
        the slave's old response
    * - ``top_reset_first``
-     - pass
-     - the APB write in the first cycle after the fabric reset takes effect
+     - expected failure (``new-request-after-fabric-reset``, commit c9d6c19)
+     - write #729 from tile 2 was first presented at the 256-bit target 4
+       seven fabric cycles after the fabric reset. On earlier RTL the test
+       passed: the APB write in the first cycle after the fabric reset takes effect
        with the register block's late setup; 128 transactions open at the
        fabric reset and 8 of tile 6 open at its endpoint reset
    * - ``top_fault_link_mid``
