@@ -2,6 +2,7 @@
 module tb_route_cmp;
   import tmw_pkg::*;
   import tmw_ref_route_pkg::*;
+  import tb_route_conv_pkg::*;
 
   localparam int MaxPrinted = 20;
   localparam int AnyInputs = 200_000;
@@ -37,17 +38,6 @@ module tb_route_cmp;
     #(WatchdogTime);
     $fatal(1, "watchdog: no end after %0d evaluations", WatchdogTime);
   end
-
-  // CONVERSION
-  function automatic port_e to_port(ref_port_e port);
-    case (port)
-      RefN: return PortN;
-      RefE: return PortE;
-      RefS: return PortS;
-      RefW: return PortW;
-      default: return PortL;
-    endcase
-  endfunction
 
   function automatic string seen_name(port_e port, logic is_unreachable);
     string name;

@@ -2,6 +2,7 @@
 module tb_route_early;
   import tmw_pkg::*;
   import tmw_ref_route_pkg::*;
+  import tb_route_conv_pkg::*;
 
   localparam tmw_cfg_t Cfg = TmwCfgDefault;
   localparam int MaxPrinted = 20;
@@ -159,17 +160,6 @@ module tb_route_early;
       end
     end
   end
-
-  // CONVERSION
-  function automatic port_e to_port(ref_port_e port);
-    case (port)
-      RefN: return PortN;
-      RefE: return PortE;
-      RefS: return PortS;
-      RefW: return PortW;
-      default: return PortL;
-    endcase
-  endfunction
 
   // Registers of the neighbour that a map may give, at most the distance to the mesh edge
   function automatic ref_dr_t edge_dr(int tile);
