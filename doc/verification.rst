@@ -2247,8 +2247,9 @@ Limits of the testbench
   and W0 runs about 18,000 cycles after its SLVERR, so the test puts W0's
   record back before it lets W0 through.
 - ``top_protocol_confirm_cap_sync`` runs in the test build that lowers the
-  confirmation cap of tile 0 to 8 with a ``defparam``, as ``ini_late_sync``
-  does in the unit testbench. ``protocol_confirm_cap_sync_shipped`` reaches
+  confirmation cap of tile 0 to 8 through the ``ConfirmCap`` parameter of
+  ``tmw_noc``, which ``tmw_tile`` hands to its initiator NI, as
+  ``ini_late_sync`` does in the unit testbench. ``protocol_confirm_cap_sync_shipped`` reaches
   the shipped cap of 4,095 and a sync that moves the target's expected
   number by 4,095 at once. The state that the cap prevents, a target more
   than half the sequence space behind, cannot be reached by design, and

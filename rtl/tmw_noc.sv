@@ -3,6 +3,8 @@ module tmw_noc
   import tmw_pkg::*;
 #(
   parameter tmw_cfg_t Cfg = TmwCfgDefault,
+  // Confirmation cap of every tile, lowered in test builds only
+  parameter logic [NumTiles-1:0][SeqW-1:0] ConfirmCap = {NumTiles{SeqW'((1 << (SeqW - 1)) - 1)}},
   parameter type ini64_req_t = tmw_axi_pkg::ini64_req_t,
   parameter type ini64_rsp_t = tmw_axi_pkg::ini64_rsp_t,
   parameter type ini128_req_t = tmw_axi_pkg::ini128_req_t,
@@ -159,6 +161,7 @@ module tmw_noc
     tmw_tile #(
       .Cfg         (Cfg),
       .Tile        (tile_t'(t)),
+      .ConfirmCap  (32'(ConfirmCap[t])),
       .ini64_req_t (ini64_req_t),
       .ini64_rsp_t (ini64_rsp_t),
       .ini128_req_t(ini128_req_t),

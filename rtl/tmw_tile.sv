@@ -4,6 +4,7 @@ module tmw_tile
 #(
   parameter tmw_cfg_t Cfg = TmwCfgDefault,
   parameter tile_t Tile = 0,
+  parameter int unsigned ConfirmCap = (1 << (SeqW - 1)) - 1,  // lowered in test builds only
   parameter type ini64_req_t = tmw_axi_pkg::ini64_req_t,
   parameter type ini64_rsp_t = tmw_axi_pkg::ini64_rsp_t,
   parameter type ini128_req_t = tmw_axi_pkg::ini128_req_t,
@@ -160,8 +161,9 @@ module tmw_tile
   );
 
   tmw_ini_ni #(
-    .Cfg (Cfg),
-    .Tile(Tile)
+    .Cfg       (Cfg),
+    .Tile      (Tile),
+    .ConfirmCap(ConfirmCap)
   ) u_ini_ni (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),

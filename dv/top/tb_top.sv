@@ -69,8 +69,20 @@ module tb_top;
   logic        irq_fault;
   logic        irq_corr;
 
+  // A test build lowers the confirmation cap of tile 0, so that the cap binds after a few pieces
+  localparam int unsigned DefaultCap = (1 << (SeqW - 1)) - 1;
+`ifdef TB_TOP_CAP
+  localparam int unsigned TileZeroCap = `TB_TOP_CAP;
+`else
+  localparam int unsigned TileZeroCap = DefaultCap;
+`endif
+  localparam logic [NumTiles-1:0][SeqW-1:0] ConfirmCap = {
+    {(NumTiles - 1) {SeqW'(DefaultCap)}}, SeqW'(TileZeroCap)
+  };
+
   tmw_noc #(
-      .Cfg(Cfg)
+      .Cfg       (Cfg),
+      .ConfirmCap(ConfirmCap)
   ) u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -102,14 +114,6 @@ module tb_top;
       .irq_fault_o  (irq_fault),
       .irq_corr_o   (irq_corr)
   );
-
-  // A test build lowers the confirmation cap of tile 0, so that the cap binds after a few pieces
-`ifdef TB_TOP_CAP
-  localparam int unsigned TileZeroCap = `TB_TOP_CAP;
-  defparam u_dut.g_tile[0].u_tile.u_ini_ni.ConfirmCap = `TB_TOP_CAP;
-`else
-  localparam int unsigned TileZeroCap = (1 << (SeqW - 1)) - 1;
-`endif
 
   tb_apb_master u_apb (
       .clk_i    (clk),
