@@ -109,8 +109,16 @@ CI_MUTANTS ?= m01 m02 m03 m04 m05 m06 m08 m09 m11 m12 m13 m14 m15 m16 m17 m19 \
 ci-mutants:
 	@$(MAKE) --no-print-directory mutants MUTANT_IDS="$(CI_MUTANTS)"
 
-# Every shipped build is checked at once, each tool into its own log and exit
-# code file. A missing exit code file is a failure.
+# WHOLE-FABRIC TESTBENCH LINT
+# slang checks both builds of the whole-fabric testbench, with the time scale
+# of the simulator. The forces of the link faults on elements of the mesh's
+# link arrays are waived in the testbench, at their lines.
+TB_LINT_LISTS ?= dv/top/tb_top.f dv/top/tb_top_cap.f
+TB_LINT_TOP = tb_top
+TB_SLANG_OPTIONS = --timescale 1ns/1ps
+
+# Every shipped build and testbench list is checked at once, each tool into
+# its own log and exit code file. A missing exit code file is a failure.
 lint:
 	@mkdir -p $(BUILD)/lint
 	@if [ -z "$(SHIPPED)" ]; then echo "lint: no shipped build in rtl/*.f"; exit 1; fi
@@ -122,6 +130,11 @@ lint:
 	  { status=0; slang --top $$top -Werror $(if $(SLANG_WAIVERS),-f $(SLANG_WAIVERS)) -f $$list \
 	      > $$out.slang.log 2>&1 || status=$$?; echo $$status > $$out.slang.rc; } & \
 	done; \
+	for list in $(TB_LINT_LISTS); do \
+	  out=$(BUILD)/lint/$$(basename $$list .f); \
+	  { status=0; slang --top $(TB_LINT_TOP) -Werror $(TB_SLANG_OPTIONS) -f $$list \
+	      > $$out.slang.log 2>&1 || status=$$?; echo $$status > $$out.slang.rc; } & \
+	done; \
 	wait; \
 	failed=0; \
 	for build in $(SHIPPED); do \
@@ -131,6 +144,11 @@ lint:
 	    if [ "$$(cat $$out.rc 2>/dev/null)" = 0 ]; then echo "lint $$tool $$top: clean"; \
 	    else echo "lint $$tool $$top: FAILED ($$out.log)"; sed -n '1,40p' $$out.log || true; failed=1; fi; \
 	  done; \
+	done; \
+	for list in $(TB_LINT_LISTS); do \
+	  out=$(BUILD)/lint/$$(basename $$list .f).slang; \
+	  if [ "$$(cat $$out.rc 2>/dev/null)" = 0 ]; then echo "lint slang $$list: clean"; \
+	  else echo "lint slang $$list: FAILED ($$out.log)"; sed -n '1,40p' $$out.log || true; failed=1; fi; \
 	done; \
 	exit $$failed
 

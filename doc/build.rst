@@ -41,6 +41,17 @@ from the repository root, and a list may hold ``-f``, ``+incdir+`` and
 
 * ``lint`` fails on any Verilator warning under ``-Wall`` and on any slang
   warning (``-Werror``). It also fails when no shipped build exists.
+* ``lint`` also runs slang alone on both builds of the whole-fabric
+  testbench, ``dv/top/tb_top.f`` and ``dv/top/tb_top_cap.f``
+  (``TB_LINT_LISTS``), with ``-Werror`` and the simulator's time scale of
+  ``1ns/1ps``. Each run took 50 to 160 s here and about 360 MB. The link
+  faults of the testbench force elements and struct members of the mesh's
+  link arrays. IEEE 1800 allows a force on a net and its constant selects
+  but not on part of a variable, so slang refuses these forces, although
+  the simulator and Verilator take them. That one check
+  (``bad-procedural-force``) is turned off by ``pragma diagnostic`` lines
+  around the forces in ``tb_top_links.svh``, ``tb_tests_fault.svh`` and
+  ``tb_tests_protocol.svh``, and nowhere else.
 * Verilator waivers are kept in ``rtl/lint_waivers.vlt`` and slang options in
   ``rtl/lint_waivers.slang``. Both are taken when present. Every waiver line
   carries its reason in a comment above it, and a waiver names the rule and

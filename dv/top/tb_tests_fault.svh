@@ -6,6 +6,9 @@
 logic [NumHLinks-1:0] kill_h = '0;
 logic [NumVLinks-1:0] kill_v = '0;
 
+// Forces on elements of the mesh's link arrays, which slang refuses (see the credit hold)
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wbad-procedural-force"
 for (genvar y = 0; y < tmw_pkg::MeshY; y++) begin : g_kill_row
   for (genvar x = 0; x < tmw_pkg::MeshX - 1; x++) begin : g_kill_h
     always @(kill_h[y*(tmw_pkg::MeshX-1)+x]) begin
@@ -41,6 +44,7 @@ for (genvar y = 0; y < tmw_pkg::MeshY - 1; y++) begin : g_kill_col
     end
   end
 end
+`pragma diagnostic pop
 
 // One corrupted flit: two payload bits of the next matching flit on one forward bundle are
 // flipped for one cycle, a double error that poisons the flit and later fails the packet CRC.
@@ -90,6 +94,9 @@ endfunction
     end \
   end
 
+// Forces on members of link array elements, which slang refuses (see the credit hold)
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wbad-procedural-force"
 for (genvar y = 0; y < tmw_pkg::MeshY; y++) begin : g_corrupt_row
   for (genvar x = 0; x < tmw_pkg::MeshX - 1; x++) begin : g_corrupt_h
     `TB_CORRUPT_LINK(fwd_east, 0, y, x)
@@ -103,6 +110,7 @@ for (genvar y = 0; y < tmw_pkg::MeshY - 1; y++) begin : g_corrupt_col
     `TB_CORRUPT_LINK(fwd_south, 3, y, x)
   end
 end
+`pragma diagnostic pop
 
 task automatic corrupt_next(int dir, int y, int x, bit response, bit data_only);
   corrupt_request = '{armed: 1'b1, dir: 2'(dir), y: 2'(y), x: 2'(x), other: 1'b0,
@@ -218,6 +226,9 @@ endtask
 bit        freeze_link = 1'b0;
 link_fwd_t frozen_word;
 
+// Forces on an element of a link array, which slang refuses (see the credit hold)
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wbad-procedural-force"
 always @(posedge freeze_link) begin
   faults_injected = 1'b1;
   @(negedge clk);
@@ -226,6 +237,7 @@ always @(posedge freeze_link) begin
 end
 
 always @(negedge freeze_link) release u_dut.u_mesh.fwd_east[0][1];
+`pragma diagnostic pop
 
 task automatic test_fault_frozen();
   traffic_t c = traffic_default();

@@ -537,9 +537,13 @@ int swallowed = 0;
     end \
   end
 
+// Forces on members of link array elements, which slang refuses (see the credit hold)
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wbad-procedural-force"
 `TB_SWALLOW_LINK(swallow_north_0_2, fwd_north, 2, 0, 2)
 `TB_SWALLOW_LINK(swallow_east_1_1, fwd_east, 0, 1, 1)
 `TB_SWALLOW_LINK(swallow_east_0_0, fwd_east, 0, 0, 0)
+`pragma diagnostic pop
 
 // The last links into tile 6, (2,0)-(2,1) for Extended-XY from tile 0 and (1,1)-(2,1) for
 // Extended-YX

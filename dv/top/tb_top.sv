@@ -211,6 +211,11 @@ module tb_top;
     end
   end
 
+  // TEST AND ITS BUDGET
+  // Every test sets its own cycle budget; running past it fails the test.
+  longint watchdog_limit = 200_000;
+  string  test_name = "smoke";
+
   // SCOREBOARD
   tb_scoreboard sb = new();
   bit           sb_running = 1'b0;
@@ -234,10 +239,6 @@ module tb_top;
   end
 
   // WATCHDOG
-  // Every test sets its own cycle budget; running past it fails the test.
-  longint watchdog_limit = 200_000;
-  string  test_name = "smoke";
-
   always @(posedge clk) begin
     if (fabric_cycle > watchdog_limit) begin
       $error("%s: cycle watchdog expired after %0d fabric cycles", test_name, watchdog_limit);

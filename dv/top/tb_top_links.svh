@@ -171,6 +171,12 @@ endfunction
     end \
   end
 
+// The credit hold forces one element of a link array in the mesh. Such an array is a variable,
+// and IEEE 1800 allows a force only on a whole variable or on a net and its constant selects,
+// so slang refuses it. The simulator and Verilator take it, and the check is turned off for
+// these lines and for the other link faults alone.
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wbad-procedural-force"
 for (genvar y = 0; y < tmw_pkg::MeshY; y++) begin : g_link_row
   for (genvar x = 0; x < tmw_pkg::MeshX - 1; x++) begin : g_link_h
     `TB_LINK_BUNDLE(fwd_east, bwd_east, 0, y, x)
@@ -184,6 +190,7 @@ for (genvar y = 0; y < tmw_pkg::MeshY - 1; y++) begin : g_link_col
     `TB_LINK_BUNDLE(fwd_south, bwd_south, 3, y, x)
   end
 end
+`pragma diagnostic pop
 
 // Starts counting flits and credits of one VC on one bundle. The bundle must be idle, so that
 // the sender holds every credit of the VC.
