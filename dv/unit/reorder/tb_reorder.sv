@@ -136,6 +136,9 @@ module tb_reorder;
   int     accepted = 0;
   int     crc_drops = 0;
   int     copies_sent = 0;
+  int     p_bad = 0;
+  int     bad_sent[3] = '{default: 0};
+  bit     good_sent[NumSlots];  // the head of the slot's good copy has been driven
   logic [SeqW-1:0] next_seq = '0;
 
   function automatic void fail(string text);
@@ -168,6 +171,12 @@ module tb_reorder;
       if (rsp_accept) begin
         slots[rsp.head.tag].state <= Done;
         accepted++;
+        if (!good_sent[rsp.head.tag]) fail($sformatf("slot %0d accepted before its good copy was sent",
+                                                     rsp.head.tag));
+        if (rsp.head.status != slots[rsp.head.tag].status) begin
+          fail($sformatf("slot %0d accepted with status %0d, expected %0d", rsp.head.tag, rsp.head.status,
+                         slots[rsp.head.tag].status));
+        end
       end
       if (rd_release) release_slot(rd_release_slot, 1'b0);
       if (wr_release) release_slot(wr_release_slot, 1'b1);
@@ -181,6 +190,7 @@ module tb_reorder;
     slots[s].state = Free;
     answered[s] = 1'b0;
     appended[s] = 1'b0;
+    good_sent[s] = 1'b0;
     free_slots.push_back(s);
     released++;
   endfunction
@@ -285,9 +295,12 @@ module tb_reorder;
 
   // RESPONSE PACKETS
   // Waiting slots are answered in random order, on a random VC. A copy may be
-  // doubled on the other VC, and one of the two copies corrupted.
+  // doubled on the other VC, and one of the two copies corrupted. A malformed
+  // copy may go ahead of the good one on the same VC.
   packet_c lane[2][$];
   packet_c current[2];
+  bit      current_good[2];
+  bit      lane_good[2][$];
   int      pos[2];
   int      credits[2];
   bit      answered[NumSlots];
@@ -312,12 +325,60 @@ module tb_reorder;
     return p;
   endfunction
 
+  // MALFORMED COPIES
+  // Copies that reach the unit only after a fault, each of which it must drop
+  // without writing a row or losing a credit:
+  //   BadCut     a link died under the copy, so its rows stop early and the
+  //              input unit closed it with a poisoned tail
+  //   BadLong    more than four data flits with a CRC that checks, which only
+  //              a fault that the link codes miss can make
+  //   BadPoison  a poisoned data flit in a copy whose CRC checks
+  // Each differs from the good copy in its rows or its status, so an accepted
+  // malformed copy shows at the R and B checks.
+  typedef enum int {
+    BadCut,
+    BadLong,
+    BadPoison
+  } bad_kind_e;
+
+  function automatic packet_c malformed(packet_c good, output bad_kind_e kind);
+    packet_c q = good.copy();
+    int      count;
+    if (good.data.size() == 0) kind = BadLong;
+    else kind = bad_kind_e'($urandom_range(2));
+    case (kind)
+      BadCut: begin
+        count = $urandom_range(good.data.size() - 1);
+        while (q.data.size() > count) void'(q.data.pop_back());
+        q.data.push_back('0);
+        for (int k = 0; k <= count; k++) q.poison.push_back(k == count);
+      end
+      BadLong: begin
+        q.data.delete();
+        count = $urandom_range(MaxDataFlits + 4, MaxDataFlits + 1);
+        for (int k = 0; k < count; k++) q.data.push_back({$urandom, $urandom, $urandom, $urandom});
+        q.head.status = (good.head.status == RespOkay) ? RespSlvErr : RespOkay;
+        q.seal();
+      end
+      default: begin
+        count = $urandom_range(good.data.size() - 1);
+        q.data[count] = ~good.data[count];
+        for (int k = 0; k < good.data.size(); k++) q.poison.push_back(k == count);
+        q.seal();
+      end
+    endcase
+    return q;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ej <= '0;
       credits[0] = VcDepth;
       credits[1] = VcDepth;
-      for (int s = 0; s < NumSlots; s++) answered[s] = 1'b0;
+      for (int s = 0; s < NumSlots; s++) begin
+        answered[s] = 1'b0;
+        good_sent[s] = 1'b0;
+      end
     end else begin
       ready.delete();
       for (int v = 0; v < 2; v++) begin
@@ -339,6 +400,13 @@ module tb_reorder;
           answered[s] = 1'b1;
           p = answer(s);
           v = $urandom_range(1);
+          if (p_bad != 0 && $urandom_range(99) < p_bad) begin
+            bad_kind_e kind;
+            lane[v].push_back(malformed(p, kind));
+            lane_good[v].push_back(1'b0);
+            bad_sent[kind]++;
+            copies_sent++;
+          end
           if ($urandom_range(99) < p_dup) begin
             packet_c q;
             q = p.copy();
@@ -348,9 +416,11 @@ module tb_reorder;
               else q.head.seq ^= 1'b1;
             end
             lane[1-v].push_back(q);
+            lane_good[1-v].push_back(1'b1);
             copies_sent++;
           end
           lane[v].push_back(p);
+          lane_good[v].push_back(1'b1);
           copies_sent++;
         end
       end
@@ -359,6 +429,7 @@ module tb_reorder;
       for (int v = 0; v < 2; v++) begin
         if (current[v] == null && lane[v].size() != 0) begin
           current[v] = lane[v].pop_front();
+          current_good[v] = lane_good[v].pop_front();
           pos[v] = 0;
         end
         if (current[v] != null && credits[v] > 0) ready.push_back(v);
@@ -375,9 +446,11 @@ module tb_reorder;
           f.flit.payload = p.head;
           f.flit.check = p.check;
           f.ctrl.ftype = (p.data.size() == 0) ? FlitHeadTail : FlitHead;
+          if (current_good[v]) good_sent[p.head.tag] = 1'b1;
         end else begin
           f.flit.payload = p.data[pos[v]-1];
           f.ctrl.ftype = (pos[v] == p.data.size()) ? FlitTail : FlitBody;
+          f.ctrl.poison = pos[v] <= p.poison.size() && p.poison[pos[v]-1];
         end
         credits[v]--;
         pos[v]++;
@@ -521,11 +594,29 @@ module tb_reorder;
         p_ready = 95;
         run(40, 48);
       end
+      // A malformed copy ahead of the good one for a third of the answers
+      "reorder_malformed": begin
+        p_bad = 35;
+        run(300, 3);
+        foreach (bad_sent[k]) begin
+          if (bad_sent[k] == 0) fail($sformatf("no malformed copy of kind %0d was sent", k));
+        end
+        if (crc_drops != bad_sent.sum()) begin
+          fail($sformatf("%0d malformed copies sent, %0d dropped as bad", bad_sent.sum(), crc_drops));
+        end
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (released != accepted) fail($sformatf("%0d slots accepted, %0d released", accepted, released));
+    for (int v = 0; v < 2; v++) begin
+      if (credits[v] != VcDepth) fail($sformatf("VC %0d holds %0d of %0d credits at the end", v, credits[v], VcDepth));
+    end
     $display("%s: %0d bursts, %0d copies sent, %0d accepted, %0d CRC drops", test_name, serial, copies_sent, accepted,
              crc_drops);
+    if (p_bad != 0) begin
+      $display("%s: malformed copies cut %0d, overlong %0d, poisoned %0d", test_name, bad_sent[BadCut],
+               bad_sent[BadLong], bad_sent[BadPoison]);
+    end
     if (errors == 0) $display("PASS tb_reorder %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);
     $finish;
