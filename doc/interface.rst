@@ -6,7 +6,7 @@ Tamaraw-NoC joins sixteen tiles in a 4x4 mesh. Every tile has one AXI4 initiator
 Top level
 ---------
 
-The top module is ``tmw_noc``. Its parameters are the configuration struct ``Cfg`` (type ``tmw_cfg_t`` in ``tmw_pkg``) and one request and one response struct type per port flavour.
+The top module is ``tmw_noc``. Its parameters are the configuration struct ``Cfg`` (type ``tmw_cfg_t`` in ``tmw_pkg``) and one request and one response struct type per port flavour. A further parameter, ``ConfirmCap``, holds the confirmation cap of the initiator NI of every tile (``2**(SeqW-1) - 1`` by default), and only a test build lowers it.
 
 .. list-table::
    :header-rows: 1
