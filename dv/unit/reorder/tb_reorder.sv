@@ -137,6 +137,8 @@ module tb_reorder;
   int     crc_drops = 0;
   int     copies_sent = 0;
   int     p_bad = 0;
+  int     p_lost = 0;
+  int     lost_sent = 0;
   int     bad_sent[3] = '{default: 0};
   bit     good_sent[NumSlots];  // the head of the slot's good copy has been driven
   logic [SeqW-1:0] next_seq = '0;
@@ -294,13 +296,19 @@ module tb_reorder;
   end
 
   // RESPONSE PACKETS
+  typedef enum int {
+    CopyGood,
+    CopyBad,
+    CopyNoTail  // a head whose tail is lost, so the next copy on its VC follows it directly
+  } copy_e;
+
   // Waiting slots are answered in random order, on a random VC. A copy may be
   // doubled on the other VC, and one of the two copies corrupted. A malformed
   // copy may go ahead of the good one on the same VC.
   packet_c lane[2][$];
   packet_c current[2];
-  bit      current_good[2];
-  bit      lane_good[2][$];
+  copy_e   current_kind[2];
+  copy_e   lane_kind[2][$];
   int      pos[2];
   int      credits[2];
   bit      answered[NumSlots];
@@ -403,7 +411,7 @@ module tb_reorder;
           if (p_bad != 0 && $urandom_range(99) < p_bad) begin
             bad_kind_e kind;
             lane[v].push_back(malformed(p, kind));
-            lane_good[v].push_back(1'b0);
+            lane_kind[v].push_back(CopyBad);
             bad_sent[kind]++;
             copies_sent++;
           end
@@ -416,11 +424,20 @@ module tb_reorder;
               else q.head.seq ^= 1'b1;
             end
             lane[1-v].push_back(q);
-            lane_good[1-v].push_back(1'b1);
+            lane_kind[1-v].push_back(CopyGood);
             copies_sent++;
           end
+          // A lost tail joins the head to the good copy behind it, so a second good copy follows
+          if (p_lost != 0 && $urandom_range(99) < p_lost) begin
+            lane[v].push_back(p.copy());
+            lane_kind[v].push_back(CopyNoTail);
+            lane[v].push_back(p.copy());
+            lane_kind[v].push_back(CopyGood);
+            lost_sent++;
+            copies_sent += 2;
+          end
           lane[v].push_back(p);
-          lane_good[v].push_back(1'b1);
+          lane_kind[v].push_back(CopyGood);
           copies_sent++;
         end
       end
@@ -429,7 +446,7 @@ module tb_reorder;
       for (int v = 0; v < 2; v++) begin
         if (current[v] == null && lane[v].size() != 0) begin
           current[v] = lane[v].pop_front();
-          current_good[v] = lane_good[v].pop_front();
+          current_kind[v] = lane_kind[v].pop_front();
           pos[v] = 0;
         end
         if (current[v] != null && credits[v] > 0) ready.push_back(v);
@@ -445,8 +462,8 @@ module tb_reorder;
         if (pos[v] == 0) begin
           f.flit.payload = p.head;
           f.flit.check = p.check;
-          f.ctrl.ftype = (p.data.size() == 0) ? FlitHeadTail : FlitHead;
-          if (current_good[v]) good_sent[p.head.tag] = 1'b1;
+          f.ctrl.ftype = (p.data.size() == 0 && current_kind[v] != CopyNoTail) ? FlitHeadTail : FlitHead;
+          if (current_kind[v] == CopyGood) good_sent[p.head.tag] = 1'b1;
         end else begin
           f.flit.payload = p.data[pos[v]-1];
           f.ctrl.ftype = (pos[v] == p.data.size()) ? FlitTail : FlitBody;
@@ -454,7 +471,7 @@ module tb_reorder;
         end
         credits[v]--;
         pos[v]++;
-        if (pos[v] > p.data.size()) current[v] = null;
+        if (pos[v] > p.data.size() || current_kind[v] == CopyNoTail) current[v] = null;
       end
       ej <= f;
     end
@@ -605,6 +622,12 @@ module tb_reorder;
           fail($sformatf("%0d malformed copies sent, %0d dropped as bad", bad_sent.sum(), crc_drops));
         end
       end
+      // A copy that lost its tail, followed by two good copies: the rows of a
+      // slot must come from one good copy, whatever the unit makes of the first
+      "reorder_lost_tail": begin
+        p_lost = 20;
+        run(300, 3);
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (released != accepted) fail($sformatf("%0d slots accepted, %0d released", accepted, released));
@@ -613,6 +636,7 @@ module tb_reorder;
     end
     $display("%s: %0d bursts, %0d copies sent, %0d accepted, %0d CRC drops", test_name, serial, copies_sent, accepted,
              crc_drops);
+    if (p_lost != 0) $display("%s: %0d copies without a tail", test_name, lost_sent);
     if (p_bad != 0) begin
       $display("%s: malformed copies cut %0d, overlong %0d, poisoned %0d", test_name, bad_sent[BadCut],
                bad_sent[BadLong], bad_sent[BadPoison]);
