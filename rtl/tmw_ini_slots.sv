@@ -317,25 +317,35 @@ module tmw_ini_slots
   // left after the re-executed copy on that copy's own path, so it ran after
   // it. Without that exception every re-executed repeat would repeat all
   // younger reads once more. The re-executed copy's path is known when all
-  // sends of that slot since its floor went on one path.
+  // sends of that slot since its floor went on one path. The re-executed
+  // answer is found from the slots' own accept terms, and an accepted answer
+  // carries its slot's seq and has the slot's destination as its source, so
+  // only the ID and the paths pass the tag's select.
   logic                reexec;
+  logic [NumSlots-1:0] reexec_here;
+  logic [NumSlots-1:0] repeat_peer;
   logic [NumSlots-1:0] repeat_mark;
   logic [NumSlots-1:0] ran_after;
   logic [NearW-1:0]    near_diff[NumSlots];
   logic [TickW-1:0]    send_diff[NumSlots];
 
-  assign reexec = rsp_accept_o && !rsp_piece.write && rsp_i.head.attempt;
+  always_comb begin
+    for (int t = 0; t < NumSlots; t++) reexec_here[t] = accept_here[t] && !piece_q[t].write;
+  end
+
+  assign reexec = rsp_i.head.attempt && reexec_here != '0;
 
   always_comb begin
     for (int t = 0; t < NumSlots; t++) begin
-      near_diff[t] = NearW'(rsp_slot.seq) - NearW'(slot_q[t].seq);
+      near_diff[t] = NearW'(rsp_i.head.seq) - NearW'(slot_q[t].seq);
       send_diff[t] = slot_q[t].floor - rsp_i.head.send_tick;
       ran_after[t] = slot_q[t].repeat_rd || (!send_diff[t][TickW-1] && send_diff[t] != '0
           && slot_q[t].sent == rsp_slot.sent && ^rsp_slot.sent);
-      repeat_mark[t] = reexec && SlotW'(t) != rsp_tag && !piece_q[t].write && slot_q[t].has_seq
-          && piece_q[t].axi_id == rsp_piece.axi_id && piece_q[t].dst == rsp_piece.dst
+      repeat_peer[t] = SlotW'(t) != rsp_tag && !piece_q[t].write && slot_q[t].has_seq
+          && piece_q[t].axi_id == rsp_piece.axi_id && piece_q[t].dst == rsp_i.head.src
           && near_diff[t][NearW-1] && !ran_after[t]
           && (slot_q[t].state == SlotWait || (slot_q[t].state == SlotDone && slot_q[t].data));
+      repeat_mark[t] = reexec && repeat_peer[t];
     end
   end
 
@@ -374,6 +384,8 @@ module tmw_ini_slots
   end
 
   // NEXT STATE
+  logic [NumSlots-1:0] read_released;
+  logic [NumSlots-1:0] released;
   logic [NumSlots-1:0] slverr_set;
   logic                fill_held;
   slot_t               fresh_read;
@@ -381,6 +393,13 @@ module tmw_ini_slots
   always_comb begin
     fresh_read = '0;
     fresh_read = apply_send(fresh_read, rd_send_i);
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      read_released[s] = rd_release_i && rd_release_slot_i == SlotW'(s);
+      released[s] = read_released[s] || (wr_release_i && wr_release_slot_i == SlotW'(s));
+    end
   end
 
   always_comb begin
@@ -401,8 +420,10 @@ module tmw_ini_slots
       logic e_timeout;
       logic e_release;
       logic send_here;
+      logic mark_here;
       slot_t n;
       slot_t [1:0] n_by;       // index: a send event to this slot, or none
+      slot_t [1:0] marked_by;  // the same with a repeat mark
       logic  [1:0] slverr_by;
 
       e_rd_alloc = rd_alloc_i && rd_pick_o == SlotW'(s);
@@ -417,11 +438,10 @@ module tmw_ini_slots
       e_nack = nack_here[s];
       e_answered = answered_here[s];
       e_timeout = timeout_fire && expired_slot_q == SlotW'(s);
-      e_release = (rd_release_i && rd_release_slot_i == SlotW'(s))
-          || (wr_release_i && wr_release_slot_i == SlotW'(s));
+      e_release = released[s];
 
-      // The send of the queued packet is decided late, so the next state is
-      // worked out for both outcomes and the decision picks one last
+      // The send of the queued packet and a repeat mark are decided late, so
+      // the next state is worked out for every outcome and they pick last
       for (int v = 0; v < 2; v++) begin
         e_send = v == 1 && send_here;
         slverr_by[v] = 1'b0;
@@ -505,7 +525,6 @@ module tmw_ini_slots
                 end
                 if (!copies_out(n.copy) && n.copy[0] != CopyEarly && n.copy[1] != CopyEarly) n = fail(n);
               end
-              if (repeat_mark[s]) n = mark_repeat(n, tick_i);
               slverr_by[v] = n.state == SlotDone;
             end
           end
@@ -514,21 +533,26 @@ module tmw_ini_slots
             if (e_release) begin
               n.state = SlotFree;
               n.has_seq = 1'b0;
-            end else if (repeat_mark[s]) begin
-              n = mark_repeat(n, tick_i);
             end
           end
 
           default: n.state = SlotFree;
         endcase
 
-        // A slot marked for a repeat while it waits stays open; one marked after
-        // its result opens again with the repeat's send
+        // A slot marked for a repeat while it waits stays open, even when the
+        // events of the cycle ended it. One marked after its result opens
+        // again with the repeat's send.
+        marked_by[v] = mark_repeat(n, tick_i);
         if (n.state != SlotWait) n.open = 1'b0;
         n_by[v] = n;
       end
+
+      // A dead router, an accepted answer and a release keep their result
+      mark_here = repeat_mark[s] && !(slot_q[s].state == SlotWait && (local_dead_i || e_accept))
+          && !(slot_q[s].state == SlotDone && e_release);
       n = send_valid_i ? n_by[1] : n_by[0];
-      slverr_set[s] = send_valid_i ? slverr_by[1] : slverr_by[0];
+      if (mark_here) n = send_valid_i ? marked_by[1] : marked_by[0];
+      slverr_set[s] = !mark_here && (send_valid_i ? slverr_by[1] : slverr_by[0]);
 
       // The fresh read's fields go into the free slot a read would take, sent
       // or not, because nothing reads them while the slot is free. Only the
@@ -579,6 +603,11 @@ module tmw_ini_slots
   end
 
   // DESTINATION VIEWS
+  // A read slot stops being live in the cycle of its release, which nothing
+  // can undo, so the oldest live pointer steps while the slot turns free and
+  // the span rule opens in the cycle the slot can be taken again. A write
+  // slot stays live for that cycle, because the write release picks its slot
+  // too late in the cycle for the pointer step.
   always_comb begin
     live_at_o = '0;
     open_at_o = '0;
@@ -588,7 +617,7 @@ module tmw_ini_slots
       for (int d = 0; d < NumTiles; d++) begin
         if (piece_q[s].dst == tile_t'(d) && slot_q[s].has_seq) begin
           if ((slot_q[s].state == SlotWait || slot_q[s].state == SlotDone)
-              && slot_q[s].seq[BaseW-1:0] == oldest_live_i[d][BaseW-1:0]) begin
+              && !read_released[s] && slot_q[s].seq[BaseW-1:0] == oldest_live_i[d][BaseW-1:0]) begin
             live_at_o[d] = 1'b1;
           end
           if (slot_q[s].open && slot_q[s].seq[BaseW-1:0] == oldest_open_i[d][BaseW-1:0]) begin
@@ -991,6 +1020,10 @@ module tmw_ini_slots
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_q[s].state != SlotWait |-> !copies_live(slot_q[s].copy));
   end
+  // The older read of the ID that was just accepted still holds the head of
+  // the ID's list, so a marked slot is never released in the same cycle
+  a_no_release_marked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (repeat_mark & released) == '0);
   a_one_release_each :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_release_i && wr_release_i |-> rd_release_slot_i != wr_release_slot_i);
