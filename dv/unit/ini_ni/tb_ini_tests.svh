@@ -89,9 +89,9 @@ task automatic test_latency();
   expect_clean();
 endtask
 
-// 64-byte reads to one target over a 160-cycle fabric round trip. A slot
-// lives for that round trip plus the cycles of the interface itself, which
-// the check allows up to 20.
+// 64-byte reads to one target over a modelled fabric of 80 cycles each way.
+// A slot lives for that round trip plus the cycles of the interface itself,
+// and the check allows none of them.
 task automatic test_throughput();
   longint start;
   longint stop;
