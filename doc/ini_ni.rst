@@ -191,7 +191,12 @@ kept away from wide loads:
 - the progress of a burst is registered every cycle both after and ahead of
   the piece on offer, and only a flop records whether the piece was taken,
 - the slot table works out each slot's next state for both outcomes of the
-  queued packet's send, and the send picks one last,
+  queued packet's send, and with and without a repeat mark, and the send and
+  the mark pick last,
+- a re-executed answer is found from each slot's own accept term rather than
+  from the slot its tag selects, and the other slots' marking conditions are
+  formed beside it, so the accept reaches the marks through one OR and an
+  AND,
 - an answer's age is taken in the reorder unit a cycle before the slot
   table checks it, and a piece held by the cap is found overdue a cycle
   ahead, so it gives up a cycle later,
@@ -306,6 +311,96 @@ piece may wait for a slot or for span room that only a finished read of
 another ID frees. The write release frees one done slot a cycle, keeps the
 worst response of the burst's pieces, and sends B with the last one. A read
 and a write slot are never freed in the same cycle.
+
+A read slot stops counting as live for the span rule in the cycle of its
+release, because nothing can undo a release. The oldest live pointer then
+steps while the slot turns free, so a read that waits for span room and a
+slot is sent in the first cycle the slot is free. A write slot counts for one
+more cycle, because the write release picks its slot too late in the cycle
+for the pointer step.
+
+Slot life of a read
+~~~~~~~~~~~~~~~~~~~
+
+We counted the life of a 64-byte read's slot from the cycle of its send
+decision in a run of ``ini_throughput`` (fabric model of 80 cycles each way,
+no service time) on commit 8ae9848, with a monitor on the NI's internal
+signals. Every slot of the steady stream showed the same cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - step
+     - cycle
+     - cycles
+     - where
+   * - send decision, head into the output register
+     - 0
+     -
+     - injection point
+   * - head at the router
+     - 1
+     - 1
+     - output register
+   * - response head at the local output
+     - 162
+     - 161
+     - fabric model
+   * - response tail at the local output
+     - 166
+     - 4
+     - five flits
+   * - tail in the input register
+     - 167
+     - 1
+     - reorder unit
+   * - packet complete in its staging buffer, head into the offer register
+     - 168
+     - 1
+     - reorder unit
+   * - offer, acceptance, first row written, slot done
+     - 169
+     - 1
+     - reorder unit, slot table
+   * - last of the four rows written
+     - 172
+     - 3
+     - reorder unit
+   * - slot loaded by the read release
+     - 173
+     - 1
+     - reorder release
+   * - four R beats read from the response RAM, release with the last
+     - 174 to 177
+     - 4
+     - reorder release
+   * - slot free, next read sent on it
+     - 178
+     - 1
+     - slot table
+
+The slot lives 178 cycles, which gives one read every 5.56 cycles. Before
+commit 8ae9848 the span rule opened a cycle after the slot was free, and
+the slot lived 179 cycles. Of the 178 cycles the fabric model takes 161, and
+the NI one before the router and 16 from the response head at the local
+output to the free slot. Those 16 are set by the rules of the response path
+and by the reorder unit:
+
+- the four data flits must arrive and be checked before any row is written,
+  and the rows go into the response RAM one a cycle after the check,
+- the read release starts only when every row of the slot is in, although
+  each beat could follow the write of its own row, which would save up to
+  four cycles in the reorder unit,
+- the slot turns free a cycle after the release of its last beat, because a
+  read decision that took a slot in the cycle of its release would wait for
+  the release logic of the reorder unit.
+
+The fabric model alone takes 161 cycles from the head at the router to the
+response head, and 165 to its tail, which is more than the 160 cycles in
+which 32 slots must turn over for one read every five cycles. The rate of
+one read every five cycles is therefore out of reach for this model, whatever
+the NI does, and ``ini_throughput`` stays an expected failure.
 
 Recovery
 --------
@@ -469,8 +564,15 @@ ps of slack in tile 0 and 85.8 ps in tile 12, and both worst paths ran inside
 this NI, between the reorder unit and the slot table (Physical design note).
 On commit f84d0f2, which differs from it only in the target NI, tile 12
 misses the fabric clock by 54.0 ps on a path inside the slot table and tile
-0 has 96.2 ps. These figures are short of the margin of about 150 ps that
-the full top needs on the NI paths.
+0 has 96.2 ps. That path ran from the state of the slot that an answer's tag
+selects, through the acceptance and the re-executed read's repeat marks, into
+the acceptance floor of another slot. On commit 8ae9848, where the repeat
+marks no longer pass the tag's select (see "Read path"), tile 12 has 86.4
+ps of slack on the fabric clock (``make synth TOP=tmw_tile
+SYNTH_PARAMS="Tile=12"``). Its worst path runs from a slot's done flag
+through the release logic of the reorder unit into the acceptance floor of a
+slot, and no path of the fabric clock has less than 20 ps. These figures are
+short of the margin of about 150 ps that the full top needs on the NI paths.
 
 The read decision, the header and the state the decision loads follow the
 fabric-side AR, which these constraints let arrive 1041.6 ps into the cycle.
@@ -503,9 +605,10 @@ Results
      - 1 cycle (``ini_latency``)
    * - 64-byte reads at a 160-cycle fabric round trip
      - 32 slots cover the round trip, one read every 5 cycles
-     - missed: one read every 5.59 cycles, because a slot lives for the
-       round trip plus about 19 cycles of the NI (``ini_throughput``,
-       expected failure)
+     - missed: one read every 5.54 cycles on commit 8ae9848 (5.59 before),
+       because a slot lives 178 cycles, 161 in the fabric model and 17 in
+       the NI (``ini_throughput``, expected failure, see "Slot life of a
+       read")
 
 Tests
 -----
@@ -628,8 +731,9 @@ Not built, and known issues
 ---------------------------
 
 - Timing at the block constraints is met with little margin, see "Timing".
-- One read every 5.6 cycles at a 160-cycle fabric round trip, against one
-  every 5: the NI adds about 19 cycles to a slot's life.
+- One read every 5.54 cycles at a 160-cycle fabric round trip, against one
+  every 5: the NI adds 17 cycles to a slot's life, most of them in the
+  reorder unit (see "Slot life of a read").
 - An exclusive write over 64 bytes is carried as a normal write and answered
   OKAY, as the architecture says, although AXI expects a failed exclusive
   write not to update memory.
