@@ -26,7 +26,8 @@ module tmw_axi_cdc #(
   input  logic mst_rst_ni,
   output req_t mst_req_o,
   input  rsp_t mst_rsp_i,
-  output logic mst_down_o
+  output logic mst_down_o,
+  output logic mst_open_o        // the far side offers new requests now
 );
 
   localparam int unsigned AxW = $bits(slv_req_i.aw);
@@ -491,6 +492,7 @@ module tmw_axi_cdc #(
     assign mst_req_o.ar       = ar_dst_data;
     assign mst_req_o.ar_valid = ar_dst_valid && !mst_down_o;
     assign ar_dst_ready       = drop || (mst_rsp_i.ar_ready && !mst_down_o);
+    assign mst_open_o         = mst_far_live && !mst_down_o;
     // Responses for an endpoint in reset are not taken, from the first edge of its reset
     assign b_src_valid        = mst_rsp_i.b_valid && mst_far_live;
     assign mst_req_o.b_ready  = b_src_ready && mst_far_live;
@@ -726,6 +728,7 @@ module tmw_axi_cdc #(
     assign aw_allowed = aw_shown_q
         || (mst_far_live && !halt && aw_room && writes_open_q != open_t'(MaxWrites));
     assign ar_allowed = ar_shown_q || (mst_far_live && !halt && reads_open_q != open_t'(MaxReads));
+    assign mst_open_o = mst_far_live && !halt;
 
     always_comb begin
       row_off_t step;

@@ -133,6 +133,7 @@ module tmw_tile
   logic                     ep_reset;
   logic                     ini_ep_down;
   logic                     ini_fabric_reset;
+  logic                     ini_fabric_open;
   flit_bus_t                ini_inj;
   logic                     ini_inj_ready;
   logic [1:0]               ini_ej_credit;
@@ -156,7 +157,8 @@ module tmw_tile
     .mst_rst_ni     (rst_ni),
     .mst_req_o      (ini_fab_req),
     .mst_rsp_i      (ini_fab_rsp),
-    .mst_down_o     (ep_reset)
+    .mst_down_o     (ep_reset),
+    .mst_open_o     (ini_fabric_open)
   );
 
   tmw_ini_ni #(
@@ -190,6 +192,7 @@ module tmw_tile
   logic                     tgt_fabric_down;
   logic                     tgt_ep_down;
   logic                     tgt_fabric_open;
+  logic                     tgt_ep_open;  // the crossing offers new requests to the slave
   flit_bus_t                tgt_inj;
   logic                     tgt_inj_ready;
   logic [1:0]               tgt_ej_credit;
@@ -234,12 +237,14 @@ module tmw_tile
     .mst_rst_ni     (ep_rst_n),
     .mst_req_o      (tgt_ep_req),
     .mst_rsp_i      (tgt_ep_rsp),
-    .mst_down_o     (tgt_ep_down)
+    .mst_down_o     (tgt_ep_down),
+    .mst_open_o     (tgt_ep_open)
   );
 
   // TARGET WIDTH CONVERSION AND PORT SLICES
   // AW, W and AR of every target port leave from register slices, so a slave sees its
-  // requests straight from flops.
+  // requests straight from flops. The slices also cut every request that the converters
+  // still hold when a fabric reset arrives.
   // Split pieces need no flag toward the slave
   /* verilator lint_off UNUSEDSIGNAL */
   logic tgt_aw_cont;
@@ -276,6 +281,7 @@ module tmw_tile
     ) u_port_slice (
       .clk_i    (ep_clk_i),
       .rst_ni   (ep_rst_n),
+      .open_i   (tgt_ep_open),
       .slv_req_i(port_req),
       .slv_rsp_o(port_rsp),
       .mst_req_o(tgt64_req_o),
@@ -313,6 +319,7 @@ module tmw_tile
     ) u_port_slice (
       .clk_i    (ep_clk_i),
       .rst_ni   (ep_rst_n),
+      .open_i   (tgt_ep_open),
       .slv_req_i(port_req),
       .slv_rsp_o(port_rsp),
       .mst_req_o(tgt256_req_o),
@@ -330,6 +337,7 @@ module tmw_tile
     ) u_port_slice (
       .clk_i    (ep_clk_i),
       .rst_ni   (ep_rst_n),
+      .open_i   (tgt_ep_open),
       .slv_req_i(tgt_ep_req),
       .slv_rsp_o(tgt_ep_rsp),
       .mst_req_o(tgt128_req_o),
@@ -379,8 +387,8 @@ module tmw_tile
   // request and the interface waits. The other flags are kept for debug visibility only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_down;
-  assign unused_down = ini_ep_down ^ ini_fabric_reset ^ ini_ep_open ^ tgt_fabric_down
-      ^ tgt_ep_down ^ tgt_fabric_open;
+  assign unused_down = ini_ep_down ^ ini_fabric_reset ^ ini_ep_open ^ ini_fabric_open
+      ^ tgt_fabric_down ^ tgt_ep_down ^ tgt_fabric_open;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
