@@ -1,0 +1,16 @@
++incdir+rtl
+rtl/tmw_pkg.sv
+rtl/tmw_axi_pkg.sv
+rtl/tmw_conv_pkg.sv
+rtl/tmw_sync.sv
+rtl/tmw_rst_sync.sv
+rtl/tmw_cdc_fifo.sv
+rtl/tmw_sync_fifo.sv
+rtl/tmw_id_queue.sv
+rtl/tmw_skid_buffer.sv
+rtl/tmw_cdc_side_down.sv
+rtl/tmw_axi_cdc.sv
+rtl/tmw_axi_upsize.sv
+rtl/tmw_axi_req_slice.sv
+dv/unit/width/tb_axi_util_pkg.sv
+dv/unit/conv/tb_conv_reset.sv
