@@ -173,6 +173,11 @@ clock.
    * - ``mst_down_o``
      - output, far clock
      - the same as ``slv_down_o`` for the far side
+   * - ``mst_open_o``
+     - output, far clock
+     - the far side offers new requests now: the port side is out of reset and
+       the far side is up and, in the target flavour, not in drain. It falls
+       together with a reset of the port side
 
 A side learns of a reset of the far side through a reset synchronizer, which
 stretches a short pulse over two edges, and then a two-flop synchronizer, so
@@ -247,6 +252,8 @@ of the downsizer of a 256-bit initiator port, and ``slv_far_reset_o`` of the
 target crossing is ``slave_reset_i`` of ``tmw_tgt_ni``. The target interface
 therefore sees an endpoint reset but not the round that follows a fabric
 reset, in which the crossing simply takes no request for a few cycles.
+``mst_open_o`` of the target crossing is ``open_i`` of the target port slices
+(section Target port slices).
 
 Initiator flavour
 ~~~~~~~~~~~~~~~~~
@@ -394,7 +401,9 @@ The narrow beats of a packed write gather by row in a buffer of 64 bytes with
 their strobes. The write address waits in a register until the last narrow
 beat has arrived and then leaves, and the wide beats follow it without a gap,
 because a target port issues AW only with all W beats at hand. Later writes
-wait behind it, so AW and W keep their order. Read data comes back in wide
+wait behind it, so AW and W keep their order. A packed write that was taken
+before a fabric reset still leaves after it, and the port slice behind the
+upsizer cuts it (section Target port slices). Read data comes back in wide
 beats and leaves as the narrow beats of the burst, each taken from the group of
 its address. A wide read may hold bytes around the burst that the master did
 not ask for, which AXI allows for a modifiable read.
@@ -583,14 +592,16 @@ does not look at the incoming ID and so no path runs from an AXI ID to a ready.
 Target port slices
 ~~~~~~~~~~~~~~~~~~
 
-``tmw_axi_req_slice`` puts a register slice of two entries
-(``tmw_skid_buffer``) on each of AW, W and AR of every target port, behind
-the downsizer of a 64-bit port, the upsizer of a 256-bit port, or the crossing
-of a 128-bit port. The slave sees these channels from flops, and their ready
-signals end at the slices. B and R pass through.
+``tmw_axi_req_slice`` puts a register slice of two entries on each of AW, W
+and AR of every target port (``tmw_skid_buffer`` for W), behind the downsizer
+of a 64-bit port, the upsizer of a 256-bit port, or the crossing of a 128-bit
+port. The slave sees these channels from flops, and their ready signals end
+at the slices. B and R pass through, apart from the answers to cut requests
+described below.
 
 Each slice takes a beat in every cycle, so a burst leaves without bubbles. W
-has a slice of its own and is not held behind its address. The crossing and
+has a slice of its own and is not held behind an address the slave has not
+taken. The crossing and
 the converters offer the data of a burst only after its address has been
 taken, which is now when the address enters the AW slice, so the first data
 beat reaches the slave one cycle after its address, as it did without the
@@ -600,6 +611,44 @@ A request in a slice was taken from the crossing before it reached the slave.
 The crossing counts it as issued from that cycle, so the drain after a fabric
 reset waits for its response as well. An endpoint reset clears the slices
 together with the slave.
+
+The slices also keep the reset rule of the port (section What each reset
+does at the ports). Before them, the upsizer of a memory target could take a
+packed write from the crossing, hold it while its data gathered and offer it
+after a fabric reset had begun, and an address could wait in the spare entry
+of a slice through the reset. ``top_reset_fabric`` and ``top_reset_first``
+saw such writes reach a 256-bit slave seven fabric cycles after the reset.
+Each address slice now takes ``open_i`` (``mst_open_o`` of the crossing),
+which falls with the fabric reset and rises once the drain after it is over.
+
+* The slave sees only the main entry of an address slice. An entry on offer
+  there when the reset arrives stays until the slave takes it, and its data
+  follows it to the slave.
+* An entry that enters main at an edge with ``open_i`` low, or that waited in
+  the spare entry at such an edge, is cut. It never reaches the slave.
+* The data of a cut write is taken and dropped, after the data of every
+  write offered before it.
+* A cut request is answered with SLVERR once the slave has answered every
+  request it took, so the responses of one ID keep their order: one B for a
+  write once its data is dropped, and a read's full burst of beats with
+  RLAST on the last.
+
+These answers reach the crossing while it drains and are dropped there like
+the slave's own. The master already has its SLVERR from the initiator side of
+the fabric reset, so it sees exactly one response. Requests that the
+converters still hold when the reset arrives reach the slices after it and
+are cut in the same way, because the crossing stays closed until every
+request it issued has been answered.
+
+Because an address may still be cut while it waits in the spare entry, the
+data of a burst enters the W slice only once its address is in main. A slave
+that stalls AW therefore sees W before AW only for the address on offer.
+
+``open_i`` falls asynchronously to the endpoint clock. At each edge exactly
+one flop of an address slice samples it, the cut flag of main when main loads
+and the cut flag of the spare entry otherwise, and every other register
+follows those flags a cycle later. The port valid is the main valid flag
+gated by the cut flag, one gate after two flops.
 
 Every slice adds one endpoint cycle to its channel. The crossing offers an
 entry from the edge at which its synchronized write pointer arrives, so a
@@ -730,7 +779,8 @@ What each reset does at the ports
        write data taken and dropped after it, every open transaction ends
        with exactly one SLVERR response
      - issued bursts finish, responses are taken and dropped, no new request
-       until the slave has answered all
+       until the slave has answered all, and a request that the converter or
+       the slices still hold is answered inside the tile and never offered
      - the FIFOs are cleared, nothing taken before the reset comes back
 
 An access in the first cycle after either reset ends is accepted normally.
@@ -787,6 +837,19 @@ Verification
        of the packing rule, with unaligned starts, narrow sizes, sparse
        strobes and bursts that end inside a wide beat; every ready signal of
        both ports low in reset
+   * - ``tb_conv_reset_*``
+     - the target chain of a 256-bit port (crossing, upsizer with packing,
+       port slices) with a fabric reset at every endpoint edge from 0 to 12
+       after the last address of a case enters the upsizer, at a random phase:
+       one packed write, two packed writes, two writes that are not packed and
+       two packed reads, each with a slave that takes addresses at once and
+       with one that stalls each address for 30 cycles; no request of before
+       the reset offered anew at the port from the first endpoint edge of the
+       reset, AXI stability of AW, W and AR at the port, every write offered
+       before the reset executed with its data and every other one not, no
+       write data at the port without its address, exactly one response at
+       the crossing for every request it issued, and a write and read after
+       the reset that complete with OKAY and the written data
 
 Known gaps:
 
@@ -808,14 +871,11 @@ Known gaps:
   per node per cycle (0.494 with the R slice alone), below the target of 0.5.
   The downsizer therefore has no output slice.
 * The metastability hazard of the far reset at the ports (section Reset of the
-  far side at the ports) is argued, not tested.
-* ``tmw_tile`` does not yet set ``PackBytes`` on the upsizer of a memory
-  target, so the fabric does not pack. With packing on, ``top_reset_ep_s2``
-  fails in its scoreboard, which expects the pieces of one write to execute in
-  order: the second piece of a write of tile 11 that crosses a 64-byte
-  boundary executed at tile 5 right after the endpoint reset of tile 5, while
-  its first piece had not executed. Tiles 5 and 11 have no converter, so
-  packing at other tiles only moved the timing into that case.
+  far side at the ports) is argued, not tested, and so is the single sampling
+  flop of ``open_i`` in the target port slices (section Target port slices).
+* ``tb_conv_reset_*`` covers the 256-bit target chain only. The 64-bit chain
+  (downsizer and slices) and the 128-bit chain (slices alone) run the same
+  slices under fabric resets only in the whole-fabric reset tests.
 * The upsizer has one gather buffer, so packed writes pass one at a time: a
   64-byte write of 16-byte beats holds the narrow side for about 7 endpoint
   cycles (4 beats in, the address, 2 beats out) instead of 4. A second buffer
