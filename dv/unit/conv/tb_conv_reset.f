@@ -10,7 +10,9 @@ rtl/tmw_id_queue.sv
 rtl/tmw_skid_buffer.sv
 rtl/tmw_cdc_side_down.sv
 rtl/tmw_axi_cdc.sv
+rtl/tmw_axi_burst_split.sv
 rtl/tmw_axi_upsize.sv
+rtl/tmw_axi_downsize.sv
 rtl/tmw_axi_req_slice.sv
 dv/unit/width/tb_axi_util_pkg.sv
 dv/unit/conv/tb_conv_reset.sv

@@ -1,4 +1,4 @@
-// The target chain of a 256-bit port under fabric resets that fall while requests wait in the converter or the slices.
+// The target chain of one port width under fabric resets that fall while requests wait in the converter or the slices.
 module tb_conv_reset;
   timeunit 1ps; timeprecision 1ps;
 
@@ -8,7 +8,20 @@ module tb_conv_reset;
   localparam int unsigned FabricPeriod = 2604;
   localparam int unsigned WatchdogCycles = 400_000;  // endpoint cycles
   localparam int unsigned MaxDelay = 12;             // endpoint edges from the trigger to the reset
-  localparam int unsigned RowBytes = 32;
+`ifdef TB_CONV_64
+  typedef tgt64_req_t port_req_t;
+  typedef tgt64_rsp_t port_rsp_t;
+  localparam int unsigned PortW = 64;
+`elsif TB_CONV_128
+  typedef tgt128_req_t port_req_t;
+  typedef tgt128_rsp_t port_rsp_t;
+  localparam int unsigned PortW = 128;
+`else
+  typedef tgt256_req_t port_req_t;
+  typedef tgt256_rsp_t port_rsp_t;
+  localparam int unsigned PortW = 256;
+`endif
+  localparam int unsigned RowBytes = PortW / 8;
   localparam int unsigned IdW = tmw_pkg::SlaveIdW;
   localparam logic [3:0] Modifiable = 4'b0011;
   localparam logic [3:0] Device = 4'b0000;
@@ -60,10 +73,10 @@ module tb_conv_reset;
   tgt128_rsp_t fab_rsp;
   tgt128_req_t ep_req;
   tgt128_rsp_t ep_rsp;
-  tgt256_req_t mid_req;
-  tgt256_rsp_t mid_rsp;
-  tgt256_req_t port_req;
-  tgt256_rsp_t port_rsp;
+  port_req_t   mid_req;
+  port_rsp_t   mid_rsp;
+  port_req_t   port_req;
+  port_rsp_t   port_rsp;
   logic        fab_open;
   logic        ep_open;
 
@@ -90,6 +103,31 @@ module tb_conv_reset;
     .mst_open_o     (ep_open)
   );
 
+  // The converter of the tile for this width
+`ifdef TB_CONV_64
+  tmw_axi_downsize #(
+    .WideW       (128),
+    .NarrowW     (64),
+    .IdW         (IdW),
+    .wide_req_t  (tgt128_req_t),
+    .wide_rsp_t  (tgt128_rsp_t),
+    .narrow_req_t(port_req_t),
+    .narrow_rsp_t(port_rsp_t)
+  ) u_downsize (
+    .clk_i        (ep_clk),
+    .rst_ni       (ep_rst_n),
+    .wide_req_i   (ep_req),
+    .wide_rsp_o   (ep_rsp),
+    .narrow_req_o (mid_req),
+    .narrow_rsp_i (mid_rsp),
+    .aw_cont_o    (),
+    .ar_cont_o    (),
+    .narrow_open_i(1'b1)
+  );
+`elsif TB_CONV_128
+  assign mid_req = ep_req;
+  assign ep_rsp  = mid_rsp;
+`else
   tmw_axi_upsize #(
     .NarrowW     (128),
     .WideW       (256),
@@ -98,8 +136,8 @@ module tb_conv_reset;
     .PackBytes   (tmw_pkg::PieceBytes),
     .narrow_req_t(tgt128_req_t),
     .narrow_rsp_t(tgt128_rsp_t),
-    .wide_req_t  (tgt256_req_t),
-    .wide_rsp_t  (tgt256_rsp_t)
+    .wide_req_t  (port_req_t),
+    .wide_rsp_t  (port_rsp_t)
   ) u_upsize (
     .clk_i       (ep_clk),
     .rst_ni      (ep_rst_n),
@@ -108,10 +146,11 @@ module tb_conv_reset;
     .wide_req_o  (mid_req),
     .wide_rsp_i  (mid_rsp)
   );
+`endif
 
   tmw_axi_req_slice #(
-    .req_t(tgt256_req_t),
-    .rsp_t(tgt256_rsp_t)
+    .req_t(port_req_t),
+    .rsp_t(port_rsp_t)
   ) u_slice (
     .clk_i    (ep_clk),
     .rst_ni   (ep_rst_n),
@@ -155,8 +194,8 @@ module tb_conv_reset;
   endfunction
 
   // The outputs are registered, so the model never races the design at an edge
-  function automatic tgt256_rsp_t slave_response();
-    tgt256_rsp_t rsp = '0;
+  function automatic port_rsp_t slave_response();
+    port_rsp_t rsp = '0;
     rsp.aw_ready = aw_wait >= aw_stall;
     rsp.ar_ready = ar_wait >= ar_stall;
     rsp.w_ready  = slave_writes.size() != 0;
@@ -226,15 +265,15 @@ module tb_conv_reset;
   // PORT MONITOR
   // An address is new at an edge when it was not on offer and untaken at the one before.
   // From the first endpoint edge at which a fabric reset is asserted, no request issued
-  // before that reset may be offered anew (Interface note, Resets). Each case keeps its
+  // before that reset may be offered anew (interface note, Resets). Each case keeps its
   // requests of before the reset in a page of its own, which the reset closes, and gives
   // them IDs that the reads and writes after the reset do not use.
   bit          page_closed[longint unsigned];
   bit          offered[longint unsigned];       // requests of the case offered before its reset
   logic        closing = 1'b0;                  // the fabric reset of the case has begun
   longint unsigned case_page;
-  tgt256_req_t port_req_q;
-  tgt256_rsp_t port_rsp_q;
+  port_req_t   port_req_q;
+  port_rsp_t   port_rsp_q;
 
   function automatic longint unsigned page_of(longint unsigned addr);
     return addr >> 12;
@@ -501,8 +540,8 @@ module tb_conv_reset;
         end
       end
     end
-    $display("tb_conv_reset: %0d cases, %0d cut before the slave, %0d with an address stalled through the reset, %0d writes executed",
-             cases_run, cases_cut, cases_stalled, executed_writes);
+    $display("tb_conv_reset: %0d-bit port, %0d cases, %0d cut before the slave, %0d with an address stalled through the reset, %0d writes executed",
+             PortW, cases_run, cases_cut, cases_stalled, executed_writes);
     if (cases_cut == 0 || cases_stalled == 0) fail("no case cut a request, or none stalled an address through the reset");
     if (errors == 0) $display("PASS tb_conv_reset");
     else $fatal(1, "tb_conv_reset: %0d errors", errors);

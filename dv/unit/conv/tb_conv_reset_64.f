@@ -1,0 +1,2 @@
++define+TB_CONV_64
+-f dv/unit/conv/tb_conv_reset.f
