@@ -839,7 +839,9 @@ Verification
        both ports low in reset
    * - ``tb_conv_reset_*``
      - the target chain of a 256-bit port (crossing, upsizer with packing,
-       port slices) with a fabric reset at every endpoint edge from 0 to 12
+       port slices), and with ``_64`` and ``_128`` that of a 64-bit port
+       (crossing, downsizer, slices) and of a 128-bit port (crossing,
+       slices), each with a fabric reset at every endpoint edge from 0 to 12
        after the last address of a case enters the upsizer, at a random phase:
        one packed write, two packed writes, two writes that are not packed and
        two packed reads, each with a slave that takes addresses at once and
@@ -873,9 +875,9 @@ Known gaps:
 * The metastability hazard of the far reset at the ports (section Reset of the
   far side at the ports) is argued, not tested, and so is the single sampling
   flop of ``open_i`` in the target port slices (section Target port slices).
-* ``tb_conv_reset_*`` covers the 256-bit target chain only. The 64-bit chain
-  (downsizer and slices) and the 128-bit chain (slices alone) run the same
-  slices under fabric resets only in the whole-fabric reset tests.
+* ``tb_conv_reset_*`` drives one ID and 64-byte INCR bursts of 16-byte beats
+  only, so the downsizer's split pieces and the upsizer's narrow and
+  unaligned shapes meet a fabric reset only in the whole-fabric reset tests.
 * The upsizer has one gather buffer, so packed writes pass one at a time: a
   64-byte write of 16-byte beats holds the narrow side for about 7 endpoint
   cycles (4 beats in, the address, 2 beats out) instead of 4. A second buffer
