@@ -30,8 +30,8 @@ module tb_conv_reset;
   // CLOCKS AND RESETS
   logic ep_clk = 1'b0;
   logic fab_clk = 1'b0;
-  logic ep_rst_raw_n = 1'b0;
-  logic fab_rst_raw_n = 1'b0;
+  logic ep_rst_raw_n = 1'b1;
+  logic fab_rst_raw_n = 1'b1;
   logic ep_rst_n;
   logic fab_rst_n;
   int   ep_cycle = 0;
@@ -189,7 +189,7 @@ module tb_conv_reset;
     return memory.exists(addr) ? memory[addr] : tb_axi_util_pkg::initial_byte(addr);
   endfunction
 
-  function automatic longint unsigned beat_row(const ref burst_t b, int n);
+  function automatic longint unsigned beat_row(burst_t b, int n);
     return tb_axi_util_pkg::beat_addr(b.addr, b.size, b.len, b.burst, n) / RowBytes * RowBytes;
   endfunction
 
@@ -529,6 +529,10 @@ module tb_conv_reset;
     fab_drive = '0;
     fab_drive.b_ready = 1'b1;
     fab_drive.r_ready = 1'b1;
+    // Both resets fall after time zero, so the reset synchronizers see an edge
+    #1;
+    ep_rst_raw_n = 1'b0;
+    fab_rst_raw_n = 1'b0;
     repeat (4) @(posedge ep_clk);
     ep_rst_raw_n = 1'b1;
     fab_rst_raw_n = 1'b1;
