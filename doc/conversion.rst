@@ -875,9 +875,10 @@ Known gaps:
 * The metastability hazard of the far reset at the ports (section Reset of the
   far side at the ports) is argued, not tested, and so is the single sampling
   flop of ``open_i`` in the target port slices (section Target port slices).
-* ``tb_conv_reset_*`` drives one ID and 64-byte INCR bursts of 16-byte beats
-  only, so the downsizer's split pieces and the upsizer's narrow and
-  unaligned shapes meet a fabric reset only in the whole-fabric reset tests.
+* ``tb_conv_reset_*`` drives one ID at a time and 64-byte INCR bursts of
+  16-byte beats only, so the downsizer's split pieces and the upsizer's narrow
+  and unaligned shapes meet a fabric reset only in the whole-fabric reset
+  tests.
 * The upsizer has one gather buffer, so packed writes pass one at a time: a
   64-byte write of 16-byte beats holds the narrow side for about 7 endpoint
   cycles (4 beats in, the address, 2 beats out) instead of 4. A second buffer
