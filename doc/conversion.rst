@@ -601,9 +601,9 @@ described below.
 
 Each slice takes a beat in every cycle, so a burst leaves without bubbles. W
 has a slice of its own and is not held behind an address the slave has not
-taken. The crossing and
-the converters offer the data of a burst only after its address has been
-taken, which is now when the address enters the AW slice, so the first data
+taken. The crossing and the converters offer the data of a burst only after
+its address has been taken, which is now when the address enters the AW
+slice, so the first data
 beat reaches the slave one cycle after its address, as it did without the
 slices. A slave that stalls AW can see W first, which AXI allows.
 
@@ -613,10 +613,10 @@ reset waits for its response as well. An endpoint reset clears the slices
 together with the slave.
 
 The slices also keep the reset rule of the port (section What each reset
-does at the ports). Before them, the upsizer of a memory target could take a
-packed write from the crossing, hold it while its data gathered and offer it
-after a fabric reset had begun, and an address could wait in the spare entry
-of a slice through the reset. ``top_reset_fabric`` and ``top_reset_first``
+does at the ports). Until commit ``9be5065`` the upsizer of a memory target
+could take a packed write from the crossing, hold it while its data gathered
+and offer it after a fabric reset had begun, and an address could wait in the
+spare entry of a slice through the reset. ``top_reset_fabric`` and ``top_reset_first``
 saw such writes reach a 256-bit slave seven fabric cycles after the reset.
 Each address slice now takes ``open_i`` (``mst_open_o`` of the crossing),
 which falls with the fabric reset and rises once the drain after it is over.
@@ -842,7 +842,8 @@ Verification
        port slices), and with ``_64`` and ``_128`` that of a 64-bit port
        (crossing, downsizer, slices) and of a 128-bit port (crossing,
        slices), each with a fabric reset at every endpoint edge from 0 to 12
-       after the last address of a case enters the upsizer, at a random phase:
+       after the last address of a case leaves the crossing, at a random
+       phase:
        one packed write, two packed writes, two writes that are not packed and
        two packed reads, each with a slave that takes addresses at once and
        with one that stalls each address for 30 cycles; no request of before
