@@ -65,6 +65,7 @@ package tb_sb_pkg;
     int unsigned  held_open = 0;   // transactions open past hold_after
     int unsigned  held_widened = 0;  // of those, given a response no map allowed before
     int unsigned  held_judged = 0;   // responses that only the hold judgement allows
+    int unsigned  passed_over = 0;   // writes that a younger write of their ID ran ahead of
     longint       hang_limit = 6000;    // fabric cycles without a response
     bit           reset_allow = 1'b0;   // a fabric reset is in progress
     bit           restore_allow = 1'b0; // a restore is reviving dead ports
@@ -299,6 +300,25 @@ package tb_sb_pkg;
       e.consumed += x.bytes.size();
     endfunction
 
+    // A write answered SLVERR in place of its execution, such as one that reached its target
+    // during the target's endpoint reset, never runs, so a younger write of the same ID may run
+    // before that SLVERR has reached the master (Interface note, Ordering and Resets, and the
+    // target NI note, Resets). Every older write passed over must be free to end in SLVERR.
+    // It is marked so that it may not end OKAY, and a later execution of it fails the write
+    // order check.
+    function void pass_over(int key, int first, int last, sb_entry younger, int tile);
+      for (int j = first; j < last; j++) begin
+        sb_entry e = streams[key][j];
+        if (e.consumed >= e.bytes.size() || ended_in_error(e)) continue;
+        if (!e.allowed[RespSlvErr]) begin
+          error($sformatf("same-ID writes executed out of order at target %0d: %s ran before %s",
+                          tile, younger.t.describe(), e.t.describe()));
+        end
+        if (!e.skipped) passed_over++;
+        e.skipped = 1'b1;
+      end
+    endfunction
+
     function void take_write(const ref exec_t x, int src, int id);
       int key = stream_key(x.tile, src, id, 1'b1);
       int hit = -1;
@@ -326,10 +346,7 @@ package tb_sb_pkg;
       for (int i = 0; i < streams[key].size(); i++) begin
         sb_entry e = streams[key][i];
         if (e.consumed < e.bytes.size() && match_at(e, e.consumed, x)) begin
-          if (hit >= 0 && i > hit) begin
-            error($sformatf("same-ID writes executed out of order at target %0d: %s ran first",
-                            x.tile, e.t.describe()));
-          end
+          if (hit >= 0 && i > hit) pass_over(key, hit, i, e, x.tile);
           consume_write(e, x, src);
           return;
         end
