@@ -755,6 +755,7 @@ task automatic test_stress();
     "hot_target": stress_hot_target();
     "reset_dead_link": stress_reset_dead_link();
     "late_read": stress_late_read();
+    "ep_reset_same_id": probe_ep_reset_same_id();
     default: test_error({"unknown stress case ", name});
   endcase
 endtask

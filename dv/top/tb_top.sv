@@ -265,6 +265,7 @@ module tb_top;
   `include "tb_tests_conv.svh"
   `include "tb_tests_order.svh"
   `include "tb_tests_perf.svh"
+  `include "tb_tests_probe.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
