@@ -193,7 +193,11 @@ Scoreboard
    * - write order per initiator and target
      - writes of one initiator reach one target in acceptance order, and the
        pieces of one write are not interleaved with another write of the
-       same pair
+       same pair. A younger write of one ID may run ahead of an older one
+       that has not run only while the older is free to end in SLVERR, as
+       one answered SLVERR in place of its execution during an endpoint
+       reset of its target. The older write must then end in SLVERR and
+       must never run afterwards
    * - no read executed twice at a non-idempotent target
      - every byte a slave reads is counted against the beats of the master
        read that cover it
@@ -632,6 +636,18 @@ on success.
        to the read that ended in the error. It reported phantom reads here
        before that rule was added
      - reads taken at tile 12
+   * - ``top_stress_ep_reset_same_id_s1`` to ``_s3``
+     - tile 3 (critical) and tile 9 (not critical) each stream 64- and
+       128-byte writes of one ID to four locations of tile 6, up to 8 open,
+       and take B in one cycle of ten. Tile 6 has six endpoint resets of 6
+       to 36 cycles, 250 to 500 cycles apart. A write that reaches tile 6
+       during a reset is answered SLVERR in place of its execution, and the
+       next write of the ID then runs before that SLVERR has reached the
+       master. The scoreboard must allow that and still hold every write to
+       acceptance order, and the memory image shows the order in which the
+       slave ran the writes to each location. The test fails when no write
+       ran ahead of an older one that ended in SLVERR unexecuted
+     - writes, OKAY and SLVERR per master, writes passed over
    * - ``top_fault_apart``
      - SR-1 and DR-5 with two faults far apart: random traffic on all
        sixteen masters (up to 8 open, 25 % critical, never the own tile),
@@ -1884,6 +1900,201 @@ without the allowance, the line still fails as expected: three reads of
 tiles 5, 2 and 8 end in SLVERR 1,241 to 1,847 cycles after their requests
 with both paths healthy, outside the model.
 
+Probe of the release RTL
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs looked for corruption, hangs and thin margins on the release RTL
+(commit ``c2b293d``, whose RTL is that of ``c9d6c19``). The test rows they
+added and the scoreboard change below came on later commits, named with
+each run, and none of them touches the RTL. The machine was shared with
+other work at a load average of 15 to 39 on 8 cores.
+
+Throughput seeds. ``make test TESTS="top_throughput_s9 ... top_throughput_s16"``
+and the same for ``mesh_throughput`` and ``mesh_throughput_rw`` (commit
+``c75aa78``, the rows of ``mesh_throughput_rw`` on ``b02778d``). Every
+seed passes. Together with seeds 1 to 8 the lowest whole-fabric figure is
+still seed 6 at 0.502.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - test
+     - seeds 9 to 16, flits per node per cycle (at least 0.5)
+   * - ``top_throughput_s9`` to ``_s16``
+     - 0.519, 0.531, 0.540, 0.525, 0.547, 0.546, 0.532, 0.538
+   * - ``mesh_throughput_s9`` to ``_s16``
+     - 0.528, 0.527, 0.546, 0.544, 0.519, 0.522, 0.551, 0.531
+   * - ``mesh_throughput_rw_s9`` to ``_s16``
+     - 0.566, 0.558, 0.566, 0.570, 0.557, 0.556, 0.570, 0.567
+
+Fault sweep sample. ``make sweep JOBS=2`` with every eighth line of the
+sweep list (``sweep_000``, ``sweep_008`` and so on to ``sweep_112``), that
+is maps 0, 1, 16, 17 and every sixteenth pair after them up to 224 and
+225, 6 single and 24 two-fault maps, on commit ``65a0f96``. The lines took
+83 to 125 s each and the run 1,173 s. On map 176 three transactions had no
+response within the scoreboard's limit of 6,000 cycles (case below), so its
+line stopped and map 177 did not run. The 28 maps that ran all passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 12 30 18 16
+
+   * - maps
+     - run
+     - transactions
+     - responses
+     - corrupted, duplicated, unmatched, extra, missing, outside the model
+     - live pairs delivered, model
+   * - single
+     - 6
+     - 5,064
+     - OKAY 4,927, SLVERR 92, DECERR 45
+     - 0, 0, 0, 0, 0, 0
+     - 1,380 of 1,380, 1,380
+   * - two faults
+     - 22
+     - 18,120
+     - OKAY 16,767, SLVERR 1,162, DECERR 191
+     - 0, 0, 0, 0, 0, 0
+     - 4,642 of 4,836, 4,642
+   * - map 176
+     - stopped
+     - 384, 381 answered
+     - OKAY 341, SLVERR 32, DECERR 8
+     - 0, 0, 0, 0, 3, 0
+     - not reached
+
+Map 176 (routers (2,2) and (3,2) dead, 396 cycles apart) leaves tile 15
+with its west link only. Every master issued its 24 transactions, and three
+of tile 15 had no response after 6,000 cycles: write #284 and read #334 to
+tile 6 and write #315 to tile 12, which has the ID of #284 and waits for its
+B. The line ``top_fault_sweep_176`` of the test list reruns it and fails the
+same way (expected failure ``pieces-wait-two-timeouts-each``). With
+``+trace_src=15 +trace_dst=6`` every request from tile 15 to tile 6 reaches
+tile 6 on Extended-XY through row 3, column 1 and row 1 and executes, and
+every response is dropped as unreachable on its first hop, east from
+router (2,1), since both algorithms from (2,1) to (3,3) run into a dead
+router. The copy of sequence number 2 was cut when router (2,2) died at
+cycle 351, and the copies of 3 to 6 that followed were answered with NACK
+early. The protocol note sends an early copy again only once its sequence
+number is the oldest open one to its destination (Initiator NI, Sending and
+failures), and with every response lost a piece stays open until its
+second timeout. The pieces to tile 6 therefore leave one at a time, one
+send about every 1,055 cycles (2 at 1,406 as its resend, 3 at 2,461 and
+3,521, 4 at 4,576 and 5,626, 5 at 6,681), each executes at tile 6 and
+fails twice, and write #284 (pieces 4 and 5) is still open 6,000 cycles
+after it was handed over. On a copy of the testbench with the
+scoreboard's limit at 60,000 cycles (and the watchdog and drain raised to
+match) the same line passes: map 176 drains by cycle 15,314 with all 748
+transactions answered (OKAY 682, SLVERR 58, DECERR 8), nothing corrupted
+or duplicated, and 170 of 182 live pairs delivered, as the model says, and
+map 177 passes too. So nothing hangs for good, but the wait grows by two
+timeouts for every piece queued behind the first, and nothing in the notes
+bounds it. We read it as a limit of the protocol rules rather than a fault
+of the RTL against them. It is very likely the unexplained one-at-a-time
+sending of case 6 under Open cases.
+
+Long random seeds. ``random_long_s2`` (6,400 transactions, 18,078 cycles,
+OKAY 6,134, SLVERR 144, DECERR 122, 285,016 read bytes compared, 304 s) and
+``random_long_s3`` (9,600 transactions, 29,843 cycles, OKAY 9,206, SLVERR
+204, DECERR 190, 400,940 bytes, 434 s) pass in the same ``make sweep``
+run. ``top_random_long_s1`` of the test list passes on commit ``b02778d``
+(1,600 transactions, 6,189 cycles, OKAY 1,521, SLVERR 42, DECERR 37).
+
+Stress seeds. ``make test`` with three more seeds of each stress case:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - tests
+     - result
+     - commit, note
+   * - ``top_stress_ep_reset_critical``, ``_alive``,
+       ``top_stress_reset_dead_link_s1``, and ``_s3`` to ``_s5`` of each
+     - pass but one
+     - ``c75aa78``; ``top_stress_reset_dead_link_s5`` fails (below)
+   * - ``top_stress_kill_restore_s3`` to ``_s5``
+     - pass
+     - ``b02778d``; 1,046 to 1,169 transactions, 127 to 141 SLVERR each
+   * - ``top_stress_excl_fault_s3`` to ``_s5``
+     - pass
+     - ``b02778d``; 258, 267 and 268 EXOKAY
+   * - ``top_stress_late_read_s3`` to ``_s5``
+     - pass
+     - ``b02778d``; the same 1,039 cycles and eight SLVERR in each, so the
+       seed changes nothing that this test checks
+   * - ``top_stress_ep_reset_same_id_s1`` to ``_s3``
+     - pass
+     - ``65a0f96``; see below
+
+``top_stress_reset_dead_link_s5`` kills link (2,2)-(2,3) at cycle 339 and
+resets the fabric at cycle 973 with 128 transactions open. Write #726 of
+tile 6 (ID 1, 30 beats of 8 bytes at ``0x040060091f``, critical) is first
+presented at target 4, a 256-bit port, at cycle 983, 8 fabric cycles after
+the reset began, where the interface allows no new request after the first
+port edge of the reset and the scoreboard four cycles. This is the case of
+``new-request-after-fabric-reset`` at a 256-bit target again, and the row
+carries that tag. It fails the same way on ``b02778d``.
+
+Same-ID writes around an endpoint reset. The interface note orders the
+executions of one initiator's requests at one target by acceptance, each
+at most once, and lets a fabric SLVERR stand for a transaction that may not
+have executed (Initiator ports, Responses and Ordering). Its table of
+resets answers every request that reaches a target in its endpoint reset
+with SLVERR, and the target NI note (Resets) records such a copy as
+answered in place of an execution, so the expected sequence number moves
+past it and a later copy of it never runs (End-to-end protocol note,
+Arriving request copy). When the next write of the same ID then runs, the
+executions are still in acceptance order. The older write's SLVERR crosses
+the mesh and waits for B in ID order at the master, so the younger write
+can run at the slave before it arrives. The master still sees B in order,
+SLVERR then OKAY, and the older write never runs after the younger, so
+AXI4 ordering at the master holds and we found no behaviour that the notes
+allow that breaks it.
+
+The scoreboard required the older write to have ended before the younger
+ran, which is stricter than the notes. ``top_stress_ep_reset_same_id_s1``
+to ``_s3`` show it on this RTL: with the scoreboard of commit ``c75aa78``
+they failed with 6, 6 and 2 errors ``same-ID writes executed out of
+order``, for example write #23 of tile 9 ended SLVERR at cycle 415 while
+its younger write #24 had run at tile 6 at cycle 407. The memory image of
+every target matched the model. The earlier failure of
+``top_stress_ep_reset_critical`` with the target NI timing change (a
+critical write of tile 3 run at tile 6 just after its endpoint reset, ahead
+of an older write of the same ID that had not ended) gave the same message,
+but that RTL was not run again. The scoreboard now lets a younger write of
+an ID run ahead of an older one only while the older is free to end in
+SLVERR, the older must then end in SLVERR, and a later execution of it
+fails the write order check (commit ``4cc962d``). The three seeds pass with
+it and let 6, 6 and 4 writes be passed over. With the changed scoreboard
+``top_reset_ep``, ``top_reset_ep_s2``, ``top_stress_ep_reset_critical``,
+``top_excl_reset``, ``top_resend_cut``, ``top_fault_random_s1``,
+``top_stress_kill_restore_s1`` and ``top_pair_order_s1`` pass, and
+``top_reset_first`` and ``top_stress_reset_dead_link_s5`` fail as before
+(commit ``b02778d``). The rest of the test list was not run with it.
+
+The changed rule was run once against two copies of the testbench with a
+deliberate test bug in the slave model of tile 6, which reports one write of
+tile 9 after the next write of its ID (``+case=ep_reset_same_id +seed=1``,
+on a copy of commit ``65a0f96``). Both copies failed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - planted error
+     - first errors reported
+   * - the first such write after cycle 1,000 is reported late
+     - the held record was the first piece of write #76, so its second piece
+       came first: ``its pieces were interleaved with another write``, and
+       its OKAY was refused because a piece had been passed over
+   * - the first such write within 100 cycles after a release of the
+       endpoint reset is reported late
+     - write #24, passed over by the younger write as one free to end in
+       SLVERR, ``executed at target 6 after a younger write of the same
+       initiator``, and its OKAY was refused
+
 Memory of a run
 ---------------
 
@@ -1980,8 +2191,9 @@ Open cases
 ----------
 
 Each case gives the stimulus, what the specification expects, and what the
-fabric did. No test of case 6 carries an expected-failure tag any longer,
-and no line of the sweep list does. The cases of earlier versions of this note (exclusive responses lost
+fabric did. No test of case 6 carries an expected-failure tag any longer.
+The sweep list has no tags, and its line ``sweep_088`` fails on the release
+RTL (case 7). The cases of earlier versions of this note (exclusive responses lost
 between ports of one width, single-beat reads of a 64-bit port ending in
 SLVERR, a new read after a fabric reset ending in SLVERR, router assertions
 under short packets, overflow of the target W FIFO by long writes, the
@@ -2185,6 +2397,16 @@ which is now its list setting and passes. The cases below remain.
    38) and 218 of 240 live pairs are delivered, as the model says. Its
    expected-failure tag was therefore removed. Why the pieces left one at a
    time on the earlier commits is not explained.
+7. Tagged ``pieces-wait-two-timeouts-each`` (``top_fault_sweep_176``, and
+   line ``sweep_088`` of the sweep list): with routers (2,2) and (3,2)
+   dead, requests of tile 15 still reach tile 6 but no response gets back,
+   and three transactions of tile 15 have no response 6,000 cycles after
+   they were handed over. Expected: every transaction ends, here in SLVERR,
+   within the scoreboard's limit. With a limit of 60,000 cycles they all
+   end and the map passes. The trace, the mechanism and the cycles are in
+   Results, Probe of the release RTL. The pieces wait for each other
+   because an early copy is re-sent only as the oldest open sequence
+   number, which also explains the one-at-a-time sending of case 6.
 
 Limits of the testbench
 -----------------------
