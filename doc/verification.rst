@@ -1928,13 +1928,15 @@ still seed 6 at 0.502.
    * - ``mesh_throughput_rw_s9`` to ``_s16``
      - 0.566, 0.558, 0.566, 0.570, 0.557, 0.556, 0.570, 0.567
 
-Fault sweep sample. ``make sweep JOBS=2`` with every eighth line of the
-sweep list (``sweep_000``, ``sweep_008`` and so on to ``sweep_112``), that
-is maps 0, 1, 16, 17 and every sixteenth pair after them up to 224 and
-225, 6 single and 24 two-fault maps, on commit ``65a0f96``. The lines took
-83 to 125 s each and the run 1,173 s. On map 176 three transactions had no
-response within the scoreboard's limit of 6,000 cycles (case below), so its
-line stopped and map 177 did not run. The 28 maps that ran all passed.
+Fault sweep sample. ``make sweep JOBS=2`` ran every second line of the
+sweep list, that is every map whose number leaves 0 or 1 when divided by
+four, 20 single and 100 two-fault maps, in three runs: every fourth line
+from ``sweep_000`` to ``sweep_112`` on commit ``65a0f96`` (1,173 s), from
+``sweep_004`` to ``sweep_116`` on ``af4ee54`` (496 s), and from
+``sweep_002`` to ``sweep_118`` on ``af4ee54`` (613 s). A line took 28 to
+125 s. On map 176 three transactions had no response within the
+scoreboard's limit of 6,000 cycles (case below), so its line stopped and
+map 177 did not run. The other 118 maps passed.
 
 .. list-table::
    :header-rows: 1
@@ -1947,17 +1949,17 @@ line stopped and map 177 did not run. The 28 maps that ran all passed.
      - corrupted, duplicated, unmatched, extra, missing, outside the model
      - live pairs delivered, model
    * - single
-     - 6
-     - 5,064
-     - OKAY 4,927, SLVERR 92, DECERR 45
+     - 20
+     - 16,800
+     - OKAY 16,272, SLVERR 380, DECERR 148
      - 0, 0, 0, 0, 0, 0
-     - 1,380 of 1,380, 1,380
+     - 4,560 of 4,560, 4,560
    * - two faults
-     - 22
-     - 18,120
-     - OKAY 16,767, SLVERR 1,162, DECERR 191
+     - 98
+     - 80,164
+     - OKAY 74,364, SLVERR 5,030, DECERR 770
      - 0, 0, 0, 0, 0, 0
-     - 4,642 of 4,836, 4,642
+     - 20,464 of 21,266, 20,464
    * - map 176
      - stopped
      - 384, 381 answered
