@@ -1579,12 +1579,13 @@ and the sweep come from that run.
    * - ``top_reread_order``
      - pass
      - both reads returned the new value
-   * - ``top_reset_fabric``
-     - expected failure (``new-request-after-fabric-reset``, commit c9d6c19)
-     - write #308 from tile 1 (a 128-byte wrap burst of 64-bit beats) was
-       first presented at the 256-bit target 11 at cycle 291, seven fabric
-       cycles after the fabric reset at 284; it passed on earlier RTL with
-       168 transactions open at the first reset
+   * - ``top_reset_fabric``, ``_s2``, ``_s3``
+     - pass
+     - on commit c9d6c19 write #308 from tile 1 (a 128-byte wrap burst of
+       64-bit beats) was first presented at the 256-bit target 11 seven
+       fabric cycles after the fabric reset, held by the upsizer; the port
+       slices now cut such a request (Conversion note), and the test passes
+       on commit 9be5065
    * - ``top_reset_ep``, ``_s2``
      - pass
      - 18 and 0 transactions open at the two resets, and 343 and 146 in
@@ -1594,10 +1595,10 @@ and the sweep come from that run.
      - the old read ended SLVERR, the new read OKAY 444 cycles later, after
        the slave's old response
    * - ``top_reset_first``
-     - expected failure (``new-request-after-fabric-reset``, commit c9d6c19)
-     - write #729 from tile 2 was first presented at the 256-bit target 4
-       seven fabric cycles after the fabric reset. On earlier RTL the test
-       passed: the APB write in the first cycle after the fabric reset takes effect
+     - pass
+     - on commit c9d6c19 write #729 from tile 2 was first presented at the
+       256-bit target 4 seven fabric cycles after the fabric reset, which the
+       port slices now prevent (commit 9be5065). The APB write in the first cycle after the fabric reset takes effect
        with the register block's late setup; 128 transactions open at the
        fabric reset and 8 of tile 6 open at its endpoint reset
    * - ``top_fault_link_mid``
@@ -2016,7 +2017,8 @@ Stress seeds. ``make test`` with three more seeds of each stress case:
    * - ``top_stress_ep_reset_critical``, ``_alive``,
        ``top_stress_reset_dead_link_s1``, and ``_s3`` to ``_s5`` of each
      - pass but one
-     - ``c75aa78``; ``top_stress_reset_dead_link_s5`` fails (below)
+     - ``c75aa78``; ``top_stress_reset_dead_link_s5`` failed (below) and
+       passes with the port slices of commit 9be5065
    * - ``top_stress_kill_restore_s3`` to ``_s5``
      - pass
      - ``b02778d``; 1,046 to 1,169 transactions, 127 to 141 SLVERR each
@@ -2038,7 +2040,9 @@ presented at target 4, a 256-bit port, at cycle 983, 8 fabric cycles after
 the reset began, where the interface allows no new request after the first
 port edge of the reset and the scoreboard four cycles. This is the case of
 ``new-request-after-fabric-reset`` at a 256-bit target again, and the row
-carries that tag. It fails the same way on ``b02778d``.
+carried that tag. It failed the same way on ``b02778d``, and passes on
+the merge of the port slice change, which cuts such a request (commit
+9be5065), so the tag is gone.
 
 Same-ID writes around an endpoint reset. The interface note orders the
 executions of one initiator's requests at one target by acceptance, each
