@@ -45,6 +45,11 @@ module tmw_id_queue #(
   typedef logic [EntryW-1:0] entry_t;
   typedef logic [LaneW-1:0] lane_t;
 
+  function automatic logic [NumLanes-1:0] lane_hot(lane_t lane);
+    lane_hot = '0;
+    lane_hot[lane] = 1'b1;
+  endfunction
+
   // STATE
   logic   [NumLanes-1:0]          lane_valid_q;
   logic   [NumLanes-1:0][IdW-1:0] lane_id_q;
@@ -120,6 +125,16 @@ module tmw_id_queue #(
   // PUSH LANE AND ENTRY
   lane_t  push_lane;
   logic   push_hit;
+  logic   [NumLanes-1:0] match_hot;     // lane that holds the pushed ID
+  logic   [NumLanes-1:0] free_hot;      // lane that a push of a new ID takes
+  logic   [NumLanes-1:0] push_hot;      // lane of the push
+  logic   [NumLanes-1:0] pop_hot;       // lane of the pop
+  logic   [NumLanes-1:0] lane_new_hot;  // lane taken by a new ID at this edge
+  logic   pop_last;                     // popped entry was the only one of its lane
+  logic   pop_pair;                     // popped lane held two entries
+  logic   push_same;                    // push goes to the lane being popped
+  entry_t pop_next;
+  entry_t pop_after;
   logic   entry_free_any;
   entry_t entry_new;
 
@@ -137,6 +152,8 @@ module tmw_id_queue #(
   if (DirectMap) begin : g_direct
     assign push_lane = lane_t'(push_id);
     assign push_hit = lane_valid_q[push_lane];
+    assign match_hot = push_hit ? lane_hot(push_lane) : '0;
+    assign free_hot = push_hit ? '0 : lane_hot(push_lane);
     assign head_lane_o = HeadByLane ? head_lane_i : lane_t'(head_id_i);
     assign head_valid_o = lane_valid_q[head_lane_o];
     assign lookup_lane_o = lane_t'(lookup_id_i);
@@ -145,7 +162,6 @@ module tmw_id_queue #(
     logic  lane_free_any;
     logic  lane_free_two;
     lane_t lane_free;
-    logic  push_match;
     lane_t push_match_lane;
     logic  head_match;
     lane_t head_match_lane;
@@ -165,7 +181,45 @@ module tmw_id_queue #(
     end
 
     always_comb begin
-      push_match = 1'b0;
+      free_hot = '0;
+      free_hot[lane_free] = lane_free_any;
+    end
+
+    // A staged push takes the lane of its ID from a register. The match is formed in the
+    // cycle of push_i against the lanes as the next edge leaves them, so the compare of the
+    // pushed ID stays out of every lane update.
+    if (PushRegister) begin : g_match_register
+      logic [NumLanes-1:0] match_q;
+      logic [NumLanes-1:0] match_next;
+      logic [NumLanes-1:0] lane_gone_hot;  // lane emptied at this edge
+
+      assign lane_gone_hot = pop_last && !push_same ? pop_hot : '0;
+
+      always_comb begin
+        for (int l = 0; l < NumLanes; l++) begin
+          match_next[l] = lane_new_hot[l] ? push_id == push_id_i
+              : lane_valid_q[l] && !lane_gone_hot[l] && lane_id_q[l] == push_id_i;
+        end
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          match_q <= '0;
+        end else begin
+          match_q <= match_next;
+        end
+      end
+
+      assign match_hot = match_q;
+    end else begin : g_match_direct
+      always_comb begin
+        for (int l = 0; l < NumLanes; l++) begin
+          match_hot[l] = lane_valid_q[l] && lane_id_q[l] == push_id;
+        end
+      end
+    end
+
+    always_comb begin
       push_match_lane = '0;
       head_match = 1'b0;
       head_match_lane = '0;
@@ -174,8 +228,7 @@ module tmw_id_queue #(
         if (lane_valid_q[l] && lane_id_q[l] == lookup_id_i) begin
           lookup_match_lane = lane_t'(l);
         end
-        if (lane_valid_q[l] && lane_id_q[l] == push_id) begin
-          push_match = 1'b1;
+        if (match_hot[l]) begin
           push_match_lane = lane_t'(l);
         end
         if (lane_valid_q[l] && lane_id_q[l] == head_id_i) begin
@@ -185,8 +238,8 @@ module tmw_id_queue #(
       end
     end
 
-    assign push_lane = push_match ? push_match_lane : lane_free;
-    assign push_hit = push_match;
+    assign push_hit = |match_hot;
+    assign push_lane = push_hit ? push_match_lane : lane_free;
     assign head_lane_o = HeadByLane ? head_lane_i : head_match_lane;
     assign head_valid_o = HeadByLane ? lane_valid_q[head_lane_i] : head_match;
     // A staged push owns the lane it will enter
@@ -214,22 +267,20 @@ module tmw_id_queue #(
   // Each lane keeps the entry behind its head and a flag for a lane of one entry, so a pop
   // compares no pointers to find its last entry and reads the pool once for the new head copy
   // and once for the entry after it.
-  logic   pop_last;     // popped entry was the only one of its lane
-  logic   pop_pair;     // popped lane held two entries
-  logic   push_same;    // push goes to the lane being popped
-  logic   push_single;  // push joins a lane of one entry
-  entry_t pop_next;
-  entry_t pop_after;
-
+  assign pop_hot     = pop_i ? lane_hot(pop_lane) : '0;
+  assign push_hot    = !push ? '0 : push_hit ? match_hot : free_hot;
   assign pop_last    = lane_single_q[pop_lane];
   assign pop_next    = lane_second_q[pop_lane];
   assign pop_pair    = pop_next == lane_tail_q[pop_lane];
-  assign push_same   = push && push_hit && push_lane == pop_lane;
-  assign push_single = push && push_hit && lane_single_q[push_lane];
+  assign push_same   = |(push_hot & pop_hot) && push_hit;
   // A lane of two that takes a push in the same cycle links the new entry only at this edge
   assign pop_after   = pop_pair && push_same ? entry_new : pool_next[pop_next];
 
+  assign lane_new_hot = push_hit ? '0 : push_hot;
+
   // LANE STATE
+  // Every lane decides its update from the one-hot lanes of push and pop, so no lane waits
+  // for a lane number to be compared.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lane_valid_q  <= '0;
@@ -242,28 +293,33 @@ module tmw_id_queue #(
     end else begin
       if (push) begin
         entry_free_q[entry_new] <= 1'b0;
-        lane_tail_q[push_lane]  <= entry_new;
-        lane_single_q[push_lane] <= !push_hit;
-        if (!push_hit) begin
-          lane_valid_q[push_lane] <= 1'b1;
-          lane_id_q[push_lane]    <= push_id;
-          lane_head_q[push_lane]  <= entry_new;
-        end
-      end
-      if (push_single) begin
-        lane_second_q[push_lane] <= entry_new;
       end
       if (pop_i) begin
         entry_free_q[lane_head_q[pop_lane]] <= 1'b1;
-        if (pop_last && push_same) begin
-          lane_head_q[pop_lane]   <= entry_new;
-          lane_single_q[pop_lane] <= 1'b1;
-        end else if (pop_last) begin
-          lane_valid_q[pop_lane] <= 1'b0;
-        end else begin
-          lane_head_q[pop_lane]   <= pop_next;
-          lane_second_q[pop_lane] <= pop_after;
-          lane_single_q[pop_lane] <= pop_pair && !push_same;
+      end
+      for (int l = 0; l < NumLanes; l++) begin
+        if (push_hot[l]) begin
+          lane_tail_q[l]   <= entry_new;
+          lane_single_q[l] <= !push_hit;
+          if (!push_hit) begin
+            lane_valid_q[l] <= 1'b1;
+            lane_id_q[l]    <= push_id;
+            lane_head_q[l]  <= entry_new;
+          end else if (lane_single_q[l]) begin
+            lane_second_q[l] <= entry_new;
+          end
+        end
+        if (pop_hot[l]) begin
+          if (pop_last && push_same) begin
+            lane_head_q[l]   <= entry_new;
+            lane_single_q[l] <= 1'b1;
+          end else if (pop_last) begin
+            lane_valid_q[l] <= 1'b0;
+          end else begin
+            lane_head_q[l]   <= pop_next;
+            lane_second_q[l] <= pop_after;
+            lane_single_q[l] <= pop_pair && !push_same;
+          end
         end
       end
     end
@@ -271,13 +327,15 @@ module tmw_id_queue #(
 
   // HEAD COPIES AND POOL
   always_ff @(posedge clk_i) begin
-    if (push && !push_hit) begin
-      lane_data_q[push_lane] <= push_data;
-    end
-    if (pop_i && !pop_last) begin
-      lane_data_q[pop_lane] <= pool_data[pop_next];
-    end else if (pop_i && push_same) begin
-      lane_data_q[pop_lane] <= push_data;
+    for (int l = 0; l < NumLanes; l++) begin
+      if (lane_new_hot[l]) begin
+        lane_data_q[l] <= push_data;
+      end
+      if (pop_hot[l] && !pop_last) begin
+        lane_data_q[l] <= pool_data[pop_next];
+      end else if (pop_hot[l] && push_same) begin
+        lane_data_q[l] <= push_data;
+      end
     end
   end
 
@@ -312,6 +370,9 @@ module tmw_id_queue #(
     a_single_is_one_entry :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         lane_valid_q[l] |-> lane_single_q[l] == (lane_head_q[l] == lane_tail_q[l]));
+    a_match_of_lane :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        push |-> match_hot[l] == (lane_valid_q[l] && lane_id_q[l] == push_id));
     a_second_is_linked :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         lane_valid_q[l] && lane_head_q[l] != lane_tail_q[l]
