@@ -3,6 +3,7 @@ module fv_id_queue #(
   parameter  int unsigned IdW = 2,
   parameter  int unsigned NumLanes = 2,
   parameter  int unsigned Depth = 4,
+  parameter  bit          PushRegister = 1'b0,
   localparam int unsigned NumIds = 1 << IdW,
   localparam int unsigned LaneW = (NumLanes > 1) ? $clog2(NumLanes) : 1,
   localparam int unsigned CountW = $clog2(Depth + 1),
@@ -40,10 +41,11 @@ module fv_id_queue #(
   assign push_entry.seq = push_seq_q[push_id_i];
 
   tmw_id_queue #(
-    .IdW     (IdW),
-    .NumLanes(NumLanes),
-    .Depth   (Depth),
-    .data_t  (entry_t)
+    .IdW         (IdW),
+    .NumLanes    (NumLanes),
+    .Depth       (Depth),
+    .data_t      (entry_t),
+    .PushRegister(PushRegister)
   ) u_queue (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -68,6 +70,10 @@ module fv_id_queue #(
   logic [  CountW:0]           ids_live;   // IDs with an entry
   logic [NumIds-1:0]           id_in_lane;
   logic                        lanes_ok;   // every live ID in exactly one lane, no other lane valid
+  logic                        staged_q;   // a push waits in the queue's register
+  logic [       IdW-1:0]       staged_id_q;
+  logic [  CountW:0]           taken;      // entries held, a staged one included
+  logic [  CountW:0]           lanes_free;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -79,14 +85,27 @@ module fv_id_queue #(
     end
   end
 
+  // A staged push enters its lane one edge after push_i
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staged_q    <= 1'b0;
+      staged_id_q <= '0;
+    end else begin
+      staged_q    <= PushRegister && push_i;
+      staged_id_q <= push_id_i;
+    end
+  end
+
   always_comb begin
     held_total = '0;
     ids_live = '0;
     for (int i = 0; i < NumIds; i++) begin
-      held[i] = push_seq_q[i] - pop_seq_q[i];
+      held[i] = push_seq_q[i] - pop_seq_q[i] - SeqW'(staged_q && staged_id_q == IdW'(i));
       held_total += (CountW + 1)'(held[i]);
       ids_live += (CountW + 1)'(held[i] != '0);
     end
+    taken = held_total + (CountW + 1)'(staged_q);
+    lanes_free = (CountW + 1)'(NumLanes) - ids_live;
   end
 
   always_comb begin
@@ -128,14 +147,14 @@ module fv_id_queue #(
   assert property (@(posedge clk_i) !rst_ni || !head_valid_o
       || (lane_valid[head_lane_o] && lane_id[head_lane_o] == head_id_i));
   a_total :
-  assert property (@(posedge clk_i) !rst_ni || held_total <= (CountW + 1)'(Depth));
+  assert property (@(posedge clk_i) !rst_ni || taken <= (CountW + 1)'(Depth));
   a_lanes :
   assert property (@(posedge clk_i) !rst_ni || lanes_ok);
   a_full :
-  assert property (@(posedge clk_i) !rst_ni || full_o == (held_total == (CountW + 1)'(Depth)
-      || (!DirectMap && ids_live == (CountW + 1)'(NumLanes))));
+  assert property (@(posedge clk_i) !rst_ni || full_o == (taken == (CountW + 1)'(Depth)
+      || (!DirectMap && (lanes_free == '0 || (staged_q && lanes_free == 1)))));
   a_empty :
-  assert property (@(posedge clk_i) !rst_ni || empty_o == (held_total == '0));
+  assert property (@(posedge clk_i) !rst_ni || empty_o == (taken == '0));
 `else
   // ENVIRONMENT
   m_push :
@@ -153,15 +172,15 @@ module fv_id_queue #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     head_valid_o |-> lane_valid[head_lane_o] && lane_id[head_lane_o] == head_id_i);
   a_total :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) held_total <= (CountW + 1)'(Depth));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) taken <= (CountW + 1)'(Depth));
   a_lanes :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lanes_ok);
   a_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    full_o == (held_total == (CountW + 1)'(Depth)
-        || (!DirectMap && ids_live == (CountW + 1)'(NumLanes))));
+    full_o == (taken == (CountW + 1)'(Depth)
+        || (!DirectMap && (lanes_free == '0 || (staged_q && lanes_free == 1)))));
   a_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) empty_o == (held_total == '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) empty_o == (taken == '0));
 `endif
 
 endmodule

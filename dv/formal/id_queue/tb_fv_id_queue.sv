@@ -1,4 +1,4 @@
-// Random run of the per-ID queue harness with shared lanes and with one lane per ID.
+// Random run of the per-ID queue harness in both forms, each with and without the staged push.
 module tb_fv_id_queue;
 
   localparam int unsigned Cycles = 50000;
@@ -7,14 +7,16 @@ module tb_fv_id_queue;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  int unsigned pops[2];
+  int unsigned pops[4];
 
   always #5 clk = ~clk;
 
   // HARNESSES
-  // Index 0 shares two lanes among four IDs, index 1 has a lane per ID.
-  for (genvar i = 0; i < 2; i++) begin : g_lanes
-    localparam int unsigned NumLanes = 2 + 2 * i;
+  // Even indices share two lanes among four IDs, odd ones have a lane per ID. Indices 2 and
+  // 3 stage their pushes.
+  for (genvar i = 0; i < 4; i++) begin : g_lanes
+    localparam int unsigned NumLanes = 2 + 2 * (i % 2);
+    localparam bit PushRegister = i >= 2;
     localparam int unsigned LaneW = $clog2(NumLanes);
 
     logic             push = 1'b0;
@@ -27,9 +29,10 @@ module tb_fv_id_queue;
     logic             empty;
 
     fv_id_queue #(
-      .IdW     (IdW),
-      .NumLanes(NumLanes),
-      .Depth   (4)
+      .IdW         (IdW),
+      .NumLanes    (NumLanes),
+      .Depth       (4),
+      .PushRegister(PushRegister)
     ) u_fv (
       .clk_i       (clk),
       .rst_ni      (rst_n),
@@ -82,7 +85,9 @@ module tb_fv_id_queue;
     rst_n = 1'b1;
     repeat (Cycles / 2 + 2) @(negedge clk);
     $display("tb_fv_id_queue: %0d pops with shared lanes, %0d with a lane per ID", pops[0], pops[1]);
-    if (pops[0] >= MinPops && pops[1] >= MinPops) begin
+    $display("tb_fv_id_queue: staged push, %0d pops with shared lanes, %0d with a lane per ID",
+             pops[2], pops[3]);
+    if (pops[0] >= MinPops && pops[1] >= MinPops && pops[2] >= MinPops && pops[3] >= MinPops) begin
       $display("PASS tb_fv_id_queue");
     end else begin
       $error("tb_fv_id_queue: too little traffic");
