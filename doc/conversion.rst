@@ -699,13 +699,20 @@ With ``PushRegister`` set the push enters a register first and its lane in the
 next cycle. The staged ID and data are taken on every edge and used only
 behind the staged valid, and the count of held entries is chosen among its
 value plus one, minus one and unchanged, so the push handshake of a port drives
-only a few flops. With ``HeadByLane`` set the user names the lane of the head
-it pops, found a cycle ahead on ``lookup_id_i``, and the lookup answers with the
-lane of a staged push of the same ID. With ``PopByLane`` set the pop takes its
-lane from ``pop_lane_i`` rather than from the head lane, for a user that
-registers its pop and reads another lane's head meanwhile. The head copies of
-all lanes are also outputs (``lane_data_o``), for a user that decodes every
-lane before its lane select.
+only a few flops. The lane that a staged push joins is matched in the cycle of
+``push_i`` against the lanes as the next edge leaves them, so a lane that the
+push staged before it takes for the same ID counts and a lane that a pop
+empties does not. The match is kept one-hot in a register, and every lane
+decides its update from the one-hot lanes of push and pop, which keeps the
+compare of the pushed ID out of the path to the head copies.
+
+With ``HeadByLane`` set the user names the lane of the head it pops, found a
+cycle ahead on ``lookup_id_i``, and the lookup answers with the lane of a
+staged push of the same ID. With ``PopByLane`` set the pop takes its lane from
+``pop_lane_i`` rather than from the head lane, for a user that registers its
+pop and reads another lane's head meanwhile. The head copies of all lanes are
+also outputs (``lane_data_o``), for a user that decodes every lane before its
+lane select.
 
 What each reset does at the ports
 ---------------------------------

@@ -198,6 +198,13 @@ passes when it reaches its cover statement within its depth.
      - abc pdr
      - 48
      - PASS, full proof
+   * - ``id_queue_staged``
+     - per-ID queues, staged push
+     - 4 IDs, 2 lanes, 3 entries
+     - pdr
+     - abc pdr
+     - 341
+     - PASS, full proof
    * - ``reorder_order``
      - reorder release
      - 32 slots, 16 IDs, slots 0 to 3 and IDs 0 and 1 used
@@ -518,7 +525,9 @@ ID queue
 ``fv_id_queue`` proves ``tmw_id_queue`` in both of its forms: lanes shared by
 the IDs through a match on the ID (``id_queue_shared``, 4 IDs on 2 lanes)
 and one lane per ID (``id_queue_direct``, 2 IDs on 2 lanes), both with 3
-entries in the pool. Each pushed entry carries its ID and its place in the
+entries in the pool. ``id_queue_staged`` proves the shared form with the
+staged push (``PushRegister``), for which the harness counts an entry in its
+ID from the edge after ``push_i``. Each pushed entry carries its ID and its place in the
 push order of that ID. The environment pushes only when not full and pops
 only an ID whose head is valid, with the push and head IDs free.
 
@@ -535,17 +544,18 @@ Property               Statement
                        ID
 ``a_total``            the entries held are never more than the pool
 ``a_full``             ``full_o`` is set exactly when the pool is used up or,
-                       with shared lanes, every lane holds an ID
-``a_empty``            ``empty_o`` is set exactly when nothing is held
+                       with shared lanes, every lane holds an ID, or one lane
+                       is free and a push is staged
+``a_empty``            ``empty_o`` is set exactly when nothing is held or
+                       staged
 =====================  ===========================================================
 
 The pool of 4 entries and four IDs on shared lanes reached frame 10 of pdr
 in 10 minutes without an answer, so the proofs use 3 entries.
 
-The proofs run the queue with its default parameters. The staged push
-(``PushRegister``), the head taken by lane (``HeadByLane``) and the pop by
-lane a cycle later (``PopByLane``), which the converters use, are covered by
-the converter tests only.
+The head taken by lane (``HeadByLane``) and the pop by lane a cycle later
+(``PopByLane``), which the downsizers use, are covered by the converter tests
+only.
 
 Reorder release
 ---------------
