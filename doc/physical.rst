@@ -1383,6 +1383,49 @@ worst slack, ``clk`` (SS)              96.2                  -54.0
 worst slack, ``ep_clk`` (SS)           -48.5                 64.4
 =====================================  ====================  ====================
 
+The same two runs on commit ``c2b293d``, whose tile RTL is that of
+``f84d0f2``, gave these figures again to the tenth of a picosecond, and so
+did the worst paths. A run repeats its result on the same RTL, and the spread
+between runs comes from changes of the RTL, also far from the worst path.
+
+The worst ``ep_clk`` path of tile 0 ran from the staged ID of the push
+(``u_read_queue.g_push_register.push_id_q``) through the compare with the
+IDs of the eight lanes, the lane select and its compare with the lane of the
+pop into the head copies (``lane_data_q``), in 22 cells. Commit ``d6b0f3f``
+matches the lane of a staged push a cycle ahead and keeps it one-hot in a
+register (Clock and width conversion note, Per-ID queues). Every lane then
+takes its update from the one-hot lanes of push and pop, so the compare is
+no longer in front of the head copies and no lane number is compared there.
+The function and the cycle count are those of the queue before, and
+``top_throughput`` gave the figures of commit ``c9d6c19`` on all eight seeds.
+``make synth TOP=tmw_tile SYNTH_THREADS=2`` on that commit gave:
+
+=====================================  ====================  ====================
+Figure                                 tile 0                tile 12
+=====================================  ====================  ====================
+cells                                  235,881               254,216
+registers                              45,827                50,619
+cell area                              37,434.9              40,058.7
+worst slack, ``clk`` (SS)              81.3                  71.5
+worst slack, ``ep_clk`` (SS)           7.7                   49.1
+total negative slack                   0                     0
+=====================================  ====================  ====================
+
+We read every path with less than 20 ps of slack from the netlists of both
+runs, timed again as written, which moves a figure by up to 8 ps against the
+run's own report. Tile 12 has none.
+In tile 0 the only ones are six W endpoints of the 64-bit target port slice
+(``g_tgt_down.u_port_slice.u_w_slice.main_data_q``, 7.7 ps). They run from
+the read pointer of the target crossing's W FIFO through its read
+multiplexer, the adder of the beat offset within a run and the lane decode of
+the strobes (``tmw_axi_cdc``), and end in the downsizer's select of the narrow
+strobes and the slice. The worst path into the read queue of the target
+downsizer has 166.7 ps of slack in tile 0 (-48.5 ps before) and 177.8 ps in
+tile 12 (64.4 ps before, into its pool). Tile 12 meets the fabric clock by
+71.5 ps in the initiator NI's slot table, which the change does not touch and
+which missed by 54.0 ps on commit ``c2b293d``. This is the spread between
+nearly equal RTL, and that path keeps its depth.
+
 4x4 top synthesis
 ~~~~~~~~~~~~~~~~~
 
