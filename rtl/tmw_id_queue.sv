@@ -136,15 +136,16 @@ module tmw_id_queue #(
   entry_t pop_next;
   entry_t pop_after;
   logic   entry_free_any;
-  entry_t entry_new;
+  entry_t entry_low;      // lowest free entry
+  entry_t entry_new;      // entry that a push takes
 
   always_comb begin
     entry_free_any = 1'b0;
-    entry_new = '0;
+    entry_low = '0;
     for (int e = Depth - 1; e >= 0; e--) begin
       if (entry_free_q[e]) begin
         entry_free_any = 1'b1;
-        entry_new = entry_t'(e);
+        entry_low = entry_t'(e);
       end
     end
   end
@@ -278,6 +279,44 @@ module tmw_id_queue #(
 
   assign lane_new_hot = push_hit ? '0 : push_hot;
 
+  // ENTRY CHOICE
+  // A staged push takes the lowest free entry from a register, chosen at the edge before
+  // from the free entries as that edge leaves them. The search over the pool then runs
+  // from flops into one register instead of into the enables of the whole pool.
+  if (PushRegister) begin : g_entry_register
+    logic [Depth-1:0] entry_free_next;
+    entry_t           entry_next;
+    entry_t           entry_q;
+
+    always_comb begin
+      entry_free_next = entry_free_q;
+      if (push) begin
+        entry_free_next[entry_new] = 1'b0;
+      end
+      if (pop_i) begin
+        entry_free_next[lane_head_q[pop_lane]] = 1'b1;
+      end
+      entry_next = '0;
+      for (int e = Depth - 1; e >= 0; e--) begin
+        if (entry_free_next[e]) begin
+          entry_next = entry_t'(e);
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        entry_q <= '0;
+      end else begin
+        entry_q <= entry_next;
+      end
+    end
+
+    assign entry_new = entry_q;
+  end else begin : g_entry_direct
+    assign entry_new = entry_low;
+  end
+
   // LANE STATE
   // Every lane decides its update from the one-hot lanes of push and pop, so no lane waits
   // for a lane number to be compared.
@@ -366,6 +405,8 @@ module tmw_id_queue #(
   end
   a_entry_is_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> entry_free_q[entry_new]);
+  a_entry_is_lowest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entry_free_any |-> entry_new == entry_low);
   for (genvar l = 0; l < NumLanes; l++) begin : g_second
     a_single_is_one_entry :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
