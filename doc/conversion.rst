@@ -704,7 +704,11 @@ only a few flops. The lane that a staged push joins is matched in the cycle of
 push staged before it takes for the same ID counts and a lane that a pop
 empties does not. The match is kept one-hot in a register, and every lane
 decides its update from the one-hot lanes of push and pop, which keeps the
-compare of the pushed ID out of the path to the head copies.
+compare of the pushed ID out of the path to the head copies. The pool entry of
+a staged push also comes from a register. The lowest free entry is chosen at
+the edge before, from the free entries as that edge leaves them, so it is the
+entry that a search in the cycle of the push would find, and the search over
+the pool no longer drives the enables of the pool.
 
 With ``HeadByLane`` set the user names the lane of the head it pops, found a
 cycle ahead on ``lookup_id_i``, and the lookup answers with the lane of a

@@ -203,7 +203,7 @@ passes when it reaches its cover statement within its depth.
      - 4 IDs, 2 lanes, 3 entries
      - pdr
      - abc pdr
-     - 168
+     - 124
      - PASS, full proof
    * - ``reorder_order``
      - reorder release
