@@ -708,7 +708,7 @@ compare of the pushed ID out of the path to the head copies. The pool entry of
 a staged push also comes from a register. The lowest free entry is chosen at
 the edge before, from the free entries as that edge leaves them, so it is the
 entry that a search in the cycle of the push would find, and the search over
-the pool no longer drives the enables of the pool.
+the pool does not drive the enables of the pool.
 
 With ``HeadByLane`` set the user names the lane of the head it pops, found a
 cycle ahead on ``lookup_id_i``, and the lookup answers with the lane of a
