@@ -1412,9 +1412,8 @@ total negative slack                   0                     0
 =====================================  ====================  ====================
 
 We read every path with less than 20 ps of slack from the netlists of both
-runs, timed again as written, which moves a figure by up to 8 ps against the
-run's own report. Tile 12 has none.
-In tile 0 the only ones are six W endpoints of the 64-bit target port slice
+runs, timed again as written, which gave each run's own worst slacks within
+0.4 ps. Tile 12 has none. In tile 0 the only ones are six W endpoints of the 64-bit target port slice
 (``g_tgt_down.u_port_slice.u_w_slice.main_data_q``, 7.7 ps). They run from
 the read pointer of the target crossing's W FIFO through its read
 multiplexer, the adder of the beat offset within a run and the lane decode of
@@ -1425,6 +1424,40 @@ tile 12 (64.4 ps before, into its pool). Tile 12 meets the fabric clock by
 71.5 ps in the initiator NI's slot table, which the change does not touch and
 which missed by 54.0 ps on commit ``c2b293d``. This is the spread between
 nearly equal RTL, and that path keeps its depth.
+
+Commit ``01e089f`` also takes the pool entry of a staged push from a
+register, chosen at the edge before (same note). The search over the 48
+entries had been built as a chain, and in a trial of the merged tree below
+without this change it ran into the pool of the initiator downsizer's read
+queue of tile 12 with 30.3 ps to spare. Commit ``3734e40`` merges the port
+slices that cut requests at a fabric reset (Clock and width conversion note)
+into these changes, and ``make synth TOP=tmw_tile SYNTH_THREADS=2`` on it gave
+the figures below, with the endpoints under 20 ps of slack listed by the run
+itself. There are none in either tile.
+
+=====================================  ====================  ====================
+Figure                                 tile 0                tile 12
+=====================================  ====================  ====================
+cells                                  237,753               257,078
+registers                              45,905                50,703
+cell area                              37,591.9              40,246.7
+worst slack, ``clk`` (SS)              67.7                  39.6
+worst slack, ``ep_clk`` (SS)           81.9                  53.5
+total negative slack                   0                     0
+slack by the layout estimate           0                     1
+=====================================  ====================  ====================
+
+The worst ``clk`` paths of both tiles lie in the initiator NI's slot table
+(from the reorder unit's offer in tile 0), and the worst ``ep_clk`` paths in
+both tiles are the W strobe paths of the target crossing described above. The
+read queues of the downsizers have 186 ps or more, timed again from the
+netlists. The trial of the merged
+tree without the entry register missed the fabric clock of tile 12 by
+160.0 ps, on the fabric side of the target crossing (from
+``u_tgt_cdc.g_target.u_pending.read_q`` through the beat arithmetic of the W
+runs into ``run_beats_q``), which neither change touches. Figures that swing
+this far between nearly equal RTL leave these tiles with less margin than
+they show. Neither tile was laid out on this RTL.
 
 4x4 top synthesis
 ~~~~~~~~~~~~~~~~~
