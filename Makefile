@@ -267,20 +267,28 @@ COVERAGE_GROUPS ?= 24
 COVERAGE_BUILD_LIMIT ?= 3600
 COVERAGE_CFLAGS = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 COVERAGE_VERILATE = $(subst --binary,--cc --exe --main,$(subst -f {filelist},$(COVERAGE_EXCLUSIONS) \
-  -f {filelist},$(subst -j $(JOBS),-j $(COVERAGE_CC_JOBS),$(VLT_BUILD)))) --coverage-line --coverage-user \
+  -f {filelist},$(subst -j $(JOBS),-j $(1),$(VLT_BUILD)))) --coverage-line --coverage-user \
   --coverage-per-instance -fno-inline --output-groups $(COVERAGE_GROUPS)
-COVERAGE_BUILD = $(COVERAGE_VERILATE) && make -C {image}/obj -f V{top}.mk -j $(COVERAGE_CC_JOBS) \
-  $(COVERAGE_CFLAGS) sim
+COVERAGE_BUILD_WITH = start=$$(date +%s); $(call COVERAGE_VERILATE,$(1)) \
+  && echo "coverage build: verilated in $$(( $$(date +%s) - start )) s" \
+  && make -C {image}/obj -f V{top}.mk -j $(1) $(COVERAGE_CFLAGS) sim \
+  && echo "coverage build: built in $$(( $$(date +%s) - start )) s"
+COVERAGE_BUILD = $(call COVERAGE_BUILD_WITH,$(COVERAGE_CC_JOBS))
+COVERAGE_HEAVY_BUILD = $(call COVERAGE_BUILD_WITH,$(COVERAGE_HEAVY_CC_JOBS))
 COVERAGE_RUN = $(VLT_RUN) +verilator+coverage+file+{image}/{name}.dat
 
 # IMAGES AND JOBS
-# COVERAGE_BUILD_JOBS images are built at once, each with COVERAGE_CC_JOBS
-# compile jobs, while up to JOBS tests run. A whole-fabric compile job takes
-# about 1.2 GB, so the whole fabric is built alone with three. A whole-fabric
-# test runs for many minutes on the coverage model, so the time limit of a
-# test is raised to COVERAGE_RUN_LIMIT seconds.
-COVERAGE_BUILD_JOBS ?= 1
-COVERAGE_CC_JOBS ?= 3
+# The whole-fabric images (COVERAGE_HEAVY) are built one at a time with
+# COVERAGE_HEAVY_CC_JOBS compile jobs. Beside them, COVERAGE_BUILD_JOBS other
+# images build with COVERAGE_CC_JOBS jobs each, and up to JOBS tests run as
+# soon as their image is ready. Verilating the whole fabric takes about 2.9 GB
+# and each of its compile jobs about 1.2 GB, so the defaults stay near 10 GB
+# in all. A whole-fabric test runs for many minutes on the coverage model, so
+# the time limit of a test is raised to COVERAGE_RUN_LIMIT seconds.
+COVERAGE_HEAVY ?= dv/top/tb_top.f dv/top/tb_top_cap.f
+COVERAGE_HEAVY_CC_JOBS ?= 3
+COVERAGE_BUILD_JOBS ?= 2
+COVERAGE_CC_JOBS ?= 1
 COVERAGE_RUN_LIMIT ?= 3600
 
 # MERGE AND CHECK
@@ -296,7 +304,7 @@ COVERAGE_CHECK = shopt -s nullglob; data=($(COVERAGE_DIR)/*/*.dat); \
   $(PYTHON) dv/cover/check.py --data $(COVERAGE_DIR)/all.dat --plan $(COVERAGE_PLAN) \
     --limit $(COVERAGE_LIMIT) --expected $(COVERAGE_EXPECTED) --scope $(COVERAGE_SCOPE) \
     --sources $(COVERAGE_SOURCES) --exclusions $(COVERAGE_EXCLUSIONS) --units $(COVERAGE_DIR)/units.txt \
-    --uncovered $(COVERAGE_DIR)/uncovered.txt \
+    --uncovered $(COVERAGE_DIR)/uncovered.txt --tests "$${data[@]}" \
     | tee $(COVERAGE_DIR)/check.txt || status=1
 
 coverage:
@@ -309,6 +317,8 @@ coverage:
 	  --only "$(strip $(or $(TESTS),$(COVERAGE_TESTS)))" \
 	  --out $(COVERAGE_DIR) --results $(COVERAGE_DIR)/results.json --build-timeout $(COVERAGE_BUILD_LIMIT) \
 	  --build-jobs $(COVERAGE_BUILD_JOBS) --timeout $(COVERAGE_RUN_LIMIT) \
+	  --heavy "$(COVERAGE_HEAVY)" --heavy-build '$(COVERAGE_HEAVY_BUILD)' \
+	  --expected $(COVERAGE_EXPECTED) --scope $(COVERAGE_SCOPE) \
 	  --build '$(COVERAGE_BUILD)' --run '$(COVERAGE_RUN)' || status=$$?; \
 	$(COVERAGE_CHECK); \
 	echo "coverage: figures of each file in $(COVERAGE_DIR)/units.txt"; \

@@ -26,6 +26,7 @@ class Test:
         self.xfail = xfail
         self.timeout = timeout
         self.line = line
+        self.expected = None
         self.seed = 1
         for arg in plusargs:
             match = re.match(r"^\+seed=(\d+)$", arg)
@@ -68,6 +69,34 @@ def read_list(path):
     return tests, errors
 
 
+def read_expected(path, scope, tests):
+    """Returns the tests that the list of expected misses gives as failing in one scope.
+
+    An entry reads "<target>  test  <name>  <reason>". Other entries belong to the coverage
+    check and are skipped here."""
+    entries = {}
+    errors = []
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            words = raw.split(None, 3)
+            if len(words) < 2 or words[0].startswith("#") or words[1] != "test":
+                continue
+            where = f"{path}:{number}"
+            if len(words) < 4:
+                errors.append(f"{where}: expected target, test, name and reason")
+                continue
+            target, _, name, reason = words
+            if target != scope:
+                continue
+            if not any(test.name == name for test in tests):
+                errors.append(f"{where}: no test named {name}")
+            elif name in entries:
+                errors.append(f"{where}: {name} is listed twice for {scope}")
+            else:
+                entries[name] = reason.strip()
+    return entries, errors
+
+
 def run_logged(command, cwd, log_path, timeout):
     """Runs a shell command into a log; returns (exit code, timed out)."""
     with open(log_path, "w", encoding="utf-8") as log:
@@ -101,7 +130,8 @@ def build_image(args, key, root):
     log = os.path.join(folder, "build.log")
     if not os.path.isfile(os.path.join(root, filelist)):
         return key, f"file list {filelist} missing", log, 0.0
-    command = fill(args.build, filelist=shlex.quote(filelist),
+    template = args.heavy_build if filelist in args.heavy else args.build
+    command = fill(template, filelist=shlex.quote(filelist),
                    top=shlex.quote(top), image=shlex.quote(folder))
     start = time.monotonic()
     code, timed_out = run_logged(command, root, log, args.build_timeout)
@@ -139,7 +169,7 @@ def run_test(args, test, root):
     code, timed_out = run_logged(command, root, log, limit)
     seconds = time.monotonic() - start
     result = {"name": test.name, "log": log, "seconds": round(seconds, 1),
-              "xfail": test.xfail, "error_text": False}
+              "xfail": test.xfail, "expected": test.expected, "error_text": False}
     if timed_out:
         result.update(status="timeout", reason=f"timed out after {limit} s")
         return result
@@ -159,6 +189,15 @@ def shown(path):
 def report(result):
     xfail = result["xfail"]
     passed = result["status"] == "pass"
+    if result.get("expected"):
+        word = "FAIL" if passed else "XFAIL"
+        line = f"{word:5} {result['name']}  ({result['seconds']} s)  [expected failure: {result['expected']}]"
+        if passed:
+            line += "  passed but listed as an expected failure; remove its entry"
+        else:
+            line += f"  {result['reason']}  see {shown(result['log'])}"
+        print(line, flush=True)
+        return
     if xfail and passed:
         word = "XPASS"
     elif xfail:
@@ -184,13 +223,29 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="seconds a test")
     parser.add_argument("--build-timeout", type=int, default=1800)
     parser.add_argument("--build-jobs", type=int, help="images built at once, default --jobs")
+    parser.add_argument("--heavy", default="", help="file lists whose images are built one at a "
+                        "time in a lane of their own, beside the other builds")
+    parser.add_argument("--heavy-build", help="build command template of those images, "
+                        "default --build")
+    parser.add_argument("--expected", help="list of expected misses that may give failing tests")
+    parser.add_argument("--scope", help="make target whose entries of --expected apply")
     parser.add_argument("--only", default="", help="names of the tests to run")
     parser.add_argument("--results", help="JSON file of the results")
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
     args.out = os.path.abspath(args.out)
+    args.heavy = set(args.heavy.split())
+    args.heavy_build = args.heavy_build or args.build
     tests, errors = read_list(os.path.join(root, args.list))
+    if args.expected:
+        if not args.scope:
+            errors.append("--expected needs --scope")
+        else:
+            expected, problems = read_expected(args.expected, args.scope, tests)
+            errors += problems
+            for test in tests:
+                test.expected = expected.get(test.name)
     wanted = args.only.replace(",", " ").split()
     for name in wanted:
         if not any(test.name == name for test in tests):
@@ -217,14 +272,22 @@ def main():
         images.setdefault((test.filelist, test.top), []).append(test)
     order = sorted(images, key=lambda key: -listed[key])
     results = []
-    # Without --build-jobs the builds and the runs share one pool of --jobs.
+    # Without --build-jobs the builds and the runs share one pool of --jobs. Heavy images
+    # are built one at a time in a pool of their own, so that the other images build and run
+    # while they compile.
     with contextlib.ExitStack() as stack:
         pool = stack.enter_context(concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)))
         builder = pool
         if args.build_jobs:
             builder = stack.enter_context(
                 concurrent.futures.ThreadPoolExecutor(max(1, args.build_jobs)))
-        pending = {builder.submit(build_image, args, key, root): None for key in order}
+        heavy_builder = builder
+        if any(key[0] in args.heavy for key in order):
+            heavy_builder = stack.enter_context(concurrent.futures.ThreadPoolExecutor(1))
+        pending = {}
+        for key in order:
+            lane = heavy_builder if key[0] in args.heavy else builder
+            pending[lane.submit(build_image, args, key, root)] = None
         while pending:
             done, _ = concurrent.futures.wait(
                 pending, return_when=concurrent.futures.FIRST_COMPLETED)
@@ -245,7 +308,8 @@ def main():
                     result = {"name": test.name, "status": "build",
                               "reason": reason, "seconds": 0.0,
                               "log": os.path.join(args.out, image_id(*key), "build.log"),
-                              "xfail": test.xfail, "error_text": False}
+                              "xfail": test.xfail, "expected": test.expected,
+                              "error_text": False}
                     report(result)
                     results.append(result)
 
@@ -255,10 +319,16 @@ def main():
                       indent=1)
 
     # SUMMARY
-    plain = [result for result in results if not result["xfail"]]
-    marked = [result for result in results if result["xfail"]]
+    awaited = [result for result in results if result.get("expected")]
+    plain = [result for result in results if not result["xfail"] and not result.get("expected")]
+    marked = [result for result in results if result["xfail"] and not result.get("expected")]
     passed = sum(result["status"] == "pass" for result in plain)
     failed = len(plain) - passed
+    met = sum(result["status"] == "pass" for result in awaited)
+    if awaited:
+        print(f"expected failures of {args.scope}: {len(awaited) - met} failed as listed, "
+              f"{met} passed and must leave the list")
+    failed += met
     xpassed = [result["name"] for result in marked if result["status"] == "pass"]
     if marked:
         print(f"xfail: {len(marked) - len(xpassed)} failed as expected, "

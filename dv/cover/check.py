@@ -10,24 +10,30 @@ KINDS = ("line", "branch")
 LABEL = re.compile(r"^\s*(cp_[A-Za-z0-9_]+)\s*:\s*$")
 FIGURE_ENTRY = re.compile(r"^(\S+)\s+(line|branch)\s+(\S+)\s+([0-9]+(?:\.[0-9]+)?)%\s+(\S.*)$")
 POINT_ENTRY = re.compile(r"^(\S+)\s+(cp_[A-Za-z0-9_]+)\s+(\S.*)$")
+TEST_ENTRY = re.compile(r"^\S+\s+test\s+\S+\s+\S")
 EXCLUSION = re.compile(r'^\s*coverage_off\s+-file\s+"([^"]+)"\s+-lines\s+(\d+)(?:-(\d+))?\s*$')
+
+
+def read_line(line, where):
+    """Yields the fields and the count of a point line of a coverage file."""
+    if not line.startswith("C '"):
+        return
+    body, _, count = line.rstrip("\n").rpartition("' ")
+    if not body or not count.isdigit():
+        raise ValueError(f"{where} is not a coverage point")
+    fields = {}
+    for item in body[3:].split("\001"):
+        if "\002" in item:
+            key, value = item.split("\002", 1)
+            fields[key] = value
+    yield fields, int(count)
 
 
 def read_points(path):
     """Yields the fields and the count of every point of a coverage file."""
     with open(path, encoding="utf-8", errors="replace") as handle:
         for number, line in enumerate(handle, 1):
-            if not line.startswith("C '"):
-                continue
-            body, _, count = line.rstrip("\n").rpartition("' ")
-            if not body or not count.isdigit():
-                raise ValueError(f"line {number} is not a coverage point")
-            fields = {}
-            for item in body[3:].split("\001"):
-                if "\002" in item:
-                    key, value = item.split("\002", 1)
-                    fields[key] = value
-            yield fields, int(count)
+            yield from read_line(line, f"line {number}")
 
 
 def read_plan(patterns):
@@ -91,6 +97,9 @@ def read_expected(path, scope, plan):
             if not text or text.startswith("#"):
                 continue
             where = f"{path}:{number}"
+            if TEST_ENTRY.match(text):
+                # Expected failures of tests, which the test runner reads
+                continue
             figure_match = FIGURE_ENTRY.match(text)
             point_match = POINT_ENTRY.match(text)
             if figure_match:
@@ -138,6 +147,8 @@ def main():
     parser.add_argument("--units", help="table of the figures of every file to write")
     parser.add_argument("--uncovered", help="list of the source points no instance covered")
     parser.add_argument("--exclusions", help="Verilator configuration file of the exclusions")
+    parser.add_argument("--tests", nargs="*", default=[],
+                        help="data of each test, to name the tests that hit each cover point")
     args = parser.parse_args()
     failed = False
     misses = []
@@ -243,6 +254,21 @@ def main():
           "merged over its instances and the tests")
 
     # COVER POINTS
+    # The data of one test is named after the test, and only its user points are read.
+    hit_by = {}
+    for path in args.tests:
+        test = re.sub(r"\.dat$", "", path.rsplit("/", 1)[-1])
+        try:
+            with open(path, encoding="utf-8", errors="replace") as handle:
+                for line in handle:
+                    if "\002user" not in line:
+                        continue
+                    fields, count = next(read_line(line, path))
+                    if count and fields.get("t") == "user" and fields.get("o") in plan:
+                        hit_by.setdefault(fields["o"], set()).add(test)
+        except (OSError, ValueError, StopIteration) as error:
+            print(f"coverage: cannot read {path}: {error}")
+            return 1
     for label in plan:
         if label not in hits:
             misses.append(label)
@@ -251,7 +277,8 @@ def main():
             misses.append(label)
             print(f"cover {label}: NOT HIT")
         else:
-            print(f"cover {label}: hit {hits[label]}")
+            tests = ", ".join(sorted(hit_by.get(label, ())))
+            print(f"cover {label}: hit {hits[label]}" + (f" by {tests}" if tests else ""))
 
     # MISSES AGAINST THE LIST
     # A listed item that is met fails as well, so that the list can only shrink, and so does a
