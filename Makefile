@@ -283,10 +283,13 @@ COVERAGE_RUN = $(VLT_RUN) +verilator+coverage+file+{image}/{name}.dat
 # images build with COVERAGE_CC_JOBS jobs each, and up to JOBS tests run as
 # soon as their image is ready. Verilating the whole fabric takes about 2.9 GB
 # and each of its compile jobs about 1.2 GB, so the defaults stay near 10 GB
-# in all. A whole-fabric test runs for many minutes on the coverage model, so
+# in all. On the shared machine at a load of about 20 the verilation alone
+# took 2,713 s, so a whole-fabric build may take COVERAGE_HEAVY_BUILD_LIMIT
+# seconds. A whole-fabric test runs for many minutes on the coverage model, so
 # the time limit of a test is raised to COVERAGE_RUN_LIMIT seconds.
 COVERAGE_HEAVY ?= dv/top/tb_top.f dv/top/tb_top_cap.f
 COVERAGE_HEAVY_CC_JOBS ?= 3
+COVERAGE_HEAVY_BUILD_LIMIT ?= 7200
 COVERAGE_BUILD_JOBS ?= 2
 COVERAGE_CC_JOBS ?= 1
 COVERAGE_RUN_LIMIT ?= 3600
@@ -318,6 +321,7 @@ coverage:
 	  --out $(COVERAGE_DIR) --results $(COVERAGE_DIR)/results.json --build-timeout $(COVERAGE_BUILD_LIMIT) \
 	  --build-jobs $(COVERAGE_BUILD_JOBS) --timeout $(COVERAGE_RUN_LIMIT) \
 	  --heavy "$(COVERAGE_HEAVY)" --heavy-build '$(COVERAGE_HEAVY_BUILD)' \
+	  --heavy-build-timeout $(COVERAGE_HEAVY_BUILD_LIMIT) \
 	  --expected $(COVERAGE_EXPECTED) --scope $(COVERAGE_SCOPE) \
 	  --build '$(COVERAGE_BUILD)' --run '$(COVERAGE_RUN)' || status=$$?; \
 	$(COVERAGE_CHECK); \

@@ -109,8 +109,14 @@ merged into ``build/coverage/all.dat``, and ``verilator_coverage`` writes
 an annotated copy of the sources into ``build/coverage/annotated``.
 Toggle coverage is off.
 
-One image is built at a time (``COVERAGE_BUILD_JOBS``, 1) with three
-compile jobs (``COVERAGE_CC_JOBS``), while ``JOBS`` tests run, and a test may
+The whole-fabric images (the file lists of ``COVERAGE_HEAVY``) are built
+one at a time with three compile jobs (``COVERAGE_HEAVY_CC_JOBS``). Beside
+them, two other images at a time (``COVERAGE_BUILD_JOBS``) build with one
+compile job each (``COVERAGE_CC_JOBS``), and ``JOBS`` tests run as soon as
+their image is ready. The defaults keep the run near 10 GB, because the
+verilation of the whole fabric takes about 3.6 GB and each of its compile
+jobs about 1.2 GB. A build may take ``COVERAGE_BUILD_LIMIT`` seconds (3600),
+and its log prints the verilation time and the whole build time. A test may
 run for ``COVERAGE_RUN_LIMIT`` seconds (3600) before it counts as hung.
 
 ``dv/cover/check.py`` measures every file of ``rtl/`` (a design unit) with
@@ -129,6 +135,12 @@ file and gives its last measured figure::
 
   coverage  line  rtl/tmw_regs.sv  88.5%  <reason>
   coverage  cp_restore_under_traffic  <reason>
+  coverage  test  top_protocol_late_sync  <reason>
+
+A ``test`` entry names a test that fails on Verilator only, and the test
+runner reports its failure as expected (``XFAIL``). The test stays in the
+run, so the entry must be removed as soon as the test passes. A test marked
+``xfail`` in the test list needs no entry.
 
 The target fails when a test fails, when the data cannot be read or holds
 no point of ``rtl/``, when the list holds an entry it cannot read or a cover
@@ -137,7 +149,8 @@ below its listed figure, and on any listed item that is met. The last two
 rules let the list only shrink, so an entry must be removed as soon as its
 item is met, and a listed figure is raised when a run improves on it.
 ``build/coverage/check.txt`` holds the table of figures, every cover point
-and every expected miss with its reason. ``make coverage-check`` repeats
+with its count and the tests whose data hit it, and every expected miss with
+its reason. ``make coverage-check`` repeats
 the merge and the check on the data of an earlier run in ``COVERAGE_DIR``.
 
 ``make coverage-ci`` is the same run without the whole fabric, sized for CI.

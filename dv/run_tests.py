@@ -134,10 +134,11 @@ def build_image(args, key, root):
     command = fill(template, filelist=shlex.quote(filelist),
                    top=shlex.quote(top), image=shlex.quote(folder))
     start = time.monotonic()
-    code, timed_out = run_logged(command, root, log, args.build_timeout)
+    limit = args.heavy_build_timeout if filelist in args.heavy else args.build_timeout
+    code, timed_out = run_logged(command, root, log, limit)
     seconds = round(time.monotonic() - start, 1)
     if timed_out:
-        return key, f"build timed out after {args.build_timeout} s", log, seconds
+        return key, f"build timed out after {limit} s", log, seconds
     if code != 0:
         return key, f"did not build (exit {code})", log, seconds
     return key, None, log, seconds
@@ -227,6 +228,8 @@ def main():
                         "time in a lane of their own, beside the other builds")
     parser.add_argument("--heavy-build", help="build command template of those images, "
                         "default --build")
+    parser.add_argument("--heavy-build-timeout", type=int, help="seconds a build of those "
+                        "images may take, default --build-timeout")
     parser.add_argument("--expected", help="list of expected misses that may give failing tests")
     parser.add_argument("--scope", help="make target whose entries of --expected apply")
     parser.add_argument("--only", default="", help="names of the tests to run")
@@ -237,6 +240,7 @@ def main():
     args.out = os.path.abspath(args.out)
     args.heavy = set(args.heavy.split())
     args.heavy_build = args.heavy_build or args.build
+    args.heavy_build_timeout = args.heavy_build_timeout or args.build_timeout
     tests, errors = read_list(os.path.join(root, args.list))
     if args.expected:
         if not args.scope:
