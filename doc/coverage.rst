@@ -319,101 +319,140 @@ testbench that pushes such packets would reach them, and was not written.
 The whole-fabric image
 ----------------------
 
-Verilator writes one C++ class for every distinct set of parameters. The
-units that take the ``Tile`` parameter (among them ``tmw_ini_inject``,
-``tmw_tgt_filter``, ``tmw_tgt_resp`` and ``tmw_fault_mgr``) give sixteen
-classes each, and ``tmw_input_unit``, which also takes its port, gives
-eighty. We keep the modules apart (``-fno-inline``), which cut the C++ from
-990 MB inlined, and put it into 24 output groups (``COVERAGE_GROUPS``), so
-that a g++ job stays within about 2.3 GB. The model is compiled at ``-O0``, every
-instance keeps its own counters, and only line and user coverage are on.
+We keep the modules apart (``-fno-inline``), which cut the C++ from 990 MB
+inlined, and put the C++ into 24 output groups (``COVERAGE_GROUPS``), so
+that a g++ job stays within about 1.2 GB. The model is compiled at ``-O0``,
+every instance keeps its own counters, and only line and user coverage are
+on.
+
+Verilator writes the code of every instance apart, as functions named after
+the instance, and not once per class. The C++ therefore grows with the
+number of instances and not with the number of parameter sets. In the 2x2
+mesh (``dv/gate/tb_mesh_2x2_reset.f``) ``tmw_vc_alloc`` has one class and
+four instances and takes 7.2 MB, four times its 1.7 MB in the router
+testbench, and the C++ is the same 41.0 MB with and without
+``--coverage-per-instance``. In the whole fabric ``tmw_ini_slots`` has one
+class and sixteen instances and takes 53.5 MB.
+
+C++ of the whole-fabric image at commit c2b293d by unit, from the file names
+of the verilated model (488.8 MB in 1,994 files):
+
+==========================  =========  =======
+Unit                        C++ (MB)   Classes
+==========================  =========  =======
+``tmw_ini_inject``          56.8       16
+``tmw_input_unit``          55.6       80
+``tmw_ini_slots``           53.5       1
+``tb_top``                  43.5       2
+``tmw_vc_alloc``            28.4       1
+root of the model           27.7       1
+``tmw_route_unit``          25.5       1
+``tmw_arbiter``             19.9       2
+``tmw_secded_dec``          13.1       4
+``tmw_sw_alloc``            11.3       1
+``tmw_tgt_filter``          10.5       16
+``tmw_tgt_table``           10.4       1
+``tmw_ini_dest``            10.1       1
+==========================  =========  =======
+
+Passing ``Tile`` to the units as a port instead of a parameter would
+therefore leave the C++ nearly as large, and we did not try it.
 
 Build time
 ~~~~~~~~~~
 
-The image of the run above was built at commit a0bffc4 with the options of
-the Makefile (``COVERAGE_CC_JOBS=3``) on the shared 8-core machine at a load
-of about 25:
+The whole-fabric image of commit f1f5515 (RTL of commit c2b293d) was built
+by ``make coverage JOBS=3`` on the shared 8-core machine at a load of 20 to
+25, with the unit images built beside it:
 
 =====================================  ========================================
 Step                                   Figure
 =====================================  ========================================
-verilation                             2,149 s wall, 1,136 s CPU, 3.45 GB
-C++ written                            459.8 MB in 1,959 files
-compile, three jobs at ``-O0``         about 1,110 s wall
-whole build                            3,261 s wall (54 minutes)
-whole-fabric tests, three at a time    517 s wall after the build
+verilation                             2,713 s wall, about 1,600 s CPU, 3.6 GB
+C++ written                            488.8 MB in 1,994 files
+compile, three jobs at ``-O0``         18 of 50 objects in the 887 s left of
+                                       the 3,600 s build limit, the other 32
+                                       and the link in 433 s wall and 592 s
+                                       CPU at a load of 10 to 13
 =====================================  ========================================
 
-The whole-fabric part of the run took 3,778 s from the start of the build
-to the end of the last test. ``make coverage-ci`` of the same commit ran
-beside it at a lower priority, with two builds at a time and one test job,
-and took 1,632 s wall. Verilation is nearly serial and got about half a core
-on the loaded machine. The build at commit d1c070c, on a similar load, took
-2,591 s (verilation 1,277 s wall and 796 s CPU, 405.8 MB of C++, compile
-1,311 s). The fabric has grown since, by the target port slices and the
-early switch among others.
+The build limit of 3,600 s stopped that build, so the whole-fabric images
+now have a limit of their own (``COVERAGE_HEAVY_BUILD_LIMIT``, 7,200 s).
+Verilation takes about two thirds of the build. It is nearly serial: the
+process got 55% to 100% of one core although it was given three jobs, and
+its CPU time grew from 1,136 s at commit a0bffc4. The CPU time is read from
+``ps`` near the end of the process, because the run does not time its
+steps.
 
-Earlier measurements on the tile image (``tile_reset``) showed that
-``--x-assign fast``, ``-fno-dfg``, ``-O3`` and inlined modules each change
-the verilation time or the size of the C++ by less than a fifth. clang 14
-at ``-O0`` needed half the memory of g++ 12 and about 10% less CPU time on
-the tile C++, but CI does not install clang. These were not measured again
-on the whole fabric.
+The unit part of the same run, 33 images and 188 tests, ran beside the
+verilation and had ended before it (186 passed and 2 expected failures).
+
+Options measured on smaller images
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each of these was built with the coverage options of the Makefile, one
+verilation job and two compile jobs, while the machine was loaded with
+other work, so wall times are only indicative and CPU times are given.
+
+==================================  ===============  =======  ============  =====================================
+Image and option                    Verilation CPU   C++      Compile CPU   Run CPU
+==================================  ===============  =======  ============  =====================================
+``tb_ini_ni``, as the Makefile      22.4 s           21.8 MB  132.4 s       6.3 s ``ini_random_s2``
+``tb_ini_ni``, loops kept           18.1 s           13.9 MB  116.6 s       7.0 s ``ini_random_s2``
+``tb_router``, as the Makefile      15.0 s           23.4 MB  118.9 s       38.9 s ``router_random_s1``
+``tb_router``, unrolled to 256      23.0 s           33.4 MB  155.5 s       37.5 s ``router_random_s1``
+==================================  ===============  =======  ============  =====================================
+
+Loops kept as loops (``--unroll-count 1``) cut the C++ by a third and
+the verilation by a fifth, and it slowed the tests by 12% to 21%. It left
+every line and branch point and its count as before in both tests, and we
+have not built the whole fabric with it. A higher count does not unroll the
+SECDED loops (below) and only makes the C++ larger (``--unroll-count
+256``).
+
+A group of 10.5 MB of the whole-fabric C++ took 18.1 s of CPU time and
+0.73 GB at ``-O0``. The ``-O1`` and ``-Os`` compiles of the same group did
+not run, because the precompiled header of the model is built for ``-O0``
+only, so their cost is not known. ccache is not installed on the machine
+and was not tried. Because every group holds code of every tile, an RTL
+change in any unit that the tiles hold changes most groups, and a cache
+would help mainly when the same commit is built twice. ``--threads`` and
+hierarchical verilation were not tried. The whole-fabric testbench reaches
+into the fabric by hierarchical names (63 references, forces among them),
+which a hierarchical block does not allow.
 
 Run time
 ~~~~~~~~
 
-A profile of ``top_restore`` on the image of commit d1c070c put 68% of the
-run time into the SECDED units, whose bit loops became 17 MB of C++ that
-evaluated every bit of every link word at ``-O0``.
+A profile (``perf record``) of ``top_smoke`` on the whole-fabric image of
+commit c2b293d, over its first 100 s including the start, put 29% of the
+samples into ``tmw_secded_dec`` and 26% into ``tmw_secded_enc``. The next
+were the scheduler of the model (about 10%), ``tmw_input_unit`` (1.6%) and
+``tmw_fault_mgr`` (1.6%). The testbench itself took under 2%. On the router
+testbench (``router_random_s1``) the eight 160-bit SECDED units took 84% of
+the samples.
 
-For the run of commit a0bffc4 the encoder and decoder computed each check
-bit as one XOR reduction of the data under a constant mask, and the decoder
-corrected through a one-hot vector of the failing position. Verilator turns
-both into operations on whole machine words, and the SECDED C++ of the
-whole-fabric image fell to 3.5 MB. These units were proved equal to the
-bit-by-bit ones for every input at the four link widths (160, 20, 4 and 8
-bits) and seven other widths, with a miter of both versions and a SAT proof
-in Yosys on a copy outside ``rtl/``. On the router image (``tb_router``),
-built twice at commit a0bffc4 with the coverage options, the change gave:
+The encoder and decoder call ``data_position(i)`` of the SECDED package
+inside their bit loops. The function searches up to position 1,024 for the
+i-th position that is not a power of two, and Verilator does not fold it to
+a constant because of the early exit in its loop. Each evaluation of a
+160-bit encoder therefore runs the search 1,280 times. On a copy outside
+``rtl/`` both units read the positions from a localparam table filled by
+the same function at elaboration, with the loops and the comparisons
+otherwise unchanged. The router image of that copy gave:
 
 =========================  ====================  ====================
-Test                       Bit loops, CPU        Masked form, CPU
+Test                       As in ``rtl/``, CPU   Position table, CPU
 =========================  ====================  ====================
-``router_random_s1``       41.6 s                6.9 s
-``router_perf``            18.7 s                1.1 s
+``router_random_s1``       38.9 s                4.3 s
+``router_perf``            21.9 s                1.2 s
 =========================  ====================  ====================
 
-On the whole fabric the masked form ran at about 20 to 21 fabric cycles per
-CPU second (``top_restore`` 2,112 cycles in 100.5 s), where the image of
-commit d1c070c ran 5.4 to 5.9. The masked form moved router synthesis,
-although no worst path runs through a SECDED unit: with it, tile 7 gave
--6.3 ps and the 4x4 mesh -26.6 ps (commit 0e535e0), against +155.8 ps and
-+25.6 ps with the bit loops on otherwise equal RTL (commit a46acfb). The
-encoder or the decoder alone in the masked form gave -55.6 ps and -34.3 ps
-in the mesh. The bit loops are therefore back in the RTL (commit a4279da),
-and the coverage image runs at the slower rate again until a form is found
-that keeps synthesis where it was.
-
-Options not tried
-~~~~~~~~~~~~~~~~~
-
-The following were not built on the whole fabric, because each build takes
-about 45 to 55 minutes on the shared machine:
-
-* Hierarchical verilation (``--hierarchical`` with ``hier_block`` on the
-  router and the tile). No two tiles or routers have the same parameters,
-  so every block would still be verilated once per tile, and the total work
-  would not shrink. Its gain would lie in builds run side by side, which the
-  three compile jobs of this machine do not allow.
-* ``--threads``. The model has sixteen nearly equal tiles and could split
-  well, but a threaded run takes more cores than a test job is given here.
-* Merged counting without ``--coverage-per-instance``. It would lose the
-  figures per instance, which the run prints beside the merged ones.
-* ``-O1`` for the whole model or for the groups that hold the hot units. An
-  ``-O1`` compile of the four SECDED groups alone had saved 26% of the run
-  time before the SECDED change, at 227 s of extra compile CPU time.
+Both tests passed on the copy. Its verilation took 13.1 s of CPU time and
+its C++ was 22.5 MB. This is an RTL change and is not part of this
+repository. It was neither synthesized nor checked for equivalence, which
+it needs before it can replace the bit loops, because an earlier masked
+form of the same logic moved router and mesh synthesis.
 
 Failures on Verilator only
 --------------------------
