@@ -255,10 +255,10 @@ COVERAGE_TOP_TESTS ?= top_smoke top_excl top_kill_router top_reset_first top_res
   top_fault_link_mid top_lifetime top_crit_corrupt top_fault_double_00 top_fault_single_00 \
   top_resp_skip top_copy_window top_copy_behind top_row_faults top_reset_fabric top_reset_ep_s2
 
-# Verilator builds the whole fabric into about 370 MB of C++, with sixteen
-# classes of every unit that takes the Tile parameter. The model is
-# therefore verilated apart from the compile, so that the 2.9 GB of
-# the verilator process are free while g++ runs, and the C++ goes into
+# Verilator builds the whole fabric into about 490 MB of C++, because it
+# writes the code of every instance apart. The model is therefore verilated
+# apart from the compile, so that the 3.6 GB of the verilator process are
+# free while g++ runs, and the C++ goes into
 # COVERAGE_GROUPS units of about 15 MB, because one unit per job took g++
 # past 2 GB. Modules are not inlined, which cut the C++ from 990 MB, and
 # every instance keeps its own counters. The model is compiled at -O0, where
