@@ -246,7 +246,7 @@ COVERAGE_SKIP ?= dv/mesh/tb_mesh.f dv/route/tb_route_early.f
 COVERAGE_TESTS ?= $(shell awk '!/^[[:space:]]*(\#|$$)/ && !index(" $(COVERAGE_SKIP) ", " " $$2 " ") \
   && ($$2 != "dv/top/tb_top.f" || index(" $(COVERAGE_TOP_TESTS) ", " " $$1 " ")) { print $$1 }' $(TEST_LIST))
 
-# The whole fabric runs at about twenty fabric cycles a second on Verilator
+# The whole fabric runs at about six fabric cycles per CPU second on Verilator
 # with coverage, so only these top-level tests run, one or more for each row of
 # the test plan. top_reset_fabric and top_reset_ep_s2 reach the reset points
 # of top_reset_first as well, which keeps them in the data when that test
@@ -258,9 +258,8 @@ COVERAGE_TOP_TESTS ?= top_smoke top_excl top_kill_router top_reset_first top_res
 # Verilator builds the whole fabric into about 490 MB of C++, because it
 # writes the code of every instance apart. The model is therefore verilated
 # apart from the compile, so that the 3.6 GB of the verilator process are
-# free while g++ runs, and the C++ goes into
-# COVERAGE_GROUPS units of about 15 MB, because one unit per job took g++
-# past 2 GB. Modules are not inlined, which cut the C++ from 990 MB, and
+# free while g++ runs, and the C++ goes into COVERAGE_GROUPS units of about
+# 15 MB, because one unit per job took g++ past 2 GB. Modules are not inlined, which cut the C++ from 990 MB, and
 # every instance keeps its own counters. The model is compiled at -O0, where
 # a unit takes a minute or two instead of six to eight at -O1.
 COVERAGE_GROUPS ?= 24
@@ -281,7 +280,7 @@ COVERAGE_RUN = $(VLT_RUN) +verilator+coverage+file+{image}/{name}.dat
 # The whole-fabric images (COVERAGE_HEAVY) are built one at a time with
 # COVERAGE_HEAVY_CC_JOBS compile jobs. Beside them, COVERAGE_BUILD_JOBS other
 # images build with COVERAGE_CC_JOBS jobs each, and up to JOBS tests run as
-# soon as their image is ready. Verilating the whole fabric takes about 2.9 GB
+# soon as their image is ready. Verilating the whole fabric takes about 3.6 GB
 # and each of its compile jobs about 1.2 GB, so the defaults stay near 10 GB
 # in all. On the shared machine at a load of about 20 the verilation alone
 # took 2,713 s, so a whole-fabric build may take COVERAGE_HEAVY_BUILD_LIMIT
