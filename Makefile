@@ -277,17 +277,19 @@ COVERAGE_HEAVY_BUILD = $(call COVERAGE_BUILD_WITH,$(COVERAGE_HEAVY_CC_JOBS))
 COVERAGE_RUN = $(VLT_RUN) +verilator+coverage+file+{image}/{name}.dat
 
 # IMAGES AND JOBS
-# The whole-fabric images (COVERAGE_HEAVY) are built one at a time with
-# COVERAGE_HEAVY_CC_JOBS compile jobs. Beside them, COVERAGE_BUILD_JOBS other
-# images build with COVERAGE_CC_JOBS jobs each, and up to JOBS tests run as
-# soon as their image is ready. Verilating the whole fabric takes about 3.6 GB
-# and each of its compile jobs about 1.2 GB, so the defaults stay near 10 GB
-# in all. On the shared machine at a load of about 20 the verilation alone
-# took 2,713 s, so a whole-fabric build may take COVERAGE_HEAVY_BUILD_LIMIT
-# seconds. A whole-fabric test runs for many minutes on the coverage model, so
-# the time limit of a test is raised to COVERAGE_RUN_LIMIT seconds.
+# The whole-fabric images (COVERAGE_HEAVY) are built COVERAGE_HEAVY_BUILD_JOBS
+# at a time with COVERAGE_HEAVY_CC_JOBS compile jobs each. Beside them,
+# COVERAGE_BUILD_JOBS other images build with COVERAGE_CC_JOBS jobs each, and
+# up to JOBS tests run as soon as their image is ready. Verilating the whole
+# fabric takes about 3.6 GB and each of its compile jobs about 1.2 GB, and a
+# whole-fabric test about 0.25 GB, so the defaults stay near 10 GB in all. On
+# the shared machine at a load of about 20 the verilation alone took 2,713 s,
+# so a whole-fabric build may take COVERAGE_HEAVY_BUILD_LIMIT seconds. A
+# whole-fabric test runs for many minutes on the coverage model, so the time
+# limit of a test is raised to COVERAGE_RUN_LIMIT seconds.
 COVERAGE_HEAVY ?= dv/top/tb_top.f dv/top/tb_top_cap.f
-COVERAGE_HEAVY_CC_JOBS ?= 3
+COVERAGE_HEAVY_BUILD_JOBS ?= 2
+COVERAGE_HEAVY_CC_JOBS ?= 2
 COVERAGE_HEAVY_BUILD_LIMIT ?= 7200
 COVERAGE_BUILD_JOBS ?= 2
 COVERAGE_CC_JOBS ?= 1
@@ -319,8 +321,8 @@ coverage:
 	  --only "$(strip $(or $(TESTS),$(COVERAGE_TESTS)))" \
 	  --out $(COVERAGE_DIR) --results $(COVERAGE_DIR)/results.json --build-timeout $(COVERAGE_BUILD_LIMIT) \
 	  --build-jobs $(COVERAGE_BUILD_JOBS) --timeout $(COVERAGE_RUN_LIMIT) \
-	  --heavy "$(COVERAGE_HEAVY)" --heavy-build '$(COVERAGE_HEAVY_BUILD)' \
-	  --heavy-build-timeout $(COVERAGE_HEAVY_BUILD_LIMIT) \
+	  --heavy "$(COVERAGE_HEAVY)" --heavy-jobs $(COVERAGE_HEAVY_BUILD_JOBS) \
+	  --heavy-build '$(COVERAGE_HEAVY_BUILD)' --heavy-build-timeout $(COVERAGE_HEAVY_BUILD_LIMIT) \
 	  --expected $(COVERAGE_EXPECTED) --scope $(COVERAGE_SCOPE) \
 	  --build '$(COVERAGE_BUILD)' --run '$(COVERAGE_RUN)' || status=$$?; \
 	$(COVERAGE_CHECK); \

@@ -109,15 +109,18 @@ merged into ``build/coverage/all.dat``, and ``verilator_coverage`` writes
 an annotated copy of the sources into ``build/coverage/annotated``.
 Toggle coverage is off.
 
-The whole-fabric images (the file lists of ``COVERAGE_HEAVY``) are built
-one at a time with three compile jobs (``COVERAGE_HEAVY_CC_JOBS``). Beside
-them, two other images at a time (``COVERAGE_BUILD_JOBS``) build with one
-compile job each (``COVERAGE_CC_JOBS``), and ``JOBS`` tests run as soon as
-their image is ready. The defaults keep the run near 10 GB, because the
-verilation of the whole fabric takes about 3.6 GB and each of its compile
-jobs about 1.2 GB. A build may take ``COVERAGE_BUILD_LIMIT`` seconds (3600),
-and its log prints the verilation time and the whole build time. A test may
-run for ``COVERAGE_RUN_LIMIT`` seconds (3600) before it counts as hung.
+The two whole-fabric images (the file lists of ``COVERAGE_HEAVY``) are
+built at once (``COVERAGE_HEAVY_BUILD_JOBS``) with two compile jobs each
+(``COVERAGE_HEAVY_CC_JOBS``). Beside them, two other images at a time
+(``COVERAGE_BUILD_JOBS``) build with one compile job each
+(``COVERAGE_CC_JOBS``), and ``JOBS`` tests run as soon as their image is
+ready. The defaults keep the run near 10 GB, because the verilation of the
+whole fabric takes about 3.6 GB, each of its compile jobs about 1.2 GB and
+a whole-fabric test about 0.25 GB. A whole-fabric build may take
+``COVERAGE_HEAVY_BUILD_LIMIT`` seconds (7200) and any other build
+``COVERAGE_BUILD_LIMIT`` seconds (3600). The build log prints the
+verilation time and the whole build time. A test may run for
+``COVERAGE_RUN_LIMIT`` seconds (3600) before it counts as hung.
 
 ``dv/cover/check.py`` measures every file of ``rtl/`` (a design unit) with
 its points merged over all instances and all tests: a point counts once,

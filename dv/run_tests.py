@@ -224,8 +224,9 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="seconds a test")
     parser.add_argument("--build-timeout", type=int, default=1800)
     parser.add_argument("--build-jobs", type=int, help="images built at once, default --jobs")
-    parser.add_argument("--heavy", default="", help="file lists whose images are built one at a "
-                        "time in a lane of their own, beside the other builds")
+    parser.add_argument("--heavy", default="", help="file lists whose images are built in a "
+                        "lane of their own, beside the other builds")
+    parser.add_argument("--heavy-jobs", type=int, default=1, help="heavy images built at once")
     parser.add_argument("--heavy-build", help="build command template of those images, "
                         "default --build")
     parser.add_argument("--heavy-build-timeout", type=int, help="seconds a build of those "
@@ -277,8 +278,8 @@ def main():
     order = sorted(images, key=lambda key: -listed[key])
     results = []
     # Without --build-jobs the builds and the runs share one pool of --jobs. Heavy images
-    # are built one at a time in a pool of their own, so that the other images build and run
-    # while they compile.
+    # are built in a pool of their own, so that the other images build and run while they
+    # compile.
     with contextlib.ExitStack() as stack:
         pool = stack.enter_context(concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)))
         builder = pool
@@ -287,7 +288,8 @@ def main():
                 concurrent.futures.ThreadPoolExecutor(max(1, args.build_jobs)))
         heavy_builder = builder
         if any(key[0] in args.heavy for key in order):
-            heavy_builder = stack.enter_context(concurrent.futures.ThreadPoolExecutor(1))
+            heavy_builder = stack.enter_context(
+                concurrent.futures.ThreadPoolExecutor(max(1, args.heavy_jobs)))
         pending = {}
         for key in order:
             lane = heavy_builder if key[0] in args.heavy else builder
