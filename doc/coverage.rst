@@ -97,6 +97,13 @@ and carries its last measured figure, and a run fails when the figure falls
 below it. A listed item that is met fails the run too, so the list can only
 shrink.
 
+A test that fails on Verilator only stays in the run and is listed with the
+kind ``test`` and its cause. The test runner then reports its failure as
+expected, and a pass of a listed test fails the run. The two tests of the
+confirmation cap build are listed so (see Failures on Verilator only). A
+test that fails on the simulator as well carries its xfail marker in the
+test list instead.
+
 Results
 -------
 
