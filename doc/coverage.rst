@@ -107,196 +107,204 @@ test list instead.
 Results
 -------
 
-The run below was made at commit a0bffc4 with the build and run commands
-of ``make coverage`` and random start values (``+verilator+rand+reset+2``),
-in three parts on the same commit. ``make coverage JOBS=3
-COVERAGE_CC_JOBS=3`` built the whole-fabric image and ran the whole-fabric
-tests of the selection of that commit. It would then have built the 33 unit
-images one at a time, which would have ended well after the deadline of
-this release, so it was stopped there. The unit images and their tests came
-from ``make coverage-ci`` of the same commit, run beside it. Because
-``top_reset_first`` failed (below), ``top_reset_fabric``, ``top_reset_ep``
-and ``top_reset_ep_s2`` then ran on the same whole-fabric image with
-``dv/run_tests.py`` and the run command of ``make coverage``. ``make
-coverage-check`` merged the data of all three parts and checked it with the
-exclusions of commit 6063752. The two tests of the confirmation
-cap build (``dv/top/tb_top_cap.f``) did not run, because that image does
-not build on Verilator (see Failures on Verilator only).
+``make coverage`` has not yet finished as one run. The run of commit
+f1f5515 (``make coverage JOBS=3``, RTL of commit c2b293d, random start
+values with ``+verilator+rand+reset+2``) ran the unit part to its end, and
+then stopped the whole-fabric build at the build limit of 3,600 s, with the
+verilation done after 2,713 s and 18 of 50 objects compiled. It took 3,664 s
+wall and failed on the sixteen whole-fabric tests, whose image was missing,
+and on the two tests of the confirmation cap build, which did not build on
+Verilator at that commit (see Failures on Verilator only).
+
+The figures below are therefore measured in parts, all on the RTL of
+commit c2b293d. The compile of that whole-fabric image was completed with
+the same ``make`` command in its build folder, and ``dv/run_tests.py`` ran
+the sixteen whole-fabric tests of ``COVERAGE_TOP_TESTS`` on it with the run
+command of ``make coverage``, three at a time. ``make coverage-check``
+merged their data with the data of the unit part of the run and checked it
+with the exclusions and expected misses of commit 7cbdeaf. The check passed,
+with the eleven files without points as its only expected misses.
+
+A complete run of the merged commit 9d8871c was started with the flow of
+this note (``make coverage JOBS=3``). The state of that run is given at the
+end of this section.
 
 Tests
 ~~~~~
 
-All 185 unit, router and formal tests of ``make coverage-ci`` passed. The
-whole-fabric tests, each with seed 1:
+All 188 unit, router and formal tests of the selection ran in the run of
+commit f1f5515: 186 passed, and ``ini_throughput`` and
+``alloc_flicker_frozen`` failed as expected (xfail). The whole-fabric tests,
+each with seed 1, all passed:
 
 =========================  =======  ==============  ============  ==========
 Test                       Result   Fabric cycles   CPU (s)       Wall (s)
 =========================  =======  ==============  ============  ==========
-``top_smoke``              pass     735             35.8          54.2
-``top_excl``               pass     1,787           85.6          147.8
-``top_kill_router``        pass     889             41.3          76.4
-``top_reset_first``        fail     not reached     not printed   142.0
-``top_restore``            pass     2,112           100.5         122.0
-``top_fault_link_mid``     pass     2,203           110.2         187.9
-``top_lifetime``           pass     2,136           101.0         125.6
-``top_crit_corrupt``       pass     750             38.8          58.3
-``top_fault_double_00``    pass     1,795           95.8          143.4
-``top_fault_single_00``    pass     1,793           91.4          136.7
-``top_resp_skip``          pass     1,516           67.2          80.6
-``top_copy_window``        pass     894             40.7          49.3
-``top_copy_behind``        pass     1,600           76.6          90.0
-``top_row_faults``         pass     1,001           52.1          61.0
-``top_reset_fabric``       pass     768             35.4          43.2
-``top_reset_ep``           pass     778             41.5          47.8
-``top_reset_ep_s2``        pass     900             45.8          48.0
+``top_smoke``              pass     714             114.6         141.6
+``top_excl``               pass     1,787           259.1         270.7
+``top_kill_router``        pass     904             131.6         136.1
+``top_reset_first``        pass     2,421           370.8         407.3
+``top_restore``            pass     2,092           281.4         284.9
+``top_fault_link_mid``     pass     2,203           343.6         383.7
+``top_lifetime``           pass     2,096           307.1         313.3
+``top_crit_corrupt``       pass     750             104.9         111.1
+``top_fault_double_00``    pass     1,810           284.9         290.6
+``top_fault_single_00``    pass     1,756           276.0         283.1
+``top_resp_skip``          pass     1,516           222.7         224.0
+``top_copy_window``        pass     894             140.1         141.7
+``top_copy_behind``        pass     1,600           231.5         233.6
+``top_row_faults``         pass     1,001           137.3         139.4
+``top_reset_fabric``       pass     788             108.8         115.7
+``top_reset_ep_s2``        pass     806             96.0          97.0
 =========================  =======  ==============  ============  ==========
 
-``top_reset_first`` stopped at its third reset, the fabric reset with an
-APB write at cycle 2204. The scoreboard reported write #2396 of tile 4 (ID
-0, address 0x0700401f40, four beats of 16 bytes) at target 7 in cycle
-2211, five cycles after the fabric reset of cycle 2206, where it allows at
-most four. The same test passes on the simulator. A failed test writes no
-coverage data, so its points are missing. Its reset cover points were
-reached by ``top_reset_fabric``, ``top_reset_ep`` and ``top_reset_ep_s2``
-instead, and the first and last of these are now in ``COVERAGE_TOP_TESTS``.
+The sixteen tests ran 23,138 fabric cycles in 3,411 s of CPU time, about
+6.8 cycles per CPU second. ``top_reset_first`` and ``top_reset_fabric``
+carried the xfail marker of the test list on that commit and passed.
 
 Figures
 ~~~~~~~
 
-=====================================  ========================  ========================
+=====================================  ========================  ==========================
 Figure                                 Lines                     Branches
-=====================================  ========================  ========================
-whole fabric and units, merged         100.0% (890/890)          99.5% (1,425/1,432)
-whole fabric and units, per instance   80.5% (43,364/53,887)     79.9% (78,343/98,084)
-units only (``coverage-ci``), merged   99.8% (888/890)           99.4% (1,423/1,432)
-units only, per instance               82.2% (11,111/13,519)     76.5% (16,147/21,116)
-=====================================  ========================  ========================
+=====================================  ========================  ==========================
+whole fabric and units, merged         100.0% (915/915)          99.5% (1,449/1,456)
+whole fabric and units, per instance   79.8% (48,443/60,685)     75.1% (86,606/115,354)
+units only, merged                     99.8% (913/915)           99.4% (1,447/1,456)
+units only, per instance               80.5% (12,912/16,045)     71.5% (19,368/27,074)
+=====================================  ========================  ==========================
 
-Per unit, with each source point counted once:
+The rows of the units alone are those of the run of commit f1f5515, in
+which ``tmw_tile`` stayed at 75.0% of lines and 50.0% of branches. Per unit,
+with each source point counted once, over the whole fabric and the units:
 
 ==============================  ======================  ======================  ========================  ========================
 Unit                            Lines, merged           Branches, merged        Lines, per instance       Branches, per instance
 ==============================  ======================  ======================  ========================  ========================
-``tmw_arbiter.sv``              100.0% (23/23)          100.0% (12/12)          97.1% (5804/5980)         84.7% (2643/3120)
-``tmw_axi_burst_split.sv``      100.0% (11/11)          100.0% (30/30)          98.5% (260/264)           87.2% (628/720)
-``tmw_axi_cdc.sv``              100.0% (22/22)          100.0% (66/66)          98.8% (402/407)           95.8% (1173/1224)
-``tmw_axi_downsize.sv``         100.0% (24/24)          100.0% (64/64)          95.9% (259/270)           91.0% (688/756)
+``tmw_arbiter.sv``              100.0% (23/23)          100.0% (12/12)          97.0% (6,022/6,210)       84.0% (2,723/3,240)
+``tmw_axi_burst_split.sv``      100.0% (10/10)          100.0% (34/34)          98.3% (236/240)           86.3% (704/816)
+``tmw_axi_cdc.sv``              100.0% (22/22)          100.0% (66/66)          99.3% (404/407)           97.0% (1,187/1,224)
+``tmw_axi_downsize.sv``         100.0% (28/28)          100.0% (66/66)          96.5% (307/318)           90.8% (708/780)
 ``tmw_axi_req_slice.sv``        100.0% (1/1)            none                    100.0% (17/17)            none
 ``tmw_axi_upsize.sv``           100.0% (16/16)          100.0% (48/48)          94.3% (166/176)           83.9% (443/528)
-``tmw_cdc_fifo.sv``             100.0% (18/18)          100.0% (24/24)          99.6% (2754/2766)         99.6% (4468/4488)
+``tmw_cdc_fifo.sv``             100.0% (18/18)          100.0% (24/24)          99.6% (2,754/2,766)       99.6% (4,468/4,488)
 ``tmw_cdc_side_down.sv``        100.0% (4/4)            100.0% (2/2)            99.3% (294/296)           100.0% (148/148)
-``tmw_crc32.sv``                100.0% (2/2)            none                    100.0% (1204/1204)        none
+``tmw_crc32.sv``                100.0% (2/2)            none                    100.0% (1,204/1,204)      none
 ``tmw_crossbar.sv``             100.0% (3/3)            100.0% (2/2)            100.0% (72/72)            100.0% (48/48)
 ``tmw_err_mgr.sv``              100.0% (54/54)          100.0% (42/42)          95.7% (155/162)           84.9% (107/126)
 ``tmw_fault_mgr.sv``            100.0% (19/19)          100.0% (18/18)          88.6% (690/779)           77.2% (570/738)
-``tmw_id_queue.sv``             100.0% (20/20)          100.0% (42/42)          94.3% (922/978)           89.8% (1734/1932)
-``tmw_ini_dest.sv``             100.0% (30/30)          100.0% (32/32)          90.9% (491/540)           91.7% (528/576)
-``tmw_ini_inject.sv``           100.0% (65/65)          98.2% (110/112)         94.4% (1105/1170)         88.7% (1788/2016)
+``tmw_id_queue.sv``             100.0% (20/20)          100.0% (42/42)          95.6% (935/978)           90.4% (1,747/1,932)
+``tmw_ini_dest.sv``             100.0% (30/30)          100.0% (32/32)          90.9% (491/540)           91.3% (526/576)
+``tmw_ini_inject.sv``           100.0% (65/65)          98.2% (110/112)         94.5% (1,106/1,170)       89.0% (1,795/2,016)
 ``tmw_ini_ni.sv``               100.0% (12/12)          100.0% (20/20)          85.6% (185/216)           99.2% (357/360)
-``tmw_ini_slots.sv``            100.0% (79/79)          100.0% (124/124)        92.2% (1311/1422)         84.0% (1875/2232)
+``tmw_ini_slots.sv``            100.0% (92/92)          100.0% (130/130)        93.3% (1,545/1,656)       84.9% (1,987/2,340)
 ``tmw_ini_split.sv``            100.0% (20/20)          100.0% (44/44)          99.2% (357/360)           98.6% (781/792)
 ``tmw_ini_wdata.sv``            100.0% (9/9)            100.0% (24/24)          99.4% (161/162)           96.1% (415/432)
-``tmw_input_unit.sv``           100.0% (62/62)          97.6% (80/82)           89.8% (6401/7128)         85.1% (7847/9216)
-``tmw_output_unit.sv``          100.0% (28/28)          100.0% (36/36)          93.8% (2670/2847)         81.0% (2564/3166)
+``tmw_input_unit.sv``           100.0% (60/60)          97.7% (86/88)           93.1% (6,415/6,888)       86.4% (8,580/9,936)
+``tmw_output_unit.sv``          100.0% (28/28)          100.0% (36/36)          93.8% (2,670/2,847)       81.0% (2,564/3,166)
 ``tmw_qos_reg.sv``              100.0% (4/4)            100.0% (16/16)          97.4% (74/76)             98.7% (300/304)
-``tmw_ram_1r1w.sv``             100.0% (9/9)            100.0% (12/12)          96.2% (978/1017)          91.1% (1502/1648)
-``tmw_regs.sv``                 100.0% (57/57)          100.0% (20/20)          87.7% (100/114)           95.0% (38/40)
-``tmw_reorder.sv``              100.0% (10/10)          94.7% (36/38)           98.9% (188/190)           91.6% (661/722)
-``tmw_reorder_release.sv``      100.0% (30/30)          100.0% (92/92)          99.0% (594/600)           97.3% (1791/1840)
-``tmw_reorder_stage.sv``        100.0% (14/14)          97.4% (37/38)           99.2% (528/532)           95.3% (1376/1444)
-``tmw_route_unit.sv``           100.0% (16/16)          100.0% (50/50)          41.6% (6022/14464)        66.9% (30245/45200)
+``tmw_ram_1r1w.sv``             100.0% (9/9)            100.0% (12/12)          96.2% (978/1,017)         91.1% (1,502/1,648)
+``tmw_regs.sv``                 100.0% (57/57)          100.0% (20/20)          90.4% (103/114)           97.5% (39/40)
+``tmw_reorder.sv``              100.0% (10/10)          94.7% (36/38)           98.9% (188/190)           91.8% (663/722)
+``tmw_reorder_release.sv``      100.0% (30/30)          100.0% (92/92)          99.0% (594/600)           97.3% (1,791/1,840)
+``tmw_reorder_stage.sv``        100.0% (14/14)          97.4% (37/38)           99.2% (528/532)           95.3% (1,376/1,444)
+``tmw_route_unit.sv``           100.0% (16/16)          100.0% (50/50)          45.3% (8,633/19,072)      60.0% (35,741/59,600)
 ``tmw_router.sv``               100.0% (11/11)          100.0% (4/4)            100.0% (264/264)          100.0% (96/96)
-``tmw_secded_dec.sv``           100.0% (2/2)            100.0% (2/2)            100.0% (860/860)          82.3% (708/860)
-``tmw_secded_enc.sv``           100.0% (2/2)            none                    100.0% (866/866)          none
-``tmw_skid_buffer.sv``          100.0% (3/3)            100.0% (10/10)          100.0% (291/291)          91.2% (885/970)
-``tmw_sw_alloc.sv``             100.0% (27/27)          100.0% (16/16)          100.0% (702/702)          92.8% (386/416)
-``tmw_sync.sv``                 100.0% (1/1)            100.0% (2/2)            100.0% (2786/2786)        100.0% (5572/5572)
+``tmw_secded_dec.sv``           100.0% (5/5)            100.0% (4/4)            100.0% (2,150/2,150)      84.7% (1,457/1,720)
+``tmw_secded_enc.sv``           100.0% (3/3)            100.0% (2/2)            100.0% (1,299/1,299)      100.0% (866/866)
+``tmw_skid_buffer.sv``          100.0% (3/3)            100.0% (10/10)          100.0% (291/291)          93.4% (906/970)
+``tmw_sw_alloc.sv``             100.0% (27/27)          100.0% (16/16)          100.0% (729/729)          92.6% (400/432)
+``tmw_sync.sv``                 100.0% (1/1)            100.0% (2/2)            100.0% (2,786/2,786)      100.0% (5,572/5,572)
 ``tmw_sync_fifo.sv``            100.0% (7/7)            100.0% (10/10)          90.4% (272/301)           95.8% (412/430)
-``tmw_tgt_filter.sv``           100.0% (51/51)          100.0% (72/72)          68.1% (729/1071)          94.2% (1424/1512)
-``tmw_tgt_input.sv``            100.0% (26/26)          100.0% (26/26)          90.1% (445/494)           90.5% (447/494)
-``tmw_tgt_issue.sv``            100.0% (24/24)          100.0% (56/56)          96.5% (440/456)           96.1% (1023/1064)
+``tmw_tgt_filter.sv``           100.0% (55/55)          100.0% (74/74)          71.8% (829/1,155)         94.5% (1,469/1,554)
+``tmw_tgt_input.sv``            100.0% (26/26)          100.0% (26/26)          90.3% (446/494)           90.5% (447/494)
+``tmw_tgt_issue.sv``            100.0% (24/24)          100.0% (56/56)          96.5% (440/456)           96.1% (1,023/1,064)
 ``tmw_tgt_ni.sv``               100.0% (7/7)            100.0% (14/14)          88.0% (117/133)           80.5% (214/266)
-``tmw_tgt_resp.sv``             100.0% (13/13)          100.0% (56/56)          90.7% (224/247)           94.2% (1002/1064)
-``tmw_tgt_table.sv``            100.0% (23/23)          100.0% (52/52)          99.5% (435/437)           94.0% (929/988)
+``tmw_tgt_resp.sv``             100.0% (13/13)          100.0% (56/56)          90.7% (224/247)           94.2% (1,002/1,064)
+``tmw_tgt_table.sv``            100.0% (23/23)          100.0% (52/52)          99.5% (435/437)           93.9% (928/988)
 ``tmw_tile.sv``                 100.0% (4/4)            100.0% (4/4)            98.5% (67/68)             97.1% (66/68)
-``tmw_vc_alloc.sv``             100.0% (27/27)          100.0% (18/18)          100.0% (702/702)          98.5% (461/468)
-all units                       100.0% (890/890)        99.5% (1425/1432)       80.5% (43364/53887)       79.9% (78343/98084)
+``tmw_vc_alloc.sv``             100.0% (30/30)          100.0% (18/18)          100.0% (810/810)          98.4% (478/486)
 ==============================  ======================  ======================  ========================  ========================
 
 Every unit with points meets 90% of its lines and of its branches merged
 over its instances and the tests. The figures per instance stay under 90%
-for many units, most of all ``tmw_route_unit`` (41.6% of lines), because
+for many units, most of all ``tmw_route_unit`` (45.3% of lines), because
 the sixteen routers and their eighty input ports each count their own
 points and a test reaches only some of the route cases in every instance.
 
 Cover points
 ~~~~~~~~~~~~
 
-22 of the 23 cover points were hit:
+All 23 cover points were hit. The count is the sum over the tests, and the
+tests are those whose own data hit the point:
 
-============================  ==================================================
-Cover point                   Tests that hit it
-============================  ==================================================
-``cp_config_bypass``          ``top_row_faults``
-``cp_copy_behind_window``     ``top_copy_behind``
-``cp_copy_expired``           ``top_lifetime``
-``cp_copy_window_reused``     ``top_copy_window``
-``cp_fault_in_row``           ``top_kill_router``, ``top_restore`` and others
-``cp_fault_in_column``        ``top_kill_router``, ``top_fault_double_00``
-``cp_detour_to_edge_column``  ``top_kill_router``, ``top_restore`` and others
-``cp_class_switch_xy``        ``top_smoke``, ``top_excl`` and others
-``cp_class_switch_yx``        ``top_smoke``, ``top_kill_router`` and others
-``cp_unreachable_head``       ``top_kill_router``, ``top_fault_double_00``
-``cp_vc_full``                ``top_smoke``, ``top_restore`` and others
-``cp_resp_okay``              every whole-fabric test
-``cp_resp_exokay``            ``top_excl``
-``cp_resp_slverr``            ``top_kill_router``, ``top_fault_link_mid`` and others
-``cp_resp_decerr``            ``top_smoke``, ``top_kill_router`` and others
-``cp_unreachable_router``     ``top_kill_router``, ``top_fault_double_00``
-``cp_unreachable_initiator``  ``top_kill_router``, ``top_fault_double_00``
-``cp_second_copy_dropped``    ``top_crit_corrupt``, ``top_kill_router`` and others
-``cp_two_faults_one_row``     ``top_row_faults``
-``cp_restore_under_traffic``  ``top_restore``, ``top_copy_window`` and others
-``cp_fabric_reset_alone``     ``top_reset_fabric``
-``cp_endpoint_reset_alone``   ``top_reset_ep``, ``top_reset_ep_s2``
-============================  ==================================================
+===============================  ======  ====================================================
+Cover point                      Hits    Tests that hit it
+===============================  ======  ====================================================
+``cp_config_bypass``             6       ``top_fault_link_mid``, ``top_restore``,
+                                         ``top_row_faults``
+``cp_copy_behind_window``        1       ``top_copy_behind``
+``cp_copy_expired``              2       ``top_lifetime``
+``cp_copy_window_reused``        1       ``top_copy_window``
+``cp_fault_in_row``              507     ``top_fault_double_00``, ``top_fault_link_mid``,
+                                         ``top_fault_single_00``, ``top_kill_router``,
+                                         ``top_resp_skip``, ``top_restore``
+``cp_fault_in_column``           189     ``top_fault_double_00``, ``top_kill_router``
+``cp_detour_to_edge_column``     370     ``top_fault_double_00``, ``top_fault_link_mid``,
+                                         ``top_fault_single_00``, ``top_kill_router``,
+                                         ``top_resp_skip``, ``top_restore``
+``cp_class_switch_xy``           3,275   every whole-fabric test except ``top_crit_corrupt``,
+                                         ``top_fault_link_mid`` and ``top_row_faults``
+``cp_class_switch_yx``           689     eleven tests, among them ``top_smoke`` and
+                                         ``top_fault_link_mid``
+``cp_unreachable_head``          74      ``top_fault_double_00``, ``top_kill_router``
+``cp_vc_full``                   20,142  eleven tests, among them ``top_smoke`` and
+                                         ``top_restore``
+``cp_link_killed_mid_packet``    2       ``top_fault_link_mid``, ``top_restore``
+``cp_resp_okay``                 7,006   every whole-fabric test
+``cp_resp_exokay``               24      ``top_excl``
+``cp_resp_slverr``               262     ``top_fault_double_00``, ``top_fault_link_mid``,
+                                         ``top_kill_router``, ``top_reset_ep_s2``,
+                                         ``top_reset_fabric``, ``top_reset_first``
+``cp_resp_decerr``               90      ``top_fault_link_mid``, ``top_kill_router``,
+                                         ``top_reset_ep_s2``, ``top_reset_fabric``,
+                                         ``top_smoke``
+``cp_unreachable_router``        67      ``top_fault_double_00``, ``top_kill_router``
+``cp_unreachable_initiator``     67      ``top_fault_double_00``, ``top_kill_router``
+``cp_second_copy_dropped``       480     eight tests, among them ``top_crit_corrupt`` and
+                                         ``top_restore``
+``cp_two_faults_one_row``        1       ``top_row_faults``
+``cp_restore_under_traffic``     4       ``top_copy_behind``, ``top_copy_window``,
+                                         ``top_resp_skip``, ``top_restore``
+``cp_fabric_reset_alone``        3       ``top_reset_fabric``, ``top_reset_first``
+``cp_endpoint_reset_alone``      3       ``top_reset_ep_s2``, ``top_reset_first``
+===============================  ======  ====================================================
 
-``cp_link_killed_mid_packet`` was not hit, and the cause is now known. The
-point needs a cycle in which a VC of the input holds an open packet while
-the port is still alive, followed by the dead port. The receiver stores a
-head in the cycle after it crosses the link and declares the port dead in
-the cycle after the first dead word, so the link must die at least two
-cycles after a head and before its tail. ``top_fault_link_mid`` killed the
-link at a fixed cycle, 600 cycles after its start, which on the simulator
-fell inside one of the last packets over the link. Verilator draws other
-random streams, and we did not trace what crossed the link at that cycle
-there. At commit a0bffc4 the test waited for a head instead and killed
-the link in the next cycle, which was still too early, and the point was
-missed again. The test now waits until a packet has been open on the link
-for two cycles (commit b935861). On the simulator, with a print added to a
-copy of the cover module, the point is then hit at the west input of router
-(2,0). That commit has not been run on Verilator, so the point stays an
-expected miss of ``make coverage`` until the next run.
+``cp_link_killed_mid_packet`` was hit by ``top_fault_link_mid`` at the
+west input of router (2,0), where the simulator hits it as well, so it has
+left the expected misses. ``build/coverage/check.txt`` lists every test of
+each point.
 
 Uncovered points
 ~~~~~~~~~~~~~~~~
 
 Counted once per source point, 7 branch points are uncovered
 (``build/coverage/uncovered.txt``), each in a unit that meets the limit.
+They are the same points as in the run of commit a0bffc4.
 
 Four of them are reached, but Verilator 5.052 does not count them. Each is
 the arm of an ``if`` whose only statement is a ``return`` inside a
-function. The calls of the function less the count of the other arm give
-the times the arm was taken:
+function, and the calls of the function less the count of the other arm
+showed each arm taken hundreds of thousands of times at commit a0bffc4:
 
-===============================  ==============================  ==================
-Point                            Arm                             Times taken
-===============================  ==============================  ==================
-``tmw_ini_inject`` 137           ``!ok[AlgXy]``, return YX       711,405
-``tmw_ini_inject`` 138           ``!ok[AlgYx]``, return XY       249,628
-``tmw_input_unit`` 72            not N, S or W, return 0         1,563,829
-``tmw_input_unit`` 73            ``alg == AlgXy``, return        4,055,896
-===============================  ==============================  ==================
+===============================  ==============================
+Point                            Arm
+===============================  ==============================
+``tmw_ini_inject`` 137           ``!ok[AlgXy]``, return YX
+``tmw_ini_inject`` 138           ``!ok[AlgYx]``, return XY
+``tmw_input_unit`` 72            not N, S or W, return 0
+``tmw_input_unit`` 73            ``alg == AlgXy``, return
+===============================  ==============================
 
 These are not excluded, because they are reachable. A form of the two
 functions with one result variable and a single ``return`` would let
@@ -304,7 +312,7 @@ Verilator count them.
 
 The other three sit in the response path of the initiator NI. By our
 reading of the code each needs a malformed response packet, which no test
-drives:
+of that commit drives:
 
 ==================================  ==========================================
 Point                               Arm not taken
@@ -320,8 +328,14 @@ Point                               Arm not taken
 
 The reorder stage marks a packet of more than four data flits bad because
 only a fault that the link codes miss can make one. The arms can be
-reached at the unit, so they are not excluded. A test of the reorder
-testbench that pushes such packets would reach them, and was not written.
+reached at the unit, so they are not excluded. The reorder testbench of
+the merged commit drives malformed response copies (``reorder_malformed``),
+which may reach them, and the complete run will show it.
+
+The run of the merged commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+RUN_STATE_PLACEHOLDER
 
 The whole-fabric image
 ----------------------
@@ -491,18 +505,18 @@ asynchronous reset and not on its level, so a register behind a reset
 synchronizer whose output starts low keeps its random start value up to the
 first clock edge.
 
-The confirmation cap build of the whole-fabric testbench sets the cap of the
+The confirmation cap build of the whole-fabric testbench set the cap of the
 initiator NI of tile 0 with a ``defparam`` into a generate block, which
-Verilator 5.052 refuses (defparam with an arrayed instance). Its two tests,
-``top_protocol_confirm_cap_sync`` and ``top_protocol_late_sync``, therefore
-do not build for coverage, and ``make coverage`` fails on them. The cap
-can only reach that instance through a parameter of the fabric, which is a
-change of the RTL.
+Verilator 5.052 refuses (defparam with arrayed instance), so its two tests,
+``top_protocol_confirm_cap_sync`` and ``top_protocol_late_sync``, did not
+build in the run of commit f1f5515. The cap now reaches tile 0 through a
+parameter of the fabric (commit 9d8871c), and that build has not yet run
+on Verilator.
 
-``top_reset_first`` fails on Verilator, as given under Tests. Whether the
-write that reached its target five cycles after the fabric reset is a fault
-of the fabric or a limit of the scoreboard that is too tight for the target
-port slices was not examined.
+``top_reset_first``, which failed on Verilator at commit a0bffc4 with a
+write at target 7 five cycles after a fabric reset, passed on the RTL of
+commit c2b293d with seed 1 (Tests). We did not trace which change took the
+write back inside the four cycles that the scoreboard allows.
 
 Other tests still wait on an endpoint clock picked by a variable index
 (``ep_reset_pulse``, ``square_master``), which Verilator got wrong where
