@@ -46,10 +46,10 @@ which has one or more tests for every row of the test plan:
 ``top_restore``, ``top_fault_link_mid``, ``top_lifetime``,
 ``top_crit_corrupt``, ``top_fault_double_00``, ``top_fault_single_00``,
 ``top_resp_skip``, ``top_copy_window``, ``top_copy_behind``,
-``top_row_faults``, ``top_reset_fabric`` and ``top_reset_ep_s2``. The
-other 59 whole-fabric tests of the list are not run for coverage, so the
-measure holds over the unit tests and this selection, not over every test
-of the list.
+``top_row_faults``, ``top_reset_fabric`` and ``top_reset_ep_s2``, with
+the two tests of the confirmation cap build. The other 77 tests of the
+whole-fabric testbench are not run for coverage, so the measure holds over
+the unit tests and this selection, not over every test of the list.
 
 Exclusions
 ----------
