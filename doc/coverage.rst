@@ -335,7 +335,14 @@ which may reach them, and the complete run will show it.
 The run of the merged commit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-RUN_STATE_PLACEHOLDER
+``make coverage JOBS=3`` of commit 9d8871c started with both whole-fabric
+images verilating side by side, beside the unit images. After 24 minutes
+the two verilations had used about 15 minutes of CPU time each at a load
+of 10 to 17, and 185 unit tests had passed, with ``ini_throughput``,
+``alloc_flicker_frozen`` and ``reorder_lost_tail`` failing as expected.
+Its figures, cover points, whole-fabric tests, wall time and build time
+were not in when this note was written, and the figures above stay those
+measured in parts until that run ends.
 
 The whole-fabric image
 ----------------------
@@ -541,10 +548,13 @@ under the limit without the whole fabric and all 23 cover points as
 expected misses of ``coverage-ci``.
 
 In a run of ``.ci/run`` from a fresh clone at commit ``bc1b8e8``, before the
-measure per unit, the stage took 1,429 s, and 178 of 178 tests passed. At
-commit a0bffc4 it ran on its own as the unit part of the run above, with
-two builds at a time and one test job beside the whole-fabric build: 185
-of 185 tests passed in 1,632 s, with 36 expected misses and none
-unexpected. ``make coverage-check`` on its data with the exclusions of
-commit 6063752 gives the same.
-
+measure per unit, the stage took 1,429 s, and 178 of 178 tests passed, and in
+the CI run of commit c9d6c19 it took 1,078 s. ``make coverage-ci`` of commit
+9d8871c, run at a lower priority beside the whole-fabric run above on a
+machine at a load of 10 to 17, took 1,347 s: 192 tests passed and
+``ini_throughput``, ``alloc_flicker_frozen`` and ``reorder_lost_tail``
+failed as expected, with 36 expected misses and none unexpected. Merged per
+unit it gave 99.8% of lines (943/945) and 99.5% of branches (1,519/1,526),
+and per instance 81.1% and 72.6%. The malformed response tests of the
+reorder testbench now take the arms of ``tmw_reorder`` 236 and
+``tmw_reorder_stage`` 169, and ``tmw_reorder`` 233 stays uncovered.
