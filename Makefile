@@ -264,7 +264,7 @@ COVERAGE_SKIP ?= dv/mesh/tb_mesh.f dv/route/tb_route_early.f
 COVERAGE_TESTS ?= $(shell awk '!/^[[:space:]]*(\#|$$)/ && !index(" $(COVERAGE_SKIP) ", " " $$2 " ") \
   && ($$2 != "dv/top/tb_top.f" || index(" $(COVERAGE_TOP_TESTS) ", " " $$1 " ")) { print $$1 }' $(TEST_LIST))
 
-# The whole fabric runs at about twenty fabric cycles a second on Verilator
+# The whole fabric runs at about six fabric cycles per CPU second on Verilator
 # with coverage, so only these top-level tests run, one or more for each row of
 # the test plan. top_reset_fabric and top_reset_ep_s2 reach the reset points
 # of top_reset_first as well, which keeps them in the data when that test
@@ -273,32 +273,44 @@ COVERAGE_TOP_TESTS ?= top_smoke top_excl top_kill_router top_reset_first top_res
   top_fault_link_mid top_lifetime top_crit_corrupt top_fault_double_00 top_fault_single_00 \
   top_resp_skip top_copy_window top_copy_behind top_row_faults top_reset_fabric top_reset_ep_s2
 
-# Verilator builds the whole fabric into about 370 MB of C++, with sixteen
-# classes of every unit that takes the Tile parameter. The model is
-# therefore verilated apart from the compile, so that the 2.9 GB of
-# the verilator process are free while g++ runs, and the C++ goes into
-# COVERAGE_GROUPS units of about 15 MB, because one unit per job took g++
-# past 2 GB. Modules are not inlined, which cut the C++ from 990 MB, and
+# Verilator builds the whole fabric into about 490 MB of C++, because it
+# writes the code of every instance apart. The model is therefore verilated
+# apart from the compile, so that the 3.6 GB of the verilator process are
+# free while g++ runs, and the C++ goes into COVERAGE_GROUPS units of about
+# 15 MB, because one unit per job took g++ past 2 GB. Modules are not inlined, which cut the C++ from 990 MB, and
 # every instance keeps its own counters. The model is compiled at -O0, where
 # a unit takes a minute or two instead of six to eight at -O1.
 COVERAGE_GROUPS ?= 24
 COVERAGE_BUILD_LIMIT ?= 3600
 COVERAGE_CFLAGS = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 COVERAGE_VERILATE = $(subst --binary,--cc --exe --main,$(subst -f {filelist},$(COVERAGE_EXCLUSIONS) \
-  -f {filelist},$(subst -j $(JOBS),-j $(COVERAGE_CC_JOBS),$(VLT_BUILD)))) --coverage-line --coverage-user \
+  -f {filelist},$(subst -j $(JOBS),-j $(1),$(VLT_BUILD)))) --coverage-line --coverage-user \
   --coverage-per-instance -fno-inline --output-groups $(COVERAGE_GROUPS)
-COVERAGE_BUILD = $(COVERAGE_VERILATE) && make -C {image}/obj -f V{top}.mk -j $(COVERAGE_CC_JOBS) \
-  $(COVERAGE_CFLAGS) sim
+COVERAGE_BUILD_WITH = start=$$(date +%s); $(call COVERAGE_VERILATE,$(1)) \
+  && echo "coverage build: verilated in $$(( $$(date +%s) - start )) s" \
+  && make -C {image}/obj -f V{top}.mk -j $(1) $(COVERAGE_CFLAGS) sim \
+  && echo "coverage build: built in $$(( $$(date +%s) - start )) s"
+COVERAGE_BUILD = $(call COVERAGE_BUILD_WITH,$(COVERAGE_CC_JOBS))
+COVERAGE_HEAVY_BUILD = $(call COVERAGE_BUILD_WITH,$(COVERAGE_HEAVY_CC_JOBS))
 COVERAGE_RUN = $(VLT_RUN) +verilator+coverage+file+{image}/{name}.dat
 
 # IMAGES AND JOBS
-# COVERAGE_BUILD_JOBS images are built at once, each with COVERAGE_CC_JOBS
-# compile jobs, while up to JOBS tests run. A whole-fabric compile job takes
-# about 1.2 GB, so the whole fabric is built alone with three. A whole-fabric
-# test runs for many minutes on the coverage model, so the time limit of a
-# test is raised to COVERAGE_RUN_LIMIT seconds.
-COVERAGE_BUILD_JOBS ?= 1
-COVERAGE_CC_JOBS ?= 3
+# The whole-fabric images (COVERAGE_HEAVY) are built COVERAGE_HEAVY_BUILD_JOBS
+# at a time with COVERAGE_HEAVY_CC_JOBS compile jobs each. Beside them,
+# COVERAGE_BUILD_JOBS other images build with COVERAGE_CC_JOBS jobs each, and
+# up to JOBS tests run as soon as their image is ready. Verilating the whole
+# fabric takes about 3.6 GB and each of its compile jobs about 1.2 GB, and a
+# whole-fabric test about 0.25 GB, so the defaults stay near 10 GB in all. On
+# the shared machine at a load of about 20 the verilation alone took 2,713 s,
+# so a whole-fabric build may take COVERAGE_HEAVY_BUILD_LIMIT seconds. A
+# whole-fabric test runs for many minutes on the coverage model, so the time
+# limit of a test is raised to COVERAGE_RUN_LIMIT seconds.
+COVERAGE_HEAVY ?= dv/top/tb_top.f dv/top/tb_top_cap.f
+COVERAGE_HEAVY_BUILD_JOBS ?= 2
+COVERAGE_HEAVY_CC_JOBS ?= 2
+COVERAGE_HEAVY_BUILD_LIMIT ?= 7200
+COVERAGE_BUILD_JOBS ?= 2
+COVERAGE_CC_JOBS ?= 1
 COVERAGE_RUN_LIMIT ?= 3600
 
 # MERGE AND CHECK
@@ -314,7 +326,7 @@ COVERAGE_CHECK = shopt -s nullglob; data=($(COVERAGE_DIR)/*/*.dat); \
   $(PYTHON) dv/cover/check.py --data $(COVERAGE_DIR)/all.dat --plan $(COVERAGE_PLAN) \
     --limit $(COVERAGE_LIMIT) --expected $(COVERAGE_EXPECTED) --scope $(COVERAGE_SCOPE) \
     --sources $(COVERAGE_SOURCES) --exclusions $(COVERAGE_EXCLUSIONS) --units $(COVERAGE_DIR)/units.txt \
-    --uncovered $(COVERAGE_DIR)/uncovered.txt \
+    --uncovered $(COVERAGE_DIR)/uncovered.txt --tests "$${data[@]}" \
     | tee $(COVERAGE_DIR)/check.txt || status=1
 
 coverage:
@@ -327,6 +339,9 @@ coverage:
 	  --only "$(strip $(or $(TESTS),$(COVERAGE_TESTS)))" \
 	  --out $(COVERAGE_DIR) --results $(COVERAGE_DIR)/results.json --build-timeout $(COVERAGE_BUILD_LIMIT) \
 	  --build-jobs $(COVERAGE_BUILD_JOBS) --timeout $(COVERAGE_RUN_LIMIT) \
+	  --heavy "$(COVERAGE_HEAVY)" --heavy-jobs $(COVERAGE_HEAVY_BUILD_JOBS) \
+	  --heavy-build '$(COVERAGE_HEAVY_BUILD)' --heavy-build-timeout $(COVERAGE_HEAVY_BUILD_LIMIT) \
+	  --expected $(COVERAGE_EXPECTED) --scope $(COVERAGE_SCOPE) \
 	  --build '$(COVERAGE_BUILD)' --run '$(COVERAGE_RUN)' || status=$$?; \
 	$(COVERAGE_CHECK); \
 	echo "coverage: figures of each file in $(COVERAGE_DIR)/units.txt"; \

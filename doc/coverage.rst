@@ -46,10 +46,10 @@ which has one or more tests for every row of the test plan:
 ``top_restore``, ``top_fault_link_mid``, ``top_lifetime``,
 ``top_crit_corrupt``, ``top_fault_double_00``, ``top_fault_single_00``,
 ``top_resp_skip``, ``top_copy_window``, ``top_copy_behind``,
-``top_row_faults``, ``top_reset_fabric`` and ``top_reset_ep_s2``. The
-other 59 whole-fabric tests of the list are not run for coverage, so the
-measure holds over the unit tests and this selection, not over every test
-of the list.
+``top_row_faults``, ``top_reset_fabric`` and ``top_reset_ep_s2``, with
+the two tests of the confirmation cap build. The other 77 tests of the
+whole-fabric testbench are not run for coverage, so the measure holds over
+the unit tests and this selection, not over every test of the list.
 
 Exclusions
 ----------
@@ -97,199 +97,214 @@ and carries its last measured figure, and a run fails when the figure falls
 below it. A listed item that is met fails the run too, so the list can only
 shrink.
 
+A test that fails on Verilator only stays in the run and is listed with the
+kind ``test`` and its cause. The test runner then reports its failure as
+expected, and a pass of a listed test fails the run. The two tests of the
+confirmation cap build are listed so (see Failures on Verilator only). A
+test that fails on the simulator as well carries its xfail marker in the
+test list instead.
+
 Results
 -------
 
-The run below was made at commit a0bffc4 with the build and run commands
-of ``make coverage`` and random start values (``+verilator+rand+reset+2``),
-in three parts on the same commit. ``make coverage JOBS=3
-COVERAGE_CC_JOBS=3`` built the whole-fabric image and ran the whole-fabric
-tests of the selection of that commit. It would then have built the 33 unit
-images one at a time, which would have ended well after the deadline of
-this release, so it was stopped there. The unit images and their tests came
-from ``make coverage-ci`` of the same commit, run beside it. Because
-``top_reset_first`` failed (below), ``top_reset_fabric``, ``top_reset_ep``
-and ``top_reset_ep_s2`` then ran on the same whole-fabric image with
-``dv/run_tests.py`` and the run command of ``make coverage``. ``make
-coverage-check`` merged the data of all three parts and checked it with the
-exclusions of commit 6063752. The two tests of the confirmation
-cap build (``dv/top/tb_top_cap.f``) did not run, because that image does
-not build on Verilator (see Failures on Verilator only).
+``make coverage`` has not yet finished as one run. The run of commit
+f1f5515 (``make coverage JOBS=3``, RTL of commit c2b293d, random start
+values with ``+verilator+rand+reset+2``) ran the unit part to its end, and
+then stopped the whole-fabric build at the build limit of 3,600 s, with the
+verilation done after 2,713 s and 18 of 50 objects compiled. It took 3,664 s
+wall and failed on the sixteen whole-fabric tests, whose image was missing,
+and on the two tests of the confirmation cap build, which did not build on
+Verilator at that commit (see Failures on Verilator only).
+
+The figures below are therefore measured in parts, all on the RTL of
+commit c2b293d. The compile of that whole-fabric image was completed with
+the same ``make`` command in its build folder, and ``dv/run_tests.py`` ran
+the sixteen whole-fabric tests of ``COVERAGE_TOP_TESTS`` on it with the run
+command of ``make coverage``, three at a time. ``make coverage-check``
+merged their data with the data of the unit part of the run and checked it
+with the exclusions and expected misses of commit 7cbdeaf. The check passed,
+with the eleven files without points as its only expected misses.
+
+A complete run of the merged commit 9d8871c was started with the flow of
+this note (``make coverage JOBS=3``). The state of that run is given at the
+end of this section.
 
 Tests
 ~~~~~
 
-All 185 unit, router and formal tests of ``make coverage-ci`` passed. The
-whole-fabric tests, each with seed 1:
+All 188 unit, router and formal tests of the selection ran in the run of
+commit f1f5515: 186 passed, and ``ini_throughput`` and
+``alloc_flicker_frozen`` failed as expected (xfail). The whole-fabric tests,
+each with seed 1, all passed:
 
 =========================  =======  ==============  ============  ==========
 Test                       Result   Fabric cycles   CPU (s)       Wall (s)
 =========================  =======  ==============  ============  ==========
-``top_smoke``              pass     735             35.8          54.2
-``top_excl``               pass     1,787           85.6          147.8
-``top_kill_router``        pass     889             41.3          76.4
-``top_reset_first``        fail     not reached     not printed   142.0
-``top_restore``            pass     2,112           100.5         122.0
-``top_fault_link_mid``     pass     2,203           110.2         187.9
-``top_lifetime``           pass     2,136           101.0         125.6
-``top_crit_corrupt``       pass     750             38.8          58.3
-``top_fault_double_00``    pass     1,795           95.8          143.4
-``top_fault_single_00``    pass     1,793           91.4          136.7
-``top_resp_skip``          pass     1,516           67.2          80.6
-``top_copy_window``        pass     894             40.7          49.3
-``top_copy_behind``        pass     1,600           76.6          90.0
-``top_row_faults``         pass     1,001           52.1          61.0
-``top_reset_fabric``       pass     768             35.4          43.2
-``top_reset_ep``           pass     778             41.5          47.8
-``top_reset_ep_s2``        pass     900             45.8          48.0
+``top_smoke``              pass     714             114.6         141.6
+``top_excl``               pass     1,787           259.1         270.7
+``top_kill_router``        pass     904             131.6         136.1
+``top_reset_first``        pass     2,421           370.8         407.3
+``top_restore``            pass     2,092           281.4         284.9
+``top_fault_link_mid``     pass     2,203           343.6         383.7
+``top_lifetime``           pass     2,096           307.1         313.3
+``top_crit_corrupt``       pass     750             104.9         111.1
+``top_fault_double_00``    pass     1,810           284.9         290.6
+``top_fault_single_00``    pass     1,756           276.0         283.1
+``top_resp_skip``          pass     1,516           222.7         224.0
+``top_copy_window``        pass     894             140.1         141.7
+``top_copy_behind``        pass     1,600           231.5         233.6
+``top_row_faults``         pass     1,001           137.3         139.4
+``top_reset_fabric``       pass     788             108.8         115.7
+``top_reset_ep_s2``        pass     806             96.0          97.0
 =========================  =======  ==============  ============  ==========
 
-``top_reset_first`` stopped at its third reset, the fabric reset with an
-APB write at cycle 2204. The scoreboard reported write #2396 of tile 4 (ID
-0, address 0x0700401f40, four beats of 16 bytes) at target 7 in cycle
-2211, five cycles after the fabric reset of cycle 2206, where it allows at
-most four. The same test passes on the simulator. A failed test writes no
-coverage data, so its points are missing. Its reset cover points were
-reached by ``top_reset_fabric``, ``top_reset_ep`` and ``top_reset_ep_s2``
-instead, and the first and last of these are now in ``COVERAGE_TOP_TESTS``.
+The sixteen tests ran 23,138 fabric cycles in 3,411 s of CPU time, about
+6.8 cycles per CPU second. ``top_reset_first`` and ``top_reset_fabric``
+carried the xfail marker of the test list on that commit and passed.
 
 Figures
 ~~~~~~~
 
-=====================================  ========================  ========================
+=====================================  ========================  ==========================
 Figure                                 Lines                     Branches
-=====================================  ========================  ========================
-whole fabric and units, merged         100.0% (890/890)          99.5% (1,425/1,432)
-whole fabric and units, per instance   80.5% (43,364/53,887)     79.9% (78,343/98,084)
-units only (``coverage-ci``), merged   99.8% (888/890)           99.4% (1,423/1,432)
-units only, per instance               82.2% (11,111/13,519)     76.5% (16,147/21,116)
-=====================================  ========================  ========================
+=====================================  ========================  ==========================
+whole fabric and units, merged         100.0% (915/915)          99.5% (1,449/1,456)
+whole fabric and units, per instance   79.8% (48,443/60,685)     75.1% (86,606/115,354)
+units only, merged                     99.8% (913/915)           99.4% (1,447/1,456)
+units only, per instance               80.5% (12,912/16,045)     71.5% (19,368/27,074)
+=====================================  ========================  ==========================
 
-Per unit, with each source point counted once:
+The rows of the units alone are those of the run of commit f1f5515, in
+which ``tmw_tile`` stayed at 75.0% of lines and 50.0% of branches. Per unit,
+with each source point counted once, over the whole fabric and the units:
 
 ==============================  ======================  ======================  ========================  ========================
 Unit                            Lines, merged           Branches, merged        Lines, per instance       Branches, per instance
 ==============================  ======================  ======================  ========================  ========================
-``tmw_arbiter.sv``              100.0% (23/23)          100.0% (12/12)          97.1% (5804/5980)         84.7% (2643/3120)
-``tmw_axi_burst_split.sv``      100.0% (11/11)          100.0% (30/30)          98.5% (260/264)           87.2% (628/720)
-``tmw_axi_cdc.sv``              100.0% (22/22)          100.0% (66/66)          98.8% (402/407)           95.8% (1173/1224)
-``tmw_axi_downsize.sv``         100.0% (24/24)          100.0% (64/64)          95.9% (259/270)           91.0% (688/756)
+``tmw_arbiter.sv``              100.0% (23/23)          100.0% (12/12)          97.0% (6,022/6,210)       84.0% (2,723/3,240)
+``tmw_axi_burst_split.sv``      100.0% (10/10)          100.0% (34/34)          98.3% (236/240)           86.3% (704/816)
+``tmw_axi_cdc.sv``              100.0% (22/22)          100.0% (66/66)          99.3% (404/407)           97.0% (1,187/1,224)
+``tmw_axi_downsize.sv``         100.0% (28/28)          100.0% (66/66)          96.5% (307/318)           90.8% (708/780)
 ``tmw_axi_req_slice.sv``        100.0% (1/1)            none                    100.0% (17/17)            none
 ``tmw_axi_upsize.sv``           100.0% (16/16)          100.0% (48/48)          94.3% (166/176)           83.9% (443/528)
-``tmw_cdc_fifo.sv``             100.0% (18/18)          100.0% (24/24)          99.6% (2754/2766)         99.6% (4468/4488)
+``tmw_cdc_fifo.sv``             100.0% (18/18)          100.0% (24/24)          99.6% (2,754/2,766)       99.6% (4,468/4,488)
 ``tmw_cdc_side_down.sv``        100.0% (4/4)            100.0% (2/2)            99.3% (294/296)           100.0% (148/148)
-``tmw_crc32.sv``                100.0% (2/2)            none                    100.0% (1204/1204)        none
+``tmw_crc32.sv``                100.0% (2/2)            none                    100.0% (1,204/1,204)      none
 ``tmw_crossbar.sv``             100.0% (3/3)            100.0% (2/2)            100.0% (72/72)            100.0% (48/48)
 ``tmw_err_mgr.sv``              100.0% (54/54)          100.0% (42/42)          95.7% (155/162)           84.9% (107/126)
 ``tmw_fault_mgr.sv``            100.0% (19/19)          100.0% (18/18)          88.6% (690/779)           77.2% (570/738)
-``tmw_id_queue.sv``             100.0% (20/20)          100.0% (42/42)          94.3% (922/978)           89.8% (1734/1932)
-``tmw_ini_dest.sv``             100.0% (30/30)          100.0% (32/32)          90.9% (491/540)           91.7% (528/576)
-``tmw_ini_inject.sv``           100.0% (65/65)          98.2% (110/112)         94.4% (1105/1170)         88.7% (1788/2016)
+``tmw_id_queue.sv``             100.0% (20/20)          100.0% (42/42)          95.6% (935/978)           90.4% (1,747/1,932)
+``tmw_ini_dest.sv``             100.0% (30/30)          100.0% (32/32)          90.9% (491/540)           91.3% (526/576)
+``tmw_ini_inject.sv``           100.0% (65/65)          98.2% (110/112)         94.5% (1,106/1,170)       89.0% (1,795/2,016)
 ``tmw_ini_ni.sv``               100.0% (12/12)          100.0% (20/20)          85.6% (185/216)           99.2% (357/360)
-``tmw_ini_slots.sv``            100.0% (79/79)          100.0% (124/124)        92.2% (1311/1422)         84.0% (1875/2232)
+``tmw_ini_slots.sv``            100.0% (92/92)          100.0% (130/130)        93.3% (1,545/1,656)       84.9% (1,987/2,340)
 ``tmw_ini_split.sv``            100.0% (20/20)          100.0% (44/44)          99.2% (357/360)           98.6% (781/792)
 ``tmw_ini_wdata.sv``            100.0% (9/9)            100.0% (24/24)          99.4% (161/162)           96.1% (415/432)
-``tmw_input_unit.sv``           100.0% (62/62)          97.6% (80/82)           89.8% (6401/7128)         85.1% (7847/9216)
-``tmw_output_unit.sv``          100.0% (28/28)          100.0% (36/36)          93.8% (2670/2847)         81.0% (2564/3166)
+``tmw_input_unit.sv``           100.0% (60/60)          97.7% (86/88)           93.1% (6,415/6,888)       86.4% (8,580/9,936)
+``tmw_output_unit.sv``          100.0% (28/28)          100.0% (36/36)          93.8% (2,670/2,847)       81.0% (2,564/3,166)
 ``tmw_qos_reg.sv``              100.0% (4/4)            100.0% (16/16)          97.4% (74/76)             98.7% (300/304)
-``tmw_ram_1r1w.sv``             100.0% (9/9)            100.0% (12/12)          96.2% (978/1017)          91.1% (1502/1648)
-``tmw_regs.sv``                 100.0% (57/57)          100.0% (20/20)          87.7% (100/114)           95.0% (38/40)
-``tmw_reorder.sv``              100.0% (10/10)          94.7% (36/38)           98.9% (188/190)           91.6% (661/722)
-``tmw_reorder_release.sv``      100.0% (30/30)          100.0% (92/92)          99.0% (594/600)           97.3% (1791/1840)
-``tmw_reorder_stage.sv``        100.0% (14/14)          97.4% (37/38)           99.2% (528/532)           95.3% (1376/1444)
-``tmw_route_unit.sv``           100.0% (16/16)          100.0% (50/50)          41.6% (6022/14464)        66.9% (30245/45200)
+``tmw_ram_1r1w.sv``             100.0% (9/9)            100.0% (12/12)          96.2% (978/1,017)         91.1% (1,502/1,648)
+``tmw_regs.sv``                 100.0% (57/57)          100.0% (20/20)          90.4% (103/114)           97.5% (39/40)
+``tmw_reorder.sv``              100.0% (10/10)          94.7% (36/38)           98.9% (188/190)           91.8% (663/722)
+``tmw_reorder_release.sv``      100.0% (30/30)          100.0% (92/92)          99.0% (594/600)           97.3% (1,791/1,840)
+``tmw_reorder_stage.sv``        100.0% (14/14)          97.4% (37/38)           99.2% (528/532)           95.3% (1,376/1,444)
+``tmw_route_unit.sv``           100.0% (16/16)          100.0% (50/50)          45.3% (8,633/19,072)      60.0% (35,741/59,600)
 ``tmw_router.sv``               100.0% (11/11)          100.0% (4/4)            100.0% (264/264)          100.0% (96/96)
-``tmw_secded_dec.sv``           100.0% (2/2)            100.0% (2/2)            100.0% (860/860)          82.3% (708/860)
-``tmw_secded_enc.sv``           100.0% (2/2)            none                    100.0% (866/866)          none
-``tmw_skid_buffer.sv``          100.0% (3/3)            100.0% (10/10)          100.0% (291/291)          91.2% (885/970)
-``tmw_sw_alloc.sv``             100.0% (27/27)          100.0% (16/16)          100.0% (702/702)          92.8% (386/416)
-``tmw_sync.sv``                 100.0% (1/1)            100.0% (2/2)            100.0% (2786/2786)        100.0% (5572/5572)
+``tmw_secded_dec.sv``           100.0% (5/5)            100.0% (4/4)            100.0% (2,150/2,150)      84.7% (1,457/1,720)
+``tmw_secded_enc.sv``           100.0% (3/3)            100.0% (2/2)            100.0% (1,299/1,299)      100.0% (866/866)
+``tmw_skid_buffer.sv``          100.0% (3/3)            100.0% (10/10)          100.0% (291/291)          93.4% (906/970)
+``tmw_sw_alloc.sv``             100.0% (27/27)          100.0% (16/16)          100.0% (729/729)          92.6% (400/432)
+``tmw_sync.sv``                 100.0% (1/1)            100.0% (2/2)            100.0% (2,786/2,786)      100.0% (5,572/5,572)
 ``tmw_sync_fifo.sv``            100.0% (7/7)            100.0% (10/10)          90.4% (272/301)           95.8% (412/430)
-``tmw_tgt_filter.sv``           100.0% (51/51)          100.0% (72/72)          68.1% (729/1071)          94.2% (1424/1512)
-``tmw_tgt_input.sv``            100.0% (26/26)          100.0% (26/26)          90.1% (445/494)           90.5% (447/494)
-``tmw_tgt_issue.sv``            100.0% (24/24)          100.0% (56/56)          96.5% (440/456)           96.1% (1023/1064)
+``tmw_tgt_filter.sv``           100.0% (55/55)          100.0% (74/74)          71.8% (829/1,155)         94.5% (1,469/1,554)
+``tmw_tgt_input.sv``            100.0% (26/26)          100.0% (26/26)          90.3% (446/494)           90.5% (447/494)
+``tmw_tgt_issue.sv``            100.0% (24/24)          100.0% (56/56)          96.5% (440/456)           96.1% (1,023/1,064)
 ``tmw_tgt_ni.sv``               100.0% (7/7)            100.0% (14/14)          88.0% (117/133)           80.5% (214/266)
-``tmw_tgt_resp.sv``             100.0% (13/13)          100.0% (56/56)          90.7% (224/247)           94.2% (1002/1064)
-``tmw_tgt_table.sv``            100.0% (23/23)          100.0% (52/52)          99.5% (435/437)           94.0% (929/988)
+``tmw_tgt_resp.sv``             100.0% (13/13)          100.0% (56/56)          90.7% (224/247)           94.2% (1,002/1,064)
+``tmw_tgt_table.sv``            100.0% (23/23)          100.0% (52/52)          99.5% (435/437)           93.9% (928/988)
 ``tmw_tile.sv``                 100.0% (4/4)            100.0% (4/4)            98.5% (67/68)             97.1% (66/68)
-``tmw_vc_alloc.sv``             100.0% (27/27)          100.0% (18/18)          100.0% (702/702)          98.5% (461/468)
-all units                       100.0% (890/890)        99.5% (1425/1432)       80.5% (43364/53887)       79.9% (78343/98084)
+``tmw_vc_alloc.sv``             100.0% (30/30)          100.0% (18/18)          100.0% (810/810)          98.4% (478/486)
 ==============================  ======================  ======================  ========================  ========================
 
 Every unit with points meets 90% of its lines and of its branches merged
 over its instances and the tests. The figures per instance stay under 90%
-for many units, most of all ``tmw_route_unit`` (41.6% of lines), because
+for many units, most of all ``tmw_route_unit`` (45.3% of lines), because
 the sixteen routers and their eighty input ports each count their own
 points and a test reaches only some of the route cases in every instance.
 
 Cover points
 ~~~~~~~~~~~~
 
-22 of the 23 cover points were hit:
+All 23 cover points were hit. The count is the sum over the tests, and the
+tests are those whose own data hit the point:
 
-============================  ==================================================
-Cover point                   Tests that hit it
-============================  ==================================================
-``cp_config_bypass``          ``top_row_faults``
-``cp_copy_behind_window``     ``top_copy_behind``
-``cp_copy_expired``           ``top_lifetime``
-``cp_copy_window_reused``     ``top_copy_window``
-``cp_fault_in_row``           ``top_kill_router``, ``top_restore`` and others
-``cp_fault_in_column``        ``top_kill_router``, ``top_fault_double_00``
-``cp_detour_to_edge_column``  ``top_kill_router``, ``top_restore`` and others
-``cp_class_switch_xy``        ``top_smoke``, ``top_excl`` and others
-``cp_class_switch_yx``        ``top_smoke``, ``top_kill_router`` and others
-``cp_unreachable_head``       ``top_kill_router``, ``top_fault_double_00``
-``cp_vc_full``                ``top_smoke``, ``top_restore`` and others
-``cp_resp_okay``              every whole-fabric test
-``cp_resp_exokay``            ``top_excl``
-``cp_resp_slverr``            ``top_kill_router``, ``top_fault_link_mid`` and others
-``cp_resp_decerr``            ``top_smoke``, ``top_kill_router`` and others
-``cp_unreachable_router``     ``top_kill_router``, ``top_fault_double_00``
-``cp_unreachable_initiator``  ``top_kill_router``, ``top_fault_double_00``
-``cp_second_copy_dropped``    ``top_crit_corrupt``, ``top_kill_router`` and others
-``cp_two_faults_one_row``     ``top_row_faults``
-``cp_restore_under_traffic``  ``top_restore``, ``top_copy_window`` and others
-``cp_fabric_reset_alone``     ``top_reset_fabric``
-``cp_endpoint_reset_alone``   ``top_reset_ep``, ``top_reset_ep_s2``
-============================  ==================================================
+===============================  ======  ====================================================
+Cover point                      Hits    Tests that hit it
+===============================  ======  ====================================================
+``cp_config_bypass``             6       ``top_fault_link_mid``, ``top_restore``,
+                                         ``top_row_faults``
+``cp_copy_behind_window``        1       ``top_copy_behind``
+``cp_copy_expired``              2       ``top_lifetime``
+``cp_copy_window_reused``        1       ``top_copy_window``
+``cp_fault_in_row``              507     ``top_fault_double_00``, ``top_fault_link_mid``,
+                                         ``top_fault_single_00``, ``top_kill_router``,
+                                         ``top_resp_skip``, ``top_restore``
+``cp_fault_in_column``           189     ``top_fault_double_00``, ``top_kill_router``
+``cp_detour_to_edge_column``     370     ``top_fault_double_00``, ``top_fault_link_mid``,
+                                         ``top_fault_single_00``, ``top_kill_router``,
+                                         ``top_resp_skip``, ``top_restore``
+``cp_class_switch_xy``           3,275   every whole-fabric test except ``top_crit_corrupt``,
+                                         ``top_fault_link_mid`` and ``top_row_faults``
+``cp_class_switch_yx``           689     eleven tests, among them ``top_smoke`` and
+                                         ``top_fault_link_mid``
+``cp_unreachable_head``          74      ``top_fault_double_00``, ``top_kill_router``
+``cp_vc_full``                   20,142  eleven tests, among them ``top_smoke`` and
+                                         ``top_restore``
+``cp_link_killed_mid_packet``    2       ``top_fault_link_mid``, ``top_restore``
+``cp_resp_okay``                 7,006   every whole-fabric test
+``cp_resp_exokay``               24      ``top_excl``
+``cp_resp_slverr``               262     ``top_fault_double_00``, ``top_fault_link_mid``,
+                                         ``top_kill_router``, ``top_reset_ep_s2``,
+                                         ``top_reset_fabric``, ``top_reset_first``
+``cp_resp_decerr``               90      ``top_fault_link_mid``, ``top_kill_router``,
+                                         ``top_reset_ep_s2``, ``top_reset_fabric``,
+                                         ``top_smoke``
+``cp_unreachable_router``        67      ``top_fault_double_00``, ``top_kill_router``
+``cp_unreachable_initiator``     67      ``top_fault_double_00``, ``top_kill_router``
+``cp_second_copy_dropped``       480     eight tests, among them ``top_crit_corrupt`` and
+                                         ``top_restore``
+``cp_two_faults_one_row``        1       ``top_row_faults``
+``cp_restore_under_traffic``     4       ``top_copy_behind``, ``top_copy_window``,
+                                         ``top_resp_skip``, ``top_restore``
+``cp_fabric_reset_alone``        3       ``top_reset_fabric``, ``top_reset_first``
+``cp_endpoint_reset_alone``      3       ``top_reset_ep_s2``, ``top_reset_first``
+===============================  ======  ====================================================
 
-``cp_link_killed_mid_packet`` was not hit, and the cause is now known. The
-point needs a cycle in which a VC of the input holds an open packet while
-the port is still alive, followed by the dead port. The receiver stores a
-head in the cycle after it crosses the link and declares the port dead in
-the cycle after the first dead word, so the link must die at least two
-cycles after a head and before its tail. ``top_fault_link_mid`` killed the
-link at a fixed cycle, 600 cycles after its start, which on the simulator
-fell inside one of the last packets over the link. Verilator draws other
-random streams, and we did not trace what crossed the link at that cycle
-there. At commit a0bffc4 the test waited for a head instead and killed
-the link in the next cycle, which was still too early, and the point was
-missed again. The test now waits until a packet has been open on the link
-for two cycles (commit b935861). On the simulator, with a print added to a
-copy of the cover module, the point is then hit at the west input of router
-(2,0). That commit has not been run on Verilator, so the point stays an
-expected miss of ``make coverage`` until the next run.
+``cp_link_killed_mid_packet`` was hit by ``top_fault_link_mid`` at the
+west input of router (2,0), where the simulator hits it as well, so it has
+left the expected misses. ``build/coverage/check.txt`` lists every test of
+each point.
 
 Uncovered points
 ~~~~~~~~~~~~~~~~
 
 Counted once per source point, 7 branch points are uncovered
 (``build/coverage/uncovered.txt``), each in a unit that meets the limit.
+They are the same points as in the run of commit a0bffc4.
 
 Four of them are reached, but Verilator 5.052 does not count them. Each is
 the arm of an ``if`` whose only statement is a ``return`` inside a
-function. The calls of the function less the count of the other arm give
-the times the arm was taken:
+function, and the calls of the function less the count of the other arm
+showed each arm taken hundreds of thousands of times at commit a0bffc4:
 
-===============================  ==============================  ==================
-Point                            Arm                             Times taken
-===============================  ==============================  ==================
-``tmw_ini_inject`` 137           ``!ok[AlgXy]``, return YX       711,405
-``tmw_ini_inject`` 138           ``!ok[AlgYx]``, return XY       249,628
-``tmw_input_unit`` 72            not N, S or W, return 0         1,563,829
-``tmw_input_unit`` 73            ``alg == AlgXy``, return        4,055,896
-===============================  ==============================  ==================
+===============================  ==============================
+Point                            Arm
+===============================  ==============================
+``tmw_ini_inject`` 137           ``!ok[AlgXy]``, return YX
+``tmw_ini_inject`` 138           ``!ok[AlgYx]``, return XY
+``tmw_input_unit`` 72            not N, S or W, return 0
+``tmw_input_unit`` 73            ``alg == AlgXy``, return
+===============================  ==============================
 
 These are not excluded, because they are reachable. A form of the two
 functions with one result variable and a single ``return`` would let
@@ -297,7 +312,7 @@ Verilator count them.
 
 The other three sit in the response path of the initiator NI. By our
 reading of the code each needs a malformed response packet, which no test
-drives:
+of that commit drives:
 
 ==================================  ==========================================
 Point                               Arm not taken
@@ -313,107 +328,159 @@ Point                               Arm not taken
 
 The reorder stage marks a packet of more than four data flits bad because
 only a fault that the link codes miss can make one. The arms can be
-reached at the unit, so they are not excluded. A test of the reorder
-testbench that pushes such packets would reach them, and was not written.
+reached at the unit, so they are not excluded. The reorder testbench of
+the merged commit drives malformed response copies (``reorder_malformed``),
+which may reach them, and the complete run will show it.
+
+The run of the merged commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage JOBS=3`` of commit 9d8871c started with both whole-fabric
+images verilating side by side, beside the unit images. After 24 minutes
+the two verilations had used about 15 minutes of CPU time each at a load
+of 10 to 17, and 185 unit tests had passed, with ``ini_throughput``,
+``alloc_flicker_frozen`` and ``reorder_lost_tail`` failing as expected.
+Its figures, cover points, whole-fabric tests, wall time and build time
+were not in when this note was written, and the figures above stay those
+measured in parts until that run ends.
 
 The whole-fabric image
 ----------------------
 
-Verilator writes one C++ class for every distinct set of parameters. The
-units that take the ``Tile`` parameter (among them ``tmw_ini_inject``,
-``tmw_tgt_filter``, ``tmw_tgt_resp`` and ``tmw_fault_mgr``) give sixteen
-classes each, and ``tmw_input_unit``, which also takes its port, gives
-eighty. We keep the modules apart (``-fno-inline``), which cut the C++ from
-990 MB inlined, and put it into 24 output groups (``COVERAGE_GROUPS``), so
-that a g++ job stays within about 2.3 GB. The model is compiled at ``-O0``, every
-instance keeps its own counters, and only line and user coverage are on.
+We keep the modules apart (``-fno-inline``), which cut the C++ from 990 MB
+inlined, and put the C++ into 24 output groups (``COVERAGE_GROUPS``), so
+that a g++ job stays within about 1.2 GB. The model is compiled at ``-O0``,
+every instance keeps its own counters, and only line and user coverage are
+on.
+
+Verilator writes the code of every instance apart, as functions named after
+the instance, and not once per class. The C++ therefore grows with the
+number of instances and not with the number of parameter sets. In the 2x2
+mesh (``dv/gate/tb_mesh_2x2_reset.f``) ``tmw_vc_alloc`` has one class and
+four instances and takes 7.2 MB, four times its 1.7 MB in the router
+testbench, and the C++ is the same 41.0 MB with and without
+``--coverage-per-instance``. In the whole fabric ``tmw_ini_slots`` has one
+class and sixteen instances and takes 53.5 MB.
+
+C++ of the whole-fabric image at commit c2b293d by unit, from the file names
+of the verilated model (488.8 MB in 1,994 files):
+
+==========================  =========  =======
+Unit                        C++ (MB)   Classes
+==========================  =========  =======
+``tmw_ini_inject``          56.8       16
+``tmw_input_unit``          55.6       80
+``tmw_ini_slots``           53.5       1
+``tb_top``                  43.5       2
+``tmw_vc_alloc``            28.4       1
+root of the model           27.7       1
+``tmw_route_unit``          25.5       1
+``tmw_arbiter``             19.9       2
+``tmw_secded_dec``          13.1       4
+``tmw_sw_alloc``            11.3       1
+``tmw_tgt_filter``          10.5       16
+``tmw_tgt_table``           10.4       1
+``tmw_ini_dest``            10.1       1
+==========================  =========  =======
+
+Passing ``Tile`` to the units as a port instead of a parameter would
+therefore leave the C++ nearly as large, and we did not try it.
 
 Build time
 ~~~~~~~~~~
 
-The image of the run above was built at commit a0bffc4 with the options of
-the Makefile (``COVERAGE_CC_JOBS=3``) on the shared 8-core machine at a load
-of about 25:
+The whole-fabric image of commit f1f5515 (RTL of commit c2b293d) was built
+by ``make coverage JOBS=3`` on the shared 8-core machine at a load of 20 to
+25, with the unit images built beside it:
 
 =====================================  ========================================
 Step                                   Figure
 =====================================  ========================================
-verilation                             2,149 s wall, 1,136 s CPU, 3.45 GB
-C++ written                            459.8 MB in 1,959 files
-compile, three jobs at ``-O0``         about 1,110 s wall
-whole build                            3,261 s wall (54 minutes)
-whole-fabric tests, three at a time    517 s wall after the build
+verilation                             2,713 s wall, about 1,600 s CPU, 3.6 GB
+C++ written                            488.8 MB in 1,994 files
+compile, three jobs at ``-O0``         18 of 50 objects in the 887 s left of
+                                       the 3,600 s build limit, the other 32
+                                       and the link in 433 s wall and 592 s
+                                       CPU at a load of 10 to 13
 =====================================  ========================================
 
-The whole-fabric part of the run took 3,778 s from the start of the build
-to the end of the last test. ``make coverage-ci`` of the same commit ran
-beside it at a lower priority, with two builds at a time and one test job,
-and took 1,632 s wall. Verilation is nearly serial and got about half a core
-on the loaded machine. The build at commit d1c070c, on a similar load, took
-2,591 s (verilation 1,277 s wall and 796 s CPU, 405.8 MB of C++, compile
-1,311 s). The fabric has grown since, by the target port slices and the
-early switch among others.
+The build limit of 3,600 s stopped that build, so the whole-fabric images
+now have a limit of their own (``COVERAGE_HEAVY_BUILD_LIMIT``, 7,200 s).
+Verilation takes about two thirds of the build. It is nearly serial: the
+process got 55% to 100% of one core although it was given three jobs, and
+its CPU time grew from 1,136 s at commit a0bffc4. The CPU time is read from
+``ps`` near the end of the process, because the run does not time its
+steps.
 
-Earlier measurements on the tile image (``tile_reset``) showed that
-``--x-assign fast``, ``-fno-dfg``, ``-O3`` and inlined modules each change
-the verilation time or the size of the C++ by less than a fifth. clang 14
-at ``-O0`` needed half the memory of g++ 12 and about 10% less CPU time on
-the tile C++, but CI does not install clang. These were not measured again
-on the whole fabric.
+The unit part of the same run, 33 images and 188 tests, ran beside the
+verilation and had ended before it (186 passed and 2 expected failures).
+
+Options measured on smaller images
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each of these was built with the coverage options of the Makefile, one
+verilation job and two compile jobs, while the machine was loaded with
+other work, so wall times are only indicative and CPU times are given.
+
+==================================  ===============  =======  ============  =====================================
+Image and option                    Verilation CPU   C++      Compile CPU   Run CPU
+==================================  ===============  =======  ============  =====================================
+``tb_ini_ni``, as the Makefile      22.4 s           21.8 MB  132.4 s       6.3 s ``ini_random_s2``
+``tb_ini_ni``, loops kept           18.1 s           13.9 MB  116.6 s       7.0 s ``ini_random_s2``
+``tb_router``, as the Makefile      15.0 s           23.4 MB  118.9 s       38.9 s ``router_random_s1``
+``tb_router``, unrolled to 256      23.0 s           33.4 MB  155.5 s       37.5 s ``router_random_s1``
+==================================  ===============  =======  ============  =====================================
+
+Loops kept as loops (``--unroll-count 1``) cut the C++ by a third and
+the verilation by a fifth, and it slowed the tests by 12% to 21%. It left
+every line and branch point and its count as before in both tests, and we
+have not built the whole fabric with it. A higher count does not unroll the
+SECDED loops (below) and only makes the C++ larger (``--unroll-count
+256``).
+
+A group of 10.5 MB of the whole-fabric C++ took 18.1 s of CPU time and
+0.73 GB at ``-O0``. The ``-O1`` and ``-Os`` compiles of the same group did
+not run, because the precompiled header of the model is built for ``-O0``
+only, so their cost is not known. ccache is not installed on the machine
+and was not tried. Because every group holds code of every tile, an RTL
+change in any unit that the tiles hold changes most groups, and a cache
+would help mainly when the same commit is built twice. ``--threads`` and
+hierarchical verilation were not tried. The whole-fabric testbench reaches
+into the fabric by hierarchical names (63 references, forces among them),
+which a hierarchical block does not allow.
 
 Run time
 ~~~~~~~~
 
-A profile of ``top_restore`` on the image of commit d1c070c put 68% of the
-run time into the SECDED units, whose bit loops became 17 MB of C++ that
-evaluated every bit of every link word at ``-O0``.
+A profile (``perf record``) of ``top_smoke`` on the whole-fabric image of
+commit c2b293d, over its first 100 s including the start, put 29% of the
+samples into ``tmw_secded_dec`` and 26% into ``tmw_secded_enc``. The next
+were the scheduler of the model (about 10%), ``tmw_input_unit`` (1.6%) and
+``tmw_fault_mgr`` (1.6%). The testbench itself took under 2%. On the router
+testbench (``router_random_s1``) the eight 160-bit SECDED units took 84% of
+the samples.
 
-For the run of commit a0bffc4 the encoder and decoder computed each check
-bit as one XOR reduction of the data under a constant mask, and the decoder
-corrected through a one-hot vector of the failing position. Verilator turns
-both into operations on whole machine words, and the SECDED C++ of the
-whole-fabric image fell to 3.5 MB. These units were proved equal to the
-bit-by-bit ones for every input at the four link widths (160, 20, 4 and 8
-bits) and seven other widths, with a miter of both versions and a SAT proof
-in Yosys on a copy outside ``rtl/``. On the router image (``tb_router``),
-built twice at commit a0bffc4 with the coverage options, the change gave:
+The encoder and decoder call ``data_position(i)`` of the SECDED package
+inside their bit loops. The function searches up to position 1,024 for the
+i-th position that is not a power of two, and Verilator does not fold it to
+a constant because of the early exit in its loop. Each evaluation of a
+160-bit encoder therefore runs the search 1,280 times. On a copy outside
+``rtl/`` both units read the positions from a localparam table filled by
+the same function at elaboration, with the loops and the comparisons
+otherwise unchanged. The router image of that copy gave:
 
 =========================  ====================  ====================
-Test                       Bit loops, CPU        Masked form, CPU
+Test                       As in ``rtl/``, CPU   Position table, CPU
 =========================  ====================  ====================
-``router_random_s1``       41.6 s                6.9 s
-``router_perf``            18.7 s                1.1 s
+``router_random_s1``       38.9 s                4.3 s
+``router_perf``            21.9 s                1.2 s
 =========================  ====================  ====================
 
-On the whole fabric the masked form ran at about 20 to 21 fabric cycles per
-CPU second (``top_restore`` 2,112 cycles in 100.5 s), where the image of
-commit d1c070c ran 5.4 to 5.9. The masked form moved router synthesis,
-although no worst path runs through a SECDED unit: with it, tile 7 gave
--6.3 ps and the 4x4 mesh -26.6 ps (commit 0e535e0), against +155.8 ps and
-+25.6 ps with the bit loops on otherwise equal RTL (commit a46acfb). The
-encoder or the decoder alone in the masked form gave -55.6 ps and -34.3 ps
-in the mesh. The bit loops are therefore back in the RTL (commit a4279da),
-and the coverage image runs at the slower rate again until a form is found
-that keeps synthesis where it was.
-
-Options not tried
-~~~~~~~~~~~~~~~~~
-
-The following were not built on the whole fabric, because each build takes
-about 45 to 55 minutes on the shared machine:
-
-* Hierarchical verilation (``--hierarchical`` with ``hier_block`` on the
-  router and the tile). No two tiles or routers have the same parameters,
-  so every block would still be verilated once per tile, and the total work
-  would not shrink. Its gain would lie in builds run side by side, which the
-  three compile jobs of this machine do not allow.
-* ``--threads``. The model has sixteen nearly equal tiles and could split
-  well, but a threaded run takes more cores than a test job is given here.
-* Merged counting without ``--coverage-per-instance``. It would lose the
-  figures per instance, which the run prints beside the merged ones.
-* ``-O1`` for the whole model or for the groups that hold the hot units. An
-  ``-O1`` compile of the four SECDED groups alone had saved 26% of the run
-  time before the SECDED change, at 227 s of extra compile CPU time.
+Both tests passed on the copy. Its verilation took 13.1 s of CPU time and
+its C++ was 22.5 MB. This is an RTL change and is not part of this
+repository. It was neither synthesized nor checked for equivalence, which
+it needs before it can replace the bit loops, because an earlier masked
+form of the same logic moved router and mesh synthesis.
 
 Failures on Verilator only
 --------------------------
@@ -445,18 +512,18 @@ asynchronous reset and not on its level, so a register behind a reset
 synchronizer whose output starts low keeps its random start value up to the
 first clock edge.
 
-The confirmation cap build of the whole-fabric testbench sets the cap of the
+The confirmation cap build of the whole-fabric testbench set the cap of the
 initiator NI of tile 0 with a ``defparam`` into a generate block, which
-Verilator 5.052 refuses (defparam with an arrayed instance). Its two tests,
-``top_protocol_confirm_cap_sync`` and ``top_protocol_late_sync``, therefore
-do not build for coverage, and ``make coverage`` fails on them. The cap
-can only reach that instance through a parameter of the fabric, which is a
-change of the RTL.
+Verilator 5.052 refuses (defparam with arrayed instance), so its two tests,
+``top_protocol_confirm_cap_sync`` and ``top_protocol_late_sync``, did not
+build in the run of commit f1f5515. The cap now reaches tile 0 through a
+parameter of the fabric (commit 9d8871c), and that build has not yet run
+on Verilator.
 
-``top_reset_first`` fails on Verilator, as given under Tests. Whether the
-write that reached its target five cycles after the fabric reset is a fault
-of the fabric or a limit of the scoreboard that is too tight for the target
-port slices was not examined.
+``top_reset_first``, which failed on Verilator at commit a0bffc4 with a
+write at target 7 five cycles after a fabric reset, passed on the RTL of
+commit c2b293d with seed 1 (Tests). We did not trace which change took the
+write back inside the four cycles that the scoreboard allows.
 
 Other tests still wait on an endpoint clock picked by a variable index
 (``ep_reset_pulse``, ``square_master``), which Verilator got wrong where
@@ -481,10 +548,13 @@ under the limit without the whole fabric and all 23 cover points as
 expected misses of ``coverage-ci``.
 
 In a run of ``.ci/run`` from a fresh clone at commit ``bc1b8e8``, before the
-measure per unit, the stage took 1,429 s, and 178 of 178 tests passed. At
-commit a0bffc4 it ran on its own as the unit part of the run above, with
-two builds at a time and one test job beside the whole-fabric build: 185
-of 185 tests passed in 1,632 s, with 36 expected misses and none
-unexpected. ``make coverage-check`` on its data with the exclusions of
-commit 6063752 gives the same.
-
+measure per unit, the stage took 1,429 s, and 178 of 178 tests passed, and in
+the CI run of commit c9d6c19 it took 1,078 s. ``make coverage-ci`` of commit
+9d8871c, run at a lower priority beside the whole-fabric run above on a
+machine at a load of 10 to 17, took 1,347 s: 192 tests passed and
+``ini_throughput``, ``alloc_flicker_frozen`` and ``reorder_lost_tail``
+failed as expected, with 36 expected misses and none unexpected. Merged per
+unit it gave 99.8% of lines (943/945) and 99.5% of branches (1,519/1,526),
+and per instance 81.1% and 72.6%. The malformed response tests of the
+reorder testbench now take the arms of ``tmw_reorder`` 236 and
+``tmw_reorder_stage`` 169, and ``tmw_reorder`` 233 stays uncovered.
