@@ -66,11 +66,11 @@ Every figure below was printed by the named make target on this repository. A co
 | one VC, accepted flits per cycle | 1.000 | 1.0 (credit loop) | `make test TESTS=router_perf` |
 | domain registers after a link kill, worst cycles per hop | 4.00 | 4 | `make test TESTS="mesh_kill_link_s1 mesh_kill_link_s2 mesh_kill_link_s3"` |
 | zero-load AR-to-AR latency, worst pair, 0 to 6 hops, every pair in up to 64 clock phase cells | 10, 14, 18, 22, 26, 30, 34 cycles counted in fabric clock edges, every pair at its limit; longest in elapsed time 10.88, 14.87, 18.88, 22.89, 26.88, 30.88, 34.87 fabric periods (commit c9d6c19) | 10 + 4 per hop | `make test TESTS="top_latency_y0 top_latency_y1 top_latency_y2 top_latency_y3"` |
-| accepted throughput, uniform random 64-byte reads and writes, 16 masters, seeds 1 to 8 | 0.523, 0.546, 0.549, 0.527, 0.518, 0.502, 0.521, 0.540 flits per node per cycle (commit c9d6c19) | at least 0.5 | `make test TESTS="top_throughput top_throughput_s2 ... top_throughput_s8"` |
-| accepted throughput of the 4x4 mesh, 64-byte packets, every source backlogged, seeds 1 to 8 | 0.541, 0.536, 0.528, 0.525, 0.535, 0.528, 0.523, 0.533 flits per node per cycle (commit c9d6c19) | at least 0.5 | `make test TESTS="mesh_throughput mesh_throughput_s2 ... mesh_throughput_s8"` |
-| accepted throughput of the 4x4 mesh, 64-byte reads and writes, every source backlogged, seeds 1 to 8 | 0.565, 0.570, 0.567, 0.557, 0.571, 0.551, 0.568, 0.564 flits per node per cycle (commit c9d6c19) | at least 0.5 | `make test TESTS="mesh_throughput_rw mesh_throughput_rw_s2 ... mesh_throughput_rw_s8"` |
+| accepted throughput, uniform random 64-byte reads and writes, 16 masters, seeds 1 to 16 | 0.523, 0.546, 0.549, 0.527, 0.518, 0.502, 0.521, 0.540 flits per node per cycle (seeds 1 to 8, commit c9d6c19, and the same on 9be5065 and 8ae9848); 0.519, 0.531, 0.540, 0.525, 0.547, 0.546, 0.532, 0.538 (seeds 9 to 16, commit c75aa78, RTL of c9d6c19) | at least 0.5 | `make test TESTS="top_throughput top_throughput_s2 ... top_throughput_s16"` |
+| accepted throughput of the 4x4 mesh, 64-byte packets, every source backlogged, seeds 1 to 8 | 0.541, 0.536, 0.528, 0.525, 0.535, 0.528, 0.523, 0.533 flits per node per cycle (commit c9d6c19); seeds 9 to 16 0.528, 0.527, 0.546, 0.544, 0.519, 0.522, 0.551, 0.531 (commit c75aa78) | at least 0.5 | `make test TESTS="mesh_throughput mesh_throughput_s2 ... mesh_throughput_s16"` |
+| accepted throughput of the 4x4 mesh, 64-byte reads and writes, every source backlogged, seeds 1 to 8 | 0.565, 0.570, 0.567, 0.557, 0.571, 0.551, 0.568, 0.564 flits per node per cycle (commit c9d6c19); seeds 9 to 16 0.566, 0.558, 0.566, 0.570, 0.557, 0.556, 0.570, 0.567 (commit b02778d) | at least 0.5 | `make test TESTS="mesh_throughput_rw mesh_throughput_rw_s2 ... mesh_throughput_rw_s16"` |
 | one initiator's read stream through the fabric, one hop | one read per 5.0000 cycles (reads 101 to 4,100 in 20,000 cycles, commit c9d6c19) | one per 5 cycles | `make test TESTS=top_read_stream` |
-| one initiator's 64-byte read stream (NI with a modelled fabric of 160-cycle round trip) | missed: one read per 5.59 cycles (358 reads in 2,000 cycles), expected failure | one per 5 cycles at that round trip | `make test TESTS=ini_throughput` |
+| one initiator's 64-byte read stream (NI with a modelled fabric of 160-cycle round trip) | missed: one read per 5.54 cycles (361 reads in 2,000 cycles, commit 8ae9848), expected failure | one per 5 cycles at that round trip | `make test TESTS=ini_throughput` |
 | live pairs delivered by either algorithm, single faults (routing model) | 1.0000 | printed against the model | `make test TESTS=tb_route_cdg` |
 | live pairs delivered by either algorithm, double faults (routing model) | 0.9727 | printed against the model | `make test TESTS=tb_route_cdg` |
 | live pairs delivered by the protocol over the sweep's 240 maps (routing model) | 1.0000 single, 0.9632 double | printed against the model | `make test TESTS=tb_route_sweep` |
@@ -100,41 +100,44 @@ Every figure below was printed by the named make target on this repository. A co
 | CI wall time from a fresh clone, 8 cores | 2,106 s at commit c9d6c19 (lint 209 s and elab 14 s, then test 1,630 s with 311 passed and 5 expected failures, and mutants 68 s, beside coverage-ci 1,078 s and formal 1,897 s) | about half an hour, well inside two hours | `.ci/run` (`make ci`) |
 | fault sweep under traffic, all 240 maps (40 single, 200 two-fault) in one run, commit fe905c5 | 239 maps pass; no corrupted or duplicated completion, no missing response; map 179 ended one read in SLVERR where the model predicts OKAY (fixed since, next row); live pairs 9,120 of 9,120 single (1.0000) and 41,866 of 43,464 two-fault (0.9632), equal to the model; 10,747 s wall time on four jobs | zero corrupted or duplicated, pairs as the model | `make sweep JOBS=4` |
 | fault sweep on this release's RTL, the lines of every map that failed in an earlier run (maps 4, 5, 32, 33, 42, 43, 48 to 51, 86, 87, 136, 137, 144, 145, 150, 151, 178, 179) | pass: `sweep_072` and `sweep_089` on commit 7a425d6, the others on commit 9f1d3e5, whose scoreboard gave late executions to failed reads before other reads | as above | `make sweep TESTS="sweep_002 sweep_016 sweep_021 sweep_024 sweep_025 sweep_043 sweep_068 sweep_072 sweep_075 sweep_089"` |
-| long random traffic, seeds 2 and 3 (6,400 and 9,600 transactions), commit f899591 | pass | pass | `make sweep TESTS="random_long_s2 random_long_s3"` |
+| fault sweep on this release's RTL, every second line (maps 0, 1, 4, 5 ... 236, 237: 20 single, 100 two-fault), commits 65a0f96 and af4ee54 | 118 maps pass; no corrupted or duplicated completion, no missing response; live pairs 4,560 of 4,560 single and 20,464 of 21,266 two-fault, equal to the model; map 176 stopped with three transactions of tile 15 unanswered after 6,000 cycles (`pieces-wait-two-timeouts-each`), map 177 not run | zero corrupted or duplicated, pairs as the model | `make sweep JOBS=2 TESTS="sweep_000 sweep_002 ... sweep_118"` |
+| long random traffic, seeds 2 and 3 (6,400 and 9,600 transactions), commit 65a0f96 | pass | pass | `make sweep TESTS="random_long_s2 random_long_s3"` |
 
 The top-level tests and their results are listed in `doc/verification.rst`, the proofs in `doc/formal.rst` and the coverage by unit in `doc/coverage.rst`.
 
 ## Known issues
 
-Each line is a test that fails, a target that is missed, a feature that is not built, or a weakness found by a test or by reading. Three top-level tests, one initiator NI test and one allocator test of `dv/tests.txt` are expected failures, each named below with its tag.
+Each line is a test that fails, a target that is missed, a feature that is not built, or a weakness found by a test or by reading. Two top-level tests, one initiator NI test, one reorder test and one allocator test of `dv/tests.txt` are expected failures, each named below with its tag.
 
-- `top_fault_apart` failed on the merged RTL of commit a3e4ec8: with links (1,0)-(2,0) and (2,0)-(2,1) dead, router (2,0) keeps only its east port, so requests from tile 13 still reach tile 2 but no response gets back. The pieces from tile 13 to tile 2 then left one at a time, about 1,090 cycles apart: each first copy on Extended-YX was refused as unreachable, and the resend on Extended-XY executed but its response was lost. Five writes had no response after the scoreboard's limit of 6,000 cycles, which the test treats as a hang. It passed on the RTL before the target port slices (commit 9077579), failed after them (d8fce20 and a3e4ec8), and passes again on commit 3bf410c after the router's class and allocator changes, where all 2,462 transactions complete (CI run of that commit). The one-at-a-time sending was not explained, and whether other timings bring it back is not known.
-- `new-request-after-fabric-reset` (`top_reset_fabric` and `top_reset_first`, expected failures): on this release's RTL a write is first presented at a 256-bit target port seven fabric cycles after a fabric reset, where the interface allows no new request from the first port clock edge of the reset and the scoreboard allows four cycles (write #308 from tile 1 at target 11 in `top_reset_fabric`, write #729 from tile 2 at target 4 in `top_reset_first`, commit c9d6c19). Both tests passed on earlier RTL and on commit a46acfb, whose target NI offered AR a cycle earlier, so the case depends on timing. It was not traced. By reading the RTL, the likely cause is the upsizer of a 256-bit target port, which takes a packable write's address from the crossing, holds it until all its data is gathered and only then presents it, with no check of a fabric reset that arrived in between. The crossing itself stops offering new requests from the first edge of the reset. `top_reset_first` failed the same way on Verilator before. Whether such a write may still execute is left open by the interface note, because its master gets SLVERR.
+- `top_fault_apart` failed on the merged RTL of commit a3e4ec8: with links (1,0)-(2,0) and (2,0)-(2,1) dead, router (2,0) keeps only its east port, so requests from tile 13 still reach tile 2 but no response gets back. The pieces from tile 13 to tile 2 then left one at a time, about 1,090 cycles apart: each first copy on Extended-YX was refused as unreachable, and the resend on Extended-XY executed but its response was lost. Five writes had no response after the scoreboard's limit of 6,000 cycles, which the test treats as a hang. It passed on the RTL before the target port slices (commit 9077579), failed after them (d8fce20 and a3e4ec8), and passes again on commit 3bf410c after the router's class and allocator changes, where all 2,462 transactions complete (CI run of that commit). The one-at-a-time sending is very likely the case of `pieces-wait-two-timeouts-each` below, and whether other timings bring it back is not known.
+- A fabric reset cuts every request that a target port's converter or slices still hold when it arrives. The port slices never offer such a request and answer it with SLVERR once the slave has answered everything it took, so a packable write held by the 256-bit upsizer, or an address in the spare entry of a slice at any width, is no longer presented after the reset (Conversion note, Target port slices; commit 9be5065). `tb_conv_reset_*` checks this at all three widths, and `top_reset_fabric` (three seeds), `top_reset_first` and `top_stress_reset_dead_link_s5`, which saw such writes seven and eight cycles after the reset, pass. One flop of each address slice samples the asynchronous open flag of the crossing, which is argued, not tested, and the data of a burst enters the W slice only once its address is in the main entry.
 - Behind a target that cannot keep up with its load, requests fill the request VCs around it, and a copy to another target can wait there until it is late or expired, so its attempt fails with nothing executed. In `top_stress_ep_reset_critical` reads from tiles 10 and 11 to tile 0 waited 726 to 800 cycles at routers (2,2) and (1,2), were dropped or refused at tile 0, and their resends on Extended-YX met the dead link (1,0)-(2,0), so they ended in SLVERR. Neither the allowance nor the endpoint reset is the cause: with the allowance at zero the reads expired, and they fail without the reset too. The scoreboard lets one attempt of each piece fail this way once a transaction has been open for the lifetime less the allowance, in tests that overload a target (only this one), and allows SLVERR only where a fault takes the other path (Protocol note, Copies held by congestion). `top_stress_ep_reset_alive` keeps the link alive and checks that the rule adds no SLVERR (commit 3a01782). Nothing bounds the wait of a request in the routers below the lifetime.
 - `repeat-waits-for-resend` (`top_protocol_repeat_then_give_up`, expected failure): the top-level form of this protocol counterexample runs in the model's order inside one lifetime of 400 cycles and checks every event on the links, at the slave and at the master. R1's resend is held on (1,1)-(2,1) while R0's re-executed data marks R1 for a repeat, links (0,1)-(1,1) and (0,2)-(1,2) are killed so that the repeat is refused as unreachable, and the hold ends once the critical read R2 has run at tile 6. The resend should then be one late drop with no error record. On commit 9a48cc7 the repeat left only after the resend's timeout, because the initiator NI holds a repeat until the copy it replaces is answered, refused or timed out (Initiator NI note, Recovery), and the released resend ran at tile 6 as the next sequence number. Each read still ended with one response (R0 and R2 OKAY, R1 SLVERR) and nothing hung. With one lifetime this state is not reached in the fabric. `top_protocol_repeat_then_router_give_up` reaches the same target rule inside the lifetime by ending R1 with a dead local router while its repeat waits, and passes. The model-order form has not been run against a design that sends the repeat at once.
+- `pieces-wait-two-timeouts-each` (`top_fault_sweep_176`, expected failure, and sweep line `sweep_088`): with routers (2,2) and (3,2) dead, requests of tile 15 reach tile 6 and execute, but every response is dropped as unreachable on its first hop east from router (2,1). The copies behind the one cut by the first fault were answered NACK early, and the initiator NI sends an early copy again only once its sequence number is the oldest open one to its destination (Initiator NI note, Sending and failures), so the pieces to tile 6 leave one at a time, about 1,055 cycles apart, each ending after two timeouts. Three transactions of tile 15 had no response after the scoreboard's limit of 6,000 cycles (commit 65a0f96). With the limit at 60,000 cycles on a copy of the testbench, every transaction ended by cycle 15,314 and the map matched the model, so nothing hangs for good, but the wait grows by two timeouts for every queued piece and no rule of the protocol bounds it.
 - A resend that is also held past the allowance is dropped as well, so a slot can end in SLVERR after two timeouts with nothing executed. We count this as one true error caused by load beyond a slave's rate, and the architecture's target NI table rules out executing late writes and idempotent reads instead. The scoreboard does not allow it outside `top_stress_hot_target`'s own check. `top_pair_order_row3_hot_s3` showed it on a fabric without faults on the RTL of commit 5c4ddda: with up to 24 open 64-byte writes from each of twelve masters to tiles 13 and 14, a write from tile 2 to tile 14 ended in SLVERR after about 2,900 cycles with nothing executed. The same test passes on this release's RTL, whose timing differs. Whether that slot timed out twice was not traced. Changing `LIFETIME` while transactions are open is not tested, and the register note asks for it only on an idle fabric.
 - Router synthesis meets at all sixteen tiles and the 4x4 mesh meets (`make synth TOP=tmw_router SYNTH_PARAMS="Tile=N"`, `make synth TOP=tmw_mesh`, commit 6218ea4, whose router RTL is that of commit a4279da), after the input unit computed its lookahead route and early flag for both algorithms and selected with the algorithm bit last. The margin of stage 2 is small: tile 4 meets by 10.1 ps and tile 14 by 18.3 ps, from a VC front register through both allocators into a front register, and the mesh by 25.6 ps. The figures move by tens to over a hundred picoseconds between small RTL changes that touch none of these paths: SECDED units in a masked form, written for simulation speed and proved equal, took tile 7 to -6.3 ps and the mesh to -26.6 ps (commit 0e535e0), so they were taken out again. The router and mesh have not been laid out on this RTL.
 - Tile synthesis misses on this release's RTL: tile 0 by 48.5 ps on the endpoint clock in the read queue of the target downsizer, and tile 12 by 54.0 ps on the fabric clock in the initiator NI's slot table (`make synth TOP=tmw_tile`, `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"`, commit f84d0f2, whose tile RTL is that of commit a4279da). The best figures, with the slot table, downsizer and target filter retimed and the AR offered to the crossing in the cycle of its issue, were +88.2 / +49.7 ps and +85.8 / +121.8 ps (commit a263744). Taking that AR change out touched neither worst path, so the misses are the spread of synthesis between nearly equal RTL, which moved tile 12's fabric clock slack between -79 and +90 ps during that work. The tiles have not been laid out on this RTL.
 - The target ports send AW, W and AR from register slices at every width, and the cycle that the AR slice adds is not taken back (the attempt is the next item). `top_latency_y0` to `_y3` measure all 256 pairs, each at up to 64 phase cells of the fabric and endpoint clocks, counted in fabric clock edges between the two AR handshakes, and every pair takes exactly its limit, with no cycle to spare. Counted in elapsed time, the longest read of each hop count is up to 0.89 fabric periods longer. A synchronizer that resolves one cycle late in silicon, which zero-delay simulation never shows, would exceed the limit. A slave that stalls AW can see W before AW, which AXI4 allows.
-- Offering a read to the target crossing in the cycle of its issue, which took the AR slice's cycle back (commit a263744, taken out again on commit f84d0f2), made two stress tests fail on writes, which that change does not touch. In `top_stress_reset_dead_link_s1` a write from tile 4 was first presented at target 12 five fabric cycles after a fabric reset, where the scoreboard allows four, and in `top_stress_ep_reset_critical` a critical write from tile 3 executed at target 6, just after its endpoint reset, ahead of an older write of the same ID that had not yet ended. Neither case was traced, so whether the shifted timing exposed a fault of the fabric or limits of the scoreboard (its margin of four cycles, and an older write cut by the target's reset whose SLVERR is still on its way) is open. `top_reset_first` fails on Verilator only with the same five cycles against four.
+- Offering a read to the target crossing in the cycle of its issue, which took the AR slice's cycle back (commit a263744, taken out again on commit f84d0f2), made two stress tests fail on writes, which that change does not touch. In `top_stress_reset_dead_link_s1` a write from tile 4 was first presented at target 12 five fabric cycles after a fabric reset, where the scoreboard allows four, and in `top_stress_ep_reset_critical` a critical write from tile 3 executed at target 6, just after its endpoint reset, ahead of an older write of the same ID that had not yet ended. The first case is the port slice case above: with commit 9be5065 and the AR change applied again on a copy, `top_stress_reset_dead_link_s1` passes (target 12 is a 64-bit port, where an address waiting in the spare entry of a slice could be offered after the reset). The second matches a scoreboard rule that was stricter than the notes. A write answered SLVERR during its target's endpoint reset never runs, and a younger write of its ID may run before that SLVERR reaches the master. `top_stress_ep_reset_same_id_s1` to `_s3` show this on this release's RTL, and the scoreboard now allows it only where the older write may end in SLVERR, which it then must (commit 4cc962d). With that AR change on a copy of commit 9be5065 `top_stress_ep_reset_critical` still failed on this check, which was not run again with the new rule.
 - Requests take a fixed class on an early hop, by the parity of their source and destination tiles, because a free choice let requests of one pair overtake each other and the target answered them with NACK (early), which took `top_throughput` below 0.5. Responses take either class, so the responses of one pair can overtake each other. The initiator matches them by slot. The `top_pair_order` tests make responses of one pair overtake in the mesh (5 to 16 of about 410 a run, one ID and four, rows 0 and 3) and check the order of B and R per ID at the master port. Overtaking stays rare, because most responses take class 0 on the first hop and class 1 on the last. An early response waits, from its second cycle at the front, for the output VC of the class it was offered then, and does not move to the other class when that VC is taken or loses its credit. A head whose VC has a credit only in every second cycle can be passed over for good by two streams at its output although its other class is usable (`alloc_flicker_frozen`, expected failure `early-frozen-on-flicker`). The rule before the freeze starved the same head, and a head without the early flag on such a VC is in the same position.
 - The credit hold of the testbench works only where the held hop is never early, so every hold is now on an eastbound bundle. The eastbound form of `top_resp_skip` kills mutant m36, which turns the response skip off, but only through the target unreachable count. The copy that is not skipped leaves after the restore and ends the read OKAY without a resend.
-- `ini_throughput` (expected failure, `slot-held-past-round-trip`) measures one read every 5.59 cycles with a modelled fabric of 160-cycle round trip, the round trip for which the architecture sizes the 32 slots at one read every five cycles, because the initiator NI keeps a slot about 19 cycles longer than the round trip. The test judges the rate against one read every five cycles. `top_read_stream` meets that rate, but over a one-hop round trip only.
+- `ini_throughput` (expected failure, `slot-held-past-round-trip`) measures one read every 5.54 cycles (commit 8ae9848; 5.59 before, after a read slot stopped counting as live in the cycle of its release) with a fabric model of 80 cycles each way, against one read every five cycles. A read's slot lives 178 cycles: 161 in the fabric model from the head at the router to the response head, one in the initiator NI before the router, and 16 after the response head (Initiator NI note, Slot life of a read). The fabric model alone takes more than the 160 cycles in which 32 slots must turn over at that rate, so no change to the NI meets the target on this model. The architecture counts the whole slot life as the round trip, while the test models 160 cycles of fabric alone, and which is meant is left open. Streaming R behind the row writes in the reorder unit would save up to four cycles. `top_read_stream` meets the rate, but over a one-hop round trip only.
 - The reorder release still picks the lowest ID by a chain, and its paths were the worst of the fabric clock in the tile builds of commit a263744.
 - The full 4x4 top was not synthesized on this release's RTL. Its last figures (`make synth TOP=tmw_noc`, commit 11dadb7) are -198.8 ps on the fabric clock and -472.4 ps on the worst endpoint clock. The run needs about 15 GB.
 - The tile layout (`make pnr PNR_TOPS=tmw_tile`) met at both corners on commit f899591, before this release's NI, router and converter changes, and the router and 2x2 mesh layouts on the same commit, before the early switch. None was laid out on this release's RTL. The gate-level netlists of `make gate` predate the changes of the NI control and event types and must be synthesized again. The router and mesh gate-level runs simulate without delays.
 - Coverage: `make coverage` has not run as one piece. At commit a0bffc4 it built the whole fabric (3,261 s) and ran its whole-fabric tests, the unit part came from `make coverage-ci`, and the reset tests ran on the same image. Merged per unit the parts gave 100.0% of lines and 99.5% of branches, and 80.5% / 79.9% per instance. `cp_link_killed_mid_packet` was missed because `top_fault_link_mid` killed the link before the receiver had stored the head. The test now kills the link two cycles after a head whose tail has not crossed (commit b935861), which hits the point on the simulator but has not run on Verilator. `top_reset_first` fails on Verilator only: a write reached target 7 five cycles after a fabric reset, where the scoreboard allows four, and whether the fabric or the margin is wrong is not found. `top_protocol_confirm_cap_sync` and `top_protocol_late_sync` do not build on Verilator (a defparam into a generate block), so `make coverage` fails on them. Four branch arms of `tmw_ini_inject` and `tmw_input_unit` are taken but not counted by Verilator, because each holds only a `return`. Three arms of `tmw_reorder` and `tmw_reorder_stage` need malformed packets that no test drives. The run used SECDED units in a masked form, which ran the whole fabric at about 20 fabric cycles per CPU second with coverage, against 5 to 6 with the bit loops. That form moved router and mesh synthesis below the clock and was taken out (Coverage note), so the coverage image is as slow as before. A test that stops on an error writes no coverage data. The early flag test (`tb_route_early`) and 59 whole-fabric tests are left out of the run.
-- The fault sweep under traffic (`make sweep`, outside CI) ran all 240 maps in one run on commit fe905c5, before this release's router, protocol and converter changes. On this release's RTL only the lines `sweep_029`, `sweep_068` and `sweep_089` were run (commit 412f372, before the merge of the other units), and they pass. The long random seeds last ran on commit f899591.
+- The fault sweep under traffic (`make sweep`, outside CI) ran all 240 maps in one run on commit fe905c5, before this release's router, protocol and converter changes. On this release's RTL every second line was run (maps 0, 1, 4, 5 and so on to 236, 237; commits 65a0f96 and af4ee54, before the port slice, slot table and ID queue changes), and only map 176 fails (above), which stopped its line, so map 177 did not run. The long random seeds 2 and 3 last ran on commit 65a0f96.
 - The scoreboard now judges a transaction over every fault map it lived under, but it has no notion of time within them, apart from the hold limit of tests that overload a target, so it allows SLVERR more often than the fabric can give it, and it treats a copy rerouted in flight as if it followed its first route. Only `top_resend_cut` produces a response that needs this judgement. It does not model a failed exclusive write that the 256-bit initiator downsizer cuts, so `top_excl_reset` keeps those writes out of the scoreboard and checks them itself.
 - The protocol model's variants with reads and path faults leave out the read-order check and run without an allowance, to stay within the five-minute limit. `msg_writes`, `msg_critical`, `msg_reads`, `msg_reads_nonidem` and `msg_narrow` were not run again after the allowance and the early re-send rule were added, because neither rule can act in them.
 - The top-level forms of `completion_after_lap`, `confirm_cap_sync` and `late_sync` in CI are cut down, to a lap of the 32-entry window and to a test build with a confirmation cap of 8 at tile 0. Their full forms run only from the sweep list and last passed before this release's changes.
-- `make formal`: the allocator's bound of threshold plus 21 cycles is proved for threshold 0 only. The reorder release (9 cycles, slots 0 to 3, IDs 0 and 1) and the target NI window (8 cycles, sequence numbers 0 to 7 of two sources, complete packets only, no slave reset) are bounded proofs. The asynchronous FIFO is proved at depth 2 without metastability. The ID queue proofs do not cover the staged push, the head-by-lane mode or the pop by lane that the downsizer uses. The window proof assumes that every copy of one sequence number carries the same opcode. Early heads count, from their third cycle at the front, with the VC of the class they were offered in their second.
+- `make formal`: the allocator's bound of threshold plus 21 cycles is proved for threshold 0 only. The reorder release (9 cycles, slots 0 to 3, IDs 0 and 1) and the target NI window (8 cycles, sequence numbers 0 to 7 of two sources, complete packets only, no slave reset) are bounded proofs. The asynchronous FIFO is proved at depth 2 without metastability. The ID queue proofs do not cover the head-by-lane mode or the pop by lane that the downsizers use. The window proof assumes that every copy of one sequence number carries the same opcode. Early heads count, from their third cycle at the front, with the VC of the class they were offered in their second.
 - A link that stays alive but stops returning the credits of one VC is not a fault the routers detect. When the held copy sits in the source router's own local input VC, the resend queues behind it and the master waits as long as the VC stays blocked (End-to-end protocol note, Open items).
 - No test holds a response at a slave past the 61,440-cycle tick bound. The slow-slave and allowance tests age one piece from tile 0 at a time, at the reset lifetime and allowance. How long the initiator NI can hold a stamped packet while its local input gives no credit is not examined.
 - A far reset that lands in the setup or hold window of a port edge while a handshake is offered can leave the master and the crossing disagreeing about that handshake (Conversion note). This is argued, not tested, and so is the one-cycle settle rule of the FIFO reset handshake.
 - Packed writes at the memory-side upsizer pass one at a time, and unaligned 64-byte bursts are not packed. A cut exclusive write at the downsizer waits until every earlier write is answered.
 - Initiator NI events reach the error manager two cycles after their cause. With several SLVERR events in one cycle, the first-error record names the lowest slot and sets OVERFLOW. Counters count each event kind for the whole fabric, not per tile, and the first-error record has no time stamp.
 - The second reset of `top_reset_fabric` and `top_reset_ep` comes after their traffic has ended. `top_reset_ep_s2` has both endpoint resets in mid-traffic.
-- The Makefile's lint runs on the shipped builds only. slang stops on the whole-fabric testbench with 42 errors (force on struct members, a name used before its declaration), and the testbench is checked only by the simulator and the Verilator coverage build.
+- `make lint` also runs slang on both builds of the whole-fabric testbench (commit 1f4e10f). The forces of the link faults on elements and members of the mesh's link arrays are waived at their lines, because IEEE 1800 allows a force only on a net or a whole variable. Verilator lints the shipped builds only and elaborates the testbench only in the coverage build.
+- A response copy whose tail is lost, so that its head is followed directly by the next copy on its VC, makes the reorder unit deliver wrong rows, fail its assertion `a_no_double_pop` and hang (`reorder_lost_tail`, expected failure `lost-tail-merges-copies`). The interface rules exclude such a copy, since every packet ends with a tail and the input unit synthesizes a poisoned one when a link dies under a packet, so only a fault that the control word's code misses can cause it. The cause in the RTL was not traced.
 - In `tmw_tgt_input` the store condition of an arriving head is always true, so one branch is redundant and excluded from coverage rather than removed.
 - The channel dependency test covers the mesh links only. Injection and ejection channels, and dependencies between requests and responses, are outside it. The protocol model routes without the early switch, which holds only because the switch never changes which pairs are delivered (`tb_route_cdg`, `tb_route_sweep`).
