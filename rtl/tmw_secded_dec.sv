@@ -14,6 +14,20 @@ module tmw_secded_dec
 
   localparam int unsigned LastPos = DataW + HamW;
 
+  // POSITION TABLE
+  // The positions are looked up once at elaboration, because a search in every
+  // evaluation dominates the simulation time of the fabric.
+  typedef logic [HamW-1:0] position_t;
+  typedef position_t [DataW-1:0] position_table_t;
+
+  function automatic position_table_t position_table();
+    position_table_t table_value;
+    for (int unsigned i = 0; i < DataW; i++) table_value[i] = position_t'(data_position(i));
+    return table_value;
+  endfunction
+
+  localparam position_table_t Position = position_table();
+
   logic [DataW-1:0] data;
   logic [HamW-1:0]  hamming;
   logic             parity;
@@ -29,7 +43,7 @@ module tmw_secded_dec
     syndrome = hamming;
     for (int unsigned i = 0; i < DataW; i++) begin
       for (int unsigned b = 0; b < HamW; b++) begin
-        if (((data_position(i) >> b) & 1) != 0) begin
+        if (Position[i][b]) begin
           syndrome[b] ^= data[i];
         end
       end
@@ -41,7 +55,7 @@ module tmw_secded_dec
   always_comb begin
     data_o = data;
     for (int unsigned i = 0; i < DataW; i++) begin
-      if (parity_error && syndrome == HamW'(data_position(i))) begin
+      if (parity_error && syndrome == Position[i]) begin
         data_o[i] = ~data[i];
       end
     end

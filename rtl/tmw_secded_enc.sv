@@ -13,12 +13,26 @@ module tmw_secded_enc
   logic [HamW-1:0] hamming;
   logic            parity;
 
+  // POSITION TABLE
+  // The positions are looked up once at elaboration, because a search in every
+  // evaluation dominates the simulation time of the fabric.
+  typedef logic [HamW-1:0] position_t;
+  typedef position_t [DataW-1:0] position_table_t;
+
+  function automatic position_table_t position_table();
+    position_table_t table_value;
+    for (int unsigned i = 0; i < DataW; i++) table_value[i] = position_t'(data_position(i));
+    return table_value;
+  endfunction
+
+  localparam position_table_t Position = position_table();
+
   // CHECK BITS
   always_comb begin
     hamming = '0;
     for (int unsigned i = 0; i < DataW; i++) begin
       for (int unsigned b = 0; b < HamW; b++) begin
-        if (((data_position(i) >> b) & 1) != 0) begin
+        if (Position[i][b]) begin
           hamming[b] ^= data_i[i];
         end
       end

@@ -31,6 +31,12 @@ coverage_off -file "rtl/tmw_mesh.sv" -lines 37-42
 // match: function automatic bit windows_overlap();
 coverage_off -file "rtl/tmw_ini_split.sv" -lines 90-97
 
+// position_table reads the codeword position of each data bit of a SECDED code
+// match: function automatic position_table_t position_table();
+coverage_off -file "rtl/tmw_secded_enc.sv" -lines 22-26
+// match: function automatic position_table_t position_table();
+coverage_off -file "rtl/tmw_secded_dec.sv" -lines 23-27
+
 // Default arms of complete cases. No input can reach them.
 
 // The NI register index is two bits wide and each of its four values is an NI register, so
