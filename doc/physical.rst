@@ -1459,6 +1459,32 @@ runs into ``run_beats_q``), which neither change touches. Figures that swing
 this far between nearly equal RTL leave these tiles with less margin than
 they show. Neither tile was laid out on this RTL.
 
+On the release's tile RTL, the merge of these changes with the slot table of
+the initiator NI (Initiator NI note, Slot life of a read) and the
+confirmation cap parameter (commit ``87d89df``, whose tile RTL is that of
+``8650ce3``), the same targets gave the figures below.
+
+=====================================  ====================  ====================
+Figure                                 tile 0                tile 12
+=====================================  ====================  ====================
+cells                                  235,381               254,094
+registers                              45,905                50,634
+cell area                              37,335.1              39,995.9
+worst slack, ``clk`` (SS)              17.1                  52.3
+worst slack, ``ep_clk`` (SS)           116.2                 20.3
+total negative slack                   0                     0
+slack by the layout estimate           1                     2
+=====================================  ====================  ====================
+
+Both tiles meet both clocks. The worst ``clk`` path of both is again in the
+slot table, in tile 0 from a slot's done flag through the reorder release
+into a slot register. The worst ``ep_clk`` path of tile 12 runs from the
+256-bit initiator port through the downsizer into the AR FIFO of the
+initiator crossing, and that of tile 0 ends in the R path of the target
+downsizer. Tile 0's fabric clock has 50 ps less than in the run of
+``3734e40``, which lacked the slot table change, so its margin is small
+against the spread of these runs.
+
 4x4 top synthesis
 ~~~~~~~~~~~~~~~~~
 

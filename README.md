@@ -79,8 +79,9 @@ Every figure below was printed by the named make target on this repository. A co
 | 4x4 mesh of routers, synthesis worst slack | +25.6 ps at 2604 ps, total negative slack 0, on a local input path from a destination bit (commit 6218ea4, and again on a46acfb) | no negative slack | `make synth TOP=tmw_mesh` |
 | initiator NI with macros, synthesis worst slack | +47.6 ps at 2604 ps (commit f84d0f2) | no negative slack | `make synth TOP=tmw_ini_ni` |
 | target NI with macros, synthesis worst slack | +206.6 ps at 2604 ps (commit f84d0f2) | no negative slack | `make synth TOP=tmw_tgt_ni` |
-| tile 0 (64-bit initiator and target), synthesis worst slack, fabric / endpoint clock | +96.2 ps / -48.5 ps, missed (commit f84d0f2); best +88.2 / +49.7 ps (commit a263744) | no negative slack | `make synth TOP=tmw_tile` |
-| tile 12 (256-bit initiator, 64-bit target), synthesis worst slack, fabric / endpoint clock | -54.0 ps / +64.4 ps, missed (commit f84d0f2); best +85.8 / +121.8 ps (commit a263744) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"` |
+| tile 0 (64-bit initiator and target), synthesis worst slack, fabric / endpoint clock | +17.1 ps / +116.2 ps (commit 87d89df, whose tile RTL is that of 8650ce3); -48.5 ps on the endpoint clock at f84d0f2 | no negative slack | `make synth TOP=tmw_tile` |
+| tile 12 (256-bit initiator, 64-bit target), synthesis worst slack, fabric / endpoint clock | +52.3 ps / +20.3 ps (commit 87d89df); -54.0 ps on the fabric clock at f84d0f2 | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"` |
+| tile 4 (128-bit initiator, 256-bit target), synthesis worst slack, fabric / endpoint clock | +101.1 ps / +101.9 ps (commit 9be5065, before the slot table and ID queue changes) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=4"` |
 | full 4x4 top, synthesis worst slack, fabric clock / worst endpoint clock | -198.8 ps / -472.4 ps (commit 11dadb7, not run on this release's RTL) | no negative slack | `make synth TOP=tmw_noc` |
 | router layout, setup slack WC / BC | +169.8 ps / +863.4 ps (commit f899591) | no negative slack | `make pnr PNR_TOPS=tmw_router` |
 | router layout, hold slack WC / BC | +49.7 ps / +31.2 ps | no negative slack | `make pnr PNR_TOPS=tmw_router` |
@@ -116,7 +117,7 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - `pieces-wait-two-timeouts-each` (`top_fault_sweep_176`, expected failure, and sweep line `sweep_088`): with routers (2,2) and (3,2) dead, requests of tile 15 reach tile 6 and execute, but every response is dropped as unreachable on its first hop east from router (2,1). The copies behind the one cut by the first fault were answered NACK early, and the initiator NI sends an early copy again only once its sequence number is the oldest open one to its destination (Initiator NI note, Sending and failures), so the pieces to tile 6 leave one at a time, about 1,055 cycles apart, each ending after two timeouts. Three transactions of tile 15 had no response after the scoreboard's limit of 6,000 cycles (commit 65a0f96). With the limit at 60,000 cycles on a copy of the testbench, every transaction ended by cycle 15,314 and the map matched the model, so nothing hangs for good, but the wait grows by two timeouts for every queued piece and no rule of the protocol bounds it.
 - A resend that is also held past the allowance is dropped as well, so a slot can end in SLVERR after two timeouts with nothing executed. We count this as one true error caused by load beyond a slave's rate, and the architecture's target NI table rules out executing late writes and idempotent reads instead. The scoreboard does not allow it outside `top_stress_hot_target`'s own check. `top_pair_order_row3_hot_s3` showed it on a fabric without faults on the RTL of commit 5c4ddda: with up to 24 open 64-byte writes from each of twelve masters to tiles 13 and 14, a write from tile 2 to tile 14 ended in SLVERR after about 2,900 cycles with nothing executed. The same test passes on this release's RTL, whose timing differs. Whether that slot timed out twice was not traced. Changing `LIFETIME` while transactions are open is not tested, and the register note asks for it only on an idle fabric.
 - Router synthesis meets at all sixteen tiles and the 4x4 mesh meets (`make synth TOP=tmw_router SYNTH_PARAMS="Tile=N"`, `make synth TOP=tmw_mesh`, commit 6218ea4, whose router RTL is that of commit a4279da), after the input unit computed its lookahead route and early flag for both algorithms and selected with the algorithm bit last. The margin of stage 2 is small: tile 4 meets by 10.1 ps and tile 14 by 18.3 ps, from a VC front register through both allocators into a front register, and the mesh by 25.6 ps. The figures move by tens to over a hundred picoseconds between small RTL changes that touch none of these paths: SECDED units in a masked form, written for simulation speed and proved equal, took tile 7 to -6.3 ps and the mesh to -26.6 ps (commit 0e535e0), so they were taken out again. The router and mesh have not been laid out on this RTL.
-- Tile synthesis misses on this release's RTL: tile 0 by 48.5 ps on the endpoint clock in the read queue of the target downsizer, and tile 12 by 54.0 ps on the fabric clock in the initiator NI's slot table (`make synth TOP=tmw_tile`, `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"`, commit f84d0f2, whose tile RTL is that of commit a4279da). The best figures, with the slot table, downsizer and target filter retimed and the AR offered to the crossing in the cycle of its issue, were +88.2 / +49.7 ps and +85.8 / +121.8 ps (commit a263744). Taking that AR change out touched neither worst path, so the misses are the spread of synthesis between nearly equal RTL, which moved tile 12's fabric clock slack between -79 and +90 ps during that work. The tiles have not been laid out on this RTL.
+- Tile synthesis meets on this release's RTL, but with little margin against the spread of the runs: tile 0 by 17.1 / 116.2 ps and tile 12 by 52.3 / 20.3 ps on the fabric / endpoint clock (`make synth TOP=tmw_tile`, `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"`, commit 87d89df). The misses of commit f84d0f2 were taken out by a slot table whose repeat marks no longer pass the answer's tag select (commit 8ae9848) and an ID queue that takes the lane and pool entry of a staged push from registers (commits d6b0f3f and 01e089f). The figures still swing by 50 to 160 ps between nearly equal RTL: tile 0's fabric clock had 67.7 ps before the slot table change was merged, and a trial merge missed tile 12's fabric clock by 160.0 ps in the target crossing's W run arithmetic, which no change touched. The tiles have not been laid out on this RTL, and tile 4 was last synthesized before the slot table and ID queue changes.
 - The target ports send AW, W and AR from register slices at every width, and the cycle that the AR slice adds is not taken back (the attempt is the next item). `top_latency_y0` to `_y3` measure all 256 pairs, each at up to 64 phase cells of the fabric and endpoint clocks, counted in fabric clock edges between the two AR handshakes, and every pair takes exactly its limit, with no cycle to spare. Counted in elapsed time, the longest read of each hop count is up to 0.89 fabric periods longer. A synchronizer that resolves one cycle late in silicon, which zero-delay simulation never shows, would exceed the limit. A slave that stalls AW can see W before AW, which AXI4 allows.
 - Offering a read to the target crossing in the cycle of its issue, which took the AR slice's cycle back (commit a263744, taken out again on commit f84d0f2), made two stress tests fail on writes, which that change does not touch. In `top_stress_reset_dead_link_s1` a write from tile 4 was first presented at target 12 five fabric cycles after a fabric reset, where the scoreboard allows four, and in `top_stress_ep_reset_critical` a critical write from tile 3 executed at target 6, just after its endpoint reset, ahead of an older write of the same ID that had not yet ended. The first case is the port slice case above: with commit 9be5065 and the AR change applied again on a copy, `top_stress_reset_dead_link_s1` passes (target 12 is a 64-bit port, where an address waiting in the spare entry of a slice could be offered after the reset). The second matches a scoreboard rule that was stricter than the notes. A write answered SLVERR during its target's endpoint reset never runs, and a younger write of its ID may run before that SLVERR reaches the master. `top_stress_ep_reset_same_id_s1` to `_s3` show this on this release's RTL, and the scoreboard now allows it only where the older write may end in SLVERR, which it then must (commit 4cc962d). With that AR change on a copy of commit 9be5065 `top_stress_ep_reset_critical` still failed on this check, which was not run again with the new rule.
 - Requests take a fixed class on an early hop, by the parity of their source and destination tiles, because a free choice let requests of one pair overtake each other and the target answered them with NACK (early), which took `top_throughput` below 0.5. Responses take either class, so the responses of one pair can overtake each other. The initiator matches them by slot. The `top_pair_order` tests make responses of one pair overtake in the mesh (5 to 16 of about 410 a run, one ID and four, rows 0 and 3) and check the order of B and R per ID at the master port. Overtaking stays rare, because most responses take class 0 on the first hop and class 1 on the last. An early response waits, from its second cycle at the front, for the output VC of the class it was offered then, and does not move to the other class when that VC is taken or loses its credit. A head whose VC has a credit only in every second cycle can be passed over for good by two streams at its output although its other class is usable (`alloc_flicker_frozen`, expected failure `early-frozen-on-flicker`). The rule before the freeze starved the same head, and a head without the early flag on such a VC is in the same position.
