@@ -477,10 +477,13 @@ Test                       As in ``rtl/``, CPU   Position table, CPU
 =========================  ====================  ====================
 
 Both tests passed on the copy. Its verilation took 13.1 s of CPU time and
-its C++ was 22.5 MB. This is an RTL change and is not part of this
-repository. It was neither synthesized nor checked for equivalence, which
-it needs before it can replace the bit loops, because an earlier masked
-form of the same logic moved router and mesh synthesis.
+its C++ was 22.5 MB. The table is now in ``rtl/`` (commit ``8650ce3``),
+with the loops and comparisons of the bit-by-bit form unchanged, and the
+function that fills it is excluded like the other constant functions.
+Router synthesis of tile 4 on that commit gave +10.1 ps, the figure of the
+bit loops, where the earlier masked form of the same logic had moved router
+and mesh synthesis (Physical design note, Router synthesis). The coverage
+run of the Results section above was built before this change.
 
 Failures on Verilator only
 --------------------------
