@@ -618,7 +618,11 @@ so stage 2 stays the stage to watch in layout. The router RTL of commit
 on it. With the SECDED units in a masked form for simulation speed (commit
 ``0e535e0``, Coverage note) the same sixteen runs gave between -6.3 ps
 (tile 7, on a stage 2 loop) and +183.3 ps, although no worst path ran
-through a SECDED unit, and the masked form was taken out.
+through a SECDED unit, and the masked form was taken out. The SECDED units
+of commit ``8650ce3`` keep the bit loops and read the codeword positions from
+a table set at elaboration, for simulation speed (Coverage note). On that
+commit tile 4 gave +10.1 ps and the 4x4 mesh +25.6 ps, the figures of the
+bit loops.
 
 4x4 mesh synthesis
 ~~~~~~~~~~~~~~~~~~
