@@ -75,8 +75,8 @@ Every figure below was printed by the named make target on this repository. A co
 | live pairs delivered by either algorithm, double faults (routing model) | 0.9727 | printed against the model | `make test TESTS=tb_route_cdg` |
 | live pairs delivered by the protocol over the sweep's 240 maps (routing model) | 1.0000 single, 0.9632 double | printed against the model | `make test TESTS=tb_route_sweep` |
 | live pairs delivered by either algorithm over the sweep's maps, with and without the early switch (routing model) | 9,120 of 9,120 single and 42,344 of 43,464 double, equal with and without | equal | `make test TESTS=tb_route_sweep` |
-| router synthesis, worst slack at the slow corner, sixteen tile builds | all sixteen meet, worst +10.1 ps (tile 4) and +18.3 ps (tile 14) on the stage 2 loop, the others +65.2 ps or more (commit 6218ea4, whose router RTL is that of a4279da; tile 7 again +155.8 ps on a46acfb) | no negative slack | `make synth TOP=tmw_router SYNTH_PARAMS="Tile=N"` |
-| 4x4 mesh of routers, synthesis worst slack | +25.6 ps at 2604 ps, total negative slack 0, on a local input path from a destination bit (commit 6218ea4, and again on a46acfb) | no negative slack | `make synth TOP=tmw_mesh` |
+| router synthesis, worst slack at the slow corner, sixteen tile builds | all sixteen meet, worst +10.1 ps (tile 4) and +18.3 ps (tile 14) on the stage 2 loop, the others +65.2 ps or more (commit 6218ea4, whose router RTL is that of a4279da; tile 7 again +155.8 ps on a46acfb, and tile 4 again +10.1 ps on 8650ce3 with the SECDED position table) | no negative slack | `make synth TOP=tmw_router SYNTH_PARAMS="Tile=N"` |
+| 4x4 mesh of routers, synthesis worst slack | +25.6 ps at 2604 ps, total negative slack 0, on a local input path from a destination bit (commit 6218ea4, and again on a46acfb and on 8650ce3 with the SECDED position table) | no negative slack | `make synth TOP=tmw_mesh` |
 | initiator NI with macros, synthesis worst slack | +47.6 ps at 2604 ps (commit f84d0f2) | no negative slack | `make synth TOP=tmw_ini_ni` |
 | target NI with macros, synthesis worst slack | +206.6 ps at 2604 ps (commit f84d0f2) | no negative slack | `make synth TOP=tmw_tgt_ni` |
 | tile 0 (64-bit initiator and target), synthesis worst slack, fabric / endpoint clock | +17.1 ps / +116.2 ps (commit 87d89df, whose tile RTL is that of 8650ce3); -48.5 ps on the endpoint clock at f84d0f2 | no negative slack | `make synth TOP=tmw_tile` |
