@@ -116,7 +116,7 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - `repeat-waits-for-resend` (`top_protocol_repeat_then_give_up`, expected failure): the top-level form of this protocol counterexample runs in the model's order inside one lifetime of 400 cycles and checks every event on the links, at the slave and at the master. R1's resend is held on (1,1)-(2,1) while R0's re-executed data marks R1 for a repeat, links (0,1)-(1,1) and (0,2)-(1,2) are killed so that the repeat is refused as unreachable, and the hold ends once the critical read R2 has run at tile 6. The resend should then be one late drop with no error record. On commit 9a48cc7 the repeat left only after the resend's timeout, because the initiator NI holds a repeat until the copy it replaces is answered, refused or timed out (Initiator NI note, Recovery), and the released resend ran at tile 6 as the next sequence number. Each read still ended with one response (R0 and R2 OKAY, R1 SLVERR) and nothing hung. With one lifetime this state is not reached in the fabric. `top_protocol_repeat_then_router_give_up` reaches the same target rule inside the lifetime by ending R1 with a dead local router while its repeat waits, and passes. The model-order form has not been run against a design that sends the repeat at once.
 - `pieces-wait-two-timeouts-each` (`top_fault_sweep_176`, expected failure, and sweep line `sweep_088`): with routers (2,2) and (3,2) dead, requests of tile 15 reach tile 6 and execute, but every response is dropped as unreachable on its first hop east from router (2,1). The copies behind the one cut by the first fault were answered NACK early, and the initiator NI sends an early copy again only once its sequence number is the oldest open one to its destination (Initiator NI note, Sending and failures), so the pieces to tile 6 leave one at a time, about 1,055 cycles apart, each ending after two timeouts. Three transactions of tile 15 had no response after the scoreboard's limit of 6,000 cycles (commit 65a0f96). With the limit at 60,000 cycles on a copy of the testbench, every transaction ended by cycle 15,314 and the map matched the model, so nothing hangs for good, but the wait grows by two timeouts for every queued piece and no rule of the protocol bounds it.
 - A resend that is also held past the allowance is dropped as well, so a slot can end in SLVERR after two timeouts with nothing executed. We count this as one true error caused by load beyond a slave's rate, and the architecture's target NI table rules out executing late writes and idempotent reads instead. The scoreboard does not allow it outside `top_stress_hot_target`'s own check. `top_pair_order_row3_hot_s3` showed it on a fabric without faults on the RTL of commit 5c4ddda: with up to 24 open 64-byte writes from each of twelve masters to tiles 13 and 14, a write from tile 2 to tile 14 ended in SLVERR after about 2,900 cycles with nothing executed. The same test passes on this release's RTL, whose timing differs. Whether that slot timed out twice was not traced. Changing `LIFETIME` while transactions are open is not tested, and the register note asks for it only on an idle fabric.
-- Router synthesis meets at all sixteen tiles and the 4x4 mesh meets (`make synth TOP=tmw_router SYNTH_PARAMS="Tile=N"`, `make synth TOP=tmw_mesh`, commit 6218ea4, whose router RTL is that of commit a4279da), after the input unit computed its lookahead route and early flag for both algorithms and selected with the algorithm bit last. The margin of stage 2 is small: tile 4 meets by 10.1 ps and tile 14 by 18.3 ps, from a VC front register through both allocators into a front register, and the mesh by 25.6 ps. The figures move by tens to over a hundred picoseconds between small RTL changes that touch none of these paths: SECDED units in a masked form, written for simulation speed and proved equal, took tile 7 to -6.3 ps and the mesh to -26.6 ps (commit 0e535e0), so they were taken out again. The router and mesh have not been laid out on this RTL.
+- Router synthesis meets at all sixteen tiles and the 4x4 mesh meets (`make synth TOP=tmw_router SYNTH_PARAMS="Tile=N"`, `make synth TOP=tmw_mesh`, commit 6218ea4, whose router RTL is that of commit a4279da), after the input unit computed its lookahead route and early flag for both algorithms and selected with the algorithm bit last. The margin of stage 2 is small: tile 4 meets by 10.1 ps and tile 14 by 18.3 ps, from a VC front register through both allocators into a front register, and the mesh by 25.6 ps. The figures move by tens to over a hundred picoseconds between small RTL changes that touch none of these paths: SECDED units in a masked form, written for simulation speed and proved equal, took tile 7 to -6.3 ps and the mesh to -26.6 ps (commit 0e535e0), so they were taken out again. The SECDED units of commit 8650ce3 keep the bit loops and read their positions from a table set at elaboration, and gave the same +10.1 ps for tile 4 and +25.6 ps for the mesh; the other fifteen router tiles were not run on it. The router and mesh have not been laid out on this RTL.
 - Tile synthesis meets on this release's RTL, but with little margin against the spread of the runs: tile 0 by 17.1 / 116.2 ps and tile 12 by 52.3 / 20.3 ps on the fabric / endpoint clock (`make synth TOP=tmw_tile`, `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"`, commit 87d89df). The misses of commit f84d0f2 were taken out by a slot table whose repeat marks no longer pass the answer's tag select (commit 8ae9848) and an ID queue that takes the lane and pool entry of a staged push from registers (commits d6b0f3f and 01e089f). The figures still swing by 50 to 160 ps between nearly equal RTL: tile 0's fabric clock had 67.7 ps before the slot table change was merged, and a trial merge missed tile 12's fabric clock by 160.0 ps in the target crossing's W run arithmetic, which no change touched. The tiles have not been laid out on this RTL, and tile 4 was last synthesized before the slot table and ID queue changes.
 - The target ports send AW, W and AR from register slices at every width, and the cycle that the AR slice adds is not taken back (the attempt is the next item). `top_latency_y0` to `_y3` measure all 256 pairs, each at up to 64 phase cells of the fabric and endpoint clocks, counted in fabric clock edges between the two AR handshakes, and every pair takes exactly its limit, with no cycle to spare. Counted in elapsed time, the longest read of each hop count is up to 0.89 fabric periods longer. A synchronizer that resolves one cycle late in silicon, which zero-delay simulation never shows, would exceed the limit. A slave that stalls AW can see W before AW, which AXI4 allows.
 - Offering a read to the target crossing in the cycle of its issue, which took the AR slice's cycle back (commit a263744, taken out again on commit f84d0f2), made two stress tests fail on writes, which that change does not touch. In `top_stress_reset_dead_link_s1` a write from tile 4 was first presented at target 12 five fabric cycles after a fabric reset, where the scoreboard allows four, and in `top_stress_ep_reset_critical` a critical write from tile 3 executed at target 6, just after its endpoint reset, ahead of an older write of the same ID that had not yet ended. The first case is the port slice case above: with commit 9be5065 and the AR change applied again on a copy, `top_stress_reset_dead_link_s1` passes (target 12 is a 64-bit port, where an address waiting in the spare entry of a slice could be offered after the reset). The second matches a scoreboard rule that was stricter than the notes. A write answered SLVERR during its target's endpoint reset never runs, and a younger write of its ID may run before that SLVERR reaches the master. `top_stress_ep_reset_same_id_s1` to `_s3` show this on this release's RTL, and the scoreboard now allows it only where the older write may end in SLVERR, which it then must (commit 4cc962d). With that AR change on a copy of commit 9be5065 `top_stress_ep_reset_critical` still failed on this check, which was not run again with the new rule.
