@@ -125,9 +125,10 @@ merged their data with the data of the unit part of the run and checked it
 with the exclusions and expected misses of commit 7cbdeaf. The check passed,
 with the eleven files without points as its only expected misses.
 
-A complete run of the merged commit 9d8871c was started with the flow of
-this note (``make coverage JOBS=3``). The state of that run is given at the
-end of this section.
+A second run, of the merged commit 9d8871c, built every image but lost its
+runner after the builds, so it too was completed by hand. Its figures,
+given at the end of this section, are the latest, and those of the tables
+below are the figures of commit c2b293d.
 
 Tests
 ~~~~~
@@ -335,14 +336,60 @@ which may reach them, and the complete run will show it.
 The run of the merged commit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make coverage JOBS=3`` of commit 9d8871c started with both whole-fabric
-images verilating side by side, beside the unit images. After 24 minutes
-the two verilations had used about 15 minutes of CPU time each at a load
-of 10 to 17, and 185 unit tests had passed, with ``ini_throughput``,
-``alloc_flicker_frozen`` and ``reorder_lost_tail`` failing as expected.
-Its figures, cover points, whole-fabric tests, wall time and build time
-were not in when this note was written, and the figures above stay those
-measured in parts until that run ends.
+``make coverage JOBS=3`` of commit 9d8871c built both whole-fabric images
+side by side, beside the unit images, and ran the unit tests: 185 passed,
+and ``ini_throughput``, ``alloc_flicker_frozen`` and ``reorder_lost_tail``
+failed as expected. The two whole-fabric images took 2,753 s and 2,709 s,
+each verilated in about 2,030 s, at a load of 10 to 22. The runner of the
+run was stopped after the builds had started, so no whole-fabric test ran
+in it and the run did not merge its data. ``dv/run_tests.py`` then ran the
+eighteen whole-fabric tests of the selection, the sixteen of
+``COVERAGE_TOP_TESTS`` and the two tests of the confirmation cap build, on
+those images with the run command of ``make coverage``, three at a time
+beside a CI run. All eighteen passed with seed 1:
+
+=================================  ===============  ==========
+Test                               Fabric cycles    Wall (s)
+=================================  ===============  ==========
+``top_smoke``                      714              199.9
+``top_excl``                       1,787            428.8
+``top_kill_router``                904              188.1
+``top_reset_first``                2,524            371.3
+``top_restore``                    2,097            261.0
+``top_fault_link_mid``             2,203            470.2
+``top_lifetime``                   2,123            283.1
+``top_crit_corrupt``               750              211.6
+``top_fault_double_00``            1,810            345.8
+``top_fault_single_00``            1,756            356.6
+``top_resp_skip``                  1,516            195.1
+``top_copy_window``                894              107.6
+``top_copy_behind``                1,600            185.1
+``top_row_faults``                 1,001            117.9
+``top_reset_fabric``               764              169.1
+``top_reset_ep_s2``                821              110.3
+``top_protocol_confirm_cap_sync``  2,044            223.3
+``top_protocol_late_sync``         1,531            163.9
+=================================  ===============  ==========
+
+``make coverage-check`` on that folder merged the data of the unit tests
+and of these eighteen tests and passed, with the eleven files without
+points as its only expected misses. Every unit meets 90% of its lines and
+branches merged, all 23 cover points are hit, and the figures are:
+
+=====================================  ========================  ==========================
+Figure                                 Lines                     Branches
+=====================================  ========================  ==========================
+merged over instances and tests        100.0% (945/945)          99.7% (1,521/1,526)
+per instance                           80.6% (44,883/55,656)     76.7% (82,459/107,546)
+=====================================  ========================  ==========================
+
+The five branch points left are the four ``return`` arms of
+``tmw_ini_inject`` (lines 137 and 138) and ``tmw_input_unit`` (lines 72
+and 73), and the arm of ``tmw_reorder`` line 233 (Uncovered points). The
+units new in this run meet the limit merged: ``tmw_axi_req_slice`` with
+100.0% / 100.0% (82.7% / 86.0% per instance), ``tmw_ini_slots`` and
+``tmw_id_queue`` with 100.0% / 100.0%. The SECDED position table of commit
+8650ce3 came after this run.
 
 The whole-fabric image
 ----------------------
@@ -520,8 +567,8 @@ initiator NI of tile 0 with a ``defparam`` into a generate block, which
 Verilator 5.052 refuses (defparam with arrayed instance), so its two tests,
 ``top_protocol_confirm_cap_sync`` and ``top_protocol_late_sync``, did not
 build in the run of commit f1f5515. The cap now reaches tile 0 through a
-parameter of the fabric (commit 9d8871c), and that build has not yet run
-on Verilator.
+parameter of the fabric (commit 9d8871c), and both tests pass on
+Verilator on that commit (The run of the merged commit).
 
 ``top_reset_first``, which failed on Verilator at commit a0bffc4 with a
 write at target 7 five cycles after a fabric reset, passed on the RTL of

@@ -94,11 +94,11 @@ Every figure below was printed by the named make target on this repository. A co
 | tile layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr PNR_TOPS=tmw_tile` |
 | gate-level runs: tile netlist reset from unknown values, top smoke test with tile 0 at gate level | pass, pass (tile netlist of commit f899591) | pass | `make gate` |
 | gate-level runs: router and mesh netlists, top smoke test with every router at gate level | 16 of 16 pass (netlists of commit e0c5a58) | pass | `make gate` |
-| formal proofs | 16 CI proofs, all pass in the CI run at commit c9d6c19 (the longest, `cdc_fifo_visible`, in 1,603 s) | every proof passes | `make formal` |
-| line / branch coverage of every test outside the whole fabric, merged per unit / per instance | 99.8% / 99.4% merged, 80.5% / 71.5% per instance, every unit under 90% listed with its reason, no cover point (each sits in the whole fabric), 36 expected misses and none unexpected (CI run at commit c9d6c19) | 90% / 90% of every unit, every cover point | `make coverage-ci` |
-| line / branch coverage with the whole-fabric tests, merged per unit / per instance (in parts, see the Coverage note) | 100.0% / 99.5% merged, every unit at 90% or more; 79.8% / 75.1% per instance; 23 of 23 cover points; the 16 whole-fabric tests of the selection pass on Verilator (23,138 fabric cycles in 3,411 s of CPU). Measured in parts on the RTL of commit c2b293d: the run of commit f1f5515 stopped its whole-fabric build at its 3,600 s limit after a verilation of 2,713 s, and the image was completed and its tests run outside that run | 90% / 90% of every unit, every cover point | `make coverage` (in parts), `make coverage-check` |
-| mutants | 28 killed, 2 waived (CI run at commit c9d6c19, with m36 added and m10 gone with its line) | every row killed or waived (at most two waivers) | `make mutants` |
-| CI wall time from a fresh clone, 8 cores | 2,106 s at commit c9d6c19 (lint 209 s and elab 14 s, then test 1,630 s with 311 passed and 5 expected failures, and mutants 68 s, beside coverage-ci 1,078 s and formal 1,897 s) | about half an hour, well inside two hours | `.ci/run` (`make ci`) |
+| formal proofs | 17 CI proofs, all pass in the CI run at commit 8650ce3 (the longest, `cdc_fifo_visible`, in 1,263 s; the new `id_queue_staged` in 532 s) | every proof passes | `make formal` |
+| line / branch coverage of every test outside the whole fabric, merged per unit / per instance | 99.8% / 99.5% merged, 81.1% / 72.6% per instance, every unit under 90% listed with its reason, no cover point (each sits in the whole fabric), 36 expected misses and none unexpected, 192 passed and 3 expected failures (CI run at commit 8650ce3) | 90% / 90% of every unit, every cover point | `make coverage-ci` |
+| line / branch coverage with the whole-fabric tests, merged per unit / per instance (the images and unit tests of one `make coverage` run, its whole-fabric tests run by hand, see the Coverage note) | 100.0% / 99.7% merged, every unit at 90% or more; 80.6% / 76.7% per instance; 23 of 23 cover points; the 18 whole-fabric tests of the selection pass on Verilator; whole-fabric builds 2,753 s and 2,709 s side by side (commit 9d8871c, before the SECDED position table) | 90% / 90% of every unit, every cover point | `make coverage` (its whole-fabric tests by hand), `make coverage-check` |
+| mutants | 28 killed, 2 waived (CI run at commit 8650ce3, with m37 added and m13 gone with its line) | every row killed or waived (at most two waivers) | `make mutants` |
+| CI wall time from a fresh clone, 8 cores | 2,240 s at commit 8650ce3 (lint 323 s and elab 53 s, then test 1,875 s with 366 passed and 5 expected failures, and mutants 44 s, beside coverage-ci 1,231 s and formal 1,725 s), on a machine running a coverage build beside it | about half an hour, well inside two hours | `.ci/run` (`make ci`) |
 | fault sweep under traffic, all 240 maps (40 single, 200 two-fault) in one run, commit fe905c5 | 239 maps pass; no corrupted or duplicated completion, no missing response; map 179 ended one read in SLVERR where the model predicts OKAY (fixed since, next row); live pairs 9,120 of 9,120 single (1.0000) and 41,866 of 43,464 two-fault (0.9632), equal to the model; 10,747 s wall time on four jobs | zero corrupted or duplicated, pairs as the model | `make sweep JOBS=4` |
 | fault sweep on this release's RTL, the lines of every map that failed in an earlier run (maps 4, 5, 32, 33, 42, 43, 48 to 51, 86, 87, 136, 137, 144, 145, 150, 151, 178, 179) | pass: `sweep_072` and `sweep_089` on commit 7a425d6, the others on commit 9f1d3e5, whose scoreboard gave late executions to failed reads before other reads | as above | `make sweep TESTS="sweep_002 sweep_016 sweep_021 sweep_024 sweep_025 sweep_043 sweep_068 sweep_072 sweep_075 sweep_089"` |
 | fault sweep on this release's RTL, every second line (maps 0, 1, 4, 5 ... 236, 237: 20 single, 100 two-fault), commits 65a0f96 and af4ee54 | 118 maps pass; no corrupted or duplicated completion, no missing response; live pairs 4,560 of 4,560 single and 20,464 of 21,266 two-fault, equal to the model; map 176 stopped with three transactions of tile 15 unanswered after 6,000 cycles (`pieces-wait-two-timeouts-each`), map 177 not run | zero corrupted or duplicated, pairs as the model | `make sweep JOBS=2 TESTS="sweep_000 sweep_002 ... sweep_118"` |
@@ -126,7 +126,7 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - The reorder release still picks the lowest ID by a chain, and its paths were the worst of the fabric clock in the tile builds of commit a263744.
 - The full 4x4 top was not synthesized on this release's RTL. Its last figures (`make synth TOP=tmw_noc`, commit 11dadb7) are -198.8 ps on the fabric clock and -472.4 ps on the worst endpoint clock. The run needs about 15 GB.
 - The tile layout (`make pnr PNR_TOPS=tmw_tile`) met at both corners on commit f899591, before this release's NI, router and converter changes, and the router and 2x2 mesh layouts on the same commit, before the early switch. None was laid out on this release's RTL. The gate-level netlists of `make gate` predate the changes of the NI control and event types and must be synthesized again. The router and mesh gate-level runs simulate without delays.
-- Coverage: `make coverage` has not finished as one run. At commit f1f5515 its whole-fabric build stopped at the 3,600 s limit of that commit after a verilation of 2,713 s on the loaded machine, so the whole-fabric images now build side by side beside the unit images, with a limit of 7,200 s. Measured in parts on the RTL of commit c2b293d (the unit part of that run, and the 16 whole-fabric tests of the selection on its image, completed by hand), all 23 cover points are hit, every unit meets 90% of its lines and branches merged (100.0% / 99.5%), 79.8% / 75.1% per instance, and `top_reset_first`, `top_reset_fabric` and `top_fault_link_mid` pass on Verilator. The confirmation cap tests now set the cap by a parameter of the fabric and have not run on Verilator. Verilation takes about two thirds of the whole-fabric build and produces 489 MB of C++. The SECDED units took 55% of the whole-fabric run time, because they searched their codeword positions in every evaluation. They now read them from a table set at elaboration (commit 8650ce3), which ran the router tests 9 to 18 times faster on a copy, and router synthesis of tile 4 gave the same +10.1 ps. No coverage run was made with it. Four `return` arms of `tmw_ini_inject` and `tmw_input_unit` are taken but not counted by Verilator, and `tmw_reorder` line 233 needs a packet that is neither a single flit nor holds a data flit, which the interface rules exclude. A test that stops on an error writes no coverage data. `tb_route_early` and 77 whole-fabric tests are left out of the run.
+- Coverage: `make coverage` has not finished as one run, after two attempts. At commit f1f5515 its whole-fabric build stopped at the 3,600 s limit of that commit after a verilation of 2,713 s on the loaded machine, so the whole-fabric images now build side by side beside the unit images, with a limit of 7,200 s. At commit 9d8871c the run built both whole-fabric images (2,753 s and 2,709 s) and ran the unit tests, but its runner was stopped after the builds, so the eighteen whole-fabric tests of the selection were run by hand on its images and `make coverage-check` merged the data (Coverage note, The run of the merged commit). All eighteen pass on Verilator, `top_reset_first`, `top_restore` and the two confirmation cap tests among them, all 23 cover points are hit, and every unit meets 90% of its lines and branches merged. A complete run takes about 45 minutes of whole-fabric build, the unit part beside it and about 25 minutes of whole-fabric tests on three jobs, and we have not made one. Verilation takes about two thirds of the whole-fabric build and produces 489 MB of C++. The SECDED units took 55% of the whole-fabric run time, because they searched their codeword positions in every evaluation. They now read them from a table set at elaboration (commit 8650ce3), which ran the router tests 9 to 18 times faster on a copy, and router synthesis of tile 4 and of the mesh gave the same figures. No coverage run was made with it. Four `return` arms of `tmw_ini_inject` and `tmw_input_unit` are taken but not counted by Verilator, and `tmw_reorder` line 233 needs a packet that is neither a single flit nor holds a data flit, which the interface rules exclude. A test that stops on an error writes no coverage data. `tb_route_early` and 77 whole-fabric tests are left out of the run.
 - The fault sweep under traffic (`make sweep`, outside CI) ran all 240 maps in one run on commit fe905c5, before this release's router, protocol and converter changes. On this release's RTL every second line was run (maps 0, 1, 4, 5 and so on to 236, 237; commits 65a0f96 and af4ee54, before the port slice, slot table and ID queue changes), and only map 176 fails (above), which stopped its line, so map 177 did not run. The long random seeds 2 and 3 last ran on commit 65a0f96.
 - The scoreboard now judges a transaction over every fault map it lived under, but it has no notion of time within them, apart from the hold limit of tests that overload a target, so it allows SLVERR more often than the fabric can give it, and it treats a copy rerouted in flight as if it followed its first route. Only `top_resend_cut` produces a response that needs this judgement. It does not model a failed exclusive write that the 256-bit initiator downsizer cuts, so `top_excl_reset` keeps those writes out of the scoreboard and checks them itself.
 - The protocol model's variants with reads and path faults leave out the read-order check and run without an allowance, to stay within the five-minute limit. `msg_writes`, `msg_critical`, `msg_reads`, `msg_reads_nonidem` and `msg_narrow` were not run again after the allowance and the early re-send rule were added, because neither rule can act in them.
