@@ -621,8 +621,9 @@ on it. With the SECDED units in a masked form for simulation speed (commit
 through a SECDED unit, and the masked form was taken out. The SECDED units
 of commit ``8650ce3`` keep the bit loops and read the codeword positions from
 a table set at elaboration, for simulation speed (Coverage note). On that
-commit tile 4 gave +10.1 ps and the 4x4 mesh +25.6 ps, the figures of the
-bit loops.
+commit tiles 0, 4, 7, 9 and 14 gave +90.7, +10.1, +155.8, +131.8 and
++18.3 ps and the 4x4 mesh +25.6 ps, the figures of the bit loops in the
+table above. The other eleven tiles were not run on it.
 
 4x4 mesh synthesis
 ~~~~~~~~~~~~~~~~~~

@@ -75,7 +75,7 @@ Every figure below was printed by the named make target on this repository. A co
 | live pairs delivered by either algorithm, double faults (routing model) | 0.9727 | printed against the model | `make test TESTS=tb_route_cdg` |
 | live pairs delivered by the protocol over the sweep's 240 maps (routing model) | 1.0000 single, 0.9632 double | printed against the model | `make test TESTS=tb_route_sweep` |
 | live pairs delivered by either algorithm over the sweep's maps, with and without the early switch (routing model) | 9,120 of 9,120 single and 42,344 of 43,464 double, equal with and without | equal | `make test TESTS=tb_route_sweep` |
-| router synthesis, worst slack at the slow corner, sixteen tile builds | all sixteen meet, worst +10.1 ps (tile 4) and +18.3 ps (tile 14) on the stage 2 loop, the others +65.2 ps or more (commit 6218ea4, whose router RTL is that of a4279da; tile 7 again +155.8 ps on a46acfb, and tile 4 again +10.1 ps on 8650ce3 with the SECDED position table) | no negative slack | `make synth TOP=tmw_router SYNTH_PARAMS="Tile=N"` |
+| router synthesis, worst slack at the slow corner, sixteen tile builds | all sixteen meet, worst +10.1 ps (tile 4) and +18.3 ps (tile 14) on the stage 2 loop, the others +65.2 ps or more (commit 6218ea4, whose router RTL is that of a4279da; tile 7 again +155.8 ps on a46acfb, and tiles 0, 4, 7, 9 and 14 again +90.7, +10.1, +155.8, +131.8 and +18.3 ps on 8650ce3 with the SECDED position table) | no negative slack | `make synth TOP=tmw_router SYNTH_PARAMS="Tile=N"` |
 | 4x4 mesh of routers, synthesis worst slack | +25.6 ps at 2604 ps, total negative slack 0, on a local input path from a destination bit (commit 6218ea4, and again on a46acfb and on 8650ce3 with the SECDED position table) | no negative slack | `make synth TOP=tmw_mesh` |
 | initiator NI with macros, synthesis worst slack | +47.6 ps at 2604 ps (commit f84d0f2) | no negative slack | `make synth TOP=tmw_ini_ni` |
 | target NI with macros, synthesis worst slack | +206.6 ps at 2604 ps (commit f84d0f2) | no negative slack | `make synth TOP=tmw_tgt_ni` |
@@ -116,7 +116,7 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - `repeat-waits-for-resend` (`top_protocol_repeat_then_give_up`, expected failure): the top-level form of this protocol counterexample runs in the model's order inside one lifetime of 400 cycles and checks every event on the links, at the slave and at the master. R1's resend is held on (1,1)-(2,1) while R0's re-executed data marks R1 for a repeat, links (0,1)-(1,1) and (0,2)-(1,2) are killed so that the repeat is refused as unreachable, and the hold ends once the critical read R2 has run at tile 6. The resend should then be one late drop with no error record. On commit 9a48cc7 the repeat left only after the resend's timeout, because the initiator NI holds a repeat until the copy it replaces is answered, refused or timed out (Initiator NI note, Recovery), and the released resend ran at tile 6 as the next sequence number. Each read still ended with one response (R0 and R2 OKAY, R1 SLVERR) and nothing hung. With one lifetime this state is not reached in the fabric. `top_protocol_repeat_then_router_give_up` reaches the same target rule inside the lifetime by ending R1 with a dead local router while its repeat waits, and passes. The model-order form has not been run against a design that sends the repeat at once.
 - `pieces-wait-two-timeouts-each` (`top_fault_sweep_176`, expected failure, and sweep line `sweep_088`): with routers (2,2) and (3,2) dead, requests of tile 15 reach tile 6 and execute, but every response is dropped as unreachable on its first hop east from router (2,1). The copies behind the one cut by the first fault were answered NACK early, and the initiator NI sends an early copy again only once its sequence number is the oldest open one to its destination (Initiator NI note, Sending and failures), so the pieces to tile 6 leave one at a time, about 1,055 cycles apart, each ending after two timeouts. Three transactions of tile 15 had no response after the scoreboard's limit of 6,000 cycles (commit 65a0f96). With the limit at 60,000 cycles on a copy of the testbench, every transaction ended by cycle 15,314 and the map matched the model, so nothing hangs for good, but the wait grows by two timeouts for every queued piece and no rule of the protocol bounds it.
 - A resend that is also held past the allowance is dropped as well, so a slot can end in SLVERR after two timeouts with nothing executed. We count this as one true error caused by load beyond a slave's rate, and the architecture's target NI table rules out executing late writes and idempotent reads instead. The scoreboard does not allow it outside `top_stress_hot_target`'s own check. `top_pair_order_row3_hot_s3` showed it on a fabric without faults on the RTL of commit 5c4ddda: with up to 24 open 64-byte writes from each of twelve masters to tiles 13 and 14, a write from tile 2 to tile 14 ended in SLVERR after about 2,900 cycles with nothing executed. The same test passes on this release's RTL, whose timing differs. Whether that slot timed out twice was not traced. Changing `LIFETIME` while transactions are open is not tested, and the register note asks for it only on an idle fabric.
-- Router synthesis meets at all sixteen tiles and the 4x4 mesh meets (`make synth TOP=tmw_router SYNTH_PARAMS="Tile=N"`, `make synth TOP=tmw_mesh`, commit 6218ea4, whose router RTL is that of commit a4279da), after the input unit computed its lookahead route and early flag for both algorithms and selected with the algorithm bit last. The margin of stage 2 is small: tile 4 meets by 10.1 ps and tile 14 by 18.3 ps, from a VC front register through both allocators into a front register, and the mesh by 25.6 ps. The figures move by tens to over a hundred picoseconds between small RTL changes that touch none of these paths: SECDED units in a masked form, written for simulation speed and proved equal, took tile 7 to -6.3 ps and the mesh to -26.6 ps (commit 0e535e0), so they were taken out again. The SECDED units of commit 8650ce3 keep the bit loops and read their positions from a table set at elaboration, and gave the same +10.1 ps for tile 4 and +25.6 ps for the mesh; the other fifteen router tiles were not run on it. The router and mesh have not been laid out on this RTL.
+- Router synthesis meets at all sixteen tiles and the 4x4 mesh meets (`make synth TOP=tmw_router SYNTH_PARAMS="Tile=N"`, `make synth TOP=tmw_mesh`, commit 6218ea4, whose router RTL is that of commit a4279da), after the input unit computed its lookahead route and early flag for both algorithms and selected with the algorithm bit last. The margin of stage 2 is small: tile 4 meets by 10.1 ps and tile 14 by 18.3 ps, from a VC front register through both allocators into a front register, and the mesh by 25.6 ps. The figures move by tens to over a hundred picoseconds between small RTL changes that touch none of these paths: SECDED units in a masked form, written for simulation speed and proved equal, took tile 7 to -6.3 ps and the mesh to -26.6 ps (commit 0e535e0), so they were taken out again. The SECDED units of commit 8650ce3 keep the bit loops and read their positions from a table set at elaboration, and gave the same figures for router tiles 0, 4, 7, 9 and 14 and for the mesh; the other eleven router tiles were not run on it. The router and mesh have not been laid out on this RTL.
 - Tile synthesis meets on this release's RTL, but with little margin against the spread of the runs: tile 0 by 17.1 / 116.2 ps and tile 12 by 52.3 / 20.3 ps on the fabric / endpoint clock (`make synth TOP=tmw_tile`, `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"`, commit 87d89df). The misses of commit f84d0f2 were taken out by a slot table whose repeat marks no longer pass the answer's tag select (commit 8ae9848) and an ID queue that takes the lane and pool entry of a staged push from registers (commits d6b0f3f and 01e089f). The figures still swing by 50 to 160 ps between nearly equal RTL: tile 0's fabric clock had 67.7 ps before the slot table change was merged, and a trial merge missed tile 12's fabric clock by 160.0 ps in the target crossing's W run arithmetic, which no change touched. The tiles have not been laid out on this RTL, and tile 4 was last synthesized before the slot table and ID queue changes.
 - The target ports send AW, W and AR from register slices at every width, and the cycle that the AR slice adds is not taken back (the attempt is the next item). `top_latency_y0` to `_y3` measure all 256 pairs, each at up to 64 phase cells of the fabric and endpoint clocks, counted in fabric clock edges between the two AR handshakes, and every pair takes exactly its limit, with no cycle to spare. Counted in elapsed time, the longest read of each hop count is up to 0.89 fabric periods longer. A synchronizer that resolves one cycle late in silicon, which zero-delay simulation never shows, would exceed the limit. A slave that stalls AW can see W before AW, which AXI4 allows.
 - Offering a read to the target crossing in the cycle of its issue, which took the AR slice's cycle back (commit a263744, taken out again on commit f84d0f2), made two stress tests fail on writes, which that change does not touch. In `top_stress_reset_dead_link_s1` a write from tile 4 was first presented at target 12 five fabric cycles after a fabric reset, where the scoreboard allows four, and in `top_stress_ep_reset_critical` a critical write from tile 3 executed at target 6, just after its endpoint reset, ahead of an older write of the same ID that had not yet ended. The first case is the port slice case above: with commit 9be5065 and the AR change applied again on a copy, `top_stress_reset_dead_link_s1` passes (target 12 is a 64-bit port, where an address waiting in the spare entry of a slice could be offered after the reset). The second matches a scoreboard rule that was stricter than the notes. A write answered SLVERR during its target's endpoint reset never runs, and a younger write of its ID may run before that SLVERR reaches the master. `top_stress_ep_reset_same_id_s1` to `_s3` show this on this release's RTL, and the scoreboard now allows it only where the older write may end in SLVERR, which it then must (commit 4cc962d). With that AR change on a copy of commit 9be5065 `top_stress_ep_reset_critical` still failed on this check, which was not run again with the new rule.
@@ -126,7 +126,7 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - The reorder release still picks the lowest ID by a chain, and its paths were the worst of the fabric clock in the tile builds of commit a263744.
 - The full 4x4 top was not synthesized on this release's RTL. Its last figures (`make synth TOP=tmw_noc`, commit 11dadb7) are -198.8 ps on the fabric clock and -472.4 ps on the worst endpoint clock. The run needs about 15 GB.
 - The tile layout (`make pnr PNR_TOPS=tmw_tile`) met at both corners on commit f899591, before this release's NI, router and converter changes, and the router and 2x2 mesh layouts on the same commit, before the early switch. None was laid out on this release's RTL. The gate-level netlists of `make gate` predate the changes of the NI control and event types and must be synthesized again. The router and mesh gate-level runs simulate without delays.
-- Coverage: `make coverage` has not finished as one run, after two attempts. At commit f1f5515 its whole-fabric build stopped at the 3,600 s limit of that commit after a verilation of 2,713 s on the loaded machine, so the whole-fabric images now build side by side beside the unit images, with a limit of 7,200 s. At commit 9d8871c the run built both whole-fabric images (2,753 s and 2,709 s) and ran the unit tests, but its runner was stopped after the builds, so the eighteen whole-fabric tests of the selection were run by hand on its images and `make coverage-check` merged the data (Coverage note, The run of the merged commit). All eighteen pass on Verilator, `top_reset_first`, `top_restore` and the two confirmation cap tests among them, all 23 cover points are hit, and every unit meets 90% of its lines and branches merged. A complete run takes about 45 minutes of whole-fabric build, the unit part beside it and about 25 minutes of whole-fabric tests on three jobs, and we have not made one. Verilation takes about two thirds of the whole-fabric build and produces 489 MB of C++. The SECDED units took 55% of the whole-fabric run time, because they searched their codeword positions in every evaluation. They now read them from a table set at elaboration (commit 8650ce3), which ran the router tests 9 to 18 times faster on a copy, and router synthesis of tile 4 and of the mesh gave the same figures. No coverage run was made with it. Four `return` arms of `tmw_ini_inject` and `tmw_input_unit` are taken but not counted by Verilator, and `tmw_reorder` line 233 needs a packet that is neither a single flit nor holds a data flit, which the interface rules exclude. A test that stops on an error writes no coverage data. `tb_route_early` and 77 whole-fabric tests are left out of the run.
+- Coverage: `make coverage` has not finished as one run, after two attempts. At commit f1f5515 its whole-fabric build stopped at the 3,600 s limit of that commit after a verilation of 2,713 s on the loaded machine, so the whole-fabric images now build side by side beside the unit images, with a limit of 7,200 s. At commit 9d8871c the run built both whole-fabric images (2,753 s and 2,709 s) and ran the unit tests, but its runner was stopped after the builds, so the eighteen whole-fabric tests of the selection were run by hand on its images and `make coverage-check` merged the data (Coverage note, The run of the merged commit). All eighteen pass on Verilator, `top_reset_first`, `top_restore` and the two confirmation cap tests among them, all 23 cover points are hit, and every unit meets 90% of its lines and branches merged. A complete run takes about 45 minutes of whole-fabric build, the unit part beside it and about 25 minutes of whole-fabric tests on three jobs, and we have not made one. Verilation takes about two thirds of the whole-fabric build and produces 489 MB of C++. The SECDED units took 55% of the whole-fabric run time, because they searched their codeword positions in every evaluation. They now read them from a table set at elaboration (commit 8650ce3), which ran the router tests 9 to 18 times faster on a copy, and router synthesis of five tiles and of the mesh gave the same figures. No coverage run was made with it. Four `return` arms of `tmw_ini_inject` and `tmw_input_unit` are taken but not counted by Verilator, and `tmw_reorder` line 233 needs a packet that is neither a single flit nor holds a data flit, which the interface rules exclude. A test that stops on an error writes no coverage data. `tb_route_early` and 77 whole-fabric tests are left out of the run.
 - The fault sweep under traffic (`make sweep`, outside CI) ran all 240 maps in one run on commit fe905c5, before this release's router, protocol and converter changes. On this release's RTL every second line was run (maps 0, 1, 4, 5 and so on to 236, 237; commits 65a0f96 and af4ee54, before the port slice, slot table and ID queue changes), and only map 176 fails (above), which stopped its line, so map 177 did not run. The long random seeds 2 and 3 last ran on commit 65a0f96.
 - The scoreboard now judges a transaction over every fault map it lived under, but it has no notion of time within them, apart from the hold limit of tests that overload a target, so it allows SLVERR more often than the fabric can give it, and it treats a copy rerouted in flight as if it followed its first route. Only `top_resend_cut` produces a response that needs this judgement. It does not model a failed exclusive write that the 256-bit initiator downsizer cuts, so `top_excl_reset` keeps those writes out of the scoreboard and checks them itself.
 - The protocol model's variants with reads and path faults leave out the read-order check and run without an allowance, to stay within the five-minute limit. `msg_writes`, `msg_critical`, `msg_reads`, `msg_reads_nonidem` and `msg_narrow` were not run again after the allowance and the early re-send rule were added, because neither rule can act in them.
