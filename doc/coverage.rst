@@ -527,8 +527,8 @@ Both tests passed on the copy. Its verilation took 13.1 s of CPU time and
 its C++ was 22.5 MB. The table is now in ``rtl/`` (commit ``8650ce3``),
 with the loops and comparisons of the bit-by-bit form unchanged, and the
 function that fills it is excluded like the other constant functions.
-Router synthesis of tile 4 on that commit gave +10.1 ps, the figure of the
-bit loops, where the earlier masked form of the same logic had moved router
+Router synthesis of five tiles and of the 4x4 mesh on that commit gave the
+figures of the bit loops, where the earlier masked form of the same logic had moved router
 and mesh synthesis (Physical design note, Router synthesis). The coverage
 run of the Results section above was built before this change.
 
