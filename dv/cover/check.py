@@ -15,9 +15,9 @@ EXCLUSION = re.compile(r'^\s*coverage_off\s+-file\s+"([^"]+)"\s+-lines\s+(\d+)(?
 
 
 def read_line(line, where):
-    """Yields the fields and the count of a point line of a coverage file."""
+    """Returns the fields and the count of a point line of a coverage file, or None."""
     if not line.startswith("C '"):
-        return
+        return None
     body, _, count = line.rstrip("\n").rpartition("' ")
     if not body or not count.isdigit():
         raise ValueError(f"{where} is not a coverage point")
@@ -26,14 +26,16 @@ def read_line(line, where):
         if "\002" in item:
             key, value = item.split("\002", 1)
             fields[key] = value
-    yield fields, int(count)
+    return fields, int(count)
 
 
 def read_points(path):
     """Yields the fields and the count of every point of a coverage file."""
     with open(path, encoding="utf-8", errors="replace") as handle:
         for number, line in enumerate(handle, 1):
-            yield from read_line(line, f"line {number}")
+            point = read_line(line, f"line {number}")
+            if point:
+                yield point
 
 
 def read_plan(patterns):
@@ -263,10 +265,13 @@ def main():
                 for line in handle:
                     if "\002user" not in line:
                         continue
-                    fields, count = next(read_line(line, path))
+                    point = read_line(line, path)
+                    if point is None:
+                        raise ValueError("a user point outside a point line")
+                    fields, count = point
                     if count and fields.get("t") == "user" and fields.get("o") in plan:
                         hit_by.setdefault(fields["o"], set()).add(test)
-        except (OSError, ValueError, StopIteration) as error:
+        except (OSError, ValueError) as error:
             print(f"coverage: cannot read {path}: {error}")
             return 1
     for label in plan:
