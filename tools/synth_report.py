@@ -6,6 +6,9 @@ import sys
 SLACK = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((met|violated)\)", re.IGNORECASE)
 SUMMARY = re.compile(r"^SUMMARY worst_slack (\S+)$")
 NO_PATH = "no path is named"
+# A constraint that synthesis could not run, or left without effect, is
+# only a warning there, so the report turns it into an error.
+SDC_WARNING = re.compile(r"^Warning: \[SDC-\d+\]")
 
 
 def main():
@@ -19,6 +22,7 @@ def main():
     worst = None
     clock = None
     path = []
+    sdc_warnings = [line for line in lines if SDC_WARNING.match(line)]
     for line in lines:
         if line.startswith("TIMING clock "):
             clock = line.split()[2]
@@ -41,6 +45,8 @@ def main():
         errors.append("no worst slack line in " + log_path)
     if not clocks:
         errors.append("no clock report in " + log_path)
+    for line in sdc_warnings:
+        errors.append("constraint not applied: " + line)
     for entry in clocks:
         name, slack, text = entry
         if slack is None and not any(NO_PATH in line for line in text):
