@@ -45,12 +45,12 @@ export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/io_exclude.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
 # TIMING REPAIR
-# Repair every failing end point after clock tree synthesis, and leave a
-# little hold margin for the difference between estimated and extracted
-# wires.
+# Repair every failing end point after clock tree synthesis. Repair works on
+# estimated wires and sign-off on extracted ones, so both checks keep 10 ps
+# beyond the clock uncertainty of the SDC for the difference.
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = 10
-export SETUP_SLACK_MARGIN = 0
+export SETUP_SLACK_MARGIN = 10
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_checks.tcl

@@ -32,20 +32,25 @@ foreach port [ports_of ep_clk_i] {
   lappend endpoint_clocks $clock_name
 }
 
-if {[llength $endpoint_clocks] > 0} {
-  set groups [list -group [get_clocks clk]]
-  foreach clock_name $endpoint_clocks {
-    lappend groups -group [get_clocks $clock_name]
-  }
-  set_clock_groups -asynchronous {*}$groups
-}
+# Setup uncertainty is 30 ps of period jitter of the clock source and 20 ps
+# for the on-chip variation that timing at one corner without derates leaves
+# out. Jitter does not shift the edge that a hold check compares with, so
+# hold keeps only the 20 ps.
+set setup_uncertainty 50.0
+set hold_uncertainty 20.0
+set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
+set_clock_uncertainty -hold $hold_uncertainty [all_clocks]
 
 # PORT DELAYS
 # Share of the period used outside the block
 set input_max_share 0.40
 set input_min_share 0.05
 set output_max_share 0.40
-set output_min_share 0.05
+# The receiving block takes an input to hold for input_min_share of the
+# period after the edge, which covers its hold time and the skew between the
+# two clock trees. An output must give it that time, so its minimum delay is
+# the negative of that share.
+set output_min_share [expr {-$input_min_share}]
 
 # Inputs whose driver is known get the share that driver takes. The router
 # drives the tile's local port, its credits, the domain register and the dead
@@ -161,10 +166,99 @@ dict for {clock_name ports} $ports_by_clock {
   }
 }
 
-# EXCEPTIONS
-# Resets are asserted asynchronously and released through the reset
-# synchronizers, so the raw reset ports carry no timed path.
-set reset_ports [concat [ports_of rst_ni] [ports_of ep_rst_ni]]
-if {[llength $reset_ports] > 0} {
-  set_false_path -from $reset_ports
+# RESETS
+# A reset port that feeds only its own reset synchronizer (rst_ni of the top,
+# ep_rst_ni of a tile) is a false path into that synchronizer, which releases
+# it on its clock. Where no synchronizer sits behind the port (rst_ni of the
+# router, the mesh and the tile), the port reaches the asynchronous clears
+# directly and its release is timed as an input with its port delays.
+foreach {base synchronizer} {rst_ni u_rst_sync.* ep_rst_ni *u_ep_rst_sync.*} {
+  set reset_ports [ports_of $base]
+  set synchronizer_cells [get_cells -quiet $synchronizer]
+  if {[llength $reset_ports] > 0 && [llength $synchronizer_cells] > 0} {
+    set_false_path -from $reset_ports -to $synchronizer_cells
+  }
+}
+
+# CLOCK CROSSINGS
+# The clocks are asynchronous to each other. A path between two of them has
+# no hold check, because no phase between the edges is fixed, and its setup
+# check is replaced by a bound on the data path alone. By default a crossing
+# path must settle within one period of the capturing clock. Besides the FIFO
+# paths below, these are the handshake and reset lines into synchronizers,
+# and the bound keeps the cycle counts of the crossing latency that the
+# conversion note gives.
+set all_clock_names [list]
+foreach clock [all_clocks] {
+  lappend all_clock_names [get_name $clock]
+}
+foreach launch $all_clock_names {
+  foreach capture $all_clock_names {
+    if {$launch ne $capture} {
+      set capture_period [get_property [get_clocks $capture] period]
+      set_max_delay -ignore_clock_latency -from [get_clocks $launch] -to [get_clocks $capture] $capture_period
+      set_false_path -hold -from [get_clocks $launch] -to [get_clocks $capture]
+    }
+  }
+}
+
+# Clock of a register, by its clock pin
+proc register_clock {cell} {
+  set names [list]
+  foreach pin [get_pins -of_objects $cell -filter "is_register_clock"] {
+    foreach clock [get_property $pin clocks] {
+      lappend names [get_name $clock]
+    }
+  }
+  if {[llength [lsort -unique $names]] != 1} {
+    error "register [get_full_name $cell] has clocks <$names>, expected one"
+  }
+  return [lindex $names 0]
+}
+
+# Crossing FIFOs are found by their pointer synchronizers, and each is
+# grouped by its source (write) and destination (read) clock.
+set fifo_prefixes [dict create]
+foreach cell [get_cells -quiet *g_ptr_sync*] {
+  if {[regexp {^(.*)g_ptr_sync\[} [get_full_name $cell] -> prefix]} {
+    dict set fifo_prefixes $prefix 1
+  }
+}
+if {[llength $all_clock_names] > 1 && [dict size $fifo_prefixes] == 0} {
+  error "no crossing FIFO found in a design with [llength $all_clock_names] clocks"
+}
+
+set fifo_storage [dict create]
+set fifo_write_sync [dict create]
+set fifo_read_sync [dict create]
+foreach prefix [dict keys $fifo_prefixes] {
+  set storage [get_cells ${prefix}storage*]
+  set write_sync [get_cells ${prefix}g_ptr_sync*u_wptr_sync.meta*]
+  set read_sync [get_cells ${prefix}g_ptr_sync*u_rptr_sync.meta*]
+  set pair [list [register_clock [lindex $storage 0]] [register_clock [lindex $write_sync 0]]]
+  dict lappend fifo_storage $pair {*}$storage
+  dict lappend fifo_write_sync $pair {*}$write_sync
+  dict lappend fifo_read_sync $pair {*}$read_sync
+}
+
+# A FIFO entry is offered only once the write pointer that covers it has
+# passed both synchronizer flops of the destination, so the first
+# destination edge that can take the entry comes more than one destination
+# period after the source edge that wrote it. The read of the storage into
+# the destination registers is bounded to that period.
+# The gray pointers change one bit per source edge, and every bit is bounded
+# to half the shorter period. The bits of one pointer then arrive within
+# less than one source period of each other, so a synchronizer never takes
+# a value that the pointer did not hold. The same holds for the read pointer
+# on its way back.
+dict for {pair storage} $fifo_storage {
+  lassign $pair source destination
+  set source_period [get_property [get_clocks $source] period]
+  set destination_period [get_property [get_clocks $destination] period]
+  set pointer_bound [expr {0.5 * min($source_period, $destination_period)}]
+  set_max_delay -ignore_clock_latency -from $storage -to [get_clocks $destination] $destination_period
+  set_max_delay -ignore_clock_latency -from [get_clocks $source] \
+    -to [dict get $fifo_write_sync $pair] $pointer_bound
+  set_max_delay -ignore_clock_latency -from [get_clocks $destination] \
+    -to [dict get $fifo_read_sync $pair] $pointer_bound
 }
