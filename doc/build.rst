@@ -207,7 +207,9 @@ Clock               Period (ps)  Source
 ==================  ===========  ===========================================
 
 The fabric clock and every endpoint clock are asynchronous to each other.
-Every data port gets an input or output delay with separate minimum and
+The clock uncertainty, the bounds of the paths between clocks and the reset
+exceptions are given in the Physical design note (sections Clock
+uncertainty and Timing exceptions). Every data port gets an input or output delay with separate minimum and
 maximum values, as a share of the period of its clock.
 
 =====================  =====
@@ -216,7 +218,7 @@ Delay                  Share
 input, maximum         0.40
 input, minimum         0.05
 output, maximum        0.40
-output, minimum        0.05
+output, minimum        -0.05
 =====================  =====
 
 The endpoint reset ``ep_rst_ni`` and the AXI ports, whose names follow
@@ -224,9 +226,13 @@ The endpoint reset ``ep_rst_ni`` and the AXI ports, whose names follow
 all others to the fabric clock. The tile has one endpoint clock. In the top,
 ``ep_rst_ni[t]`` takes the clock of tile ``t``, and a bit of an AXI port array
 takes the clock of the tile of its entry (bit index divided by the entry
-width), from a table of the default configuration's tiles in the SDC. Paths
-from the reset ports are false paths because every reset is released through
-a reset synchronizer.
+width), from a table of the default configuration's tiles in the SDC.
+Inputs whose driver is known take a smaller maximum share (Physical design
+note, Port budgets). The reset ports are timed as inputs, except where a
+port feeds only its own reset synchronizer.
+
+The synthesis report fails when synthesis warns that it could not apply a
+line of the SDC.
 
 Mutants
 -------

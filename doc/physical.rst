@@ -3,8 +3,9 @@ Physical design
 
 We synthesize the blocks at the ASAP7 slow corner and lay out those
 that fit the layout flow under the stock OpenROAD-flow-scripts. Both steps
-read the one SDC in ``syn/tmw_noc.sdc`` (clocks, port delays and the reset
-false paths are described in the build note, section Synthesis). The
+read the one SDC in ``syn/tmw_noc.sdc`` (clocks, port delays, resets and
+clock crossings are described in the build note, section Synthesis, and the
+timing exceptions below in Settings). The
 program behind each step and its options are listed in ``tools/README.rst``.
 
 Flow
@@ -83,7 +84,8 @@ Variable                      Value               Reason
 ``PLACE_DENSITY``             0.60                platform default
 ``TNS_END_PERCENT``           100                 repair every failing end point
 ``HOLD_SLACK_MARGIN``         10 ps               margin between estimated and extracted
-                                                  wires
+                                                  wires, beyond the clock uncertainty
+``SETUP_SLACK_MARGIN``        10 ps               the same for setup
 ``MACRO_PLACEMENT_TCL``       ``macro_place``     macros in two columns at the core edges,
                                                   pins towards the core, and an M5
                                                   blockage over each pin edge (see Tile
@@ -100,16 +102,122 @@ Variable                      Value               Reason
 
 The clocks are the stated ones, 2604 ps for the fabric and 1876 ps for
 each endpoint clock. Every data port has separate minimum and maximum
-delays. There is no timing exception beyond the reset false paths.
+delays.
+
+Clock uncertainty
+~~~~~~~~~~~~~~~~~
+
+Every clock has an uncertainty of 50 ps for setup and 20 ps for hold, in
+synthesis and in layout. The setup figure is 30 ps of period jitter of the
+clock source and 20 ps for the on-chip variation that a sign-off at one
+corner without derates leaves out. Jitter does not move the edge that a hold
+check compares with, so hold keeps the 20 ps alone. After the clock tree is
+built the layout times the real skew, and the uncertainty comes on top of
+it. Synthesis times no hold, so the hold figure acts in the layout only.
+
+Timing exceptions
+~~~~~~~~~~~~~~~~~
+
+The fabric clock and the endpoint clocks are asynchronous. Every path
+between two clocks ends in a synchronizer or in the destination side of a
+crossing FIFO (``tmw_cdc_fifo``), and the SDC bounds it by a maximum delay on
+the data path alone (``set_max_delay -ignore_clock_latency``), so no crossing
+path is left untimed. Neither synthesis nor the layout takes ``set_bus_skew``
+or ``set_max_delay -datapath_only``, so the skew of the gray pointers is
+bounded through equal maximum delays on their bits. A path that several
+lines name takes the most exact one. The SDC finds each crossing FIFO by its
+pointer synchronizers (``g_ptr_sync``) and takes its source and destination
+clocks from the clock pins of its storage and of its write pointer
+synchronizer, so the names hold when a FIFO moves or its pointers gain a
+register stage. It stops with an error when a design with more than one
+clock holds no such FIFO.
+
+=================================  ==================================  ==================  ==========================================
+Exception                          Paths                               Value               Reason
+=================================  ==================================  ==================  ==========================================
+``set_max_delay                    every path from one clock to        one period of the   these are the handshake and reset lines
+-ignore_clock_latency``            another                             capturing clock     into synchronizers, whose latency the
+                                                                                           crossing counts in cycles of that clock
+``set_false_path -hold``           every path from one clock to        none                no phase between the edges of two
+                                   another                                                 asynchronous clocks is fixed, so a hold
+                                                                                           check means nothing, and the
+                                                                                           synchronizers take the metastability
+``set_max_delay                    from the storage of a crossing      one destination     an entry is offered only after its write
+-ignore_clock_latency``            FIFO (``<fifo>.storage``) to the    period (1876 ps     pointer has passed both synchronizer
+                                   destination clock                   into ``ep_clk``,    flops of the destination, so the first
+                                                                       2604 ps into        edge that can take it comes more than one
+                                                                       ``clk``)            destination period after the write
+                                                                                           (Clock and width conversion note,
+                                                                                           Asynchronous FIFO)
+``set_max_delay                    into the first flop of each gray    half the shorter    a pointer changes one bit per source
+-ignore_clock_latency``            pointer synchronizer                period (938 ps      edge, so its bits must arrive within one
+                                   (``<fifo>.g_ptr_sync[i]``           between ``clk``     source period of each other, and equal
+                                   ``.u_wptr_sync.meta`` and           and ``ep_clk``)     bounds under half a period keep their
+                                   ``.u_rptr_sync.meta``)                                  skew below that
+``set_false_path``                 ``rst_ni`` into ``u_rst_sync``      none                the port feeds only its reset
+                                   (top), ``ep_rst_ni`` into                               synchronizer, which releases the reset
+                                   ``u_ep_rst_sync`` (tile, and each                       on its own clock
+                                   tile of the top)
+=================================  ==================================  ==================  ==========================================
+
+In the router, the mesh and the tile no synchronizer sits behind
+``rst_ni``, which reaches the asynchronous clears directly. Its release is
+timed there as an input of the fabric clock with the port delays of every
+input, so the recovery and removal checks of every register it clears are
+in the figures. Paths from ``rst_ni`` of the tile to the reset synchronizers
+of the endpoint side are crossing paths and take the first line of the
+table. The setup and hold figures of synthesis and of the sign-off include
+all these checks.
+
+The table gives the worst slack of each block run with the SDC of commit
+``e082aff`` (before) and of commit ``2c343a7`` (after), both on the RTL of
+``e082aff``, measured by ``make synth TOP=<block> SYNTH_THREADS=2`` for the
+router and the tile (tile 0).
+
+==================  ===========  ======================================  ===========  ======================================
+Block and clock     Before (ps)  Worst path before                       After (ps)   Worst path after
+==================  ===========  ======================================  ===========  ======================================
+router, ``clk``     90.7         ``g_input[3].u_input.front_q[21]`` to   64.6         ``g_input[1].u_input.front_q[10]`` to
+                                 ``g_input[2].u_input.front_q[32]``                   ``g_input[2].u_input.front_q[43]``
+tile, ``clk``       17.1         ``u_ini_ni.u_slots.done_q[24]`` to      20.2         ``u_ini_ni.u_slots.done_q[29]`` to
+                                 ``u_ini_ni.u_slots.slot_q[2042]``                    ``u_ini_ni.u_slots.slot_q[1522]``
+tile, ``ep_clk``    116.2        ``u_r_slice.main_data_q[67]`` to        -4.0 (miss)  ``u_aw_split.busy_q`` to
+                                 ``r_final_q[7]`` of the target                       ``g_tgt_down.u_port_slice``
+                                 downsizer                                            ``.aw_main_q[19]``
+==================  ===========  ======================================  ===========  ======================================
+
+The worst paths after the change lie inside one clock, and the 50 ps of
+setup uncertainty account for most of the loss. The tile misses the
+endpoint clock by 4.0 ps on a path of the target downsizer, from the busy
+flag of its AW split (``g_tgt_down.u_downsize.u_aw_split.busy_q``, 25 loads
+and then 89 behind an inverter) through the split arithmetic into the AW
+register of the port slice, in 17 cells. It is converter logic and is left
+to that unit. No crossing path is the worst of its clock. Timed again on the
+written netlist with the cell libraries alone (``report_checks``, not a make
+target), the gray pointer paths have about 800 ps to spare against their
+bound of 938 ps, and the reads of the FIFO storage 864 ps or more against
+one destination period. Naming the storage
+in the constraints keeps synthesis from joining equal storage bits, so the
+tile has 512 more registers (46,417 against 45,905).
 
 Port budgets
 ~~~~~~~~~~~~
 
 A port's delay is the share of the period that the logic beyond it takes.
-By default that is 40% for the maximum and 5% for the minimum, because the
-far side of a port is unknown to the block. Where the driver of an input is
-known, its maximum delay is the share that this driver takes, so that a block
-run does not spend its own time on a margin that the neighbour never uses.
+By default that is 40% for the maximum, because the far side of a port is
+unknown to the block. Where the driver of an input is known, its maximum
+delay is the share that this driver takes, so that a block run does not
+spend its own time on a margin that the neighbour never uses.
+
+The minimum delay is 5% of the period at every input and -5% at every
+output. A block takes its inputs to hold for 5% of the period after the
+edge, and that time covers its hold and the skew between its clock tree and
+that of the driver. The output minimum of -5% makes the driving block check
+that it gives the receiver this time. At the boundary between two blocks
+(the tile and the router, or two routers) the two checks together cover the
+hold of every path: the driver's that its output holds for 5% of the period,
+and the receiver's that 5% is enough. The output check counts the clock tree
+of the driving block in the arrival, as the receiver's input delay assumes.
 
 =====================================  ======  ==========================================
 Inputs                                 Share   Driver

@@ -186,8 +186,8 @@ foreach {base synchronizer} {rst_ni u_rst_sync.* ep_rst_ni *u_ep_rst_sync.*} {
 # check is replaced by a bound on the data path alone. By default a crossing
 # path must settle within one period of the capturing clock. Besides the FIFO
 # paths below, these are the handshake and reset lines into synchronizers,
-# and the bound keeps the cycle counts of the crossing latency that the
-# conversion note gives.
+# and the bound keeps the cycle counts of the Clock and width conversion
+# note (Crossing latency).
 set all_clock_names [list]
 foreach clock [all_clocks] {
   lappend all_clock_names [get_name $clock]
