@@ -135,22 +135,22 @@ clock holds no such FIFO.
 =================================  ==================================  ==================  ==========================================
 Exception                          Paths                               Value               Reason
 =================================  ==================================  ==================  ==========================================
-``set_max_delay                    every path from one clock to        one period of the   these are the handshake and reset lines
--ignore_clock_latency``            another                             capturing clock     into synchronizers, whose latency the
+``set_max_delay``                  every path from one clock to        one period of the   these are the handshake and reset lines
+                                   another                             capturing clock     into synchronizers, whose latency the
                                                                                            crossing counts in cycles of that clock
 ``set_false_path -hold``           every path from one clock to        none                no phase between the edges of two
                                    another                                                 asynchronous clocks is fixed, so a hold
                                                                                            check means nothing, and the
                                                                                            synchronizers take the metastability
-``set_max_delay                    from the storage of a crossing      one destination     an entry is offered only after its write
--ignore_clock_latency``            FIFO (``<fifo>.storage``) to the    period (1876 ps     pointer has passed both synchronizer
+``set_max_delay``                  from the storage of a crossing      one destination     an entry is offered only after its write
+                                   FIFO (``<fifo>.storage``) to the    period (1876 ps     pointer has passed both synchronizer
                                    destination clock                   into ``ep_clk``,    flops of the destination, so the first
                                                                        2604 ps into        edge that can take it comes more than one
                                                                        ``clk``)            destination period after the write
                                                                                            (Clock and width conversion note,
                                                                                            Asynchronous FIFO)
-``set_max_delay                    into the first flop of each gray    half the shorter    a pointer changes one bit per source
--ignore_clock_latency``            pointer synchronizer                period (938 ps      edge, so its bits must arrive within one
+``set_max_delay``                  into the first flop of each gray    half the shorter    a pointer changes one bit per source
+                                   pointer synchronizer                period (938 ps      edge, so its bits must arrive within one
                                    (``<fifo>.g_ptr_sync[i]``           between ``clk``     source period of each other, and equal
                                    ``.u_wptr_sync.meta`` and           and ``ep_clk``)     bounds under half a period keep their
                                    ``.u_rptr_sync.meta``)                                  skew below that
@@ -924,6 +924,44 @@ and a read past the end gives x in the RTL, so the check takes such an x as
 any value. Its run time depends on the load of the machine: an earlier run
 on commit ``a44b53f`` took 1,883 s.
 
+A layout of the router with the constraints of commit ``2c343a7`` (crossing
+bounds, timed reset release, clock uncertainty, output minimum delays of -5%
+and a setup margin of 10 ps) ran as ``make pnr PNR_TOPS=tmw_router
+NUM_CORES=3 SYNTH_THREADS=2`` on that commit, whose RTL is that of
+``e082aff``. It is a trial of the constraints on the RTL before the release,
+not the release sign-off. The die is 188.4 um by 188.4 um.
+
+=====================================  =========================================
+Figure                                 Value
+=====================================  =========================================
+synthesis worst slack (SS)             64.6
+cells after layout (no fill or taps)   123,220
+cell area after layout                 16,874.2
+unrouted nets                          0
+detailed router DRC violations         0
+final layout DRC violations            0
+setup slack, WC                        212.7
+hold slack, WC                         42.3
+setup slack, BC                        861.7
+hold slack, BC                         10.6
+equivalence with the RTL               equal (exit 0)
+run time, layout                       553 s
+run time, equivalence                  3,079 s (machine load about 20 to 30)
+=====================================  =========================================
+
+The worst setup path at both corners runs from a VC front register
+(``g_input[1].u_input.front_q[21]``) to the status output (``status_o[3]``),
+which has 40% of the period as output delay. The release of ``rst_ni`` has
+1,124.9 ps of recovery slack at WC and 78.2 ps of removal slack at BC (into
+``u_sw_alloc.age_q[84]``). The worst hold paths are a local input
+into the flit buffer of the local input unit at WC (42.3 ps) and a word of
+that buffer into its read register at BC (10.6 ps). The output hold checks
+against the minimum delay of -5% have 37.2 ps or more at BC, on the link
+flit code (``fwd_o``), and 182.4 ps at WC (``report_checks`` on the routed
+design, not a make target). Hold repair added 10,347 buffers, against 7,640
+in the layout of commit ``f899591``, which had neither the hold uncertainty
+nor the output hold checks.
+
 2x2 mesh layout
 ~~~~~~~~~~~~~~~
 
@@ -1153,7 +1191,9 @@ tree of about the same latency, so the real minimum arrival is later than the SD
 We have left the minimum delays as they are, because a later minimum arrival
 eases a hold check and must follow from the clock tree of the driving block
 once the blocks are placed together. The effect is spare area and setup time
-spent on hold buffers at the ports, not a miss.
+spent on hold buffers at the ports, not a miss. The output minimum delay of
+-5% (Port budgets) has each driving block confirm that its outputs hold for
+that share of the period.
 
 Initiator NI synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
