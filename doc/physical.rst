@@ -186,9 +186,18 @@ tile, ``ep_clk``    116.2        ``u_r_slice.main_data_q[67]`` to        -4.0 (m
                                  downsizer                                            ``.aw_main_q[19]``
 ==================  ===========  ======================================  ===========  ======================================
 
-The worst paths after the change lie inside one clock, and the 50 ps of
-setup uncertainty account for most of the loss. The tile misses the
-endpoint clock by 4.0 ps on a path of the target downsizer, from the busy
+Router tiles 4 and 14, which had the least margin on the same RTL (+10.1
+and +18.3 ps on commit ``8650ce3``, Router synthesis), gave +84.3 and
++110.7 ps with the constraints of ``2c343a7`` (``make synth TOP=tmw_router
+SYNTH_PARAMS="Tile=N" SYNTH_THREADS=2``), both on a stage 2 loop between
+front registers of one input unit. The other thirteen tiles were not run
+with these constraints. The worst paths after the change lie inside one
+clock. Router tile 0 lost 26.1 ps, less than the 50 ps of setup
+uncertainty. The endpoint clock of the tile lost 120.2 ps, on a path that
+had 116.2 ps or more before, which is 70 ps more than the uncertainty
+explains and within the spread between runs that Tile synthesis records.
+The tile misses the endpoint clock by 4.0 ps on a path of the target
+downsizer, from the busy
 flag of its AW split (``g_tgt_down.u_downsize.u_aw_split.busy_q``, 25 loads
 and then 89 behind an inverter) through the split arithmetic into the AW
 register of the port slice, in 17 cells. It is converter logic and is left
@@ -196,9 +205,9 @@ to that unit. No crossing path is the worst of its clock. Timed again on the
 written netlist with the cell libraries alone (``report_checks``, not a make
 target), the gray pointer paths have about 800 ps to spare against their
 bound of 938 ps, and the reads of the FIFO storage 864 ps or more against
-one destination period. Naming the storage
-in the constraints keeps synthesis from joining equal storage bits, so the
-tile has 512 more registers (46,417 against 45,905).
+one destination period. Naming the storage in the constraints keeps
+synthesis from joining equal storage bits, so the tile has 512 more
+registers (46,417 against 45,905).
 
 Port budgets
 ~~~~~~~~~~~~
