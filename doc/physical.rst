@@ -201,7 +201,14 @@ downsizer, from the busy
 flag of its AW split (``g_tgt_down.u_downsize.u_aw_split.busy_q``, 25 loads
 and then 89 behind an inverter) through the split arithmetic into the AW
 register of the port slice, in 17 cells. It is converter logic and is left
-to that unit. No crossing path is the worst of its clock. Timed again on the
+to that unit. Tile 12 (``SYNTH_PARAMS="Tile=12"``) misses the fabric clock
+by 58.3 ps with the new constraints, in the slot table of the initiator NI
+from a slot's done flag (``u_ini_ni.u_slots.done_q[23]``) into a slot
+register (``slot_q[1260]``) in 39 cells, and meets the endpoint clock by
+17.6 ps, from ARSIZE of the 256-bit initiator port into the AR crossing
+FIFO. On commit ``87d89df``, whose tile RTL is that of ``e082aff``, it had
+52.3 and 20.3 ps (Tile synthesis). No crossing path is the worst of its
+clock. Timed again on the
 written netlist with the cell libraries alone (``report_checks``, not a make
 target), the gray pointer paths have about 800 ps to spare against their
 bound of 938 ps, and the reads of the FIFO storage 864 ps or more against
