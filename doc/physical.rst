@@ -209,11 +209,11 @@ register (``slot_q[1260]``) in 39 cells, and meets the endpoint clock by
 FIFO. On commit ``87d89df``, whose tile RTL is that of ``e082aff``, it had
 52.3 and 20.3 ps (Tile synthesis). No crossing path is the worst of its
 clock. Timed again on the
-written netlist with the cell libraries alone (``report_checks``, not a make
+tile 0 netlist with the cell libraries alone (``report_checks``, not a make
 target), the gray pointer paths have about 800 ps to spare against their
 bound of 938 ps, and the reads of the FIFO storage 864 ps or more against
 one destination period. Naming the storage in the constraints keeps
-synthesis from joining equal storage bits, so the tile has 512 more
+synthesis from joining equal storage bits, so tile 0 has 512 more
 registers (46,417 against 45,905).
 
 Port budgets
