@@ -400,6 +400,7 @@ module tmw_ini_inject
   logic                   write_q;
   logic [RowW-1:0]        first_row_q;
   logic [RowCountW-1:0]   rows_q;
+  logic [RowW-1:0]        row_mask_q;   // rows a WRAP write cycles through
   logic [RowCountW-1:0]   data_left_q;    // data flits of the current copy still to load
   logic [RowW-1:0]        read_row_q;     // next row to read from the retention RAM
   logic                   ram_valid_q;    // RAM output holds the next data flit
@@ -898,7 +899,7 @@ module tmw_ini_inject
   // not, so the read does not wait for the decision.
   always_comb begin
     ram_read_o = 1'b0;
-    ram_addr_o = ram_row(slot_q, read_row_q);
+    ram_addr_o = ram_row(slot_q, (first_row_q & ~row_mask_q) | (read_row_q & row_mask_q));
     if (!continuing && (rs_cand_valid_i || wr_cand_valid_i) && qd_piece.write) begin
       ram_read_o = 1'b1;
       ram_addr_o = ram_row(qd_slot, qd_piece.first_row);
@@ -924,6 +925,7 @@ module tmw_ini_inject
       write_q <= 1'b0;
       first_row_q <= '0;
       rows_q <= '0;
+      row_mask_q <= '0;
       data_left_q <= '0;
       read_row_q <= '0;
       ram_valid_q <= 1'b0;
@@ -966,6 +968,7 @@ module tmw_ini_inject
         write_q <= start_write;
         first_row_q <= start_first_row;
         rows_q <= start_rows;
+        row_mask_q <= row_mask(other_piece.len, other_piece.size, other_piece.burst);
         read_row_q <= start_first_row + 1'b1;
       end else if (second_load) begin
         copy_alg_q <= AlgYx;

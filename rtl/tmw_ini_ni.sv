@@ -156,6 +156,7 @@ module tmw_ini_ni
   rsp_offer_t                    rsp;
   logic                          rsp_accept;
   logic [RowW-1:0]               rsp_first_row;
+  logic [RowW-1:0]               rsp_row_mask;
   logic [NumSlots-1:0]           done;
   logic [NumSlots-1:0][1:0]      resp;
   logic [NumSlots-1:0]           has_seq;
@@ -333,6 +334,7 @@ module tmw_ini_ni
     .rsp_i            (rsp),
     .rsp_accept_o     (rsp_accept),
     .rsp_first_row_o  (rsp_first_row),
+    .rsp_row_mask_o   (rsp_row_mask),
     .rd_release_i     (rd_release),
     .rd_release_slot_i(rd_release_slot),
     .wr_release_i     (wr_release),
@@ -524,6 +526,7 @@ module tmw_ini_ni
     .rsp_o            (rsp),
     .rsp_accept_i     (rsp_accept),
     .rsp_first_row_i  (rsp_first_row),
+    .rsp_row_mask_i   (rsp_row_mask),
     .done_i           (done),
     .resp_i           (resp),
     .rd_offer_i       ((rd_valid || rd_error) && rd_pick_valid),

@@ -23,7 +23,7 @@ package tmw_ini_pkg;
     logic [AddrW-1:0] addr;
     logic [7:0]      len;
     logic [2:0]      size;
-    logic [1:0]      burst;      // BurstFixed or BurstIncr only
+    logic [1:0]      burst;
     logic            lock;
     logic [3:0]      cache;
     logic [2:0]      prot;
@@ -41,6 +41,7 @@ package tmw_ini_pkg;
     logic [OffsetW-1:0] offset;
     logic [2:0]       size;
     logic             fixed;
+    logic             wrap;
     logic             last;      // last slot of its AXI burst
   } release_info_t;
 
@@ -51,6 +52,8 @@ package tmw_ini_pkg;
     logic [OffsetW-1:0] offset;
     logic [2:0]         size;
     logic               fixed;
+    logic [OffsetW-1:0] mask;       // offsets the beats step through
+    logic               first_late; // a WRAP from inside a row ends in its first row
     logic               discard;    // error burst, beats are taken and dropped
     logic               burst_last; // the burst's last beat belongs to this order
   } wdata_order_t;
@@ -108,17 +111,49 @@ package tmw_ini_pkg;
     return mask;
   endfunction
 
-  // Data flits of a piece: one a beat for FIXED, else the rows its bytes touch
+  // Window offsets a piece's beats step through, minus one: the wrap container
+  // of a WRAP piece, else the whole window. A wrapping length is one less than
+  // a power of two, so the container needs no adder.
+  function automatic logic [OffsetW-1:0] step_mask(logic wrap, logic [7:0] len, logic [2:0] size);
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [OffsetW+7:0] bytes_m1;  // a WRAP piece fits the window
+    /* verilator lint_on UNUSEDSIGNAL */
+    bytes_m1 = ((OffsetW + 8)'(len) << size) | (OffsetW + 8)'((32'd1 << size) - 32'd1);
+    return wrap ? bytes_m1[OffsetW-1:0] : '1;
+  endfunction
+
+  // Offset of the beat after the one at offset
+  function automatic logic [OffsetW-1:0] next_offset(logic [OffsetW-1:0] offset, logic [2:0] size,
+                                                     logic [OffsetW-1:0] mask);
+    logic [OffsetW-1:0] step;
+    step = OffsetW'(1) << size;
+    return (offset & ~mask) | (((offset & ~(step - 1'b1)) + step) & mask);
+  endfunction
+
+  // Data flits of a piece: one a beat for FIXED, the rows of the container for
+  // WRAP, else the rows its bytes touch
   function automatic logic [RowCountW-1:0] piece_rows(logic [OffsetW-1:0] offset, logic [7:0] len,
-                                                      logic [2:0] size, logic fixed);
+                                                      logic [2:0] size, logic [1:0] burst);
     /* verilator lint_off UNUSEDSIGNAL */
     logic [OffsetW+8:0] last_byte;  // its row alone counts
     /* verilator lint_on UNUSEDSIGNAL */
     logic [OffsetW-1:0] aligned;
+    logic [OffsetW-1:0] container;
     aligned = offset & ~OffsetW'((32'd1 << size) - 32'd1);
     last_byte = (OffsetW + 9)'(aligned) + ((OffsetW + 9)'(len) << size) + (OffsetW + 9)'((32'd1 << size) - 32'd1);
-    if (fixed) return RowCountW'(len) + 1'b1;
+    container = step_mask(1'b1, len, size);
+    if (burst == BurstFixed) return RowCountW'(len) + 1'b1;
+    if (burst == BurstWrap) return RowCountW'(container[OffsetW-1:OffsetW-RowW]) + 1'b1;
     return RowCountW'(last_byte[OffsetW-1:OffsetW-RowW]) - RowCountW'(offset[OffsetW-1:OffsetW-RowW]) + 1'b1;
+  endfunction
+
+  // Rows a WRAP piece cycles through, minus one, else all ones. The data flits
+  // of a piece visit the window rows from its first row up, and those of a
+  // WRAP piece go back to the container's base row after its top.
+  function automatic logic [RowW-1:0] row_mask(logic [7:0] len, logic [2:0] size, logic [1:0] burst);
+    logic [OffsetW-1:0] container;
+    container = step_mask(burst == BurstWrap, len, size);
+    return container[OffsetW-1:OffsetW-RowW];
   endfunction
 
   function automatic logic [RamAddrW-1:0] ram_row(logic [SlotW-1:0] slot, logic [RowW-1:0] row);

@@ -67,6 +67,7 @@ module tmw_ini_slots
   input  rsp_offer_t                        rsp_i,
   output logic                              rsp_accept_o,
   output logic [RowW-1:0]                   rsp_first_row_o,
+  output logic [RowW-1:0]                   rsp_row_mask_o,   // rows a WRAP piece cycles through
 
   // Release in AXI ID order
   input  logic                              rd_release_i,
@@ -261,13 +262,14 @@ module tmw_ini_slots
   assign rsp_kind_ok = rsp_i.head.opcode == (rsp_piece.write ? OpWriteRsp : OpReadRsp);
   assign rsp_flits_ok = rsp_piece.write ? rsp_i.data_flits == '0
       : rsp_i.data_flits == piece_rows(rsp_piece.addr[OffsetW-1:0], rsp_piece.len, rsp_piece.size,
-                                       rsp_piece.burst == BurstFixed)
+                                       rsp_piece.burst)
         || (rsp_i.data_flits == '0 && rsp_i.head.status[1]);
   assign rsp_accept_o = rsp_valid_i && !rsp_is_nack && rsp_kind_ok && rsp_match && rsp_young
       && rsp_above_floor && rsp_flits_ok;
   assign nack_take = rsp_valid_i && rsp_is_nack && rsp_match && rsp_young && rsp_above_floor
       && rsp_slot.copy[rsp_i.copy_alg] == CopyOut;
   assign rsp_first_row_o = rsp_piece.first_row;
+  assign rsp_row_mask_o = row_mask(rsp_piece.len, rsp_piece.size, rsp_piece.burst);
 
   // An answer to a copy that a repeat has overtaken frees the repeat to go
   logic answered;
@@ -298,7 +300,7 @@ module tmw_ini_slots
       kind_ok = rsp_i.head.opcode == (piece_q[s].write ? OpWriteRsp : OpReadRsp);
       flits_ok = piece_q[s].write ? rsp_i.data_flits == '0
           : rsp_i.data_flits == piece_rows(piece_q[s].addr[OffsetW-1:0], piece_q[s].len, piece_q[s].size,
-                                           piece_q[s].burst == BurstFixed)
+                                           piece_q[s].burst)
             || (rsp_i.data_flits == '0 && rsp_i.head.status[1]);
       copy_out = slot_q[s].copy[rsp_i.copy_alg] == CopyOut;
       rsp_here[s] = rsp_valid_i && rsp_tag == SlotW'(s);

@@ -102,10 +102,11 @@ module tmw_ini_split
 
   // PIECE OF A BURST
   // A piece never holds more than one 64-byte window. Its beats are the room
-  // to the window end or to the wrap point, capped by what the burst still
-  // owes. Both are compared as beats minus one, so AxLEN goes straight into
-  // the comparison. The caller gives the address of the piece (current) and
-  // the beats the burst still owes, minus one (left_m1).
+  // to the window end, capped by what the burst still owes, and a WRAP burst
+  // whose container fits a window is one WRAP piece. Both are compared as
+  // beats minus one, so AxLEN goes straight into the comparison. The caller
+  // gives the address of the piece (current) and the beats the burst still
+  // owes, minus one (left_m1).
   function automatic split_t split_piece(tmw_axi_pkg::ini128_ax_t ax, logic busy,
                                          logic [PageW-1:0] current, logic [BeatsW-1:0] left_m1,
                                          logic [NumTiles-1:0] hit, logic write, logic force_critical,
@@ -121,15 +122,15 @@ module tmw_ini_split
     logic [PageW-1:0]  finish;
     logic [PageW-1:0]  wrap_base;
 
-    // Room to the window end, or to the wrap point of a wrap that fits a
-    // window. In beats minus one, the window's room is the inverted offset
-    // shifted by the size, and a wrap's is that masked by AxLEN.
+    // Room to the window end, or the whole of a wrap that fits a window. In
+    // beats minus one, the window's room is the inverted offset shifted by
+    // the size.
     wrap_bytes = PageW'({1'b0, ax.len} + 9'd1) << ax.size;
     wrap_mask = wrap_bytes - 1'b1;
     wrap_small = ax.burst == BurstWrap && ax.len <= 8'((PieceBytes - 1) >> ax.size);
     to_end = ~current[OffsetW-1:0];
     room_m1 = BeatsW'(to_end >> ax.size);
-    if (wrap_small) room_m1 = room_m1 & BeatsW'(ax.len);
+    if (wrap_small) room_m1 = BeatsW'(ax.len);
     if (ax.burst == BurstFixed) room_m1 = BeatsW'(MaxDataFlits - 1);
     beats_m1 = (left_m1 < room_m1) ? left_m1 : room_m1;
     beats = beats_m1 + 1'b1;
@@ -140,13 +141,14 @@ module tmw_ini_split
     result.len_last = 8'(left_m1);
     result.len_more = 8'(room_m1);
 
-    // A piece that is not the last ends on the window end or on the wrap
-    // point, so the next one starts on the following window or the wrap base
+    // A piece that is not the last ends on the window end, so the next one
+    // starts on the following window, or on the wrap base at the top of a
+    // wrap over several windows
     finish = {current[PageW-1:OffsetW], OffsetW'(0)} + PageW'(PieceBytes);
     wrap_base = current & ~wrap_mask;
     if (ax.burst == BurstFixed) begin
       result.next_addr = current;
-    end else if (ax.burst == BurstWrap && (wrap_small || (finish & wrap_mask) == '0)) begin
+    end else if (ax.burst == BurstWrap && (finish & wrap_mask) == '0) begin
       result.next_addr = wrap_base;
     end else begin
       result.next_addr = finish;
@@ -163,7 +165,7 @@ module tmw_ini_split
     result.piece.addr = {ax.addr[AddrW-1:PageW], current};
     result.piece.len = 8'(beats_m1);
     result.piece.size = ax.size;
-    result.piece.burst = (ax.burst == BurstFixed) ? BurstFixed : BurstIncr;
+    result.piece.burst = (ax.burst == BurstWrap && !wrap_small) ? BurstIncr : ax.burst;
     // An exclusive access that needs more than one piece goes as a normal access
     result.piece.lock = ax.lock && !busy && result.last;
     result.piece.cache = ax.cache;
@@ -174,7 +176,7 @@ module tmw_ini_split
     result.piece.first_row = (ax.burst == BurstFixed) ? '0 : current[OffsetW-1:OffsetW-RowW];
     // Read rows are worked out again when the answer comes, so the slot does
     // not wait for them
-    result.piece.rows = write ? piece_rows(current[OffsetW-1:0], 8'(beats_m1), ax.size, ax.burst == BurstFixed)
+    result.piece.rows = write ? piece_rows(current[OffsetW-1:0], 8'(beats_m1), ax.size, result.piece.burst)
         : '0;
 
     result.info.axi_id = ax.id;
@@ -182,6 +184,7 @@ module tmw_ini_split
     result.info.offset = current[OffsetW-1:0];
     result.info.size = ax.size;
     result.info.fixed = ax.burst == BurstFixed;
+    result.info.wrap = wrap_small;
     result.info.last = result.last;
     return result;
   endfunction
@@ -353,6 +356,8 @@ module tmw_ini_split
     wr_order_o.offset = aw_split.piece.addr[OffsetW-1:0];
     wr_order_o.size = aw_q.size;
     wr_order_o.fixed = aw_q.burst == BurstFixed;
+    wr_order_o.mask = step_mask(aw_split.info.wrap, aw_q.len, aw_q.size);
+    wr_order_o.first_late = aw_split.info.wrap && wr_order_o.mask[OffsetW-RowW] && aw_q.addr[3:0] != '0;
     wr_order_o.discard = aw_error;
     if (aw_error) begin
       wr_info_o.last = 1'b1;
@@ -422,7 +427,7 @@ module tmw_ini_split
   a_piece_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_valid_o |-> piece_rows(rd_piece_o.addr[OffsetW-1:0], rd_piece_o.len, rd_piece_o.size,
-                              rd_piece_o.burst == BurstFixed) inside {[1 : MaxDataFlits]});
+                              rd_piece_o.burst) inside {[1 : MaxDataFlits]});
   a_one_slot_each :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (ar_error_take || rd_take_i) && wr_alloc_o |-> rd_pick_i != wr_pick_i);

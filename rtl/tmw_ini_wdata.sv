@@ -87,6 +87,13 @@ module tmw_ini_wdata
   logic                row_done;
   logic [RowW-1:0]     row;
   logic [31:0]         crc_next;
+  logic                row_first_q;     // the row being merged is the order's first
+  logic                hold;
+  logic [RetainW-1:0]  held_q;          // first row of a WRAP that comes back to it
+  logic [RetainW-1:0]  row_out;
+  logic [31:0]         tail_crc_1;
+  logic [31:0]         tail_crc_3;
+  logic [31:0]         filled_crc;
 
   assign w_ready_o = order_count_q != '0 && !flush_i;
   assign take = w_valid_i && w_ready_o;
@@ -99,7 +106,9 @@ module tmw_ini_wdata
   assign strb = w_i.strb & lane_mask(offset[3:0], order.size);
   assign merged_data = row_data_q | (w_i.data & byte_mask(strb));
   assign merged_strb = row_strb_q | strb;
-  assign row_done = order.fixed || order_last || (aligned[3:0] + step[3:0] == 4'd0);
+  // A wrap container within one row goes back inside the row, so only the last beat ends it
+  assign row_done = order.fixed || order_last
+      || (aligned[3:0] + step[3:0] == 4'd0 && order.mask[OffsetW-RowW]);
   assign row = order.fixed ? RowW'(beat_q) : offset[OffsetW-1:OffsetW-RowW];
 
   tmw_crc32 #(
@@ -110,6 +119,35 @@ module tmw_ini_wdata
     .crc_o (crc_next)
   );
 
+  // FIRST ROW OF A WRAP FROM INSIDE A ROW
+  // Its first flit holds the first beats and the last ones. The first part
+  // is held back from the RAM and run through the CRC at its place, so the
+  // last part is added alone, carried past the one or three rows after it.
+  assign hold = order.first_late && row_first_q && !order_last;
+  assign row_out = order.first_late && order_last ? held_q | {merged_strb, merged_data}
+      : {merged_strb, merged_data};
+
+  tmw_crc32 #(
+    .Bytes(2 * RetainW / 8)
+  ) u_tail_crc_1 (
+    .crc_i (32'h0),
+    .data_i({RetainW'(0), merged_strb, merged_data}),
+    .crc_o (tail_crc_1)
+  );
+
+  tmw_crc32 #(
+    .Bytes(4 * RetainW / 8)
+  ) u_tail_crc_3 (
+    .crc_i (32'h0),
+    .data_i({(3 * RetainW)'(0), merged_strb, merged_data}),
+    .crc_o (tail_crc_3)
+  );
+
+  always_comb begin
+    filled_crc = crc_next;
+    if (order.first_late) filled_crc = crc_q ^ (order.mask[OffsetW-1] ? tail_crc_3 : tail_crc_1);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q <= '0;
@@ -117,14 +155,20 @@ module tmw_ini_wdata
       row_data_q <= '0;
       row_strb_q <= '0;
       crc_q <= '0;
+      row_first_q <= 1'b1;
+      held_q <= '0;
     end else if (flush_i) begin
       beat_q <= '0;
+      row_first_q <= 1'b1;
       row_data_q <= '0;
       row_strb_q <= '0;
       crc_q <= '0;
     end else if (take) begin
       beat_q <= order_last ? '0 : beat_q + 1'b1;
-      offset_q <= order.fixed ? offset : aligned + step;
+      if (order_last) row_first_q <= 1'b1;
+      else if (row_done) row_first_q <= 1'b0;
+      if (hold && row_done) held_q <= {merged_strb, merged_data};
+      offset_q <= order.fixed ? offset : next_offset(offset, order.size, order.mask);
       if (row_done) begin
         row_data_q <= '0;
         row_strb_q <= '0;
@@ -141,13 +185,13 @@ module tmw_ini_wdata
   end
 
   // OUTPUTS
-  assign ram_write_o = take && row_done && !order.discard;
+  assign ram_write_o = take && row_done && !order.discard && !hold;
   assign ram_addr_o = ram_row(order.slot, row);
-  assign ram_data_o = {merged_strb, merged_data};
+  assign ram_data_o = row_out;
 
   assign filled_o = order_pop;
   assign filled_slot_o = order.slot;
-  assign filled_crc_o = crc_next;
+  assign filled_crc_o = filled_crc;
   assign filled_discard_o = order.discard;
 
   // ASSERTIONS

@@ -21,6 +21,7 @@ module tmw_reorder
   output rsp_offer_t                 rsp_o,
   input  logic                       rsp_accept_i,
   input  logic [RowW-1:0]            rsp_first_row_i,
+  input  logic [RowW-1:0]            rsp_row_mask_i,
 
   // Slot results and list appends
   input  logic [NumSlots-1:0]        done_i,
@@ -125,6 +126,8 @@ module tmw_reorder
   logic                 data_write_q;
   logic [SlotW-1:0]     data_slot_q;
   logic [RowW-1:0]      data_row_q;
+  logic [RowW-1:0]      data_base_q;   // rows outside the mask, which a WRAP piece keeps
+  logic [RowW-1:0]      data_mask_q;
   logic [RowCountW-1:0] data_left_q;
   logic                 last_vc_q;
   logic [NumRspVcs-1:0] orphan;
@@ -190,7 +193,7 @@ module tmw_reorder
 
   always_comb begin
     ram_write = 1'b0;
-    ram_write_addr = ram_row(data_slot_q, data_row_q);
+    ram_write_addr = ram_row(data_slot_q, data_base_q | (data_row_q & data_mask_q));
     ram_write_data = front_data[data_vc_q];
     if (decide_pop && decide_write) begin
       ram_write = 1'b1;
@@ -210,6 +213,8 @@ module tmw_reorder
       data_write_q <= 1'b0;
       data_slot_q <= '0;
       data_row_q <= '0;
+      data_base_q <= '0;
+      data_mask_q <= '0;
       data_left_q <= '0;
       last_vc_q <= 1'b0;
     end else begin
@@ -230,6 +235,8 @@ module tmw_reorder
         data_write_q <= decide_write;
         data_slot_q <= offer_q.head.tag;
         data_row_q <= rsp_first_row_i + 1'b1;
+        data_base_q <= rsp_first_row_i & ~rsp_row_mask_i;
+        data_mask_q <= rsp_row_mask_i;
         data_left_q <= (offer_q.flits == '0) ? '0 : offer_q.flits - 1'b1;
       end else if (phase_pop) begin
         data_row_q <= data_row_q + 1'b1;

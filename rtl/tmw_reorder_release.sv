@@ -215,8 +215,7 @@ module tmw_reorder_release
   logic [SlotW-1:0]   rd_load_slot;
   logic               rd_emit;
   logic               rd_space;
-  logic [OffsetW-1:0] rd_step;
-  logic [OffsetW-1:0] rd_aligned;
+  logic [OffsetW-1:0] rd_step_mask;
   logic [RowW-1:0]    rd_row;
   logic               rd_piece_end;
 
@@ -260,8 +259,7 @@ module tmw_reorder_release
   assign rd_load = rd_cont || rd_new;
   assign rd_load_id = rd_cont ? rd_id_q : rd_pick;
   assign rd_load_slot = rd_cont ? rd_next_slot : rd_pick_slot;
-  assign rd_step = OffsetW'(1) << rd_info_q.size;
-  assign rd_aligned = rd_offset_q & ~(rd_step - 1'b1);
+  assign rd_step_mask = step_mask(rd_info_q.wrap, rd_info_q.beats_m1, rd_info_q.size);
   assign rd_row = rd_info_q.fixed ? RowW'(rd_beat_q) : rd_offset_q[OffsetW-1:OffsetW-RowW];
   // A read and a write slot are never freed in the same cycle, so every free
   // is seen alone. The two take turns when both are due.
@@ -304,7 +302,8 @@ module tmw_reorder_release
       end
       if (rd_emit) begin
         if (!rd_load) rd_beat_q <= rd_beat_q + 1'b1;
-        if (!rd_load) rd_offset_q <= rd_info_q.fixed ? rd_offset_q : rd_aligned + rd_step;
+        if (!rd_load) rd_offset_q <= rd_info_q.fixed ? rd_offset_q
+            : next_offset(rd_offset_q, rd_info_q.size, rd_step_mask);
       end
     end
   end

@@ -671,6 +671,31 @@ module tb_ini_ni;
                                  h.dst, f.ctrl.alg, f.ctrl.out_port));
   endfunction
 
+  // Window rows of an INCR or WRAP piece, and the row of its data flit j.
+  // The flits of a WRAP piece start at the row of its address and go back to
+  // the container's first row after its last.
+  function automatic int piece_row_count(head_t h);
+    logic [AddrW-1:0] step;
+    logic [AddrW-1:0] total;
+    logic [AddrW-1:0] last;
+    step = AddrW'(1) << h.size;
+    total = step * (AddrW'(h.len) + 1);
+    if (h.burst == 2'b10) return (int'(total) + 15) / 16;
+    last = (h.addr & ~(step - 1)) + total - 1;
+    return int'(last[5:4]) - int'(h.addr[5:4]) + 1;
+  endfunction
+
+  function automatic int piece_row(head_t h, int j);
+    int total;
+    int base;
+    int count;
+    if (h.burst != 2'b10) return int'(h.addr[5:4]) + j;
+    total = (int'(h.len) + 1) << h.size;
+    count = piece_row_count(h);
+    base = (int'(h.addr[5:0]) & ~(total - 1)) / 16;
+    return base + (int'(h.addr[5:4]) - base + j) % count;
+  endfunction
+
   // Header, layout and CRC of one request copy as injected
   function automatic void request_copy(packet_c p);
     head_t h;
@@ -685,7 +710,8 @@ module tb_ini_ni;
     copies_seen++;
     requests_taken++;
     if ($isunknown(p.check) || $isunknown(p.head) || p.crc_value() != p.check) begin
-      fail($sformatf("request seq %0d to %0d: CRC %h, model %h", h.seq, h.dst, p.check, p.crc_value()));
+      fail($sformatf("request seq %0d to %0d (op %0d addr %h len %0d size %0d burst %0d, %0d data flits): CRC %h, model %h",
+                     h.seq, h.dst, h.opcode, h.addr, h.len, h.size, h.burst, p.data.size(), p.check, p.crc_value()));
     end
     if (h.src != Tile || h.instance_id != 2'd2) fail("request source or instance wrong");
     if (h.opcode == OpSync) begin
@@ -694,7 +720,7 @@ module tb_ini_ni;
     end
     if (h.opcode != OpRead && h.opcode != OpWrite) fail($sformatf("request opcode %0d", h.opcode));
     if (h.status != '0 || h.spare != '0 || h.copy_alg != AlgXy) fail("request status or spare bits set");
-    if (h.size > 3'd4 || (h.burst != 2'b00 && h.burst != 2'b01)) fail("piece burst or size not legal");
+    if (h.size > 3'd4 || h.burst == 2'b11) fail("piece burst or size not legal");
     if (p.made_tick - h.send_tick > 16'd64) begin
       fail($sformatf("send tick %0d, head reached the router at tick %0d", h.send_tick, p.made_tick));
     end
@@ -704,6 +730,15 @@ module tb_ini_ni;
       last = (h.addr & ~AddrW'(step - 1)) + AddrW'(step - 1);
       rows = int'(h.len) + 1;
       if (h.len > 8'd3) fail("FIXED piece over four beats");
+    end else if (h.burst == 2'b10) begin
+      last = AddrW'(step) * (AddrW'(h.len) + 1);
+      first = h.addr & ~(last - 1);
+      last = first + last - 1;
+      rows = piece_row_count(h);
+      if (!(h.len inside {8'd1, 8'd3, 8'd7, 8'd15}) || (h.addr & AddrW'(step - 1)) != '0) begin
+        fail($sformatf("WRAP piece addr %h len %0d size %0d not legal", h.addr, h.len, h.size));
+      end
+      if ((first >> 6) != (last >> 6)) fail($sformatf("WRAP piece %h..%h over a 64-byte window", first, last));
     end else begin
       last = (h.addr & ~AddrW'(step - 1)) + AddrW'(step) * (AddrW'(h.len) + 1) - 1;
       rows = int'(last[5:4]) - int'(first[5:4]) + 1;
@@ -745,6 +780,7 @@ module tb_ini_ni;
       logic [SeqW-1:0] ahead;
       if (h.attempt) fail($sformatf("seq %0d to %0d first seen on a resend", h.seq, h.dst));
       tb_next[h.dst] = h.seq + 1'b1;
+      t.piece_heads.push_back(h);
       ahead = h.seq - tb_confirmed[h.dst];
       if (ahead >= SeqW'(Cap)) fail($sformatf("seq %0d to %0d drawn %0d past the confirmed %0d, cap %0d", h.seq,
                                               h.dst, ahead, tb_confirmed[h.dst], Cap));
@@ -1111,7 +1147,7 @@ module tb_ini_ni;
       foreach (p.data[j]) begin
         logic [AddrW-1:0] a;
         int row;
-        row = (h.burst == 2'b00) ? 0 : int'(h.addr[5:4]) + j;
+        row = (h.burst == 2'b00) ? 0 : piece_row(h, j);
         a = (h.burst == 2'b00) ? (h.addr & ~40'hF) : ((h.addr & ~40'h3F) + AddrW'(16 * row));
         for (int b = 0; b < 16; b++) begin
           if (p.strb[j][b]) begin
@@ -1122,20 +1158,11 @@ module tb_ini_ni;
       end
     end else begin
       int rows;
-      int first_row;
-      logic [AddrW-1:0] last;
-      if (h.burst == 2'b00) begin
-        first_row = 0;
-        rows = int'(h.len) + 1;
-      end else begin
-        last = (h.addr & ~AddrW'(step - 1)) + AddrW'(step) * (AddrW'(h.len) + 1) - 1;
-        first_row = int'(h.addr[5:4]);
-        rows = int'(last[5:4]) - first_row + 1;
-      end
+      rows = (h.burst == 2'b00) ? int'(h.len) + 1 : piece_row_count(h);
       for (int j = 0; j < rows; j++) begin
         logic [127:0] row_data;
         logic [AddrW-1:0] a;
-        a = (h.burst == 2'b00) ? (h.addr & ~40'hF) : ((h.addr & ~40'h3F) + AddrW'(16 * (first_row + j)));
+        a = (h.burst == 2'b00) ? (h.addr & ~40'hF) : ((h.addr & ~40'h3F) + AddrW'(16 * piece_row(h, j)));
         for (int b = 0; b < 16; b++) row_data[8*b+:8] = tgt_byte(a + AddrW'(b));
         if (d == versioned_dst) row_data = {112'h0, 16'(cycle >> 3)};
         e.rows.push_back(row_data);

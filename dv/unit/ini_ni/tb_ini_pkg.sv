@@ -95,6 +95,7 @@ package tb_ini_pkg;
     int             exec_beats;
     int             copies;      // request copies the interface sent for it
     int             tag = -1;    // slot of its latest request copy
+    head_t          piece_heads[$];  // first copy of every piece, in sequence order
     bit             completed;
     bit             abandoned;   // its master was reset before the response
     logic [1:0]     got_resp;
@@ -155,7 +156,8 @@ package tb_ini_pkg;
     // Pieces of 64 bytes the interface splits the burst into
     function automatic int pieces();
       if (burst == 2'b00) return (int'(len) + MaxDataFlits) / MaxDataFlits;
-      if (burst == 2'b10) return 2;  // may be split at the wrap point
+      if (burst == 2'b10) return (high_addr() - low_addr() < 64) ? 1 : int'((high_addr() - low_addr() + 1) >> 6)
+          + int'(addr[5:0] != '0);
       return int'(high_addr() >> 6) - int'(low_addr() >> 6) + 1;
     endfunction
 

@@ -1226,6 +1226,135 @@ task automatic test_noroute_critical(bit one_path);
   set_links(1'b1);
 endtask
 
+// WRAP bursts of every size and wrapping length from every start beat,
+// written, read back and read as exclusives. A container within one 64-byte
+// window must reach the target as one WRAP piece of the burst's own address
+// and length, and a larger one as INCR pieces cut at the window boundaries.
+function automatic void shape_wrap(txn_c t, int size, int len, int beat, logic [AddrW-1:0] base);
+  int step;
+  step = 1 << size;
+  t.size = 3'(size);
+  t.len = 8'(len);
+  t.burst = 2'b10;
+  t.mapped = 1'b1;
+  t.addr = (AddrW'(t.dst) << 32) | (base & 40'hFFFF_FFFF) | AddrW'(beat * step);
+  t.exp_resp = (t.lock && (len + 1) * step <= 64) ? RespExOkay : RespOkay;
+  t.wdata.delete();
+  t.wstrb.delete();
+  if (t.write) begin
+    for (int b = 0; b <= len; b++) begin
+      int lo;
+      int hi;
+      logic [15:0] strb;
+      t.lanes(b, lo, hi);
+      strb = '0;
+      for (int k = lo; k <= hi; k++) strb[k] = 1'b1;
+      t.wdata.push_back({$urandom, $urandom, $urandom, $urandom});
+      t.wstrb.push_back(strb);
+    end
+  end
+endfunction
+
+// The pieces a burst must become, from its beat addresses alone
+function automatic void check_wrap_pieces(txn_c t);
+  head_t want[$];
+  head_t h;
+  int total;
+  total = (int'(t.len) + 1) << t.size;
+  if (total <= 64) begin
+    h = '0;
+    h.addr = t.addr;
+    h.len = t.len;
+    h.burst = 2'b10;
+    h.lock = t.lock;
+    want.push_back(h);
+  end else begin
+    for (int i = 0; i <= int'(t.len); i++) begin
+      logic [AddrW-1:0] a;
+      a = t.beat_addr(i);
+      if (i == 0 || (a >> 6) != (want[$].addr >> 6)) begin
+        h = '0;
+        h.addr = a;
+        h.len = '0;
+        h.burst = 2'b01;
+        want.push_back(h);
+      end else begin
+        want[$].len++;
+      end
+    end
+  end
+  if (t.piece_heads.size() != want.size()) begin
+    fail($sformatf("%s sent as %0d pieces, %0d expected", t.text(), t.piece_heads.size(), want.size()));
+    return;
+  end
+  foreach (want[i]) begin
+    h = t.piece_heads[i];
+    if (h.addr != want[i].addr || h.len != want[i].len || h.burst != want[i].burst || h.size != t.size
+        || h.lock != want[i].lock) begin
+      fail($sformatf("%s piece %0d: addr %h len %0d size %0d burst %0d lock %0d, expected addr %h len %0d burst %0d lock %0d",
+                     t.text(), i, h.addr, h.len, h.size, h.burst, h.lock, want[i].addr, want[i].len,
+                     want[i].burst, want[i].lock));
+    end
+  end
+endfunction
+
+task automatic test_wrap();
+  int checked;
+  mix.p_unmapped = 0;
+  mix.p_exclusive = 0;
+
+  // Two 2-byte beats at 0x792 to tile 2, below the range the others take
+  begin
+    txn_c t = make_txn(1'b1, 2);
+    t.dst = 2;
+    shape_wrap(t, 1, 1, 1, 40'h790);
+    issue(t);
+    write_ptr[2] = 40'h800;
+  end
+
+  // Writes, then every write read back with its own shape
+  for (int size = 0; size <= 4; size++) begin
+    for (int l = 0; l < 4; l++) begin
+      int len = (2 << l) - 1;
+      for (int beat = 0; beat <= len; beat++) begin
+        txn_c t = make_txn(1'b1, 2);
+        int total = (len + 1) << size;
+        shape_wrap(t, size, len, beat, take_range(write_ptr[t.dst], total, total, 40'h0, ReadArea));
+        while (outstanding() >= 16) @(posedge clk);
+        issue(t);
+      end
+    end
+  end
+  drain();
+  read_back();
+
+  // Exclusive reads, kept exclusive when the container fits a window
+  for (int size = 0; size <= 4; size++) begin
+    for (int l = 0; l < 4; l++) begin
+      int len = (2 << l) - 1;
+      txn_c t = make_txn(1'b0, 2);
+      int total = (len + 1) << size;
+      t.lock = 1'b1;
+      shape_wrap(t, size, len, $urandom_range(len), take_range(read_ptr[t.dst], total, total, 40'(ReadArea),
+                                                               ReadAreaSize));
+      while (outstanding() >= 16) @(posedge clk);
+      issue(t);
+    end
+  end
+  drain();
+
+  checked = 0;
+  foreach (all_txns[i]) begin
+    if (all_txns[i].burst == 2'b10) begin
+      check_wrap_pieces(all_txns[i]);
+      checked++;
+    end
+  end
+  $display("ini_wrap: pieces of %0d WRAP bursts checked", checked);
+  if (checked < 300) fail($sformatf("only %0d WRAP bursts checked", checked));
+  expect_clean();
+endtask
+
 task automatic run_test();
   case (test_name)
     "ini_smoke": test_smoke();
@@ -1236,6 +1365,7 @@ task automatic run_test();
     "ini_latency": test_latency();
     "ini_throughput": test_throughput();
     "ini_exclusive": test_exclusive();
+    "ini_wrap": test_wrap();
     "ini_drop": test_drop();
     "ini_dr2": test_dr2();
     "ini_nack": test_nack();

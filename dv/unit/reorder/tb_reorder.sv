@@ -57,6 +57,7 @@ module tb_reorder;
     .rsp_o            (rsp),
     .rsp_accept_i     (rsp_accept),
     .rsp_first_row_i  (rsp_first_row),
+    .rsp_row_mask_i   ('1),
     .done_i           (done),
     .resp_i           (resp),
     .rd_offer_i       (rd_append),
@@ -234,6 +235,7 @@ module tb_reorder;
         offset = $urandom_range(63) & ~((1 << size) - 1);
         beats = $urandom_range((64 - offset) >> size, 1);
       end
+      info.wrap = 1'b0;
       info.axi_id = bu.id;
       info.beats_m1 = 8'(beats - 1);
       info.offset = OffsetW'(offset);
