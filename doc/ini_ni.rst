@@ -534,10 +534,16 @@ RAMs and buffers
      - 32 slots, 2 x 16 lists
      - flops
 
-A row is ``{slot, row}``, where ``row`` is the flit's place in the piece's
-64-byte window (INCR), or the beat (FIXED). A WRAP burst is sent as INCR
-pieces, split at 64-byte boundaries and at the wrap point, so the target
-never sees WRAP.
+A row is ``{slot, row}``, where ``row`` is the flit's row in the piece's
+64-byte window (INCR and WRAP), or the beat (FIXED). A WRAP burst whose wrap
+container fits one window is sent as one WRAP piece, and a larger one as INCR
+pieces split at 64-byte boundaries. The data flits of a WRAP piece start at
+the row of its address and go back to the container's first row after its
+last, so the injection point and the reorder unit step their RAM rows inside
+the container. A WRAP write that starts inside a row comes back to that row
+with its last beats. The write data path holds the first part of that row
+back from the RAM until the last beat, and adds the last part to the data
+CRC carried past the rows that follow it.
 
 Timing
 ------

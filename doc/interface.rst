@@ -236,7 +236,7 @@ Packets
    * - write response, NACK
      - head
 
-The head's payload is ``head_t``. Its check field holds the packet's CRC-32. A write data flit carries its 16 byte strobes in bits 15:0 of the check field. An INCR or WRAP piece carries its bytes at their positions in the 64-byte window of its address (data flit ``k`` holds window bytes ``16k`` to ``16k+15``, and only the flits the piece touches are sent). A FIXED piece carries one beat per flit.
+The head's payload is ``head_t``. Its check field holds the packet's CRC-32. A write data flit carries its 16 byte strobes in bits 15:0 of the check field. An INCR or WRAP piece carries the 16-byte rows of its 64-byte window that its beats touch, one row per data flit, in the order the beats first visit them, and each byte at its position in its row. A FIXED piece carries one beat per flit.
 
 .. list-table::
    :header-rows: 1

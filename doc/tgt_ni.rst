@@ -90,12 +90,13 @@ Pieces
 
 The data flits of an INCR or WRAP piece carry the rows of the 64-byte window
 that the burst touches, in the order the burst first visits them. Data flit
-``j`` therefore holds window row ``(first_row + j) mod R``, where
-``first_row`` is bits 5:4 of the start address and ``R`` is 4 for INCR and the
-number of rows of the wrap container for WRAP. A FIXED piece carries beat
-``n`` in data flit ``n``. Each W beat takes the 16 bytes of its flit, with the
-flit's strobes masked to the lanes of the beat. The initiator NI sends INCR
-and FIXED pieces only; WRAP is accepted for completeness.
+``j`` therefore holds window row ``base + (first_row - base + j) mod R``,
+where ``first_row`` is bits 5:4 of the start address, ``R`` is 4 for INCR and
+the number of rows of the wrap container for WRAP, and ``base`` is 0 for INCR
+and the container's first row for WRAP. A FIXED piece carries beat ``n`` in
+data flit ``n``. Each W beat takes the 16 bytes of its flit, with the flit's
+strobes masked to the lanes of the beat. The initiator NI sends a WRAP piece
+for every WRAP burst whose container fits one window.
 
 Filter
 ------
