@@ -120,7 +120,7 @@ Ordering
 
 - Responses to transactions with the same ID on the same channel return in the order the transactions were accepted. Transactions with different IDs may complete in any order.
 - Reads and writes are separate ID spaces. The fabric gives no order between a read and a write of the same ID, as AXI4 allows.
-- Requests from one initiator to one target execute at the target in the order they were accepted at the initiator port, each exactly once, even across a resend. Requests from different initiators to one target execute in an order that is free.
+- Requests from one initiator to one target execute at the target in the order they were accepted at the initiator port. Writes execute exactly once, even across a resend. A resent read may execute again at an idempotent target, never at a non-idempotent one. Requests from different initiators to one target execute in an order that is free.
 - Two masters writing the same address see the slave's own order of execution. The fabric adds no ordering between different initiators.
 - Same-ID reads from one master to one location never return an older value after a newer one, also when one of them was resent.
 
