@@ -127,7 +127,7 @@ Ordering
 Splitting and atomicity
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-INCR and WRAP bursts are split into pieces at 64-byte address boundaries, and FIXED bursts into pieces of at most four beats. Every piece is one request at the target, except a FIXED piece whose beats are wider than a 64-bit target port, which the downsizer sends as one request per beat. A burst that crosses a 64-byte boundary is therefore not seen as one burst by the slave, and other masters' accesses may fall between its pieces. Narrow transfers, unaligned addresses and strobes reach the slave with the same bytes written or read. In a read response, the bytes that no slave beat carries (the lanes outside a narrow beat, and those below an unaligned start address) are zero, so a response never holds data of an earlier transaction.
+INCR and WRAP bursts are split into pieces at 64-byte address boundaries, and FIXED bursts into pieces of at most four beats. Every piece is one request at the target, except a FIXED piece whose beats are wider than a 64-bit target port, which the downsizer sends as one request per beat. A burst that crosses a 64-byte boundary is therefore not seen as one burst by the slave, and other masters' accesses may fall between its pieces. Narrow transfers, unaligned addresses and strobes reach the slave with the same bytes written or read. In a read response, the lanes outside a narrow beat may carry bytes of the same piece, and every byte that no beat of the piece carries is zero, so a response never holds data of an earlier transaction.
 
 Exclusive accesses
 ~~~~~~~~~~~~~~~~~~
