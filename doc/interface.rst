@@ -132,7 +132,7 @@ INCR and WRAP bursts are split into pieces at 64-byte address boundaries, and FI
 Exclusive accesses
 ~~~~~~~~~~~~~~~~~~
 
-An exclusive access of at most 64 bytes reaches the slave as an exclusive access with ID {source tile, master ID}, so every master thread has its own exclusive monitor entry at the slave. An exclusive access over 64 bytes is carried as a normal access and answered OKAY, which the master reads as a failed exclusive.
+An exclusive access of at most 64 bytes reaches the slave as an exclusive access with ID {source tile, master ID}, so every master thread has its own exclusive monitor entry at the slave. An exclusive access that needs more than one piece (over 64 bytes, or FIXED with more than four beats) is carried as normal accesses and answered OKAY, which the master reads as a failed exclusive.
 
 The width converters keep AxLOCK and return the slave's EXOKAY, with one exception. A FIXED exclusive burst of more than one beat whose beats are wider than the bus behind the converter (beats over 128 bits at a 256-bit initiator port, beats over 64 bits toward a 64-bit target) is cut into one normal access per beat. The master then sees OKAY: the read returns its data with OKAY, and the write is not executed and is answered OKAY.
 
