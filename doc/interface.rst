@@ -105,7 +105,7 @@ Responses
    * - response
      - when
    * - OKAY, EXOKAY, SLVERR, DECERR from the slave
-     - the transaction reached its target and the slave answered. A burst split into several pieces returns the worst response of its pieces on B, and per beat on R.
+     - the transaction reached its target and the slave answered. A burst split into several pieces returns the worst response of its pieces on B, and per beat on R. From worst to best the responses rank DECERR, SLVERR, OKAY, EXOKAY.
    * - DECERR made by the fabric
      - the address is outside every target's range. The transaction never enters the network.
    * - SLVERR made by the fabric
