@@ -163,6 +163,8 @@ Latency and throughput
    * - one tile's read stream
      - one 64-byte read every five cycles (the local output carries five-flit responses)
 
+The AR-to-AR latency is counted in fabric clock edges between the AR handshake at the initiator port and the one at the target port.
+
 The measured figures and the make targets that measured them are in the README.
 
 Faults seen at the ports
