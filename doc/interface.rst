@@ -165,6 +165,8 @@ Latency and throughput
 
 The AR-to-AR latency is counted in fabric clock edges between the AR handshake at the initiator port and the one at the target port.
 
+The read-stream figure applies to initiator and target ports of 128 or 256 bits, with a slave that returns read data at its port's rate. At 533 MHz a 64-bit port moves 64 bytes in eight endpoint cycles (15.0 ns), which is longer than the figure allows. ``top_read_stream`` measures a pair of 128-bit ports one hop apart.
+
 The measured figures and the make targets that measured them are in the README.
 
 Faults seen at the ports
