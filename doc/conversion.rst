@@ -226,9 +226,11 @@ later and takes over, and the gate opens again before the flag falls.
 A handshake is decided at a clock edge, so a ready that falls between two
 edges only removes the handshake at the next one, which AXI allows at any
 time. A valid is different, because AXI forbids withdrawing it. We therefore
-gate only a valid that no edge has seen: a request on offer at the last edge
-is not gated and stays until it is taken. A valid that rose at one edge and
-falls before the next is never sampled high, so the slave sees no request.
+gate only a valid that no edge has sampled: a request on offer at the last
+edge is not gated and stays until it is taken, and a valid that rose at the
+last edge falls before the next. That valid faces the address slices of the
+port, not the slave (section Target port slices), so at the slave an address
+whose valid is up when the reset arrives stays until it is taken.
 This holds only because the far side is then in reset and the near side is
 held, first by the gate and then by its down flag, so no new request can rise
 in its place.

@@ -190,7 +190,7 @@ Resets
    * - both
      - As a fabric reset, then as the endpoint reset until the later of the two is released.
 
-No port accepts a transfer while the logic behind it is in reset. At a target port this includes BREADY and RREADY, which are low while the endpoint reset of the tile is asserted. A reset of the other clock domain reaches the handshakes of a port through the asynchronous assert of a reset synchronizer. From the first edge of the port clock at which a fabric reset is asserted, an initiator port takes no address and no write data, and a target port offers no new request (an address already on offer stays until it is taken). The rest of the reset behaviour, such as the SLVERR completions, follows within three cycles of the port clock. Every asynchronous FIFO between the domains is reset as a whole, so no transfer is replayed or lost by a reset of one side.
+No port accepts a transfer while the logic behind it is in reset. At a target port this includes BREADY and RREADY, which are low while the endpoint reset of the tile is asserted. A reset of the other clock domain reaches the handshakes of a port through the asynchronous assert of a reset synchronizer. From the first edge of the port clock at which a fabric reset is asserted, an initiator port takes no address and no write data, and a target port offers no new request (an address whose valid is up when the reset arrives stays until it is taken). The rest of the reset behaviour, such as the SLVERR completions, follows within three cycles of the port clock. Every asynchronous FIFO between the domains is reset as a whole, so no transfer is replayed or lost by a reset of one side.
 
 Link and packet formats
 -----------------------
