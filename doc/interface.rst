@@ -186,7 +186,7 @@ Resets
    * - fabric reset alone
      - Every initiator port completes each outstanding transaction with SLVERR (read data beats up to RLAST included) and accepts new transactions when the reset is over. Every target port finishes any burst already started, accepts and drops the slave's responses, and issues no new request until every response of a request issued before the reset has been accepted and dropped. Domain registers and dead-port state are lost, and faults are detected anew.
    * - endpoint reset of tile ``t`` alone
-     - Both AXI ports of tile ``t`` hold their ready signals low. The initiator side drops the responses of its outstanding packets as they arrive or time out and accepts new transactions only when all 32 slots are free. The target side answers every request that was issued to the reset slave, and every request that arrives during the reset, with SLVERR.
+     - Both AXI ports of tile ``t`` hold their ready signals low. The initiator side drops the responses of its outstanding packets as they arrive or time out and accepts new transactions only when all 32 slots are free. The target side answers every request that was issued to the reset slave, and every request that arrives during the reset, with SLVERR. The endpoint clock of the tile may be stopped while its reset is held, and requests to the tile still end with SLVERR.
    * - both
      - As a fabric reset, then as the endpoint reset until the later of the two is released.
 
