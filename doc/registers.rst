@@ -290,7 +290,67 @@ Code  Router event        Cause        Code  NI event            Cause
 ====  ==================  ===========  ====  ==================  ===========
 
 The initiator and the target NI of every tile report the same twelve events,
-and the initiator NI never raises ``unexpected_rsp`` or ``late_drop``.
+each NI for the copies below. A dash marks an event that the NI never raises.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 41 41
+
+   * - event
+     - initiator NI
+     - target NI
+   * - ``timeout``
+     - an attempt of one of its request copies that had no answer within the
+       timeout
+     - \-
+   * - ``resend``
+     - a resend of one of its pieces, after the piece's first failure
+     - \-
+   * - ``slverr``
+     - a slot that it ends with SLVERR (failed twice, dead local router), and
+       a read or write burst that it ends at once with SLVERR
+     - a request copy that it answers with SLVERR in place of the slave
+       (slave reset, refused resend)
+   * - ``decerr``
+     - an AXI burst that it takes outside every target's range, one per burst
+     - \-
+   * - ``nack``
+     - a NACK that it takes for one of its request copies
+     - a NACK that it sends for a request copy
+   * - ``crc_drop``
+     - an answer copy that fails its CRC, or that is not an answer for this
+       tile and instance
+     - a request copy that fails its checks (Target NI note, Events)
+   * - ``stale_drop``
+     - an answer copy older than the lifetime or than its slot's acceptance
+       floor
+     - an expired request copy, and a write copy whose window entry never
+       executed
+   * - ``dup_drop``
+     - an answer copy inside the lifetime and the floor that it does not
+       take, such as a second copy for a slot that already has a good one
+     - a second copy of a request, not a resend, whose first copy was taken
+   * - ``unreachable``
+     - an unreachable NACK for one of its request copies, and a packet that
+       its router ejected as unreachable
+     - an unreachable NACK that it sends, and a response that it drops
+       without a path
+   * - ``non_idempotent``
+     - \-
+     - a resent read refused at a non-idempotent target, which raises
+       ``slverr`` as well
+   * - ``unexpected_rsp``
+     - \-
+     - a B or R beat of the slave that matches no waiting request
+   * - ``late_drop``
+     - \-
+     - a request copy whose sequence number has already finished
+
+``slverr`` and ``decerr`` count the errors that the fabric makes. A slave's
+own SLVERR or DECERR goes to the master and raises no event. ``decerr``
+counts one for every burst that the initiator NI takes, so a master burst
+that the downsizer of a 256-bit port hands over as several bursts counts once
+for each of them.
 Events marked counted are normal operation or are answered to the master
 directly: a resend follows a timeout or NACK that is already counted, a
 second copy of a critical packet is always dropped, an early NACK is flow
