@@ -466,7 +466,9 @@ how far it draws ahead of what the target has confirmed.
   answers with a sync acknowledge that echoes ``seq`` and ``send_tick``.
 - A piece held by the cap for longer than two timeouts ends with SLVERR and
   an error record, without a sequence number, so that a master never waits
-  for an unreachable target.
+  for an unreachable target. The limit runs for the candidate at the head of
+  the read or the write queue, and a piece behind it starts its own limit
+  when it becomes the candidate.
 
 Path choice
 ~~~~~~~~~~~
