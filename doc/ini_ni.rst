@@ -649,6 +649,12 @@ watchdog.
      - bursts of up to 256 beats over more pieces than slots
    * - ``ini_exclusive``
      - exclusive accesses up to 128 bytes
+   * - ``ini_wrap``, ``ini_wrap_s2``
+     - WRAP writes of every size and wrapping length from every start beat,
+       each read back with its own shape, and exclusive WRAP reads. Every
+       burst must become the pieces worked out from its beat addresses: one
+       WRAP piece with its own address and length when the container fits a
+       window, else INCR pieces cut at the window boundaries
    * - ``ini_dr6``
      - a write with late data followed by reads to its target
    * - ``ini_latency``, ``ini_throughput``
