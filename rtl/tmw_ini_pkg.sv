@@ -138,7 +138,9 @@ package tmw_ini_pkg;
     logic [OffsetW+8:0] last_byte;  // its row alone counts
     /* verilator lint_on UNUSEDSIGNAL */
     logic [OffsetW-1:0] aligned;
-    logic [OffsetW-1:0] container;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [OffsetW-1:0] container;  // its row bits alone count
+    /* verilator lint_on UNUSEDSIGNAL */
     aligned = offset & ~OffsetW'((32'd1 << size) - 32'd1);
     last_byte = (OffsetW + 9)'(aligned) + ((OffsetW + 9)'(len) << size) + (OffsetW + 9)'((32'd1 << size) - 32'd1);
     container = step_mask(1'b1, len, size);
@@ -151,7 +153,9 @@ package tmw_ini_pkg;
   // of a piece visit the window rows from its first row up, and those of a
   // WRAP piece go back to the container's base row after its top.
   function automatic logic [RowW-1:0] row_mask(logic [7:0] len, logic [2:0] size, logic [1:0] burst);
-    logic [OffsetW-1:0] container;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [OffsetW-1:0] container;  // its row bits alone count
+    /* verilator lint_on UNUSEDSIGNAL */
     container = step_mask(burst == BurstWrap, len, size);
     return container[OffsetW-1:OffsetW-RowW];
   endfunction

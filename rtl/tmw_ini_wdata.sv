@@ -79,8 +79,8 @@ module tmw_ini_wdata
   logic                take;
   logic                order_last;
   logic [OffsetW-1:0]  offset;
-  logic [OffsetW-1:0]  aligned;
-  logic [OffsetW-1:0]  step;
+  logic [3:0]          aligned;       // lane of the beat inside its row
+  logic [3:0]          step;
   logic [StrbW-1:0]    strb;
   logic [PayloadW-1:0] merged_data;
   logic [StrbW-1:0]    merged_strb;
@@ -101,14 +101,14 @@ module tmw_ini_wdata
   assign order_pop = take && order_last;
 
   assign offset = (beat_q == '0) ? order.offset : offset_q;
-  assign step = OffsetW'(1) << order.size;
-  assign aligned = offset & ~(step - 1'b1);
+  assign step = 4'(5'd1 << order.size);
+  assign aligned = offset[3:0] & ~(step - 1'b1);
   assign strb = w_i.strb & lane_mask(offset[3:0], order.size);
   assign merged_data = row_data_q | (w_i.data & byte_mask(strb));
   assign merged_strb = row_strb_q | strb;
   // A wrap container within one row goes back inside the row, so only the last beat ends it
   assign row_done = order.fixed || order_last
-      || (aligned[3:0] + step[3:0] == 4'd0 && order.mask[OffsetW-RowW]);
+      || (aligned + step == 4'd0 && order.mask[OffsetW-RowW]);
   assign row = order.fixed ? RowW'(beat_q) : offset[OffsetW-1:OffsetW-RowW];
 
   tmw_crc32 #(
