@@ -527,6 +527,9 @@ RAMs and buffers
    * - response staging
      - 2 x 11 x 130 bits
      - flops
+   * - write data path, held first row of a WRAP write
+     - 144 bits
+     - flops
    * - slot table, attributes and data CRC
      - 32 slots
      - flops
