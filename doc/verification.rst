@@ -47,7 +47,11 @@ Testbench
      - clocks, resets, the fabric, the models and the tests
 
 The fabric clock runs at 2604 ps. Endpoint clock ``t`` runs at
-``1860 + 2t`` ps with its own phase, so no two domains share edges. Both
+``1860 + 2t`` ps with its own phase, so no two domains share edges. The
+plusarg ``+ep_period=N`` moves the base from 1876 ps to ``N`` ps, and
+``top_random_ep1400``, ``top_random_ep6000``, ``top_reset_ep_ep1400`` and
+``top_reset_ep_ep6000`` run random traffic and endpoint resets at the two ends
+of the range that the Interface note gives. Both
 models on a tile take that tile's endpoint reset through a two-flop
 synchronizer, so a model drives its first request in the first endpoint cycle
 after its reset ends.

@@ -31,12 +31,16 @@ module tb_top;
 
   initial forever #(FabricPeriod / 2) clk = ~clk;
 
-  // Endpoint clocks differ a little per tile, so no two tiles share edges
+  // Endpoint clocks differ a little per tile, so no two tiles share edges.
+  // +ep_period=N moves the base period from 1876 ps to N ps.
   for (genvar t = 0; t < NumTiles; t++) begin : g_ep_clk
-    localparam int Period = EndpointPeriod - 16 + 2 * t;
     initial begin
+      int base;
+      int half;
+      if (!$value$plusargs("ep_period=%d", base)) base = EndpointPeriod;
+      half = (base - 16 + 2 * t) / 2;
       #(97 * t + 13);
-      forever #(Period / 2) ep_clk[t] = ~ep_clk[t];
+      forever #(half) ep_clk[t] = ~ep_clk[t];
     end
   end
 
