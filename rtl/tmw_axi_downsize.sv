@@ -526,7 +526,8 @@ module tmw_axi_downsize #(
 
   // READ DATA
   // Narrow beats of one wide beat gather in a buffer of their ID's lane, so the slave
-  // may interleave reads of different IDs.
+  // may interleave reads of different IDs. A group that no beat of the wide beat carried
+  // is zero.
   typedef struct packed {
     logic [IdW-1:0]     id;
     logic [LaneW-1:0]   lane;
@@ -560,6 +561,8 @@ module tmw_axi_downsize #(
   logic                               r_next_final;
   logic [NumIdLanes-1:0][1:0]         r_resp_q;
   logic [NumIdLanes-1:0][WideW-1:0]   r_buffer_q;
+  logic [NumIdLanes-1:0][Ratio-1:0]   r_filled_q;  // groups of the buffer written in this wide beat
+  logic [Ratio-1:0]                   r_keep;
   logic [WideW-1:0]                   r_data;
   rwalk_t [NumIdLanes-1:0]            rq_lane_data;
   logic [NumIdLanes-1:0][Ratio-1:0]   r_take_of;  // groups of the wide beat that take the slice's data
@@ -664,14 +667,15 @@ module tmw_axi_downsize #(
       group = r_first_q[l] ? rq_lane_data[l].addr[WideOffW-1:NarrowSize]
           : r_addr_q[l][WideOffW-1:NarrowSize];
       for (int g = 0; g < Ratio; g++) begin
-        r_take_of[l][g] = int'(rq_lane_data[l].size) <= NarrowSize || group == group_t'(g);
+        r_take_of[l][g] = group == group_t'(g);
       end
     end
     r_take = r_take_of[rq_lane];
+    r_keep = r_filled_q[rq_lane];
 
     for (int g = 0; g < Ratio; g++) begin
       r_data[g*NarrowW+:NarrowW] = r_take[g] ? r_slice.data
-          : r_buffer_q[rq_lane][g*NarrowW+:NarrowW];
+          : r_keep[g] ? r_buffer_q[rq_lane][g*NarrowW+:NarrowW] : '0;
     end
   end
 
@@ -706,6 +710,7 @@ module tmw_axi_downsize #(
       r_end_q   <= '0;
       r_final_q <= '0;
       r_resp_q  <= {NumIdLanes{RespExOkay}};
+      r_filled_q <= '0;
     end else if (r_fire) begin
       r_first_q[rq_lane] <= r_final;
       r_addr_q[rq_lane]  <= r_next;
@@ -714,8 +719,10 @@ module tmw_axi_downsize #(
       if (r_wide_end) begin
         r_beat_q[rq_lane] <= r_final ? '0 : r_beat_q[rq_lane] + 1'b1;
         r_resp_q[rq_lane] <= RespExOkay;
+        r_filled_q[rq_lane] <= '0;
       end else begin
         r_resp_q[rq_lane] <= r_resp;
+        r_filled_q[rq_lane] <= r_filled_q[rq_lane] | r_take;
       end
     end
   end
@@ -749,7 +756,7 @@ module tmw_axi_downsize #(
       && r_final == (r_wide_end && r_beat_q[rq_lane] == rq_head.len));
   a_r_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && !r_hold |->
-      r_take == (r_split ? Ratio'(1) << r_group : '1));
+      r_take == Ratio'(1) << r_group && (r_filled_q[rq_lane] & r_take) == '0);
   a_r_last_on_wide_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && !r_hold && r_slice.last |-> r_wide_end);
   a_wide_w_last :

@@ -11,6 +11,10 @@ module tb_axi_master #(
   parameter longint unsigned Span = 64'h4000,
   parameter int unsigned SlaveW = DataW,  // data width at the converter's slave port
   parameter int unsigned PackBytes = 64,  // most bytes of a burst packed for a wider slave
+  // Read data lanes in groups of this many bytes, each carried whole by one beat of the
+  // narrower slave or not at all. A group that holds no byte of the beat must read zero.
+  // 0 turns the check off.
+  parameter int unsigned ZeroGroupBytes = 0,
   parameter string Name = "master"
 ) (
   input  logic clk_i,
@@ -25,6 +29,7 @@ module tb_axi_master #(
 
   localparam int unsigned Bytes = DataW / 8;
   localparam int unsigned MaxSize = $clog2(Bytes);
+  localparam int unsigned GroupBytes = (ZeroGroupBytes == 0) ? Bytes : ZeroGroupBytes;
 
   class txn_t;
     bit                   write;
@@ -428,6 +433,15 @@ module tb_axi_master #(
               fail($sformatf("read ID %0d at %0h size %0d len %0d burst %0d beat %0d lane %0d: %02h, expected %02h",
                              id, t.addr, t.size, t.len, t.burst, t.beat, lane,
                              rsp_i.r.data[8*lane+:8], t.data[t.beat][8*lane+:8]));
+              break;
+            end
+          end
+          for (int g = 0; ZeroGroupBytes != 0 && g < Bytes / GroupBytes; g++) begin
+            if (t.strb[t.beat][g*GroupBytes+:GroupBytes] == '0
+                && rsp_i.r.data[8*GroupBytes*g+:8*GroupBytes] !== '0) begin
+              fail($sformatf("read ID %0d at %0h size %0d len %0d burst %0d beat %0d: lanes %0d to %0d carry no byte of the beat and read %h, expected zero",
+                             id, t.addr, t.size, t.len, t.burst, t.beat, g * GroupBytes,
+                             (g + 1) * GroupBytes - 1, rsp_i.r.data[8*GroupBytes*g+:8*GroupBytes]));
               break;
             end
           end

@@ -97,7 +97,7 @@ module tb_width;
   ini128_rsp_t down256_slave_rsp;
 
   tb_axi_master #(.req_t(ini256_req_t), .rsp_t(ini256_rsp_t), .DataW(256), .IdW(4), .NumIds(6),
-                  .NumTxns(NumTxns), .SlaveW(128), .Name("down256 master")) u_down256_master (
+                  .NumTxns(NumTxns), .SlaveW(128), .ZeroGroupBytes(16), .Name("down256 master")) u_down256_master (
     .clk_i(clk), .rst_ni(rst_n), .req_o(down256_master_req), .rsp_i(down256_master_rsp),
     .done_o(done[2]), .errors_o(master_errors[2]));
 
@@ -135,7 +135,7 @@ module tb_width;
   tgt64_rsp_t  down128_slave_rsp;
 
   tb_axi_master #(.req_t(tgt128_req_t), .rsp_t(tgt128_rsp_t), .DataW(128), .IdW(8), .NumIds(10),
-                  .NumTxns(NumTxns), .SlaveW(64), .Name("down128 master")) u_down128_master (
+                  .NumTxns(NumTxns), .SlaveW(64), .ZeroGroupBytes(8), .Name("down128 master")) u_down128_master (
     .clk_i(clk), .rst_ni(rst_n), .req_o(down128_master_req), .rsp_i(down128_master_rsp),
     .done_o(done[3]), .errors_o(master_errors[3]));
 
