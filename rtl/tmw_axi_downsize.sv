@@ -332,6 +332,7 @@ module tmw_axi_downsize #(
   typedef struct packed {
     logic [IdW-1:0]   id;
     logic [LaneW-1:0] lane;
+    logic             known;  // a write of the ID is open
     logic [1:0]       resp;
   } b_t;
 
@@ -345,6 +346,7 @@ module tmw_axi_downsize #(
   logic       b_final;
   logic       b_next_final;
   logic       b_fire;
+  logic       b_take;        // a response of an open write left the slice
   logic [1:0] b_resp;
   logic [NumIdLanes-1:0][7:0] b_count_q;
   logic [NumIdLanes-1:0]      b_started_q;  // a response of the lane's head write was taken
@@ -355,6 +357,8 @@ module tmw_axi_downsize #(
   logic             b_hold;        // the slice's lane has that pop still to take
   logic [LaneW-1:0] bq_lookup_lane;
   logic [LaneW-1:0] rq_lookup_lane;
+  logic             bq_lookup_hit;
+  logic             rq_lookup_hit;
   // Status outputs of the queues that this converter does not need
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NumIdLanes-1:0] bq_lane_valid;
@@ -367,10 +371,12 @@ module tmw_axi_downsize #(
 
   // The lane of a response is looked up as it enters the slice, so the pop of the queue
   // behind the slice starts from a register. The lane of an ID stays put while it has a
-  // write in flight.
-  assign b_in.id   = narrow_rsp.b.id;
-  assign b_in.lane = bq_lookup_lane;
-  assign b_in.resp = narrow_rsp.b.resp;
+  // write in flight. A response whose ID has no open write passes unchanged and leaves the
+  // queue alone, so the target interface counts it and drops it.
+  assign b_in.id    = narrow_rsp.b.id;
+  assign b_in.lane  = bq_lookup_lane;
+  assign b_in.known = bq_lookup_hit;
+  assign b_in.resp  = narrow_rsp.b.resp;
 
   tmw_skid_buffer #(
     .data_t(b_t)
@@ -404,6 +410,7 @@ module tmw_axi_downsize #(
     .head_lane_i  (b_slice.lane),
     .lookup_id_i  (narrow_rsp.b.id),
     .lookup_lane_o(bq_lookup_lane),
+    .lookup_hit_o (bq_lookup_hit),
     .head_valid_o (bq_head_valid),
     .head_lane_o  (bq_lane),
     .head_data_o  (bq_head),
@@ -422,21 +429,23 @@ module tmw_axi_downsize #(
   assign b_resp  = merge_resp(b_resp_q[bq_lane], b_slice.resp);
   // No write is open at the slave while the OKAY of a failed exclusive is owed
   assign wide_rsp.b.id    = drop_b_q ? drop_id_q : b_slice.id;
-  assign wide_rsp.b.resp  = drop_b_q ? RespOkay : b_resp;
-  assign wide_rsp.b_valid = drop_b_q || (b_slice_valid && b_final && !b_hold);
-  assign b_slice_ready = !b_hold && (b_final ? wide_req.b_ready : 1'b1);
+  assign wide_rsp.b.resp  = drop_b_q ? RespOkay : b_slice.known ? b_resp : b_slice.resp;
+  assign wide_rsp.b_valid = drop_b_q || (b_slice_valid && (b_final || !b_slice.known) && !b_hold);
+  assign b_slice_ready = !b_hold && (b_final || !b_slice.known ? wide_req.b_ready : 1'b1);
   assign b_fire = b_slice_valid && b_slice_ready;
+  assign b_take = b_fire && b_slice.known;
 
   // The write queue pops a cycle after the last response of a write, so its pop starts from
-  // a register. A response of the same lane waits that cycle for the next head.
-  assign b_hold = b_pop_q && b_slice.lane == b_pop_lane_q;
+  // a register. A response of the same lane waits that cycle for the next head, and an
+  // unknown one waits while the OKAY of a failed exclusive is on offer.
+  assign b_hold = b_slice.known ? b_pop_q && b_slice.lane == b_pop_lane_q : drop_b_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_pop_q      <= 1'b0;
       b_pop_lane_q <= '0;
     end else begin
-      b_pop_q      <= b_fire && b_final;
+      b_pop_q      <= b_take && b_final;
       b_pop_lane_q <= bq_lane;
     end
   end
@@ -447,7 +456,7 @@ module tmw_axi_downsize #(
       b_started_q <= '0;
       b_final_q <= '0;
       b_resp_q  <= {NumIdLanes{RespExOkay}};
-    end else if (b_fire) begin
+    end else if (b_take) begin
       b_count_q[bq_lane] <= b_final ? '0 : b_count_q[bq_lane] + 1'b1;
       b_started_q[bq_lane] <= !b_final;
       b_final_q[bq_lane] <= b_next_final;
@@ -527,10 +536,12 @@ module tmw_axi_downsize #(
   // READ DATA
   // Narrow beats of one wide beat gather in a buffer of their ID's lane, so the slave
   // may interleave reads of different IDs. A group that no beat of the wide beat carried
-  // is zero.
+  // is zero. A beat whose ID has no open read passes as one wide beat with its own RLAST
+  // and leaves the queue alone.
   typedef struct packed {
     logic [IdW-1:0]     id;
     logic [LaneW-1:0]   lane;
+    logic               known;  // a read of the ID is open
     logic [NarrowW-1:0] data;
     logic [1:0]         resp;
     logic               last;
@@ -570,12 +581,14 @@ module tmw_axi_downsize #(
   logic                               r_pop_q;       // a read ended, its entry leaves now
   logic [LaneW-1:0]                   r_pop_lane_q;
   logic                               r_hold;        // the slice's lane has that pop still to take
+  logic                               r_take_beat;   // a beat of an open read left the slice
 
-  assign r_in.id   = narrow_rsp.r.id;
-  assign r_in.lane = rq_lookup_lane;
-  assign r_in.data = narrow_rsp.r.data;
-  assign r_in.resp = narrow_rsp.r.resp;
-  assign r_in.last = narrow_rsp.r.last;
+  assign r_in.id    = narrow_rsp.r.id;
+  assign r_in.lane  = rq_lookup_lane;
+  assign r_in.known = rq_lookup_hit;
+  assign r_in.data  = narrow_rsp.r.data;
+  assign r_in.resp  = narrow_rsp.r.resp;
+  assign r_in.last  = narrow_rsp.r.last;
 
   tmw_skid_buffer #(
     .data_t(narrow_r_t)
@@ -617,6 +630,7 @@ module tmw_axi_downsize #(
     .head_lane_i  (r_slice.lane),
     .lookup_id_i  (narrow_rsp.r.id),
     .lookup_lane_o(rq_lookup_lane),
+    .lookup_hit_o (rq_lookup_hit),
     .head_valid_o (rq_head_valid),
     .head_lane_o  (rq_lane),
     .head_data_o  (rq_head),
@@ -671,7 +685,7 @@ module tmw_axi_downsize #(
       end
     end
     r_take = r_take_of[rq_lane];
-    r_keep = r_filled_q[rq_lane];
+    r_keep = r_slice.known ? r_filled_q[rq_lane] : '0;
 
     for (int g = 0; g < Ratio; g++) begin
       r_data[g*NarrowW+:NarrowW] = r_take[g] ? r_slice.data
@@ -681,23 +695,24 @@ module tmw_axi_downsize #(
 
   assign wide_rsp.r.id    = r_slice.id;
   assign wide_rsp.r.data  = r_data;
-  assign wide_rsp.r.resp  = r_resp;
-  assign wide_rsp.r.last  = r_final;
-  assign wide_rsp.r_valid = r_slice_valid && r_wide_end && !r_hold;
-  assign r_slice_ready = !r_hold && (r_wide_end ? wide_req.r_ready : 1'b1);
+  assign wide_rsp.r.resp  = r_slice.known ? r_resp : r_slice.resp;
+  assign wide_rsp.r.last  = r_slice.known ? r_final : r_slice.last;
+  assign wide_rsp.r_valid = r_slice_valid && (r_wide_end || !r_slice.known) && !r_hold;
+  assign r_slice_ready = !r_hold && (r_wide_end || !r_slice.known ? wide_req.r_ready : 1'b1);
   assign r_fire = r_slice_valid && r_slice_ready;
+  assign r_take_beat = r_fire && r_slice.known;
 
   // The read queue pops a cycle after the last beat of a read, so the pop and the new head
   // copy start from registers. A beat of the same lane waits that cycle, which costs one
   // cycle between two reads of one ID that follow each other at once.
-  assign r_hold = r_pop_q && r_slice.lane == r_pop_lane_q;
+  assign r_hold = r_slice.known && r_pop_q && r_slice.lane == r_pop_lane_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r_pop_q      <= 1'b0;
       r_pop_lane_q <= '0;
     end else begin
-      r_pop_q      <= r_fire && r_final;
+      r_pop_q      <= r_take_beat && r_final;
       r_pop_lane_q <= rq_lane;
     end
   end
@@ -711,7 +726,7 @@ module tmw_axi_downsize #(
       r_final_q <= '0;
       r_resp_q  <= {NumIdLanes{RespExOkay}};
       r_filled_q <= '0;
-    end else if (r_fire) begin
+    end else if (r_take_beat) begin
       r_first_q[rq_lane] <= r_final;
       r_addr_q[rq_lane]  <= r_next;
       r_end_q[rq_lane]   <= r_next_end;
@@ -728,7 +743,7 @@ module tmw_axi_downsize #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (r_fire && !r_wide_end) begin
+    if (r_take_beat && !r_wide_end) begin
       r_buffer_q[rq_lane][r_group*NarrowW+:NarrowW] <= r_slice.data;
     end
   end
@@ -745,26 +760,30 @@ module tmw_axi_downsize #(
 
   a_b_final_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      b_slice_valid && !b_hold |-> b_final == (b_count_q[bq_lane] == bq_head[8:1]));
+      b_slice_valid && b_slice.known && !b_hold |-> b_final == (b_count_q[bq_lane] == bq_head[8:1]));
   a_b_known_id :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_slice_valid |-> bq_head_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_slice_valid && b_slice.known |->
+      bq_head_valid && bq_lane_id[b_slice.lane] == b_slice.id);
   a_r_known_id :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid |-> rq_head_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && r_slice.known |->
+      rq_head_valid && rq_lane_id[r_slice.lane] == r_slice.id);
   a_r_flags_ahead :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && !r_hold |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && r_slice.known && !r_hold |->
       r_wide_end == (!r_split || ends_container(r_addr, rq_head.size))
       && r_final == (r_wide_end && r_beat_q[rq_lane] == rq_head.len));
   a_r_take :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && !r_hold |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && r_slice.known && !r_hold |->
       r_take == Ratio'(1) << r_group && (r_filled_q[rq_lane] & r_take) == '0);
   a_r_last_on_wide_end :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && !r_hold && r_slice.last |-> r_wide_end);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      r_slice_valid && r_slice.known && !r_hold && r_slice.last |-> r_wide_end);
   a_wide_w_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wide_req.w_valid && wide_rsp.w_ready && !drop_w_q |-> wide_req.w.last == (w_piece_end && wq_head.last_piece));
   a_failed_exclusive_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      drop_w_q || drop_b_q |-> !narrow_req.aw_valid && !narrow_req.w_valid && !b_slice_valid && bq_empty);
+      drop_w_q || drop_b_q |-> !narrow_req.aw_valid && !narrow_req.w_valid
+      && !(b_slice_valid && b_slice.known) && bq_empty);
   a_drop_only_when_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       aw_drop_take || (drop_w_q && wide_req.w_valid && wide_rsp.w_ready) |-> narrow_open_i);

@@ -299,11 +299,14 @@ module tmw_axi_upsize #(
   // The lane of a beat is looked up as it enters the slice, so the pop of the read queue
   // behind the slice starts from a register. The lane of an ID stays put while it has a read
   // in flight. The slice also keeps the wide port free of paths from ID to ready.
+  // A beat whose ID has no open read passes as one narrow beat with its own RLAST and leaves
+  // the queue alone, so the target interface counts it and drops it.
   localparam int unsigned LaneW = (NumIdLanes > 1) ? $clog2(NumIdLanes) : 1;
 
   typedef struct packed {
     logic [IdW-1:0]   id;
     logic [LaneW-1:0] lane;
+    logic             known;  // a read of the ID is open
     logic [WideW-1:0] data;
     logic [1:0]       resp;
     logic             last;
@@ -314,12 +317,14 @@ module tmw_axi_upsize #(
   logic    r_slice_valid;
   logic    r_slice_ready;
   logic [LaneW-1:0] rq_lookup_lane;
+  logic    rq_lookup_hit;
 
-  assign r_in.id   = wide_rsp_i.r.id;
-  assign r_in.lane = rq_lookup_lane;
-  assign r_in.data = wide_rsp_i.r.data;
-  assign r_in.resp = wide_rsp_i.r.resp;
-  assign r_in.last = wide_rsp_i.r.last;
+  assign r_in.id    = wide_rsp_i.r.id;
+  assign r_in.lane  = rq_lookup_lane;
+  assign r_in.known = rq_lookup_hit;
+  assign r_in.data  = wide_rsp_i.r.data;
+  assign r_in.resp  = wide_rsp_i.r.resp;
+  assign r_in.last  = wide_rsp_i.r.last;
 
   tmw_skid_buffer #(
     .data_t(wide_r_t)
@@ -379,10 +384,11 @@ module tmw_axi_upsize #(
     .head_lane_i  (r_slice.lane),
     .lookup_id_i  (wide_rsp_i.r.id),
     .lookup_lane_o(rq_lookup_lane),
+    .lookup_hit_o (rq_lookup_hit),
     .head_valid_o (rq_head_valid),
     .head_lane_o  (rq_lane),
     .head_data_o  (rq_head),
-    .pop_i        (r_fire && r_last),
+    .pop_i        (r_fire && r_last && r_slice.known),
     .pop_lane_i   ('0),
     .lane_valid_o (rq_lane_valid),
     .lane_id_o    (rq_lane_id),
@@ -419,10 +425,10 @@ module tmw_axi_upsize #(
   assign r_out.id   = r_slice.id;
   assign r_out.data = r_slice.data[r_addr[WideOffW-1:NarrowOffW]*NarrowW+:NarrowW];
   assign r_out.resp = r_slice.resp;
-  assign r_out.last = r_last;
+  assign r_out.last = r_slice.known ? r_last : r_slice.last;
 
   assign r_fire = r_slice_valid && r_out_ready;
-  assign r_slice_ready = r_out_ready && r_end;
+  assign r_slice_ready = r_out_ready && (r_end || !r_slice.known);
 
   tmw_skid_buffer #(
     .data_t(narrow_r_t)
@@ -449,7 +455,7 @@ module tmw_axi_upsize #(
       r_beat_q  <= '0;
       r_end_q   <= '0;
       r_last_q  <= '0;
-    end else if (r_fire) begin
+    end else if (r_fire && r_slice.known) begin
       r_first_q[rq_lane] <= r_last;
       r_addr_q[rq_lane]  <= r_next;
       r_beat_q[rq_lane]  <= r_last ? '0 : r_next_beat;
@@ -475,15 +481,16 @@ module tmw_axi_upsize #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       narrow_req_i.ar_valid |-> int'(narrow_req_i.ar.size) <= NarrowOffW);
   a_r_known_id :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid |-> rq_head_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && r_slice.known |->
+      rq_head_valid && rq_lane_id[r_slice.lane] == r_slice.id);
   a_r_end_ahead :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && r_slice.known |->
       r_end == (!rq_head.pack || r_last || ends_wide(r_addr, rq_head.size)));
   a_r_last_ahead :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && rq_head.pack |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && r_slice.known && rq_head.pack |->
       r_last == (r_beat_q[rq_lane] == rq_head.len));
   a_r_packed_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && rq_head.pack |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && r_slice.known && rq_head.pack |->
       (r_last == (r_slice.last && r_end)));
   a_w_rows_fit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -28,6 +28,7 @@ module tmw_id_queue #(
   input  logic [LaneW-1:0]              head_lane_i,
   input  logic [IdW-1:0]                lookup_id_i,
   output logic [LaneW-1:0]              lookup_lane_o,
+  output logic                          lookup_hit_o,   // lookup_id_i has a lane or a staged push
   output logic                          head_valid_o,
   output logic [LaneW-1:0]              head_lane_o,
   output data_t                         head_data_o,
@@ -158,6 +159,7 @@ module tmw_id_queue #(
     assign head_lane_o = HeadByLane ? head_lane_i : lane_t'(head_id_i);
     assign head_valid_o = lane_valid_q[head_lane_o];
     assign lookup_lane_o = lane_t'(lookup_id_i);
+    assign lookup_hit_o = lane_valid_q[lookup_lane_o] || (PushRegister && push && push_id == lookup_id_i);
     assign full_lanes = 1'b0;
   end else begin : g_cam
     logic  lane_free_any;
@@ -167,6 +169,7 @@ module tmw_id_queue #(
     logic  head_match;
     lane_t head_match_lane;
     lane_t lookup_match_lane;
+    logic  lookup_match;
 
     always_comb begin
       lane_free_any = 1'b0;
@@ -225,8 +228,10 @@ module tmw_id_queue #(
       head_match = 1'b0;
       head_match_lane = '0;
       lookup_match_lane = '0;
+      lookup_match = 1'b0;
       for (int l = 0; l < NumLanes; l++) begin
         if (lane_valid_q[l] && lane_id_q[l] == lookup_id_i) begin
+          lookup_match = 1'b1;
           lookup_match_lane = lane_t'(l);
         end
         if (match_hot[l]) begin
@@ -246,6 +251,7 @@ module tmw_id_queue #(
     // A staged push owns the lane it will enter
     assign lookup_lane_o = PushRegister && push && push_id == lookup_id_i ? push_lane
         : lookup_match_lane;
+    assign lookup_hit_o = lookup_match || (PushRegister && push && push_id == lookup_id_i);
     // Full does not look at the pushed ID, so no path runs from an AXI ID to a ready. A staged
     // push may need a lane of its own, so one more must be free to take another.
     assign full_lanes = !lane_free_any || (PushRegister && push && !lane_free_two);

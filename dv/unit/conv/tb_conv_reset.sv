@@ -1,4 +1,5 @@
-// The target chain of one port width under fabric resets that fall while requests wait in the converter or the slices.
+// The target chain of one port width under fabric resets that fall while requests wait in the converter or the slices,
+// and with +unexpected under responses of the slave that match no request.
 module tb_conv_reset;
   timeunit 1ps; timeprecision 1ps;
 
@@ -184,6 +185,15 @@ module tb_conv_reset;
   int           w_beat = 0;
   int           r_beat = 0;
   int           executed_writes = 0;
+  int           slave_aw_taken = 0;
+  // Responses that match no request, offered ahead of the slave's own, and holds on the
+  // slave's own responses
+  logic [IdW-1:0] inject_b[$];
+  burst_t       inject_r[$];
+  bit           hold_b = 1'b0;
+  bit           hold_r = 1'b0;
+  bit           b_injected = 1'b0;  // the B on offer comes from inject_b
+  bit           r_injected = 1'b0;  // the R burst on offer comes from inject_r
 
   function automatic byte unsigned memory_byte(longint unsigned addr);
     return memory.exists(addr) ? memory[addr] : tb_axi_util_pkg::initial_byte(addr);
@@ -193,21 +203,25 @@ module tb_conv_reset;
     return tb_axi_util_pkg::beat_addr(b.addr, b.size, b.len, b.burst, n) / RowBytes * RowBytes;
   endfunction
 
-  // The outputs are registered, so the model never races the design at an edge
+  // The outputs are registered, so the model never races the design at an edge. A burst
+  // keeps its source until its last beat.
   function automatic port_rsp_t slave_response();
     port_rsp_t rsp = '0;
     rsp.aw_ready = aw_wait >= aw_stall;
     rsp.ar_ready = ar_wait >= ar_stall;
     rsp.w_ready  = slave_writes.size() != 0;
-    rsp.b_valid  = b_queue.size() != 0;
-    if (b_queue.size() != 0) rsp.b.id = b_queue[0];
+    b_injected   = inject_b.size() != 0;
+    rsp.b_valid  = b_injected || (!hold_b && b_queue.size() != 0);
+    if (rsp.b_valid) rsp.b.id = b_injected ? inject_b[0] : b_queue[0];
     rsp.b.resp   = RespOkay;
-    rsp.r_valid  = slave_reads.size() != 0;
-    if (slave_reads.size() != 0) begin
-      rsp.r.id   = slave_reads[0].id;
-      rsp.r.last = r_beat == slave_reads[0].len;
+    if (r_beat == 0) r_injected = inject_r.size() != 0;
+    rsp.r_valid  = r_injected || (!hold_r && slave_reads.size() != 0);
+    if (rsp.r_valid) begin
+      burst_t burst = r_injected ? inject_r[0] : slave_reads[0];
+      rsp.r.id   = burst.id;
+      rsp.r.last = r_beat == burst.len;
       for (int b = 0; b < RowBytes; b++) begin
-        rsp.r.data[8*b+:8] = memory_byte(beat_row(slave_reads[0], r_beat) + longint'(b));
+        rsp.r.data[8*b+:8] = memory_byte(beat_row(burst, r_beat) + longint'(b));
       end
     end
     rsp.r.resp = RespOkay;
@@ -218,11 +232,13 @@ module tb_conv_reset;
     if (!ep_rst_n) begin
       aw_wait = 0;
       ar_wait = 0;
+      r_beat = 0;
       port_rsp <= '0;
     end else begin
       aw_wait = !port_req.aw_valid || port_rsp.aw_ready ? 0 : aw_wait + 1;
       ar_wait = !port_req.ar_valid || port_rsp.ar_ready ? 0 : ar_wait + 1;
       if (port_req.aw_valid && port_rsp.aw_ready) begin
+        slave_aw_taken++;
         slave_writes.push_back('{port_req.aw.addr, port_req.aw.len, port_req.aw.size,
                                  port_req.aw.burst, port_req.aw.id});
       end
@@ -245,14 +261,18 @@ module tb_conv_reset;
           w_beat++;
         end
       end
-      if (port_rsp.b_valid && port_req.b_ready) void'(b_queue.pop_front());
+      if (port_rsp.b_valid && port_req.b_ready) begin
+        if (b_injected) void'(inject_b.pop_front());
+        else void'(b_queue.pop_front());
+      end
       if (port_req.ar_valid && port_rsp.ar_ready) begin
         slave_reads.push_back('{port_req.ar.addr, port_req.ar.len, port_req.ar.size,
                                 port_req.ar.burst, port_req.ar.id});
       end
       if (port_rsp.r_valid && port_req.r_ready) begin
         if (port_rsp.r.last) begin
-          void'(slave_reads.pop_front());
+          if (r_injected) void'(inject_r.pop_front());
+          else void'(slave_reads.pop_front());
           r_beat = 0;
         end else begin
           r_beat++;
@@ -315,18 +335,49 @@ module tb_conv_reset;
     port_rsp_q <= port_rsp;
   end
 
-  // Every request the crossing issues toward the converter is answered exactly once
+  // Every request the crossing issues toward the converter is answered exactly once. A
+  // response of an ID and channel with no request open here is counted apart.
   int issued_writes = 0;
   int answered_writes = 0;
   int issued_reads = 0;
   int answered_reads = 0;
+  int stray_b_at_crossing = 0;
+  int stray_r_at_crossing = 0;      // beats
+  int open_writes[logic [IdW-1:0]];
+  int open_reads[logic [IdW-1:0]];
+  bit stray_burst[logic [IdW-1:0]];  // an R burst of no open read is under way
 
   always @(posedge ep_clk) begin
     if (ep_rst_n) begin
-      if (ep_req.aw_valid && ep_rsp.aw_ready) issued_writes++;
-      if (ep_rsp.b_valid && ep_req.b_ready) answered_writes++;
-      if (ep_req.ar_valid && ep_rsp.ar_ready) issued_reads++;
-      if (ep_rsp.r_valid && ep_req.r_ready && ep_rsp.r.last) answered_reads++;
+      if (ep_req.aw_valid && ep_rsp.aw_ready) begin
+        issued_writes++;
+        open_writes[ep_req.aw.id] = open_writes.exists(ep_req.aw.id) ? open_writes[ep_req.aw.id] + 1 : 1;
+      end
+      if (ep_rsp.b_valid && ep_req.b_ready) begin
+        if (open_writes.exists(ep_rsp.b.id) && open_writes[ep_rsp.b.id] > 0) begin
+          open_writes[ep_rsp.b.id]--;
+          answered_writes++;
+        end else begin
+          stray_b_at_crossing++;
+        end
+      end
+      if (ep_req.ar_valid && ep_rsp.ar_ready) begin
+        issued_reads++;
+        open_reads[ep_req.ar.id] = open_reads.exists(ep_req.ar.id) ? open_reads[ep_req.ar.id] + 1 : 1;
+      end
+      if (ep_rsp.r_valid && ep_req.r_ready) begin
+        if (!stray_burst.exists(ep_rsp.r.id)
+            && open_reads.exists(ep_rsp.r.id) && open_reads[ep_rsp.r.id] > 0) begin
+          if (ep_rsp.r.last) begin
+            open_reads[ep_rsp.r.id]--;
+            answered_reads++;
+          end
+        end else begin
+          stray_r_at_crossing++;
+          if (ep_rsp.r.last) stray_burst.delete(ep_rsp.r.id);
+          else stray_burst[ep_rsp.r.id] = 1'b1;
+        end
+      end
     end
   end
 
@@ -337,6 +388,27 @@ module tb_conv_reset;
   tgt128_req_t  fab_drive;
 
   assign fab_req = fab_rst_n ? fab_drive : '0;
+
+  // Responses that reach the fabric side, per ID
+  int fab_b_seen[logic [IdW-1:0]];
+  int fab_r_seen[logic [IdW-1:0]];  // beats
+
+  always @(posedge fab_clk) begin
+    if (fab_rst_n && fab_rsp.b_valid && fab_req.b_ready) begin
+      fab_b_seen[fab_rsp.b.id] = fab_b_seen.exists(fab_rsp.b.id) ? fab_b_seen[fab_rsp.b.id] + 1 : 1;
+    end
+    if (fab_rst_n && fab_rsp.r_valid && fab_req.r_ready) begin
+      fab_r_seen[fab_rsp.r.id] = fab_r_seen.exists(fab_rsp.r.id) ? fab_r_seen[fab_rsp.r.id] + 1 : 1;
+    end
+  end
+
+  function automatic int b_seen(logic [IdW-1:0] id);
+    return fab_b_seen.exists(id) ? fab_b_seen[id] : 0;
+  endfunction
+
+  function automatic int r_seen(logic [IdW-1:0] id);
+    return fab_r_seen.exists(id) ? fab_r_seen[id] : 0;
+  endfunction
 
   function automatic byte unsigned reference_byte(longint unsigned addr);
     return reference.exists(addr) ? reference[addr] : tb_axi_util_pkg::initial_byte(addr);
@@ -524,6 +596,164 @@ module tb_conv_reset;
     return 1'b0;
   endfunction
 
+  // RESPONSES THAT MATCH NO REQUEST
+  // Requests of these runs use IDs below 0x30. Each response below matches no request, and
+  // must reach the fabric side once when the crossing is open and never while it drains,
+  // and leave the chain able to carry new requests, also after later fabric resets.
+  localparam logic [IdW-1:0] StrayB = 8'h37;
+  localparam logic [IdW-1:0] StrayR = 8'he7;
+  localparam logic [IdW-1:0] StrayBurst = 8'he8;
+  localparam logic [IdW-1:0] ReadOnly = 8'h21;  // a read of it is open when a B of it comes
+  localparam logic [IdW-1:0] Held = 8'h06;      // a write and a read held through a fabric reset
+  localparam int unsigned WaitCycles = 2000;    // fabric cycles for a response
+
+  int strays_b = 0;  // expected at the crossing's endpoint side
+  int strays_r = 0;
+
+  function automatic burst_t stray_read(logic [IdW-1:0] id, int beats);
+    return '{64'h8_0000, beats - 1, $clog2(RowBytes), int'(tb_axi_util_pkg::BurstIncr), id};
+  endfunction
+
+  task automatic offer_stray_b(logic [IdW-1:0] id);
+    inject_b.push_back(id);
+    strays_b++;
+  endtask
+
+  task automatic offer_stray_r(logic [IdW-1:0] id, int beats);
+    inject_r.push_back(stray_read(id, beats));
+    strays_r += beats;
+  endtask
+
+  task automatic wait_strays_taken(string what);
+    int cycles = 0;
+    while (inject_b.size() != 0 || inject_r.size() != 0) begin
+      @(posedge ep_clk);
+      if (++cycles == 1000) $fatal(1, "tb_conv_reset: %s: the slave's responses were not taken", what);
+    end
+    repeat (100) @(posedge fab_clk);
+  endtask
+
+  task automatic pulse_fabric_reset();
+    #($urandom_range(EpPeriod - 1));
+    fab_rst_raw_n = 1'b0;
+    repeat ($urandom_range(20, 2)) @(posedge fab_clk);
+    fab_rst_raw_n = 1'b1;
+  endtask
+
+  task automatic expect_seen(string what, int b_stray, int b_read_only, int r_stray, int r_burst);
+    if (b_seen(StrayB) != b_stray || b_seen(ReadOnly) != b_read_only
+        || r_seen(StrayR) != r_stray || r_seen(StrayBurst) != r_burst) begin
+      fail($sformatf("%s: the fabric side saw B %0d and %0d times, R %0d and %0d beats, expected %0d, %0d, %0d and %0d",
+                     what, b_seen(StrayB), b_seen(ReadOnly), r_seen(StrayR), r_seen(StrayBurst),
+                     b_stray, b_read_only, r_stray, r_burst));
+    end
+  endtask
+
+  // A write and its read back after the unexpected responses. A chain that no longer issues
+  // ends the run here.
+  task automatic ordinary_traffic(string what, longint unsigned addr);
+    byte unsigned seed = byte'($urandom);
+    int cycles = 0;
+    while (!fab_open) @(posedge fab_clk);
+    fab_write(addr, 4, Modifiable, seed, 4);
+    note_write(addr, 4, seed);
+    while (!fab_rsp.b_valid) begin
+      @(posedge fab_clk);
+      if (++cycles == WaitCycles) begin
+        $fatal(1, "tb_conv_reset: %s: a write got no response in %0d fabric cycles", what, WaitCycles);
+      end
+    end
+    if (fab_rsp.b.id != 4 || fab_rsp.b.resp != RespOkay) begin
+      fail($sformatf("%s: write answered with ID %h and response %0d", what, fab_rsp.b.id, fab_rsp.b.resp));
+    end
+    check_read(addr, 4, what);
+  endtask
+
+  task automatic run_unexpected();
+    longint unsigned area = 64'h20_0000;
+    int aw_before;
+
+    // The B and R offered at power-up arrive while the crossing drains
+    ordinary_traffic("after power-up", area);
+    expect_seen("after power-up", 0, 0, 0, 0);
+
+    // Idle chain, with one read open whose ID then gets a B
+    hold_r = 1'b1;
+    fab_read(area + 64'h100, 4, Device, ReadOnly);
+    while (slave_reads.size() == 0) @(posedge ep_clk);
+    offer_stray_b(StrayB);
+    offer_stray_b(ReadOnly);
+    offer_stray_r(StrayR, 1);
+    offer_stray_r(StrayBurst, 3);
+    wait_strays_taken("idle");
+    expect_seen("idle", 1, 1, 1, 3);
+    hold_r = 1'b0;
+    repeat (100) @(posedge fab_clk);
+    if (r_seen(ReadOnly) != 4) fail($sformatf("the open read gave %0d beats", r_seen(ReadOnly)));
+    ordinary_traffic("after responses on an idle chain", area + 64'h200);
+
+    // A fabric reset with nothing open
+    pulse_fabric_reset();
+    repeat (100) @(posedge ep_clk);
+    ordinary_traffic("after a fabric reset", area + 64'h300);
+
+    // A fabric reset while the slave holds a write and a read, and responses of no request
+    // during the drain. No new request may reach the slave before the held ones end.
+    hold_b = 1'b1;
+    hold_r = 1'b1;
+    fab_write(area + 64'h400, 4, Device, 8'h11, Held);
+    fab_read(area + 64'h400, 4, Device, Held);
+    while (b_queue.size() == 0 || slave_reads.size() == 0) @(posedge ep_clk);
+    pulse_fabric_reset();
+    while (!fab_open) @(posedge fab_clk);
+    offer_stray_b(StrayB);
+    offer_stray_r(StrayR, 1);
+    wait_strays_taken("drain");
+    aw_before = slave_aw_taken;
+    fork
+      fab_write(area + 64'h500, 4, Modifiable, 8'h22, 4);
+    join_none
+    repeat (300) @(posedge ep_clk);
+    if (slave_aw_taken != aw_before) begin
+      fail("a new write reached the slave before the requests issued before the fabric reset were answered");
+    end
+    expect_seen("drain", 1, 1, 1, 3);
+    hold_b = 1'b0;
+    hold_r = 1'b0;
+    wait fork;
+    note_write(area + 64'h500, 4, 8'h22);
+    begin
+      int cycles = 0;
+      while (!fab_rsp.b_valid) begin
+        @(posedge fab_clk);
+        if (++cycles == WaitCycles) $fatal(1, "tb_conv_reset: drain: the write after it got no response");
+      end
+    end
+    if (fab_rsp.b.id != 4 || fab_rsp.b.resp != RespOkay) fail("drain: the write after it was not answered OKAY");
+    check_read(area + 64'h500, 4, "after the drain");
+    if (b_seen(Held) != 0 || r_seen(Held) != 0) fail("a response of before the fabric reset reached the fabric side");
+
+    // Later resets
+    for (int i = 0; i < 3; i++) begin
+      pulse_fabric_reset();
+      repeat (100) @(posedge ep_clk);
+      ordinary_traffic($sformatf("after fabric reset %0d", i + 2), area + 64'h600 + longint'(64 * i));
+    end
+    expect_seen("end", 1, 1, 1, 3);
+
+    repeat (20) @(posedge ep_clk);
+    if (issued_writes != answered_writes || issued_reads != answered_reads) begin
+      fail($sformatf("%0d writes issued to the converter and %0d answered, %0d reads and %0d answered",
+                     issued_writes, answered_writes, issued_reads, answered_reads));
+    end
+    if (stray_b_at_crossing != strays_b || stray_r_at_crossing != strays_r) begin
+      fail($sformatf("the crossing saw %0d B and %0d R beats of no request, expected %0d and %0d",
+                     stray_b_at_crossing, stray_r_at_crossing, strays_b, strays_r));
+    end
+    $display("tb_conv_reset: %0d-bit port, %0d B and %0d R beats of no request, %0d writes and %0d reads answered",
+             PortW, strays_b, strays_r, answered_writes, answered_reads);
+  endtask
+
   initial begin
     tb_axi_util_pkg::seed_process("cases");
     fab_drive = '0;
@@ -534,9 +764,19 @@ module tb_conv_reset;
     ep_rst_raw_n = 1'b0;
     fab_rst_raw_n = 1'b0;
     repeat (4) @(posedge ep_clk);
+    if ($test$plusargs("unexpected")) begin
+      offer_stray_b(StrayB);
+      offer_stray_r(StrayR, 1);
+    end
     ep_rst_raw_n = 1'b1;
     fab_rst_raw_n = 1'b1;
     repeat (20) @(posedge ep_clk);
+    if ($test$plusargs("unexpected")) begin
+      run_unexpected();
+      if (errors == 0) $display("PASS tb_conv_reset");
+      else $fatal(1, "tb_conv_reset: %0d errors", errors);
+      $finish;
+    end
     for (int shape = 0; shape < 4; shape++) begin
       foreach (stalls[i]) begin
         for (int delay = 0; delay <= MaxDelay; delay++) begin
