@@ -341,15 +341,32 @@ The port side takes write data only for an address it holds, and it keeps up to
 two addresses. It packs the beats, and the address crosses together with the
 last run of its burst and the run count, so the endpoint side compares the W
 FIFO level with the runs it owes. The runs of one burst must fit the W FIFO
-(8 entries), which every piece of the target interface does. The endpoint side
-counts the reads and writes open at the slave.
+(8 entries), which every piece of the target interface does.
+
+The endpoint side counts the reads and writes open at the slave, per channel
+and ID. Each channel has 16 lanes, and a lane holds one open ID with its count.
+A B, or an R beat with RLAST, closes a request only when a lane of its channel
+holds its ID. Any other response matches no request and leaves the counts
+alone. Outside a drain it passes to the target interface like every response,
+and the interface counts it in ``CNT_TGT_UNEXPECTED_RSP`` and drops it
+(Interface note, Responses that match no request). R beats without RLAST are
+not looked up.
+
+* The handshake and ID of each request and response are registered, and the
+  lanes are matched and updated a cycle later, which keeps the ID compare off
+  the port. The counts therefore fall a cycle after the response.
+* A request with an ID that has no lane is offered only while three lanes of
+  its channel are free, because up to three issues are not yet in the lanes
+  that the free count sees. Sixteen lanes let 14 IDs per channel be open at
+  once, and more requests of an open ID need no lane.
 
 When the endpoint side goes down, the side enters drain:
 
 * an address already offered stays offered until it is taken,
 * the bursts already issued are finished, because the W FIFO keeps its entries
   while data is owed,
-* responses of the slave are taken and dropped,
+* responses of the slave are taken and dropped, including one that matches
+  no request, which is not counted,
 * no new request leaves, from the first endpoint edge of a fabric reset,
 * after a fabric reset, requests still queued on the endpoint side and the
   write data of writes not issued are taken and dropped, so they cannot block
@@ -445,6 +462,12 @@ downsizer, so the pop behind the slice starts from a register and not from an
 ID compare over the lanes. Whether a narrow read beat ends its wide beat or its
 burst is kept per ID a beat ahead, so the pop of the read queue waits for no
 address arithmetic.
+
+Write responses pass unchanged. A wide read beat whose ID has neither a lane
+nor a staged push in the read queue matches no request. It is marked so as it
+enters the slice, leaves as one narrow beat with its own RLAST, and touches
+neither the read queue nor the per-ID state. The target interface then counts
+it and drops it.
 
 The read queue takes its push into a register and enters it in the next
 cycle, because the read address comes from the port and would otherwise reach
@@ -561,10 +584,17 @@ on every piece taken, and the copy of the wide AR follows the port while the
 splitter is idle. The port's valid then drives a few flops instead of the
 enables of the whole address.
 
-Which groups of a wide R beat take the narrow beat in the slice is worked out
+A narrow beat fills the group of the wide beat that its address selects. The
+groups gathered earlier in the same wide beat come from the lane's buffer, and
+every other group is zero. Each lane keeps a mask of the groups its buffer
+holds for the current wide beat, cleared when the wide beat leaves. A wide
+beat therefore never carries data of an earlier read of its ID, neither in
+the groups outside a narrow beat nor below an unaligned start.
+
+Which group of a wide R beat takes the narrow beat in the slice is worked out
 for every lane from its head copy, its first-beat flag and its address
 register, and the slice's lane selects the result beside the lane's buffer.
-Selecting the head copy first put the size and address decode behind the lane
+Selecting the head copy first put the address decode behind the lane
 multiplexer, ahead of a select that loads every data bit of the wide port.
 
 The lane of each R and B response is looked up as the response enters its
@@ -575,6 +605,13 @@ the lane is held until the last burst of the ID has been answered. Both
 queues also take their push into a register as in the upsizer, and the lookup
 answers with the lane that a staged push will enter, so a response that
 arrives in the cycle after its address still finds its lane.
+
+A B or R beat whose ID has neither a lane nor a staged push in its queue
+matches no request. It is marked so in its slice and passes to the wide side
+unchanged, an R beat as one wide beat with its own RLAST and its data in one
+group. It leaves the queues and the per-ID state alone, so the target
+interface of a 64-bit port counts it and drops it. Such a B waits in its slice
+while the OKAY of a failed exclusive write is on offer.
 
 Both queues pop one cycle after the last beat of a read or the last response
 of a write has left. The pop and its lane are registered, so the new head
@@ -761,7 +798,9 @@ the pool does not drive the enables of the pool.
 
 With ``HeadByLane`` set the user names the lane of the head it pops, found a
 cycle ahead on ``lookup_id_i``, and the lookup answers with the lane of a
-staged push of the same ID. With ``PopByLane`` set the pop takes its lane from
+staged push of the same ID. ``lookup_hit_o`` tells whether the looked-up ID
+has a lane or a staged push, which the converters use to find responses that
+match no request. With ``PopByLane`` set the pop takes its lane from
 ``pop_lane_i`` rather than from the head lane, for a user that registers its
 pop and reads another lane's head meanwhile. The head copies of all lanes are
 also outputs (``lane_data_o``), for a user that decodes every lane before its
@@ -846,8 +885,16 @@ Verification
        downsizers, are cut (read OKAY, write OKAY with memory unchanged); at
        the upsizers, modifiable INCR bursts in full beats and the beat count
        of the packing rule, with unaligned starts, narrow sizes, sparse
-       strobes and bursts that end inside a wide beat; every ready signal of
-       both ports low in reset
+       strobes and bursts that end inside a wide beat; at the downsizers,
+       every group of the narrow width that holds no byte of a read beat
+       reads zero; every ready signal of both ports low in reset
+   * - ``tb_down_lanes``
+     - the downsizer of a 256-bit initiator port against a slave that
+       returns data only in the lanes of its beat: a 4-byte read at
+       ``0x9_0000_0018``, a 1-byte read of size 5 at ``0x15bf`` before and
+       after a read of ``0x1580``, and 2,000 random reads of every size,
+       burst type and alignment; every lane of every wide beat checked, the
+       bytes of the beat against memory and all others against zero
    * - ``tb_conv_reset_*``
      - the target chain of a 256-bit port (crossing, upsizer with packing,
        port slices), and with ``_64`` and ``_128`` that of a 64-bit port
@@ -864,6 +911,16 @@ Verification
        write data at the port without its address, exactly one response at
        the crossing for every request it issued, and a write and read after
        the reset that complete with OKAY and the written data
+   * - ``tb_conv_unexpected_*``
+     - the three chains of ``tb_conv_reset_*`` under B and R beats that match
+       no request: during the drain after power-up; on an idle chain (a B of
+       an unused ID, a B of an ID with only a read open, an R beat with
+       RLAST and a burst of three); and during the drain after a fabric
+       reset that falls while the slave holds a write and a read; fabric
+       resets of 2 to 20 cycles between and after; each response reaches the
+       fabric side once when the crossing is open and never in a drain, no
+       new request reaches the slave before the held ones end, and a write
+       and its read back complete after every step
 
 Known gaps:
 
@@ -887,6 +944,10 @@ Known gaps:
 * The metastability hazard of the far reset at the ports (section Reset of the
   far side at the ports) is argued, not tested, and so is the single sampling
   flop of ``open_i`` in the target port slices (section Target port slices).
+* A response that matches no request and arrives while the target crossing
+  drains is dropped without a count in ``CNT_TGT_UNEXPECTED_RSP``. The
+  target interface may already hold new requests of the same ID in the
+  crossing, so passing it on could complete one of them.
 * ``tb_conv_reset_*`` drives one ID at a time and 64-byte INCR bursts of
   16-byte beats only, so the downsizer's split pieces and the upsizer's narrow
   and unaligned shapes meet a fabric reset only in the whole-fabric reset
