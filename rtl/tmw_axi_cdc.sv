@@ -259,6 +259,7 @@ module tmw_axi_cdc #(
     /* verilator lint_off UNUSEDSIGNAL */
     logic [IdW-1:0] rq_head_lane;
     logic [IdW-1:0] rq_lookup_lane;
+    logic           rq_lookup_hit;
     logic [NumIds-1:0][7:0] rq_lane_data;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [IdW-1:0] rq_head_id_q;  // the ID looked up in the table, a register
@@ -421,6 +422,7 @@ module tmw_axi_cdc #(
       .head_lane_i  ('0),
       .lookup_id_i  ('0),
       .lookup_lane_o(rq_lookup_lane),
+      .lookup_hit_o (rq_lookup_hit),
       .head_valid_o (rq_head_valid),
       .head_lane_o  (rq_head_lane),
       .head_data_o  (rq_head),
@@ -897,7 +899,7 @@ module tmw_axi_cdc #(
       a_lanes_hold_open :
       assert property (@(posedge mst_clk_i) disable iff (!mst_rst_ni)
           count_sum(lane_count_q) + int'(issue_q)
-          == int'(ch == 0 ? writes_open_q : reads_open_q));
+          == (ch == 0 ? int'(writes_open_q) : int'(reads_open_q)));
       // verilog_format: on
       /* verilator lint_on SYNCASYNCNET */
 `endif
