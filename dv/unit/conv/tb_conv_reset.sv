@@ -773,6 +773,13 @@ module tb_conv_reset;
     repeat (20) @(posedge ep_clk);
     if ($test$plusargs("unexpected")) begin
       run_unexpected();
+      // With +cut, fabric resets then cut requests that wait in the port slices, which are
+      // answered only once the slave has answered all it took
+      if ($test$plusargs("cut")) begin
+        for (int delay = 0; delay <= 4; delay++) run_case(OneWrite, delay, 30);
+        for (int delay = 0; delay <= 4; delay++) run_case(TwoReads, delay, 30);
+        if (cases_cut == 0) fail("no case cut a request");
+      end
       if (errors == 0) $display("PASS tb_conv_reset");
       else $fatal(1, "tb_conv_reset: %0d errors", errors);
       $finish;
