@@ -948,6 +948,12 @@ Known gaps:
   drains is dropped without a count in ``CNT_TGT_UNEXPECTED_RSP``. The
   target interface may already hold new requests of the same ID in the
   crossing, so passing it on could complete one of them.
+* The port slices answer a cut request only once their own count of requests
+  open at the slave is zero, and that count still falls on every B and every
+  RLAST. A response that matches no request wraps it, and the next fabric
+  reset that cuts a request in a slice then stops the port
+  (``tb_conv_unexpected_cut_*``, expected failure
+  ``slice-count-unexpected-rsp``).
 * ``tb_conv_reset_*`` drives one ID at a time and 64-byte INCR bursts of
   16-byte beats only, so the downsizer's split pieces and the upsizer's narrow
   and unaligned shapes meet a fabric reset only in the whole-fabric reset
