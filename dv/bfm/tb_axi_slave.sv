@@ -327,6 +327,27 @@ module tb_axi_slave #(
     end
   end
 
+  // UNEXPECTED RESPONSES
+  // A test can make the slave break the protocol with one B, or one R beat with RLAST, that
+  // answers no request. It is queued behind the responses already owed and leaves no record of
+  // an execution.
+  function automatic void send_stray_b(int unsigned id, logic [1:0] resp);
+    b_q.push_back('{id: id, resp: resp});
+  endfunction
+
+  function automatic void send_stray_r(int unsigned id, logic [1:0] resp);
+    rbeat_t r;
+    r.id = id;
+    r.resp = resp;
+    r.last = 1'b1;
+    for (int unsigned lane = 0; lane < DataBytes; lane++) r.data[lane*8+:8] = 8'($urandom);
+    r_q.push_back(r);
+  endfunction
+
+  function automatic int unsigned responses_queued();
+    return b_q.size() + r_q.size();
+  endfunction
+
   // HANDSHAKE RULES
   assert property (@(posedge clk_i) disable iff (!rst_n)
                    req_i.aw_valid && !rsp_o.aw_ready |=> req_i.aw_valid && $stable(req_i.aw))

@@ -271,6 +271,7 @@ module tb_top;
   `include "tb_tests_order.svh"
   `include "tb_tests_perf.svh"
   `include "tb_tests_probe.svh"
+  `include "tb_tests_release.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -324,6 +325,7 @@ module tb_top;
       "e2e": test_e2e();
       "excl_reset": test_excl_reset();
       "pair_order": test_pair_order();
+      "release": test_release();
       default: $error("tb_top: unknown test %s", test_name);
     endcase
     finish_test();
