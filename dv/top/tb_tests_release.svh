@@ -1,8 +1,4 @@
-// RELEASE CASES
-// Whole-fabric cases of the release list: restores under load, a router killed under its own
-// response, responses that match no request at the target ports, the zero lanes of a wide
-// read and a WRAP burst inside one 64-byte window.
-
+// REGISTERS
 localparam logic [15:0] RegUncorrTotal = 16'h3014;
 localparam logic [15:0] RegErrFirstSeq = 16'h3004;
 localparam logic [15:0] RegCntPortDied = 16'h3110;  // CNT_ROUTER_PORT_DIED, code 4
@@ -298,15 +294,17 @@ endtask
 // Tile 3 reads 2 KB from tile 8 in one burst, with link (2,2)-(2,3) and routers (1,0) and (3,3)
 // already killed. Router (3,0) is killed by register while a response packet of that read
 // passes its local output, every kill is lowered two cycles later and a restore follows after
-// 270 cycles. Tile 3 then reads tile 8 again and sends a critical write. The cut packet must
-// not be joined to the responses after the restore: every transaction must end once, with
-// correct data or one error response, without a hang or an assertion.
+// 270 cycles. From the restore write on, tile 3 reads tile 8 again with the ID of the cut read
+// and sends a critical write. The cut packet must not be joined to the responses after the
+// restore: at the local output every packet from then on begins with its own head, and every
+// transaction ends once, with correct data or one error response, without a hang or an
+// assertion.
 //
 // The response packets of the read reach the local output at a steady spacing. The register
 // write reaches the router's control input four cycles after the transfer starts, so the
-// transfer is started from the spacing of the first two heads to land two cycles after the
-// third head, inside that packet. The monitor checks that it did, and the test fails if the
-// stimulus missed the packet.
+// transfer is started from the spacing of the two heads before the cut packet to land two
+// cycles after its head (+cut_packet, default the third, and +cut_offset). The monitor checks
+// that it came inside the packet, and the test fails if the stimulus missed it.
 localparam int CutTile = 3;
 localparam int CutSource = 8;
 
@@ -365,8 +363,8 @@ always @(posedge clk) begin
         cut_trace.push_back($sformatf("cycle %0d VC %0d type %0d poison %0d%s", fabric_cycle,
                                       control.vc, control.ftype, control.poison,
                                       control.ftype inside {FlitHead, FlitHeadTail}
-                                      ? $sformatf(" head %0d to %0d opcode %0d seq %0d",
-                                                  head.src, head.dst, head.opcode, head.seq)
+                                      ? $sformatf(" head %0d to %0d opcode %0d seq %0d tag %0d",
+                                                  head.src, head.dst, head.opcode, head.seq, head.tag)
                                       : ""));
       end
       if (cut_restored) cut_check_format(control);
