@@ -30,7 +30,8 @@ Testbench
    * - ``dv/bfm/tb_axi_slave.sv``
      - AXI4 slave on one target port: sparse byte memory, random latency and
        backpressure, an exclusive monitor per AXI ID, an error region, a hold
-       switch, and a record of every executed request
+       switch, a B or R beat that answers no request when a test asks for
+       one, and a record of every executed request
    * - ``dv/bfm/tb_apb_master.sv``
      - APB4 master with a blocking read and write task, for the register block
    * - ``dv/ref/tmw_ref_noc_pkg.sv``
@@ -1441,6 +1442,148 @@ decode cannot be reached, because the register index is two bits wide and
 each of its values is an NI register. They are excluded in
 ``dv/cover/exclusions.vlt``. The skip of a response copy is driven in the
 whole fabric only, so the target NI's own testbench still misses it.
+
+Release cases
+~~~~~~~~~~~~~
+
+The ``top_release_`` tests cover restores under load, a router killed under
+its own response, responses that match no request, and two points of
+splitting and conversion, through the ports and registers alone. Their
+expected values come from the interface and register notes, the routing
+model and the scoreboard. The slave model can
+send one B, or one R beat with RLAST, that answers no request, and a monitor
+records every handshake at the target ports and every R beat at the
+initiator ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it checks
+   * - ``top_release_restore_traffic_s1``
+     - 64-byte traffic from all sixteen masters, each with 40 open, into
+       slaves without latency. Six links, (1,2)-(2,2) first and five drawn
+       from the seed, are killed one at a time by register. Each kill is
+       lowered 5 to 30 cycles later and ``RESTORE.START`` is written in the
+       next transfer. Once ``BUSY`` falls both ends must be alive with reason
+       0, every domain register must equal the model's fault-free value and
+       ``CNT_ROUTER_PORT_DIED`` must have risen by exactly two (one death at
+       each end of the killed link). ``IRQ_STATUS.DEAD`` is then cleared and
+       must stay clear for 200 cycles, with both ends still alive and the
+       counter unchanged. The scoreboard judges every transaction. A link that
+       does not come back is restored again before the next one, so that
+       each link starts from a fabric without faults
+   * - ``top_release_local_cut``
+     - link (2,2)-(2,3) and routers (1,0) and (3,3) are killed, and tile 3
+       reads 2 KB from tile 8 in one burst. Router (3,0) is killed so that
+       the kill reaches its control input two cycles after the head of the
+       third response packet at its local output, which the test checks.
+       Every kill is lowered two cycles later and the restore follows 270
+       cycles after that. From the restore write on, tile 3 sends eight
+       reads with the ID of the cut read (every second one critical, so that
+       responses come back on both classes) and a critical write to tile 8,
+       and once every port is alive four reads, a read-back and the 2 KB read
+       again, which must end OKAY. From the restore on, every packet at the
+       local output of router (3,0) must begin with its own head and carry at
+       most four data flits. ``+cut_packet`` and ``+cut_offset`` move the
+       kill to another packet or cycle
+   * - ``top_release_stray_{b,r}_t{0,5,4}``
+     - the slave of tile 0 (64 bits), 5 (128 bits) or 4 (256 bits) sends a B,
+       or an R beat, with ID 0x37 while nothing is owed. The port must take
+       it, and ``CNT_TGT_UNEXPECTED_RSP`` and ``UNCORR_TOTAL`` must rise by
+       one, ``IRQ_STATUS.SLAVE`` must be set and the first-error record must
+       name the target NI of that tile with code 10 and the ID in
+       ``ERR_FIRST_SEQ``. After a fabric reset of 2 to 20 cycles and 100
+       cycles more, tiles 6 and 7 read back 8 bytes each and tiles 8 and 9
+       write 8 bytes. Each must reach the slave once and end OKAY with
+       correct data
+   * - ``top_release_stray_drain_{b,r}_t{0,5,4}``
+     - the same response after a fabric reset with nothing owed, as after
+       power-up, followed by the four accesses; then a write held at the
+       slave across a fabric reset and the response sent in the drain that
+       follows. It must be counted, the new requests must not reach the slave
+       until the held write has run, and they must end OKAY
+   * - ``top_release_stray_reads_{b,r}_t{5,4,0}``
+     - one B or R beat with ID 0xe7 while nothing is owed, then four 64-byte
+       reads of that target from tiles 2, 6, 9 and 13. The counter must rise
+       by exactly one and the reads must end OKAY with correct data
+   * - ``top_release_wide_read_lanes``
+     - tile 12 reads 4 bytes at 0x9_0000_0018 (target 9, 128 bits) after a
+       32-byte write and read of the same lanes with bytes that are never
+       zero. Every lane of the 256-bit beat but 24 to 27 must be zero. Tile 13
+       reads 64 bytes at 0x0_0000_1580 (target 0, 64 bits), then one byte at
+       0x0_0000_15bf with ARSIZE 5, and lanes 0 to 30 of that beat must be
+       zero. Both addresses of the case are mapped, so they are used as given
+   * - ``top_release_wrap_window``
+     - tile 1 writes and reads a WRAP burst of two 2-byte beats at
+       0x2_0000_0792. The slave of tile 2 must see one AW and one AR, each a
+       WRAP of 4 bytes at that address, and the scoreboard checks the data
+
+Results on the RTL of commit ``e082aff`` (``make test``, two jobs). Each
+failing line is listed in ``dv/tests.txt`` as an expected failure with the
+tag in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 58
+
+   * - test
+     - result
+     - first failure
+   * - ``top_release_restore_traffic_s1``
+     - fail (``restore-ends-revive-apart``)
+     - link (2,2)-(3,2), lowered 11 cycles after its kill: when ``BUSY``
+       fell, router (2,2) still had its E port dead with reason 4 and router
+       (3,2) its W port dead with reason 2 (heartbeat timeout), and
+       ``CNT_ROUTER_PORT_DIED`` had risen by 3. Links (0,1)-(1,1) (both ends
+       still dead with reason 4) and (0,1)-(0,2) (reasons 4 and 2) failed the
+       same way, and each came back at a second restore. The scoreboard
+       found no error
+   * - ``top_release_local_cut``
+     - pass
+     - the kill reached router (3,0) two cycles after the head of the third
+       response packet, which was on the class 1 response VC and ended
+       without its tail. The packets after the restore each began with a
+       head, including those on that VC, and no assertion fired. A
+       failure of ``a_no_double_pop`` about 80 cycles after the restore has
+       been seen for this case on this RTL, and it was not reproduced here: the test also passed with the kill in
+       fifteen packets between the 3rd and the 24th at one to three cycles
+       after the head, and in three runs with random traffic among the
+       other tiles that hit the packet. With the format check started
+       at the kill instead of the restore, on a copy of the testbench, the
+       cut packet's last data flits were reported, so the check is live
+   * - ``top_release_stray_b_t5``, ``_r_t5``, ``_b_t4``
+     - fail (``unexpected-rsp-stops-target``)
+     - the response is taken and counted, but after the fabric reset the
+       target presents none of the four requests, and each ends in a fabric
+       SLVERR after two timeouts
+   * - ``top_release_stray_drain_b_t5``, ``_b_t4``, ``_r_t5``
+     - fail (``unexpected-rsp-stops-target``)
+     - with a B sent after the idle reset, the new requests reach the slave
+       while the held write is still owed. With an R beat, the beat sent in
+       the drain is not counted and the new requests end in SLVERR. Without
+       any unexpected response the same sequence passes
+   * - ``top_release_stray_*_t0``, ``top_release_stray_r_t4``,
+       ``_drain_r_t4``, ``_reads_r_t4``
+     - fail (``unexpected-rsp-lost-at-converter``)
+     - at tile 0 assertions of the downsizer fail when the response is taken,
+       a B with ID 0xe7 and every R beat are not counted, and reads after an
+       R beat end in SLVERR. At tile 4 assertions of the upsizer fail on an R
+       beat, which is counted five times (``UNCORR_TOTAL`` up by seven), and
+       the reads after it end in SLVERR
+   * - ``top_release_stray_reads_b_t5``, ``_r_t5``, ``_b_t4``
+     - pass
+     -
+   * - ``top_release_wide_read_lanes``
+     - fail (``wide-read-stale-lanes``)
+     - the 4-byte read returns its bytes on lanes 24 to 27 and again on lanes
+       8 to 11. The one-byte read returns bytes of the earlier read on lanes 0
+       to 15
+   * - ``top_release_wrap_window``
+     - fail (``wrap-sent-as-incr``)
+     - the slave sees two INCR requests of one beat each, at 0x792 and 0x790,
+       on both channels
 
 Results
 -------

@@ -108,7 +108,7 @@ The top-level tests and their results are listed in `doc/verification.rst`, the 
 
 ## Known issues
 
-Each line is a test that fails, a target that is missed, a feature that is not built, or a weakness found by a test or by reading. Two top-level tests, one initiator NI test, one reorder test and one allocator test of `dv/tests.txt` are expected failures, each named below with its tag.
+Each line is a test that fails, a target that is missed, a feature that is not built, or a weakness found by a test or by reading. Twenty top-level tests, one initiator NI test, one reorder test and one allocator test of `dv/tests.txt` are expected failures, each named below with its tag.
 
 - `top_fault_apart` failed on the merged RTL of commit a3e4ec8: with links (1,0)-(2,0) and (2,0)-(2,1) dead, router (2,0) keeps only its east port, so requests from tile 13 still reach tile 2 but no response gets back. The pieces from tile 13 to tile 2 then left one at a time, about 1,090 cycles apart: each first copy on Extended-YX was refused as unreachable, and the resend on Extended-XY executed but its response was lost. Five writes had no response after the scoreboard's limit of 6,000 cycles, which the test treats as a hang. It passed on the RTL before the target port slices (commit 9077579), failed after them (d8fce20 and a3e4ec8), and passes again on commit 3bf410c after the router's class and allocator changes, where all 2,462 transactions complete (CI run of that commit). The one-at-a-time sending is very likely the case of `pieces-wait-two-timeouts-each` below, and whether other timings bring it back is not known.
 - A fabric reset cuts every request that a target port's converter or slices still hold when it arrives. The port slices never offer such a request and answer it with SLVERR once the slave has answered everything it took, so a packable write held by the 256-bit upsizer, or an address in the spare entry of a slice at any width, is no longer presented after the reset (Conversion note, Target port slices; commit 9be5065). `tb_conv_reset_*` checks this at all three widths, and `top_reset_fabric` (three seeds), `top_reset_first` and `top_stress_reset_dead_link_s5`, which saw such writes seven and eight cycles after the reset, pass. One flop of each address slice samples the asynchronous open flag of the crossing and drives the port's valid and the slice's moves from the next edge on, so it has one cycle to resolve where the synchronizers of the crossing have two. This is argued, not tested, and the data of a burst enters the W slice only once its address is in the main entry.
@@ -139,6 +139,12 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - Initiator NI events reach the error manager two cycles after their cause. With several SLVERR events in one cycle, the first-error record names the lowest slot and sets OVERFLOW. Counters count each event kind for the whole fabric, not per tile, and the first-error record has no time stamp.
 - The second reset of `top_reset_fabric` and `top_reset_ep` comes after their traffic has ended. `top_reset_ep_s2` has both endpoint resets in mid-traffic.
 - `make lint` also runs slang on both builds of the whole-fabric testbench (commit 1f4e10f). The forces of the link faults on elements and members of the mesh's link arrays are waived at their lines, because IEEE 1800 allows a force only on a net or a whole variable. Verilator lints the shipped builds only and elaborates the testbench only in the coverage build.
+- `restore-ends-revive-apart` (`top_release_restore_traffic_s1`, expected failure): under 64-byte traffic from every master, a link killed by register and lowered 5 to 30 cycles later does not always come back at the restore written in the next transfer. On commit e082aff, for three of six links, one end was still dead with reason 4 when `BUSY` fell and the other end was either dead with reason 4 too or had revived and died again with reason 2 (heartbeat timeout), so `CNT_ROUTER_PORT_DIED` counted a third death. A second restore brought each link back. The fault manager note lets a port that still holds flits stay dead until the next restore, which the release case does not allow, and the two ends of a link must revive at the same restore (Verification note, Release cases).
+- `unexpected-rsp-stops-target` (`top_release_stray_{b,r}_t5`, `_b_t4`, `top_release_stray_drain_{b,r}_t5`, `_drain_b_t4`, expected failures): a B or R beat that answers no request is taken and counted at the 128-bit and 256-bit target ports, but after a later fabric reset the target presents no request, and every one ends in a fabric SLVERR after two timeouts. A B taken after an idle reset lets the target present new requests while a write held at the slave is still owed after the next reset, and an R beat taken in that drain is not counted. The same sequences without the unexpected response pass.
+- `unexpected-rsp-lost-at-converter` (`top_release_stray_*_t0`, `top_release_stray_r_t4`, `_drain_r_t4`, `_reads_r_t4`, expected failures): at the 64-bit target the downsizer's assertions fail when the response is taken, a B with ID 0xe7 and every R beat go uncounted, and reads after an R beat end in SLVERR. At the 256-bit target the upsizer's assertions fail on an R beat, which is counted five times (`UNCORR_TOTAL` up by seven), and the reads after it end in SLVERR. A B at the 256-bit target and both kinds at the 128-bit target pass (`top_release_stray_reads_b_t4`, `_b_t5`, `_r_t5`).
+- `wide-read-stale-lanes` (`top_release_wide_read_lanes`, expected failure): a 4-byte read by the 256-bit port of tile 12 from the 128-bit target 9 returns its bytes on lanes 24 to 27 and again on lanes 8 to 11, and a one-byte read at 0x0_0000_15bf by tile 13 carries bytes of the read before it on lanes 0 to 15. The interface note asks for zero on every lane that the read does not carry.
+- `wrap-sent-as-incr` (`top_release_wrap_window`, expected failure): a WRAP burst of two 2-byte beats at 0x2_0000_0792 from the 64-bit port of tile 1 reaches the slave of tile 2 as two one-beat INCR requests (at 0x792 and 0x790) on both channels, although it lies inside one 64-byte window and must be one request.
+- `top_release_local_cut` passes on commit e082aff. For its case (router (3,0) killed while a response packet passes its local output) a failure of the reorder assertion `a_no_double_pop` about 80 cycles after the restore has been seen on this RTL. The test cuts the third response packet two cycles after its head, and the kill was also moved over fifteen packets and three cycles and run beside random traffic, without a failure, so the stimulus that gives that failure is not known.
 - A response copy whose tail is lost, so that its head is followed directly by the next copy on its VC, makes the reorder unit deliver wrong rows, fail its assertion `a_no_double_pop` and hang (`reorder_lost_tail`, expected failure `lost-tail-merges-copies`). The interface rules exclude such a copy, since every packet ends with a tail and the input unit synthesizes a poisoned one when a link dies under a packet, so only a fault that the control word's code misses can cause it. The cause in the RTL was not traced.
 - In `tmw_tgt_input` the store condition of an arriving head is always true, so one branch is redundant and excluded from coverage rather than removed.
 - The channel dependency test covers the mesh links only. Injection and ejection channels, and dependencies between requests and responses, are outside it. The protocol model routes without the early switch, which holds only because the switch never changes which pairs are delivered (`tb_route_cdg`, `tb_route_sweep`).
