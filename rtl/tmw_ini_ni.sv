@@ -518,6 +518,7 @@ module tmw_ini_ni
     .tick_i           (tick_q),
     .timeout_i        (ctrl.timeout),
     .flush_i          (flush),
+    .local_dead_i     (local_dead_i),
     .ej_i             (ej_i),
     .ej_credit_o      (ej_credit_o),
     .rsp_valid_o      (rsp_valid),

@@ -13,6 +13,7 @@ module tmw_reorder
   input  logic                       flush_i,
 
   // Router local output
+  input  logic                       local_dead_i,
   input  flit_bus_t                  ej_i,
   output logic [1:0]                 ej_credit_o,     // index 0 for VcRsp0
 
@@ -56,15 +57,19 @@ module tmw_reorder
   localparam int unsigned NumRspVcs = 2;
 
   // INPUT REGISTER
-  // The local output is registered before the CRC check
+  // The local output is registered before the CRC check, and the dead flag
+  // with it, so it keeps its place against the flits
   flit_bus_t ej_q;
+  logic      local_dead_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ej_q <= '0;
+      local_dead_q <= 1'b0;
     end else begin
       ej_q.ctrl <= ej_i.ctrl;
       if (ej_i.ctrl.valid) ej_q.flit <= ej_i.flit;
+      local_dead_q <= local_dead_i;
     end
   end
 
@@ -87,6 +92,7 @@ module tmw_reorder
     tmw_reorder_stage u_stage (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .cut_i           (local_dead_q),
       .push_i          (stage_push[v]),
       .push_ctrl_i     (ej_q.ctrl),
       .push_flit_i     (ej_q.flit),

@@ -7,6 +7,7 @@ module tmw_reorder_stage
 ) (
   input  logic                 clk_i,
   input  logic                 rst_ni,
+  input  logic                 cut_i,           // the local router is dead
 
   input  logic                 push_i,
   // Routing fields mean nothing once a packet is ejected
@@ -50,6 +51,12 @@ module tmw_reorder_stage
     return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
+  function automatic logic [PtrW-1:0] retreat(logic [PtrW-1:0] ptr);
+    return (ptr == '0) ? PtrW'(Depth - 1) : ptr - 1'b1;
+  endfunction
+
+  logic close_old;  // the open packet ends at the flit last stored
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_ptr_q <= '0;
@@ -68,6 +75,7 @@ module tmw_reorder_stage
       head_q[wr_ptr_q] <= is_head(push_ctrl_i.ftype);
       tail_q[wr_ptr_q] <= is_tail(push_ctrl_i.ftype);
     end
+    if (close_old) tail_q[retreat(wr_ptr_q)] <= 1'b1;
   end
 
   // Read muxes over the used entries only, the depth is no power of two
@@ -131,6 +139,8 @@ module tmw_reorder_stage
   logic [CheckW-1:0]    check_now;
   logic                 poison_now;
   verdict_t             verdict_in;
+  verdict_t             verdict_closed;
+  logic                 close_cut;
 
   assign arrive_head = push_i && is_head(push_ctrl_i.ftype);
   assign orphan = push_i && !arrive_head && !in_packet_q;
@@ -139,6 +149,16 @@ module tmw_reorder_stage
   assign check_now = arrive_head ? push_flit_i.check : check_q;
   assign poison_now = push_ctrl_i.poison || (!arrive_head && poison_q);
   assign overlong = !arrive_head && flits_q == RowCountW'(MaxDataFlits);
+
+  // CUT PACKETS
+  // A packet still open when the local router dies has lost its tail, since
+  // a dead router drives no flit on its local output. It is closed as bad at
+  // the flit last stored. The first cycle of the dead flag can still bring a
+  // flit, so the close waits for a cycle without a push. A head that finds
+  // its VC's packet open closes that packet the same way, so two copies can
+  // never share one verdict.
+  assign close_cut = cut_i && in_packet_q && !push_i;
+  assign close_old = close_cut || (arrive_head && in_packet_q);
 
   tmw_crc32 #(
     .Bytes(PayloadW / 8)
@@ -158,6 +178,8 @@ module tmw_reorder_stage
       ejected_q <= 1'b0;
       flits_q <= '0;
       in_packet_q <= 1'b0;
+    end else if (close_cut) begin
+      in_packet_q <= 1'b0;
     end else if (push_i && !orphan) begin
       crc_q <= crc_next;
       check_q <= check_now;
@@ -176,13 +198,20 @@ module tmw_reorder_stage
     verdict_in.good = ~crc_next == check_now && !poison_now && !overlong;
     verdict_in.ejected = arrive_head ? push_ctrl_i.unreachable : ejected_q;
     verdict_in.flits = arrive_head ? '0 : (overlong ? flits_q : flits_q + 1'b1);
+    verdict_closed.good = 1'b0;
+    verdict_closed.ejected = ejected_q;
+    verdict_closed.flits = flits_q;
   end
 
   // VERDICT QUEUE
+  // A closed packet and a single-flit packet behind it take two entries in one cycle
   verdict_t [Depth-1:0] verdict_q;
   logic [PtrW-1:0]      verdict_rd_q;
   logic [PtrW-1:0]      verdict_wr_q;
   logic [PtrW:0]        verdict_count_q;
+  logic [PtrW-1:0]      verdict_wr_tail;
+
+  assign verdict_wr_tail = close_old ? advance(verdict_wr_q) : verdict_wr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -190,14 +219,17 @@ module tmw_reorder_stage
       verdict_wr_q <= '0;
       verdict_count_q <= '0;
     end else begin
-      if (arrive_tail) verdict_wr_q <= advance(verdict_wr_q);
+      if (arrive_tail) verdict_wr_q <= advance(verdict_wr_tail);
+      else if (close_old) verdict_wr_q <= verdict_wr_tail;
       if (packet_pop_i) verdict_rd_q <= advance(verdict_rd_q);
-      verdict_count_q <= verdict_count_q + (PtrW + 1)'(arrive_tail) - (PtrW + 1)'(packet_pop_i);
+      verdict_count_q <= verdict_count_q + (PtrW + 1)'(arrive_tail) + (PtrW + 1)'(close_old)
+          - (PtrW + 1)'(packet_pop_i);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (arrive_tail) verdict_q[verdict_wr_q] <= verdict_in;
+    if (close_old) verdict_q[verdict_wr_q] <= verdict_closed;
+    if (arrive_tail) verdict_q[verdict_wr_tail] <= verdict_in;
   end
 
   assign packet_ready_o = front_valid_o && front_head_o && verdict_count_q != '0;
@@ -235,6 +267,8 @@ module tmw_reorder_stage
   assert property (@(posedge clk_i) disable iff (!rst_ni) verdict_count_q <= count_q);
   a_no_orphan_flit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !orphan);
+  a_cut_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cut_i && !push_i |=> !in_packet_q);
 `endif
 
 endmodule

@@ -15,6 +15,7 @@ module tb_reorder;
 
   // DUT
   logic                     flush;
+  logic                     local_dead;
   flit_bus_t                ej;
   logic [1:0]               ej_credit;
   logic                     rsp_valid;
@@ -51,6 +52,7 @@ module tb_reorder;
     .tick_i           ('0),
     .timeout_i        ('1),
     .flush_i          (flush),
+    .local_dead_i     (local_dead),
     .ej_i             (ej),
     .ej_credit_o      (ej_credit),
     .rsp_valid_o      (rsp_valid),
@@ -139,6 +141,9 @@ module tb_reorder;
   int     p_bad = 0;
   int     p_lost = 0;
   int     lost_sent = 0;
+  int     kills = 0;
+  int     cuts = 0;
+  bit     traffic_done = 1'b0;
   int     bad_sent[3] = '{default: 0};
   bit     good_sent[NumSlots];  // the head of the slot's good copy has been driven
   logic [SeqW-1:0] next_seq = '0;
@@ -304,7 +309,9 @@ module tb_reorder;
 
   // Waiting slots are answered in random order, on a random VC. A copy may be
   // doubled on the other VC, and one of the two copies corrupted. A malformed
-  // copy may go ahead of the good one on the same VC.
+  // copy may go ahead of the good one on the same VC. While the local router
+  // is dead nothing arrives, credits are held full as the router holds them,
+  // and a copy cut after its head is sent again behind the others of its VC.
   packet_c lane[2][$];
   packet_c current[2];
   copy_e   current_kind[2];
@@ -390,7 +397,20 @@ module tb_reorder;
     end else begin
       ready.delete();
       for (int v = 0; v < 2; v++) begin
-        if (ej_credit[v]) credits[v]++;
+        if (local_dead) begin
+          credits[v] = VcDepth;
+          if (current[v] != null && pos[v] > 0) begin
+            cuts++;
+            if (current_kind[v] == CopyGood) begin
+              lane[v].push_back(current[v]);
+              lane_kind[v].push_back(CopyGood);
+              copies_sent++;
+            end
+            current[v] = null;
+          end
+        end else if (ej_credit[v]) begin
+          credits[v]++;
+        end
         if (credits[v] > VcDepth) fail("more credits returned than flits sent");
       end
 
@@ -449,7 +469,7 @@ module tb_reorder;
           current_kind[v] = lane_kind[v].pop_front();
           pos[v] = 0;
         end
-        if (current[v] != null && credits[v] > 0) ready.push_back(v);
+        if (current[v] != null && credits[v] > 0 && !local_dead) ready.push_back(v);
       end
       f = '0;
       if (ready.size() != 0 && $urandom_range(9) != 0) begin
@@ -580,11 +600,33 @@ module tb_reorder;
     repeat (20) @(posedge clk);
   endtask
 
+  // Kill the local router while a copy is between its head and its tail, and
+  // bring it back later. The flag changes on the falling edge, so the flit
+  // driven last arrives together with it, as from a router killed under it.
+  task automatic kill_loop();
+    while (!traffic_done) begin
+      int n;
+      repeat ($urandom_range(400, 100)) @(negedge clk);
+      n = 0;
+      while (!traffic_done && n < 200 && !((current[0] != null && pos[0] > 0)
+                                           || (current[1] != null && pos[1] > 0))) begin
+        @(negedge clk);
+        n++;
+      end
+      if (traffic_done || n == 200) continue;
+      local_dead = 1'b1;
+      kills++;
+      repeat ($urandom_range(100, 20)) @(negedge clk);
+      local_dead = 1'b0;
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "reorder_basic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     flush = 1'b0;
+    local_dead = 1'b0;
     for (int s = 0; s < NumSlots; s++) begin
       slots[s].state = Free;
       free_slots.push_back(s);
@@ -622,11 +664,27 @@ module tb_reorder;
           fail($sformatf("%0d malformed copies sent, %0d dropped as bad", bad_sent.sum(), crc_drops));
         end
       end
-      // A copy that lost its tail, followed by two good copies: the rows of a
-      // slot must come from one good copy, whatever the unit makes of the first
+      // A copy that lost its tail, followed by two good copies: the head of the
+      // next copy closes it as bad, and the rows of a slot come from one good copy
       "reorder_lost_tail": begin
         p_lost = 20;
         run(300, 3);
+        if (crc_drops != lost_sent) fail($sformatf("%0d copies without a tail, %0d dropped as bad", lost_sent,
+                                                   crc_drops));
+      end
+      // Local router deaths under copies, each cut after its head: every cut
+      // copy is dropped as bad, and the copies after it keep their own rows
+      "reorder_local_cut": begin
+        p_ready = 90;
+        fork
+          begin
+            run(300, 3);
+            traffic_done = 1'b1;
+          end
+          kill_loop();
+        join
+        if (cuts < 5) fail($sformatf("only %0d copies cut in %0d kills", cuts, kills));
+        if (crc_drops != cuts) fail($sformatf("%0d copies cut, %0d dropped as bad", cuts, crc_drops));
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
@@ -637,6 +695,7 @@ module tb_reorder;
     $display("%s: %0d bursts, %0d copies sent, %0d accepted, %0d CRC drops", test_name, serial, copies_sent, accepted,
              crc_drops);
     if (p_lost != 0) $display("%s: %0d copies without a tail", test_name, lost_sent);
+    if (kills != 0) $display("%s: %0d local router deaths, %0d copies cut", test_name, kills, cuts);
     if (p_bad != 0) begin
       $display("%s: malformed copies cut %0d, overlong %0d, poisoned %0d", test_name, bad_sent[BadCut],
                bad_sent[BadLong], bad_sent[BadPoison]);
