@@ -1292,10 +1292,13 @@ module tb_ini_ni;
     end
   endfunction
 
-  // Ejection: responses of one path stay on one VC, the two VCs interleave flit by flit
+  // Ejection: responses of one path stay on one VC, the two VCs interleave flit by flit.
+  // A dead router sends nothing and drops the rest of a packet it was sending,
+  // and it holds its credit counters full.
   packet_c lane_pkt[2];
   int      lane_pos[2];
   int      ej_credits[2];
+  int      rsp_cut = 0;  // packets cut after their head
   int      rr_path = 0;
   int      ready[$];
   flit_bus_t f;
@@ -1310,7 +1313,15 @@ module tb_ini_ni;
     end else begin
       ready.delete();
       for (int v = 0; v < 2; v++) begin
-        if (ej_credit[v]) ej_credits[v]++;
+        if (local_dead) begin
+          ej_credits[v] = VcDepth;
+          if (lane_pkt[v] != null && lane_pos[v] > 0) begin
+            rsp_cut++;
+            lane_pkt[v] = null;
+          end
+        end else if (ej_credit[v]) begin
+          ej_credits[v]++;
+        end
         if (ej_credits[v] > VcDepth) fail("NI returned more response credits than it had");
       end
       for (int v = 0; v < 2; v++) begin

@@ -1226,6 +1226,61 @@ task automatic test_noroute_critical(bit one_path);
   set_links(1'b1);
 endtask
 
+// The local router dies while a response packet is passing its local output,
+// comes back and is restored, and traffic goes on. The cut packet is dropped
+// as a CRC drop, every transaction outstanding then ends with SLVERR at most,
+// and the responses after the restore keep their own rows.
+task automatic test_local_cut();
+  bit traffic_done;
+  int kills;
+  ctrl.timeout = TimeoutW'(400);
+  mix.p_write = 25;
+  mix.p_critical = 10;
+  p_noise = 0;
+  traffic_done = 1'b0;
+  kills = 0;
+  fork
+    begin
+      for (int round = 0; round < 8; round++) random_traffic(60, 32);
+      traffic_done = 1'b1;
+    end
+    while (!traffic_done) begin
+      int n;
+      repeat ($urandom_range(600, 200)) @(negedge clk);
+      n = 0;
+      while (!traffic_done && n < 2000 && !((lane_pkt[0] != null && lane_pos[0] > 0)
+                                            || (lane_pkt[1] != null && lane_pos[1] > 0))) begin
+        @(negedge clk);
+        n++;
+      end
+      if (traffic_done || n == 2000) continue;
+      foreach (all_txns[i]) all_txns[i].slverr_ok = 1'b1;
+      local_dead = 1'b1;
+      kills++;
+      $display("%0d: local router killed, %0d transactions issued", cycle, all_txns.size());
+      // Requests taken while it is dead end with SLVERR
+      repeat ($urandom_range(300, 20)) begin
+        @(negedge clk);
+        foreach (all_txns[i]) all_txns[i].slverr_ok = 1'b1;
+      end
+      local_dead = 1'b0;
+      $display("%0d: local router back, %0d transactions issued", cycle, all_txns.size());
+      @(negedge clk);
+      restore = 1'b1;
+      @(negedge clk);
+      restore = 1'b0;
+    end
+  join
+  drain();
+  mix.p_critical = 0;
+  random_traffic(100, 32);
+  drain();
+  read_back();
+  $display("%s: %0d local router deaths, %0d response packets cut", test_name, kills, rsp_cut);
+  if (rsp_cut < 3) fail($sformatf("only %0d response packets cut in %0d deaths", rsp_cut, kills));
+  if (ev_crc != rsp_cut) fail($sformatf("%0d response packets cut, %0d CRC drops", rsp_cut, ev_crc));
+endtask
+
 task automatic run_test();
   case (test_name)
     "ini_smoke": test_smoke();
@@ -1245,6 +1300,7 @@ task automatic run_test();
     "ini_blackhole": test_blackhole();
     "ini_reexec": test_reexec();
     "ini_local_dead": test_local_dead();
+    "ini_local_cut": test_local_cut();
     "ini_ep_reset": test_ep_reset();
     "ini_path": test_path();
     "ini_confirm_cap": test_confirm_cap();
