@@ -298,6 +298,15 @@ written into the response RAM at ``{slot, row}``, so two copies never mix in
 one slot (DR-11), and the first accepted copy makes the slot done. Every
 later copy is dropped and counted.
 
+A killed router drives no flit on its local output, so a response packet
+that was passing it loses its tail. The local dead flag is registered beside
+the local output, and while it is high a staging buffer whose packet is still
+open closes that packet at the flit last stored, in the first cycle without
+an arriving flit, with a bad verdict. A head that arrives while its VC's
+packet is open closes that packet in the same way and then starts its own.
+Either way the closed packet is dropped and counted as a CRC drop, and the
+packets after it are taken whole and on their own.
+
 Release
 ~~~~~~~
 
@@ -443,7 +452,9 @@ Recovery
    * - local router dead
      - every held or waiting slot is done with SLVERR, and every new request
        ends with SLVERR. A slot that holds its response already is released
-       with it. The sender is stopped and its credits restart at six.
+       with it. The sender is stopped and its credits restart at six. A
+       response packet cut at the local output is closed and dropped (see
+       "Response path").
    * - endpoint reset
      - results are dropped, held and filling writes end, waiting slots run on
        and are freed when done. New requests wait until every slot is free.
@@ -662,6 +673,11 @@ watchdog.
      - same-ID reads whose data carries its execution time, with lost answers
    * - ``ini_local_dead``, ``ini_ep_reset``
      - the local router dies, the endpoint is reset, under traffic
+   * - ``ini_local_cut``
+     - the local router dies while a response packet is between its head and
+       its tail, several times under reads, writes and critical writes, and is
+       restored each time: every cut packet counts one CRC drop, and the
+       responses after the restore keep their own rows
    * - ``ini_path``
      - the source's own registers rule XY out, then every path
    * - ``ini_confirm_cap``
@@ -724,8 +740,11 @@ watchdog.
 
 ``tb_reorder`` tests the reorder unit alone against a slot-table model, with
 both copies of an answer on the two VCs, one of them corrupted
-(``reorder_copies``), and bursts over more pieces than slots
-(``reorder_long``).
+(``reorder_copies``), bursts over more pieces than slots
+(``reorder_long``), a copy whose tail is lost ahead of a good copy on its VC
+(``reorder_lost_tail``), and local router deaths that cut a copy after its
+head (``reorder_local_cut``). In the last two every such copy must count one
+CRC drop.
 
 Not built, and known issues
 ---------------------------
