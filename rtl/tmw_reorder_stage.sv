@@ -209,18 +209,25 @@ module tmw_reorder_stage
   logic [PtrW-1:0]      verdict_rd_q;
   logic [PtrW-1:0]      verdict_wr_q;
   logic [PtrW:0]        verdict_count_q;
+  logic [PtrW-1:0]      verdict_wr_next_q;  // the entry after verdict_wr_q
   logic [PtrW-1:0]      verdict_wr_tail;
 
-  assign verdict_wr_tail = close_old ? advance(verdict_wr_q) : verdict_wr_q;
+  assign verdict_wr_tail = close_old ? verdict_wr_next_q : verdict_wr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       verdict_rd_q <= '0;
       verdict_wr_q <= '0;
+      verdict_wr_next_q <= PtrW'(1);
       verdict_count_q <= '0;
     end else begin
-      if (arrive_tail) verdict_wr_q <= advance(verdict_wr_tail);
-      else if (close_old) verdict_wr_q <= verdict_wr_tail;
+      if (arrive_tail && close_old) begin
+        verdict_wr_q <= advance(verdict_wr_next_q);
+        verdict_wr_next_q <= advance(advance(verdict_wr_next_q));
+      end else if (arrive_tail || close_old) begin
+        verdict_wr_q <= verdict_wr_next_q;
+        verdict_wr_next_q <= advance(verdict_wr_next_q);
+      end
       if (packet_pop_i) verdict_rd_q <= advance(verdict_rd_q);
       verdict_count_q <= verdict_count_q + (PtrW + 1)'(arrive_tail) + (PtrW + 1)'(close_old)
           - (PtrW + 1)'(packet_pop_i);
@@ -263,6 +270,8 @@ module tmw_reorder_stage
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> front_valid_o);
   a_packet_pop_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) packet_pop_i |-> pop_i && packet_ready_o);
+  a_verdict_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) verdict_wr_next_q == advance(verdict_wr_q));
   a_verdicts_fit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) verdict_count_q <= count_q);
   a_no_orphan_flit :
