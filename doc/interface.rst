@@ -31,7 +31,7 @@ The top module is ``tmw_noc``. Its parameters are the configuration struct ``Cfg
    * - ``ep_clk_i[t]``
      - in
      - endpoint
-     - endpoint clock of tile ``t``, 533 MHz nominal, asynchronous to the fabric
+     - endpoint clock of tile ``t``, 533 MHz nominal, asynchronous to the fabric. The crossing supports endpoint periods from 1.4 ns to 6.0 ns against the 2.604 ns fabric clock. The latency figures are for 533 MHz.
    * - ``ep_rst_ni[t]``
      - in
      - async
@@ -105,7 +105,7 @@ Responses
    * - response
      - when
    * - OKAY, EXOKAY, SLVERR, DECERR from the slave
-     - the transaction reached its target and the slave answered. A burst split into several pieces returns the worst response of its pieces on B, and per beat on R.
+     - the transaction reached its target and the slave answered. A burst split into several pieces returns the worst response of its pieces on B, and per beat on R. From worst to best the responses rank DECERR, SLVERR, OKAY, EXOKAY.
    * - DECERR made by the fabric
      - the address is outside every target's range. The transaction never enters the network.
    * - SLVERR made by the fabric
@@ -120,21 +120,21 @@ Ordering
 
 - Responses to transactions with the same ID on the same channel return in the order the transactions were accepted. Transactions with different IDs may complete in any order.
 - Reads and writes are separate ID spaces. The fabric gives no order between a read and a write of the same ID, as AXI4 allows.
-- Requests from one initiator to one target execute at the target in the order they were accepted at the initiator port, each exactly once, even across a resend. Requests from different initiators to one target execute in an order that is free.
+- Requests from one initiator to one target execute at the target in the order they were accepted at the initiator port. Writes execute exactly once, even across a resend. A resent read may execute again at an idempotent target, never at a non-idempotent one. Requests from different initiators to one target execute in an order that is free.
 - Two masters writing the same address see the slave's own order of execution. The fabric adds no ordering between different initiators.
 - Same-ID reads from one master to one location never return an older value after a newer one, also when one of them was resent.
 
 Splitting and atomicity
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-INCR and WRAP bursts are split into pieces at 64-byte address boundaries, and FIXED bursts into pieces of at most four beats. Every piece is one request at the target. A burst that crosses a 64-byte boundary is therefore not seen as one burst by the slave, and other masters' accesses may fall between its pieces. Narrow transfers, unaligned addresses and strobes reach the slave with the same bytes written or read. In a read response, the bytes that no slave beat carries (the lanes outside a narrow beat, and those below an unaligned start address) are zero, so a response never holds data of an earlier transaction.
+INCR and WRAP bursts are split into pieces at 64-byte address boundaries, and FIXED bursts into pieces of at most four beats. Every piece is one request at the target, except a FIXED piece whose beats are wider than a 64-bit target port, which the downsizer sends as one request per beat. A burst that crosses a 64-byte boundary is therefore not seen as one burst by the slave, and other masters' accesses may fall between its pieces. Narrow transfers, unaligned addresses and strobes reach the slave with the same bytes written or read. In a read response, the lanes outside a narrow beat may carry bytes of the same piece, and every byte that no beat of the piece carries is zero, so a response never holds data of an earlier transaction.
 
 Exclusive accesses
 ~~~~~~~~~~~~~~~~~~
 
-An exclusive access of at most 64 bytes reaches the slave as an exclusive access with ID {source tile, master ID}, so every master thread has its own exclusive monitor entry at the slave. An exclusive access over 64 bytes is carried as a normal access and answered OKAY, which the master reads as a failed exclusive.
+An exclusive access of at most 64 bytes reaches the slave as an exclusive access with ID {source tile, master ID}, so every master thread has its own exclusive monitor entry at the slave. An exclusive access that needs more than one piece (over 64 bytes, or FIXED with more than four beats) is carried as normal accesses and answered OKAY, which the master reads as a failed exclusive.
 
-The width converters keep AxLOCK and return the slave's EXOKAY, with one exception. A FIXED exclusive burst of more than one beat whose beats are wider than the bus behind the converter (beats over 128 bits at a 256-bit initiator port, beats over 64 bits toward a 64-bit target) is cut into one normal access per beat. The master then sees OKAY: the read returns its data with OKAY, and the write is executed as a normal write and answered OKAY, as by a slave without exclusive support.
+The width converters keep AxLOCK and return the slave's EXOKAY, with one exception. A FIXED exclusive burst of more than one beat whose beats are wider than the bus behind the converter (beats over 128 bits at a 256-bit initiator port, beats over 64 bits toward a 64-bit target) is cut into one normal access per beat. The master then sees OKAY: the read returns its data with OKAY, and the write is not executed and is answered OKAY.
 
 Target ports
 ------------
@@ -163,6 +163,10 @@ Latency and throughput
    * - one tile's read stream
      - one 64-byte read every five cycles (the local output carries five-flit responses)
 
+The AR-to-AR latency is counted in fabric clock edges between the AR handshake at the initiator port and the one at the target port.
+
+The read-stream figure applies to initiator and target ports of 128 or 256 bits, with a slave that returns read data at its port's rate. At 533 MHz a 64-bit port moves 64 bytes in eight endpoint cycles (15.0 ns), which is longer than the figure allows. ``top_read_stream`` measures a pair of 128-bit ports one hop apart.
+
 The measured figures and the make targets that measured them are in the README.
 
 Faults seen at the ports
@@ -182,11 +186,11 @@ Resets
    * - fabric reset alone
      - Every initiator port completes each outstanding transaction with SLVERR (read data beats up to RLAST included) and accepts new transactions when the reset is over. Every target port finishes any burst already started, accepts and drops the slave's responses, and issues no new request until every response of a request issued before the reset has been accepted and dropped. Domain registers and dead-port state are lost, and faults are detected anew.
    * - endpoint reset of tile ``t`` alone
-     - Both AXI ports of tile ``t`` hold their ready signals low. The initiator side drops the responses of its outstanding packets as they arrive or time out and accepts new transactions only when all 32 slots are free. The target side answers every request that was issued to the reset slave, and every request that arrives during the reset, with SLVERR.
+     - Both AXI ports of tile ``t`` hold their ready signals low. The initiator side drops the responses of its outstanding packets as they arrive or time out and accepts new transactions only when all 32 slots are free. The target side answers every request that was issued to the reset slave, and every request that arrives during the reset, with SLVERR. The endpoint clock of the tile may be stopped while its reset is held, and requests to the tile still end with SLVERR.
    * - both
      - As a fabric reset, then as the endpoint reset until the later of the two is released.
 
-No port accepts a transfer while the logic behind it is in reset. At a target port this includes BREADY and RREADY, which are low while the endpoint reset of the tile is asserted. A reset of the other clock domain reaches the handshakes of a port through the asynchronous assert of a reset synchronizer. From the first edge of the port clock at which a fabric reset is asserted, an initiator port takes no address and no write data, and a target port offers no new request (an address already on offer stays until it is taken). The rest of the reset behaviour, such as the SLVERR completions, follows within three cycles of the port clock. Every asynchronous FIFO between the domains is reset as a whole, so no transfer is replayed or lost by a reset of one side.
+No port accepts a transfer while the logic behind it is in reset. At a target port this includes BREADY and RREADY, which are low while the endpoint reset of the tile is asserted. A reset of the other clock domain reaches the handshakes of a port through the asynchronous assert of a reset synchronizer. From the first edge of the port clock at which a fabric reset is asserted, an initiator port takes no address and no write data, and a target port offers no new request (an address whose valid is up when the reset arrives stays until it is taken). The rest of the reset behaviour, such as the SLVERR completions, follows within three cycles of the port clock. Every asynchronous FIFO between the domains is reset as a whole, so no transfer is replayed or lost by a reset of one side.
 
 Link and packet formats
 -----------------------
@@ -236,7 +240,7 @@ Packets
    * - write response, NACK
      - head
 
-The head's payload is ``head_t``. Its check field holds the packet's CRC-32. A write data flit carries its 16 byte strobes in bits 15:0 of the check field. An INCR or WRAP piece carries its bytes at their positions in the 64-byte window of its address (data flit ``k`` holds window bytes ``16k`` to ``16k+15``, and only the flits the piece touches are sent). A FIXED piece carries one beat per flit.
+The head's payload is ``head_t``. Its check field holds the packet's CRC-32. A write data flit carries its 16 byte strobes in bits 15:0 of the check field. An INCR or WRAP piece carries the 16-byte rows of its 64-byte window that its beats touch, one row per data flit, in the order the beats first visit them, and each byte at its position in its row. A FIXED piece carries one beat per flit.
 
 .. list-table::
    :header-rows: 1

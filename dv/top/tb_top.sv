@@ -31,12 +31,16 @@ module tb_top;
 
   initial forever #(FabricPeriod / 2) clk = ~clk;
 
-  // Endpoint clocks differ a little per tile, so no two tiles share edges
+  // Endpoint clocks differ a little per tile, so no two tiles share edges.
+  // +ep_period=N moves the base period from 1876 ps to N ps.
   for (genvar t = 0; t < NumTiles; t++) begin : g_ep_clk
-    localparam int Period = EndpointPeriod - 16 + 2 * t;
     initial begin
+      int base;
+      int half;
+      if (!$value$plusargs("ep_period=%d", base)) base = EndpointPeriod;
+      half = (base - 16 + 2 * t) / 2;
       #(97 * t + 13);
-      forever #(Period / 2) ep_clk[t] = ~ep_clk[t];
+      forever #(half) ep_clk[t] = ~ep_clk[t];
     end
   end
 
@@ -271,6 +275,7 @@ module tb_top;
   `include "tb_tests_order.svh"
   `include "tb_tests_perf.svh"
   `include "tb_tests_probe.svh"
+  `include "tb_tests_release.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -324,6 +329,7 @@ module tb_top;
       "e2e": test_e2e();
       "excl_reset": test_excl_reset();
       "pair_order": test_pair_order();
+      "release": test_release();
       default: $error("tb_top: unknown test %s", test_name);
     endcase
     finish_test();
