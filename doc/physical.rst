@@ -216,6 +216,17 @@ one destination period. Naming the storage in the constraints keeps
 synthesis from joining equal storage bits, so tile 0 has 512 more
 registers (46,417 against 45,905).
 
+On the merge of these constraints with the converter and initiator NI
+changes of commit ``6b0d5f1`` (commit ``6dab41e``), ``make synth
+TOP=tmw_tile SYNTH_THREADS=2`` gave 50.5 ps at ``clk`` and 137.7 ps at
+``ep_clk`` for tile 0, and 83.5 and 96.6 ps for tile 12, so both tiles meet
+both clocks there. The worst paths are the reorder release (tile 0) and the
+slot table (tile 12) at ``clk``, the R path of the target downsizer (tile 0)
+and the R beat of the initiator crossing (tile 12) at ``ep_clk``. Timed
+again on the tile 0 netlist as above, the gray pointer paths keep 797 ps or
+more and the reads of the FIFO storage 876 ps or more. The crossing FIFO
+itself is the same in both trees. The router RTL is unchanged by that merge.
+
 Port budgets
 ~~~~~~~~~~~~
 
