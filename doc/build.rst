@@ -208,9 +208,9 @@ Clock               Period (ps)  Source
 
 The fabric clock and every endpoint clock are asynchronous to each other.
 The clock uncertainty, the bounds of the paths between clocks and the reset
-exceptions are given in the Physical design note (sections Clock
-uncertainty and Timing exceptions). Every data port gets an input or output delay with separate minimum and
-maximum values, as a share of the period of its clock.
+exceptions are given in the Physical design note (sections Clock uncertainty
+and Timing exceptions). Every data port gets an input or output delay with
+separate minimum and maximum values, as a share of the period of its clock.
 
 =====================  =====
 Delay                  Share
