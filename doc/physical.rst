@@ -114,6 +114,7 @@ corner without derates leaves out. Jitter does not move the edge that a hold
 check compares with, so hold keeps the 20 ps alone. After the clock tree is
 built the layout times the real skew, and the uncertainty comes on top of
 it. Synthesis times no hold, so the hold figure acts in the layout only.
+Neither step adds the uncertainty to the bounds of the crossing paths below.
 
 Timing exceptions
 ~~~~~~~~~~~~~~~~~
