@@ -3,8 +3,9 @@ Physical design
 
 We synthesize the blocks at the ASAP7 slow corner and lay out those
 that fit the layout flow under the stock OpenROAD-flow-scripts. Both steps
-read the one SDC in ``syn/tmw_noc.sdc`` (clocks, port delays and the reset
-false paths are described in the build note, section Synthesis). The
+read the one SDC in ``syn/tmw_noc.sdc`` (clocks, port delays, resets and
+clock crossings are described in the build note, section Synthesis, and the
+timing exceptions below in Settings). The
 program behind each step and its options are listed in ``tools/README.rst``.
 
 Flow
@@ -83,7 +84,8 @@ Variable                      Value               Reason
 ``PLACE_DENSITY``             0.60                platform default
 ``TNS_END_PERCENT``           100                 repair every failing end point
 ``HOLD_SLACK_MARGIN``         10 ps               margin between estimated and extracted
-                                                  wires
+                                                  wires, beyond the clock uncertainty
+``SETUP_SLACK_MARGIN``        10 ps               the same for setup
 ``MACRO_PLACEMENT_TCL``       ``macro_place``     macros in two columns at the core edges,
                                                   pins towards the core, and an M5
                                                   blockage over each pin edge (see Tile
@@ -100,16 +102,150 @@ Variable                      Value               Reason
 
 The clocks are the stated ones, 2604 ps for the fabric and 1876 ps for
 each endpoint clock. Every data port has separate minimum and maximum
-delays. There is no timing exception beyond the reset false paths.
+delays.
+
+Clock uncertainty
+~~~~~~~~~~~~~~~~~
+
+Every clock has an uncertainty of 50 ps for setup and 20 ps for hold, in
+synthesis and in layout. The setup figure is 30 ps of period jitter of the
+clock source and 20 ps for the on-chip variation that a sign-off at one
+corner without derates leaves out. Jitter does not move the edge that a hold
+check compares with, so hold keeps the 20 ps alone. After the clock tree is
+built the layout times the real skew, and the uncertainty comes on top of
+it. Synthesis times no hold, so the hold figure acts in the layout only.
+Neither step adds the uncertainty to the bounds of the crossing paths below.
+
+Timing exceptions
+~~~~~~~~~~~~~~~~~
+
+The fabric clock and the endpoint clocks are asynchronous. Every path
+between two clocks ends in a synchronizer or in the destination side of a
+crossing FIFO (``tmw_cdc_fifo``), and the SDC bounds it by a maximum delay on
+the data path alone (``set_max_delay -ignore_clock_latency``), so no crossing
+path is left untimed. Neither synthesis nor the layout takes ``set_bus_skew``
+or ``set_max_delay -datapath_only``, so the skew of the gray pointers is
+bounded through equal maximum delays on their bits. A path that several
+lines name takes the most exact one. The SDC finds each crossing FIFO by its
+pointer synchronizers (``g_ptr_sync``) and takes its source and destination
+clocks from the clock pins of its storage and of its write pointer
+synchronizer, so the names hold when a FIFO moves or its pointers gain a
+register stage. It stops with an error when a design with more than one
+clock holds no such FIFO.
+
+=================================  ==================================  ==================  ==========================================
+Exception                          Paths                               Value               Reason
+=================================  ==================================  ==================  ==========================================
+``set_max_delay``                  every path from one clock to        one period of the   these are the handshake and reset lines
+                                   another                             capturing clock     into synchronizers, whose latency the
+                                                                                           crossing counts in cycles of that clock
+``set_false_path -hold``           every path from one clock to        none                no phase between the edges of two
+                                   another                                                 asynchronous clocks is fixed, so a hold
+                                                                                           check means nothing, and the
+                                                                                           synchronizers take the metastability
+``set_max_delay``                  from the storage of a crossing      one destination     an entry is offered only after its write
+                                   FIFO (``<fifo>.storage``) to the    period (1876 ps     pointer has passed both synchronizer
+                                   destination clock                   into ``ep_clk``,    flops of the destination, so the first
+                                                                       2604 ps into        edge that can take it comes more than one
+                                                                       ``clk``)            destination period after the write
+                                                                                           (Clock and width conversion note,
+                                                                                           Asynchronous FIFO)
+``set_max_delay``                  into the first flop of each gray    half the shorter    a pointer changes one bit per source
+                                   pointer synchronizer                period (938 ps      edge, so its bits must arrive within one
+                                   (``<fifo>.g_ptr_sync[i]``           between ``clk``     source period of each other, and equal
+                                   ``.u_wptr_sync.meta`` and           and ``ep_clk``)     bounds under half a period keep their
+                                   ``.u_rptr_sync.meta``)                                  skew below that
+``set_false_path``                 ``rst_ni`` into ``u_rst_sync``      none                the port feeds only its reset
+                                   (top), ``ep_rst_ni`` into                               synchronizer, which releases the reset
+                                   ``u_ep_rst_sync`` (tile, and each                       on its own clock
+                                   tile of the top)
+=================================  ==================================  ==================  ==========================================
+
+In the router, the mesh and the tile no synchronizer sits behind
+``rst_ni``, which reaches the asynchronous clears directly. Its release is
+timed there as an input of the fabric clock with the port delays of every
+input, so the recovery and removal checks of every register it clears are
+in the figures. Paths from ``rst_ni`` of the tile to the reset synchronizers
+of the endpoint side are crossing paths and take the first line of the
+table. The setup and hold figures of synthesis and of the sign-off include
+all these checks.
+
+The table gives the worst slack of each block run with the SDC of commit
+``e082aff`` (before) and of commit ``2c343a7`` (after), both on the RTL of
+``e082aff``, measured by ``make synth TOP=<block> SYNTH_THREADS=2`` for the
+router and the tile (tile 0).
+
+==================  ===========  ======================================  ===========  ======================================
+Block and clock     Before (ps)  Worst path before                       After (ps)   Worst path after
+==================  ===========  ======================================  ===========  ======================================
+router, ``clk``     90.7         ``g_input[3].u_input.front_q[21]`` to   64.6         ``g_input[1].u_input.front_q[10]`` to
+                                 ``g_input[2].u_input.front_q[32]``                   ``g_input[2].u_input.front_q[43]``
+tile, ``clk``       17.1         ``u_ini_ni.u_slots.done_q[24]`` to      20.2         ``u_ini_ni.u_slots.done_q[29]`` to
+                                 ``u_ini_ni.u_slots.slot_q[2042]``                    ``u_ini_ni.u_slots.slot_q[1522]``
+tile, ``ep_clk``    116.2        ``u_r_slice.main_data_q[67]`` to        -4.0 (miss)  ``u_aw_split.busy_q`` to
+                                 ``r_final_q[7]`` of the target                       ``g_tgt_down.u_port_slice``
+                                 downsizer                                            ``.aw_main_q[19]``
+==================  ===========  ======================================  ===========  ======================================
+
+Router tiles 4 and 14, which had the least margin on the same RTL (+10.1
+and +18.3 ps on commit ``8650ce3``, Router synthesis), gave +84.3 and
++110.7 ps with the constraints of ``2c343a7`` (``make synth TOP=tmw_router
+SYNTH_PARAMS="Tile=N" SYNTH_THREADS=2``), both on a stage 2 loop between
+front registers of one input unit. The other thirteen tiles were not run
+with these constraints. The worst paths after the change lie inside one
+clock. Router tile 0 lost 26.1 ps, less than the 50 ps of setup
+uncertainty. The endpoint clock of the tile lost 120.2 ps, on a path that
+had 116.2 ps or more before, which is 70 ps more than the uncertainty
+explains and within the spread between runs that Tile synthesis records.
+The tile misses the endpoint clock by 4.0 ps on a path of the target
+downsizer, from the busy
+flag of its AW split (``g_tgt_down.u_downsize.u_aw_split.busy_q``, 25 loads
+and then 89 behind an inverter) through the split arithmetic into the AW
+register of the port slice, in 17 cells. It is converter logic and is left
+to that unit. Tile 12 (``SYNTH_PARAMS="Tile=12"``) misses the fabric clock
+by 58.3 ps with the new constraints, in the slot table of the initiator NI
+from a slot's done flag (``u_ini_ni.u_slots.done_q[23]``) into a slot
+register (``slot_q[1260]``) in 39 cells, and meets the endpoint clock by
+17.6 ps, from ARSIZE of the 256-bit initiator port into the AR crossing
+FIFO. On commit ``87d89df``, whose tile RTL is that of ``e082aff``, it had
+52.3 and 20.3 ps (Tile synthesis). No crossing path is the worst of its
+clock. Timed again on the
+tile 0 netlist with the cell libraries alone (``report_checks``, not a make
+target), the gray pointer paths have about 800 ps to spare against their
+bound of 938 ps, and the reads of the FIFO storage 864 ps or more against
+one destination period. Naming the storage in the constraints keeps
+synthesis from joining equal storage bits, so tile 0 has 512 more
+registers (46,417 against 45,905).
+
+On the merge of these constraints with the converter and initiator NI
+changes of commit ``6b0d5f1`` (commit ``6dab41e``), ``make synth
+TOP=tmw_tile SYNTH_THREADS=2`` gave 50.5 ps at ``clk`` and 137.7 ps at
+``ep_clk`` for tile 0, and 83.5 and 96.6 ps for tile 12, so both tiles meet
+both clocks there. The worst paths are the reorder release (tile 0) and the
+slot table (tile 12) at ``clk``, the R path of the target downsizer (tile 0)
+and the R beat of the initiator crossing (tile 12) at ``ep_clk``. Timed
+again on the tile 0 netlist as above, the gray pointer paths keep 797 ps or
+more and the reads of the FIFO storage 876 ps or more. The crossing FIFO
+itself is the same in both trees. The router RTL is unchanged by that merge.
 
 Port budgets
 ~~~~~~~~~~~~
 
 A port's delay is the share of the period that the logic beyond it takes.
-By default that is 40% for the maximum and 5% for the minimum, because the
-far side of a port is unknown to the block. Where the driver of an input is
-known, its maximum delay is the share that this driver takes, so that a block
-run does not spend its own time on a margin that the neighbour never uses.
+By default that is 40% for the maximum, because the far side of a port is
+unknown to the block. Where the driver of an input is known, its maximum
+delay is the share that this driver takes, so that a block run does not
+spend its own time on a margin that the neighbour never uses.
+
+The minimum delay is 5% of the period at every input and -5% at every
+output. A block takes its inputs to hold for 5% of the period after the
+edge, and that time covers its hold and the skew between its clock tree and
+that of the driver. The output minimum of -5% makes the driving block check
+that it gives the receiver this time. At the boundary between two blocks
+(the tile and the router, or two routers) the two checks together cover the
+hold of every path: the driver's that its output holds for 5% of the period,
+and the receiver's that 5% is enough. The output check counts the clock tree
+of the driving block in the arrival, as the receiver's input delay assumes.
 
 =====================================  ======  ==========================================
 Inputs                                 Share   Driver
@@ -816,6 +952,44 @@ and a read past the end gives x in the RTL, so the check takes such an x as
 any value. Its run time depends on the load of the machine: an earlier run
 on commit ``a44b53f`` took 1,883 s.
 
+A layout of the router with the constraints of commit ``2c343a7`` (crossing
+bounds, timed reset release, clock uncertainty, output minimum delays of -5%
+and a setup margin of 10 ps) ran as ``make pnr PNR_TOPS=tmw_router
+NUM_CORES=3 SYNTH_THREADS=2`` on that commit, whose RTL is that of
+``e082aff``. It is a trial of the constraints on the RTL before the release,
+not the release sign-off. The die is 188.4 um by 188.4 um.
+
+=====================================  =========================================
+Figure                                 Value
+=====================================  =========================================
+synthesis worst slack (SS)             64.6
+cells after layout (no fill or taps)   123,220
+cell area after layout                 16,874.2
+unrouted nets                          0
+detailed router DRC violations         0
+final layout DRC violations            0
+setup slack, WC                        212.7
+hold slack, WC                         42.3
+setup slack, BC                        861.7
+hold slack, BC                         10.6
+equivalence with the RTL               equal (exit 0)
+run time, layout                       553 s
+run time, equivalence                  3,079 s (machine load about 20 to 30)
+=====================================  =========================================
+
+The worst setup path at both corners runs from a VC front register
+(``g_input[1].u_input.front_q[21]``) to the status output (``status_o[3]``),
+which has 40% of the period as output delay. The release of ``rst_ni`` has
+1,124.9 ps of recovery slack at WC and 78.2 ps of removal slack at BC (into
+``u_sw_alloc.age_q[84]``). The worst hold paths are a local input
+into the flit buffer of the local input unit at WC (42.3 ps) and a word of
+that buffer into its read register at BC (10.6 ps). The output hold checks
+against the minimum delay of -5% have 37.2 ps or more at BC, on the link
+flit code (``fwd_o``), and 182.4 ps at WC (``report_checks`` on the routed
+design, not a make target). Hold repair added 10,347 buffers, against 7,640
+in the layout of commit ``f899591``, which had neither the hold uncertainty
+nor the output hold checks.
+
 2x2 mesh layout
 ~~~~~~~~~~~~~~~
 
@@ -1045,7 +1219,9 @@ tree of about the same latency, so the real minimum arrival is later than the SD
 We have left the minimum delays as they are, because a later minimum arrival
 eases a hold check and must follow from the clock tree of the driving block
 once the blocks are placed together. The effect is spare area and setup time
-spent on hold buffers at the ports, not a miss.
+spent on hold buffers at the ports, not a miss. The output minimum delay of
+-5% (Port budgets) has each driving block confirm that its outputs hold for
+that share of the period.
 
 Initiator NI synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
