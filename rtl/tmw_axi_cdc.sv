@@ -120,10 +120,14 @@ module tmw_axi_cdc #(
   // FIFOS
   // The target flavour offers its addresses to the slave from registers, because the
   // converter behind it and the port leave little of the endpoint cycle.
+  // The request FIFOs publish an entry at the edge of its write, because the AR path has
+  // no cycle to spare. An entry that a reset of the pushing side cuts is never offered,
+  // since the far side gates its requests by that reset and drops them in its round.
   tmw_cdc_fifo #(
     .data_t      (aw_entry_t),
     .Depth       (AxDepth),
-    .HeadRegister(Target)
+    .HeadRegister(Target),
+    .StagedPublish(1'b0)
   ) u_aw_fifo (
     .src_clk_i  (slv_clk_i),
     .src_rst_ni (slv_rst_ni),
@@ -143,7 +147,8 @@ module tmw_axi_cdc #(
 
   tmw_cdc_fifo #(
     .data_t(w_entry_t),
-    .Depth (WDepth)
+    .Depth (WDepth),
+    .StagedPublish(1'b0)
   ) u_w_fifo (
     .src_clk_i  (slv_clk_i),
     .src_rst_ni (slv_rst_ni),
@@ -164,7 +169,8 @@ module tmw_axi_cdc #(
   tmw_cdc_fifo #(
     .data_t      (ax_bits_t),
     .Depth       (AxDepth),
-    .HeadRegister(Target)
+    .HeadRegister(Target),
+    .StagedPublish(1'b0)
   ) u_ar_fifo (
     .src_clk_i  (slv_clk_i),
     .src_rst_ni (slv_rst_ni),

@@ -3,6 +3,7 @@ module tmw_cdc_fifo #(
   parameter type data_t = logic,
   parameter int unsigned Depth = 8,
   parameter bit HeadRegister = 1'b0,  // offer the head entry from a register of the destination
+  parameter bit StagedPublish = 1'b1,  // publish an entry one source edge after its write
   localparam int unsigned IdxW = $clog2(Depth),
   localparam int unsigned PtrW = IdxW + 1
 ) (
@@ -206,18 +207,39 @@ module tmw_cdc_fifo #(
 
   always_ff @(posedge src_clk_i) begin
     if (src_clear) begin
-      src_wptr_bin_q  <= '0;
-      src_wptr_gray_q <= '0;
+      src_wptr_bin_q <= '0;
     end else if (src_push) begin
-      src_wptr_bin_q  <= src_wptr_bin_q + 1'b1;
-      src_wptr_gray_q <= bin_to_gray(src_wptr_bin_q + 1'b1);
+      src_wptr_bin_q <= src_wptr_bin_q + 1'b1;
+    end
+  end
+
+  // A reset that asserts at a pushing edge cuts the write of that entry, and its bits and
+  // the write pointer settle on their own. The staged pointer seen by the destination
+  // therefore follows the write pointer one edge later, and only while the request flag is
+  // low. The reset sets that flag at once, so the cut entry is never published, and an
+  // entry written at an earlier edge is published whole or not at all.
+  if (StagedPublish) begin : g_staged_publish
+    always_ff @(posedge src_clk_i) begin
+      if (src_clear) begin
+        src_wptr_gray_q <= '0;
+      end else if (!src_req_q) begin
+        src_wptr_gray_q <= bin_to_gray(src_wptr_bin_q);
+      end
+    end
+  end else begin : g_direct_publish
+    always_ff @(posedge src_clk_i) begin
+      if (src_clear) begin
+        src_wptr_gray_q <= '0;
+      end else if (src_push) begin
+        src_wptr_gray_q <= bin_to_gray(src_wptr_bin_q + 1'b1);
+      end
     end
   end
 
   // The free entry at the write pointer is written on every edge with room, so the storage
   // enables do not wait for the valid of the source and its logic. The entry becomes
-  // visible only once the pointer has moved past it, and while the FIFO is full the entry at
-  // the pointer is the oldest one, which is left alone.
+  // visible only once the pointer that the destination sees has moved past it, and while
+  // the FIFO is full the entry at the pointer is the oldest one, which is left alone.
   always_ff @(posedge src_clk_i) begin
     if (src_ready_o) begin
       storage[src_wptr_bin_q[IdxW-1:0]] <= src_data_i;

@@ -8,17 +8,24 @@ module tb_cdc_fifo;
 `else
   localparam bit HeadRegister = 1'b0;
 `endif
+`ifdef TB_CDC_FIFO_DIRECT
+  localparam bit StagedPublish = 1'b0;  // shape of the request FIFOs
+`else
+  localparam bit StagedPublish = 1'b1;  // default shape, that of the response FIFOs
+`endif
   localparam int unsigned ThroughputCycles = 3000;
   localparam int unsigned TrafficTime = 400_000_000; // ps of random traffic with resets
   localparam int unsigned WatchdogTime = 800_000_000; // ps
   localparam int unsigned MinResets = 400;
   localparam int unsigned MinPops = 20000;
+  localparam int unsigned MinEdgeResets = 100;
 
   typedef logic [31:0] word_t;
 
   typedef struct {
     word_t value;
     bit    marked;  // pushed before the source went down, may be cleared
+    bit    cut;     // pushed at the edge at which the source reset asserted
   } entry_t;
 
   // CLOCKS AND RESETS
@@ -28,6 +35,8 @@ module tb_cdc_fifo;
   logic dst_clk = 1'b0;
   logic src_rst_raw_n = 1'b1;
   logic dst_rst_raw_n = 1'b1;
+  logic src_rst_edge_n = 1'b1;  // asserted at a clock edge, after the flops sampled
+  logic dst_rst_edge_n = 1'b1;
   logic src_rst_n;
   logic dst_rst_n;
 
@@ -67,13 +76,13 @@ module tb_cdc_fifo;
 
   tmw_rst_sync u_src_rst_sync (
       .clk_i (src_clk),
-      .rst_ni(src_rst_raw_n),
+      .rst_ni(src_rst_raw_n && src_rst_edge_n),
       .rst_no(src_rst_n)
   );
 
   tmw_rst_sync u_dst_rst_sync (
       .clk_i (dst_clk),
-      .rst_ni(dst_rst_raw_n),
+      .rst_ni(dst_rst_raw_n && dst_rst_edge_n),
       .rst_no(dst_rst_n)
   );
 
@@ -89,9 +98,13 @@ module tb_cdc_fifo;
   logic dst_up;
   logic [$clog2(Depth):0] dst_level;
 
+  // The response shape is the default of the FIFO, so only the request shape names it
   tmw_cdc_fifo #(
       .data_t      (word_t),
       .Depth       (Depth),
+`ifdef TB_CDC_FIFO_DIRECT
+      .StagedPublish(StagedPublish),
+`endif
       .HeadRegister(HeadRegister)
   ) u_dut (
       .src_clk_i  (src_clk),
@@ -120,6 +133,9 @@ module tb_cdc_fifo;
   int     dst_resets = 0;
   int     first_pushes = 0;
   int     first_pops = 0;
+  int     src_edge_resets = 0;
+  int     dst_edge_resets = 0;
+  int     cut_popped = 0;
 
   task automatic fail(string msg);
     errors++;
@@ -149,6 +165,12 @@ module tb_cdc_fifo;
       fail($sformatf("popped %0d, which is not in the FIFO (phantom, stale or duplicate)", value));
       return;
     end
+    if (expected[position].cut) begin
+      cut_popped++;
+      if (StagedPublish) begin
+        fail($sformatf("popped %0d, pushed at the edge at which the source reset asserted", value));
+      end
+    end
     for (int i = 0; i < position; i++) begin
       if (!expected[0].marked) fail($sformatf("entry %0d lost without a reset", expected[0].value));
       void'(expected.pop_front());
@@ -167,16 +189,28 @@ module tb_cdc_fifo;
   word_t next_value = 1;
 
   bit src_seeded = 1'b0;
+  bit src_edge_armed = 1'b0;
+  bit dst_edge_armed = 1'b0;
 
+  // The storage and the pointers have no reset, so they take this edge's push while the
+  // flops that the reset clears end up cleared. This is the reset asserting inside the
+  // setup and hold window of the edge with every flop settling on its own, in one step.
   always @(posedge src_clk) begin
     bit taken;
+    bit cut;
     if (!src_seeded) begin
       tb_axi_util_pkg::seed_process("source driver");
       src_seeded = 1'b1;
     end
     taken = src_valid && src_ready;
+    cut = taken && src_edge_armed;
+    if (cut) begin
+      src_rst_edge_n <= 1'b0;
+      src_edge_armed = 1'b0;
+      src_edge_resets++;
+    end
     if (taken) begin
-      expected.push_back('{value: src_data, marked: 1'b0});
+      expected.push_back('{value: src_data, marked: cut, cut: cut});
       pushes++;
       if (src_since_up == 0) first_pushes++;
     end
@@ -212,6 +246,11 @@ module tb_cdc_fifo;
     if (dst_valid && dst_ready) begin
       check_pop(dst_data);
       if (dst_since_up == 0) first_pops++;
+      if (dst_edge_armed) begin
+        dst_rst_edge_n <= 1'b0;
+        dst_edge_armed = 1'b0;
+        dst_edge_resets++;
+      end
     end
     if (dst_up_seen && !dst_up) purge_all();
     dst_since_up = dst_up ? dst_since_up + 1 : 0;
@@ -283,6 +322,33 @@ module tb_cdc_fifo;
     end
   end
 
+  // At a pushing or popping edge, for 1 to 20 cycles
+  initial begin
+    tb_axi_util_pkg::seed_process("source edge resets");
+    wait (resets_on);
+    while (resets_on) begin
+      #($urandom_range(300 * src_period) + 11);
+      src_edge_armed = 1'b1;
+      wait (!src_edge_armed || !resets_on);
+      src_edge_armed = 1'b0;
+      #(src_period * (1 + $urandom_range(19)));
+      src_rst_edge_n = 1'b1;
+    end
+  end
+
+  initial begin
+    tb_axi_util_pkg::seed_process("destination edge resets");
+    wait (resets_on);
+    while (resets_on) begin
+      #($urandom_range(300 * dst_period) + 17);
+      dst_edge_armed = 1'b1;
+      wait (!dst_edge_armed || !resets_on);
+      dst_edge_armed = 1'b0;
+      #(dst_period * (1 + $urandom_range(19)));
+      dst_rst_edge_n = 1'b1;
+    end
+  end
+
   // Both sides at once, now and then
   initial begin
     tb_axi_util_pkg::seed_process("both resets");
@@ -338,7 +404,7 @@ module tb_cdc_fifo;
       #(TrafficTime / 6);
     end
     resets_on = 1'b0;
-    wait (src_rst_raw_n && dst_rst_raw_n);
+    wait (src_rst_raw_n && dst_rst_raw_n && src_rst_edge_n && dst_rst_edge_n);
 
     // Drain
     traffic_on = 1'b0;
@@ -355,9 +421,16 @@ module tb_cdc_fifo;
         pushes, pops, cleared, src_resets, dst_resets);
     $display("tb_cdc_fifo: %0d pushes and %0d pops in the first cycle after a reset", first_pushes,
              first_pops);
+    $display("tb_cdc_fifo: %0d source resets at a push and %0d destination resets at a pop, %0d of those pushes popped",
+             src_edge_resets, dst_edge_resets, cut_popped);
     if (src_resets + dst_resets < MinResets) fail("too few resets");
     if (pops < MinPops) fail("too few pops");
     if (first_pushes < MinResets / 2) fail("too few pushes in the first cycle after a reset");
+    if (src_edge_resets < MinEdgeResets || dst_edge_resets < MinEdgeResets) begin
+      fail("too few resets at a clock edge");
+    end
+    // The request shape publishes at the write edge, which shows the stimulus reaches the case
+    if (!StagedPublish && cut_popped == 0) fail("no entry pushed at a reset edge was popped");
     if (errors == 0) $display("PASS tb_cdc_fifo");
     $finish;
   end

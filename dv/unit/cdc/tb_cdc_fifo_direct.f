@@ -1,0 +1,2 @@
++define+TB_CDC_FIFO_DIRECT
+-f dv/unit/cdc/tb_cdc_fifo.f
