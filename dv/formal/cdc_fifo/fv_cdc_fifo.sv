@@ -28,7 +28,17 @@ module fv_cdc_fifo #(
   logic              dst_up;
   logic [IdxW:0]     dst_level;
 
+  // FV_DIRECT selects the shape of the request FIFOs, the default is that of the responses
+`ifdef FV_DIRECT
+  localparam bit StagedPublish = 1'b0;
+`else
+  localparam bit StagedPublish = 1'b1;
+`endif
+
   tmw_cdc_fifo #(
+`ifdef FV_DIRECT
+    .StagedPublish(StagedPublish),
+`endif
     .data_t(tag_t),
     .Depth (Depth)
   ) u_fifo (
@@ -112,17 +122,43 @@ module fv_cdc_fifo #(
     end
   end
 
+  // CUT ENTRY
+  // A push at a rising edge in whose step the source reset is asserted is cut
+  // by that reset. No push follows until the source is up again, so the cut
+  // tag is the last one pushed, and after the round it can no longer be read.
+  logic cut_q = 1'b0;
+
+  always_ff @(posedge gclk_i) begin
+    if (push && !src_rst_ni) begin
+      cut_q <= 1'b1;
+    end else if (!src_down) begin
+      cut_q <= 1'b0;
+    end
+  end
+
   // VISIBILITY
   // Destination edges in a row before which both sides were up and out of
-  // reset, an entry pushed since the last round was outstanding and none was
-  // offered.
+  // reset, an entry due since the last round was outstanding and none was
+  // offered. An entry is due from its push, or in the staged shape from the
+  // next rising edge of the source clock.
   localparam int unsigned HiddenW = $clog2(Visible + 1);
 
+  tag_t               staged_q = '0;  // tags below are due in the staged shape
+  tag_t               due;
   logic               hidden;
   logic               hidden_step_q = 1'b0;
   logic [HiddenW-1:0] hidden_q = '0;
 
-  assign hidden = all_up && out_count != lossy && !dst_valid_o;
+  always_ff @(posedge gclk_i) begin
+    if (src_down) begin
+      staged_q <= hi_next;
+    end else if (src_rise) begin
+      staged_q <= hi_q;
+    end
+  end
+
+  assign due = StagedPublish ? staged_q : hi_q;
+  assign hidden = all_up && tag_t'(due - lo_q) != lossy && !dst_valid_o;
 
   always_ff @(posedge gclk_i) begin
     hidden_step_q <= hidden;
@@ -160,6 +196,11 @@ module fv_cdc_fifo #(
     a_lossy_within_depth : assert (lossy <= tag_t'(Depth));
     a_lossy_window : assert (lossy <= out_count);
   end
+`ifndef FV_DIRECT
+  always_comb begin
+    if (pop && cut_q) a_no_cut_entry : assert (dst_data_q != tag_t'(hi_q - 1'b1));
+  end
+`endif
 `endif
 `else
   // PROPERTIES
@@ -175,6 +216,10 @@ module fv_cdc_fifo #(
   assert property (@(posedge gclk_i) lossy <= out_count);
   a_visible :
   assert property (@(posedge dst_clk_i) hidden [* Visible] |-> 1'b0);
+`ifndef FV_DIRECT
+  a_no_cut_entry :
+  assert property (@(posedge gclk_i) pop && cut_q |-> dst_data_q != tag_t'(hi_q - 1'b1));
+`endif
 `endif
 
 endmodule

@@ -7,6 +7,7 @@ module tb_fv_cdc_fifo;
   localparam int unsigned Steps = 400000;
   localparam int unsigned MinPops = 20000;
   localparam int unsigned MinResets = 100;
+  localparam int unsigned MinCuts = 5;
 
   // HARNESS
   // Both FIFO clocks change only on a rising edge of the global clock and
@@ -46,6 +47,8 @@ module tb_fv_cdc_fifo;
   int unsigned dst_rate;
   int unsigned pops = 0;
   int unsigned resets = 0;
+  int unsigned cuts = 0;  // source resets at a pushing edge
+  bit          cut_seen = 1'b0;
   int unsigned src_rst_left = 0;
   int unsigned dst_rst_left = 0;
 
@@ -82,10 +85,13 @@ module tb_fv_cdc_fifo;
       src_rst_n = src_rst_left == 0;
       dst_rst_n = dst_rst_left == 0;
       if (u_fv.pop) pops++;
+      if (u_fv.cut_q && !cut_seen) cuts++;
+      cut_seen = u_fv.cut_q;
     end
     @(negedge gclk);
-    $display("tb_fv_cdc_fifo: %0d pops, %0d resets", pops, resets);
-    if (pops >= MinPops && resets >= MinResets) begin
+    $display("tb_fv_cdc_fifo: %0d pops, %0d resets, %0d of them at a pushing edge", pops, resets,
+             cuts);
+    if (pops >= MinPops && resets >= MinResets && cuts >= MinCuts) begin
       $display("PASS tb_fv_cdc_fifo");
     end else begin
       $error("tb_fv_cdc_fifo: too little traffic");
