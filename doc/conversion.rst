@@ -37,8 +37,66 @@ FIFO has room, and a push only moves the pointer past it. The write enables of
 the storage therefore start from the pointer and the full compare and do not
 wait for the valid of the source, which at the W FIFO of the target flavour
 comes out of the run arithmetic. The entry is hidden from the destination
-until the pointer has moved, and when the FIFO is full the entry at the
+until the pointer that the destination sees has moved, and when the FIFO is full the entry at the
 pointer is the oldest one, which is not written.
+
+Publishing an entry
+~~~~~~~~~~~~~~~~~~~
+
+The storage and the write pointer have no reset. When a reset of the source
+side asserts inside the setup and hold window of an edge that pushes an entry,
+the request flag of the handshake and the registers that drive valid and data
+clear at once, while each bit of the entry and of the write pointer settles on
+its own. Such an entry must never reach the destination. The parameter
+``StagedPublish`` selects how the write pointer is published:
+
+.. list-table::
+   :header-rows: 1
+
+   * - shape
+     - FIFOs of the crossing
+     - gray pointer seen by the destination
+   * - staged (``StagedPublish = 1``, the default)
+     - B, R
+     - loaded from the write pointer at every source edge while the request
+       flag is low, so it moves one edge after the push
+   * - direct (``StagedPublish = 0``)
+     - AW, W, AR
+     - moves at the edge of the push
+
+In the staged shape the reset sets the request flag at once, so the pointer
+seen by the destination stops before the entry that the reset may have cut,
+and the round of the reset clears both pointers. An entry written at an
+earlier edge is published whole or not at all, because its publication
+changes one bit of the gray pointer. The full compare uses the write pointer,
+so an entry that is written but not yet published is never overwritten. The
+FIFO still takes one entry per source cycle, and a B or R entry is offered one
+source cycle later than it would be in the direct shape.
+
+The request FIFOs keep the direct shape, because the AR path has no cycle to
+spare (section Crossing latency). A request cut by a reset of its source side
+may be published there, but the far side of the crossing never offers it. In
+the initiator flavour the fabric side holds its requests with its down flag,
+which passes through a two-flop synchronizer from the endpoint reset and rises
+at the same fabric edge at which the synchronized write pointer can first
+show the entry, and then drops them. In the target flavour the endpoint side
+gates its requests with the fabric reset at once and drops them in its drain.
+
+Depth
+~~~~~
+
+The depth covers the pointer round trip at full rate. A push is seen by the
+reader after at most three of its edges, and in the staged shape after one
+source edge more. The freed entry is seen by the writer after at most three of
+its edges. One entry of a request FIFO therefore returns after
+3 x 1.876 ns + 3 x 2.604 ns = 13.4 ns, and one of a response FIFO written on
+the fabric clock, the longest case, after 4 x 2.604 ns + 3 x 1.876 ns =
+16.0 ns. The slower side moves 5.2 and 6.2 entries in these times at 384 MHz,
+so 8 entries keep both directions at one entry per cycle of the slower clock.
+The unit test measures this rate in both shapes.
+
+Head register
+~~~~~~~~~~~~~
 
 The AW and AR FIFOs of the target flavour offer their head entry from a
 register, which leaves the endpoint cycle to the converter and the port. The
@@ -46,13 +104,6 @@ register loads the entry at the next read pointer on every edge. An entry is
 offered only from the edge at which its synchronized write pointer arrives, and
 its storage was written at least one destination cycle before that edge, so the
 register already holds it and the crossing takes no extra cycle.
-
-The depth covers the pointer round trip at full rate. A push is seen by the
-reader after at most three of its edges, and the freed entry is seen by the
-writer after at most three of its edges, so one entry returns after
-3 x 1.876 ns + 3 x 2.604 ns = 13.4 ns. The slower side moves 5.2 entries in
-that time at 384 MHz, so 8 entries keep both directions at one entry per cycle
-of the slower clock. The unit test measures this rate.
 
 Crossing latency
 ~~~~~~~~~~~~~~~~
@@ -74,6 +125,9 @@ line up badly. The target interface pushes a read at zero load at the edge
 that ends the cycle of its request on the local output, within its own step
 of 1 cycle. These figures are worked out from the synchronizer depth.
 ``top_latency_y0`` to ``_y3`` measure the whole path of every pair over a grid of clock phases.
+
+The B and R FIFOs are staged (section Publishing an entry), so a response
+takes one cycle of its source clock more than these figures give for a request.
 
 Reset handshake
 ~~~~~~~~~~~~~~~
@@ -113,7 +167,7 @@ One round after a reset of the source side:
      - destination
    * - 1
      - reset asserted, round owed, side down, request raised at the next edge
-     - running, may still pop entries written before the reset
+     - running, may still pop entries published before the reset
    * - 2
      -
      - request seen after two edges, acknowledge raised, side down, read
@@ -805,13 +859,21 @@ Verification
    * - test
      - what it checks
    * - ``tb_cdc_fifo_*``
-     - three clock pairs (533/384 MHz both ways, random periods) with jitter;
-       resets of either side and of both, from glitches to long pulses, in
-       mid-traffic; no phantom, stale, duplicated or lost entry; an access in
-       the first cycle after each reset; one entry per cycle of the slower
-       clock without resets
+     - the staged shape under three clock pairs (533/384 MHz both ways, random
+       periods) with jitter; resets of either side and of both, from glitches
+       to long pulses, in mid-traffic; resets asserted in the step of a pushing
+       or popping edge after the flops sampled, so the storage and the pointers
+       take the transfer while the reset clears the rest (at least 100 of each
+       side); no phantom, stale, duplicated or lost entry, and no entry pushed
+       at the edge of a source reset popped; an access in the first cycle
+       after each reset; one entry per cycle of the slower clock without
+       resets
+   * - ``tb_cdc_fifo_direct_*``
+     - the same three runs in the direct shape, where some entries pushed at
+       the edge of a source reset must be popped, which shows that the
+       stimulus reaches the case
    * - ``tb_cdc_fifo_head_*``
-     - the same three runs with the head entry offered from a register
+     - the direct runs with the head entry offered from a register
    * - ``tb_axi_cdc_*``
      - initiator and target crossing at 533/384 MHz with endpoint and fabric
        resets in mid-traffic, each started at a random phase of the other
@@ -874,6 +936,11 @@ Known gaps:
   fails only because some writes of the test leave their address before their
   data.
 * The crossing latency figures are derived, not measured on their own.
+* A request cut by an endpoint reset is held back from the initiator NI by
+  the down flag of the fabric side, which rises at the same edge as the
+  synchronized write pointer only while both synchronizers resolve alike. If
+  the pointer resolves one edge earlier, the cut request is on offer for one
+  fabric cycle. This is argued, not tested.
 * Every pair of the latency tests is at its limit, with no cycle to spare
   (section Target port slices). A synchronizer that resolves one cycle late
   in silicon would exceed it, and zero-delay simulation never shows that.

@@ -53,7 +53,9 @@ The simulation side runs in a short random test per harness, listed in
      - depth 4, both clocks toggled at random rates on a global step as in the
        proof, resets of either side lasting 1 to 20 edges of its clock, random
        valid, ready and hold, 400,000 steps with over 20,000 pops and 100
-       resets
+       resets, at least 5 of them at a pushing edge
+   * - ``fv_cdc_fifo_direct_s1``, ``fv_cdc_fifo_direct_s2``
+     - the same in the direct shape
    * - ``fv_credit_s1``, ``fv_credit_s2``
      - a link and the local port side by side, grants on credit, a receiver
        that drains at a rate that changes every 1,000 cycles, single-bit
@@ -81,7 +83,7 @@ The simulation side runs in a short random test per harness, listed in
        numbers up to 255, 60,000 cycles, with at least 100 parked, cached,
        re-executed and refused resends
 
-All fourteen tests pass ``make test``. Each new harness was also run once on a
+All sixteen tests pass ``make test``. Each new harness was also run once on a
 copy of the RTL with a planted fault (section Planted faults), and its
 simulation test failed on the harness's assertions.
 
@@ -129,18 +131,32 @@ passes when it reaches its cover statement within its depth.
      - 175
      - PASS, full proof
    * - ``cdc_fifo_order``
-     - asynchronous FIFO
+     - asynchronous FIFO, staged
      - depth 2, 3-bit tags
      - pdr
      - abc pdr
-     - 847
+     - 1507
      - PASS, full proof
    * - ``cdc_fifo_visible``
-     - asynchronous FIFO
+     - asynchronous FIFO, staged
      - depth 2
      - pdr
      - abc pdr
-     - 1054
+     - 2690
+     - PASS, full proof
+   * - ``cdc_fifo_order_direct``
+     - asynchronous FIFO, direct
+     - depth 2, 3-bit tags
+     - pdr
+     - abc pdr
+     - 798
+     - PASS, full proof
+   * - ``cdc_fifo_visible_direct``
+     - asynchronous FIFO, direct
+     - depth 2
+     - pdr
+     - abc pdr
+     - 306
      - PASS, full proof
    * - ``credit_link``
      - output unit, link port
@@ -226,6 +242,10 @@ passes when it reaches its cover statement within its depth.
      - smtbmc, yices
      - 32
      - PASS, bounded
+
+The four asynchronous FIFO rows come from a run of those four proofs alone
+(``make formal`` with ``FORMAL_JOBS=2``) on commit ``a7a9afd``, with a load of
+15 to 40 on the 8 cores. The other rows are from the run described above.
 
 ``alloc_progress_reach`` runs in ``make formal-long`` only (cover, depth 23,
 smtbmc with bitwuzla). In one run of that target, on the same machine and
@@ -397,8 +417,11 @@ Asynchronous FIFO
 -----------------
 
 ``fv_cdc_fifo`` proves ``tmw_cdc_fifo`` at depth 2 (the smallest it takes)
-with 3-bit tags. The source pushes a running tag, so every entry names its
-place in the push order.
+with 3-bit tags, in both shapes of its write pointer (Conversion note,
+section Publishing an entry): the staged shape of the B and R FIFOs by
+default, and the direct shape of the request FIFOs with ``FV_DIRECT``. The
+source pushes a running tag, so every entry names its place in the push
+order.
 
 Both clocks are free inputs sampled on a global clock (``gclk_i``): a clock
 may rise, fall or stay in any step, so the proofs cover every ratio and phase
@@ -416,6 +439,15 @@ down (step 1 of a source reset in the conversion note). The source comes up
 only at the end of a round, after both sides cleared, so from then on popping
 one of those tags is a fault.
 
+A reset that asserts in the same step as a rising edge of its clock stands
+for a reset inside the setup and hold window of that edge. The storage and the
+pointers have no reset, so they take the push of that edge, while every flop
+with a reset is cleared in the same step. The harness calls the tag pushed at
+such an edge cut. No push follows until the source is up again, so the cut tag
+is the last one pushed. A write pointer whose bits settle partly old and
+partly new is not modelled. In the staged shape it is never published, because
+the request flag stays set until the round clears the pointer.
+
 ========================  ========================================================
 Property                  Statement
 ========================  ========================================================
@@ -428,16 +460,29 @@ Property                  Statement
                           more than the depth
 ``a_lossy_within_depth``  nor are the tags that may be lost
 ``a_lossy_window``        scoreboard consistency
+``a_no_cut_entry``        staged shape: a cut tag is never popped
 ``a_visible``             an entry pushed while both sides are up and out of
                           reset is offered by the second rising edge of the
-                          destination clock: a third edge in a row before which
-                          an entry was outstanding and none offered fails
+                          destination clock after it is due, at its push in
+                          the direct shape and at the next rising edge of the
+                          source clock in the staged shape: a third edge in a
+                          row before which a due entry was outstanding and none
+                          offered fails
 ========================  ========================================================
 
-Both are full proofs (pdr) and the slowest of the set. On the FIFO as it was
-before its reset handshake last changed, neither finished within 900 s (the
-order proof had reached frame 49, the visibility proof frame 44). With the
-present handshake they took between 325 s and 771 s in three runs, hence the
+In the direct shape a cut tag can be popped, so ``cdc_fifo_order_direct``
+leaves out ``a_no_cut_entry``. The crossing keeps such a request from the
+slave or the network interface (Conversion note, section Publishing an
+entry).
+
+The order and visibility proofs of the staged shape are ``cdc_fifo_order``
+and ``cdc_fifo_visible``, and those of the direct shape
+``cdc_fifo_order_direct`` and ``cdc_fifo_visible_direct``. All four are full
+proofs (pdr) and the slowest of the set. On the FIFO as it was
+before its reset handshake last changed, neither of the two proofs of that
+time (both in the direct shape) finished within 900 s (the order proof had
+reached frame 49, the visibility proof frame 44). With the present handshake
+they took between 325 s and 771 s in three runs, hence the
 time limit of 1,800 s. The planted faults below were run as bounded proofs of
 80 global steps with the same harness, where the reset-round fault needs 51
 steps. A clock changes at most once a step, so such a trace holds at most 40
@@ -757,6 +802,10 @@ a planted fault, in the build folder, and failed with a trace from reset.
    * - ``cdc_fifo_visible``
      - ``tmw_cdc_fifo``: a single entry is never offered
      - FAIL, ``a_visible`` at step 37 (bmc)
+   * - ``cdc_fifo_order``
+     - ``tmw_cdc_fifo``: the pointer seen by the destination moves at the edge
+       of the push, as in the direct shape
+     - FAIL, ``a_no_cut_entry`` at step 68 (pdr)
    * - ``credit_link``
      - ``tmw_output_unit``: a credit that returns in the cycle of a grant of
        its VC is dropped
