@@ -205,22 +205,32 @@ module tmw_cdc_fifo #(
   assign src_ready_o = src_up_o && !src_full;
   assign src_push    = src_valid_i && src_ready_o;
 
+  always_ff @(posedge src_clk_i) begin
+    if (src_clear) begin
+      src_wptr_bin_q <= '0;
+    end else if (src_push) begin
+      src_wptr_bin_q <= src_wptr_bin_q + 1'b1;
+    end
+  end
+
   // A reset that asserts at a pushing edge cuts the write of that entry, and its bits and
   // the write pointer settle on their own. The staged pointer seen by the destination
   // therefore follows the write pointer one edge later, and only while the request flag is
   // low. The reset sets that flag at once, so the cut entry is never published, and an
   // entry written at an earlier edge is published whole or not at all.
-  always_ff @(posedge src_clk_i) begin
-    if (src_clear) begin
-      src_wptr_bin_q  <= '0;
-      src_wptr_gray_q <= '0;
-    end else begin
-      if (src_push) begin
-        src_wptr_bin_q <= src_wptr_bin_q + 1'b1;
-      end
-      if (StagedPublish && !src_req_q) begin
+  if (StagedPublish) begin : g_staged_publish
+    always_ff @(posedge src_clk_i) begin
+      if (src_clear) begin
+        src_wptr_gray_q <= '0;
+      end else if (!src_req_q) begin
         src_wptr_gray_q <= bin_to_gray(src_wptr_bin_q);
-      end else if (!StagedPublish && src_push) begin
+      end
+    end
+  end else begin : g_direct_publish
+    always_ff @(posedge src_clk_i) begin
+      if (src_clear) begin
+        src_wptr_gray_q <= '0;
+      end else if (src_push) begin
         src_wptr_gray_q <= bin_to_gray(src_wptr_bin_q + 1'b1);
       end
     end
