@@ -60,6 +60,14 @@ module tmw_mesh
   link_bwd_t    bwd_south   [MeshRows-1][MeshCols];  // (x,y) to (x,y+1)
   link_mirror_t mirror_south[MeshRows-1][MeshCols];  // (x,y+1) to (x,y)
 
+  // EMPTY FLAGS
+  // Each link port tells the other end of its link that its VCs are empty,
+  // named and indexed like the forward bundle that leaves the same port
+  logic         empty_east  [MeshRows][MeshCols-1];  // (x,y) to (x+1,y)
+  logic         empty_west  [MeshRows][MeshCols-1];  // (x+1,y) to (x,y)
+  logic         empty_north [MeshRows-1][MeshCols];  // (x,y) to (x,y+1)
+  logic         empty_south [MeshRows-1][MeshCols];  // (x,y+1) to (x,y)
+
   // ROUTERS
   for (genvar y = 0; y < MeshRows; y++) begin : g_row
     for (genvar x = 0; x < MeshCols; x++) begin : g_col
@@ -72,6 +80,8 @@ module tmw_mesh
       link_bwd_t    [NumDirs-1:0] bwd_out;
       link_mirror_t [NumDirs-1:0] mirror_in;
       link_mirror_t [NumDirs-1:0] mirror_out;
+      logic         [NumDirs-1:0] empty_in;
+      logic         [NumDirs-1:0] empty_out;
 
       // North side
       if (y < MeshRows - 1) begin : g_north
@@ -81,10 +91,13 @@ module tmw_mesh
         assign fwd_in[PortN] = fwd_south[y][x];
         assign mirror_in[PortN] = mirror_south[y][x];
         assign bwd_in[PortN] = bwd_north[y][x];
+        assign empty_north[y][x] = empty_out[PortN];
+        assign empty_in[PortN] = empty_south[y][x];
       end else begin : g_north_edge
         assign fwd_in[PortN] = '0;
         assign mirror_in[PortN] = '0;
         assign bwd_in[PortN] = '0;
+        assign empty_in[PortN] = 1'b1;
       end
 
       // East side
@@ -95,10 +108,13 @@ module tmw_mesh
         assign fwd_in[PortE] = fwd_west[y][x];
         assign mirror_in[PortE] = mirror_west[y][x];
         assign bwd_in[PortE] = bwd_east[y][x];
+        assign empty_east[y][x] = empty_out[PortE];
+        assign empty_in[PortE] = empty_west[y][x];
       end else begin : g_east_edge
         assign fwd_in[PortE] = '0;
         assign mirror_in[PortE] = '0;
         assign bwd_in[PortE] = '0;
+        assign empty_in[PortE] = 1'b1;
       end
 
       // South side
@@ -109,10 +125,13 @@ module tmw_mesh
         assign fwd_in[PortS] = fwd_north[y-1][x];
         assign mirror_in[PortS] = mirror_north[y-1][x];
         assign bwd_in[PortS] = bwd_south[y-1][x];
+        assign empty_south[y-1][x] = empty_out[PortS];
+        assign empty_in[PortS] = empty_north[y-1][x];
       end else begin : g_south_edge
         assign fwd_in[PortS] = '0;
         assign mirror_in[PortS] = '0;
         assign bwd_in[PortS] = '0;
+        assign empty_in[PortS] = 1'b1;
       end
 
       // West side
@@ -123,10 +142,13 @@ module tmw_mesh
         assign fwd_in[PortW] = fwd_east[y][x-1];
         assign mirror_in[PortW] = mirror_east[y][x-1];
         assign bwd_in[PortW] = bwd_west[y][x-1];
+        assign empty_west[y][x-1] = empty_out[PortW];
+        assign empty_in[PortW] = empty_east[y][x-1];
       end else begin : g_west_edge
         assign fwd_in[PortW] = '0;
         assign mirror_in[PortW] = '0;
         assign bwd_in[PortW] = '0;
+        assign empty_in[PortW] = 1'b1;
       end
 
       tmw_router #(
@@ -147,6 +169,8 @@ module tmw_mesh
         .local_out_credit_i(local_out_credit_i[T]),
         .dr_o              (dr_o[T]),
         .local_dead_o      (local_dead_o[T]),
+        .vcs_empty_o       (empty_out),
+        .neighbor_vcs_empty_i(empty_in),
         .ctrl_i            (ctrl_i[T]),
         .status_o          (status_o[T]),
         .events_o          (events_o[T])
@@ -154,7 +178,7 @@ module tmw_mesh
 
       // Outputs toward the mesh edge have no receiver
       logic unused_edge;
-      assign unused_edge = ^{fwd_out, bwd_out, mirror_out};
+      assign unused_edge = ^{fwd_out, bwd_out, mirror_out, empty_out};
     end
   end
 

@@ -19,6 +19,8 @@ module tmw_router
   input  logic           [ NumVcs-1:0] local_out_credit_i,
   output dr_set_t                      dr_o,
   output logic                         local_dead_o,
+  output logic           [NumDirs-1:0] vcs_empty_o,           // to the neighbour on each link
+  input  logic           [NumDirs-1:0] neighbor_vcs_empty_i,  // the neighbour's facing port
   input  router_ctrl_t                 ctrl_i,
   output router_status_t               status_o,
   output router_events_t               events_o
@@ -164,6 +166,39 @@ module tmw_router
     );
   end
 
+  // RESTORE HOLD
+  // The fault manager takes the restore one cycle after the register block
+  // gives it, and in that cycle no flit is granted to a link output. A dead
+  // port whose VCs were empty in the cycle before is then still empty, so
+  // the registered flags that both ends compare are exact. A flit granted to
+  // a dead output in the restore cycle would leave on the revived link
+  // without taking a credit.
+  logic               restore_q;
+  router_ctrl_t       fault_ctrl;
+  logic [NumPorts-1:0][NumVcs-1:0] alloc_credit;
+  logic [NumPorts-1:0] alloc_dead;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_q <= 1'b0;
+    end else begin
+      restore_q <= ctrl_i.restore;
+    end
+  end
+
+  always_comb begin
+    fault_ctrl = ctrl_i;
+    fault_ctrl.restore = restore_q;
+    alloc_credit = has_credit;
+    alloc_dead = port_dead;
+    for (int d = 0; d < NumDirs; d++) begin
+      if (restore_q) begin
+        alloc_credit[d] = '0;
+        alloc_dead[d] = 1'b0;
+      end
+    end
+  end
+
   // ALLOCATORS
   always_comb begin
     for (int d = 0; d < NumDirs; d++) begin
@@ -187,8 +222,8 @@ module tmw_router
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .front_i         (front_chosen),
-    .has_credit_i    (has_credit),
-    .out_dead_i      (port_dead),
+    .has_credit_i    (alloc_credit),
+    .out_dead_i      (alloc_dead),
     .cfg_pending_i   (cfg_pending),
     .age_threshold_i (ctrl_i.age_threshold),
     .vc_ready_i      (vc_ready),
@@ -296,15 +331,33 @@ module tmw_router
   end
 
   // FAULT MANAGER
+  // Both ends of a link judge a revival on the same pair of registered empty
+  // flags, their own and the neighbour's, so they decide alike in the same
+  // cycle. The unregistered own flag adds nothing for a port that was
+  // already dead, and keeps a port that died one cycle before the restore
+  // from reviving over a flit it has just taken.
   logic [NumDirs-1:0] link_fatal;
+  logic [NumDirs-1:0] port_empty;
+  logic [NumDirs-1:0] port_empty_q;
   logic [NumDirs-1:0] link_vcs_empty;
 
   always_comb begin
     for (int d = 0; d < NumDirs; d++) begin
       link_fatal[d] = in_fatal[d] || credit_fatal[d];
-      link_vcs_empty[d] = in_vcs_empty[d] && out_vcs_empty[d];
+      port_empty[d] = in_vcs_empty[d] && out_vcs_empty[d];
+      link_vcs_empty[d] = port_empty[d] && port_empty_q[d] && neighbor_vcs_empty_i[d];
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_empty_q <= '1;
+    end else begin
+      port_empty_q <= port_empty;
+    end
+  end
+
+  assign vcs_empty_o = port_empty_q;
 
   tmw_fault_mgr #(
     .Cfg (Cfg),
@@ -318,7 +371,7 @@ module tmw_router
     .uncorrectable_i(uncorrectable),
     .fatal_i        (link_fatal),
     .vcs_empty_i    (link_vcs_empty),
-    .ctrl_i         (ctrl_i),
+    .ctrl_i         (fault_ctrl),
     .dead_o         (link_dead),
     .router_dead_o  (router_dead),
     .port_dead_o    (port_dead),

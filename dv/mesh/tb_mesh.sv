@@ -201,6 +201,7 @@ module tb_mesh;
   ref_fault_map_t map_now;
   ref_dr_table_t  dr_model;
   int             ev_drained_total;
+  int             ev_died_total;
   int             ev_unreachable_total;
 
   function automatic void fail(string msg);
@@ -440,6 +441,7 @@ module tb_mesh;
         end
         for (int v = 0; v < NumVcs; v++) if (local_in_credit[t][v]) send_credit[t][v]++;
         ev_drained_total += $countones(events[t].drained);
+        ev_died_total += $countones(events[t].port_died);
         ev_unreachable_total += events[t].unreachable;
       end
     end
@@ -634,6 +636,7 @@ module tb_mesh;
     $display("events: %0d flits drained, %0d unreachable verdicts", ev_drained_total, ev_unreachable_total);
     $display("early switch: %0d strict packets arrived in class 1 where the model's path stays in class 0", switched_early);
   endfunction
+
 
   `include "tb_mesh_tests.svh"
 

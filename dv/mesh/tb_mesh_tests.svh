@@ -273,6 +273,119 @@
     drain(40000);
   endtask
 
+  // RESTORE UNDER LOAD
+  // Every source is backlogged with 64-byte packets. A link is killed, its
+  // kill is lowered 5 to 30 cycles later and the restore follows two cycles
+  // after that, as the next APB transfer would give it. Both ends must take
+  // the same decision at that pulse. Ends still dead are restored again once
+  // the status shows both of them empty, which is when the register block
+  // gives its pulse. Six links a run, the first (1,2)-(2,2).
+  localparam int RestoreRounds = 6;
+  localparam int RestoreWaitLimit = 4000;
+  localparam int QuietCycles = 8 * int'(TmwCfgDefault.limits.hb_timeout);
+
+  // Returns once the fault managers have acted on the pulse
+  task automatic pulse_restore();
+    for (int t = 0; t < NumTiles; t++) ctrl[t].restore = 1'b1;
+    wait_cycles(1);
+    for (int t = 0; t < NumTiles; t++) ctrl[t].restore = 1'b0;
+    wait_cycles(1);
+  endtask
+
+  task automatic kill_under_load(int site);
+    ref_fault_map_t new_map = add_fault(map_now, site);
+    foreach (pkts[id]) begin
+      if (!pkts[id].done && path_hit(pkts[id], dr_model, new_map)) pkts[id].may_be_cut = 1'b1;
+    end
+    apply_kill(site, 1'b1);
+    map_now = new_map;
+    dr_model = compute_dr(map_now);
+  endtask
+
+  task automatic test_restore_load();
+    int sites[$];
+    int a, b, dir, back;
+    int died_before, waited, clear_delay;
+    bit immediate;
+
+    strict_mode = 1'b0;
+    sites.push_back(NumRouters + 2 * (tmw_pkg::MeshX - 1) + 1);
+    while (sites.size() < RestoreRounds) begin
+      int site = NumRouters + $urandom_range(NumLinks - 1);
+      bit again = 1'b0;
+      foreach (sites[i]) if (sites[i] == site) again = 1'b1;
+      if (!again) sites.push_back(site);
+    end
+
+    throughput_gen = 1'b1;
+    fork
+      offer(1.0);
+    join_none
+    wait_cycles(500);
+
+    foreach (sites[k]) begin
+      link_ends(sites[k], a, b, dir);
+      back = back_dir(dir);
+      died_before = ev_died_total;
+      clear_delay = 5 + $urandom_range(25);
+
+      kill_under_load(sites[k]);
+      wait_cycles(clear_delay);
+      apply_kill(sites[k], 1'b0);
+      wait_cycles(2);
+      immediate = !(status[a].vcs_empty[dir] && status[b].vcs_empty[back]);
+      pulse_restore();
+      if (status[a].dead[dir] != status[b].dead[back]) begin
+        fail($sformatf("%s: after the restore %s %s is %s and %s %s is %s", site_name(sites[k]), tile_name(a),
+                       dir_name(dir), status[a].dead[dir] ? "dead" : "alive", tile_name(b), dir_name(back),
+                       status[b].dead[back] ? "dead" : "alive"));
+      end
+
+      waited = 0;
+      while (status[a].dead[dir] && status[b].dead[back] && waited < RestoreWaitLimit) begin
+        if (status[a].vcs_empty[dir] && status[b].vcs_empty[back]) begin
+          wait_cycles(2);
+          pulse_restore();
+          if (status[a].dead[dir] != status[b].dead[back]) fail($sformatf("%s: the ends split at the second restore",
+                                                                          site_name(sites[k])));
+        end else begin
+          wait_cycles(1);
+          waited++;
+        end
+      end
+      map_now = '0;
+      dr_model = compute_dr(map_now);
+      $display("cycle %0d: %s killed under load, cleared after %0d cycles, %s, both ends empty %0d cycles later",
+               cycle, site_name(sites[k]), clear_delay, immediate ? "VCs not yet empty at the restore" :
+               "VCs empty at the restore", waited);
+
+      // Registers settle after the restore, then no port may die again
+      wait_cycles(4 * HopCycles);
+      if (status[a].dead[dir] || status[b].dead[back]) begin
+        fail($sformatf("%s still dead: %s reason %0d, %s reason %0d", site_name(sites[k]), tile_name(a),
+                       status[a].reason[dir], tile_name(b), status[b].reason[back]));
+      end
+      wait_cycles(QuietCycles);
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int d = 0; d < NumDirs; d++) begin
+          if (status[t].dead[d] || status[t].reason[d] != DeadNone) begin
+            fail($sformatf("%s port %s dead with reason %0d after the restore", tile_name(t), dir_name(d),
+                           status[t].reason[d]));
+          end
+        end
+      end
+      check_dr_all($sformatf("after restoring %s", site_name(sites[k])));
+      if (ev_died_total - died_before != 2) begin
+        fail($sformatf("%s: %0d port deaths, the kill makes 2", site_name(sites[k]), ev_died_total - died_before));
+      end
+    end
+
+    throughput_gen = 1'b0;
+    wait_cycles(2);
+    drain(40000);
+    $display("restore under load: %0d links, %0d port deaths", sites.size(), ev_died_total);
+  endtask
+
   // After one or two faults, links or routers, traffic follows the model for the new map
   task automatic test_reroute();
     int  sites[$];
@@ -460,6 +573,7 @@
       "kill_link":   test_kill_link();
       "two_faults":  test_two_faults();
       "restore":     test_restore();
+      "restore_load": test_restore_load();
       "reroute":     test_reroute();
       "freeze":      test_freeze();
       "short":       test_short();

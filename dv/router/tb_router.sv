@@ -68,6 +68,8 @@ module tb_router;
     .local_out_credit_i(local_out_credit),
     .dr_o              (dr),
     .local_dead_o      (local_dead),
+    .vcs_empty_o       (),
+    .neighbor_vcs_empty_i('1),  // the peer models hold nothing at a restore
     .ctrl_i            (ctrl),
     .status_o          (status),
     .events_o          (events)
@@ -845,6 +847,17 @@ module tb_router;
     reason_expect[d] = DeadFatal;
   endfunction
 
+  // The router acts on a restore one cycle after its control input carries it, so the
+  // peers and the expected state change from that cycle
+  task automatic pulse_restore();
+    ctrl.restore = 1'b1;
+    @(negedge clk);
+    #1;
+    ctrl.restore = 1'b0;
+    restore_cycle = cycle;
+    neighbours_restore();
+  endtask
+
   // At a restore every neighbour whose link is not killed comes back in the same cycle
   function automatic void neighbours_restore();
     for (int d = 0; d < NumDirs; d++) begin
@@ -1304,15 +1317,11 @@ module tb_router;
   // lower the router's registers, and each that lowers one must be forwarded with one more.
   task automatic set_world(input ref_dr_table_t world, input bit do_restore);
     if (do_restore) begin
-      ctrl.restore = 1'b1;
-      restore_cycle = cycle;
-      neighbours_restore();
+      pulse_restore();
       epoch_expect = ~epoch_expect;
       dr_expect = edge_set(Tile);
       for (int d = 0; d < NumDirs; d++) if (dead_seen[d]) dr_expect[d] = '0;
       dr_change_cycle = cycle + 1;
-      wait_cycles(1);
-      ctrl.restore = 1'b0;
       wait_cycles(6);
       if (status.epoch != epoch_expect) fail("epoch did not flip at the restore");
     end

@@ -451,16 +451,11 @@
     if (!dead_seen[d]) fail($sformatf("port %s alive after its kill", dir_name(d)));
 
     // Restore with the kill held: the port is announced again in the new epoch
-    ctrl.restore = 1'b1;
-    restore_cycle = cycle;
-    neighbours_restore();
+    pulse_restore();
     epoch_expect = ~epoch_expect;
     dr_expect = edge_set(Tile);
     dr_expect[d] = '0;
     dr_change_cycle = cycle + 1;
-    @(negedge clk);
-    #1;
-    ctrl.restore = 1'b0;
     expect_config(back_dir(d), 1, epoch_expect, restore_cycle);
     wait_cycles(20);
     if (!dead_seen[d]) fail($sformatf("port %s revived while its kill is held", dir_name(d)));
@@ -469,15 +464,10 @@
     ctrl.kill_port[d] = 1'b0;
     ctrl.neighbor_killed[d] = 1'b0;
     wait_cycles(2);
-    ctrl.restore = 1'b1;
-    restore_cycle = cycle;
-    neighbours_restore();
+    pulse_restore();
     epoch_expect = ~epoch_expect;
     dr_expect = edge_set(Tile);
     dr_change_cycle = cycle + 1;
-    @(negedge clk);
-    #1;
-    ctrl.restore = 1'b0;
     for (int k = 0; k < NumDirs; k++) if (link_exists[k]) mirror_dr[k] = edge_set(next_tile(Tile, k));
     wait_cycles(20);
     if (dead_seen[d] || status.dead[d]) fail($sformatf("port %s still dead after its kill was cleared", dir_name(d)));

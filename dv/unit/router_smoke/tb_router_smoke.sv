@@ -102,6 +102,8 @@ module tb_router_smoke;
   flit_bus_t      [NumRouters-1:0]              local_out;
   logic           [NumRouters-1:0][NumVcs-1:0]  local_out_credit;
   dr_set_t        [NumRouters-1:0]              router_dr;
+  logic           [NumRouters-1:0][NumDirs-1:0] empty_out;
+  logic           [NumRouters-1:0][NumDirs-1:0] empty_in;
   logic           [NumRouters-1:0]              local_dead;
   router_ctrl_t                                 ctrl;
   router_status_t [NumRouters-1:0]              status;
@@ -132,6 +134,8 @@ module tb_router_smoke;
       .local_out_credit_i(local_out_credit[r]),
       .dr_o              (router_dr[r]),
       .local_dead_o      (local_dead[r]),
+      .vcs_empty_o       (empty_out[r]),
+      .neighbor_vcs_empty_i(empty_in[r]),
       .ctrl_i            (ctrl),
       .status_o          (status[r]),
       .events_o          (events[r])
@@ -161,6 +165,7 @@ module tb_router_smoke;
         assign fwd_in[1][PortE] = fwd_out[2][PortW];
         assign bwd_in[1][PortE] = bwd_out[2][PortW];
         assign mirror_in[1][PortE] = mirror_out[2][PortW];
+        assign empty_in[1][PortE] = empty_out[2][PortW];
         assign peer_credit[r][d] = '0;
         assign peer_rx[r][d] = '0;
         assign peer_errors[r][d] = 0;
@@ -169,11 +174,14 @@ module tb_router_smoke;
         assign fwd_in[2][PortW] = fwd_out[1][PortE];
         assign bwd_in[2][PortW] = bwd_out[1][PortE];
         assign mirror_in[2][PortW] = mirror_out[1][PortE];
+        assign empty_in[2][PortW] = empty_out[1][PortE];
         assign peer_credit[r][d] = '0;
         assign peer_rx[r][d] = '0;
         assign peer_errors[r][d] = 0;
         assign peer_credits_full[r][d] = 1'b1;
       end else begin : g_peer
+        assign empty_in[r][d] = 1'b1;
+
         tb_link_peer u_peer (
           .clk_i             (clk),
           .rst_ni            (rst_n),
