@@ -122,10 +122,12 @@ module tmw_regs
   /* verilator lint_on UNUSEDSIGNAL */
   router_status_t [ NumTiles-1:0] status_q;
   logic                           restore_q;
+  logic                           restore_wait_q;   // START taken, the pulse waits for drains
+  logic                           restore_ready_q;  // every link a restore revives is empty
   logic           [    BusyW-1:0] busy_count_q;
   logic                           busy;
 
-  assign busy = busy_count_q != '0;
+  assign busy = restore_wait_q || busy_count_q != '0;
 
   // LIFETIME CHECK
   // The write is judged in its setup phase, on the value it would leave
@@ -317,19 +319,52 @@ module tmw_regs
   end
 
   // RESTORE
-  logic restore_start;
+  // The pulse waits until both ends of every link that it revives hold no
+  // flit, because a fault manager revives a port only then. A port is
+  // revived when it is dead and no kill bit reaches it. The status is two
+  // cycles old, and each fault manager checks its own flags again at the
+  // pulse.
+  logic                            restore_start;
+  logic                            restore_go;
+  logic [NumTiles-1:0][NumDirs-1:0] link_waits;
+
+  for (genvar t = 0; t < NumTiles; t++) begin : g_drain
+    for (genvar d = 0; d < NumDirs; d++) begin : g_port
+      localparam int X = t % MeshX;
+      localparam int Y = t / MeshX;
+      localparam int NeighborX = (d == PortE) ? X + 1 : (d == PortW) ? X - 1 : X;
+      localparam int NeighborY = (d == PortN) ? Y + 1 : (d == PortS) ? Y - 1 : Y;
+
+      if (NeighborX < 0 || NeighborX >= MeshX || NeighborY < 0 || NeighborY >= MeshY) begin : g_edge
+        assign link_waits[t][d] = 1'b0;
+      end else begin : g_link
+        localparam int Neighbor = NeighborY * MeshX + NeighborX;
+        logic revives;
+
+        assign revives = status_q[t].dead[d] && !router_ctrl_o[t].kill_router
+            && !router_ctrl_o[t].kill_port[d] && !router_ctrl_o[t].neighbor_killed[d];
+        assign link_waits[t][d] = revives && !(status_q[t].vcs_empty[d]
+            && status_q[Neighbor].vcs_empty[(d+2)%NumDirs]);
+      end
+    end
+  end
 
   assign restore_start = write && restore_req_q;
+  assign restore_go = (restore_start || restore_wait_q) && restore_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       restore_q <= 1'b0;
+      restore_wait_q <= 1'b0;
+      restore_ready_q <= 1'b1;
       busy_count_q <= '0;
     end else begin
-      restore_q <= restore_start;
-      if (restore_start) begin
+      restore_q <= restore_go;
+      restore_wait_q <= (restore_start || restore_wait_q) && !restore_ready_q;
+      restore_ready_q <= link_waits == '0;
+      if (restore_go) begin
         busy_count_q <= BusyW'(RestoreBusyCycles);
-      end else if (busy) begin
+      end else if (busy_count_q != '0) begin
         busy_count_q <= busy_count_q - 1'b1;
       end
     end

@@ -790,6 +790,125 @@ module tb_regs;
 
   // TESTS
 
+  // A restore waits while a port it revives, or the facing port at the other
+  // end of that link, holds flits. Link (2,1)-(3,1) is bit 5 of LINK_KILL_H,
+  // between router 6 port E and router 7 port W.
+  localparam int WaitWest = 6;
+  localparam int WaitEast = 7;
+  localparam int WaitLinkBit = 5;
+  localparam int PulseAfterEmpty = 3;  // register note, Restore
+  localparam int WaitProbe = 40;
+
+  task automatic set_wait_status(logic dead, logic west_empty, logic east_empty);
+    @(negedge clk);
+    status[WaitWest].dead[EastPort] = dead;
+    status[WaitEast].dead[WestPort] = dead;
+    status[WaitWest].vcs_empty[EastPort] = west_empty;
+    status[WaitEast].vcs_empty[WestPort] = east_empty;
+  endtask
+
+  task automatic expect_no_pulse(int cycles, string where);
+    int pulses_before = restore_pulses;
+    repeat (cycles) @(posedge clk);
+    #1;
+    if (restore_pulses != pulses_before) fail($sformatf("%s: restore pulse while a port drains", where));
+  endtask
+
+  task automatic read_busy(logic expected, string where);
+    logic [31:0] data;
+    logic        slverr;
+    apb(1'b0, RegInfo[reg_restore].offset, '0, '0, data, slverr);
+    if (slverr || data !== {30'b0, expected, 1'b0}) fail($sformatf("%s: RESTORE reads %h", where, data));
+  endtask
+
+  // START while the link drains: accepted, BUSY set, no pulse
+  task automatic start_waiting(string where);
+    logic [31:0] data;
+    logic        slverr;
+    int          pulses_before = restore_pulses;
+    apb(1'b1, RegInfo[reg_restore].offset, 32'h1, 4'h1, data, slverr);
+    if (slverr) fail($sformatf("%s: START refused", where));
+    expect_no_pulse(WaitProbe, where);
+    read_busy(1'b1, where);
+    apb(1'b1, RegInfo[reg_restore].offset, 32'h1, 4'h1, data, slverr);
+    if (!slverr) fail($sformatf("%s: second START while waiting not refused", where));
+    expect_no_pulse(4, where);
+    if (restore_pulses != pulses_before) fail($sformatf("%s: pulse before the drain", where));
+  endtask
+
+  task automatic expect_pulse_after(int from, string where);
+    int pulses_before = restore_pulses;
+    repeat (PulseAfterEmpty + 2) @(posedge clk);
+    #1;
+    if (restore_pulses != pulses_before + 1) begin
+      fail($sformatf("%s: %0d pulses, expected one", where, restore_pulses - pulses_before));
+    end else if (restore_cycle - from > PulseAfterEmpty) begin
+      fail($sformatf("%s: pulse %0d cycles after the drain, at most %0d", where, restore_cycle - from,
+                     PulseAfterEmpty));
+    end
+  endtask
+
+  task automatic test_restore_wait();
+    int from;
+    int pulse;
+
+    @(negedge clk);
+    for (int t = 0; t < NumTiles; t++) begin
+      status[t].dead = '0;
+      status[t].vcs_empty = '1;
+    end
+
+    // A dead, unkilled port with flits on one end, then on the other, then none
+    set_wait_status(1'b1, 1'b0, 1'b1);
+    u_apb.idle(4);
+    start_waiting("west end full");
+    set_wait_status(1'b1, 1'b1, 1'b0);
+    expect_no_pulse(WaitProbe, "east end full");
+    read_busy(1'b1, "east end full");
+    set_wait_status(1'b1, 1'b1, 1'b1);
+    from = cycle;
+    expect_pulse_after(from, "both ends empty");
+    pulse = restore_cycle;
+
+    // BUSY counts from the pulse as for a restore without a wait
+    for (int n = 0; n < BusyCycles + 4; n++) begin
+      logic [31:0] data;
+      logic        slverr;
+      apb(1'b0, RegInfo[reg_restore].offset, '0, '0, data, slverr);
+      if (slverr || data !== {30'b0, (u_apb.access_cycle - 1 - pulse) < BusyCycles, 1'b0}) begin
+        fail($sformatf("RESTORE read %0d cycles after a held pulse: %h", u_apb.access_cycle - pulse, data));
+      end
+    end
+
+    // A port that stays killed is not revived, so nothing waits for it
+    set_wait_status(1'b1, 1'b0, 1'b0);
+    reg_write(reg_kill_h, 32'(1) << WaitLinkBit);
+    u_apb.idle(4);
+    start_restore(pulse);
+    u_apb.idle(BusyCycles + 2);
+    reg_write(reg_kill_h, 32'h0);
+    reg_write(reg_kill_router, 32'(1) << WaitEast);
+    u_apb.idle(4);
+    start_restore(pulse);
+    u_apb.idle(BusyCycles + 2);
+    reg_write(reg_kill_router, 32'h0);
+
+    // Killing the link while the restore waits ends the wait
+    u_apb.idle(4);
+    start_waiting("link to be killed");
+    reg_write(reg_kill_h, 32'(1) << WaitLinkBit);
+    from = u_apb.access_cycle;
+    expect_pulse_after(from, "kill during the wait");
+    u_apb.idle(BusyCycles + 2);
+    read_busy(1'b0, "after the wait");
+    reg_write(reg_kill_h, 32'h0);
+
+    set_wait_status(1'b0, 1'b1, 1'b1);
+    u_apb.idle(4);
+    check_all("restore wait end");
+    check_outputs("restore wait end");
+  endtask
+
   // Every register at reset, an access in the first cycle after reset, and a
   // reset in the middle of writes and events
   task automatic test_reset();
@@ -1013,6 +1132,10 @@ module tb_regs;
     logic        slverr;
     int          pulse;
     int          pulses_before;
+
+    // Every port empty, so no restore waits for a drain
+    @(negedge clk);
+    for (int t = 0; t < NumTiles; t++) status[t].vcs_empty = '1;
 
     // Kill state survives a restore
     reg_write(reg_kill_h, 32'h5);
@@ -1460,6 +1583,7 @@ module tb_regs;
       "ni_unused": test_ni_unused();
       "kill": test_kill();
       "restore": test_restore();
+      "restore_wait": test_restore_wait();
       "first_error": test_first_error();
       "counters": test_counters();
       "irq": test_irq();
