@@ -29,7 +29,8 @@ Port                      Dir  Meaning
 ``uncorrectable_i[d]``    in   one pulse per flit with a double error
 ``fatal_i[d]``            in   double error in a control or credit word, missed heartbeat,
                                VC overrun or excess credit
-``vcs_empty_i[d]``        in   the port's VCs hold no flit (used at a restore)
+``vcs_empty_i[d]``        in   the VCs at both ends of the link hold no flit (used at a
+                               restore)
 ``ctrl_i``                in   thresholds, kill bits and the restore pulse
 ``dead_o[d]``             out  port ``d`` is dead
 ``router_dead_o``         out  this router is killed
@@ -161,11 +162,14 @@ the same cycle. In that cycle each fault manager:
 The restore is the only way to clear a latched fault. Software clears a port
 by lowering its kill bits (if any) and writing a restore. A port that was
 declared dead by a detector and is not killed revives at the next restore
-if its VCs are empty. If the link is still broken, the port is declared dead
-again by the same detector. To keep a broken link out of service across
-restores, software kills it. A port that is not killed but still holds flits
-at the restore stays dead, keeps its reason and is announced again, and the
-next restore tries again.
+if the VCs at both ends of its link are empty. If the link is still broken,
+the port is declared dead again by the same detector. To keep a broken link
+out of service across restores, software kills it. A port that is not
+killed but whose link still holds flits at the restore stays dead, keeps its
+reason and is announced again, and the next restore tries again. The
+register block holds the pulse until the links it revives have drained
+(Registers note, Restore), so this happens only to a port that died after
+the register block last read the router status.
 
 No ``port_died_o`` pulse is given for a port announced again at a restore,
 because it did not change state. A port that dies in the restore cycle
@@ -174,11 +178,13 @@ itself is declared dead and announced in the new epoch.
 Integration notes
 -----------------
 
-* Both ends of a link should revive at the same restore. We expect the
-  router to drive ``vcs_empty_i[d]`` with the AND of its own VCs and those of
-  the neighbour's facing port. With only one end revived, that end sees no
-  heartbeat from the other, times out after ``hb_timeout`` cycles and is
-  declared dead again with ``DeadTimeout``.
+* Both ends of a link must revive at the same restore. The router drives
+  ``vcs_empty_i[d]`` from registered empty flags of its own port and of the
+  neighbour's facing port, and grants no flit to a link output in the
+  restore cycle, so both fault managers see the same value (Router note,
+  Restore). With only one end revived, that end sees no heartbeat from the
+  other, times out after ``hb_timeout`` cycles and is declared dead again
+  with ``DeadTimeout``.
 * After a revival the heartbeat of the far end takes a few cycles (output
   register and link) to arrive. ``hb_timeout`` must be larger than that,
   which every useful setting is.

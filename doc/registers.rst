@@ -160,22 +160,47 @@ always zero. A kill is a level, and the port stays dead while its bit is set.
 Restore
 ~~~~~~~
 
-A write of one to ``RESTORE.START`` starts a restore. In the cycle after the
-access phase, ``restore_o`` and the ``restore`` bit of every router are high
-together for exactly one cycle. ``BUSY`` is set from that cycle on for
-``4 * (max(MeshX, MeshY) - 1) + 4`` cycles, which is 16 cycles in the 4x4
-mesh. The first term is the longest config flit flight (four cycles a hop
-over the longest line of the mesh). The last four cycles are one more hop of
-margin for the register between this block and the routers and for a bypass
-grant taken a cycle late.
+A write of one to ``RESTORE.START`` starts a restore, and ``BUSY`` is set
+from the cycle after the access phase. The restore pulse, in which
+``restore_o`` and the ``restore`` bit of every router are high together for
+exactly one cycle, waits until the links that the restore revives have
+drained. A link port is revived when the router status shows it dead and
+neither its link kill bit nor the kill bit of either router is set. The
+pulse is given once every such port and the facing port at the other end of
+its link show ``VCS_EMPTY``, because a fault manager revives a port only
+when both ends of its link are empty. The block reads the registered router
+status, so the pulse comes three cycles after the last of these ports shows
+empty. When nothing has to drain, which is always the case without traffic,
+the pulse comes in the cycle after the access phase.
+
+From the pulse on, ``BUSY`` stays set for ``4 * (max(MeshX, MeshY) - 1) + 4``
+cycles, which is 16 cycles in the 4x4 mesh. The first term is the longest
+config flit flight (four cycles a hop over the longest line of the mesh).
+The last four cycles are one more hop of margin for the register between
+this block and the routers and for a bypass grant taken a cycle late. The
+routers act on the pulse one cycle after it (Router note, Restore), which
+this margin covers.
+
+The drain of a killed link ends without help from software. A dead port
+takes no flit from its link, every open packet in its input VCs is closed by
+a poisoned tail, and flits granted toward a dead output are discarded. The
+wait therefore lasts until the flits that the two ends hold have left
+through other outputs, which under load depends on the traffic behind them.
+With every source backlogged, the two ends of a link killed and cleared 5
+to 30 cycles earlier were empty at most 114 cycles after the restore
+(``make test TESTS="mesh_restore_load_s1 mesh_restore_load_s2
+mesh_restore_load_s3"``). One case does not drain: a port declared dead by
+a detector while the far end stays alive, with the heartbeat timeout set to
+zero, so that the far end keeps its flits. ``BUSY`` then stays set until
+software writes the link's kill bit, because a killed link is not revived.
 
 A write of one to ``START`` in an access cycle in which ``BUSY`` is set is
-refused with ``PSLVERR`` and has no effect: no pulse, and ``BUSY`` keeps
-counting down from the accepted restore. A write with ``START`` zero, or
-with byte 0 not strobed, never starts or is refused. Software clears a
-latched fault by lowering its kill bits and then writing ``START``, as the
-fault manager note describes. The kill registers are not changed by a
-restore.
+refused with ``PSLVERR`` and has no effect: no pulse, and the accepted
+restore goes on. A write with ``START`` zero, or with byte 0 not strobed,
+never starts or is refused. Software clears a latched fault by lowering its
+kill bits and then writing ``START``, as the fault manager note describes.
+Once ``BUSY`` has fallen, every port that the restore revived is alive at
+both ends. The kill registers are not changed by a restore.
 
 Router registers
 ~~~~~~~~~~~~~~~~
@@ -424,6 +449,12 @@ Test                       What it checks
                            window; the pulse is one cycle, in the cycle after the
                            access, on every router and ``restore_o`` alike;
                            ``BUSY`` as read; writes without ``START``
+``regs_restore_wait``      a restore that waits for one link, full at either end:
+                           no pulse, ``BUSY`` set, a second ``START`` refused;
+                           the pulse at most three cycles after both ends show
+                           empty and the busy window after it; killed links and
+                           routers are not waited for; a kill written during the
+                           wait ends it
 ``regs_first_error_s<n>``  the priority between two tiles, between the three units
                            of a tile, between codes and between ports;
                            counted-only events not captured; a held record and

@@ -46,13 +46,17 @@ Port                         Dir  Meaning
 ``local_out_credit_i``       in   one pulse per slot freed by the tile, by VC
 ``dr_o``                     out  the router's domain registers
 ``local_dead_o``             out  the router is killed, for both NIs of the tile
+``vcs_empty_o[d]``           out  the VCs of link port ``d`` are empty, registered,
+                                  to the neighbour's facing port
+``neighbor_vcs_empty_i[d]``  in   ``vcs_empty_o`` of the neighbour's facing port
 ``ctrl_i``                   in   thresholds, kill bits and the restore pulse
 ``status_o``                 out  dead ports, reasons, DRs, epoch, VCs empty
 ``events_o``                 out  event counts of one cycle for the error manager
 ===========================  ===  ===============================================
 
 ``Tile`` is a parameter. An edge port (distance 0 to the mesh edge) is built
-like every other link port, and the mesh ties its inputs to zero.
+like every other link port, and the mesh ties its inputs to zero, except
+``neighbor_vcs_empty_i``, which is tied to one.
 
 Pipeline
 --------
@@ -333,12 +337,35 @@ port:
 * the heartbeat references are dropped, and after a revival the first good
   word is taken as the new reference.
 
-``vcs_empty_i[d]`` of the fault manager is high when the input unit holds no
-flit, owes no credit and has no open or swallowed packet, and the output unit
-has every credit back, no open packet on any output VC and no flit in stage 2
-or 3. The far end of the link decides for itself at the same restore, from
-its own state. A port that revives while the far end stays dead sees no
-heartbeat and is declared dead again after the timeout.
+Restore
+-------
+
+A port is empty when its input unit holds no flit, owes no credit and has no
+open or swallowed packet, and its output unit has every credit back, no open
+packet on any output VC and no flit in stage 2 or 3. The router registers
+this flag for every link port and sends it to the neighbour
+(``vcs_empty_o``). The fault manager revives a dead port only when its
+``vcs_empty_i[d]`` is high, which is the AND of:
+
+* the port's own flag in this cycle,
+* the port's own registered flag,
+* the registered flag of the neighbour's facing port
+  (``neighbor_vcs_empty_i[d]``).
+
+Both ends of a link therefore compare the same pair of registers and revive
+in the same cycle. A port that revives while the far end stays dead sees no
+heartbeat and is declared dead again after the timeout, which this rule
+avoids.
+
+The fault manager takes the restore pulse one cycle after ``ctrl_i`` carries
+it, in the same cycle in every router. In that cycle the switch allocator
+sees no credit and no dead flag on any link output, so no flit is granted to
+a link output. A dead port takes nothing from its link, so a dead port that
+was empty in the cycle before is still empty, and the unregistered own flag
+agrees with the registered one. Without the pause, a head routed to a dead
+output before its domain register fell could be granted in the restore cycle
+and leave on the revived link without taking a credit. The own flag of this
+cycle matters only for a port that died in the cycle before the restore.
 
 Config bypass
 -------------
@@ -379,7 +406,7 @@ Status and events
 -----------------
 
 ``status_o.vcs_empty[p]`` is the AND of the input and output unit flags of
-port ``p``, the same value the fault manager sees for link ports.
+port ``p``, the flag that ``vcs_empty_o`` carries one cycle later.
 
 ========================  =====  =============================================
 Event                     Range  Counts
@@ -440,6 +467,12 @@ receiver's router then stops driving that link, so the far end follows after
 its heartbeat timeout. Forcing a bundle to a constant valid codeword stops
 the heartbeat, which is fatal at the second word. Edge ports have no net,
 their inputs are tied to zero inside the mesh.
+
+The empty flags of the link ports travel on single-bit nets named in the same
+way: ``empty_east[y][x]`` from ``vcs_empty_o[E]`` of (x,y) to
+``neighbor_vcs_empty_i[W]`` of (x+1,y), ``empty_west[y][x]`` back, and
+``empty_north`` and ``empty_south`` likewise. Unlike the link bundles they
+carry no SECDED code.
 
 Timing
 ------

@@ -162,48 +162,56 @@ accepted as well. The testbench decides the early hops itself from the rule
 of the routing note and the model's path and registers, and prints how many
 strict packets arrived in class 1 that way.
 
-==============  =============================================================
-Test            What it checks
-==============  =============================================================
-``all2all``     Every tile to every tile, both algorithms, twice.
-``dr1``         Four flows around the square (1,1) (2,1) (2,2) (1,2) that
-                close the DR-1 cycle, with four more sources behind them, 640
-                five-flit packets at once. All must finish within the
-                watchdog.
-``kill_link``   A random link is killed on both ends under uniform load. Every
-                router whose registers change must reach the model's values
-                and hold them. Then every pair is sent on both algorithms.
-``two_faults``  Two links of one row killed in the same cycle: registers
-                converge to the minimum.
-``restore``     Two links killed, one kill cleared and a restore: registers
-                back to the edge distances but for the link still killed,
-                epochs flipped everywhere, traffic over the revived link.
-``reroute``     One or two random faults, routers included, then every pair
-                on both algorithms against the model for the new map.
-``freeze``      The forward bundle from (1,1) to (2,1) is forced to the word
-                it carries under load (DR-8). (2,1) must declare its west
-                port dead as fatal and (1,1) its east port, the registers
-                follow as for a kill, and every pair is sent afterwards.
-``short``       Six rounds of 100 packets per tile, uniform random, with
-                every source backlogged: 35% one-flit and 30% two-flit
-                packets, the rest three to five flits, both algorithms, on
-                all four local VCs (XY packets also start on the class 1
-                VCs, which XY never leaves in a mesh without faults). Every
-                second round the sinks return credits up to four cycles
-                late, so the buffers fill. No assertion may fire.
-``throughput``  Uniform random 64-byte packets (five flits), first offered at
-                0.5 flits per node per cycle, then with every source kept
-                four packets deep. Accepted flits per node per cycle are
-                measured over 4,000 cycles after 1,000 of warm-up, and the
-                test fails if the backlogged figure is below 0.5. A probe
-                prints how the valid VC fronts spent those cycles (won the
-                switch, waited for a credit, waited for the output VC, lost
-                the switch) and the output cycles left idle while a front
-                could have used them. With ``+transactions`` each load unit
-                is a 64-byte read or write instead: a request and the answer
-                that its target makes once the request has arrived (see
-                Throughput).
-==============  =============================================================
+================  =============================================================
+Test              What it checks
+================  =============================================================
+``all2all``       Every tile to every tile, both algorithms, twice.
+``dr1``           Four flows around the square (1,1) (2,1) (2,2) (1,2) that
+                  close the DR-1 cycle, with four more sources behind them, 640
+                  five-flit packets at once. All must finish within the
+                  watchdog.
+``kill_link``     A random link is killed on both ends under uniform load. Every
+                  router whose registers change must reach the model's values
+                  and hold them. Then every pair is sent on both algorithms.
+``two_faults``    Two links of one row killed in the same cycle: registers
+                  converge to the minimum.
+``restore``       Two links killed, one kill cleared and a restore: registers
+                  back to the edge distances but for the link still killed,
+                  epochs flipped everywhere, traffic over the revived link.
+``restore_load``  Every source backlogged with 64-byte packets. Six links a
+                  run, the first (1,2)-(2,2), are killed in turn, each cleared
+                  5 to 30 cycles later and restored two cycles after that.
+                  Both ends must take the same decision at that restore. Ends
+                  still dead are restored again once the status shows both
+                  empty, as the register block does. Afterwards both ends are
+                  alive with reason 0, every register is at its edge distance
+                  and the kill has counted exactly two port deaths.
+``reroute``       One or two random faults, routers included, then every pair
+                  on both algorithms against the model for the new map.
+``freeze``        The forward bundle from (1,1) to (2,1) is forced to the word
+                  it carries under load (DR-8). (2,1) must declare its west
+                  port dead as fatal and (1,1) its east port, the registers
+                  follow as for a kill, and every pair is sent afterwards.
+``short``         Six rounds of 100 packets per tile, uniform random, with
+                  every source backlogged: 35% one-flit and 30% two-flit
+                  packets, the rest three to five flits, both algorithms, on
+                  all four local VCs (XY packets also start on the class 1
+                  VCs, which XY never leaves in a mesh without faults). Every
+                  second round the sinks return credits up to four cycles
+                  late, so the buffers fill. No assertion may fire.
+``throughput``    Uniform random 64-byte packets (five flits), first offered at
+                  0.5 flits per node per cycle, then with every source kept
+                  four packets deep. Accepted flits per node per cycle are
+                  measured over 4,000 cycles after 1,000 of warm-up, and the
+                  test fails if the backlogged figure is below 0.5. A probe
+                  prints how the valid VC fronts spent those cycles (won the
+                  switch, waited for a credit, waited for the output VC, lost
+                  the switch) and the output cycles left idle while a front
+                  could have used them. With ``+transactions`` each load unit
+                  is a 64-byte read or write instead: a request and the answer
+                  that its target makes once the request has arrived (see
+                  Throughput).
+================  =============================================================
 
 A packet in flight when a fault is made may end delivered, ejected with the
 verdict, closed by a poisoned tail or drained, but only if its path crossed
@@ -348,8 +356,7 @@ Limits of these tests
 - The route state of a head is compared with a copy of the route unit, so a
   wrong state that still gives the model's port is caught only by the route
   unit comparison test.
-- A restore while VCs still hold flits and the owed-credit slowdown after a
-  swallow are not exercised.
+- The owed-credit slowdown after a swallow is not exercised.
 - The mesh tests make faults with the kill bits, except ``freeze``, which
   forces one fixed link. Silent (all-zero) bundles are covered only at the
   router.

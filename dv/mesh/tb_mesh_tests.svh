@@ -355,7 +355,7 @@
       end
       map_now = '0;
       dr_model = compute_dr(map_now);
-      $display("cycle %0d: %s killed under load, cleared after %0d cycles, %s, both ends empty %0d cycles later",
+      $display("cycle %0d: %s killed under load, cleared after %0d cycles, %s, both ends empty %0d cycles after the restore",
                cycle, site_name(sites[k]), clear_delay, immediate ? "VCs not yet empty at the restore" :
                "VCs empty at the restore", waited);
 
