@@ -42,9 +42,9 @@ coverage_off -file "rtl/tmw_secded_dec.sv" -lines 23-27
 // The NI register index is two bits wide and each of its four values is an NI register, so
 // the default arms of the NI read and write decode are never taken
 // match: default: word = '0;
-coverage_off -file "rtl/tmw_regs.sv" -lines 181
+coverage_off -file "rtl/tmw_regs.sv" -lines 183
 // match: default: ;
-coverage_off -file "rtl/tmw_regs.sv" -lines 360
+coverage_off -file "rtl/tmw_regs.sv" -lines 395
 
 // Conditions that the logic above them decides. No input can reach the other arm.
 
