@@ -91,13 +91,13 @@ module tmw_mesh
         assign fwd_in[PortN] = fwd_south[y][x];
         assign mirror_in[PortN] = mirror_south[y][x];
         assign bwd_in[PortN] = bwd_north[y][x];
-        assign empty_north[y][x] = empty_out[PortN];
-        assign empty_in[PortN] = empty_south[y][x];
+        assign empty_north[y][x] = empty_out[int'(PortN)];
+        assign empty_in[int'(PortN)] = empty_south[y][x];
       end else begin : g_north_edge
         assign fwd_in[PortN] = '0;
         assign mirror_in[PortN] = '0;
         assign bwd_in[PortN] = '0;
-        assign empty_in[PortN] = 1'b1;
+        assign empty_in[int'(PortN)] = 1'b1;
       end
 
       // East side
@@ -108,13 +108,13 @@ module tmw_mesh
         assign fwd_in[PortE] = fwd_west[y][x];
         assign mirror_in[PortE] = mirror_west[y][x];
         assign bwd_in[PortE] = bwd_east[y][x];
-        assign empty_east[y][x] = empty_out[PortE];
-        assign empty_in[PortE] = empty_west[y][x];
+        assign empty_east[y][x] = empty_out[int'(PortE)];
+        assign empty_in[int'(PortE)] = empty_west[y][x];
       end else begin : g_east_edge
         assign fwd_in[PortE] = '0;
         assign mirror_in[PortE] = '0;
         assign bwd_in[PortE] = '0;
-        assign empty_in[PortE] = 1'b1;
+        assign empty_in[int'(PortE)] = 1'b1;
       end
 
       // South side
@@ -125,13 +125,13 @@ module tmw_mesh
         assign fwd_in[PortS] = fwd_north[y-1][x];
         assign mirror_in[PortS] = mirror_north[y-1][x];
         assign bwd_in[PortS] = bwd_south[y-1][x];
-        assign empty_south[y-1][x] = empty_out[PortS];
-        assign empty_in[PortS] = empty_north[y-1][x];
+        assign empty_south[y-1][x] = empty_out[int'(PortS)];
+        assign empty_in[int'(PortS)] = empty_north[y-1][x];
       end else begin : g_south_edge
         assign fwd_in[PortS] = '0;
         assign mirror_in[PortS] = '0;
         assign bwd_in[PortS] = '0;
-        assign empty_in[PortS] = 1'b1;
+        assign empty_in[int'(PortS)] = 1'b1;
       end
 
       // West side
@@ -142,13 +142,13 @@ module tmw_mesh
         assign fwd_in[PortW] = fwd_east[y][x-1];
         assign mirror_in[PortW] = mirror_east[y][x-1];
         assign bwd_in[PortW] = bwd_west[y][x-1];
-        assign empty_west[y][x-1] = empty_out[PortW];
-        assign empty_in[PortW] = empty_east[y][x-1];
+        assign empty_west[y][x-1] = empty_out[int'(PortW)];
+        assign empty_in[int'(PortW)] = empty_east[y][x-1];
       end else begin : g_west_edge
         assign fwd_in[PortW] = '0;
         assign mirror_in[PortW] = '0;
         assign bwd_in[PortW] = '0;
-        assign empty_in[PortW] = 1'b1;
+        assign empty_in[int'(PortW)] = 1'b1;
       end
 
       tmw_router #(
