@@ -324,8 +324,8 @@ module tmw_regs
   // revived when it is dead and no kill bit reaches it. The status is two
   // cycles old, and each fault manager checks its own flags again at the
   // pulse.
-  logic                            restore_start;
-  logic                            restore_go;
+  logic                             restore_start;
+  logic                             restore_go;
   logic [NumTiles-1:0][NumDirs-1:0] link_waits;
 
   for (genvar t = 0; t < NumTiles; t++) begin : g_drain

@@ -167,16 +167,15 @@ module tmw_router
   end
 
   // RESTORE HOLD
-  // The fault manager takes the restore one cycle after the register block
-  // gives it, and in that cycle no flit is granted to a link output. A dead
-  // port whose VCs were empty in the cycle before is then still empty, so
-  // the registered flags that both ends compare are exact. A flit granted to
-  // a dead output in the restore cycle would leave on the revived link
-  // without taking a credit.
-  logic               restore_q;
-  router_ctrl_t       fault_ctrl;
+  // The fault manager acts on a restore one cycle late, and in that cycle no
+  // flit is granted to a link output. A dead port that was empty in the cycle
+  // before stays empty, so both ends of a link see the same registered flags.
+  // A flit granted to a dead output in the restore cycle would otherwise
+  // leave on the revived link without taking a credit.
+  logic                            restore_q;
+  router_ctrl_t                    fault_ctrl;
   logic [NumPorts-1:0][NumVcs-1:0] alloc_credit;
-  logic [NumPorts-1:0] alloc_dead;
+  logic [NumPorts-1:0]             alloc_dead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
