@@ -185,7 +185,10 @@ Test              What it checks
                   still dead are restored again once the status shows both
                   empty, as the register block does. Afterwards both ends are
                   alive with reason 0, every register is at its edge distance
-                  and the kill has counted exactly two port deaths.
+                  and the kill has counted exactly two port deaths. Packets
+                  in flight at a kill, and packets made in the 16 cycles after
+                  a kill or after a restore that leaves the link dead, may be
+                  cut or drained.
 ``reroute``       One or two random faults, routers included, then every pair
                   on both algorithms against the model for the new map.
 ``freeze``        The forward bundle from (1,1) to (2,1) is forced to the word

@@ -292,13 +292,29 @@
     wait_cycles(1);
   endtask
 
+  // A packet in flight when the link dies may be cut or drained, also when it
+  // waited at its source with a first hop chosen under an older map. So may a
+  // packet made before the registers have settled after the kill, or after a
+  // restore that leaves the link dead, because a router that has not yet
+  // seen the change still routes into the link. Every other packet must
+  // arrive once and intact.
+  localparam int SettleCycles = HopCycles * (tmw_pkg::MeshX - 1) + HopCycles;
+
+  task automatic unsettled();
+    int first = next_id;
+    foreach (pkts[id]) if (!pkts[id].done) pkts[id].may_be_cut = 1'b1;
+    fork
+      begin
+        wait_cycles(SettleCycles);
+        for (int id = first; id < next_id; id++) if (pkts.exists(id)) pkts[id].may_be_cut = 1'b1;
+      end
+    join_none
+  endtask
+
   task automatic kill_under_load(int site);
-    ref_fault_map_t new_map = add_fault(map_now, site);
-    foreach (pkts[id]) begin
-      if (!pkts[id].done && path_hit(pkts[id], dr_model, new_map)) pkts[id].may_be_cut = 1'b1;
-    end
+    unsettled();
     apply_kill(site, 1'b1);
-    map_now = new_map;
+    map_now = add_fault(map_now, site);
     dr_model = compute_dr(map_now);
   endtask
 
@@ -335,6 +351,7 @@
       wait_cycles(2);
       immediate = !(status[a].vcs_empty[dir] && status[b].vcs_empty[back]);
       pulse_restore();
+      if (status[a].dead[dir] || status[b].dead[back]) unsettled();
       if (status[a].dead[dir] != status[b].dead[back]) begin
         fail($sformatf("%s: after the restore %s %s is %s and %s %s is %s", site_name(sites[k]), tile_name(a),
                        dir_name(dir), status[a].dead[dir] ? "dead" : "alive", tile_name(b), dir_name(back),
@@ -346,6 +363,7 @@
         if (status[a].vcs_empty[dir] && status[b].vcs_empty[back]) begin
           wait_cycles(2);
           pulse_restore();
+          if (status[a].dead[dir] || status[b].dead[back]) unsettled();
           if (status[a].dead[dir] != status[b].dead[back]) fail($sformatf("%s: the ends split at the second restore",
                                                                           site_name(sites[k])));
         end else begin
