@@ -345,27 +345,22 @@ open or swallowed packet, and its output unit has every credit back, no open
 packet on any output VC and no flit in stage 2 or 3. The router registers
 this flag for every link port and sends it to the neighbour
 (``vcs_empty_o``). The fault manager revives a dead port only when its
-``vcs_empty_i[d]`` is high, which is the AND of:
-
-* the port's own flag in this cycle,
-* the port's own registered flag,
-* the registered flag of the neighbour's facing port
-  (``neighbor_vcs_empty_i[d]``).
-
-Both ends of a link therefore compare the same pair of registers and revive
-in the same cycle. A port that revives while the far end stays dead sees no
-heartbeat and is declared dead again after the timeout, which this rule
-avoids.
+``vcs_empty_i[d]`` is high, which is the AND of the port's own registered
+flag and the registered flag of the neighbour's facing port
+(``neighbor_vcs_empty_i[d]``). Both ends of a link therefore compare the
+same pair of registers and revive in the same cycle. A port that revives
+while the far end stays dead sees no heartbeat and is declared dead again
+after the timeout, which this rule avoids.
 
 The fault manager takes the restore pulse one cycle after ``ctrl_i`` carries
 it, in the same cycle in every router. In that cycle the switch allocator
 sees no credit and no dead flag on any link output, so no flit is granted to
 a link output. A dead port takes nothing from its link, so a dead port that
-was empty in the cycle before is still empty, and the unregistered own flag
-agrees with the registered one. Without the pause, a head routed to a dead
-output before its domain register fell could be granted in the restore cycle
-and leave on the revived link without taking a credit. The own flag of this
-cycle matters only for a port that died in the cycle before the restore.
+was empty in the cycle before is still empty in the restore cycle. Without
+the pause, a head routed to a dead output before its domain register fell
+could be granted in the restore cycle and leave on the revived link without
+taking a credit. A flit granted in the cycle before the restore is seen in
+the registered flag.
 
 Config bypass
 -------------

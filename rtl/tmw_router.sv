@@ -332,9 +332,9 @@ module tmw_router
   // FAULT MANAGER
   // Both ends of a link judge a revival on the same pair of registered empty
   // flags, their own and the neighbour's, so they decide alike in the same
-  // cycle. The unregistered own flag adds nothing for a port that was
-  // already dead, and keeps a port that died one cycle before the restore
-  // from reviving over a flit it has just taken.
+  // cycle. A flit granted in the cycle before the restore is in the own
+  // registered flag, and none is granted to a link output in the restore
+  // cycle itself.
   logic [NumDirs-1:0] link_fatal;
   logic [NumDirs-1:0] port_empty;
   logic [NumDirs-1:0] port_empty_q;
@@ -344,7 +344,7 @@ module tmw_router
     for (int d = 0; d < NumDirs; d++) begin
       link_fatal[d] = in_fatal[d] || credit_fatal[d];
       port_empty[d] = in_vcs_empty[d] && out_vcs_empty[d];
-      link_vcs_empty[d] = port_empty[d] && port_empty_q[d] && neighbor_vcs_empty_i[d];
+      link_vcs_empty[d] = port_empty_q[d] && neighbor_vcs_empty_i[d];
     end
   end
 
