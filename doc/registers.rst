@@ -187,7 +187,7 @@ a poisoned tail, and flits granted toward a dead output are discarded. The
 wait therefore lasts until the flits that the two ends hold have left
 through other outputs, which under load depends on the traffic behind them.
 With every source backlogged, the two ends of a link killed and cleared 5
-to 30 cycles earlier were empty at most 114 cycles after the restore
+to 30 cycles earlier were empty at most 213 cycles after the restore
 (``make test TESTS="mesh_restore_load_s1 mesh_restore_load_s2
 mesh_restore_load_s3"``). One case does not drain: a port declared dead by
 a detector while the far end stays alive, with the heartbeat timeout set to
