@@ -1,6 +1,7 @@
 // Register slices on the AW, W and AR channels of a target port.
 module tmw_axi_req_slice #(
   parameter int unsigned MaxOpen = 64,  // requests open at the slave, per direction
+  parameter int unsigned OpenIds = 16,  // IDs open at the slave at once, per channel
   parameter type req_t = tmw_axi_pkg::tgt128_req_t,
   parameter type rsp_t = tmw_axi_pkg::tgt128_rsp_t
 ) (
@@ -168,6 +169,106 @@ module tmw_axi_req_slice #(
     .out_data_o (w_bits)
   );
 
+  // OPEN IDS AT THE SLAVE
+  // A B, or an R beat with RLAST, closes a request only when a lane of its channel holds
+  // its ID. A response that matches no request passes on and leaves the lanes alone, or
+  // it would hold back the answer to the next cut request for good. The handshakes and
+  // IDs are registered and matched a cycle later, which keeps the compare off the port.
+  // No lane room is checked, because every ID open here is also open at the crossing,
+  // whose lanes are no more than these.
+  localparam int unsigned IdW = $bits(slv_rsp_o.b.id);
+
+  typedef logic [IdW-1:0] id_t;
+
+  logic [1:0] issue;
+  logic [1:0] answer;
+  id_t  [1:0] issue_id;
+  id_t  [1:0] answer_id;
+  logic [1:0] idle_q;  // AW, AR: the slave holds no request of the channel
+
+  assign issue     = {mst_req_o.ar_valid && mst_rsp_i.ar_ready, mst_req_o.aw_valid && mst_rsp_i.aw_ready};
+  assign issue_id  = {mst_req_o.ar.id, mst_req_o.aw.id};
+  assign answer    = {mst_rsp_i.r_valid && mst_req_o.r_ready && mst_rsp_i.r.last,
+                      mst_rsp_i.b_valid && mst_req_o.b_ready};
+  assign answer_id = {mst_rsp_i.r.id, mst_rsp_i.b.id};
+
+  for (genvar ch = 0; ch < 2; ch++) begin : g_open
+    logic                issue_q;
+    logic                answer_q;
+    id_t                 issue_id_q;
+    id_t                 answer_id_q;
+    logic  [OpenIds-1:0] lane_valid_q;
+    id_t   [OpenIds-1:0] lane_id_q;
+    open_t [OpenIds-1:0] lane_count_q;
+    logic  [OpenIds-1:0] issue_hit;
+    logic  [OpenIds-1:0] answer_hit;
+    logic  [OpenIds-1:0] lane_new;    // lane that a new ID takes
+    open_t [OpenIds-1:0] lane_count;
+    logic                lanes_empty;
+
+    always_comb begin
+      lane_new = '0;
+      for (int l = OpenIds - 1; l >= 0; l--) begin
+        issue_hit[l]  = lane_valid_q[l] && lane_id_q[l] == issue_id_q;
+        answer_hit[l] = lane_valid_q[l] && lane_id_q[l] == answer_id_q;
+        if (!lane_valid_q[l]) begin
+          lane_new    = '0;
+          lane_new[l] = issue_q;
+        end
+      end
+      if (|issue_hit) lane_new = '0;
+
+      lanes_empty = 1'b1;
+      for (int l = 0; l < OpenIds; l++) begin
+        lane_count[l] = lane_count_q[l] + open_t'(issue_q && (issue_hit[l] || lane_new[l]))
+            - open_t'(answer_q && answer_hit[l]);
+        if (lane_count[l] != '0) lanes_empty = 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      issue_id_q  <= issue_id[ch];
+      answer_id_q <= answer_id[ch];
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        issue_q      <= 1'b0;
+        answer_q     <= 1'b0;
+        lane_valid_q <= '0;
+        lane_id_q    <= '0;
+        lane_count_q <= '0;
+        idle_q[ch]   <= 1'b1;
+      end else begin
+        issue_q    <= issue[ch];
+        answer_q   <= answer[ch];
+        idle_q[ch] <= lanes_empty && !issue[ch];
+        for (int l = 0; l < OpenIds; l++) begin
+          if (lane_new[l]) lane_id_q[l] <= issue_id_q;
+          lane_count_q[l] <= lane_count[l];
+          lane_valid_q[l] <= lane_count[l] != '0;
+        end
+      end
+    end
+
+`ifndef SYNTHESIS
+    function automatic bit count_full(open_t [OpenIds-1:0] counts);
+      count_full = 1'b0;
+      for (int l = 0; l < OpenIds; l++) if (counts[l] == open_t'(MaxOpen)) count_full = 1'b1;
+    endfunction
+
+    /* verilator lint_off SYNCASYNCNET */
+    // verilog_format: off
+    a_new_id_finds_lane :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        issue_q && !(|issue_hit) |-> |lane_new);
+    a_lane_counts_fit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !count_full(lane_count_q));
+    // verilog_format: on
+    /* verilator lint_on SYNCASYNCNET */
+`endif
+  end
+
   // ERROR RESPONSES
   // A cut request is answered only once the slave has answered every request it took, so
   // the responses of one ID keep their order, and a cut write only once its data is dropped.
@@ -175,31 +276,22 @@ module tmw_axi_req_slice #(
   typedef logic [$bits(slv_rsp_o.b.id)-1:0] b_id_t;
   typedef logic [$bits(slv_rsp_o.r.id)-1:0] r_id_t;
 
-  open_t      writes_open_q;  // taken by the slave and not yet answered
-  open_t      reads_open_q;
   logic       b_error_q;
   b_id_t      b_error_id_q;
   logic       r_error_q;
   r_id_t      r_error_id_q;
   logic [7:0] r_error_left_q;  // error beats after the one on offer
 
-  assign aw_cut_start = aw_valid_q && aw_cut_q && !aw_fresh_q && !w_cut_owed_q
-      && writes_open_q == '0 && !b_error_q;
-  assign ar_cut_start = ar_valid_q && ar_cut_q && reads_open_q == '0 && !r_error_q;
+  assign aw_cut_start = aw_valid_q && aw_cut_q && !aw_fresh_q && !w_cut_owed_q && idle_q[0]
+      && !b_error_q;
+  assign ar_cut_start = ar_valid_q && ar_cut_q && idle_q[1] && !r_error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      writes_open_q  <= '0;
-      reads_open_q   <= '0;
       b_error_q      <= 1'b0;
       r_error_q      <= 1'b0;
       r_error_left_q <= '0;
     end else begin
-      writes_open_q <= writes_open_q + open_t'(mst_req_o.aw_valid && mst_rsp_i.aw_ready)
-          - open_t'(mst_rsp_i.b_valid && mst_req_o.b_ready);
-      reads_open_q <= reads_open_q + open_t'(mst_req_o.ar_valid && mst_rsp_i.ar_ready)
-          - open_t'(mst_rsp_i.r_valid && mst_req_o.r_ready && mst_rsp_i.r.last);
-
       if (aw_cut_start) begin
         b_error_q <= 1'b1;
       end else if (slv_req_i.b_ready) begin
@@ -289,10 +381,9 @@ module tmw_axi_req_slice #(
       !w_to_port && !w_cut_owed_q |-> !slv_rsp_o.w_ready);
   a_error_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (b_error_q |-> writes_open_q == '0) and (r_error_q |-> reads_open_q == '0));
+      (b_error_q |-> idle_q[0]) and (r_error_q |-> idle_q[1]));
   a_counts_fit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      writes_open_q != open_t'(MaxOpen) && reads_open_q != open_t'(MaxOpen) && w_owed_q != open_t'(MaxOpen));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_owed_q != open_t'(MaxOpen));
   // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */
 `endif
