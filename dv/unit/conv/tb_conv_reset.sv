@@ -1,5 +1,5 @@
 // The target chain of one port width under fabric resets that fall while requests wait in the converter or the slices,
-// and with +unexpected under responses of the slave that match no request.
+// and with +unexpected or +open under responses of the slave that match no request.
 module tb_conv_reset;
   timeunit 1ps; timeprecision 1ps;
 
@@ -235,6 +235,18 @@ module tb_conv_reset;
       r_beat = 0;
       port_rsp <= '0;
     end else begin
+      // The slave answers OKAY only, so an error here is the answer of the slices to a cut
+      // request, which must wait until the slave has answered every request it took
+      if (mid_rsp.b_valid && mid_req.b_ready && mid_rsp.b.resp != RespOkay
+          && (b_queue.size() != 0 || slave_writes.size() != 0)) begin
+        fail($sformatf("a cut write was answered at cycle %0d while the slave held %0d writes",
+                       ep_cycle, b_queue.size() + slave_writes.size()));
+      end
+      if (mid_rsp.r_valid && mid_req.r_ready && mid_rsp.r.resp != RespOkay && slave_reads.size() != 0) begin
+        fail($sformatf("a cut read was answered at cycle %0d while the slave held %0d reads",
+                       ep_cycle, slave_reads.size()));
+      end
+
       aw_wait = !port_req.aw_valid || port_rsp.aw_ready ? 0 : aw_wait + 1;
       ar_wait = !port_req.ar_valid || port_rsp.ar_ready ? 0 : ar_wait + 1;
       if (port_req.aw_valid && port_rsp.aw_ready) begin
@@ -754,6 +766,43 @@ module tb_conv_reset;
              PortW, strays_b, strays_r, answered_writes, answered_reads);
   endtask
 
+  // A write or read of ID Held waits at the slave when a response of no request arrives on
+  // its channel, and a fabric reset then cuts a request in the port slices. The slave
+  // releases the held response 200 cycles after the reset.
+  task automatic run_cut_behind_open(bit read, int delay);
+    longint unsigned addr = 64'h30_0000 + (longint'(cases_run) << 8);
+    int seen;
+
+    if (read) begin
+      hold_r = 1'b1;
+      fab_read(addr, 4, Device, Held);
+      while (slave_reads.size() == 0) @(posedge ep_clk);
+      seen = r_seen(StrayR);
+      offer_stray_r(StrayR, 1);
+    end else begin
+      hold_b = 1'b1;
+      fab_write(addr, 4, Device, 8'h33, Held);
+      while (b_queue.size() == 0) @(posedge ep_clk);
+      seen = b_seen(StrayB);
+      offer_stray_b(StrayB);
+    end
+    wait_strays_taken("open request");
+    if ((read ? r_seen(StrayR) : b_seen(StrayB)) != seen + 1) begin
+      fail($sformatf("a %s of no request with a request open did not reach the fabric side once",
+                     read ? "R beat" : "B"));
+    end
+
+    fork
+      begin
+        wait (closing);
+        repeat (200) @(posedge ep_clk);
+        hold_b = 1'b0;
+        hold_r = 1'b0;
+      end
+      run_case(read ? TwoReads : PlainWrites, delay, 30);
+    join
+  endtask
+
   initial begin
     tb_axi_util_pkg::seed_process("cases");
     fab_drive = '0;
@@ -771,6 +820,18 @@ module tb_conv_reset;
     ep_rst_raw_n = 1'b1;
     fab_rst_raw_n = 1'b1;
     repeat (20) @(posedge ep_clk);
+    if ($test$plusargs("open")) begin
+      int writes_cut;
+      for (int delay = 0; delay <= 4; delay++) run_cut_behind_open(1'b0, delay);
+      writes_cut = cases_cut;
+      for (int delay = 0; delay <= 4; delay++) run_cut_behind_open(1'b1, delay);
+      if (writes_cut == 0 || cases_cut == writes_cut) fail("no write or no read was cut");
+      $display("tb_conv_reset: %0d-bit port, %0d writes and %0d reads cut behind an open request",
+               PortW, writes_cut, cases_cut - writes_cut);
+      if (errors == 0) $display("PASS tb_conv_reset");
+      else $fatal(1, "tb_conv_reset: %0d errors", errors);
+      $finish;
+    end
     if ($test$plusargs("unexpected")) begin
       run_unexpected();
       // With +cut, fabric resets then cut requests that wait in the port slices, which are
