@@ -679,6 +679,24 @@ converters still hold when the reset arrives reach the slices after it and
 are cut in the same way, because the crossing stays closed until every
 request it issued has been answered.
 
+The slices learn which requests the slave holds from lanes of open IDs, one
+set per channel, kept like those of the crossing (section Target flavour). A
+lane holds an ID and the count of its requests that the slave has taken. A B,
+or an R beat with RLAST, closes a request only when a lane of its channel
+holds its ID. Any other response matches no request, passes on to the
+converter and leaves the lanes alone, so it cannot release a cut answer early
+or hold one back for good. The slices count the requests of the slave side,
+so behind a downsizer each piece of a burst has its own entry, and a response
+that the downsizer marks as matching no request has matched no lane here
+either.
+
+* The handshakes and IDs at the slave are registered and matched a cycle
+  later, and each channel keeps a registered flag that no lane is in use and
+  no request is staged. The cut answers wait for that flag, so no ID compare
+  reaches the port or the moves of an address slice.
+* Every ID open at the slave is also open at the crossing, whose lanes are
+  no more than the 16 of each slice channel, so the slices check no room.
+
 Because an address may still be cut while it waits in the spare entry, the
 data of a burst enters the W slice only once its address is in main. A slave
 that stalls AW therefore sees W before AW only for the address on offer.
@@ -922,7 +940,15 @@ Verification
        resets of 2 to 20 cycles between and after; each response reaches the
        fabric side once when the crossing is open and never in a drain, no
        new request reaches the slave before the held ones end, and a write
-       and its read back complete after every step
+       and its read back complete after every step, and with ``_cut`` ten
+       cases of ``tb_conv_reset_*`` after them
+   * - ``tb_conv_unexpected_open_*``
+     - the three chains with a write, and then a read, held at the slave when
+       a B or an R beat of no request arrives on its channel, followed by a
+       fabric reset that cuts a write or a read in the port slices (five
+       delays each); the response reaches the fabric side once, and no error
+       answer of the slices leaves while the slave holds a request it took,
+       which the slave of every ``tb_conv_*`` run checks
 
 Known gaps:
 
@@ -950,12 +976,6 @@ Known gaps:
   drains is dropped without a count in ``CNT_TGT_UNEXPECTED_RSP``. The
   target interface may already hold new requests of the same ID in the
   crossing, so passing it on could complete one of them.
-* The port slices answer a cut request only once their own count of requests
-  open at the slave is zero, and that count still falls on every B and every
-  RLAST. A response that matches no request wraps it, and the next fabric
-  reset that cuts a request in a slice then stops the port
-  (``tb_conv_unexpected_cut_*``, expected failure
-  ``slice-count-unexpected-rsp``).
 * ``tb_conv_reset_*`` drives one ID at a time and 64-byte INCR bursts of
   16-byte beats only, so the downsizer's split pieces and the upsizer's narrow
   and unaligned shapes meet a fabric reset only in the whole-fabric reset
