@@ -171,11 +171,10 @@ module tmw_axi_req_slice #(
 
   // OPEN IDS AT THE SLAVE
   // A B, or an R beat with RLAST, closes a request only when a lane of its channel holds
-  // its ID. A response that matches no request passes on and leaves the lanes alone, or
-  // it would hold back the answer to the next cut request for good. The handshakes and
-  // IDs are registered and matched a cycle later, which keeps the compare off the port.
-  // No lane room is checked, because every ID open here is also open at the crossing,
-  // whose lanes are no more than these.
+  // its ID, so a response that matches no request cannot hold a cut answer back for good.
+  // Handshakes and IDs are registered and matched a cycle later, to keep the compare off
+  // the port. No lane room is checked, because every ID open here is also open at the
+  // crossing, which has no more lanes than this.
   localparam int unsigned IdW = $bits(slv_rsp_o.b.id);
 
   typedef logic [IdW-1:0] id_t;
