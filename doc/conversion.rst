@@ -400,7 +400,7 @@ FIFO level with the runs it owes. The runs of one burst must fit the W FIFO
 (8 entries), which every piece of the target interface does.
 
 The endpoint side counts the reads and writes open at the slave, per channel
-and ID. Each channel has 16 lanes, and a lane holds one open ID with its count.
+and ID. Each channel has 32 lanes, and a lane holds one open ID with its count.
 A B, or an R beat with RLAST, closes a request only when a lane of its channel
 holds its ID. Any other response matches no request and leaves the counts
 alone. Outside a drain it passes to the target interface like every response,
@@ -413,8 +413,10 @@ not looked up.
   the port. The counts therefore fall a cycle after the response.
 * A request with an ID that has no lane is offered only while three lanes of
   its channel are free, because up to three issues are not yet in the lanes
-  that the free count sees. Sixteen lanes let 14 IDs per channel be open at
-  once, and more requests of an open ID need no lane.
+  that the free count sees. The 32 lanes let 30 IDs per channel be open at
+  once, against the 32 requests that a target interface holds, and more
+  requests of an open ID need no lane. With 16 lanes a read stream that
+  cycles through 16 IDs waited for lanes.
 
 When the endpoint side goes down, the side enters drain:
 

@@ -8,7 +8,7 @@ module tmw_axi_cdc #(
   parameter int unsigned RDepth = 8,
   parameter int unsigned MaxReads = 48,   // transactions tracked on the endpoint side
   parameter int unsigned MaxWrites = 48,
-  parameter int unsigned OpenIds = 16,    // IDs open at a target slave at once, per channel
+  parameter int unsigned OpenIds = 32,    // IDs open at a target slave at once, per channel
   parameter type req_t = tmw_axi_pkg::ini128_req_t,
   parameter type rsp_t = tmw_axi_pkg::ini128_rsp_t
 ) (

@@ -1,7 +1,7 @@
 // Register slices on the AW, W and AR channels of a target port.
 module tmw_axi_req_slice #(
   parameter int unsigned MaxOpen = 64,  // requests open at the slave, per direction
-  parameter int unsigned OpenIds = 16,  // IDs open at the slave at once, per channel
+  parameter int unsigned OpenIds = 32,  // IDs open at the slave at once, per channel
   parameter type req_t = tmw_axi_pkg::tgt128_req_t,
   parameter type rsp_t = tmw_axi_pkg::tgt128_rsp_t
 ) (
