@@ -415,8 +415,7 @@ not looked up.
   its channel are free, because up to three issues are not yet in the lanes
   that the free count sees. The 32 lanes let 30 IDs per channel be open at
   once, against the 32 requests that a target interface holds, and more
-  requests of an open ID need no lane. With 16 lanes a read stream that
-  cycles through 16 IDs waited for lanes.
+  requests of an open ID need no lane.
 
 When the endpoint side goes down, the side enters drain:
 
