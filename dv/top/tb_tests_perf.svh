@@ -247,32 +247,58 @@ task automatic test_latency();
 endtask
 
 // ONE TILE'S READ STREAM
-// Tile 5 keeps 64-byte reads to tile 6 in flight with a zero-latency slave. The local output
-// carries the five-flit responses, which limits the stream to one read every five cycles. The
-// window opens at a completion well after the first response, once the slots have turned over,
-// and spans so many reads that the endpoint clock edges at its two ends, which can move the
-// count by one cycle, cannot decide the result.
+// Tile 5 keeps 64-byte reads to tile 6 in flight. The local output carries the five-flit
+// responses, which limits the stream to one read every five cycles. The window opens at a
+// completion well after the first response, once the slots have turned over, and spans so many
+// reads that the endpoint clock edges at its two ends, which can move the count by one cycle,
+// cannot decide the result.
+// With +latency the slave at tile 6 answers every read after that many endpoint cycles, in
+// order, and a lone read first gives the round trip of the stream in fabric cycles.
 task automatic test_read_stream();
   int unsigned bus = ini_bytes(5);
   int unsigned skip = 100;
   int unsigned reads = 4000;
+  int unsigned latency = 0;
+  int unsigned ids = 4;
+  int unsigned rate = 5;  // fabric cycles per read, the limit judged
+  int unsigned max_open = 48;
   int unsigned limit_cycles;
+  longint round_trip = -1;
   axi_txn stream[$];
   longint done_at[$];
   longint span;
   void'($value$plusargs("skip=%d", skip));
   void'($value$plusargs("reads=%d", reads));
+  void'($value$plusargs("latency=%d", latency));
+  void'($value$plusargs("ids=%d", ids));
+  void'($value$plusargs("rate=%d", rate));
+  void'($value$plusargs("open=%d", max_open));
   watchdog_limit = fabric_cycle + longint'(skip + reads) * 10 + 30_000;
+  slave_min_latency[6] = latency;
+  slave_max_latency[6] = latency;
+
+  // Round trip of a lone read, AR handshake to RLAST at the master port
+  if (latency > 0) begin
+    axi_txn t = make_txn(5, 1'b0, private_base(5, 6) + addr_t'(64 * 255), PieceBytes / bus - 1,
+                         log2_bytes(bus), BurstIncr, 0);
+    issue(t);
+    wait_txn(t);
+    round_trip = t.done_cycle - t.request_cycle;
+    $display("read_stream: slave latency %0d endpoint cycles, a lone read takes %0d fabric cycles from AR to RLAST",
+             latency, round_trip);
+    wait_fabric(50);
+  end
+
   traffic_stop = 1'b0;
   fork
     begin
       int n = 0;
       while (!traffic_stop) begin
         axi_txn t;
-        while (open_count(5) >= 48 && !traffic_stop) @(posedge ep_clk[5]);
+        while (open_count(5) >= max_open && !traffic_stop) @(posedge ep_clk[5]);
         if (traffic_stop) break;
         t = make_txn(5, 1'b0, private_base(5, 6) + addr_t'(64 * (n % 256)), PieceBytes / bus - 1,
-                     log2_bytes(bus), BurstIncr, n % 4);
+                     log2_bytes(bus), BurstIncr, n % ids);
         issue(t);
         stream.push_back(t);
         n++;
@@ -280,7 +306,7 @@ task automatic test_read_stream();
       end
     end
   join_none
-  while (sb.completed < skip + reads + 1) @(posedge clk);
+  while (sb.completed < skip + reads + 1 + (latency > 0)) @(posedge clk);
   traffic_stop = 1'b1;
   wait fork;
   drain(10_000);
@@ -295,10 +321,12 @@ task automatic test_read_stream();
                          skip + reads + 1));
   end else begin
     span = done_at[skip+reads] - done_at[skip];
-    limit_cycles = 5 * reads + 1;
-    $display("read_stream: reads %0d to %0d completed in %0d fabric cycles, one read every %.4f cycles, limit one every 5 (%0d cycles with the one of the window ends)%s",
-             skip, skip + reads, span, real'(span) / real'(reads), limit_cycles,
+    limit_cycles = rate * reads + 1;
+    $display("read_stream: reads %0d to %0d completed in %0d fabric cycles, one read every %.4f cycles, limit one every %0d (%0d cycles with the one of the window ends)%s",
+             skip, skip + reads, span, real'(span) / real'(reads), rate, limit_cycles,
              span > limit_cycles ? ", MISSED" : "");
-    if (span > limit_cycles) test_error("read stream below one read every five cycles");
+    if (span > limit_cycles) begin
+      test_error($sformatf("read stream below one read every %0d cycles", rate));
+    end
   end
 endtask
