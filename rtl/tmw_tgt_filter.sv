@@ -53,6 +53,7 @@ module tmw_tgt_filter
 
   // Response queue
   input  logic      rsp_room_i,
+  input  logic      rsp_spare_i,  // room for one more behind W
   output logic      rsp_push_o,
   output rsp_desc_t rsp_o,
 
@@ -198,6 +199,14 @@ module tmw_tgt_filter
   logic          w_reexec;
   logic          w_free;
   logic          w_pass;
+
+  // A completion is offered to F only while the response queue has room for
+  // it behind W. A completion held in W for the queue would hold every
+  // execution behind it, and the slave would run dry while the responses of
+  // a burst leave one every five cycles.
+  logic cpl_offer;
+
+  assign cpl_offer = cpl_valid_i && rsp_spare_i;
 
   // W is free for a new operation when it is empty or finishes now. F passes
   // one only when W does not re-execute, which claims the issue and the
@@ -461,7 +470,7 @@ module tmw_tgt_filter
   logic  f_work;
   work_t f_work_q;
 
-  assign pick_cpl = cpl_valid_i && w_pass;
+  assign pick_cpl = cpl_offer && w_pass;
   assign req_go = req_valid && !pick_cpl && go;
   assign f_exec = req_go && fate == FateExec;
   assign f_work = pick_cpl || (req_go && !fate_drop);
@@ -573,7 +582,7 @@ module tmw_tgt_filter
   logic          [WindowAddrW-1:0] ram_raddr;
 
   // A completion reads the entry of its own execution
-  assign ram_raddr = cpl_valid_i ? {cpl_src_i, cpl_seq_i[WindowIndexW-1:0]}
+  assign ram_raddr = cpl_offer ? {cpl_src_i, cpl_seq_i[WindowIndexW-1:0]}
       : {hdr.src, hdr.seq[WindowIndexW-1:0]};
 
   tmw_ram_1r1w #(
@@ -584,7 +593,7 @@ module tmw_tgt_filter
     .write_i     (ram_write),
     .write_addr_i(ram_waddr),
     .write_data_i(ram_wdata),
-    .read_i      (req_valid || cpl_valid_i),
+    .read_i      (req_valid || cpl_offer),
     .read_addr_i (ram_raddr),
     .read_data_o (ram_rdata)
   );

@@ -107,6 +107,7 @@ module tmw_tgt_ni
   logic                                 wr_push;
   write_job_t                           wr_job;
   logic                                 rsp_room;
+  logic                                 rsp_spare;
   logic                                 rsp_push;
   rsp_desc_t                            rsp;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -156,6 +157,7 @@ module tmw_tgt_ni
     .wr_push_o     (wr_push),
     .wr_o          (wr_job),
     .rsp_room_i    (rsp_room),
+    .rsp_spare_i   (rsp_spare),
     .rsp_push_o    (rsp_push),
     .rsp_o         (rsp),
     .f_events_o    (f_events),
@@ -274,6 +276,7 @@ module tmw_tgt_ni
     .local_dead_i   (local_dead_i),
     .dr_i           (dr_i),
     .rsp_room_o     (rsp_room),
+    .rsp_spare_o    (rsp_spare),
     .rsp_push_i     (rsp_push),
     .rsp_i          (rsp),
     .fill_read_o    (fill_read),

@@ -14,6 +14,7 @@ module tmw_tgt_resp
 
   // Response queue
   output logic      rsp_room_o,
+  output logic      rsp_spare_o,  // room for two
   input  logic      rsp_push_i,
   input  rsp_desc_t rsp_i,
 
@@ -48,6 +49,7 @@ module tmw_tgt_resp
   rsp_desc_t                front;
 
   assign rsp_room_o = queue_count_q != CountW'(RspDepth);
+  assign rsp_spare_o = queue_count_q < CountW'(RspDepth - 1);
   assign front = queue_q[queue_rd_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -110,20 +110,39 @@ module tmw_tgt_table
     end
   end
 
+  // The oldest finished entry completes first, because an initiator holds
+  // new pieces while its oldest one is unanswered (span rule). The pick is
+  // registered a cycle behind the done bits and worked out for both outcomes
+  // of the filter's take, which selects last.
   logic [NumEntries-1:0] cpl_ready;
+  logic [NumEntries-1:0] cpl_rest;
+  logic [NumEntries-1:0] cpl_keep;
+  logic [NumEntries-1:0] cpl_after;
+  logic [NumEntries-1:0] cpl_pick_q;
 
   assign cpl_ready = busy_q & done_q & ~taken_q;
+  assign cpl_rest  = cpl_ready & ~cpl_pick_q;
 
   always_comb begin
-    cpl_valid_o = 1'b0;
-    cpl_entry_o = '0;
-    for (int i = NumEntries - 1; i >= 0; i--) begin
-      if (cpl_ready[i]) begin
-        cpl_valid_o = 1'b1;
-        cpl_entry_o = EntryW'(i);
-      end
+    for (int i = 0; i < NumEntries; i++) begin
+      cpl_keep[i]  = cpl_ready[i] && (cpl_ready & older_q[i]) == '0;
+      cpl_after[i] = cpl_rest[i] && (cpl_rest & older_q[i]) == '0;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cpl_pick_q <= '0;
+    else cpl_pick_q <= cpl_take_i ? cpl_after : cpl_keep;
+  end
+
+  always_comb begin
+    cpl_entry_o = '0;
+    for (int i = 0; i < NumEntries; i++) begin
+      if (cpl_pick_q[i]) cpl_entry_o |= EntryW'(i);
+    end
+  end
+
+  assign cpl_valid_o = cpl_pick_q != '0;
 
   assign cpl_src_o = ctx_q[cpl_entry_o].src;
   assign cpl_seq_o = ctx_q[cpl_entry_o].seq;
@@ -320,6 +339,8 @@ module tmw_tgt_table
     park_i |-> busy_q[park_entry_i] && !taken_q[park_entry_i]);
   a_take_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_take_i |-> cpl_valid_o);
+  a_pick_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cpl_pick_q) && (cpl_pick_q & ~cpl_ready) == '0);
   a_retire_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     retire_i |-> busy_q[retire_entry_i] && taken_q[retire_entry_i] && done_q[retire_entry_i]);

@@ -189,10 +189,12 @@ module fv_tgt_window
   logic       ar_room;
   logic       wr_room;
   logic       rsp_room;
+  logic       rsp_spare;
 
   assign ar_room = ar_count_q < 2'(QueueDepth);
   assign wr_room = wr_count_q < 2'(QueueDepth);
   assign rsp_room = rsp_count_q < 2'(QueueDepth);
+  assign rsp_spare = rsp_count_q < 2'(QueueDepth - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -251,6 +253,7 @@ module fv_tgt_window
     .wr_push_o     (wr_push),
     .wr_o          (),
     .rsp_room_i    (rsp_room),
+    .rsp_spare_i   (rsp_spare),
     .rsp_push_o    (rsp_push),
     .rsp_o         (rsp),
     .f_events_o    (),
