@@ -204,6 +204,7 @@ module tb_tgt_ni #(
   int        p_sink_ready;
   bit        sink_block;
   flit_bus_t rsp_flits[$];
+  int        rsp_order[$];  // key of every response packet, in the order it left
   longint    credit_due[$];
   int        sink_held;
 
@@ -1082,6 +1083,9 @@ module tb_tgt_ni #(
         sink_held++;
         if (sink_held > VcDepth) tb.fail("response flit sent without a credit");
         if (is_tail(inj.ctrl.ftype)) begin
+          head_t h;
+          h = rsp_flits[0].flit.payload;
+          rsp_order.push_back(tb.key_of(int'(h.dst), int'(h.seq)));
           tb.check_packet();
           rsp_flits.delete();
         end

@@ -1102,6 +1102,82 @@ task automatic test_flush_pair();
   tb.check_count("executions", execs.size(), 2);
 endtask
 
+// While the router takes no response, completions fill the response queue
+// and every later read of one source must still reach the slave
+task automatic test_rsp_queue_full();
+  int issued;
+  p_slave_ready = 100;
+  max_latency = 0;
+  sink_block = 1'b1;
+  for (int i = 0; i < 20; i++) begin
+    tb.define_piece(3, i, 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
+    void'(tb.send(3, i, 1'b0, 0, AlgXy));
+    negedges(20);
+  end
+  negedges(100);
+  issued = 0;
+  foreach (execs[x]) if (execs[x].state != ExecQueued) issued++;
+  tb.check_count("reads issued while no response leaves", issued, 20);
+
+  sink_block = 1'b0;
+  drain(5000);
+  tb.check_count("executions", execs.size(), 20);
+endtask
+
+// Completions leave oldest first. Reads of source 1 are held at the slave
+// while reads of source 3 are answered at once and wait for the response
+// queue, because the router takes no response. Once released, the older
+// reads of source 1 must leave together, with no read of source 3 between.
+task automatic test_cpl_order();
+  int first_old;
+  int last_old;
+  int young_between;
+  p_slave_ready = 100;
+  max_latency = 0;
+  sink_block = 1'b1;
+  for (int i = 0; i < 10; i++) begin
+    tb.define_piece(2, i, 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
+    void'(tb.send(2, i, 1'b0, 0, AlgXy));
+  end
+  negedges(100);
+  hold_next = 1'b1;
+  for (int i = 0; i < 5; i++) begin
+    tb.define_piece(1, i, 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
+    void'(tb.send(1, i, 1'b0, 0, AlgXy));
+  end
+  hold_next = 1'b0;
+  negedges(100);
+  sink_block = 1'b0;
+  negedges(300);
+
+  sink_block = 1'b1;
+  for (int i = 0; i < 10; i++) begin
+    tb.define_piece(3, i, 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
+    pieces[tb.key_of(3, i)].axi_id = '0;                      // answered in order
+    void'(tb.send(3, i, 1'b0, 0, AlgXy));
+  end
+  negedges(100);
+  for (int i = 0; i < 5; i++) execs[exec_of(1, i)].hold = 1'b0;
+  negedges(100);
+  rsp_order.delete();
+  sink_block = 1'b0;
+  drain(5000);
+  tb.check_count("executions", execs.size(), 25);
+
+  first_old = -1;
+  last_old = -1;
+  foreach (rsp_order[k]) begin
+    if (rsp_order[k] / SeqMod == 1) begin
+      if (first_old < 0) first_old = k;
+      last_old = k;
+    end
+  end
+  young_between = 0;
+  for (int k = first_old + 1; k < last_old; k++) if (rsp_order[k] / SeqMod == 3) young_between++;
+  if (first_old < 0) tb.fail("no response of source 1 left");
+  tb.check_count("younger responses between those of source 1", young_between, 0);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic":        test_basic();
@@ -1124,6 +1200,8 @@ task automatic run_test(string name);
     "random":       test_random();
     "allowance":    test_allowance();
     "flush_pair":   test_flush_pair();
+    "rsp_queue_full": test_rsp_queue_full();
+    "cpl_order":    test_cpl_order();
     default:        tb.fail($sformatf("unknown test %s", name));
   endcase
 endtask
