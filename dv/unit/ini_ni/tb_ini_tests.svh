@@ -89,9 +89,10 @@ task automatic test_latency();
   expect_clean();
 endtask
 
-// 64-byte reads to one target over a modelled fabric of 80 cycles each way.
-// A slot lives for that round trip plus the cycles of the interface itself,
-// and the check allows none of them.
+// 64-byte reads to one target over a modelled fabric of 56 cycles each way,
+// which with the cycles of the interface itself gives a round trip of about
+// 130 cycles from the AR handshake to the last R beat. The rate is judged
+// against one read every four cycles.
 task automatic test_throughput();
   longint start;
   longint stop;
@@ -103,13 +104,13 @@ task automatic test_throughput();
   p_r_ready = 100;
   p_ax_valid = 100;
   p_noise = 0;
-  lat_min = 80;
-  lat_max = 80;
+  lat_min = 56;
+  lat_max = 56;
   svc_max = 0;
   mix.dst_mask = 16'h0001 << 15;
   mix.id_count = 16;
   mix.p_exclusive = 0;
-  for (int i = 0; i < 700; i++) begin
+  for (int i = 0; i < 701; i++) begin
     txn_c t = make_txn(1'b0, 1);
     t.size = 3'd4;
     t.len = 8'd3;
@@ -120,6 +121,13 @@ task automatic test_throughput();
     t.dst = 15;
     t.exp_resp = RespOkay;
     issue(t);
+
+    // Round trip of a lone read first
+    if (i == 0) begin
+      drain();
+      $display("throughput: a lone read takes %0d cycles from the AR handshake to the last R beat",
+               t.done_at - t.issued);
+    end
   end
   wait_cycles(600);
   start = cycle;
@@ -138,11 +146,10 @@ task automatic test_throughput();
     end
     if (n != 0) $display("throughput: AR handshake to last R beat %0d cycles on average", sum / n);
   end
-  // One read every five cycles at the modelled 160-cycle round trip
-  bound = 1.0 / 5.0;
+  bound = 1.0 / 4.0;
   $display("throughput: %0d reads of 64 bytes in %0d cycles, %f reads per cycle (one per %f cycles)", reads,
            stop - start, rate, 1.0 / rate);
-  if (rate < bound) fail($sformatf("read rate %f below one read every five cycles", rate));
+  if (rate < bound) fail($sformatf("read rate %f below one read every four cycles", rate));
   drain();
   expect_clean();
 endtask
