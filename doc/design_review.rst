@@ -83,8 +83,8 @@ First review
    * - DR-14
      - medium
      - One 64-byte read every four cycles is 1.25 flits per cycle through a local output that carries one.
-     - No change. The five-port router is required, and the four-cycle figure only sizes the 32 slots. The specification states the limit of one read every five cycles and a 160-cycle round trip, which the 32 slots cover.
-     - Single-initiator read-stream measurement reported beside that limit.
+     - No change to the router. The five-port router is required, so one local output limits a tile's read stream to one read every five cycles. The requirement of one read every four cycles, with 32 reads over a round trip of about 130 cycles, stays the target, and its miss is listed in the known issues of the README.
+     - Single-initiator read-stream measurement at that round trip, judged against the requirement.
    * - DR-15
      - medium
      - The fault sweep (40 single maps and 200 double maps on the full mesh with recovery timeouts) is about 480,000 mesh cycles, near the whole CI budget on its own.
@@ -202,7 +202,7 @@ The cases above are run by these tests of the test list. Where a row names no te
    * - DR-13
      - ``top_strobe_resend``, ``top_strobe_resend_narrow``
    * - DR-14
-     - ``ini_throughput`` checks the read stream of one initiator at a 160-cycle round trip against one read every five cycles, and fails (expected failure ``slot-held-past-round-trip``)
+     - ``top_read_stream_rt130`` and ``ini_throughput`` check the read stream of one initiator over a round trip of about 130 cycles against one read every four cycles, and fail (expected failure ``read-stream-four-cycles``). ``top_read_stream_rt130_five`` checks the same stream against the local output's one read every five cycles, and passes
    * - DR-15
      - ``make sweep`` outside CI: every map in 10,747 s on four jobs (Verification note, Fault sweep under traffic)
    * - DR-16

@@ -323,9 +323,9 @@ Slot life of a read
 ~~~~~~~~~~~~~~~~~~~
 
 We counted the life of a 64-byte read's slot from the cycle of its send
-decision in a run of ``ini_throughput`` (fabric model of 80 cycles each way,
-no service time) on commit 8ae9848, with a monitor on the NI's internal
-signals. Every slot of the steady stream showed the same cycles.
+decision in a run of the unit testbench with a fabric model of 80 cycles
+each way and no service time, on commit 8ae9848, with a monitor on the NI's
+internal signals. Every slot of the steady stream showed the same cycles.
 
 .. list-table::
    :header-rows: 1
@@ -396,11 +396,14 @@ and by the reorder unit:
   read decision that took a slot in the cycle of its release would wait for
   the release logic of the reorder unit.
 
-The fabric model alone takes 161 cycles from the head at the router to the
-response head, and 165 to its tail, which is more than the 160 cycles in
-which 32 slots must turn over for one read every five cycles. The rate of
-one read every five cycles is therefore out of reach for this model, whatever
-the NI does, and ``ini_throughput`` stays an expected failure.
+With a fabric of 80 cycles each way the 32 slots therefore turn over once
+every 178 cycles, one read every 5.56 cycles. At the required round trip,
+which ``ini_throughput`` models with 56 cycles each way (a lone read takes
+131 cycles from the AR handshake to the last R beat), the same count gives
+a slot life of 130 cycles, so the slots alone would allow one read about
+every 4.06 cycles. This is worked out from the table, not measured. The
+local output carries five flits per read and holds the stream to one read
+every five cycles, which ``ini_throughput`` measures.
 
 Recovery
 --------
@@ -603,12 +606,12 @@ Results
    * - AR handshake to head flit at the router, idle NI
      - 1 cycle
      - 1 cycle (``ini_latency``)
-   * - 64-byte reads at a 160-cycle fabric round trip
-     - 32 slots cover the round trip, one read every 5 cycles
-     - missed: one read every 5.54 cycles on commit 8ae9848 (5.59 before),
-       because a slot lives 178 cycles, 161 in the fabric model and 17 in
-       the NI (``ini_throughput``, expected failure, see "Slot life of a
-       read")
+   * - 64-byte reads, a lone read 131 cycles from AR to the last R beat
+     - one read every 4 cycles, 32 reads outstanding over a round trip of
+       about 130 cycles
+     - missed: one read every 5.000 cycles (400 reads in 2,000 cycles,
+       commit 338d6eb), the limit of the local output, which carries five
+       flits per read (``ini_throughput``, expected failure)
 
 Tests
 -----
@@ -731,9 +734,10 @@ Not built, and known issues
 ---------------------------
 
 - Timing at the block constraints is met with little margin, see "Timing".
-- One read every 5.54 cycles at a 160-cycle fabric round trip, against one
-  every 5: the NI adds 17 cycles to a slot's life, most of them in the
-  reorder unit (see "Slot life of a read").
+- One read every five cycles over a round trip of about 130 cycles, against
+  one every four, because the local output carries five flits per read. The
+  NI adds 17 cycles to a slot's life, most of them in the reorder unit (see
+  "Slot life of a read").
 - An exclusive write over 64 bytes is carried as a normal write and answered
   OKAY, as the architecture says, although AXI expects a failed exclusive
   write not to update memory.

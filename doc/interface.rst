@@ -161,7 +161,8 @@ Latency and throughput
    * - domain registers updated after a link is killed under full load
      - within 4 cycles per hop, in every router of its row and column
    * - one tile's read stream
-     - one 64-byte read every five cycles (the local output carries five-flit responses)
+     - one 64-byte read every four cycles, with 32 reads outstanding over a
+       round trip of about 130 fabric cycles
 
 The measured figures and the make targets that measured them are in the README.
 

@@ -714,8 +714,9 @@ slave never waits for it. The filter has two stages.
    * - stage
      - work
    * - F
-     - select a completion if one is waiting, else the request at the head
-       of its queue. For a request: lifetime, allowance and CRC verdict, read
+     - select a completion if one is waiting and the response queue has
+       room for it behind W, else the request at the head of its queue. For
+       a request: lifetime, allowance and CRC verdict, read
        ``expected`` (flops), apply the base, classify. Next and good: issue
        to the endpoint request queue and write ``expected``. A moved base
        clears the written bits of the skipped entries. Reserve an

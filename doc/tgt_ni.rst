@@ -107,7 +107,11 @@ completion.
 Stage F
 ~~~~~~~
 
-A completion goes first. Otherwise F looks at a complete packet in one of
+A completion goes first when the response queue has room for it behind the
+operation in W (at least two free places). A completion that waited in W for
+the queue would hold every execution behind it, and under a read stream the
+queue frees one place per five-flit response, so the slave would run dry.
+Otherwise F looks at a complete packet in one of
 the buffers, chosen round robin between the VCs. When that packet is held,
 the other VC is looked at in the next cycle, so the head of each VC has its
 age checked while F stalls. The choice is made from registers, and only the
@@ -232,7 +236,10 @@ address the entry in that cycle, because its request has not left the NI
 yet. A slave reset that begins in that cycle clears the request from its
 queue, so the entry then starts done with SLVERR. It is done when its B
 arrives, when the last beat of its read is in the assembly buffer, or when the
-slave is reset. F then picks it as a completion. A write entry is freed when W
+slave is reset. F then picks it as a completion, the oldest done entry first
+by the age matrix, because an initiator holds new pieces to this target
+while its oldest one is unanswered. The pick is registered a cycle behind
+the done bits. A write entry is freed when W
 answers it. A read entry stays until the injector has copied its data out.
 
 The slave answers one ID in issue order, and reads may interleave between IDs.
@@ -482,6 +489,12 @@ Test                          Checks
                               it
 ``tgt_flush_pair``            a dead local router flushes a part packet in each
                               request buffer in one cycle: two CRC drops
+``tgt_rsp_queue_full``        twenty reads of one source while the router takes
+                              no response: all reach the slave
+``tgt_cpl_order``             reads held at the slave are released after younger
+                              reads have finished behind them while no response
+                              leaves: the held reads leave together, with no
+                              younger response between
 ============================  ====================================================
 
 The model counts every event of the unit, and each test compares the counts
@@ -503,15 +516,21 @@ cycle of its issue, which put ARVALID behind F's decision. That change was
 taken out again (Clock and width conversion note, Target port slices). On
 commit 07fbeea the worst path had 107.8 ps and ran from the front select of
 a request buffer through the class of stage F into the write queue's job
-count. The full top has run about 200 ps worse than this block, and the
-block now holds the margin of about 150 ps that it is held to.
+count. On commit 6b3e8ab, which adds the oldest-first completion pick and
+the completion offer rule, every path meets with 85.6 ps at the worst one,
+from ``inj_ready_i`` into the output register of the response sender, a
+path that commit does not change. The full top has run about 200 ps worse
+than this block, so the block is held to a margin of about 150 ps, and the
+run of commit 6b3e8ab misses that margin.
 
 Synthesis results of this block vary from run to run by more than the
 change they are meant to judge. On the RTL before the answer span (commit
 7b0b6ae) one run gave -186.6 ps on the filter path into the expected update
 register, and one run of commit 507f914, with the answer span but with the
 expected update still taken from the fate, gave +33.3 ps on the R capture
-path into the beat state. Each figure is from a single run. The expected
+path into the beat state. The two halves of commit 6b3e8ab, each on its
+own, gave 242.6 ps (the offer rule) and 133.5 ps (the pick), on paths that
+neither touches. Each figure is from a single run. The expected
 update is now selected from the class bits, off the fate priority, which
 the assertions ``a_applies_fate`` and ``a_advances_fate`` tie to the fate.
 

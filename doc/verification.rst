@@ -308,6 +308,18 @@ on success.
        zero-latency slave. The 4,000 reads after the 101st completion must
        complete within 5 × 4,000 + 1 fabric cycles, or the test fails
      - fabric cycles per read
+   * - ``top_read_stream_rt130``
+     - DR-14: as ``top_read_stream``, with up to 64 reads in flight, AXI IDs
+       0 to 15 in turn, and a slave at tile 6 that answers in order after
+       101 endpoint cycles, so that a lone read takes about 130 fabric
+       cycles from AR to RLAST. The 4,000 reads must complete within
+       4 × 4,000 + 1 fabric cycles (expected failure
+       ``read-stream-four-cycles``)
+     - round trip of a lone read, fabric cycles per read
+   * - ``top_read_stream_rt130_five``
+     - the same stream judged against 5 × 4,000 + 1 fabric cycles, the limit
+       of the local output
+     - the same
    * - ``top_reset_fabric``
      - two fabric resets 150 to 225 cycles apart under random traffic (20
        transactions per master), each with reads presented in its last and
@@ -1124,6 +1136,14 @@ edges that delivered them. A stream at exactly one read every five cycles
 therefore reads at most 20,001 cycles, which is the bound. A stream that loses
 one cycle in 2,000 reads exceeds it.
 
+The requirement is one read every four cycles with 32 reads over a round trip
+of about 130 fabric cycles. ``top_read_stream_rt130`` builds that round trip
+with a slave latency of 101 endpoint cycles at tile 6, and first times one
+read alone from its AR handshake to its RLAST at tile 5's port. Its bound is
+16,001 cycles. One local output carries the five flits of every response to
+tile 5, so no stream can pass it, and ``top_read_stream_rt130_five`` holds the
+same stream to the local output's 20,001 cycles.
+
 Checking the checker
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1201,8 +1221,9 @@ Review cases
      - ``top_strobe_resend``, ``top_strobe_resend_narrow``
      -
    * - DR-14
-     - ``top_read_stream``
-     -
+     - ``top_read_stream``, ``top_read_stream_rt130``,
+       ``top_read_stream_rt130_five``
+     - the required rate is missed (Results)
    * - DR-15
      - ``make sweep`` (the fault sweep under traffic), run time below
      - every map ran on commit ``fe905c5``, see Results
@@ -1495,6 +1516,14 @@ and the sweep come from that run.
      - pass
      - one read every 5.0000 cycles (reads 100 to 4,100 in 20,000 cycles
        against the bound of 20,001), at the limit
+   * - ``top_read_stream_rt130``
+     - expected failure
+     - a lone read takes 131 fabric cycles; one read every 4.9997 cycles
+       (reads 100 to 4,100 in 19,999 cycles against the bound of 16,001) on
+       commit 6b3e8ab
+   * - ``top_read_stream_rt130_five``
+     - pass
+     - the same run against the bound of 20,001
    * - ``top_hold_response``
      - pass
      -
@@ -2436,11 +2465,9 @@ Limits of the testbench
   latency at that crossing, and the architecture's budget has no cycle for
   it. No endpoint edge of the testbench ever coincides with a fabric edge,
   so the latency tests cannot show this.
-- The read stream is measured from tile 5 to tile 6, one hop, whose round
-  trip is far shorter than the 160 cycles for which the architecture sizes
-  the 32 slots. The stream at a long round trip is measured only by
-  ``ini_throughput`` with a modelled fabric, at one read every 5.59 cycles,
-  which misses the limit (expected failure ``slot-held-past-round-trip``).
+- The read stream is measured from tile 5 to tile 6 only, one hop, with the
+  round trip of about 130 cycles built from the slave's latency. A round
+  trip made long by hops and load in the mesh is not measured.
 - A hold of a response VC with its refund is tested on one link and one
   VC (``top_response_hold``), for 300 cycles, within the lifetime.
 - The judgement over several maps has no notion of time. Any leg may be

@@ -69,8 +69,9 @@ Every figure below was printed by the named make target on this repository. A co
 | accepted throughput, uniform random 64-byte reads and writes, 16 masters, seeds 1 to 16 | 0.523, 0.546, 0.549, 0.527, 0.518, 0.502, 0.521, 0.540 flits per node per cycle (seeds 1 to 8, commit c9d6c19, and the same on 9be5065 and 8ae9848); 0.519, 0.531, 0.540, 0.525, 0.547, 0.546, 0.532, 0.538 (seeds 9 to 16, commit c75aa78, RTL of c9d6c19) | at least 0.5 | `make test TESTS="top_throughput top_throughput_s2 ... top_throughput_s16"` |
 | accepted throughput of the 4x4 mesh, 64-byte packets, every source backlogged, seeds 1 to 8 | 0.541, 0.536, 0.528, 0.525, 0.535, 0.528, 0.523, 0.533 flits per node per cycle (commit c9d6c19); seeds 9 to 16 0.528, 0.527, 0.546, 0.544, 0.519, 0.522, 0.551, 0.531 (commit c75aa78) | at least 0.5 | `make test TESTS="mesh_throughput mesh_throughput_s2 ... mesh_throughput_s16"` |
 | accepted throughput of the 4x4 mesh, 64-byte reads and writes, every source backlogged, seeds 1 to 8 | 0.565, 0.570, 0.567, 0.557, 0.571, 0.551, 0.568, 0.564 flits per node per cycle (commit c9d6c19); seeds 9 to 16 0.566, 0.558, 0.566, 0.570, 0.557, 0.556, 0.570, 0.567 (commit b02778d) | at least 0.5 | `make test TESTS="mesh_throughput_rw mesh_throughput_rw_s2 ... mesh_throughput_rw_s16"` |
-| one initiator's read stream through the fabric, one hop | one read per 5.0000 cycles (reads 101 to 4,100 in 20,000 cycles, commit c9d6c19) | one per 5 cycles | `make test TESTS=top_read_stream` |
-| one initiator's 64-byte read stream (NI with a modelled fabric of 160-cycle round trip) | missed: one read per 5.54 cycles (361 reads in 2,000 cycles, commit 8ae9848), expected failure | one per 5 cycles at that round trip | `make test TESTS=ini_throughput` |
+| one initiator's read stream through the fabric, one hop | missed: one read per 5.0000 cycles (reads 101 to 4,100 in 20,000 cycles, commit c9d6c19), the limit of the local output | one per 4 cycles | `make test TESTS=top_read_stream` |
+| one initiator's 64-byte read stream through the fabric, tile 5 to tile 6, slave latency 101 endpoint cycles (a lone read 131 fabric cycles from AR to RLAST) | missed: one read per 4.9997 cycles (reads 100 to 4,100 in 19,999 cycles, commit 6b3e8ab), the limit of the local output, expected failure | one per 4 cycles, 32 reads over a round trip of about 130 cycles | `make test TESTS="top_read_stream_rt130 top_read_stream_rt130_five"` |
+| one initiator's 64-byte read stream (NI with a modelled fabric, a lone read 131 cycles from AR to the last R beat) | missed: one read per 5.000 cycles (400 reads in 2,000 cycles, commit 338d6eb), expected failure | one per 4 cycles, 32 reads over a round trip of about 130 cycles | `make test TESTS=ini_throughput` |
 | live pairs delivered by either algorithm, single faults (routing model) | 1.0000 | printed against the model | `make test TESTS=tb_route_cdg` |
 | live pairs delivered by either algorithm, double faults (routing model) | 0.9727 | printed against the model | `make test TESTS=tb_route_cdg` |
 | live pairs delivered by the protocol over the sweep's 240 maps (routing model) | 1.0000 single, 0.9632 double | printed against the model | `make test TESTS=tb_route_sweep` |
@@ -108,7 +109,7 @@ The top-level tests and their results are listed in `doc/verification.rst`, the 
 
 ## Known issues
 
-Each line is a test that fails, a target that is missed, a feature that is not built, or a weakness found by a test or by reading. Two top-level tests, one initiator NI test, one reorder test and one allocator test of `dv/tests.txt` are expected failures, each named below with its tag.
+Each line is a test that fails, a target that is missed, a feature that is not built, or a weakness found by a test or by reading. Three top-level tests, one initiator NI test, one reorder test and one allocator test of `dv/tests.txt` are expected failures, each named below with its tag.
 
 - `top_fault_apart` failed on the merged RTL of commit a3e4ec8: with links (1,0)-(2,0) and (2,0)-(2,1) dead, router (2,0) keeps only its east port, so requests from tile 13 still reach tile 2 but no response gets back. The pieces from tile 13 to tile 2 then left one at a time, about 1,090 cycles apart: each first copy on Extended-YX was refused as unreachable, and the resend on Extended-XY executed but its response was lost. Five writes had no response after the scoreboard's limit of 6,000 cycles, which the test treats as a hang. It passed on the RTL before the target port slices (commit 9077579), failed after them (d8fce20 and a3e4ec8), and passes again on commit 3bf410c after the router's class and allocator changes, where all 2,462 transactions complete (CI run of that commit). The one-at-a-time sending is very likely the case of `pieces-wait-two-timeouts-each` below, and whether other timings bring it back is not known.
 - A fabric reset cuts every request that a target port's converter or slices still hold when it arrives. The port slices never offer such a request and answer it with SLVERR once the slave has answered everything it took, so a packable write held by the 256-bit upsizer, or an address in the spare entry of a slice at any width, is no longer presented after the reset (Conversion note, Target port slices; commit 9be5065). `tb_conv_reset_*` checks this at all three widths, and `top_reset_fabric` (three seeds), `top_reset_first` and `top_stress_reset_dead_link_s5`, which saw such writes seven and eight cycles after the reset, pass. One flop of each address slice samples the asynchronous open flag of the crossing and drives the port's valid and the slice's moves from the next edge on, so it has one cycle to resolve where the synchronizers of the crossing have two. This is argued, not tested, and the data of a burst enters the W slice only once its address is in the main entry.
@@ -122,7 +123,7 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - Offering a read to the target crossing in the cycle of its issue, which took the AR slice's cycle back (commit a263744, taken out again on commit f84d0f2), made two stress tests fail on writes, which that change does not touch. In `top_stress_reset_dead_link_s1` a write from tile 4 was first presented at target 12 five fabric cycles after a fabric reset, where the scoreboard allows four, and in `top_stress_ep_reset_critical` a critical write from tile 3 executed at target 6, just after its endpoint reset, ahead of an older write of the same ID that had not yet ended. The first case is the port slice case above: with commit 9be5065 and the AR change applied again on a copy, `top_stress_reset_dead_link_s1` passes (target 12 is a 64-bit port, where an address waiting in the spare entry of a slice could be offered after the reset). The second matches a scoreboard rule that was stricter than the notes. A write answered SLVERR during its target's endpoint reset never runs, and a younger write of its ID may run before that SLVERR reaches the master. `top_stress_ep_reset_same_id_s1` to `_s3` show this on this release's RTL, and the scoreboard now allows it only where the older write may end in SLVERR, which it then must (commit 4cc962d). With that AR change on a copy of commit 9be5065 `top_stress_ep_reset_critical` still failed on this check, which was not run again with the new rule.
 - Requests take a fixed class on an early hop, by the parity of their source and destination tiles, because a free choice let requests of one pair overtake each other and the target answered them with NACK (early), which took `top_throughput` below 0.5. Responses take either class, so the responses of one pair can overtake each other. The initiator matches them by slot. The `top_pair_order` tests make responses of one pair overtake in the mesh (5 to 16 of about 410 a run, one ID and four, rows 0 and 3) and check the order of B and R per ID at the master port. Overtaking stays rare, because most responses take class 0 on the first hop and class 1 on the last. An early response waits, from its second cycle at the front, for the output VC of the class it was offered then, and does not move to the other class when that VC is taken or loses its credit. A head whose VC has a credit only in every second cycle can be passed over for good by two streams at its output although its other class is usable (`alloc_flicker_frozen`, expected failure `early-frozen-on-flicker`). The rule before the freeze starved the same head, and a head without the early flag on such a VC is in the same position.
 - The credit hold of the testbench works only where the held hop is never early, so every hold is now on an eastbound bundle. The eastbound form of `top_resp_skip` kills mutant m36, which turns the response skip off, but only through the target unreachable count. The copy that is not skipped leaves after the restore and ends the read OKAY without a resend.
-- `ini_throughput` (expected failure, `slot-held-past-round-trip`) measures one read every 5.54 cycles (commit 8ae9848; 5.59 before, after a read slot stopped counting as live in the cycle of its release) with a fabric model of 80 cycles each way, against one read every five cycles. A read's slot lives 178 cycles: 161 in the fabric model from the head at the router to the response head, one in the initiator NI before the router, and 16 after the response head (Initiator NI note, Slot life of a read). The fabric model alone takes more than the 160 cycles in which 32 slots must turn over at that rate, so no change to the NI meets the target on this model. The architecture counts the whole slot life as the round trip, while the test models 160 cycles of fabric alone, and which is meant is left open. Streaming R behind the row writes in the reorder unit would save up to four cycles. `top_read_stream` meets the rate, but over a one-hop round trip only.
+- `read-stream-four-cycles` (`top_read_stream_rt130` and `ini_throughput`, expected failures): the requirement of one 64-byte read every four cycles, with 32 reads over a round trip of about 130 fabric cycles, is missed. The best measured figure is one read every 4.9997 cycles from tile 5 to tile 6, where a lone read takes 131 fabric cycles (`make test TESTS=top_read_stream_rt130`, commit 6b3e8ab), and `ini_throughput` measures one every 5.000 cycles. The local output of a router carries the requests to its target NI and the responses to its initiator NI at one flit a cycle, and a 64-byte read response is five flits, so one tile's stream cannot pass one read every five cycles (DR-14). `top_read_stream_rt130_five` holds the stream to that limit and passes. Apart from the local output, a slot of the initiator NI lives about 130 cycles at that round trip (Initiator NI note, Slot life of a read), so the 32 slots alone would allow one read about every 4.06 cycles, short of four. This is worked out, not measured. A round trip made long by hops and load in the mesh is not measured.
 - The reorder release still picks the lowest ID by a chain, and its paths were the worst of the fabric clock in the tile builds of commit a263744.
 - The full 4x4 top was not synthesized on this release's RTL. Its last figures (`make synth TOP=tmw_noc`, commit 11dadb7) are -198.8 ps on the fabric clock and -472.4 ps on the worst endpoint clock. The run needs about 15 GB.
 - The tile layout (`make pnr PNR_TOPS=tmw_tile`) met at both corners on commit f899591, before this release's NI, router and converter changes, and the router and 2x2 mesh layouts on the same commit, before the early switch. None was laid out on this release's RTL. The gate-level netlists of `make gate` predate the changes of the NI control and event types and must be synthesized again. The router and mesh gate-level runs simulate without delays.
