@@ -124,7 +124,7 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - Requests take a fixed class on an early hop, by the parity of their source and destination tiles, because a free choice let requests of one pair overtake each other and the target answered them with NACK (early), which took `top_throughput` below 0.5. Responses take either class, so the responses of one pair can overtake each other. The initiator matches them by slot. The `top_pair_order` tests make responses of one pair overtake in the mesh (5 to 16 of about 410 a run, one ID and four, rows 0 and 3) and check the order of B and R per ID at the master port. Overtaking stays rare, because most responses take class 0 on the first hop and class 1 on the last. An early response waits, from its second cycle at the front, for the output VC of the class it was offered then, and does not move to the other class when that VC is taken or loses its credit. A head whose VC has a credit only in every second cycle can be passed over for good by two streams at its output although its other class is usable (`alloc_flicker_frozen`, expected failure `early-frozen-on-flicker`). The rule before the freeze starved the same head, and a head without the early flag on such a VC is in the same position.
 - The credit hold of the testbench works only where the held hop is never early, so every hold is now on an eastbound bundle. The eastbound form of `top_resp_skip` kills mutant m36, which turns the response skip off, but only through the target unreachable count. The copy that is not skipped leaves after the restore and ends the read OKAY without a resend.
 - `read-stream-four-cycles` (`top_read_stream_rt130` and `ini_throughput`, expected failures): the requirement of one 64-byte read every four cycles, with 32 reads over a round trip of about 130 fabric cycles, is missed. The best measured figure is one read every 4.9997 cycles from tile 5 to tile 6, where a lone read takes 131 fabric cycles (`make test TESTS=top_read_stream_rt130`, commit 6b3e8ab), and `ini_throughput` measures one every 5.000 cycles. The local output of a router carries the requests to its target NI and the responses to its initiator NI at one flit a cycle, and a 64-byte read response is five flits, so one tile's stream cannot pass one read every five cycles (DR-14). `top_read_stream_rt130_five` holds the stream to that limit and passes. Apart from the local output, a slot of the initiator NI lives about 130 cycles at that round trip (Initiator NI note, Slot life of a read), so the 32 slots alone would allow one read about every 4.06 cycles, short of four. This is worked out, not measured. A round trip made long by hops and load in the mesh is not measured.
-- `top_pair_order_s1` fails on commit 6b3e8ab and later: reads of the pair from tile 0 to tile 3 end in SLVERR (eight reported by the scoreboard), where the test wants every read of the pair to end OKAY. It passed before, and it passes with either half of that commit alone (the oldest-first completion pick, or the completion offer rule of stage F). The other six `top_pair_order` lines pass. Run by hand with seeds 3, 4 and 5, the row 0 form passes with seeds 3 and 4 and stops with seed 5, where three reads of the pair have no response after the scoreboard's limit of 6,000 cycles while tile 3's target NI still sends, slowly, for lack of credit on its local input. The RTL before that commit passes all three seeds. Counted in 100-cycle windows from cycle 7,000 to 9,000, the local outputs of the two hot targets (tiles 1 and 2) carried mostly 60 to 94 request flits and 1 to 53 response flits in the failing run, against 35 to 85 and 10 to 61 with the offer rule alone, and tile 3's target NI had no credit on its local input at most window ends, so the responses of the pair waited there past the timeout. This points to responses to tiles 1 and 2 filling the westbound response VCs of row 0, which was not observed directly. Their resends and repeats ended in SLVERR after two timeouts. A target NI that takes requests as fast as its slave allows can thus hold back, at its own tile's local output, the responses that other targets send along the same row. A copy whose offer rule also let a completion go with one free place that W does not take passed `top_pair_order_s1` but failed `top_pair_order_s2` and `top_pair_order_ids_s1` the same way, so under this load the outcome of these lines turns on small changes of the target NI's timing. Why the two halves together raise the request share at the hot targets was not traced, and the allocation of the local output between request and response VCs, which the router units own, was not examined.
+- `top_pair_order_s1` fails on commit 6b3e8ab and later: reads of the pair from tile 0 to tile 3 end in SLVERR (eight reported by the scoreboard), where the test wants every read of the pair to end OKAY. It passed before, and it passes with either half of that commit alone (the oldest-first completion pick, or the completion offer rule of stage F). The other six `top_pair_order` lines pass. Run by hand with seeds 3, 4 and 5, the row 0 form passes with seeds 3 and 4 and stops with seed 5, where three reads of the pair have no response after the scoreboard's limit of 6,000 cycles. The RTL before that commit passes all three seeds. Counted in 100-cycle windows from cycle 7,000 to 9,000 of the failing run, the local outputs of the two hot targets (tiles 1 and 2) carried mostly 60 to 94 request flits and 1 to 53 response flits, against 35 to 85 and 10 to 61 with the offer rule alone, and tile 3's target NI had no credit on its local input at most window ends. The responses of the pair therefore waited there past the timeout, and their resends and repeats ended in SLVERR after two timeouts. This points to responses to tiles 1 and 2 filling the westbound response VCs of row 0, which was not observed directly: a target NI that takes requests as fast as its slave allows can hold back, at its own tile's local output, the responses that other targets send along the same row. A copy whose offer rule also let a completion go with one free place that W does not take passed `top_pair_order_s1` but failed `top_pair_order_s2` and `top_pair_order_ids_s1` the same way, so under this load the outcome of these lines turns on small changes of the target NI's timing. Why the two halves together raise the request share at the hot targets was not traced, and the allocation of the local output between request and response VCs, which the router units own, was not examined.
 - The reorder release still picks the lowest ID by a chain, and its paths were the worst of the fabric clock in the tile builds of commit a263744.
 - The full 4x4 top was not synthesized on this release's RTL. Its last figures (`make synth TOP=tmw_noc`, commit 11dadb7) are -198.8 ps on the fabric clock and -472.4 ps on the worst endpoint clock. The run needs about 15 GB.
 - The tile layout (`make pnr PNR_TOPS=tmw_tile`) met at both corners on commit f899591, before this release's NI, router and converter changes, and the router and 2x2 mesh layouts on the same commit, before the early switch. None was laid out on this release's RTL. The gate-level netlists of `make gate` predate the changes of the NI control and event types and must be synthesized again. The router and mesh gate-level runs simulate without delays.
