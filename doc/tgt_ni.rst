@@ -112,6 +112,11 @@ A completion goes first when the response queue has room for it behind the
 operation in W (at least two free places). A completion that waited in W for
 the queue would hold every execution behind it, and under a read stream the
 queue frees one place per five-flit response, so the slave would run dry.
+Once four finished entries wait (a flag that the table registers), a
+completion goes first even without that room and waits in W. Executions then
+stop until the router takes responses again, so a target whose responses
+cannot leave does not keep executing far ahead of them and hold its
+initiators' oldest pieces past their timeout.
 Otherwise F looks at a complete packet in one of
 the buffers, chosen round robin between the VCs. When that packet is held,
 the other VC is looked at in the next cycle, so the head of each VC has its

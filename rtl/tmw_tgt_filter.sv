@@ -34,6 +34,7 @@ module tmw_tgt_filter
   output logic        [ TickW-1:0] park_tick_o,
   output alg_e                     park_alg_o,
   input  logic                     cpl_valid_i,
+  input  logic                     cpl_backlog_i,   // four or more finished entries wait
   input  logic        [EntryW-1:0] cpl_entry_i,
   input  tile_t                    cpl_src_i,
   input  logic        [  SeqW-1:0] cpl_seq_i,
@@ -200,13 +201,15 @@ module tmw_tgt_filter
   logic          w_free;
   logic          w_pass;
 
-  // A completion is offered to F only while the response queue has room for
-  // it behind W. A completion held in W for the queue would hold every
+  // A completion is offered to F while the response queue has room for it
+  // behind W. A completion held in W for the queue would hold every
   // execution behind it, and the slave would run dry while the responses of
-  // a burst leave one every five cycles.
+  // a burst leave one every five cycles. Once four finished entries wait, a
+  // completion is offered anyway and waits in W, so executions never run far
+  // ahead of the responses that a congested router takes.
   logic cpl_offer;
 
-  assign cpl_offer = cpl_valid_i && rsp_spare_i;
+  assign cpl_offer = cpl_valid_i && (rsp_spare_i || cpl_backlog_i);
 
   // W is free for a new operation when it is empty or finishes now. F passes
   // one only when W does not re-execute, which claims the issue and the

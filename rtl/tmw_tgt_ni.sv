@@ -92,6 +92,7 @@ module tmw_tgt_ni
   logic                    [ TickW-1:0] park_tick;
   alg_e                                 park_alg;
   logic                                 cpl_valid;
+  logic                                 cpl_backlog;
   logic                    [EntryW-1:0] cpl_entry;
   tile_t                                cpl_src;
   logic                    [  SeqW-1:0] cpl_seq;
@@ -142,6 +143,7 @@ module tmw_tgt_ni
     .park_tick_o   (park_tick),
     .park_alg_o    (park_alg),
     .cpl_valid_i   (cpl_valid),
+    .cpl_backlog_i (cpl_backlog),
     .cpl_entry_i   (cpl_entry),
     .cpl_src_i     (cpl_src),
     .cpl_seq_i     (cpl_seq),
@@ -196,6 +198,7 @@ module tmw_tgt_ni
     .park_tick_i    (park_tick),
     .park_alg_i     (park_alg),
     .cpl_valid_o    (cpl_valid),
+    .cpl_backlog_o  (cpl_backlog),
     .cpl_entry_o    (cpl_entry),
     .cpl_src_o      (cpl_src),
     .cpl_seq_o      (cpl_seq),

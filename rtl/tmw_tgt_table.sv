@@ -20,6 +20,7 @@ module tmw_tgt_table
   input  logic        [ TickW-1:0] park_tick_i,
   input  alg_e                     park_alg_i,
   output logic                     cpl_valid_o,
+  output logic                     cpl_backlog_o,   // four or more finished entries wait
   output logic        [EntryW-1:0] cpl_entry_o,
   output tile_t                    cpl_src_o,
   output logic        [  SeqW-1:0] cpl_seq_o,
@@ -143,6 +144,19 @@ module tmw_tgt_table
   end
 
   assign cpl_valid_o = cpl_pick_q != '0;
+
+  // BACKLOG OF FINISHED ENTRIES
+  // Registered, so the count stays off the filter's pick
+  localparam int unsigned CplBacklog = 4;
+
+  logic cpl_backlog_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cpl_backlog_q <= 1'b0;
+    else cpl_backlog_q <= $countones(cpl_ready) >= CplBacklog;
+  end
+
+  assign cpl_backlog_o = cpl_backlog_q;
 
   assign cpl_src_o = ctx_q[cpl_entry_o].src;
   assign cpl_seq_o = ctx_q[cpl_entry_o].seq;

@@ -26,6 +26,7 @@ module fv_tgt_window
   input logic             cpl_start_i,
   input logic             cpl_pick_i,
   input logic [      1:0] cpl_resp_i,
+  input logic             cpl_backlog_i,  // the table's backlog flag, free
 
   // The endpoint takes an entry from each queue
   input logic ar_pop_i,
@@ -238,6 +239,7 @@ module fv_tgt_window
     .park_tick_o   (),
     .park_alg_o    (),
     .cpl_valid_i   (cpl_valid_q),
+    .cpl_backlog_i (cpl_backlog_i),
     .cpl_entry_i   (EntryW'(cpl_entry_q)),
     .cpl_src_i     (source_tile(ent_source_q[cpl_entry_q])),
     .cpl_seq_i     (ent_seq_q[cpl_entry_q]),

@@ -33,6 +33,7 @@ module tb_fv_tgt_window;
     logic                            cpl_start;
     logic                            cpl_pick;
     logic [1:0]                      cpl_resp;
+    logic                            cpl_backlog;
     logic                            ar_pop;
     logic                            wr_pop;
     logic                            rsp_pop;
@@ -54,6 +55,7 @@ module tb_fv_tgt_window;
       .cpl_start_i   (cpl_start),
       .cpl_pick_i    (cpl_pick),
       .cpl_resp_i    (cpl_resp),
+      .cpl_backlog_i (cpl_backlog),
       .ar_pop_i      (ar_pop),
       .wr_pop_i      (wr_pop),
       .rsp_pop_i     (rsp_pop)
@@ -76,7 +78,7 @@ module tb_fv_tgt_window;
       if (!$value$plusargs("seed=%d", seed)) seed = 1;
       void'($urandom(seed * 2 + i));
       {new_valid, new_source, new_seq, new_base, new_attempt, new_poisoned, new_alg} = '0;
-      {cpl_start, cpl_pick, cpl_resp, ar_pop, wr_pop, rsp_pop} = '0;
+      {cpl_start, cpl_pick, cpl_resp, cpl_backlog, ar_pop, wr_pop, rsp_pop} = '0;
       for (int s = 0; s < 2; s++) for (int q = 0; q < SeqRange; q++) write[s][q] = $urandom_range(1);
       execs[i] = 0;
       parks[i] = 0;
@@ -112,6 +114,7 @@ module tb_fv_tgt_window;
         cpl_start = $urandom_range(99) < 40;
         cpl_pick = $urandom_range(1);
         cpl_resp = 2'($urandom_range(3));
+        cpl_backlog = $urandom_range(99) < 20;
         ar_pop = $urandom_range(99) < 60;
         wr_pop = $urandom_range(99) < 60;
         rsp_pop = $urandom_range(99) < 50;
