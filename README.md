@@ -28,11 +28,11 @@ Tamaraw-NoC is a fault-tolerant 4x4 mesh network-on-chip in SystemVerilog. Each 
 
 - Three-stage routers (decode and buffer, VC and switch allocation, crossbar) with lookahead routing, so a hop costs four cycles at zero load, and a six-cycle credit loop that lets one VC stream a flit every cycle.
 - Extended-XY and Extended-YX routing against per-direction domain registers, with the one-column detour, row search and an unreachable verdict. The routing class follows the turn (west-first in class 0), which keeps both algorithms free of deadlock together. A head may move to class 1 early, on a hop from which it can only move west, north or south whatever faults it cannot yet see, so the fault-free mesh uses both classes.
-- SECDED on every link word with inverted check bits, a heartbeat in every control and credit word, poisoned flits and synthesized poisoned tails, drains of dead ports, and config flits that update the domain registers within four cycles per hop.
+- SECDED on every link word with inverted check bits, a heartbeat in every control and credit word, poisoned flits and synthesized poisoned tails, drains of dead ports, response packets that a dead local router cuts closed and dropped at the initiator NI, and config flits that update the domain registers within four cycles per hop.
 - End-to-end protocol with per-destination sequence numbers, a 32-deep window per source at the target, a response cache, a per-slot timeout with one resend on the other path, and critical transactions on both paths. One lifetime holds for the whole fabric, and a target drops a copy unexecuted when too little of its lifetime is left to answer it (the answer allowance).
 - Clock crossing to a per-tile endpoint clock with FIFOs reset as a whole, width conversion for 64-, 128- and 256-bit ports, and target ports whose AW, W and AR leave from register slices.
 - QoS levels from AxQOS, token buckets and outstanding limits per initiator, and age escalation in the allocators.
-- APB4 registers for kill and restore of links and routers, fault status, domain registers, NI settings, first-error capture, counters and two interrupts. The C header is `sw/tmw_regs.h`.
+- APB4 registers for kill and restore of links and routers (a restore waits until both ends of every link it revives are empty, and both ends revive together), fault status, domain registers, NI settings, first-error capture, counters and two interrupts. The C header is `sw/tmw_regs.h`.
 
 ## Layout
 
@@ -109,7 +109,7 @@ The top-level tests and their results are listed in `doc/verification.rst`, the 
 
 ## Known issues
 
-Each line is a test that fails, a target that is missed, a feature that is not built, or a weakness found by a test or by reading. Twenty top-level tests, one initiator NI test, one reorder test and one allocator test of `dv/tests.txt` are expected failures, each named below with its tag.
+Each line is a test that fails, a target that is missed, a feature that is not built, or a weakness found by a test or by reading. Nine top-level tests, one initiator NI test and one allocator test of `dv/tests.txt` are expected failures, each named below with its tag.
 
 - `top_fault_apart` failed on the merged RTL of commit a3e4ec8: with links (1,0)-(2,0) and (2,0)-(2,1) dead, router (2,0) keeps only its east port, so requests from tile 13 still reach tile 2 but no response gets back. The pieces from tile 13 to tile 2 then left one at a time, about 1,090 cycles apart: each first copy on Extended-YX was refused as unreachable, and the resend on Extended-XY executed but its response was lost. Five writes had no response after the scoreboard's limit of 6,000 cycles, which the test treats as a hang. It passed on the RTL before the target port slices (commit 9077579), failed after them (d8fce20 and a3e4ec8), and passes again on commit 3bf410c after the router's class and allocator changes, where all 2,462 transactions complete (CI run of that commit). The one-at-a-time sending is very likely the case of `pieces-wait-two-timeouts-each` below, and whether other timings bring it back is not known.
 - A fabric reset cuts every request that a target port's converter or slices still hold when it arrives. The port slices never offer such a request and answer it with SLVERR once the slave has answered everything it took, so a packable write held by the 256-bit upsizer, or an address in the spare entry of a slice at any width, is no longer presented after the reset (Conversion note, Target port slices; commit 9be5065). `tb_conv_reset_*` checks this at all three widths, and `top_reset_fabric` (three seeds), `top_reset_first` and `top_stress_reset_dead_link_s5`, which saw such writes seven and eight cycles after the reset, pass. One flop of each address slice samples the asynchronous open flag of the crossing and drives the port's valid and the slice's moves from the next edge on, so it has one cycle to resolve where the synchronizers of the crossing have two. This is argued, not tested, and the data of a burst enters the W slice only once its address is in the main entry.
@@ -124,7 +124,6 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - Requests take a fixed class on an early hop, by the parity of their source and destination tiles, because a free choice let requests of one pair overtake each other and the target answered them with NACK (early), which took `top_throughput` below 0.5. Responses take either class, so the responses of one pair can overtake each other. The initiator matches them by slot. The `top_pair_order` tests make responses of one pair overtake in the mesh (5 to 16 of about 410 a run, one ID and four, rows 0 and 3) and check the order of B and R per ID at the master port. Overtaking stays rare, because most responses take class 0 on the first hop and class 1 on the last. An early response waits, from its second cycle at the front, for the output VC of the class it was offered then, and does not move to the other class when that VC is taken or loses its credit. A head whose VC has a credit only in every second cycle can be passed over for good by two streams at its output although its other class is usable (`alloc_flicker_frozen`, expected failure `early-frozen-on-flicker`). The rule before the freeze starved the same head, and a head without the early flag on such a VC is in the same position.
 - The credit hold of the testbench works only where the held hop is never early, so every hold is now on an eastbound bundle. The eastbound form of `top_resp_skip` kills mutant m36, which turns the response skip off, but only through the target unreachable count. The copy that is not skipped leaves after the restore and ends the read OKAY without a resend.
 - `read-stream-four-cycles` (`top_read_stream_rt130` and `ini_throughput`, expected failures): the requirement of one 64-byte read every four cycles, with 32 reads over a round trip of about 130 fabric cycles, is missed. The best measured figure is one read every 4.9997 cycles from tile 5 to tile 6, where a lone read takes 131 fabric cycles (`make test TESTS=top_read_stream_rt130`, commit 6b3e8ab), and `ini_throughput` measures one every 5.000 cycles. The local output of a router carries the requests to its target NI and the responses to its initiator NI at one flit a cycle, and a 64-byte read response is five flits, so one tile's stream cannot pass one read every five cycles (DR-14). `top_read_stream_rt130_five` holds the stream to that limit and passes. Apart from the local output, a slot of the initiator NI lives about 130 cycles at that round trip (Initiator NI note, Slot life of a read), so the 32 slots alone would allow one read about every 4.06 cycles, short of four. This is worked out, not measured. A round trip made long by hops and load in the mesh is not measured.
-- `top_pair_order_s1` fails on commit 6b3e8ab and later: reads of the pair from tile 0 to tile 3 end in SLVERR (eight reported by the scoreboard), where the test wants every read of the pair to end OKAY. It passed before, and it passes with either half of that commit alone (the oldest-first completion pick, or the completion offer rule of stage F). The other six `top_pair_order` lines pass. Run by hand with seeds 3, 4 and 5, the row 0 form passes with seeds 3 and 4 and stops with seed 5, where three reads of the pair have no response after the scoreboard's limit of 6,000 cycles. The RTL before that commit passes all three seeds. Counted in 100-cycle windows from cycle 7,000 to 9,000 of the failing run, the local outputs of the two hot targets (tiles 1 and 2) carried mostly 60 to 94 request flits and 1 to 53 response flits, against 35 to 85 and 10 to 61 with the offer rule alone, and tile 3's target NI had no credit on its local input at most window ends. The responses of the pair therefore waited there past the timeout, and their resends and repeats ended in SLVERR after two timeouts. This points to responses to tiles 1 and 2 filling the westbound response VCs of row 0, which was not observed directly: a target NI that takes requests as fast as its slave allows can hold back, at its own tile's local output, the responses that other targets send along the same row. A copy whose offer rule also let a completion go with one free place that W does not take passed `top_pair_order_s1` but failed `top_pair_order_s2` and `top_pair_order_ids_s1` the same way, so under this load the outcome of these lines turns on small changes of the target NI's timing. Why the two halves together raise the request share at the hot targets was not traced, and the allocation of the local output between request and response VCs, which the router units own, was not examined.
 - The reorder release still picks the lowest ID by a chain, and its paths were the worst of the fabric clock in the tile builds of commit a263744.
 - The full 4x4 top was not synthesized on this release's RTL. Its last figures (`make synth TOP=tmw_noc`, commit 11dadb7) are -198.8 ps on the fabric clock and -472.4 ps on the worst endpoint clock. The run needs about 15 GB.
 - The tile layout (`make pnr PNR_TOPS=tmw_tile`) met at both corners on commit f899591, before this release's NI, router and converter changes, and the router and 2x2 mesh layouts on the same commit, before the early switch. None was laid out on this release's RTL. The gate-level netlists of `make gate` predate the changes of the NI control and event types and must be synthesized again. The router and mesh gate-level runs simulate without delays.
@@ -141,12 +140,14 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - Initiator NI events reach the error manager two cycles after their cause. With several SLVERR events in one cycle, the first-error record names the lowest slot and sets OVERFLOW. Counters count each event kind for the whole fabric, not per tile, and the first-error record has no time stamp.
 - The second reset of `top_reset_fabric` and `top_reset_ep` comes after their traffic has ended. `top_reset_ep_s2` has both endpoint resets in mid-traffic.
 - `make lint` also runs slang on both builds of the whole-fabric testbench (commit 1f4e10f). The forces of the link faults on elements and members of the mesh's link arrays are waived at their lines, because IEEE 1800 allows a force only on a net or a whole variable. Verilator lints the shipped builds only and elaborates the testbench only in the coverage build.
-- `restore-ends-revive-apart` (`top_release_restore_traffic_s1`, expected failure): under 64-byte traffic from every master, a link killed by register and lowered 5 to 30 cycles later does not always come back at the restore written in the next transfer. On commit e082aff, for three of six links, one end was still dead with reason 4 when `BUSY` fell and the other end was either dead with reason 4 too or had revived and died again with reason 2 (heartbeat timeout), so `CNT_ROUTER_PORT_DIED` counted a third death. A second restore brought each link back. The fault manager note lets a port that still holds flits stay dead until the next restore, which the release case does not allow, and the two ends of a link must revive at the same restore (Verification note, Release cases).
-- `unexpected-rsp-stops-target` (`top_release_stray_{b,r}_t5`, `_b_t4`, `top_release_stray_drain_{b,r}_t5`, `_drain_b_t4`, expected failures): a B or R beat that answers no request is taken and counted at the 128-bit and 256-bit target ports, but after a later fabric reset the target presents no request, and every one ends in a fabric SLVERR after two timeouts. A B taken after an idle reset lets the target present new requests while a write held at the slave is still owed after the next reset, and an R beat taken in that drain is not counted. The same sequences without the unexpected response pass.
-- `unexpected-rsp-lost-at-converter` (`top_release_stray_*_t0`, `top_release_stray_r_t4`, `_drain_r_t4`, `_reads_r_t4`, expected failures): at the 64-bit target the downsizer's assertions fail when the response is taken, a B with ID 0xe7 and every R beat go uncounted, and reads after an R beat end in SLVERR. At the 256-bit target the upsizer's assertions fail on an R beat, which is counted five times (`UNCORR_TOTAL` up by seven), and the reads after it end in SLVERR. A B at the 256-bit target and both kinds at the 128-bit target pass (`top_release_stray_reads_b_t4`, `_b_t5`, `_r_t5`).
-- `wide-read-stale-lanes` (`top_release_wide_read_lanes`, expected failure): a 4-byte read by the 256-bit port of tile 12 from the 128-bit target 9 returns its bytes on lanes 24 to 27 and again on lanes 8 to 11, and a one-byte read at 0x0_0000_15bf by tile 13 carries bytes of the read before it on lanes 0 to 15. The interface note asks for zero on every lane that the read does not carry.
-- `wrap-sent-as-incr` (`top_release_wrap_window`, expected failure): a WRAP burst of two 2-byte beats at 0x2_0000_0792 from the 64-bit port of tile 1 reaches the slave of tile 2 as two one-beat INCR requests (at 0x792 and 0x790) on both channels, although it lies inside one 64-byte window and must be one request.
-- `top_release_local_cut` passes on commit e082aff. For its case (router (3,0) killed while a response packet passes its local output) a failure of the reorder assertion `a_no_double_pop` about 80 cycles after the restore has been seen on this RTL. The test cuts the third response packet two cycles after its head, and the kill was also moved over fifteen packets and three cycles and run beside random traffic, without a failure, so the stimulus that gives that failure is not known.
-- A response copy whose tail is lost, so that its head is followed directly by the next copy on its VC, makes the reorder unit deliver wrong rows, fail its assertion `a_no_double_pop` and hang (`reorder_lost_tail`, expected failure `lost-tail-merges-copies`). The interface rules exclude such a copy, since every packet ends with a tail and the input unit synthesizes a poisoned one when a link dies under a packet, so only a fault that the control word's code misses can cause it. The cause in the RTL was not traced.
 - In `tmw_tgt_input` the store condition of an arriving head is always true, so one branch is redundant and excluded from coverage rather than removed.
 - The channel dependency test covers the mesh links only. Injection and ejection channels, and dependencies between requests and responses, are outside it. The protocol model routes without the early switch, which holds only because the switch never changes which pairs are delivered (`tb_route_cdg`, `tb_route_sweep`).
+- `unexpected-rsp-in-drain-uncounted` (`top_release_stray_drain_{b,r}_t0`, `_t4` and `_t5`, expected failures): a B or R beat that matches no request and arrives while a target crossing drains after a fabric reset is taken and dropped without a count in `CNT_TGT_UNEXPECTED_RSP`, so it neither sets `IRQ_STATUS.SLAVE` nor adds to `UNCORR_TOTAL`, which the Interface note (Responses that match no request) requires. Passing it to the target NI as it is could complete a new request of the same ID that already waits in the crossing. A mend would mark each response that the crossing's lanes do not match, push marked responses during the drain too, and let the target NI count a marked one without a table match. Outside a drain every width counts such a response once and nothing else changes, also across later resets (`top_release_stray_*`, `tb_conv_unexpected_*`).
+- The crossing and the port slices of a target port match responses against 32 lanes of open IDs per channel, and a request with an ID that has no lane waits until three lanes are free, so at most 30 IDs per channel are open at a slave at once, against the 32 requests that a target NI holds. Requests of an ID that is already open need no lane. A response whose ID matches a request that has left the converter but not yet reached the slave still counts as a match. The ID queue proofs do not cover the queue's lookup output that the converters use to find such a response.
+- The target NI completes the oldest finished entry first, and offers a completion only while the response queue has two free places or four finished entries wait (Target NI note, Stage F). Under the overload of the `top_pair_order` tests, whose hot targets fill the local outputs of row 0, a version without the four-entry rule let tile 3 execute far ahead of its completions, and reads from tile 0 ended in SLVERR or had no response after the scoreboard's limit of 6,000 cycles (`top_pair_order_s1`, `_ids_s1`, `_row3_hot_s3` and seed 5, now `top_pair_order_s5`). All eight lines pass with the rule, and `top_read_stream_rt130_five` keeps one read every 5.0000 cycles, but the outcome of these lines turns on the target NI's timing under that load, and nothing bounds the wait of a response in a congested row below the timeout.
+- A restore waits with `BUSY` set until both ends of every link that it revives are empty. The drain was measured at 213 cycles at most in `mesh_restore_load_s1` to `_s3`, which is not a proof of a bound. If a detector kills one end of a link while the far end stays alive with `HB_TIMEOUT` at zero, the restore waits until software writes that link's kill bit. A port that dies in the cycle just before the restore takes effect is not tested.
+- `top_release_restore_traffic_s1` also passed on a merge of this release that lacked the restore change, so its timing does not always meet the window. `mesh_restore_load_s1` to `_s3` fail on the RTL before the change with every seed. `top_release_local_cut` does not hit the case either: it passes on the RTL before the cut response packets were closed, and `ini_local_cut` and `reorder_local_cut` show that change.
+- The B and R crossing FIFOs publish an entry one source edge after its write, so an entry that a reset of the pushing side cuts is never delivered. The AW, W and AR FIFOs publish at the write edge, because the AR path has no cycle to spare, and the far side keeps a cut request back. In the initiator crossing this rests on the fabric side's down flag rising at the same edge as the synchronized write pointer. If the two resolve one edge apart, a cut request is on offer to the initiator NI for one fabric cycle. This is argued, not tested. The FIFO proofs run at depth 2, without metastability and without a write pointer whose bits settle partly old and partly new, and `cdc_fifo_visible` took 2,690 s of its 3,600 s limit on a loaded machine.
+- Neither synthesis nor the layout tool takes a bus skew constraint, so the skew between the bits of a gray pointer is bounded only through an equal maximum delay of half the shorter period on every bit, and no check measures the spread of their arrivals. The output hold check of a block counts the block's own clock tree in the arrival, so at a block boundary it stands for the receiver only while the clock trees of the two blocks are as balanced as the 5% minimum share assumes. Naming the storage of the crossing FIFOs in the constraints keeps synthesis from joining equal storage bits (512 more registers in tile 0).
+- The gate-level stand-in of the router in `dv/gate` lacks the router's two ports of empty flags, so `make gate` needs new netlists and an updated stand-in before it runs again.
+- The line numbers that the Coverage note cites for `tmw_reorder` and `tmw_reorder_stage` predate this release's changes to those files.
