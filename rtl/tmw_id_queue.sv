@@ -289,26 +289,35 @@ module tmw_id_queue #(
   // A staged push takes the lowest free entry from a register, chosen at the edge before
   // from the free entries as that edge leaves them. The search over the pool then runs
   // from flops into one register instead of into the enables of the whole pool.
+  // A pop frees exactly the head entry of its lane, so the search runs on the registered
+  // free entries alone and the late pop only picks between its result and the freed entry.
   if (PushRegister) begin : g_entry_register
-    logic [Depth-1:0] entry_free_next;
+    logic [Depth-1:0] entry_kept;     // free entries that stay free at this edge
+    logic             entry_kept_any;
+    entry_t           entry_kept_low;
+    entry_t           entry_freed;    // entry released by a pop
+    logic             freed_lower;
     entry_t           entry_next;
     entry_t           entry_q;
 
     always_comb begin
-      entry_free_next = entry_free_q;
+      entry_kept = entry_free_q;
       if (push) begin
-        entry_free_next[entry_new] = 1'b0;
+        entry_kept[entry_new] = 1'b0;
       end
-      if (pop_i) begin
-        entry_free_next[lane_head_q[pop_lane]] = 1'b1;
-      end
-      entry_next = '0;
+      entry_kept_any = 1'b0;
+      entry_kept_low = '0;
       for (int e = Depth - 1; e >= 0; e--) begin
-        if (entry_free_next[e]) begin
-          entry_next = entry_t'(e);
+        if (entry_kept[e]) begin
+          entry_kept_any = 1'b1;
+          entry_kept_low = entry_t'(e);
         end
       end
     end
+
+    assign entry_freed = lane_head_q[pop_lane];
+    assign freed_lower = !entry_kept_any || entry_freed < entry_kept_low;
+    assign entry_next  = pop_i && freed_lower ? entry_freed : entry_kept_low;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
