@@ -133,7 +133,7 @@ module tmw_id_queue #(
   logic   [NumLanes-1:0] lane_new_hot;  // lane taken by a new ID at this edge
   logic   pop_last;                     // popped entry was the only one of its lane
   logic   pop_pair;                     // popped lane held two entries
-  logic   push_same;                    // push goes to the lane being popped
+  logic   push_same;                    // push goes to the lane of the pop, pop_i aside
   entry_t pop_next;
   entry_t pop_after;
   logic   entry_free_any;
@@ -279,7 +279,9 @@ module tmw_id_queue #(
   assign pop_last    = lane_single_q[pop_lane];
   assign pop_next    = lane_second_q[pop_lane];
   assign pop_pair    = pop_next == lane_tail_q[pop_lane];
-  assign push_same   = |(push_hot & pop_hot) && push_hit;
+  // Every use of push_same is already qualified by the pop, so pop_i, which arrives late
+  // from the port handshake, is kept out of it
+  assign push_same   = push && push_hit && match_hot[pop_lane];
   // A lane of two that takes a push in the same cycle links the new entry only at this edge
   assign pop_after   = pop_pair && push_same ? entry_new : pool_next[pop_next];
 
@@ -305,12 +307,34 @@ module tmw_id_queue #(
       if (push) begin
         entry_kept[entry_new] = 1'b0;
       end
-      entry_kept_any = 1'b0;
+    end
+
+    // Search in groups of eight, so the search is two short priority chains instead of one
+    // over the whole pool
+    localparam int unsigned Groups = (Depth + 7) / 8;
+
+    logic [Groups*8-1:0]    kept_padded;
+    logic [Groups-1:0]      group_any;
+    logic [Groups-1:0][2:0] group_low;
+
+    assign kept_padded = (Groups * 8)'(entry_kept);
+
+    always_comb begin
+      for (int g = 0; g < Groups; g++) begin
+        group_any[g] = 1'b0;
+        group_low[g] = '0;
+        for (int i = 7; i >= 0; i--) begin
+          if (kept_padded[g*8+i]) begin
+            group_any[g] = 1'b1;
+            group_low[g] = 3'(i);
+          end
+        end
+      end
+      entry_kept_any = |group_any;
       entry_kept_low = '0;
-      for (int e = Depth - 1; e >= 0; e--) begin
-        if (entry_kept[e]) begin
-          entry_kept_any = 1'b1;
-          entry_kept_low = entry_t'(e);
+      for (int g = Groups - 1; g >= 0; g--) begin
+        if (group_any[g]) begin
+          entry_kept_low = entry_t'(g * 8 + int'(group_low[g]));
         end
       end
     end
@@ -380,15 +404,19 @@ module tmw_id_queue #(
   end
 
   // HEAD COPIES AND POOL
+  logic  pop_refill;  // popped lane keeps a head copy
+  data_t pop_data;    // head copy that a pop leaves
+
+  assign pop_refill = !pop_last || push_same;
+  assign pop_data   = pop_last ? push_data : pool_data[pop_next];
+
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < NumLanes; l++) begin
       if (lane_new_hot[l]) begin
         lane_data_q[l] <= push_data;
       end
-      if (pop_hot[l] && !pop_last) begin
-        lane_data_q[l] <= pool_data[pop_next];
-      end else if (pop_hot[l] && push_same) begin
-        lane_data_q[l] <= push_data;
+      if (pop_hot[l] && pop_refill) begin
+        lane_data_q[l] <= pop_data;
       end
     end
   end
