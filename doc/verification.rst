@@ -2588,7 +2588,10 @@ which is now its list setting and passes. The cases below remain.
    end and the map passes. The trace, the mechanism and the cycles are in
    Results, Probe of the release RTL. The pieces wait for each other
    because an early copy is re-sent only as the oldest open sequence
-   number, which also explains the one-at-a-time sending of case 6.
+   number, which also explains the one-at-a-time sending of case 6. With
+   the target NI's completion rules of this release (Target NI note, Stage
+   F) the test passes within the limit, and its tag was removed. No rule
+   bounds the wait.
 
 Limits of the testbench
 -----------------------

@@ -115,7 +115,7 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - A fabric reset cuts every request that a target port's converter or slices still hold when it arrives. The port slices never offer such a request and answer it with SLVERR once the slave has answered everything it took, so a packable write held by the 256-bit upsizer, or an address in the spare entry of a slice at any width, is no longer presented after the reset (Conversion note, Target port slices; commit 9be5065). `tb_conv_reset_*` checks this at all three widths, and `top_reset_fabric` (three seeds), `top_reset_first` and `top_stress_reset_dead_link_s5`, which saw such writes seven and eight cycles after the reset, pass. One flop of each address slice samples the asynchronous open flag of the crossing and drives the port's valid and the slice's moves from the next edge on, so it has one cycle to resolve where the synchronizers of the crossing have two. This is argued, not tested, and the data of a burst enters the W slice only once its address is in the main entry.
 - Behind a target that cannot keep up with its load, requests fill the request VCs around it, and a copy to another target can wait there until it is late or expired, so its attempt fails with nothing executed. In `top_stress_ep_reset_critical` reads from tiles 10 and 11 to tile 0 waited 726 to 800 cycles at routers (2,2) and (1,2), were dropped or refused at tile 0, and their resends on Extended-YX met the dead link (1,0)-(2,0), so they ended in SLVERR. Neither the allowance nor the endpoint reset is the cause: with the allowance at zero the reads expired, and they fail without the reset too. The scoreboard lets one attempt of each piece fail this way once a transaction has been open for the lifetime less the allowance, in tests that overload a target (only this one), and allows SLVERR only where a fault takes the other path (Protocol note, Copies held by congestion). `top_stress_ep_reset_alive` keeps the link alive and checks that the rule adds no SLVERR (commit 3a01782). Nothing bounds the wait of a request in the routers below the lifetime.
 - `repeat-waits-for-resend` (`top_protocol_repeat_then_give_up`, expected failure): the top-level form of this protocol counterexample runs in the model's order inside one lifetime of 400 cycles and checks every event on the links, at the slave and at the master. R1's resend is held on (1,1)-(2,1) while R0's re-executed data marks R1 for a repeat, links (0,1)-(1,1) and (0,2)-(1,2) are killed so that the repeat is refused as unreachable, and the hold ends once the critical read R2 has run at tile 6. The resend should then be one late drop with no error record. On commit 9a48cc7 the repeat left only after the resend's timeout, because the initiator NI holds a repeat until the copy it replaces is answered, refused or timed out (Initiator NI note, Recovery), and the released resend ran at tile 6 as the next sequence number. Each read still ended with one response (R0 and R2 OKAY, R1 SLVERR) and nothing hung. With one lifetime this state is not reached in the fabric. `top_protocol_repeat_then_router_give_up` reaches the same target rule inside the lifetime by ending R1 with a dead local router while its repeat waits, and passes. The model-order form has not been run against a design that sends the repeat at once.
-- `pieces-wait-two-timeouts-each` (`top_fault_sweep_176`, expected failure, and sweep line `sweep_088`): with routers (2,2) and (3,2) dead, requests of tile 15 reach tile 6 and execute, but every response is dropped as unreachable on its first hop east from router (2,1). The copies behind the one cut by the first fault were answered NACK early, and the initiator NI sends an early copy again only once its sequence number is the oldest open one to its destination (Initiator NI note, Sending and failures), so the pieces to tile 6 leave one at a time, about 1,055 cycles apart, each ending after two timeouts. Three transactions of tile 15 had no response after the scoreboard's limit of 6,000 cycles (commit 65a0f96). With the limit at 60,000 cycles on a copy of the testbench, every transaction ended by cycle 15,314 and the map matched the model, so nothing hangs for good, but the wait grows by two timeouts for every queued piece and no rule of the protocol bounds it.
+- `pieces-wait-two-timeouts-each` (`top_fault_sweep_176` and sweep line `sweep_088`): with routers (2,2) and (3,2) dead, requests of tile 15 reach tile 6 and execute, but every response is dropped as unreachable on its first hop east from router (2,1). The copies behind the one cut by the first fault were answered NACK early, and the initiator NI sends an early copy again only once its sequence number is the oldest open one to its destination (Initiator NI note, Sending and failures), so the pieces to tile 6 leave one at a time, about 1,055 cycles apart, each ending after two timeouts. Three transactions of tile 15 had no response after the scoreboard's limit of 6,000 cycles (commit 65a0f96). With the limit at 60,000 cycles on a copy of the testbench, every transaction ended by cycle 15,314 and the map matched the model, so nothing hangs for good, but the wait grows by two timeouts for every queued piece and no rule of the protocol bounds it. On this release's RTL `top_fault_sweep_176` passes within the limit of 6,000 cycles (commit 5caf927 and later), after the target NI's completion changes, so its expected-failure tag is gone. The mechanism is unchanged and no rule bounds the wait, and `sweep_088` was not run.
 - A resend that is also held past the allowance is dropped as well, so a slot can end in SLVERR after two timeouts with nothing executed. We count this as one true error caused by load beyond a slave's rate, and the architecture's target NI table rules out executing late writes and idempotent reads instead. The scoreboard does not allow it outside `top_stress_hot_target`'s own check. `top_pair_order_row3_hot_s3` showed it on a fabric without faults on the RTL of commit 5c4ddda: with up to 24 open 64-byte writes from each of twelve masters to tiles 13 and 14, a write from tile 2 to tile 14 ended in SLVERR after about 2,900 cycles with nothing executed. The same test passes on this release's RTL, whose timing differs. Whether that slot timed out twice was not traced. Changing `LIFETIME` while transactions are open is not tested, and the register note asks for it only on an idle fabric.
 - Router synthesis meets at all sixteen tiles and the 4x4 mesh meets (`make synth TOP=tmw_router SYNTH_PARAMS="Tile=N"`, `make synth TOP=tmw_mesh`, commit 6218ea4, whose router RTL is that of commit a4279da), after the input unit computed its lookahead route and early flag for both algorithms and selected with the algorithm bit last. The margin of stage 2 is small: tile 4 meets by 10.1 ps and tile 14 by 18.3 ps, from a VC front register through both allocators into a front register, and the mesh by 25.6 ps. The figures move by tens to over a hundred picoseconds between small RTL changes that touch none of these paths: SECDED units in a masked form, written for simulation speed and proved equal, took tile 7 to -6.3 ps and the mesh to -26.6 ps (commit 0e535e0), so they were taken out again. The SECDED units of commit 8650ce3 keep the bit loops and read their positions from a table set at elaboration, and gave the same figures for router tiles 0, 4, 7, 9 and 14 and for the mesh; the other eleven router tiles were not run on it. The router and mesh have not been laid out on this RTL.
 - Tile synthesis meets on this release's RTL, but with little margin against the spread of the runs: tile 0 by 17.1 / 116.2 ps and tile 12 by 52.3 / 20.3 ps on the fabric / endpoint clock (`make synth TOP=tmw_tile`, `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"`, commit 87d89df). The misses of commit f84d0f2 were taken out by a slot table whose repeat marks no longer pass the answer's tag select (commit 8ae9848) and an ID queue that takes the lane and pool entry of a staged push from registers (commits d6b0f3f and 01e089f). The figures still swing by 50 to 160 ps between nearly equal RTL: tile 0's fabric clock had 67.7 ps before the slot table change was merged, and a trial merge missed tile 12's fabric clock by 160.0 ps in the target crossing's W run arithmetic, which no change touched. The tiles have not been laid out on this RTL, and tile 4 was last synthesized before the slot table and ID queue changes.
@@ -146,7 +146,7 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - The crossing and the port slices of a target port match responses against 32 lanes of open IDs per channel, and a request with an ID that has no lane waits until three lanes are free, so at most 30 IDs per channel are open at a slave at once, against the 32 requests that a target NI holds. Requests of an ID that is already open need no lane. A response whose ID matches a request that has left the converter but not yet reached the slave still counts as a match. The ID queue proofs do not cover the queue's lookup output that the converters use to find such a response.
 - The target NI completes the oldest finished entry first, and offers a completion only while the response queue has two free places or four finished entries wait (Target NI note, Stage F). Under the overload of the `top_pair_order` tests, whose hot targets fill the local outputs of row 0, a version without the four-entry rule let tile 3 execute far ahead of its completions, and reads from tile 0 ended in SLVERR or had no response after the scoreboard's limit of 6,000 cycles (`top_pair_order_s1`, `_ids_s1`, `_row3_hot_s3` and seed 5, now `top_pair_order_s5`). All eight lines pass with the rule, and `top_read_stream_rt130_five` keeps one read every 5.0000 cycles, but the outcome of these lines turns on the target NI's timing under that load, and nothing bounds the wait of a response in a congested row below the timeout.
 - A restore waits with `BUSY` set until both ends of every link that it revives are empty. The drain was measured at 213 cycles at most in `mesh_restore_load_s1` to `_s3`, which is not a proof of a bound. If a detector kills one end of a link while the far end stays alive with `HB_TIMEOUT` at zero, the restore waits until software writes that link's kill bit. A port that dies in the cycle just before the restore takes effect is not tested.
-- `top_release_restore_traffic_s1` also passed on a merge of this release that lacked the restore change, so its timing does not always meet the window. `mesh_restore_load_s1` to `_s3` fail on the RTL before the change with every seed. `top_release_local_cut` does not hit the case either: it passes on the RTL before the cut response packets were closed, and `ini_local_cut` and `reorder_local_cut` show that change.
+- `restore-link-refilled-before-pulse` (`top_release_restore_traffic_s1`, expected failure): under 64-byte traffic from every master, with six links killed in turn and each kill lowered 5 to 30 cycles later, the two ends of a link now revive together or not at all, and no link revives at one end and dies again with a heartbeat timeout. But on commit 5caf927 link (2,1)-(3,1) had both ends still dead with reason 4 and the domain registers of row 1 still held the fault when `BUSY` fell, and two restores kept `BUSY` set for more than the test's 40 register reads. The Interface and Registers notes ask for both ends alive once `BUSY` falls. By reading the RTL, a head routed toward the dead port before its domain register fell can wait in a congested buffer and reach the port's output VCs after the register block saw both ends empty, so the fault manager finds the port busy at the pulse and keeps it dead. A second restore brings the link back. Repeating the restore at the end of its busy time while such a port is left was tried on a copy and was not enough for this link, and it changes the register behaviour that `regs_restore` checks. `mesh_restore_load_s1` to `_s3` pass on this RTL and fail before the change with every seed, and this test also passed on one earlier merge of the change, so its outcome turns on the traffic timing. `top_release_local_cut` does not hit its case either: it passes on the RTL before the cut response packets were closed, and `ini_local_cut` and `reorder_local_cut` show that change.
 - The B and R crossing FIFOs publish an entry one source edge after its write, so an entry that a reset of the pushing side cuts is never delivered. The AW, W and AR FIFOs publish at the write edge, because the AR path has no cycle to spare, and the far side keeps a cut request back. In the initiator crossing this rests on the fabric side's down flag rising at the same edge as the synchronized write pointer. If the two resolve one edge apart, a cut request is on offer to the initiator NI for one fabric cycle. This is argued, not tested. The FIFO proofs run at depth 2, without metastability and without a write pointer whose bits settle partly old and partly new, and `cdc_fifo_visible` took 2,690 s of its 3,600 s limit on a loaded machine.
 - Neither synthesis nor the layout tool takes a bus skew constraint, so the skew between the bits of a gray pointer is bounded only through an equal maximum delay of half the shorter period on every bit, and no check measures the spread of their arrivals. The output hold check of a block counts the block's own clock tree in the arrival, so at a block boundary it stands for the receiver only while the clock trees of the two blocks are as balanced as the 5% minimum share assumes. Naming the storage of the crossing FIFOs in the constraints keeps synthesis from joining equal storage bits (512 more registers in tile 0).
 - The gate-level stand-in of the router in `dv/gate` lacks the router's two ports of empty flags, so `make gate` needs new netlists and an updated stand-in before it runs again.
