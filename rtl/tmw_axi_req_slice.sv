@@ -175,6 +175,9 @@ module tmw_axi_req_slice #(
   // Handshakes and IDs are registered and matched a cycle later, to keep the compare off
   // the port. No lane room is checked, because every ID open here is also open at the
   // crossing, which has no more lanes than this.
+  //
+  // The idle flag is taken from the lanes as they stood a cycle earlier, which keeps the
+  // lane update out of it. This is safe because no lane opens without a staged issue.
   localparam int unsigned IdW = $bits(slv_rsp_o.b.id);
 
   typedef logic [IdW-1:0] id_t;
@@ -183,7 +186,7 @@ module tmw_axi_req_slice #(
   logic [1:0] answer;
   id_t  [1:0] issue_id;
   id_t  [1:0] answer_id;
-  logic [1:0] idle_q;  // AW, AR: the slave holds no request of the channel
+  logic [1:0] idle_q;  // AW, AR: the slave holds no request of the channel, a cycle late
 
   assign issue     = {mst_req_o.ar_valid && mst_rsp_i.ar_ready, mst_req_o.aw_valid && mst_rsp_i.aw_ready};
   assign issue_id  = {mst_req_o.ar.id, mst_req_o.aw.id};
@@ -203,7 +206,6 @@ module tmw_axi_req_slice #(
     logic  [OpenIds-1:0] answer_hit;
     logic  [OpenIds-1:0] lane_new;    // lane that a new ID takes
     open_t [OpenIds-1:0] lane_count;
-    logic                lanes_empty;
 
     always_comb begin
       lane_new = '0;
@@ -217,11 +219,9 @@ module tmw_axi_req_slice #(
       end
       if (|issue_hit) lane_new = '0;
 
-      lanes_empty = 1'b1;
       for (int l = 0; l < OpenIds; l++) begin
         lane_count[l] = lane_count_q[l] + open_t'(issue_q && (issue_hit[l] || lane_new[l]))
             - open_t'(answer_q && answer_hit[l]);
-        if (lane_count[l] != '0) lanes_empty = 1'b0;
       end
     end
 
@@ -241,7 +241,7 @@ module tmw_axi_req_slice #(
       end else begin
         issue_q    <= issue[ch];
         answer_q   <= answer[ch];
-        idle_q[ch] <= lanes_empty && !issue[ch];
+        idle_q[ch] <= !(|lane_valid_q) && !issue_q && !issue[ch];
         for (int l = 0; l < OpenIds; l++) begin
           if (lane_new[l]) lane_id_q[l] <= issue_id_q;
           lane_count_q[l] <= lane_count[l];
