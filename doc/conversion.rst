@@ -746,9 +746,11 @@ that the downsizer marks as matching no request has matched no lane here
 either.
 
 * The handshakes and IDs at the slave are registered and matched a cycle
-  later, and each channel keeps a registered flag that no lane is in use and
-  no request is staged. The cut answers wait for that flag, so no ID compare
-  reaches the port or the moves of an address slice.
+  later. Each channel keeps a flag that no lane is in use and no request is
+  staged, registered from the lanes of the cycle before, so it reads a cycle
+  late and can only hold an answer back. The cut answers wait for that flag,
+  so no ID compare or lane update reaches the port or the moves of an
+  address slice.
 * Every ID open at the slave is also open at the crossing, whose lanes are
   no more than the 16 of each slice channel, so the slices check no room.
 
