@@ -1545,9 +1545,15 @@ initiator ports.
        0x2_0000_0792. The slave of tile 2 must see one AW and one AR, each a
        WRAP of 4 bytes at that address, and the scoreboard checks the data
 
-Results on the RTL of commit ``e082aff`` (``make test``, two jobs). Each
-failing line is listed in ``dv/tests.txt`` as an expected failure with the
-tag in the table.
+Results on the RTL of commit ``e082aff``, before the fixes of this release
+(``make test``, two jobs), are in the table below. On the merged RTL of the
+release (``make test`` at commit ``5caf927``) every line passes except
+``top_release_restore_traffic_s1``, which still finds link (2,1)-(3,1) dead at
+both ends with reason 4 when ``BUSY`` falls (expected failure
+``restore-link-refilled-before-pulse``), and the six
+``top_release_stray_drain_*`` lines, whose response sent in the drain is
+still not counted (expected failure ``unexpected-rsp-in-drain-uncounted``).
+The README lists both.
 
 .. list-table::
    :header-rows: 1
