@@ -70,23 +70,24 @@ Every figure below was printed by the named make target on this repository. A co
 | accepted throughput of the 4x4 mesh, 64-byte packets, every source backlogged, seeds 1 to 8 | 0.541, 0.536, 0.528, 0.525, 0.535, 0.528, 0.523, 0.533 flits per node per cycle (commit c9d6c19); seeds 9 to 16 0.528, 0.527, 0.546, 0.544, 0.519, 0.522, 0.551, 0.531 (commit c75aa78) | at least 0.5 | `make test TESTS="mesh_throughput mesh_throughput_s2 ... mesh_throughput_s16"` |
 | accepted throughput of the 4x4 mesh, 64-byte reads and writes, every source backlogged, seeds 1 to 8 | 0.565, 0.570, 0.567, 0.557, 0.571, 0.551, 0.568, 0.564 flits per node per cycle (commit c9d6c19); seeds 9 to 16 0.566, 0.558, 0.566, 0.570, 0.557, 0.556, 0.570, 0.567 (commit b02778d) | at least 0.5 | `make test TESTS="mesh_throughput_rw mesh_throughput_rw_s2 ... mesh_throughput_rw_s16"` |
 | one initiator's read stream through the fabric, one hop | missed: one read per 5.0000 cycles (reads 101 to 4,100 in 20,000 cycles, commit c9d6c19), the limit of the local output | one per 4 cycles | `make test TESTS=top_read_stream` |
-| one initiator's 64-byte read stream through the fabric, tile 5 to tile 6, slave latency 101 endpoint cycles (a lone read 131 fabric cycles from AR to RLAST) | missed: one read per 4.9997 cycles (reads 100 to 4,100 in 19,999 cycles, commit 6b3e8ab), the limit of the local output, expected failure | one per 4 cycles, 32 reads over a round trip of about 130 cycles | `make test TESTS="top_read_stream_rt130 top_read_stream_rt130_five"` |
+| one initiator's 64-byte read stream through the fabric, tile 5 to tile 6, slave latency 101 endpoint cycles (a lone read 131 fabric cycles from AR to RLAST) | missed: one read per 5.0000 cycles (reads 100 to 4,100 in 20,000 cycles, commit 3dac542), the limit of the local output, expected failure | one per 4 cycles, 32 reads over a round trip of about 130 cycles | `make test TESTS="top_read_stream_rt130 top_read_stream_rt130_five"` |
 | one initiator's 64-byte read stream (NI with a modelled fabric, a lone read 131 cycles from AR to the last R beat) | missed: one read per 5.000 cycles (400 reads in 2,000 cycles, commit 338d6eb), expected failure | one per 4 cycles, 32 reads over a round trip of about 130 cycles | `make test TESTS=ini_throughput` |
 | live pairs delivered by either algorithm, single faults (routing model) | 1.0000 | printed against the model | `make test TESTS=tb_route_cdg` |
 | live pairs delivered by either algorithm, double faults (routing model) | 0.9727 | printed against the model | `make test TESTS=tb_route_cdg` |
 | live pairs delivered by the protocol over the sweep's 240 maps (routing model) | 1.0000 single, 0.9632 double | printed against the model | `make test TESTS=tb_route_sweep` |
 | live pairs delivered by either algorithm over the sweep's maps, with and without the early switch (routing model) | 9,120 of 9,120 single and 42,344 of 43,464 double, equal with and without | equal | `make test TESTS=tb_route_sweep` |
-| router synthesis, worst slack at the slow corner, sixteen tile builds | all sixteen meet, worst +10.1 ps (tile 4) and +18.3 ps (tile 14) on the stage 2 loop, the others +65.2 ps or more (commit 6218ea4, whose router RTL is that of a4279da; tile 7 again +155.8 ps on a46acfb, and tiles 0, 4, 7, 9 and 14 again +90.7, +10.1, +155.8, +131.8 and +18.3 ps on 8650ce3 with the SECDED position table) | no negative slack | `make synth TOP=tmw_router SYNTH_PARAMS="Tile=N"` |
-| 4x4 mesh of routers, synthesis worst slack | +25.6 ps at 2604 ps, total negative slack 0, on a local input path from a destination bit (commit 6218ea4, and again on a46acfb and on 8650ce3 with the SECDED position table) | no negative slack | `make synth TOP=tmw_mesh` |
-| initiator NI with macros, synthesis worst slack | +47.6 ps at 2604 ps (commit f84d0f2) | no negative slack | `make synth TOP=tmw_ini_ni` |
-| target NI with macros, synthesis worst slack | +206.6 ps at 2604 ps (commit f84d0f2) | no negative slack | `make synth TOP=tmw_tgt_ni` |
-| tile 0 (64-bit initiator and target), synthesis worst slack, fabric / endpoint clock | +17.1 ps / +116.2 ps (commit 87d89df, whose tile RTL is that of 8650ce3); -48.5 ps on the endpoint clock at f84d0f2 | no negative slack | `make synth TOP=tmw_tile` |
-| tile 12 (256-bit initiator, 64-bit target), synthesis worst slack, fabric / endpoint clock | +52.3 ps / +20.3 ps (commit 87d89df); -54.0 ps on the fabric clock at f84d0f2 | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"` |
-| tile 4 (128-bit initiator, 256-bit target), synthesis worst slack, fabric / endpoint clock | +101.1 ps / +101.9 ps (commit 9be5065, before the slot table and ID queue changes) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=4"` |
+| router synthesis, worst slack at the slow corner, release constraints (50 ps setup uncertainty, timed release of `rst_ni`) | tiles 4 and 14 +133.5 ps and +117.1 ps (commit c79cd94, whose router RTL is that of this release); the other fourteen tiles not run with these constraints. Before them all sixteen met, worst +10.1 ps (tile 4, commit 6218ea4) | no negative slack | `make synth TOP=tmw_router SYNTH_PARAMS="Tile=N"` |
+| 4x4 mesh of routers, synthesis worst slack, release constraints | missed: -49.5 ps at 2604 ps, on the stage 2 loop of router (0,1), from the front register of input 1 to that of input 2 (commit c79cd94); +25.6 ps before the constraints and the restore change (commit 8650ce3) | no negative slack | `make synth TOP=tmw_mesh` |
+| initiator NI with macros, synthesis worst slack | +48.5 ps at 2604 ps (commit 0fdad1c, with the WRAP pieces, before the release constraints) | no negative slack | `make synth TOP=tmw_ini_ni` |
+| target NI with macros, synthesis worst slack | +85.6 ps at 2604 ps (commit 6b3e8ab, with the oldest-first completion, before the release constraints) | no negative slack | `make synth TOP=tmw_tgt_ni` |
+| tile 0 (64-bit initiator and target), synthesis worst slack, fabric / endpoint clock, release constraints | missed: +7.8 ps / -3.0 ps (commit 7d86924); +160.3 ps / +61.2 ps on commit c79cd94, before the lanes of open IDs in the port slices | no negative slack | `make synth TOP=tmw_tile` |
+| tile 12 (256-bit initiator, 64-bit target), synthesis worst slack, fabric / endpoint clock, release constraints | missed: -3.6 ps / -152.4 ps (commit 7d86924); -4.5 ps / -6.1 ps on commit c79cd94 | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"` |
+| tile 4 (128-bit initiator, 256-bit target), synthesis worst slack, fabric / endpoint clock, release constraints | missed: +178.5 ps / -69.3 ps (commit 7d86924); +68.7 ps / -69.5 ps on commit c79cd94 | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=4"` |
 | full 4x4 top, synthesis worst slack, fabric clock / worst endpoint clock | -198.8 ps / -472.4 ps (commit 11dadb7, not run on this release's RTL) | no negative slack | `make synth TOP=tmw_noc` |
 | router layout, setup slack WC / BC | +169.8 ps / +863.4 ps (commit f899591) | no negative slack | `make pnr PNR_TOPS=tmw_router` |
 | router layout, hold slack WC / BC | +49.7 ps / +31.2 ps | no negative slack | `make pnr PNR_TOPS=tmw_router` |
 | router layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr PNR_TOPS=tmw_router` |
+| router layout with the release constraints, setup / hold slack WC and BC | setup +212.7 ps / +861.7 ps, hold +42.3 ps / +10.6 ps, 0 unrouted nets, 0 DRC violations, equal (constraints of commit 2c343a7 on the router RTL of e082aff, a trial of the constraints, not the release layout) | no negative slack; 0, 0, equal | `make pnr PNR_TOPS=tmw_router` |
 | 2x2 mesh layout, setup slack WC / BC | +183.3 ps / +855.5 ps (commit f899591) | no negative slack | `make pnr PNR_TOPS=tmw_mesh_2x2` |
 | 2x2 mesh layout, hold slack WC / BC | +45.9 ps / +16.1 ps | no negative slack | `make pnr PNR_TOPS=tmw_mesh_2x2` |
 | 2x2 mesh layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr PNR_TOPS=tmw_mesh_2x2` |
@@ -117,16 +118,16 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - `repeat-waits-for-resend` (`top_protocol_repeat_then_give_up`, expected failure): the top-level form of this protocol counterexample runs in the model's order inside one lifetime of 400 cycles and checks every event on the links, at the slave and at the master. R1's resend is held on (1,1)-(2,1) while R0's re-executed data marks R1 for a repeat, links (0,1)-(1,1) and (0,2)-(1,2) are killed so that the repeat is refused as unreachable, and the hold ends once the critical read R2 has run at tile 6. The resend should then be one late drop with no error record. On commit 9a48cc7 the repeat left only after the resend's timeout, because the initiator NI holds a repeat until the copy it replaces is answered, refused or timed out (Initiator NI note, Recovery), and the released resend ran at tile 6 as the next sequence number. Each read still ended with one response (R0 and R2 OKAY, R1 SLVERR) and nothing hung. With one lifetime this state is not reached in the fabric. `top_protocol_repeat_then_router_give_up` reaches the same target rule inside the lifetime by ending R1 with a dead local router while its repeat waits, and passes. The model-order form has not been run against a design that sends the repeat at once.
 - `pieces-wait-two-timeouts-each` (`top_fault_sweep_176` and sweep line `sweep_088`): with routers (2,2) and (3,2) dead, requests of tile 15 reach tile 6 and execute, but every response is dropped as unreachable on its first hop east from router (2,1). The copies behind the one cut by the first fault were answered NACK early, and the initiator NI sends an early copy again only once its sequence number is the oldest open one to its destination (Initiator NI note, Sending and failures), so the pieces to tile 6 leave one at a time, about 1,055 cycles apart, each ending after two timeouts. Three transactions of tile 15 had no response after the scoreboard's limit of 6,000 cycles (commit 65a0f96). With the limit at 60,000 cycles on a copy of the testbench, every transaction ended by cycle 15,314 and the map matched the model, so nothing hangs for good, but the wait grows by two timeouts for every queued piece and no rule of the protocol bounds it. On this release's RTL `top_fault_sweep_176` passes within the limit of 6,000 cycles (commit 5caf927 and later), after the target NI's completion changes, so its expected-failure tag is gone. The mechanism is unchanged and no rule bounds the wait, and `sweep_088` was not run.
 - A resend that is also held past the allowance is dropped as well, so a slot can end in SLVERR after two timeouts with nothing executed. We count this as one true error caused by load beyond a slave's rate, and the architecture's target NI table rules out executing late writes and idempotent reads instead. The scoreboard does not allow it outside `top_stress_hot_target`'s own check. `top_pair_order_row3_hot_s3` showed it on a fabric without faults on the RTL of commit 5c4ddda: with up to 24 open 64-byte writes from each of twelve masters to tiles 13 and 14, a write from tile 2 to tile 14 ended in SLVERR after about 2,900 cycles with nothing executed. The same test passes on this release's RTL, whose timing differs. Whether that slot timed out twice was not traced. Changing `LIFETIME` while transactions are open is not tested, and the register note asks for it only on an idle fabric.
-- Router synthesis meets at all sixteen tiles and the 4x4 mesh meets (`make synth TOP=tmw_router SYNTH_PARAMS="Tile=N"`, `make synth TOP=tmw_mesh`, commit 6218ea4, whose router RTL is that of commit a4279da), after the input unit computed its lookahead route and early flag for both algorithms and selected with the algorithm bit last. The margin of stage 2 is small: tile 4 meets by 10.1 ps and tile 14 by 18.3 ps, from a VC front register through both allocators into a front register, and the mesh by 25.6 ps. The figures move by tens to over a hundred picoseconds between small RTL changes that touch none of these paths: SECDED units in a masked form, written for simulation speed and proved equal, took tile 7 to -6.3 ps and the mesh to -26.6 ps (commit 0e535e0), so they were taken out again. The SECDED units of commit 8650ce3 keep the bit loops and read their positions from a table set at elaboration, and gave the same figures for router tiles 0, 4, 7, 9 and 14 and for the mesh; the other eleven router tiles were not run on it. The router and mesh have not been laid out on this RTL.
-- Tile synthesis meets on this release's RTL, but with little margin against the spread of the runs: tile 0 by 17.1 / 116.2 ps and tile 12 by 52.3 / 20.3 ps on the fabric / endpoint clock (`make synth TOP=tmw_tile`, `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"`, commit 87d89df). The misses of commit f84d0f2 were taken out by a slot table whose repeat marks no longer pass the answer's tag select (commit 8ae9848) and an ID queue that takes the lane and pool entry of a staged push from registers (commits d6b0f3f and 01e089f). The figures still swing by 50 to 160 ps between nearly equal RTL: tile 0's fabric clock had 67.7 ps before the slot table change was merged, and a trial merge missed tile 12's fabric clock by 160.0 ps in the target crossing's W run arithmetic, which no change touched. The tiles have not been laid out on this RTL, and tile 4 was last synthesized before the slot table and ID queue changes.
+- Synthesis with the release constraints (50 ps setup and 20 ps hold uncertainty on every clock, a data-path bound on every path between two clocks, the release of `rst_ni` timed in the router, mesh and tile, output minimum delays of -5%) misses on this release's RTL. The 4x4 mesh misses by 49.5 ps on the stage 2 loop (`make synth TOP=tmw_mesh`, commit c79cd94), while router tiles 4 and 14 alone meet by 133.5 and 117.1 ps with the same router RTL. On commit 7d86924 tile 0 misses its endpoint clock by 3.0 ps, tile 12 its fabric clock by 3.6 ps and its endpoint clock by 152.4 ps, and tile 4 its endpoint clock by 69.3 ps. On commit c79cd94, before the lanes of open IDs in the port slices and the ID queue's timing change, tile 4 missed on the upsizer's read queue (-69.5 ps), which the ID queue change (commit f759dc9) took to +86.0 ps in a run of its own, and the worst endpoint paths of tiles 0 and 12 on the next merge ran from the slices' staged issue ID through the lane update into their idle flag (-100.9 and -94.7 ps), which commit cfb7553 takes from the lanes of the cycle before. The path of each miss on commit 7d86924 was not recorded. Between runs of nearly equal RTL the figures move by 50 to 150 ps on paths that no change touched, so each miss needs its own mend in the RTL. The other fourteen router tiles, the NIs and the full top were not synthesized with these constraints.
+- The 2x2 mesh and the tile were not laid out with the release constraints, so the crossing bounds have not been met in a layout. The router was laid out with them on the RTL of commit e082aff as a trial of the constraints: setup +212.7 / +861.7 ps and hold +42.3 / +10.6 ps at the slow and fast corner, every net routed, no DRC violation, and the routed netlist equal to the RTL (`make pnr PNR_TOPS=tmw_router`, constraints of commit 2c343a7).
 - The target ports send AW, W and AR from register slices at every width, and the cycle that the AR slice adds is not taken back (the attempt is the next item). `top_latency_y0` to `_y3` measure all 256 pairs, each at up to 64 phase cells of the fabric and endpoint clocks, counted in fabric clock edges between the two AR handshakes, and every pair takes exactly its limit, with no cycle to spare. Counted in elapsed time, the longest read of each hop count is up to 0.89 fabric periods longer. A synchronizer that resolves one cycle late in silicon, which zero-delay simulation never shows, would exceed the limit. A slave that stalls AW can see W before AW, which AXI4 allows.
 - Offering a read to the target crossing in the cycle of its issue, which took the AR slice's cycle back (commit a263744, taken out again on commit f84d0f2), made two stress tests fail on writes, which that change does not touch. In `top_stress_reset_dead_link_s1` a write from tile 4 was first presented at target 12 five fabric cycles after a fabric reset, where the scoreboard allows four, and in `top_stress_ep_reset_critical` a critical write from tile 3 executed at target 6, just after its endpoint reset, ahead of an older write of the same ID that had not yet ended. The first case is the port slice case above: with commit 9be5065 and the AR change applied again on a copy, `top_stress_reset_dead_link_s1` passes (target 12 is a 64-bit port, where an address waiting in the spare entry of a slice could be offered after the reset). The second matches a scoreboard rule that was stricter than the notes. A write answered SLVERR during its target's endpoint reset never runs, and a younger write of its ID may run before that SLVERR reaches the master. `top_stress_ep_reset_same_id_s1` to `_s3` show this on this release's RTL, and the scoreboard now allows it only where the older write may end in SLVERR, which it then must (commit 4cc962d). With that AR change on a copy of commit 9be5065 `top_stress_ep_reset_critical` still failed on this check, which was not run again with the new rule.
 - Requests take a fixed class on an early hop, by the parity of their source and destination tiles, because a free choice let requests of one pair overtake each other and the target answered them with NACK (early), which took `top_throughput` below 0.5. Responses take either class, so the responses of one pair can overtake each other. The initiator matches them by slot. The `top_pair_order` tests make responses of one pair overtake in the mesh (5 to 16 of about 410 a run, one ID and four, rows 0 and 3) and check the order of B and R per ID at the master port. Overtaking stays rare, because most responses take class 0 on the first hop and class 1 on the last. An early response waits, from its second cycle at the front, for the output VC of the class it was offered then, and does not move to the other class when that VC is taken or loses its credit. A head whose VC has a credit only in every second cycle can be passed over for good by two streams at its output although its other class is usable (`alloc_flicker_frozen`, expected failure `early-frozen-on-flicker`). The rule before the freeze starved the same head, and a head without the early flag on such a VC is in the same position.
 - The credit hold of the testbench works only where the held hop is never early, so every hold is now on an eastbound bundle. The eastbound form of `top_resp_skip` kills mutant m36, which turns the response skip off, but only through the target unreachable count. The copy that is not skipped leaves after the restore and ends the read OKAY without a resend.
-- `read-stream-four-cycles` (`top_read_stream_rt130` and `ini_throughput`, expected failures): the requirement of one 64-byte read every four cycles, with 32 reads over a round trip of about 130 fabric cycles, is missed. The best measured figure is one read every 4.9997 cycles from tile 5 to tile 6, where a lone read takes 131 fabric cycles (`make test TESTS=top_read_stream_rt130`, commit 6b3e8ab), and `ini_throughput` measures one every 5.000 cycles. The local output of a router carries the requests to its target NI and the responses to its initiator NI at one flit a cycle, and a 64-byte read response is five flits, so one tile's stream cannot pass one read every five cycles (DR-14). `top_read_stream_rt130_five` holds the stream to that limit and passes. Apart from the local output, a slot of the initiator NI lives about 130 cycles at that round trip (Initiator NI note, Slot life of a read), so the 32 slots alone would allow one read about every 4.06 cycles, short of four. This is worked out, not measured. A round trip made long by hops and load in the mesh is not measured.
+- `read-stream-four-cycles` (`top_read_stream_rt130` and `ini_throughput`, expected failures): the requirement of one 64-byte read every four cycles, with 32 reads over a round trip of about 130 fabric cycles, is missed. The best measured figure is one read every 5.0000 cycles from tile 5 to tile 6, where a lone read takes 131 fabric cycles (`make test TESTS=top_read_stream_rt130`, commit 3dac542), and `ini_throughput` measures one every 5.000 cycles. The local output of a router carries the requests to its target NI and the responses to its initiator NI at one flit a cycle, and a 64-byte read response is five flits, so one tile's stream cannot pass one read every five cycles (DR-14). `top_read_stream_rt130_five` holds the stream to that limit and passes. Apart from the local output, a slot of the initiator NI lives about 130 cycles at that round trip (Initiator NI note, Slot life of a read), so the 32 slots alone would allow one read about every 4.06 cycles, short of four. This is worked out, not measured. A round trip made long by hops and load in the mesh is not measured.
 - The reorder release still picks the lowest ID by a chain, and its paths were the worst of the fabric clock in the tile builds of commit a263744.
 - The full 4x4 top was not synthesized on this release's RTL. Its last figures (`make synth TOP=tmw_noc`, commit 11dadb7) are -198.8 ps on the fabric clock and -472.4 ps on the worst endpoint clock. The run needs about 15 GB.
-- The tile layout (`make pnr PNR_TOPS=tmw_tile`) met at both corners on commit f899591, before this release's NI, router and converter changes, and the router and 2x2 mesh layouts on the same commit, before the early switch. None was laid out on this release's RTL. The gate-level netlists of `make gate` predate the changes of the NI control and event types and must be synthesized again. The router and mesh gate-level runs simulate without delays.
+- The tile layout (`make pnr PNR_TOPS=tmw_tile`) met at both corners on commit f899591, before this release's NI, router and converter changes, and the router and 2x2 mesh layouts on the same commit, before the early switch. None was laid out on this release's RTL, and none was checked for equivalence or run at gate level on it. The gate-level netlists of `make gate` predate the changes of the NI control and event types and must be synthesized again. The router and mesh gate-level runs simulate without delays.
 - Coverage: `make coverage` has not finished as one run, after two attempts. At commit f1f5515 its whole-fabric build stopped at the 3,600 s limit of that commit after a verilation of 2,713 s on the loaded machine, so the whole-fabric images now build side by side beside the unit images, with a limit of 7,200 s. At commit 9d8871c the run built both whole-fabric images (2,753 s and 2,709 s) and ran the unit tests, but its runner was stopped after the builds, so the eighteen whole-fabric tests of the selection were run by hand on its images and `make coverage-check` merged the data (Coverage note, The run of the merged commit). All eighteen pass on Verilator, `top_reset_first`, `top_restore` and the two confirmation cap tests among them, all 23 cover points are hit, and every unit meets 90% of its lines and branches merged. A complete run takes about 45 minutes of whole-fabric build, the unit part beside it and about 25 minutes of whole-fabric tests on three jobs, and we have not made one. Verilation takes about two thirds of the whole-fabric build and produces 489 MB of C++. The SECDED units took 55% of the whole-fabric run time, because they searched their codeword positions in every evaluation. They now read them from a table set at elaboration (commit 8650ce3), which ran the router tests 9 to 18 times faster on a copy, and router synthesis of five tiles and of the mesh gave the same figures. No coverage run was made with it. Four `return` arms of `tmw_ini_inject` and `tmw_input_unit` are taken but not counted by Verilator, and `tmw_reorder` line 233 needs a packet that is neither a single flit nor holds a data flit, which the interface rules exclude. A test that stops on an error writes no coverage data. `tb_route_early` and 77 whole-fabric tests are left out of the run.
 - The fault sweep under traffic (`make sweep`, outside CI) ran all 240 maps in one run on commit fe905c5, before this release's router, protocol and converter changes. On this release's RTL every second line was run (maps 0, 1, 4, 5 and so on to 236, 237; commits 65a0f96 and af4ee54, before the port slice, slot table and ID queue changes), and only map 176 fails (above), which stopped its line, so map 177 did not run. The long random seeds 2 and 3 last ran on commit 65a0f96.
 - The scoreboard now judges a transaction over every fault map it lived under, but it has no notion of time within them, apart from the hold limit of tests that overload a target, so it allows SLVERR more often than the fabric can give it, and it treats a copy rerouted in flight as if it followed its first route. Only `top_resend_cut` produces a response that needs this judgement. It does not model a failed exclusive write that the 256-bit initiator downsizer cuts, so `top_excl_reset` keeps those writes out of the scoreboard and checks them itself.
