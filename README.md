@@ -118,7 +118,7 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - `repeat-waits-for-resend` (`top_protocol_repeat_then_give_up`, expected failure): the top-level form of this protocol counterexample runs in the model's order inside one lifetime of 400 cycles and checks every event on the links, at the slave and at the master. R1's resend is held on (1,1)-(2,1) while R0's re-executed data marks R1 for a repeat, links (0,1)-(1,1) and (0,2)-(1,2) are killed so that the repeat is refused as unreachable, and the hold ends once the critical read R2 has run at tile 6. The resend should then be one late drop with no error record. On commit 9a48cc7 the repeat left only after the resend's timeout, because the initiator NI holds a repeat until the copy it replaces is answered, refused or timed out (Initiator NI note, Recovery), and the released resend ran at tile 6 as the next sequence number. Each read still ended with one response (R0 and R2 OKAY, R1 SLVERR) and nothing hung. With one lifetime this state is not reached in the fabric. `top_protocol_repeat_then_router_give_up` reaches the same target rule inside the lifetime by ending R1 with a dead local router while its repeat waits, and passes. The model-order form has not been run against a design that sends the repeat at once.
 - `pieces-wait-two-timeouts-each` (`top_fault_sweep_176` and sweep line `sweep_088`): with routers (2,2) and (3,2) dead, requests of tile 15 reach tile 6 and execute, but every response is dropped as unreachable on its first hop east from router (2,1). The copies behind the one cut by the first fault were answered NACK early, and the initiator NI sends an early copy again only once its sequence number is the oldest open one to its destination (Initiator NI note, Sending and failures), so the pieces to tile 6 leave one at a time, about 1,055 cycles apart, each ending after two timeouts. Three transactions of tile 15 had no response after the scoreboard's limit of 6,000 cycles (commit 65a0f96). With the limit at 60,000 cycles on a copy of the testbench, every transaction ended by cycle 15,314 and the map matched the model, so nothing hangs for good, but the wait grows by two timeouts for every queued piece and no rule of the protocol bounds it. On this release's RTL `top_fault_sweep_176` passes within the limit of 6,000 cycles (commit 5caf927 and later), after the target NI's completion changes, so its expected-failure tag is gone. The mechanism is unchanged and no rule bounds the wait, and `sweep_088` was not run.
 - A resend that is also held past the allowance is dropped as well, so a slot can end in SLVERR after two timeouts with nothing executed. We count this as one true error caused by load beyond a slave's rate, and the architecture's target NI table rules out executing late writes and idempotent reads instead. The scoreboard does not allow it outside `top_stress_hot_target`'s own check. `top_pair_order_row3_hot_s3` showed it on a fabric without faults on the RTL of commit 5c4ddda: with up to 24 open 64-byte writes from each of twelve masters to tiles 13 and 14, a write from tile 2 to tile 14 ended in SLVERR after about 2,900 cycles with nothing executed. The same test passes on this release's RTL, whose timing differs. Whether that slot timed out twice was not traced. Changing `LIFETIME` while transactions are open is not tested, and the register note asks for it only on an idle fabric.
-- Synthesis with the release constraints (50 ps setup and 20 ps hold uncertainty on every clock, a data-path bound on every path between two clocks, the release of `rst_ni` timed in the router, mesh and tile, output minimum delays of -5%) misses on this release's RTL. The 4x4 mesh misses by 49.5 ps on the stage 2 loop (`make synth TOP=tmw_mesh`, commit c79cd94), while router tiles 4 and 14 alone meet by 133.5 and 117.1 ps with the same router RTL. On commit 7d86924 tile 0 misses its endpoint clock by 3.0 ps, tile 12 its fabric clock by 3.6 ps and its endpoint clock by 152.4 ps, and tile 4 its endpoint clock by 69.3 ps. On commit c79cd94, before the lanes of open IDs in the port slices and the ID queue's timing change, tile 4 missed on the upsizer's read queue (-69.5 ps), which the ID queue change (commit f759dc9) took to +86.0 ps in a run of its own, and the worst endpoint paths of tiles 0 and 12 on the next merge ran from the slices' staged issue ID through the lane update into their idle flag (-100.9 and -94.7 ps), which commit cfb7553 takes from the lanes of the cycle before. The path of each miss on commit 7d86924 was not recorded. Between runs of nearly equal RTL the figures move by 50 to 150 ps on paths that no change touched, so each miss needs its own mend in the RTL. The other fourteen router tiles, the NIs and the full top were not synthesized with these constraints.
+- Synthesis with the release constraints (50 ps setup and 20 ps hold uncertainty on every clock, a data-path bound on every path between two clocks, the release of `rst_ni` timed in the router, mesh and tile, output minimum delays of -5%) misses on this release's RTL. The 4x4 mesh misses by 49.5 ps on the stage 2 loop (`make synth TOP=tmw_mesh`, commit c79cd94), while router tiles 4 and 14 alone meet by 133.5 and 117.1 ps with the same router RTL. On commit 7d86924 tile 0 misses its endpoint clock by 3.0 ps, tile 12 its fabric clock by 3.6 ps and its endpoint clock by 152.4 ps, and tile 4 its endpoint clock by 69.3 ps. On commit c79cd94, before the lanes of open IDs in the port slices and the ID queue's timing change, tile 4 missed on the upsizer's read queue (-69.5 ps), which the ID queue change (commit f759dc9) took to +86.0 ps in a run of its own, and the worst endpoint paths of tiles 0 and 12 on the next merge ran from the slices' staged issue ID through the lane update into their idle flag (-100.9 and -94.7 ps), which commit cfb7553 takes from the lanes of the cycle before. On commit 7d86924 tile 12 misses its fabric clock from the split's AW register into the slot table's piece register, and its endpoint clock from the lane valid bits of the target crossing through the count of free lanes, which a loop adds one lane at a time over the 32 lanes, into the registered room flag. A count by `$countones`, or a saturating count of three in groups, is the mend to try. The paths of tiles 0 and 4 on that commit were not recorded. Between runs of nearly equal RTL the figures move by 50 to 150 ps on paths that no change touched, so each miss needs its own mend in the RTL. The other fourteen router tiles, the NIs and the full top were not synthesized with these constraints.
 - The 2x2 mesh and the tile were not laid out with the release constraints, so the crossing bounds have not been met in a layout. The router was laid out with them on the RTL of commit e082aff as a trial of the constraints: setup +212.7 / +861.7 ps and hold +42.3 / +10.6 ps at the slow and fast corner, every net routed, no DRC violation, and the routed netlist equal to the RTL (`make pnr PNR_TOPS=tmw_router`, constraints of commit 2c343a7).
 - The target ports send AW, W and AR from register slices at every width, and the cycle that the AR slice adds is not taken back (the attempt is the next item). `top_latency_y0` to `_y3` measure all 256 pairs, each at up to 64 phase cells of the fabric and endpoint clocks, counted in fabric clock edges between the two AR handshakes, and every pair takes exactly its limit, with no cycle to spare. Counted in elapsed time, the longest read of each hop count is up to 0.89 fabric periods longer. A synchronizer that resolves one cycle late in silicon, which zero-delay simulation never shows, would exceed the limit. A slave that stalls AW can see W before AW, which AXI4 allows.
 - Offering a read to the target crossing in the cycle of its issue, which took the AR slice's cycle back (commit a263744, taken out again on commit f84d0f2), made two stress tests fail on writes, which that change does not touch. In `top_stress_reset_dead_link_s1` a write from tile 4 was first presented at target 12 five fabric cycles after a fabric reset, where the scoreboard allows four, and in `top_stress_ep_reset_critical` a critical write from tile 3 executed at target 6, just after its endpoint reset, ahead of an older write of the same ID that had not yet ended. The first case is the port slice case above: with commit 9be5065 and the AR change applied again on a copy, `top_stress_reset_dead_link_s1` passes (target 12 is a 64-bit port, where an address waiting in the spare entry of a slice could be offered after the reset). The second matches a scoreboard rule that was stricter than the notes. A write answered SLVERR during its target's endpoint reset never runs, and a younger write of its ID may run before that SLVERR reaches the master. `top_stress_ep_reset_same_id_s1` to `_s3` show this on this release's RTL, and the scoreboard now allows it only where the older write may end in SLVERR, which it then must (commit 4cc962d). With that AR change on a copy of commit 9be5065 `top_stress_ep_reset_critical` still failed on this check, which was not run again with the new rule.
