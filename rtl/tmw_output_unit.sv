@@ -45,13 +45,16 @@ module tmw_output_unit
   // crossbar slot is empty, which the switch allocator guarantees for the
   // cycle after it saw the flit pending.
   logic flit_valid;
+  logic discard;
   logic send_flit;
   logic send_cfg;
+  logic [NumVcs-1:0] cut_q;
 
   assign flit_valid = xbar_i.ctrl.valid;
-  assign send_flit = flit_valid && !dead_i;
+  assign discard = flit_valid && (dead_i || cut_q[xbar_i.ctrl.vc]);
+  assign send_flit = flit_valid && !discard;
   assign send_cfg = LinkPort && cfg_i.valid && !flit_valid && !dead_i;
-  assign drained_o = flit_valid && dead_i;
+  assign drained_o = discard;
   assign cfg_sent_o = send_cfg;
 
   // CREDIT RECEIVE
@@ -280,12 +283,16 @@ module tmw_output_unit
   end
 
   // CREDIT COUNTERS
-  // Counters of a dead port are held full, so they restart full on revival
+  // Counters of a dead port are held full, so they restart full on revival.
+  // A flit of a cut packet took a credit at its grant and gives it back when
+  // it is discarded.
   logic [NumVcs-1:0] taken;
+  logic [NumVcs-1:0] refund;
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
       taken[v] = grant_i && grant_vc_i == VcW'(v);
+      refund[v] = discard && !dead_i && xbar_i.ctrl.vc == VcW'(v);
     end
   end
 
@@ -297,7 +304,8 @@ module tmw_output_unit
         if (dead_i) begin
           count_q[v] <= count_t'(VcDepth);
         end else begin
-          count_q[v] <= count_q[v] - count_t'(taken[v]) + count_t'(returned[v]);
+          count_q[v] <= count_q[v] - count_t'(taken[v]) + count_t'(returned[v])
+              + count_t'(refund[v]);
         end
       end
     end
@@ -309,18 +317,33 @@ module tmw_output_unit
     end
   end
 
-  // OPEN PACKETS
-  // An output VC between a head and its tail keeps the port from reviving
+  // OPEN AND CUT PACKETS
+  // A packet that is open on an output VC while the port is dead is cut: the
+  // far end has closed it with a poisoned tail or never saw its head. The
+  // rest of a cut packet is discarded up to its tail, also once the port has
+  // revived, so a restore need not wait for the output VCs.
   logic [NumVcs-1:0] open_q;
+  logic [NumVcs-1:0] open_d;
+
+  always_comb begin
+    open_d = open_q;
+    if (flit_valid) begin
+      if (is_head(xbar_i.ctrl.ftype) && !is_tail(xbar_i.ctrl.ftype)) begin
+        open_d[xbar_i.ctrl.vc] = 1'b1;
+      end else if (is_tail(xbar_i.ctrl.ftype) && !is_head(xbar_i.ctrl.ftype)) begin
+        open_d[xbar_i.ctrl.vc] = 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q <= '0;
-    end else if (flit_valid) begin
-      if (is_head(xbar_i.ctrl.ftype) && !is_tail(xbar_i.ctrl.ftype)) begin
-        open_q[xbar_i.ctrl.vc] <= 1'b1;
-      end else if (is_tail(xbar_i.ctrl.ftype) && !is_head(xbar_i.ctrl.ftype)) begin
-        open_q[xbar_i.ctrl.vc] <= 1'b0;
+      cut_q  <= '0;
+    end else begin
+      open_q <= open_d;
+      if (LinkPort) begin
+        cut_q <= open_d & ({NumVcs{dead_i}} | cut_q);
       end
     end
   end

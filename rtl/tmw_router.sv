@@ -330,33 +330,32 @@ module tmw_router
   end
 
   // FAULT MANAGER
-  // Both ends of a link judge a revival on the same pair of registered empty
-  // flags, their own and the neighbour's, so they decide alike in the same
-  // cycle. A flit granted in the cycle before the restore is in the own
-  // registered flag, and none is granted to a link output in the restore
-  // cycle itself.
+  // Both ends of a link judge a revival on the same pair of registered flags,
+  // the input VCs of their own port and of the neighbour's facing port, so
+  // they decide alike in the same cycle. A dead port takes nothing from its
+  // link, so once its input VCs are empty they stay empty until the restore.
+  // The output VCs need not be empty, because the output unit discards the
+  // rest of every packet cut by the death.
   logic [NumDirs-1:0] link_fatal;
-  logic [NumDirs-1:0] port_empty;
-  logic [NumDirs-1:0] port_empty_q;
+  logic [NumDirs-1:0] in_empty_q;
   logic [NumDirs-1:0] link_vcs_empty;
 
   always_comb begin
     for (int d = 0; d < NumDirs; d++) begin
       link_fatal[d] = in_fatal[d] || credit_fatal[d];
-      port_empty[d] = in_vcs_empty[d] && out_vcs_empty[d];
-      link_vcs_empty[d] = port_empty_q[d] && neighbor_vcs_empty_i[d];
+      link_vcs_empty[d] = in_empty_q[d] && neighbor_vcs_empty_i[d];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      port_empty_q <= '1;
+      in_empty_q <= '1;
     end else begin
-      port_empty_q <= port_empty;
+      in_empty_q <= in_vcs_empty[NumDirs-1:0];
     end
   end
 
-  assign vcs_empty_o = port_empty_q;
+  assign vcs_empty_o = in_empty_q;
 
   tmw_fault_mgr #(
     .Cfg (Cfg),
@@ -392,10 +391,13 @@ module tmw_router
     status_o.dr = own_dr;
     status_o.epoch = epoch;
     status_o.router_dead = router_dead;
-    for (int p = 0; p < NumPorts; p++) begin
-      status_o.vcs_empty[p] = in_vcs_empty[p] && out_vcs_empty[p];
-    end
+    status_o.vcs_empty = in_vcs_empty;
+    status_o.vcs_empty[PortL] = in_vcs_empty[PortL] && out_vcs_empty[PortL];
   end
+
+  // A link port revives on its input VCs alone
+  logic unused_out_empty;
+  assign unused_out_empty = ^out_vcs_empty[NumDirs-1:0];
 
   // EVENT COUNTS
   // Every word of a port is counted in its own cycle, so a port reports up to
