@@ -342,9 +342,7 @@ module tmw_output_unit
       cut_q  <= '0;
     end else begin
       open_q <= open_d;
-      if (LinkPort) begin
-        cut_q <= open_d & ({NumVcs{dead_i}} | cut_q);
-      end
+      cut_q  <= LinkPort ? open_d & ({NumVcs{dead_i}} | cut_q) : '0;
     end
   end
 
