@@ -60,9 +60,9 @@ The simulation side runs in a short random test per harness, listed in
      - a link and the local port side by side, grants on credit, a receiver
        that drains at a rate that changes every 1,000 cycles, single-bit
        errors on 10% of the credit words of the link, a death of each port
-       in every 3,000 cycles with credits out and its revival once both ends
-       are empty (at least 11 revivals each), a reset in mid-run, 40,000
-       cycles
+       in every 3,000 cycles with credits out and its revival once the
+       receiver is empty, some with packets still open on the output VCs
+       (at least 11 revivals each), a reset in mid-run, 40,000 cycles
    * - ``fv_sync_fifo_s1``, ``fv_sync_fifo_s2``
      - depths 3 and 4 side by side, push and pop rates that change every
        1,000 cycles, a clear in 0.2% of the cycles, a reset in mid-run,
@@ -297,9 +297,9 @@ in that many cycles.
   by the environment. The simulation tests cover these up to sequence
   number 255.
 * ``credit_link_revive`` and ``credit_local_revive`` (cover, 12 cycles)
-  reach a death with credits out, the revival and new traffic in 9 cycles.
-  A second death of the same port, or one in the middle of a packet whose
-  tail comes later, need more and occur in the simulation tests.
+  reach a death with credits out, the revival and new traffic in 9 cycles,
+  and on the link a cut packet dropped after the revival in 6. A second
+  death of the same port needs more and occurs in the simulation tests.
 * ``alloc_progress_reach`` (cover, 23 cycles) needs 21 cycles to reach a
   wait of 20 cycles after reset, so it shows the bound exact only for a wait
   that starts just after reset. The bound itself is proved for every state
@@ -505,19 +505,26 @@ through a register: on a link as one credit word a cycle, coded by
 port as one pulse per VC, several VCs in one cycle.
 
 The environment: reset in the first cycle only, a grant only with a credit
-and never beside a pending config flit (the switch allocator's rules), no
-config flit on the local port, a slot freed only when the receiver holds a
-flit of that VC, and at most one flipped bit in a credit word.
+and never beside a pending config flit (the switch allocator's rules), data
+flits of a VC granted in packet order, no config flit on the local port, a
+slot freed only when the receiver holds a flit of that VC, and at most one
+flipped bit in a credit word.
 
-The port may die (``dead_i``) in any cycle, also with flits in the receiver
-and credits on their way back. A dead port sends nothing, so a granted flit
-reaches the receiver only while the port is alive. The receiver goes on
-freeing slots while the port is dead, as the far end drains its buffers, and
-the output unit drops those credits. The port revives in the cycle after one
-in which the output unit reports its VCs empty (``vcs_empty_o``) and the
-receiver holds no flit, which is the rule of the fault manager at a restore
-(both ends empty). A credit still on its way back in that cycle reaches the
-port while it is dead and is dropped.
+The port may die (``dead_i``) in any cycle, also with flits in the receiver,
+credits on their way back and packets open on its VCs. A dead port sends
+nothing, so a granted flit reaches the receiver only while the port is
+alive. The receiver goes on freeing slots while the port is dead, as the far
+end drains its buffers, and the output unit drops those credits. The port
+revives in the cycle after one in which the receiver holds no flit and
+nothing is granted, which is the rule of the fault manager and the router at
+a restore (input VCs empty at both ends, no grant to a link output in the
+restore cycle). Output VCs may still hold open packets. A credit still on
+its way back in that cycle reaches the port while it is dead and is dropped.
+
+The harness keeps its own model of cut packets. A packet open on a VC while
+the port is dead is cut, and on a link the rest of it up to its tail is not
+sent, also after a revival. The receiver model takes only the flits the
+model sends, and the far end closes its open packets while the port is dead.
 
 =====================  ===========================================================
 Property               Statement
@@ -538,12 +545,25 @@ Property               Statement
                        valid flit
 ``a_words_taken``      on a live link, every credit word is taken and none trips
                        the fatal check, also with a single-bit error
+``a_sent_as_modelled`` a port alive in the cycle before sends exactly the flits
+                       that the model sends, one cycle later
+``a_rx_order``         a link receiver sees every packet whole: a head on a
+                       closed VC and every other flit on an open one, also
+                       after a revival
 =====================  ===========================================================
+
+Four more assertions tie the output unit's open and cut flags, the packet
+state of the grants and the receiver's open packets to the model. They hold
+in every reachable state and make the induction close.
 
 The cover proofs ``credit_link_revive`` and ``credit_local_revive`` reach, in 9
 cycles, a port that died with a credit out and a flit in the receiver,
-revived, and then holds a new flit in the receiver. The full proofs
-therefore do not pass only because a revival never happens.
+revived, and then holds a new flit in the receiver. ``credit_link_revive``
+also reaches, in 6 cycles, a flit of a cut packet dropped after the revival.
+The full proofs therefore do not pass only because a revival never happens.
+With the rest of a cut packet sent after the revival instead of dropped, on a
+copy of the output unit, ``credit_link`` fails ``a_sent_as_modelled`` and
+``a_conserved`` in its base case at step 6.
 
 Synchronous FIFO
 ----------------

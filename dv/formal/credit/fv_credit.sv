@@ -48,14 +48,64 @@ module fv_credit
     xbar.ctrl.ftype = ftype_q;
   end
 
+  // PACKET ORDER OF THE GRANTS
+  // The switch allocator grants data flits of an output VC in packet order.
+  logic [NumVcs-1:0] grant_open_q;
+  logic              grant_in_order;
+
+  assign grant_in_order = !grant_i
+      || (ftype_i inside {FlitBody, FlitHead, FlitTail, FlitHeadTail}
+          && is_head(ftype_i) != grant_open_q[grant_vc_i]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_open_q <= '0;
+    end else if (grant_i) begin
+      grant_open_q[grant_vc_i] <= !is_tail(ftype_i);
+    end
+  end
+
+  // CUT PACKETS
+  // A packet open on a VC while the port is dead is cut, and on a link the
+  // rest of it up to its tail is dropped, also after a revival. Nothing is
+  // sent while the port is dead.
+  logic [NumVcs-1:0] open_q;
+  logic [NumVcs-1:0] open_next;
+  logic [NumVcs-1:0] cut_q;
+  logic              dropped;
+
+  always_comb begin
+    open_next = open_q;
+    if (xbar.ctrl.valid && is_head(xbar.ctrl.ftype) != is_tail(xbar.ctrl.ftype)) begin
+      open_next[xbar.ctrl.vc] = is_head(xbar.ctrl.ftype);
+    end
+  end
+
+  assign dropped = dead_i || (LinkPort && cut_q[xbar.ctrl.vc]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+      cut_q  <= '0;
+    end else begin
+      open_q <= open_next;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (!open_next[v]) cut_q[v] <= 1'b0;
+        else if (dead_i) cut_q[v] <= 1'b1;
+      end
+    end
+  end
+
   // RECEIVER MODEL
   // One buffer of VcDepth slots per VC. A flit takes a slot when the output
-  // unit sends it, which a dead port does not. Freed slots go back through a
-  // register: on a link as one credit word a cycle with a heartbeat that
-  // toggles in every cycle, on the local port as one pulse per VC. The
-  // receiver goes on freeing slots while the port is dead, as the far end
-  // drains its buffers.
+  // unit sends it. Freed slots go back through a register: on a link as one
+  // credit word a cycle with a heartbeat that toggles in every cycle, on the
+  // local port as one pulse per VC. The receiver goes on freeing slots while
+  // the port is dead, as the far end drains its buffers. A flit at the port
+  // while it is alive is counted between grant and send, sent or dropped,
+  // because a dropped flit gives its credit back one cycle later.
   count_t [NumVcs-1:0]    occ_q;
+  logic   [NumVcs-1:0]    at_port;
   logic   [NumVcs-1:0]    arrive;
   link_credit_t           word_q;
   logic                   rx_hb_q;
@@ -65,8 +115,28 @@ module fv_credit
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      arrive[v] = xbar.ctrl.valid && !dead_i && xbar.ctrl.vc == VcW'(v);
+      at_port[v] = xbar.ctrl.valid && !dead_i && xbar.ctrl.vc == VcW'(v);
+      arrive[v] = at_port[v] && !dropped;
       occupied_o[v] = occ_q[v] != '0;
+    end
+  end
+
+  // A link receiver sees every packet whole: a head on a closed VC, the rest
+  // on an open one. The far end closes its open packets while the port is
+  // dead. The NIs behind the local port deal with a cut packet themselves.
+  logic [NumVcs-1:0] rx_open_q;
+  logic              rx_order_ok;
+
+  assign rx_order_ok = !LinkPort || !(|arrive)
+      || (is_head(xbar.ctrl.ftype) != rx_open_q[xbar.ctrl.vc]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_open_q <= '0;
+    end else if (dead_i) begin
+      rx_open_q <= '0;
+    end else if (|arrive) begin
+      rx_open_q[xbar.ctrl.vc] <= !is_tail(xbar.ctrl.ftype);
     end
   end
 
@@ -106,7 +176,6 @@ module fv_credit
   logic        credit_fatal;
   link_fwd_t   fwd;
   flit_bus_t   local_flit;
-  logic        vcs_empty;
 
   always_comb begin
     cfg = '0;
@@ -144,9 +213,38 @@ module fv_credit
     .mirror_corrected_o    (),
     .mirror_uncorrectable_o(),
     .drained_o             (),
-    .vcs_empty_o           (vcs_empty)
+    .vcs_empty_o           ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // SENT FLITS
+  // The port sends, one cycle later, exactly the flits the receiver model
+  // takes. A port dead in the cycle before is checked as silent instead.
+  link_ctrl_t fwd_ctrl;
+  logic       fwd_uncorrectable;
+  logic       sent;
+  logic       arrive_q;
+
+  tmw_secded_dec #(
+    .DataW(CtrlW)
+  ) u_fwd_dec (
+    .code_i         (fwd.ctrl),
+    .data_o         (fwd_ctrl),
+    .corrected_o    (),
+    .uncorrectable_o(fwd_uncorrectable)
+  );
+
+  assign sent = LinkPort ? !fwd_uncorrectable && fwd_ctrl.ctrl.valid
+                           && fwd_ctrl.ctrl.ftype != FlitConfig
+                         : local_flit.ctrl.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrive_q <= 1'b0;
+    end else begin
+      arrive_q <= |arrive;
+    end
+  end
 
   // ACCOUNTING
   // Every slot of a VC is a credit at the sender, a flit between grant and
@@ -159,7 +257,7 @@ module fv_credit
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      total[v] = sum_t'(u_out.count_q[v]) + sum_t'(arrive[v]) + sum_t'(occ_q[v]);
+      total[v] = sum_t'(u_out.count_q[v]) + sum_t'(at_port[v]) + sum_t'(occ_q[v]);
       if (LinkPort) begin
         total[v] += sum_t'(word_q.valid && word_q.vc == VcW'(v));
       end else begin
@@ -173,15 +271,16 @@ module fv_credit
 
   // DEATH AND REVIVAL
   // The fault manager revives a port in the cycle after a restore that found
-  // both ends empty: the output unit reports its VCs empty and the receiver
-  // holds no flit. A credit still on its way back in that cycle reaches the
-  // port while it is dead and is dropped.
+  // the receiver empty, and the router grants nothing to the port in that
+  // restore cycle. Open packets on the output VCs are allowed. A credit
+  // still on its way back in that cycle reaches the port while it is dead
+  // and is dropped.
   logic dead_q;
   logic revive_ok;
   logic revive_ok_q;
   logic silent;
 
-  assign revive_ok = vcs_empty && occ_q == '0;
+  assign revive_ok = occ_q == '0 && !grant_i;
   assign silent = LinkPort ? fwd == '0 : !local_flit.ctrl.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -197,12 +296,15 @@ module fv_credit
   // A port that died with credits out and came back, for the cover
   logic died_owing_q;
   logic back_q;
+  logic revived_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       died_owing_q <= 1'b0;
       back_q <= 1'b0;
+      revived_q <= 1'b0;
     end else begin
+      if (!dead_i && dead_q) revived_q <= 1'b1;
       if (dead_i && !dead_q && u_out.count_q != {NumVcs{count_t'(VcDepth)}} && occ_q != '0) begin
         died_owing_q <= 1'b1;
       end
@@ -235,6 +337,8 @@ module fv_credit
   assume property (@(posedge clk_i) (flip_i & (flip_i - 1'b1)) == '0);
   m_revive :
   assume property (@(posedge clk_i) !rst_ni || !dead_q || dead_i || revive_ok_q);
+  m_grant_order :
+  assume property (@(posedge clk_i) !rst_ni || grant_in_order);
 
   // PROPERTIES
   for (genvar v = 0; v < NumVcs; v++) begin : g_vc
@@ -254,9 +358,25 @@ module fv_credit
   assert property (@(posedge clk_i) !rst_ni || !dead_q || silent);
   a_words_taken :
   assert property (@(posedge clk_i) !rst_ni || words_ok);
+  a_rx_order :
+  assert property (@(posedge clk_i) !rst_ni || rx_order_ok);
+  a_open_as_modelled :
+  assert property (@(posedge clk_i) !rst_ni || u_out.open_q == open_q);
+  a_cut_as_modelled :
+  assert property (@(posedge clk_i) !rst_ni || !LinkPort || u_out.cut_q == cut_q);
+  a_rx_open :
+  assert property (@(posedge clk_i) !rst_ni || !LinkPort || rx_open_q == (open_q & ~cut_q));
+  a_grant_open :
+  assert property (@(posedge clk_i) !rst_ni || grant_open_q == open_next);
+  a_sent_as_modelled :
+  assert property (@(posedge clk_i) !rst_ni || dead_q || sent == arrive_q);
 
   c_back_in_use :
   cover property (@(posedge clk_i) rst_ni && back_q && !dead_i && occ_q != '0);
+  if (LinkPort) begin : g_cut_cover
+    c_cut_after_revival :
+    cover property (@(posedge clk_i) rst_ni && revived_q && (at_port & ~arrive) != '0);
+  end
 `else
   // ENVIRONMENT
   m_grant_credit :
@@ -273,6 +393,8 @@ module fv_credit
   assume property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(flip_i));
   m_revive :
   assume property (@(posedge clk_i) disable iff (!rst_ni) dead_i ##1 !dead_i |-> $past(revive_ok));
+  m_grant_order :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) grant_in_order);
 
   // PROPERTIES
   for (genvar v = 0; v < NumVcs; v++) begin : g_vc
@@ -296,6 +418,10 @@ module fv_credit
 
   a_words_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) words_ok);
+  a_rx_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_order_ok);
+  a_sent_as_modelled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !dead_q |-> sent == arrive_q);
 `endif
 
 endmodule

@@ -87,9 +87,10 @@ module tb_fv_credit;
         closing = dead && dead_for >= MinDeadCycles;
         grant_vc = VcW'($urandom_range(NumVcs - 1));
         grant = has_credit[grant_vc] && $urandom_range(99) < 70;
-        ftype = flit_type_e'($urandom_range(3));
+        if (u_fv.grant_open_q[grant_vc]) ftype = $urandom_range(1) ? FlitBody : FlitTail;
+        else ftype = $urandom_range(1) ? FlitHead : FlitHeadTail;
         if (closing) begin
-          grant = u_fv.u_out.open_q[grant_vc] && $urandom_range(99) < 50;
+          grant = u_fv.grant_open_q[grant_vc] && $urandom_range(99) < 50;
           ftype = FlitTail;
         end
         cfg_valid = i == 0 && !grant && $urandom_range(99) < 20;
