@@ -29,8 +29,8 @@ Port                      Dir  Meaning
 ``uncorrectable_i[d]``    in   one pulse per flit with a double error
 ``fatal_i[d]``            in   double error in a control or credit word, missed heartbeat,
                                VC overrun or excess credit
-``vcs_empty_i[d]``        in   the VCs at both ends of the link hold no flit (used at a
-                               restore)
+``vcs_empty_i[d]``        in   the input VCs at both ends of the link hold no flit (used
+                               at a restore)
 ``ctrl_i``                in   thresholds, kill bits and the restore pulse
 ``dead_o[d]``             out  port ``d`` is dead
 ``router_dead_o``         out  this router is killed
@@ -179,8 +179,8 @@ Integration notes
 -----------------
 
 * Both ends of a link must revive at the same restore. The router drives
-  ``vcs_empty_i[d]`` from registered empty flags of its own port and of the
-  neighbour's facing port, and grants no flit to a link output in the
+  ``vcs_empty_i[d]`` from the registered input VC flags of its own port and
+  of the neighbour's facing port, and grants no flit to a link output in the
   restore cycle, so both fault managers see the same value (Router note,
   Restore). With only one end revived, that end sees no heartbeat from the
   other, times out after ``hb_timeout`` cycles and is declared dead again

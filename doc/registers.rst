@@ -168,9 +168,11 @@ drained. A link port is revived when the router status shows it dead and
 neither its link kill bit nor the kill bit of either router is set. The
 pulse is given once every such port and the facing port at the other end of
 its link show ``VCS_EMPTY``, because a fault manager revives a port only
-when both ends of its link are empty. The block reads the registered router
-status, so the pulse comes three cycles after the last of these ports shows
-empty. When nothing has to drain, which is always the case without traffic,
+when the input VCs at both ends of its link are empty. The block reads the
+registered router status, so the pulse comes three cycles after the last of
+these ports shows empty. A dead port takes nothing from its link, so a port
+seen empty is still empty when the pulse reaches the routers, whatever the
+traffic does in between. When nothing has to drain, which is always the case without traffic,
 the pulse comes in the cycle after the access phase.
 
 From the pulse on, ``BUSY`` stays set for ``4 * (max(MeshX, MeshY) - 1) + 4``
@@ -182,14 +184,17 @@ routers act on the pulse one cycle after it (Router note, Restore), which
 this margin covers.
 
 The drain of a killed link ends without help from software. A dead port
-takes no flit from its link, every open packet in its input VCs is closed by
-a poisoned tail, and flits granted toward a dead output are discarded. The
-wait therefore lasts until the flits that the two ends hold have left
-through other outputs, which under load depends on the traffic behind them.
-With every source backlogged, the two ends of a link killed and cleared 5
-to 30 cycles earlier were empty at most 213 cycles after the restore
-(``make test TESTS="mesh_restore_load_s1 mesh_restore_load_s2
-mesh_restore_load_s3"``). One case does not drain: a port declared dead by
+takes no flit from its link, and every open packet in its input VCs is
+closed by a poisoned tail. The wait therefore lasts until the flits that the
+input VCs of the two ends hold have left through other outputs, which under
+load depends on the traffic behind them. With every source of the mesh
+testbench backlogged, the two ends of a link killed and cleared 5 to 30
+cycles earlier were empty at most 97 cycles after the restore (``make test
+TESTS="mesh_restore_load_s1 mesh_restore_load_s2 mesh_restore_load_s3"``).
+Under the whole-fabric load of ``top_release_restore_traffic_s1``, two of
+its six links took longer than the test's 40 register reads to drain,
+because the packets in their input VCs waited behind other traffic at
+their next outputs. One case does not drain: a port declared dead by
 a detector while the far end stays alive, with the heartbeat timeout set to
 zero, so that the far end keeps its flits. ``BUSY`` then stays set until
 software writes the link's kill bit, because a killed link is not revived.
@@ -221,6 +226,11 @@ Offset              Name               Access  Fields
 ``0x1008 + 0x10t``  ``ROUTER_DOMAIN``  RO      ``N[1:0]``, ``E[5:4]``,
                                                ``S[9:8]``, ``W[13:12]``
 ==================  =================  ======  =================================
+
+``VCS_EMPTY`` of a link port is set when the port's input VCs hold no flit,
+owe no credit and have no open packet, which is the flag a fault manager
+revives on. ``VCS_EMPTY`` of the local port also needs its output VCs to
+hold no flit and every credit back.
 
 A reason field holds ``dead_reason_e``: 0 none, 1 uncorrectable count, 2
 heartbeat timeout, 3 fatal control error, 4 software kill, 5 killed

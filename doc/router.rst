@@ -46,8 +46,8 @@ Port                         Dir  Meaning
 ``local_out_credit_i``       in   one pulse per slot freed by the tile, by VC
 ``dr_o``                     out  the router's domain registers
 ``local_dead_o``             out  the router is killed, for both NIs of the tile
-``vcs_empty_o[d]``           out  the VCs of link port ``d`` are empty, registered,
-                                  to the neighbour's facing port
+``vcs_empty_o[d]``           out  the input VCs of link port ``d`` are empty,
+                                  registered, to the neighbour's facing port
 ``neighbor_vcs_empty_i[d]``  in   ``vcs_empty_o`` of the neighbour's facing port
 ``ctrl_i``                   in   thresholds, kill bits and the restore pulse
 ``status_o``                 out  dead ports, reasons, DRs, epoch, VCs empty
@@ -327,6 +327,10 @@ port:
 * flits granted toward the port are discarded in stage 3 and counted
   (``drained``), whatever the packet: heads routed there before the domain
   registers changed and the rest of a packet whose head already left;
+* every output VC that holds an open packet while the port is dead is marked
+  cut. The rest of a cut packet is discarded up to its tail, also after a
+  revival. Such a flit takes a credit at its grant and gets it back when it
+  is discarded, and it is counted as ``drained``;
 * to the allocators the port has a credit on every VC, and its counters are
   held at 6, so they restart full at a revival;
 * the input unit takes nothing more from the link. Every VC whose last
@@ -341,26 +345,31 @@ Restore
 -------
 
 A port is empty when its input unit holds no flit, owes no credit and has no
-open or swallowed packet, and its output unit has every credit back, no open
-packet on any output VC and no flit in stage 2 or 3. The router registers
-this flag for every link port and sends it to the neighbour
-(``vcs_empty_o``). The fault manager revives a dead port only when its
-``vcs_empty_i[d]`` is high, which is the AND of the port's own registered
-flag and the registered flag of the neighbour's facing port
-(``neighbor_vcs_empty_i[d]``). Both ends of a link therefore compare the
+open or swallowed packet. The router registers this flag for every link port
+and sends it to the neighbour (``vcs_empty_o``). The fault manager revives a
+dead port only when its ``vcs_empty_i[d]`` is high, which is the AND of the
+port's own registered flag and the registered flag of the neighbour's facing
+port (``neighbor_vcs_empty_i[d]``). Both ends of a link therefore compare the
 same pair of registers and revive in the same cycle. A port that revives
 while the far end stays dead sees no heartbeat and is declared dead again
 after the timeout, which this rule avoids.
 
+The output VCs take no part in the rule. A dead port takes nothing from its
+link and its output drives no flit, so once both input sides of a dead link
+are empty they stay empty until the restore, however long the register
+block takes to send the pulse. Heads that were routed to the dead output
+before the domain registers changed can still reach it at any time, and
+their packets are discarded as cut packets, before and after the revival.
+The credit counters restart full, which is exact because the far end's
+input VCs are empty and no credit is on the link.
+
 The fault manager takes the restore pulse one cycle after ``ctrl_i`` carries
 it, in the same cycle in every router. In that cycle the switch allocator
 sees no credit and no dead flag on any link output, so no flit is granted to
-a link output. A dead port takes nothing from its link, so a dead port that
-was empty in the cycle before is still empty in the restore cycle. Without
-the pause, a head routed to a dead output before its domain register fell
-could be granted in the restore cycle and leave on the revived link without
-taking a credit. A flit granted in the cycle before the restore is seen in
-the registered flag.
+a link output. A flit granted to a dead output in the restore cycle would
+otherwise reach the output after the revival as a new packet that took no
+credit. A flit granted in the cycle before the restore reaches the output
+while the port is still dead.
 
 Config bypass
 -------------
@@ -400,8 +409,9 @@ Flits of the tile already buffered still return their credits.
 Status and events
 -----------------
 
-``status_o.vcs_empty[p]`` is the AND of the input and output unit flags of
-port ``p``, the flag that ``vcs_empty_o`` carries one cycle later.
+``status_o.vcs_empty[d]`` of a link port is the input unit flag, which
+``vcs_empty_o`` carries one cycle later. ``status_o.vcs_empty`` of the local
+port is the AND of its input and output unit flags.
 
 ========================  =====  =============================================
 Event                     Range  Counts
