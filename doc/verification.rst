@@ -1499,6 +1499,20 @@ initiator ports.
        counter unchanged. The scoreboard judges every transaction. A link that
        does not come back is restored again before the next one, so that
        each link starts from a fabric without faults
+   * - ``top_release_restore_traffic_s2`` to ``_s4``
+     - the same with seeds 2 to 4, which draw other links and delays
+   * - ``top_release_restore_dying_s1``, ``_s2``
+     - the same traffic with 8 open per master. Link (1,2)-(2,2) is killed
+       by register, lowered 5 to 30 cycles later and restored. In the cycle
+       in which the restore pulse reaches the routers, every bundle of a
+       second link drawn from the seed is forced to zero, and the test checks
+       that both of its ends die in that cycle, the one before the fault
+       managers act on the pulse. Once ``BUSY`` falls the restored link must
+       be alive at both ends with reason 0. After the heartbeat timeout the
+       forced link must be dead at both ends with one reason and every domain
+       register must equal the model's value for that link alone. The force
+       is then released and restores must bring every port back, with the
+       scoreboard judging every transaction
    * - ``top_release_local_cut``
      - link (2,2)-(2,3) and routers (1,0) and (3,3) are killed, and tile 3
        reads 2 KB from tile 8 in one burst. Router (3,0) is killed so that

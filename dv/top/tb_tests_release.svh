@@ -290,6 +290,138 @@ task automatic release_restore_traffic();
   release_check_all_alive("restore_traffic at the end");
 endtask
 
+// A LINK DIES AS A RESTORE TAKES EFFECT
+// Traffic as in the restore case, with 8 open per master. Link (1,2)-(2,2) is killed by register
+// and lowered 5 to 30 cycles later, and START is written. In the cycle in which the restore
+// pulse reaches the routers, every bundle of a second link drawn from the seed is forced to
+// zero, so both of its ends die in the cycle before the fault managers act on the pulse, which
+// the test checks. Once BUSY falls the restored link must be alive at both ends with reason 0.
+// After the heartbeat timeout the broken link must be dead at both ends with one reason, and
+// every domain register must match the model with that link as the only fault. The force is
+// then released, and restores must bring every port back.
+
+task automatic release_force_site(int site, bit on);
+  @(posedge clk);
+  #(FabricPeriod / 4);
+  if (site < NumRouters + NumHLinks) kill_h[site-NumRouters] = on;
+  else kill_v[site-NumRouters-NumHLinks] = on;
+endtask
+
+task automatic release_restore_dying();
+  traffic_t c = traffic_default();
+  int restored = NumRouters + 7;
+  int broken;
+  int delay = 5 + $urandom_range(25);
+  longint pulse_cycle = -1;
+  int ends[2];
+  int ports[2];
+  int extra = 0;
+  bit alive;
+  watchdog_limit = fabric_cycle + 40_000;
+  sb.settle_cycles = 300;
+  c.count = 1 << 30;
+  c.max_open = 8;
+  c.full_pieces = 1'b1;
+  c.critical_pct = 0;
+  c.window = 1 << 16;
+
+  do broken = NumRouters + $urandom_range(NumLinks - 1); while (broken == restored);
+  for (int which = 0; which < 2; which++) begin
+    ends[which] = site_end(broken, which);
+    ports[which] = release_end_port(broken, which);
+  end
+
+  traffic_stop = 1'b0;
+  fork
+    random_all(c, '1);
+  join_none
+  wait_fabric(800 + $urandom_range(200));
+
+  // Kill, lower, and restore with the second link forced at the pulse
+  kill_by_register(restored, 1'b1);
+  sb.fault_change(map_of(restored, -1));
+  wait_fabric(delay);
+  sb.restore_allow = 1'b1;
+  kill_by_register(restored, 1'b0);
+  sb.fault_change(map_of(broken, -1));
+  fork
+    begin
+      @(posedge u_dut.u_regs.restore_o);
+      pulse_cycle = fabric_cycle;
+      if (broken < NumRouters + NumHLinks) kill_h[broken-NumRouters] = 1'b1;
+      else kill_v[broken-NumRouters-NumHLinks] = 1'b1;
+      #(FabricPeriod / 4);
+      if (!u_dut.u_regs.restore_o) test_error("restore_dying: the force missed the pulse cycle");
+      for (int which = 0; which < 2; which++) begin
+        if (u_dut.router_status[ends[which]].dead[ports[which]]) begin
+          test_error($sformatf("restore_dying: router %0d port %0d of %s dead before the pulse cycle ended",
+                               ends[which], ports[which], site_name(broken)));
+        end
+      end
+      @(posedge clk);
+      #(FabricPeriod / 4);
+      for (int which = 0; which < 2; which++) begin
+        if (!u_dut.router_status[ends[which]].dead[ports[which]]) begin
+          test_error($sformatf("restore_dying: router %0d port %0d of %s not dead in the cycle the restore takes effect",
+                               ends[which], ports[which], site_name(broken)));
+        end
+      end
+    end
+  join_none
+  apb_write(RegRestore, 32'h1);
+  release_restore_wait_busy("restore_dying");
+  if (pulse_cycle < 0) test_error("restore_dying: no restore pulse reached the routers");
+  $display("restore_dying: %s killed and lowered %0d cycles later, %s forced at the pulse in cycle %0d, BUSY clear at %0d",
+           site_name(restored), delay, site_name(broken), pulse_cycle, fabric_cycle);
+  release_check_ends($sformatf("%s after BUSY fell", site_name(restored)), restored);
+
+  // The broken link settles dead at both ends
+  wait_fabric(4 * int'(Cfg.limits.hb_timeout) + 200);
+  begin
+    logic [31:0] status[2];
+    logic [31:0] reason[2];
+    for (int which = 0; which < 2; which++) begin
+      apb_read(router_reg(ends[which], 0), status[which]);
+      apb_read(router_reg(ends[which], 1), reason[which]);
+      if (!status[which][ports[which]] || reason[which][4*ports[which]+:3] == 3'd0) begin
+        test_error($sformatf("restore_dying: router %0d port %0d of the forced %s alive (status %h, reason %h)",
+                             ends[which], ports[which], site_name(broken), status[which], reason[which]));
+      end
+    end
+    if (reason[0][4*ports[0]+:3] != reason[1][4*ports[1]+:3]) begin
+      test_error($sformatf("restore_dying: the ends of %s died with reasons %0d and %0d", site_name(broken),
+                           reason[0][4*ports[0]+:3], reason[1][4*ports[1]+:3]));
+    end
+  end
+  release_check_ends($sformatf("%s with %s dead", site_name(restored), site_name(broken)), restored);
+  check_domains($sformatf("%s dead", site_name(broken)), compute_dr(map_of(broken, -1)));
+  sb.restore_allow = 1'b0;
+
+  // Release and restore until every port is back
+  release_force_site(broken, 1'b0);
+  sb.fault_change('0);
+  do begin
+    sb.restore_allow = 1'b1;
+    apb_write(RegRestore, 32'h1);
+    release_restore_wait_busy("restore_dying after the release");
+    sb.restore_allow = 1'b0;
+    alive = 1'b1;
+    for (int r = 0; r < NumTiles; r++) begin
+      logic [31:0] status;
+      apb_read(router_reg(r, 0), status);
+      if (status[4:0] != '0) alive = 1'b0;
+    end
+    extra++;
+  end while (!alive && extra < 4);
+  if (!alive) test_error($sformatf("restore_dying: ports still dead after %0d restores", extra));
+  check_domains("restore_dying at the end", compute_dr('0));
+
+  traffic_stop = 1'b1;
+  wait fork;
+  drain(20_000);
+  release_check_all_alive("restore_dying at the end");
+endtask
+
 // ROUTER KILLED UNDER ITS OWN RESPONSE
 // Tile 3 reads 2 KB from tile 8 in one burst, with link (2,2)-(2,3) and routers (1,0) and (3,3)
 // already killed. Router (3,0) is killed by register while a response packet of that read
@@ -862,6 +994,7 @@ task automatic test_release();
   release_watch = 1'b1;
   case (name)
     "restore_traffic": release_restore_traffic();
+    "restore_dying": release_restore_dying();
     "local_cut": release_local_cut();
     "wide_read_lanes": release_wide_read_lanes();
     "wrap_window": release_wrap_window();
