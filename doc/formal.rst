@@ -526,31 +526,31 @@ the port is dead is cut, and on a link the rest of it up to its tail is not
 sent, also after a revival. The receiver model takes only the flits the
 model sends, and the far end closes its open packets while the port is dead.
 
-=====================  ===========================================================
-Property               Statement
-=====================  ===========================================================
-``a_count_range``      a credit counter never exceeds 6 and never goes below 0
-                       (it would wrap to 7)
-``a_rx_no_overflow``   the receiver never holds more than 6 flits of a VC
-``a_conserved``        while the port is alive, for every VC, counter + flit
-                       between grant and send + flits in the receiver + credits
-                       on the way back = 6: no credit is lost or made up, also
-                       after a revival
-``a_dead_full``        the counters of a port that was dead in the cycle before
-                       are full
-``a_dead_credit``      a dead port offers a credit on every VC, so the switch
-                       allocator drains flits toward it
-``a_dead_silent``      a port that was dead in the cycle before sends nothing:
-                       the link words are zero, and the local port has no
-                       valid flit
-``a_words_taken``      on a live link, every credit word is taken and none trips
-                       the fatal check, also with a single-bit error
-``a_sent_as_modelled`` a port alive in the cycle before sends exactly the flits
-                       that the model sends, one cycle later
-``a_rx_order``         a link receiver sees every packet whole: a head on a
-                       closed VC and every other flit on an open one, also
-                       after a revival
-=====================  ===========================================================
+=======================  ===========================================================
+Property                 Statement
+=======================  ===========================================================
+``a_count_range``        a credit counter never exceeds 6 and never goes below 0
+                         (it would wrap to 7)
+``a_rx_no_overflow``     the receiver never holds more than 6 flits of a VC
+``a_conserved``          while the port is alive, for every VC, counter + flit
+                         between grant and send + flits in the receiver + credits
+                         on the way back = 6: no credit is lost or made up, also
+                         after a revival
+``a_dead_full``          the counters of a port that was dead in the cycle before
+                         are full
+``a_dead_credit``        a dead port offers a credit on every VC, so the switch
+                         allocator drains flits toward it
+``a_dead_silent``        a port that was dead in the cycle before sends nothing:
+                         the link words are zero, and the local port has no
+                         valid flit
+``a_words_taken``        on a live link, every credit word is taken and none trips
+                         the fatal check, also with a single-bit error
+``a_sent_as_modelled``   a port alive in the cycle before sends exactly the flits
+                         that the model sends, one cycle later
+``a_rx_order``           a link receiver sees every packet whole: a head on a
+                         closed VC and every other flit on an open one, also
+                         after a revival
+=======================  ===========================================================
 
 Four more assertions tie the output unit's open and cut flags, the packet
 state of the grants and the receiver's open packets to the model. They hold

@@ -425,7 +425,8 @@ Event                     Range  Counts
 ``head_swallowed[d]``     0-1    a head with a double error, its packet
                                  swallowed
 ``port_died[d]``          0-1    from the fault manager
-``drained[p]``            0-1    a flit discarded toward dead port ``p``
+``drained[p]``            0-1    a flit discarded toward dead port ``p``, or
+                                 of a packet cut by its death
 ``unreachable``           0-1    a head with the unreachable verdict left on
                                  the local port
 ========================  =====  =============================================
