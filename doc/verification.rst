@@ -1561,10 +1561,10 @@ initiator ports.
 
 Results on the RTL of commit ``e082aff``, before the fixes of this release
 (``make test``, two jobs), are in the table below. On the merged RTL of the
-release (``make test`` at commit ``5caf927``) every line passes except
-``top_release_restore_traffic_s1``, which still finds link (2,1)-(3,1) dead at
-both ends with reason 4 when ``BUSY`` falls (expected failure
-``restore-link-refilled-before-pulse``), and the six
+release every line passes except
+``top_release_restore_traffic_s1``, in which two of the six links take longer
+to drain than the test's 40 register reads, so ``BUSY`` is still set when the
+test gives up (expected failure ``restore-drain-outlasts-busy-wait``), and the six
 ``top_release_stray_drain_*`` lines, whose response sent in the drain is
 still not counted (expected failure ``unexpected-rsp-in-drain-uncounted``).
 The README lists both.
