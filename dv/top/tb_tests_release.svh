@@ -139,7 +139,16 @@ task automatic release_restore_wait_busy(string when);
     apb_read(RegRestore, restore);
     reads++;
   end while (restore[1] && reads < 40);
+  if (!restore[1]) return;
+  test_error($sformatf("%s: RESTORE.BUSY still set after %0d reads", when, reads));
+
+  // Keep polling, so the checks after the restore see its end
+  do begin
+    apb_read(RegRestore, restore);
+    reads++;
+  end while (restore[1] && reads < 4000);
   if (restore[1]) test_error($sformatf("%s: RESTORE.BUSY still set after %0d reads", when, reads));
+  else $display("%s: RESTORE.BUSY fell after %0d reads, at cycle %0d", when, reads, fabric_cycle);
 endtask
 
 // Dead-port bit and reason of both ends of a link site (port order N, E, S, W)
