@@ -318,12 +318,12 @@ of that commit drives:
 ==================================  ==========================================
 Point                               Arm not taken
 ==================================  ==========================================
-``tmw_reorder`` 233                 ``offer_q.flits == '0`` true, a packet
+``tmw_reorder`` 246                 ``offer_q.flits == '0`` true, a packet
                                     that is neither a single flit nor holds a
                                     data flit
-``tmw_reorder`` 236                 ``data_left_q != '0`` false, more data
+``tmw_reorder`` 249                 ``data_left_q != '0`` false, more data
                                     flits popped than counted
-``tmw_reorder_stage`` 169           ``!overlong`` false, a response of more
+``tmw_reorder_stage`` 191           ``!overlong`` false, a response of more
                                     than four data flits
 ==================================  ==========================================
 
@@ -385,7 +385,7 @@ per instance                           80.6% (44,883/55,656)     76.7% (82,459/1
 
 The five branch points left are the four ``return`` arms of
 ``tmw_ini_inject`` (lines 137 and 138) and ``tmw_input_unit`` (lines 72
-and 73), and the arm of ``tmw_reorder`` line 233 (Uncovered points). The
+and 73), and the arm of ``tmw_reorder`` line 246 (Uncovered points). The
 units new in this run meet the limit merged: ``tmw_axi_req_slice`` with
 100.0% / 100.0% (82.7% / 86.0% per instance), ``tmw_ini_slots`` and
 ``tmw_id_queue`` with 100.0% / 100.0%. The SECDED position table of commit
@@ -606,5 +606,5 @@ machine at a load of 10 to 17, took 1,347 s: 192 tests passed and
 failed as expected, with 36 expected misses and none unexpected. Merged per
 unit it gave 99.8% of lines (943/945) and 99.5% of branches (1,519/1,526),
 and per instance 81.1% and 72.6%. The malformed response tests of the
-reorder testbench now take the arms of ``tmw_reorder`` 236 and
-``tmw_reorder_stage`` 169, and ``tmw_reorder`` 233 stays uncovered.
+reorder testbench now take the arms of ``tmw_reorder`` 249 and
+``tmw_reorder_stage`` 191, and ``tmw_reorder`` 246 stays uncovered.
