@@ -34,6 +34,8 @@ module tb_router_reset;
   logic           [ NumVcs-1:0] local_out_credit;
   dr_set_t                      dr;
   logic                         local_dead;
+  logic           [NumDirs-1:0] vcs_empty;
+  logic           [NumDirs-1:0] neighbor_vcs_empty;
   router_ctrl_t                 ctrl;
   router_status_t               status;
   router_events_t               events;
@@ -56,6 +58,8 @@ module tb_router_reset;
     .local_out_credit_i(local_out_credit),
     .dr_o              (dr),
     .local_dead_o      (local_dead),
+    .vcs_empty_o       (vcs_empty),
+    .neighbor_vcs_empty_i(neighbor_vcs_empty),
     .ctrl_i            (ctrl),
     .status_o          (status),
     .events_o          (events)
@@ -94,6 +98,7 @@ module tb_router_reset;
     drive_neighbours();
     local_in = '0;
     local_out_credit = '0;
+    neighbor_vcs_empty = '1;
     ctrl = '0;
     ctrl.ue_threshold = TmwCfgDefault.limits.ue_threshold;
     ctrl.hb_timeout = TmwCfgDefault.limits.hb_timeout;
@@ -116,6 +121,7 @@ module tb_router_reset;
     end
     if ($isunknown(dr)) report_unknown("dr_o");
     if ($isunknown(local_dead)) report_unknown("local_dead_o");
+    if ($isunknown(vcs_empty)) report_unknown("vcs_empty_o");
     if ($isunknown(status)) report_unknown("status_o");
     if ($isunknown(events)) report_unknown("events_o");
   endfunction
@@ -142,6 +148,10 @@ module tb_router_reset;
     if (status.dead != '0) begin
       errors++;
       $display("ERROR: a port is dead with live neighbours (dead %b)", status.dead);
+    end
+    if (vcs_empty !== '1) begin
+      errors++;
+      $display("ERROR: ports of the idle router not empty (vcs_empty_o %b)", vcs_empty);
     end
 
     // Silence the neighbours, so that the live ports die by heartbeat timeout

@@ -100,6 +100,8 @@ module tb_tile_reset;
     restore = 1'b0;
     ctrl = '0;
     ctrl.timeout = TmwCfgDefault.limits.ni_timeout;
+    ctrl.allowance = TmwCfgDefault.limits.answer_allowance;
+    for (int q = 0; q < AxQosLevels; q++) ctrl.qos_map[q] = QosW'(q / (AxQosLevels / NumQos));
     ctrl.bucket_rate = TmwCfgDefault.limits.bucket_rate;
     ctrl.bucket_depth = TmwCfgDefault.limits.bucket_depth;
     ctrl.rd_limit = TmwCfgDefault.limits.rd_outstanding;

@@ -19,6 +19,8 @@ module tmw_router
   input  logic           [ NumVcs-1:0] local_out_credit_i,
   output dr_set_t                      dr_o,
   output logic                         local_dead_o,
+  output logic           [NumDirs-1:0] vcs_empty_o,
+  input  logic           [NumDirs-1:0] neighbor_vcs_empty_i,
   input  router_ctrl_t                 ctrl_i,
   output router_status_t               status_o,
   output router_events_t               events_o
@@ -47,6 +49,8 @@ module tmw_router
     .local_out_credit_i(local_out_credit_i), \
     .dr_o              (dr_o), \
     .local_dead_o      (local_dead_o), \
+    .vcs_empty_o       (vcs_empty_o), \
+    .neighbor_vcs_empty_i(neighbor_vcs_empty_i), \
     .ctrl_i            (ctrl_i), \
     .status_o          (status_o), \
     .events_o          (events_o) \

@@ -4,6 +4,7 @@ module tmw_tile
 #(
   parameter tmw_cfg_t Cfg = TmwCfgDefault,
   parameter tile_t Tile = 0,
+  parameter int unsigned ConfirmCap = (1 << (SeqW - 1)) - 1,
   parameter type ini64_req_t = tmw_axi_pkg::ini64_req_t,
   parameter type ini64_rsp_t = tmw_axi_pkg::ini64_rsp_t,
   parameter type ini128_req_t = tmw_axi_pkg::ini128_req_t,
@@ -56,6 +57,9 @@ module tmw_tile
   if (Cfg != TmwCfgDefault) begin : g_bad_config
     $error("the tile netlist is built for the default configuration");
   end
+  if (int'(Tile) == GateTile && ConfirmCap != (1 << (SeqW - 1)) - 1) begin : g_bad_cap
+    $error("the tile netlist is built for the default confirmation cap");
+  end
   if ($bits(ini64_req_t) != $bits(tmw_axi_pkg::ini64_req_t)
       || $bits(ini128_req_t) != $bits(tmw_axi_pkg::ini128_req_t)
       || $bits(ini256_req_t) != $bits(tmw_axi_pkg::ini256_req_t)
@@ -100,6 +104,7 @@ module tmw_tile
     tmw_tile_rtl #(
       .Cfg         (Cfg),
       .Tile        (Tile),
+      .ConfirmCap  (ConfirmCap),
       .ini64_req_t (ini64_req_t),
       .ini64_rsp_t (ini64_rsp_t),
       .ini128_req_t(ini128_req_t),
