@@ -449,14 +449,14 @@ pnr-block:
 # GATE-LEVEL SIMULATION
 # Each block of GATE_BLOCKS is synthesized as in make synth, with the module
 # and parameters given for it, and its netlist module is renamed
-# <block>_netlist. The shells in dv/gate put the netlists in place of the RTL,
-# and the runs of dv/gate/tests.txt go as in make test, with every register
-# starting unknown. The router is built once a tile, for the top-level run.
-# The tile is built for tile 0 only, and its stand-in keeps the RTL of the
-# other tiles under the name <module>_rtl, a copy that gate-run makes of each
-# module of GATE_RTL_COPIES.
+# <block>_netlist. The stand-ins in dv/gate put the netlists in place of the
+# RTL, and the runs of dv/gate/tests.txt go as in make test, with every
+# register starting unknown. The router is built once a tile, for the
+# top-level run. The tile is built for tile 0 only, and its stand-in keeps the
+# RTL of the other tiles under the name <module>_rtl, a copy that gate-run
+# makes of each module of GATE_RTL_COPIES.
 GATE_ROUTER_TILES ?= 0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15
-GATE_BLOCKS ?= $(addprefix tmw_router_tile,$(GATE_ROUTER_TILES)) tmw_mesh tmw_tile_tile0
+GATE_BLOCKS ?= tmw_mesh tmw_tile_tile0 $(addprefix tmw_router_tile,$(GATE_ROUTER_TILES))
 $(foreach tile,$(GATE_ROUTER_TILES),$(eval GATE_MODULE_tmw_router_tile$(tile) := tmw_router))
 $(foreach tile,$(GATE_ROUTER_TILES),$(eval GATE_PARAMS_tmw_router_tile$(tile) := Tile=$(tile)))
 GATE_MODULE_tmw_tile_tile0 := tmw_tile
@@ -475,15 +475,35 @@ GATE_SYNTH = $(MAKE) --no-print-directory synth TOP=$(call GATE_MODULE,$(1)) \
   && sed "s/^module $(call GATE_MODULE,$(1))(/module $(1)_netlist(/" \
     $(GATE_DIR)/$(1)/synth/$(call GATE_MODULE,$(1)).v > $(call GATE_NETLIST,$(1)) \
   && grep -q "^module $(1)_netlist(" $(call GATE_NETLIST,$(1))
+GATE_NETLIST_TARGETS = $(addprefix gate-netlist-,$(GATE_BLOCKS))
+.PHONY: $(GATE_NETLIST_TARGETS)
 
 # The two halves can run apart, so that only the simulations wait for memory.
+# Under make -j N the netlists are built N at a time, each with SYNTH_THREADS
+# threads, and the list starts with the mesh and the tile, which take longest.
 gate:
-	@$(MAKE) --no-print-directory gate-netlists
-	@$(MAKE) --no-print-directory gate-run
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory gate-netlists; \
+	echo "gate: netlists in $$(( $$(date +%s) - start )) s wall time"
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory gate-run || status=$$?; \
+	echo "gate: runs in $$(( $$(date +%s) - start )) s wall time"; \
+	exit $$status
 
-gate-netlists:
-	@$(foreach block,$(GATE_BLOCKS),$(call GATE_SYNTH,$(block)) \
-	  || { echo "gate: no netlist of $(block)"; exit 1; };)
+gate-netlists: $(GATE_NETLIST_TARGETS)
+
+# The old netlist goes first, so that a failed synthesis leaves none behind.
+# The synthesis output of a block goes to its own log, and one line gives
+# the worst slack of each clock from its timing report.
+$(GATE_NETLIST_TARGETS): gate-netlist-%:
+	@rm -f $(call GATE_NETLIST,$*)
+	@mkdir -p $(GATE_DIR)/$*
+	@start=$$(date +%s); \
+	{ $(call GATE_SYNTH,$*); } > $(GATE_DIR)/$*/netlist.log 2>&1 \
+	  || { tail -20 $(GATE_DIR)/$*/netlist.log; echo "gate: no netlist of $*"; exit 1; }; \
+	slack=$$(awk 'NR > 1 && NF == 0 { exit } NR > 1 { $$1 = $$1; printf "%s%s", sep, $$0; sep = ", " }' \
+	  $(GATE_DIR)/$*/synth/timing.rpt); \
+	echo "gate $*: netlist in $$(( $$(date +%s) - start )) s, worst slack (ps) $$slack"
 
 gate-run:
 	@test -n "$(GATE_CELLS)" || { echo "gate: cell models not found under FLOW_HOME"; exit 1; }
