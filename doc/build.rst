@@ -234,6 +234,35 @@ port feeds only its own reset synchronizer.
 The synthesis report fails when synthesis warns that it could not apply a
 line of the SDC.
 
+Gate-level runs
+---------------
+
+``make gate`` synthesizes the blocks of ``GATE_BLOCKS`` as ``make synth``
+does (``make gate-netlists``) and then runs ``dv/gate/tests.txt`` on their
+netlists in the simulator (``make gate-run``). The two halves can also run
+apart. The blocks, the stand-ins that put the netlists in place of the RTL
+and the checks are described in the Physical design note (Gate-level
+simulation).
+
+Every block has a target of its own, ``gate-netlist-<block>``, so ``make -j
+N`` synthesizes N blocks at once, each with ``SYNTH_THREADS`` threads. The
+mesh and the tile come first in the list because they take longest. On the
+shared machine we keep the run to eight cores::
+
+  make -j4 gate SYNTH_THREADS=2 JOBS=2
+
+Each block writes the output of its synthesis to
+``build/gate/<block>/netlist.log`` and prints one line with its run time and
+the worst slack of each clock from its timing report. Its old netlist is
+removed before synthesis starts, so a failed synthesis leaves none behind,
+and ``gate-run`` stops when a netlist is missing. A negative slack does not
+stop the target, because the netlists are simulated without delays. The
+tests then run ``JOBS`` at a time and pass by the rules of ``make test``.
+``make gate`` closes each half with its wall time.
+
+That command took 122 s for the 18 netlists and 139 s for the 18 tests on
+the RTL of commit ``97f7bb9``, on a machine shared with other work.
+
 Mutants
 -------
 
