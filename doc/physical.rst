@@ -439,7 +439,9 @@ neighbours send idle words with heartbeats for 200 cycles and then fall
 silent, so the check also covers the heartbeat time-out and the fault
 manager, and the live ports must be dead by the end. We saw both checks fail
 on a copy of the netlist in which one register of the fault manager lost its
-reset.
+reset. After the live phase every port of the router must also report its
+VCs empty (``vcs_empty_o``), a check that failed on a copy of the netlist
+with ``vcs_empty_o[0]`` tied low.
 
 The tile reset check holds both resets from time 0 and releases the fabric
 reset after 4 cycles and the endpoint reset after 6 cycles of the endpoint
