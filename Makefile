@@ -505,6 +505,8 @@ $(GATE_NETLIST_TARGETS): gate-netlist-%:
 	  $(GATE_DIR)/$*/synth/timing.rpt); \
 	echo "gate $*: netlist in $$(( $$(date +%s) - start )) s, worst slack (ps) $$slack"
 
+# Every image holds the whole library, up to 3 GB, and the next run builds
+# it again, so only the logs are kept once the tests are done.
 gate-run:
 	@test -n "$(GATE_CELLS)" || { echo "gate: cell models not found under FLOW_HOME"; exit 1; }
 	@mkdir -p $(GATE_DIR)/rtl
@@ -515,9 +517,12 @@ gate-run:
 	@for netlist in $(filter-out $(GATE_CELLS),$(GATE_LIBRARY)); do \
 	  test -f $$netlist || { echo "gate: $$netlist missing, run make gate-netlists"; exit 1; }; \
 	done
-	@$(PYTHON) dv/run_tests.py --list $(GATE_TEST_LIST) --jobs $(JOBS) $(if $(TESTS),--only "$(TESTS)") \
+	@status=0; \
+	$(PYTHON) dv/run_tests.py --list $(GATE_TEST_LIST) --jobs $(JOBS) $(if $(TESTS),--only "$(TESTS)") \
 	  --out $(GATE_DIR)/test --results $(GATE_DIR)/test/results.json \
-	  --build '$(GATE_BUILD)' --run '$(GATE_RUN)'
+	  --build '$(GATE_BUILD)' --run '$(GATE_RUN)' || status=$$?; \
+	find $(GATE_DIR)/test -mindepth 2 -maxdepth 2 ! -name '*.log' -exec rm -rf {} +; \
+	exit $$status
 
 model:
 	@test -f dv/model/Makefile || { echo "model: dv/model/Makefile missing"; exit 1; }

@@ -258,7 +258,10 @@ removed before synthesis starts, so a failed synthesis leaves none behind,
 and ``gate-run`` stops when a netlist is missing. A negative slack does not
 stop the target, because the netlists are simulated without delays. The
 tests then run ``JOBS`` at a time and pass by the rules of ``make test``.
-``make gate`` closes each half with its wall time.
+Every simulator image holds all the netlists, up to 3 GB each, and a new run
+builds it again, so ``gate-run`` keeps only the logs in
+``build/gate/test/`` when the tests are done. ``make gate`` closes each half
+with its wall time.
 
 That command took 122 s for the 18 netlists and 139 s for the 18 tests on
 the RTL of commit ``97f7bb9``, on a machine shared with other work.
