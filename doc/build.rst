@@ -263,8 +263,10 @@ builds it again, so ``gate-run`` keeps only the logs in
 ``build/gate/test/`` when the tests are done. ``make gate`` closes each half
 with its wall time.
 
-That command took 122 s for the 18 netlists and 139 s for the 18 tests on
-the RTL of commit ``97f7bb9``, on a machine shared with other work.
+In two runs of that command on the RTL of commit ``97f7bb9`` the 18
+netlists took 122 s and 461 s and the 18 tests 139 s and 143 s. The second
+run met a load of about 13 on the shared machine, where the mesh alone took
+460 s.
 
 Mutants
 -------
