@@ -514,6 +514,21 @@ all 544 transactions (512 OKAY, 32 DECERR), and the scoreboard compared 256
 reads. Tile 7's netlist misses the clock in its synthesis report (Router
 synthesis), which a simulation without delays does not see.
 
+``make -j4 gate SYNTH_THREADS=2 JOBS=2`` on the RTL of commit ``97f7bb9``
+passed 13 of the 18 runs. ``gate_router_random_s1``,
+``gate_router_random_s2``, ``gate_router_local_credits``,
+``gate_router_perf`` and ``gate_top_smoke`` fail on unknown values that the
+router netlist drives on its outputs from cycle 21 (cycle 130 in
+``gate_router_perf``). They come from the class choice of the VC allocator
+(``u_vc_alloc.choice_q``), which is loaded in every cycle from the front
+fields of its input VC, also while that VC is empty. Those fields have no
+reset, so the netlist loads an unknown choice at the first edge after reset,
+and an early head carries it into the allocation state. The RTL does not
+show this, because a comparison with an unknown value is false there, and in
+the chip any choice is allowed. On netlists of a copy of the RTL in which
+the choice holds while its front is not valid, the four router runs, the
+mesh reset check and ``gate_top_smoke`` passed.
+
 The same reset check runs on the RTL of the 2x2 mesh in the regular test list
 (``mesh_2x2_reset``, passing on both simulators), where it shows that the
 routers of the smaller mesh take its edges: no port dies after reset and the
