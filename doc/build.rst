@@ -234,6 +234,40 @@ port feeds only its own reset synchronizer.
 The synthesis report fails when synthesis warns that it could not apply a
 line of the SDC.
 
+Gate-level runs
+---------------
+
+``make gate`` synthesizes the blocks of ``GATE_BLOCKS`` as ``make synth``
+does (``make gate-netlists``) and then runs ``dv/gate/tests.txt`` on their
+netlists in the simulator (``make gate-run``). The two halves can also run
+apart. The blocks, the stand-ins that put the netlists in place of the RTL
+and the checks are described in the Physical design note (Gate-level
+simulation).
+
+Every block has a target of its own, ``gate-netlist-<block>``, so ``make -j
+N`` synthesizes N blocks at once, each with ``SYNTH_THREADS`` threads. The
+mesh and the tile come first in the list because they take longest. On the
+shared machine we keep the run to eight cores::
+
+  make -j4 gate SYNTH_THREADS=2 JOBS=2
+
+Each block writes the output of its synthesis to
+``build/gate/<block>/netlist.log`` and prints one line with its run time and
+the worst slack of each clock from its timing report. Its old netlist is
+removed before synthesis starts, so a failed synthesis leaves none behind,
+and ``gate-run`` stops when a netlist is missing. A negative slack does not
+stop the target, because the netlists are simulated without delays. The
+tests then run ``JOBS`` at a time and pass by the rules of ``make test``.
+Every simulator image holds all the netlists, up to 3 GB each, and a new run
+builds it again, so ``gate-run`` keeps only the logs in
+``build/gate/test/`` when the tests are done. ``make gate`` closes each half
+with its wall time.
+
+In two runs of that command on the RTL of commit ``97f7bb9`` the 18
+netlists took 122 s and 461 s and the 18 tests 139 s and 143 s. The second
+run met a load of about 13 on the shared machine, where the mesh alone took
+460 s.
+
 Mutants
 -------
 

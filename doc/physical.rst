@@ -439,7 +439,9 @@ neighbours send idle words with heartbeats for 200 cycles and then fall
 silent, so the check also covers the heartbeat time-out and the fault
 manager, and the live ports must be dead by the end. We saw both checks fail
 on a copy of the netlist in which one register of the fault manager lost its
-reset.
+reset. After the live phase every port of the router must also report its
+VCs empty (``vcs_empty_o``), a check that failed on a copy of the netlist
+with ``vcs_empty_o[0]`` tied low.
 
 The tile reset check holds both resets from time 0 and releases the fabric
 reset after 4 cycles and the endpoint reset after 6 cycles of the endpoint
@@ -511,6 +513,21 @@ link, 1.000 flit per cycle on one VC). The mesh reset check took 10.0 s.
 all 544 transactions (512 OKAY, 32 DECERR), and the scoreboard compared 256
 reads. Tile 7's netlist misses the clock in its synthesis report (Router
 synthesis), which a simulation without delays does not see.
+
+``make -j4 gate SYNTH_THREADS=2 JOBS=2`` on the RTL of commit ``97f7bb9``
+passed 13 of the 18 runs. ``gate_router_random_s1``,
+``gate_router_random_s2``, ``gate_router_local_credits``,
+``gate_router_perf`` and ``gate_top_smoke`` fail on unknown values that the
+router netlist drives on its outputs from cycle 21 (cycle 130 in
+``gate_router_perf``). They come from the class choice of the VC allocator
+(``u_vc_alloc.choice_q``), which is loaded in every cycle from the front
+fields of its input VC, also while that VC is empty. Those fields have no
+reset, so the netlist loads an unknown choice at the first edge after reset,
+and an early head carries it into the allocation state. The RTL does not
+show this, because a comparison with an unknown value is false there, and in
+the chip any choice is allowed. On netlists of a copy of the RTL in which
+the choice holds while its front is not valid, the four router runs, the
+mesh reset check and ``gate_top_smoke`` passed.
 
 The same reset check runs on the RTL of the 2x2 mesh in the regular test list
 (``mesh_2x2_reset``, passing on both simulators), where it shows that the
