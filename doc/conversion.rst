@@ -400,7 +400,9 @@ FIFO level with the runs it owes. The runs of one burst must fit the W FIFO
 (8 entries), which every piece of the target interface does.
 
 The endpoint side counts the reads and writes open at the slave, per channel
-and ID. Each channel has 32 lanes, and a lane holds one open ID with its count.
+and ID. Each channel has 32 lanes in a ``tmw_open_ids`` instance, and a lane
+holds one open ID with its count. The port slices keep their lanes in the same
+module (section Target port slices).
 A B, or an R beat with RLAST, closes a request only when a lane of its channel
 holds its ID. Any other response matches no request and leaves the counts
 alone. Outside a drain it passes to the target interface like every response,
@@ -416,6 +418,9 @@ not looked up.
   that the free count sees. The 32 lanes let 30 IDs per channel be open at
   once, against the 32 requests that a target interface holds, and more
   requests of an open ID need no lane.
+* The room flag is registered from the lanes of the cycle. Their free lanes
+  are added in a tree of counts that stop at three, five levels deep for 32
+  lanes, rather than in a chain of 32 increments.
 
 When the endpoint side goes down, the side enters drain:
 
@@ -752,7 +757,7 @@ either.
   so no ID compare or lane update reaches the port or the moves of an
   address slice.
 * Every ID open at the slave is also open at the crossing, whose lanes are
-  no more than the 16 of each slice channel, so the slices check no room.
+  no more than the 32 of each slice channel, so the slices check no room.
 
 Because an address may still be cut while it waits in the spare entry, the
 data of a burst enters the W slice only once its address is in main. A slave

@@ -724,7 +724,7 @@ module tmw_axi_cdc #(
     logic    ar_fire;
     logic    b_fire;
     logic    r_fire;
-    logic    [1:0] id_room_q;  // AW, AR: a new ID surely finds a lane
+    logic    [1:0] id_room;    // AW, AR: a new ID surely finds a lane
     logic    [1:0] answered;   // B, R: the response registered a cycle ago closed a request
     aw_run_t aw_out;
     run_t    run_out;
@@ -736,10 +736,10 @@ module tmw_axi_cdc #(
     assign halt = drain_q || mst_down_o;
     // A new request is not offered from the first edge of a fabric reset. One already on
     // offer stays, as AXI requires.
-    assign aw_allowed = aw_shown_q || (mst_far_live && !halt && aw_room && id_room_q[0]
+    assign aw_allowed = aw_shown_q || (mst_far_live && !halt && aw_room && id_room[0]
         && writes_open_q != open_t'(MaxWrites));
     assign ar_allowed = ar_shown_q
-        || (mst_far_live && !halt && id_room_q[1] && reads_open_q != open_t'(MaxReads));
+        || (mst_far_live && !halt && id_room[1] && reads_open_q != open_t'(MaxReads));
     assign mst_open_o = mst_far_live && !halt;
 
     always_comb begin
@@ -814,11 +814,7 @@ module tmw_axi_cdc #(
     // OPEN IDS AT THE SLAVE
     // A B, or an R beat with RLAST, closes a request only when one of its ID and channel is
     // open. Anything else matches no request and must not move the counts, or the drain
-    // after the next fabric reset would wait for good. Each lane holds one open ID and its
-    // count. The handshakes and IDs are registered and matched a cycle later, which keeps
-    // the compare off the port.
-    localparam int unsigned IdLaneW = (OpenIds > 1) ? $clog2(OpenIds) : 1;
-
+    // after the next fabric reset would wait for good.
     typedef logic [IdW-1:0] id_t;
 
     logic [1:0] issue;
@@ -832,83 +828,26 @@ module tmw_axi_cdc #(
     assign answer_id = {mst_rsp_i.r.id, mst_rsp_i.b.id};
 
     for (genvar ch = 0; ch < 2; ch++) begin : g_open
-      logic                         issue_q;
-      logic                         answer_q;
-      id_t                          issue_id_q;
-      id_t                          answer_id_q;
-      logic  [OpenIds-1:0]          lane_valid_q;
-      id_t   [OpenIds-1:0]          lane_id_q;
-      open_t [OpenIds-1:0]          lane_count_q;
-      logic  [OpenIds-1:0]          issue_hit;
-      logic  [OpenIds-1:0]          answer_hit;
-      logic  [OpenIds-1:0]          lane_new;   // lane that a new ID takes
-      logic  [IdLaneW+1:0]          lanes_free;
+      // The crossing waits for no idle channel
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic idle;
+      /* verilator lint_on UNUSEDSIGNAL */
 
-      always_comb begin
-        lane_new = '0;
-        lanes_free = '0;
-        for (int l = OpenIds - 1; l >= 0; l--) begin
-          issue_hit[l]  = lane_valid_q[l] && lane_id_q[l] == issue_id_q;
-          answer_hit[l] = lane_valid_q[l] && lane_id_q[l] == answer_id_q;
-          if (!lane_valid_q[l]) begin
-            lane_new = '0;
-            lane_new[l] = issue_q;
-            lanes_free = lanes_free + 1'b1;
-          end
-        end
-        if (|issue_hit) lane_new = '0;
-      end
-
-      assign answered[ch] = answer_q && |answer_hit;
-
-      always_ff @(posedge mst_clk_i) begin
-        issue_id_q  <= issue_id[ch];
-        answer_id_q <= answer_id[ch];
-      end
-
-      // Up to three issues are not yet in the lanes that the room flag sees: the one
-      // registered a cycle ago, the one registered now and the one taken next
-      always_ff @(posedge mst_clk_i or negedge mst_rst_ni) begin
-        if (!mst_rst_ni) begin
-          issue_q       <= 1'b0;
-          answer_q      <= 1'b0;
-          lane_valid_q  <= '0;
-          lane_id_q     <= '0;
-          lane_count_q  <= '0;
-          id_room_q[ch] <= 1'b0;
-        end else begin
-          issue_q       <= issue[ch];
-          answer_q      <= answer[ch];
-          id_room_q[ch] <= lanes_free >= 3;
-          for (int l = 0; l < OpenIds; l++) begin
-            open_t count;
-            count = lane_count_q[l] + open_t'(issue_q && (issue_hit[l] || lane_new[l]))
-                - open_t'(answer_q && answer_hit[l]);
-            if (lane_new[l]) lane_id_q[l] <= issue_id_q;
-            lane_count_q[l] <= count;
-            lane_valid_q[l] <= count != '0;
-          end
-        end
-      end
-
-`ifndef SYNTHESIS
-      function automatic int count_sum(open_t [OpenIds-1:0] counts);
-        count_sum = 0;
-        for (int l = 0; l < OpenIds; l++) count_sum += int'(counts[l]);
-      endfunction
-
-      /* verilator lint_off SYNCASYNCNET */
-      // verilog_format: off
-      a_new_id_finds_lane :
-      assert property (@(posedge mst_clk_i) disable iff (!mst_rst_ni)
-          issue_q && !(|issue_hit) |-> |lane_new);
-      a_lanes_hold_open :
-      assert property (@(posedge mst_clk_i) disable iff (!mst_rst_ni)
-          count_sum(lane_count_q) + int'(issue_q)
-          == (ch == 0 ? int'(writes_open_q) : int'(reads_open_q)));
-      // verilog_format: on
-      /* verilator lint_on SYNCASYNCNET */
-`endif
+      tmw_open_ids #(
+        .IdW    (IdW),
+        .Lanes  (OpenIds),
+        .MaxOpen(ch == 0 ? MaxWrites : MaxReads)
+      ) u_open_ids (
+        .clk_i      (mst_clk_i),
+        .rst_ni     (mst_rst_ni),
+        .issue_i    (issue[ch]),
+        .issue_id_i (issue_id[ch]),
+        .answer_i   (answer[ch]),
+        .answer_id_i(answer_id[ch]),
+        .answered_o (answered[ch]),
+        .room_o     (id_room[ch]),
+        .idle_o     (idle)
+      );
     end
 
     // Pieces of a converter's bursts come from the initiator side only

@@ -172,12 +172,8 @@ module tmw_axi_req_slice #(
   // OPEN IDS AT THE SLAVE
   // A B, or an R beat with RLAST, closes a request only when a lane of its channel holds
   // its ID, so a response that matches no request cannot hold a cut answer back for good.
-  // Handshakes and IDs are registered and matched a cycle later, to keep the compare off
-  // the port. No lane room is checked, because every ID open here is also open at the
-  // crossing, which has no more lanes than this.
-  //
-  // The idle flag is taken from the lanes as they stood a cycle earlier, which keeps the
-  // lane update out of it. This is safe because no lane opens without a staged issue.
+  // No lane room is checked, because every ID open here is also open at the crossing,
+  // which has no more lanes than this.
   localparam int unsigned IdW = $bits(slv_rsp_o.b.id);
 
   typedef logic [IdW-1:0] id_t;
@@ -186,7 +182,7 @@ module tmw_axi_req_slice #(
   logic [1:0] answer;
   id_t  [1:0] issue_id;
   id_t  [1:0] answer_id;
-  logic [1:0] idle_q;  // AW, AR: the slave holds no request of the channel, a cycle late
+  logic [1:0] idle;  // AW, AR: the slave holds no request of the channel, a cycle late
 
   assign issue     = {mst_req_o.ar_valid && mst_rsp_i.ar_ready, mst_req_o.aw_valid && mst_rsp_i.aw_ready};
   assign issue_id  = {mst_req_o.ar.id, mst_req_o.aw.id};
@@ -195,77 +191,27 @@ module tmw_axi_req_slice #(
   assign answer_id = {mst_rsp_i.r.id, mst_rsp_i.b.id};
 
   for (genvar ch = 0; ch < 2; ch++) begin : g_open
-    logic                issue_q;
-    logic                answer_q;
-    id_t                 issue_id_q;
-    id_t                 answer_id_q;
-    logic  [OpenIds-1:0] lane_valid_q;
-    id_t   [OpenIds-1:0] lane_id_q;
-    open_t [OpenIds-1:0] lane_count_q;
-    logic  [OpenIds-1:0] issue_hit;
-    logic  [OpenIds-1:0] answer_hit;
-    logic  [OpenIds-1:0] lane_new;    // lane that a new ID takes
-    open_t [OpenIds-1:0] lane_count;
+    // Only the idle flag is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic answered;
+    logic room;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    always_comb begin
-      lane_new = '0;
-      for (int l = OpenIds - 1; l >= 0; l--) begin
-        issue_hit[l]  = lane_valid_q[l] && lane_id_q[l] == issue_id_q;
-        answer_hit[l] = lane_valid_q[l] && lane_id_q[l] == answer_id_q;
-        if (!lane_valid_q[l]) begin
-          lane_new    = '0;
-          lane_new[l] = issue_q;
-        end
-      end
-      if (|issue_hit) lane_new = '0;
-
-      for (int l = 0; l < OpenIds; l++) begin
-        lane_count[l] = lane_count_q[l] + open_t'(issue_q && (issue_hit[l] || lane_new[l]))
-            - open_t'(answer_q && answer_hit[l]);
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      issue_id_q  <= issue_id[ch];
-      answer_id_q <= answer_id[ch];
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        issue_q      <= 1'b0;
-        answer_q     <= 1'b0;
-        lane_valid_q <= '0;
-        lane_id_q    <= '0;
-        lane_count_q <= '0;
-        idle_q[ch]   <= 1'b1;
-      end else begin
-        issue_q    <= issue[ch];
-        answer_q   <= answer[ch];
-        idle_q[ch] <= !(|lane_valid_q) && !issue_q && !issue[ch];
-        for (int l = 0; l < OpenIds; l++) begin
-          if (lane_new[l]) lane_id_q[l] <= issue_id_q;
-          lane_count_q[l] <= lane_count[l];
-          lane_valid_q[l] <= lane_count[l] != '0;
-        end
-      end
-    end
-
-`ifndef SYNTHESIS
-    function automatic bit count_full(open_t [OpenIds-1:0] counts);
-      count_full = 1'b0;
-      for (int l = 0; l < OpenIds; l++) if (counts[l] == open_t'(MaxOpen)) count_full = 1'b1;
-    endfunction
-
-    /* verilator lint_off SYNCASYNCNET */
-    // verilog_format: off
-    a_new_id_finds_lane :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        issue_q && !(|issue_hit) |-> |lane_new);
-    a_lane_counts_fit :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !count_full(lane_count_q));
-    // verilog_format: on
-    /* verilator lint_on SYNCASYNCNET */
-`endif
+    tmw_open_ids #(
+      .IdW    (IdW),
+      .Lanes  (OpenIds),
+      .MaxOpen(MaxOpen)
+    ) u_open_ids (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .issue_i    (issue[ch]),
+      .issue_id_i (issue_id[ch]),
+      .answer_i   (answer[ch]),
+      .answer_id_i(answer_id[ch]),
+      .answered_o (answered),
+      .room_o     (room),
+      .idle_o     (idle[ch])
+    );
   end
 
   // ERROR RESPONSES
@@ -281,9 +227,9 @@ module tmw_axi_req_slice #(
   r_id_t      r_error_id_q;
   logic [7:0] r_error_left_q;  // error beats after the one on offer
 
-  assign aw_cut_start = aw_valid_q && aw_cut_q && !aw_fresh_q && !w_cut_owed_q && idle_q[0]
+  assign aw_cut_start = aw_valid_q && aw_cut_q && !aw_fresh_q && !w_cut_owed_q && idle[0]
       && !b_error_q;
-  assign ar_cut_start = ar_valid_q && ar_cut_q && idle_q[1] && !r_error_q;
+  assign ar_cut_start = ar_valid_q && ar_cut_q && idle[1] && !r_error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -380,7 +326,7 @@ module tmw_axi_req_slice #(
       !w_to_port && !w_cut_owed_q |-> !slv_rsp_o.w_ready);
   a_error_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (b_error_q |-> idle_q[0]) and (r_error_q |-> idle_q[1]));
+      (b_error_q |-> idle[0]) and (r_error_q |-> idle[1]));
   a_counts_fit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_owed_q != open_t'(MaxOpen));
   // verilog_format: on

@@ -11,6 +11,7 @@ rtl/tmw_skid_buffer.sv
 rtl/tmw_axi_burst_split.sv
 rtl/tmw_axi_downsize.sv
 rtl/tmw_cdc_side_down.sv
+rtl/tmw_open_ids.sv
 rtl/tmw_axi_cdc.sv
 dv/unit/width/tb_axi_util_pkg.sv
 dv/unit/cdc/tb_cdc_master.sv

@@ -9,6 +9,7 @@ rtl/tmw_sync_fifo.sv
 rtl/tmw_id_queue.sv
 rtl/tmw_skid_buffer.sv
 rtl/tmw_cdc_side_down.sv
+rtl/tmw_open_ids.sv
 rtl/tmw_axi_cdc.sv
 rtl/tmw_axi_burst_split.sv
 rtl/tmw_axi_upsize.sv
