@@ -421,6 +421,10 @@ not looked up.
 * The room flag is registered from the lanes of the cycle. Their free lanes
   are added in a tree of counts that stop at three, five levels deep for 32
   lanes, rather than in a chain of 32 increments.
+* The lowest free lane and each count plus and minus one are worked out from
+  registers, and the ID matches of the cycle only select among them. A free
+  lane that a new ID takes only sets its count to one, so the match of the new
+  ID against every lane reaches no adder.
 
 When the endpoint side goes down, the side enters drain:
 

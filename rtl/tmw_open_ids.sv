@@ -7,13 +7,13 @@ module tmw_open_ids #(
 ) (
   input  logic           clk_i,
   input  logic           rst_ni,
-  input  logic           issue_i,      // request taken by the slave
+  input  logic           issue_i,        // request taken by the slave
   input  logic [IdW-1:0] issue_id_i,
-  input  logic           answer_i,     // B, or R beat with RLAST, taken from the slave
+  input  logic           answer_i,       // B, or R beat with RLAST, taken from the slave
   input  logic [IdW-1:0] answer_id_i,
-  output logic           answered_o,   // the answer of the last cycle closed a request
-  output logic           room_o,       // three lanes free, so a new ID surely finds one
-  output logic           idle_o        // no request open, a cycle late
+  output logic           answered_o,     // the answer of the last cycle closed a request
+  output logic           room_o,         // three lanes free, so a new ID surely finds one
+  output logic           idle_o          // no request open, a cycle late
 );
 
   typedef logic [IdW-1:0] id_t;
@@ -28,8 +28,10 @@ module tmw_open_ids #(
   count_t [Lanes-1:0]   lane_count_q;
   logic   [Lanes-1:0]   issue_hit;
   logic   [Lanes-1:0]   answer_hit;
+  logic   [Lanes-1:0]   first_free;    // lowest free lane
   logic   [Lanes-1:0]   lane_new;      // lane that a new ID takes
   count_t [Lanes-1:0]   lane_count;
+  logic   [Lanes-1:0]   lane_open;     // lane holds an ID after this edge
   logic                 room_q;
   logic                 idle_q;
 
@@ -50,22 +52,41 @@ module tmw_open_ids #(
 
   // MATCH AND UPDATE
   // The handshakes and IDs are registered and matched a cycle later, which keeps the ID
-  // compare off the port. A new ID takes the lowest free lane.
+  // compare off the port. A new ID takes the lowest free lane. Everything but the matches
+  // comes from registers: the lowest free lane, each count plus and minus one, and whether
+  // a count is one. The matches only select among them, and a free lane, whose count is
+  // zero, takes a new ID by its lowest bit alone.
   always_comb begin
-    lane_new = '0;
-    for (int l = Lanes - 1; l >= 0; l--) begin
-      issue_hit[l]  = lane_valid_q[l] && lane_id_q[l] == issue_id_q;
-      answer_hit[l] = lane_valid_q[l] && lane_id_q[l] == answer_id_q;
-      if (!lane_valid_q[l]) begin
-        lane_new    = '0;
-        lane_new[l] = issue_q;
-      end
-    end
-    if (|issue_hit) lane_new = '0;
+    logic [Lanes-1:0] free_below;  // a lane below this one is free
+
+    free_below = {~lane_valid_q[Lanes-2:0], 1'b0};
+    for (int span = 1; span < Lanes; span = 2 * span) free_below |= free_below << span;
+    first_free = ~lane_valid_q & ~free_below;
 
     for (int l = 0; l < Lanes; l++) begin
-      lane_count[l] = lane_count_q[l] + count_t'(issue_q && (issue_hit[l] || lane_new[l]))
-          - count_t'(answer_q && answer_hit[l]);
+      issue_hit[l]  = lane_valid_q[l] && lane_id_q[l] == issue_id_q;
+      answer_hit[l] = lane_valid_q[l] && lane_id_q[l] == answer_id_q;
+    end
+    lane_new = first_free & {Lanes{issue_q && !(|issue_hit)}};
+
+    for (int l = 0; l < Lanes; l++) begin
+      logic up;
+      logic down;
+      up   = issue_q && issue_hit[l];
+      down = answer_q && answer_hit[l];
+      if (!lane_valid_q[l]) begin
+        lane_count[l] = count_t'(lane_new[l]);
+        lane_open[l]  = lane_new[l];
+      end else if (up && !down) begin
+        lane_count[l] = lane_count_q[l] + 1'b1;
+        lane_open[l]  = 1'b1;
+      end else if (down && !up) begin
+        lane_count[l] = lane_count_q[l] - 1'b1;
+        lane_open[l]  = lane_count_q[l] != count_t'(1);
+      end else begin
+        lane_count[l] = lane_count_q[l];
+        lane_open[l]  = 1'b1;
+      end
     end
   end
 
@@ -94,11 +115,13 @@ module tmw_open_ids #(
       answer_q <= answer_i;
       room_q   <= three_free(lane_valid_q);
       idle_q   <= !(|lane_valid_q) && !issue_q && !issue_i;
+      // The lowest free lane takes the registered ID in every cycle, so its enable waits
+      // for no match. Only a new ID makes the lane valid.
       for (int l = 0; l < Lanes; l++) begin
-        if (lane_new[l]) lane_id_q[l] <= issue_id_q;
-        lane_count_q[l] <= lane_count[l];
-        lane_valid_q[l] <= lane_count[l] != '0;
+        if (first_free[l]) lane_id_q[l] <= issue_id_q;
       end
+      lane_count_q <= lane_count;
+      lane_valid_q <= lane_open;
     end
   end
 
