@@ -128,6 +128,8 @@ of 1 cycle. These figures are worked out from the synchronizer depth.
 
 The B and R FIFOs are staged (section Publishing an entry), so a response
 takes one cycle of its source clock more than these figures give for a request.
+In the target flavour a response also waits one endpoint cycle in the
+register where its ID is looked up (section Target flavour).
 
 Reset handshake
 ~~~~~~~~~~~~~~~
@@ -224,6 +226,10 @@ clock.
      - output, port clock
      - the port side takes new requests now: the far side is out of reset, the
        port side is up and, in the initiator flavour, not in flush
+   * - ``slv_b_stray_o``, ``slv_r_stray_o``
+     - output, port clock
+     - the B or R beat on offer matched no request open at the slave (target
+       flavour, low in the initiator flavour)
    * - ``mst_down_o``
      - output, far clock
      - the same as ``slv_down_o`` for the far side
@@ -404,15 +410,23 @@ and ID. Each channel has 32 lanes in a ``tmw_open_ids`` instance, and a lane
 holds one open ID with its count. The port slices keep their lanes in the same
 module (section Target port slices).
 A B, or an R beat with RLAST, closes a request only when a lane of its channel
-holds its ID. Any other response matches no request and leaves the counts
-alone. Outside a drain it passes to the target interface like every response,
-and the interface counts it in ``CNT_TGT_UNEXPECTED_RSP`` and drops it
-(Interface note, Responses that match no request). R beats without RLAST are
-not looked up.
+holds its ID. Every B and R beat is looked up, and one whose ID has no lane of
+its channel matches no request. It leaves the counts alone and crosses with a
+flag in its FIFO entry (``slv_b_stray_o``, ``slv_r_stray_o``), in a drain too.
+The target interface counts a flagged response in ``CNT_TGT_UNEXPECTED_RSP``
+and never matches it to a request of its own (Interface note, Responses that
+match no request). Without the flag such a response could complete a request
+of the same ID that the interface has sent and that still waits in the
+crossing, as every new request does during a drain.
 
 * The handshake and ID of each request and response are registered, and the
   lanes are matched and updated a cycle later, which keeps the ID compare off
   the port. The counts therefore fall a cycle after the response.
+* A B or R beat waits in a register for that cycle, so its flag is known when
+  it enters its FIFO. This register costs every response one endpoint cycle.
+  The port ready looks only at the register and the FIFO, so while a FIFO is
+  down in a drain the register takes a response every second cycle, and a
+  flagged one waits there until the FIFO is up again.
 * A request with an ID that has no lane is offered only while three lanes of
   its channel are free, because up to three issues are not yet in the lanes
   that the free count sees. The 32 lanes let 30 IDs per channel be open at
@@ -431,8 +445,8 @@ When the endpoint side goes down, the side enters drain:
 * an address already offered stays offered until it is taken,
 * the bursts already issued are finished, because the W FIFO keeps its entries
   while data is owed,
-* responses of the slave are taken and dropped, including one that matches
-  no request, which is not counted,
+* responses of the slave are taken and dropped, except one that matches no
+  request, which crosses flagged once its FIFO is up,
 * no new request leaves, from the first endpoint edge of a fabric reset,
 * after a fabric reset, requests still queued on the endpoint side and the
   write data of writes not issued are taken and dropped, so they cannot block
@@ -451,7 +465,8 @@ The initiator crossing withdraws its requests when ``ep_reset_i`` rises, so
 a reset stays offered until it is taken, as AXI requires. The target interface
 must therefore keep taking responses while ``slave_reset_i`` is high and drop
 them where it has already answered the transaction. An interface that holds
-BREADY or RREADY low in that state stops the reset round.
+BREADY or RREADY low in that state stops the reset round. A flagged response
+must never complete a request of the interface.
 
 Width converters
 ----------------
@@ -532,8 +547,8 @@ address arithmetic.
 Write responses pass unchanged. A wide read beat whose ID has neither a lane
 nor a staged push in the read queue matches no request. It is marked so as it
 enters the slice, leaves as one narrow beat with its own RLAST, and touches
-neither the read queue nor the per-ID state. The target interface then counts
-it and drops it.
+neither the read queue nor the per-ID state. The crossing then flags it
+(section Target flavour).
 
 The read queue takes its push into a register and enters it in the next
 cycle, because the read address comes from the port and would otherwise reach
@@ -675,9 +690,9 @@ arrives in the cycle after its address still finds its lane.
 A B or R beat whose ID has neither a lane nor a staged push in its queue
 matches no request. It is marked so in its slice and passes to the wide side
 unchanged, an R beat as one wide beat with its own RLAST and its data in one
-group. It leaves the queues and the per-ID state alone, so the target
-interface of a 64-bit port counts it and drops it. Such a B waits in its slice
-while the OKAY of a failed exclusive write is on offer.
+group. It leaves the queues and the per-ID state alone, and the crossing then
+flags it (section Target flavour). Such a B waits in its slice while the OKAY
+of a failed exclusive write is on offer.
 
 Both queues pop one cycle after the last beat of a read or the last response
 of a write has left. The pop and its lane are registered, so the new head
@@ -962,7 +977,9 @@ Verification
        ones are open after a fabric reset; concurrent assertions that no
        handshake of the table in section Reset of the far side at the ports
        completes from the first edge of the other side's reset to its release;
-       requests taken in the first cycle a port is up again
+       requests taken in the first cycle a port is up again; no response of
+       the target slave, which answers only requests it took, reaches the
+       target interface flagged
    * - ``top_excl_reset``
      - the whole fabric: failed exclusive writes handed to the four 256-bit
        masters during three fabric resets; no AW, W or AR handshake at any
@@ -1012,10 +1029,13 @@ Verification
        RLAST and a burst of three); and during the drain after a fabric
        reset that falls while the slave holds a write and a read; fabric
        resets of 2 to 20 cycles between and after; each response reaches the
-       fabric side once when the crossing is open and never in a drain, no
-       new request reaches the slave before the held ones end, and a write
-       and its read back complete after every step, and with ``_cut`` ten
-       cases of ``tb_conv_reset_*`` after them
+       fabric side once, in a drain too, no new request reaches the slave
+       before the held ones end, and a write and its read back complete after
+       every step, and with ``_cut`` ten cases of ``tb_conv_reset_*`` after
+       them. In every ``tb_conv_*`` run the B and R beats that reach the
+       fabric side flagged are, per ID, those that a count of open requests
+       kept by the testbench at the crossing's slave side finds to match no
+       request
    * - ``tb_conv_unexpected_open_*``
      - the three chains with a write, and then a read, held at the slave when
        a B or an R beat of no request arrives on its channel, followed by a
@@ -1051,10 +1071,12 @@ Known gaps:
 * The metastability hazard of the far reset at the ports (section Reset of the
   far side at the ports) is argued, not tested, and so is the single sampling
   flop of ``open_i`` in the target port slices (section Target port slices).
-* A response that matches no request and arrives while the target crossing
-  drains is dropped without a count in ``CNT_TGT_UNEXPECTED_RSP``. The
-  target interface may already hold new requests of the same ID in the
-  crossing, so passing it on could complete one of them.
+* A flagged response that is still in its FIFO when a fabric reset clears
+  the FIFO is lost without a count, like every other response there. No test
+  sends one in that window.
+* A response of an ID that has a request open at the slave is taken as that
+  request's answer, even when the slave sent it in error, so it is neither
+  flagged nor counted.
 * ``tb_conv_reset_*`` drives one ID at a time and 64-byte INCR bursts of
   16-byte beats only, so the downsizer's split pieces and the upsizer's narrow
   and unaligned shapes meet a fabric reset only in the whole-fabric reset

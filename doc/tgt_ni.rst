@@ -35,6 +35,9 @@ Port                   Dir  Meaning
 ``instance_id_i``      in   strapped fabric instance
 ``axi_req_o``          out  AXI requests toward the crossing (``tgt128_req_t``)
 ``axi_rsp_i``          in   AXI responses from the crossing (``tgt128_rsp_t``)
+``b_stray_i``          in   the B on ``axi_rsp_i`` matched no request open at the
+                            slave (flag of the crossing)
+``r_stray_i``          in   the same for the R beat
 ``slave_reset_i``      in   the endpoint of the slave is in reset or in the round
                             after it (never for a fabric reset alone), synchronous
                             to the fabric clock
@@ -264,6 +267,13 @@ never placed in the assembly buffer and never leads to a response packet. It
 is reported as ``unexpected_rsp``, a slave protocol error, one event for each
 B and each R beat.
 
+The crossing flags every response whose ID has no request open at the slave
+(``b_stray_i``, ``r_stray_i``). An entry of that ID may still wait for the
+slave while its request sits in the crossing, and the match by ID alone would
+complete it. A flagged response therefore never reaches the table or the beat
+placement and is reported as ``unexpected_rsp`` like one that no entry waits
+for.
+
 AXI master side
 ---------------
 
@@ -381,7 +391,8 @@ Field                  Raised for
 ``unreachable``        NACK unreachable, response dropped without a path
 ``slverr``             SLVERR made here (slave reset, refused resend)
 ``non_idempotent``     resent read refused at a non-idempotent target
-``unexpected_rsp``     B or R beat from the slave that no entry waits for
+``unexpected_rsp``     B or R beat from the slave that no entry waits for,
+                       or that the crossing flagged
 =====================  =====================================================
 
 A late drop is a copy that the protocol expects to drop in normal
@@ -479,6 +490,11 @@ Test                          Checks
                               waits at the slave in the first entry and around
                               new requests; all dropped and counted, every real
                               response intact
+``tgt_flagged_rsp``           60 flagged B and R beats with the ID of a write
+                              and a read held at the slave, then of a write and
+                              a read that wait in the NI while the slave takes
+                              no request; all counted, none completes those
+                              requests, which end later with their own data
 ``tgt_allowance``             lifetime 600 and allowance 200: reads one tick
                               inside and at the answer span (exact, at idle),
                               writes 20 inside and 5 past it; late first

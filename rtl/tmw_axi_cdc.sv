@@ -22,6 +22,8 @@ module tmw_axi_cdc #(
   output logic slv_down_o,       // either side in reset, or this side not up again since
   output logic slv_far_reset_o,  // the far side was reset, and this side is not up again
   output logic slv_open_o,       // the port side takes new requests and write data
+  output logic slv_b_stray_o,    // the B on offer matched no request at the slave (target flavour)
+  output logic slv_r_stray_o,    // the R beat on offer matched no request at the slave
   // FAR SIDE, toward the slave
   input  logic mst_clk_i,
   input  logic mst_rst_ni,
@@ -44,11 +46,17 @@ module tmw_axi_cdc #(
   localparam int unsigned AwEntryW = Target ? AxW + RunCountW : AxW;
   localparam int unsigned WEntryW = Target ? WW + 3 + 2 * RowOffW : WW;
 
+  // The target flavour carries each response with a flag that it matched no request
+  localparam int unsigned BEntryW = Target ? BW + 1 : BW;
+  localparam int unsigned REntryW = Target ? RW + 1 : RW;
+
   typedef logic [AxW-1:0] ax_bits_t;
   typedef logic [BW-1:0] b_bits_t;
   typedef logic [RW-1:0] r_bits_t;
   typedef logic [AwEntryW-1:0] aw_entry_t;
   typedef logic [WEntryW-1:0] w_entry_t;
+  typedef logic [BEntryW-1:0] b_entry_t;
+  typedef logic [REntryW-1:0] r_entry_t;
 
   // FIFO PORTS
   logic aw_src_valid;
@@ -78,10 +86,10 @@ module tmw_axi_cdc #(
   w_entry_t  w_src_data;
   w_entry_t  w_dst_data;
   ax_bits_t  ar_dst_data;
-  b_bits_t   b_src_data;
-  b_bits_t   b_dst_data;
-  r_bits_t   r_src_data;
-  r_bits_t   r_dst_data;
+  b_entry_t  b_src_data;
+  b_entry_t  b_dst_data;
+  r_entry_t  r_src_data;
+  r_entry_t  r_dst_data;
 
   logic [4:0] slv_up;  // AW, W, AR, B, R
   logic [4:0] mst_up;
@@ -190,7 +198,7 @@ module tmw_axi_cdc #(
   );
 
   tmw_cdc_fifo #(
-    .data_t(b_bits_t),
+    .data_t(b_entry_t),
     .Depth (BDepth)
   ) u_b_fifo (
     .src_clk_i  (mst_clk_i),
@@ -210,7 +218,7 @@ module tmw_axi_cdc #(
   );
 
   tmw_cdc_fifo #(
-    .data_t(r_bits_t),
+    .data_t(r_entry_t),
     .Depth (RDepth)
   ) u_r_fifo (
     .src_clk_i  (mst_clk_i),
@@ -228,9 +236,6 @@ module tmw_axi_cdc #(
     .dst_up_o   (slv_up[4]),
     .dst_level_o(r_dst_level)
   );
-
-  assign b_src_data = mst_rsp_i.b;
-  assign r_src_data = mst_rsp_i.r;
 
   if (!Target) begin : g_initiator
     // INITIATOR: THE ENDPOINT SIDE ANSWERS FOR A FABRIC IN RESET
@@ -480,6 +485,10 @@ module tmw_axi_cdc #(
 
     assign aw_src_data = slv_req_i.aw;
     assign w_src_data  = slv_req_i.w;
+    assign b_src_data  = mst_rsp_i.b;
+    assign r_src_data  = mst_rsp_i.r;
+    assign slv_b_stray_o = 1'b0;
+    assign slv_r_stray_o = 1'b0;
 
     // Fabric side
     // Requests are offered only while every FIFO of this side is up, because the interface
@@ -542,7 +551,8 @@ module tmw_axi_cdc #(
     // TARGET: THE ENDPOINT SIDE DRAINS THE SLAVE AFTER A FABRIC RESET
     // A write leaves only with all its data in the W FIFO. After a fabric reset the
     // bursts already started are finished, every response still owed by the slave is taken
-    // and dropped, and no new request leaves until then.
+    // and dropped, and no new request leaves until then. A response that matches no
+    // request is passed on flagged, in a drain too.
     localparam int unsigned OpenW = $clog2(MaxReads > MaxWrites ? MaxReads + 1 : MaxWrites + 1);
     localparam int unsigned LevelW = $clog2(WDepth) + 1;
     localparam int unsigned DataW = 8 * RowBytes;
@@ -722,10 +732,9 @@ module tmw_axi_cdc #(
     logic    aw_fire;
     logic    w_fire;
     logic    ar_fire;
-    logic    b_fire;
-    logic    r_fire;
     logic    [1:0] id_room;    // AW, AR: a new ID surely finds a lane
-    logic    [1:0] answered;   // B, R: the response registered a cycle ago closed a request
+    logic    [1:0] known;      // B, R: the response taken a cycle ago has a lane
+    logic    [1:0] answered;   // and closed a request
     aw_run_t aw_out;
     run_t    run_out;
 
@@ -772,16 +781,67 @@ module tmw_axi_cdc #(
     // The W FIFO may clear only when no issued write still needs its data
     assign w_dst_hold         = w_owed_q != '0 || mst_req_o.aw_valid;
 
-    assign b_src_valid       = mst_rsp_i.b_valid && !drain_q;
-    assign mst_req_o.b_ready = live_q && (drain_q || b_src_ready);
-    assign r_src_valid       = mst_rsp_i.r_valid && !drain_q;
-    assign mst_req_o.r_ready = live_q && (drain_q || r_src_ready);
-
     assign aw_fire = mst_req_o.aw_valid && mst_rsp_i.aw_ready;
     assign w_fire  = mst_req_o.w_valid && mst_rsp_i.w_ready;
     assign ar_fire = mst_req_o.ar_valid && mst_rsp_i.ar_ready;
-    assign b_fire  = mst_rsp_i.b_valid && mst_req_o.b_ready;
-    assign r_fire  = mst_rsp_i.r_valid && mst_req_o.r_ready && mst_rsp_i.r.last;
+
+    // RESPONSES
+    // Every B and R beat waits one cycle in a register while the lanes look up its ID, and
+    // enters its FIFO flagged when no lane holds it. In a drain the flagged ones are still
+    // pushed, once the FIFO is up again, and every other response is dropped. The port
+    // ready looks only at the register and the FIFO, never at the lookup, so while the
+    // FIFO is down in a drain the register takes a response every second cycle.
+    logic    b_take;
+    logic    b_held_q;
+    logic    b_fresh_q;   // taken at the last edge, so looked up in this cycle
+    logic    b_stray_q;
+    b_bits_t b_hold_q;
+    logic    b_stray;
+    logic    b_leave;
+    logic    r_take;
+    logic    r_held_q;
+    logic    r_fresh_q;
+    logic    r_stray_q;
+    r_bits_t r_hold_q;
+    logic    r_stray;
+    logic    r_leave;
+
+    assign mst_req_o.b_ready = live_q && (!b_held_q || b_src_ready);
+    assign mst_req_o.r_ready = live_q && (!r_held_q || r_src_ready);
+    assign b_take = mst_rsp_i.b_valid && mst_req_o.b_ready;
+    assign r_take = mst_rsp_i.r_valid && mst_req_o.r_ready;
+
+    assign b_stray = b_fresh_q ? !known[0] : b_stray_q;
+    assign r_stray = r_fresh_q ? !known[1] : r_stray_q;
+    assign b_src_valid = b_held_q && (!drain_q || b_stray);
+    assign r_src_valid = r_held_q && (!drain_q || r_stray);
+    assign b_src_data  = {b_stray, b_hold_q};
+    assign r_src_data  = {r_stray, r_hold_q};
+    assign b_leave = b_src_ready || (drain_q && !b_stray);
+    assign r_leave = r_src_ready || (drain_q && !r_stray);
+
+    always_ff @(posedge mst_clk_i or negedge mst_rst_ni) begin
+      if (!mst_rst_ni) begin
+        b_held_q  <= 1'b0;
+        b_fresh_q <= 1'b0;
+        b_stray_q <= 1'b0;
+        r_held_q  <= 1'b0;
+        r_fresh_q <= 1'b0;
+        r_stray_q <= 1'b0;
+      end else begin
+        b_held_q  <= b_take || (b_held_q && !b_leave);
+        b_fresh_q <= b_take;
+        b_stray_q <= b_stray;
+        r_held_q  <= r_take || (r_held_q && !r_leave);
+        r_fresh_q <= r_take;
+        r_stray_q <= r_stray;
+      end
+    end
+
+    always_ff @(posedge mst_clk_i) begin
+      if (b_take) b_hold_q <= mst_rsp_i.b;
+      if (r_take) r_hold_q <= mst_rsp_i.r;
+    end
 
     always_ff @(posedge mst_clk_i or negedge mst_rst_ni) begin
       if (!mst_rst_ni) begin
@@ -814,18 +874,21 @@ module tmw_axi_cdc #(
     // OPEN IDS AT THE SLAVE
     // A B, or an R beat with RLAST, closes a request only when one of its ID and channel is
     // open. Anything else matches no request and must not move the counts, or the drain
-    // after the next fabric reset would wait for good.
+    // after the next fabric reset would wait for good. Every R beat is looked up, so each
+    // beat of a burst that matches no request is flagged.
     typedef logic [IdW-1:0] id_t;
 
     logic [1:0] issue;
     logic [1:0] answer;
     id_t  [1:0] issue_id;
     id_t  [1:0] answer_id;
+    logic [1:0] answer_last;
 
-    assign issue     = {ar_fire, aw_fire};
-    assign issue_id  = {mst_req_o.ar.id, mst_req_o.aw.id};
-    assign answer    = {r_fire, b_fire};
-    assign answer_id = {mst_rsp_i.r.id, mst_rsp_i.b.id};
+    assign issue       = {ar_fire, aw_fire};
+    assign issue_id    = {mst_req_o.ar.id, mst_req_o.aw.id};
+    assign answer      = {r_take, b_take};
+    assign answer_id   = {mst_rsp_i.r.id, mst_rsp_i.b.id};
+    assign answer_last = {mst_rsp_i.r.last, 1'b1};
 
     for (genvar ch = 0; ch < 2; ch++) begin : g_open
       // The crossing waits for no idle channel
@@ -838,15 +901,17 @@ module tmw_axi_cdc #(
         .Lanes  (OpenIds),
         .MaxOpen(ch == 0 ? MaxWrites : MaxReads)
       ) u_open_ids (
-        .clk_i      (mst_clk_i),
-        .rst_ni     (mst_rst_ni),
-        .issue_i    (issue[ch]),
-        .issue_id_i (issue_id[ch]),
-        .answer_i   (answer[ch]),
-        .answer_id_i(answer_id[ch]),
-        .answered_o (answered[ch]),
-        .room_o     (id_room[ch]),
-        .idle_o     (idle)
+        .clk_i        (mst_clk_i),
+        .rst_ni       (mst_rst_ni),
+        .issue_i      (issue[ch]),
+        .issue_id_i   (issue_id[ch]),
+        .answer_i     (answer[ch]),
+        .answer_id_i  (answer_id[ch]),
+        .answer_last_i(answer_last[ch]),
+        .known_o      (known[ch]),
+        .answered_o   (answered[ch]),
+        .room_o       (id_room[ch]),
+        .idle_o       (idle)
       );
     end
 
@@ -860,11 +925,13 @@ module tmw_axi_cdc #(
     assign slv_open_o         = slv_far_live && !slv_down_o;
     assign ar_src_valid       = slv_req_i.ar_valid && !slv_down_o && slv_far_live;
     assign slv_rsp_o.ar_ready = ar_src_ready && !slv_down_o && slv_far_live;
-    assign slv_rsp_o.b        = b_dst_data;
+    assign slv_rsp_o.b        = b_dst_data[BW-1:0];
     assign slv_rsp_o.b_valid  = b_dst_valid;
+    assign slv_b_stray_o      = b_dst_data[BW];
     assign b_dst_ready        = slv_req_i.b_ready;
-    assign slv_rsp_o.r        = r_dst_data;
+    assign slv_rsp_o.r        = r_dst_data[RW-1:0];
     assign slv_rsp_o.r_valid  = r_dst_valid;
+    assign slv_r_stray_o      = r_dst_data[RW];
     assign r_dst_ready        = slv_req_i.r_ready;
 
     // Assertions of this flavour

@@ -193,6 +193,7 @@ module tmw_axi_req_slice #(
   for (genvar ch = 0; ch < 2; ch++) begin : g_open
     // Only the idle flag is used here
     /* verilator lint_off UNUSEDSIGNAL */
+    logic known;
     logic answered;
     logic room;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -202,15 +203,17 @@ module tmw_axi_req_slice #(
       .Lanes  (OpenIds),
       .MaxOpen(MaxOpen)
     ) u_open_ids (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .issue_i    (issue[ch]),
-      .issue_id_i (issue_id[ch]),
-      .answer_i   (answer[ch]),
-      .answer_id_i(answer_id[ch]),
-      .answered_o (answered),
-      .room_o     (room),
-      .idle_o     (idle[ch])
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .issue_i      (issue[ch]),
+      .issue_id_i   (issue_id[ch]),
+      .answer_i     (answer[ch]),
+      .answer_id_i  (answer_id[ch]),
+      .answer_last_i(1'b1),
+      .known_o      (known),
+      .answered_o   (answered),
+      .room_o       (room),
+      .idle_o       (idle[ch])
     );
   end
 

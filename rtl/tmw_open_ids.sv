@@ -9,9 +9,11 @@ module tmw_open_ids #(
   input  logic           rst_ni,
   input  logic           issue_i,        // request taken by the slave
   input  logic [IdW-1:0] issue_id_i,
-  input  logic           answer_i,       // B, or R beat with RLAST, taken from the slave
+  input  logic           answer_i,       // B or R beat taken from the slave
   input  logic [IdW-1:0] answer_id_i,
-  output logic           answered_o,     // the answer of the last cycle closed a request
+  input  logic           answer_last_i,  // it ends its request (a B, or RLAST)
+  output logic           known_o,        // the answer of the last cycle has a lane
+  output logic           answered_o,     // and closed a request
   output logic           room_o,         // three lanes free, so a new ID surely finds one
   output logic           idle_o          // no request open, a cycle late
 );
@@ -21,6 +23,7 @@ module tmw_open_ids #(
 
   logic                 issue_q;
   logic                 answer_q;
+  logic                 answer_last_q;
   id_t                  issue_id_q;
   id_t                  answer_id_q;
   logic   [Lanes-1:0]   lane_valid_q;
@@ -73,7 +76,7 @@ module tmw_open_ids #(
       logic up;
       logic down;
       up   = issue_q && issue_hit[l];
-      down = answer_q && answer_hit[l];
+      down = answer_q && answer_last_q && answer_hit[l];
       if (!lane_valid_q[l]) begin
         lane_count[l] = count_t'(lane_new[l]);
         lane_open[l]  = lane_new[l];
@@ -90,11 +93,13 @@ module tmw_open_ids #(
     end
   end
 
-  assign answered_o = answer_q && |answer_hit;
+  assign known_o    = answer_q && |answer_hit;
+  assign answered_o = known_o && answer_last_q;
 
   always_ff @(posedge clk_i) begin
-    issue_id_q  <= issue_id_i;
-    answer_id_q <= answer_id_i;
+    issue_id_q    <= issue_id_i;
+    answer_id_q   <= answer_id_i;
+    answer_last_q <= answer_last_i;
   end
 
   // Up to three issues are not yet in the lanes that the room flag sees: the one

@@ -26,12 +26,16 @@ module tmw_tgt_issue
   // AXI master port, fabric side of the crossing
   output tmw_axi_pkg::tgt128_req_t axi_req_o,
   input  tmw_axi_pkg::tgt128_rsp_t axi_rsp_i,
+  input  logic                     b_stray_i,  // the crossing found no request of this B
+  input  logic                     r_stray_i,
 
-  // Outstanding table
+  // Outstanding table, which never sees a flagged response
   output logic                        b_valid_o,
+  output logic                        b_stray_o,
   output logic       [  SlaveIdW-1:0] b_id_o,
   output logic       [           1:0] b_resp_o,
   output logic                        r_valid_o,
+  output logic                        r_stray_o,
   output logic       [  SlaveIdW-1:0] r_id_o,
   output logic                        r_last_o,
   input  logic                        r_found_i,
@@ -203,36 +207,45 @@ module tmw_tgt_issue
   end
 
   // B
+  // A response that the crossing flagged never reaches the table, so it cannot complete
+  // a request of its ID that still waits in the crossing
   logic                b_valid_q;
+  logic                b_stray_q;
   logic [SlaveIdW-1:0] b_id_q;
   logic [         1:0] b_resp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
+      b_stray_q <= 1'b0;
       b_id_q <= '0;
       b_resp_q <= '0;
     end else begin
-      b_valid_q <= axi_rsp_i.b_valid && axi_req_o.b_ready && !slave_reset_i;
+      b_valid_q <= axi_rsp_i.b_valid && axi_req_o.b_ready && !slave_reset_i && !b_stray_i;
+      b_stray_q <= axi_rsp_i.b_valid && axi_req_o.b_ready && !slave_reset_i && b_stray_i;
       b_id_q <= axi_rsp_i.b.id;
       b_resp_q <= axi_rsp_i.b.resp;
     end
   end
 
   assign b_valid_o = b_valid_q && !slave_reset_i;
+  assign b_stray_o = b_stray_q && !slave_reset_i;
   assign b_id_o = b_id_q;
   assign b_resp_o = b_resp_q;
 
   // R, STAGE 0: CAPTURE
   logic                   r0_valid_q;
+  logic                   r0_stray_q;
   tmw_axi_pkg::tgt128_r_t r0_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r0_valid_q <= 1'b0;
+      r0_stray_q <= 1'b0;
       r0_q <= '0;
     end else begin
-      r0_valid_q <= axi_rsp_i.r_valid && axi_req_o.r_ready && !slave_reset_i;
+      r0_valid_q <= axi_rsp_i.r_valid && axi_req_o.r_ready && !slave_reset_i && !r_stray_i;
+      r0_stray_q <= axi_rsp_i.r_valid && axi_req_o.r_ready && !slave_reset_i && r_stray_i;
       if (axi_rsp_i.r_valid) r0_q <= axi_rsp_i.r;
     end
   end
@@ -272,6 +285,7 @@ module tmw_tgt_issue
   place_t                       r2_q;
 
   assign r_valid_o = r0_valid_q && !slave_reset_i;
+  assign r_stray_o = r0_stray_q && !slave_reset_i;
   assign r_id_o = r0_q.id;
   assign r_last_o = r0_q.last;
   assign r1_valid = r_valid_o && r_found_i;

@@ -13,6 +13,8 @@ module tmw_tgt_ni
   // AXI master port, fabric side of the crossing
   output tmw_axi_pkg::tgt128_req_t axi_req_o,
   input  tmw_axi_pkg::tgt128_rsp_t axi_rsp_i,
+  input  logic                     b_stray_i,  // the B matched no request at the slave
+  input  logic                     r_stray_i,  // the R beat matched no request at the slave
   input  logic                     slave_reset_i,
 
   // Router local port
@@ -168,9 +170,11 @@ module tmw_tgt_ni
 
   // OUTSTANDING TABLE
   logic                        b_valid;
+  logic                        b_stray;
   logic       [  SlaveIdW-1:0] b_id;
   logic       [           1:0] b_resp;
   logic                        r_valid;
+  logic                        r_stray;
   logic       [  SlaveIdW-1:0] r_id;
   logic                        r_last;
   logic                        b_found;
@@ -246,10 +250,14 @@ module tmw_tgt_ni
     .alloc_offset_i(alloc_ctx.addr[OffsetW-1:0]),
     .axi_req_o     (axi_req_o),
     .axi_rsp_i     (axi_rsp_i),
+    .b_stray_i     (b_stray_i),
+    .r_stray_i     (r_stray_i),
     .b_valid_o     (b_valid),
+    .b_stray_o     (b_stray),
     .b_id_o        (b_id),
     .b_resp_o      (b_resp),
     .r_valid_o     (r_valid),
+    .r_stray_o     (r_stray),
     .r_id_o        (r_id),
     .r_last_o      (r_last),
     .r_found_i     (r_found),
@@ -304,9 +312,10 @@ module tmw_tgt_ni
   logic unexpected_b;
   logic unexpected_r;
 
-  // A B or R beat that nothing waits for is dropped by the match, never placed
-  assign unexpected_b = b_valid && !b_found;
-  assign unexpected_r = r_valid && !r_found;
+  // A B or R beat that nothing waits for is dropped by the match, never placed, and one
+  // that the crossing flagged is counted without a match
+  assign unexpected_b = (b_valid && !b_found) || b_stray;
+  assign unexpected_r = (r_valid && !r_found) || r_stray;
 
   logic w_any;
   logic f_any;

@@ -133,6 +133,8 @@ module tmw_tile
   tmw_axi_pkg::ini128_rsp_t ini_fab_rsp;
   logic                     ep_reset;
   logic                     ini_ep_down;
+  logic                     ini_b_stray;  // the initiator flavour flags no response
+  logic                     ini_r_stray;
   logic                     ini_fabric_reset;
   logic                     ini_fabric_open;
   flit_bus_t                ini_inj;
@@ -154,6 +156,8 @@ module tmw_tile
     .slv_down_o     (ini_ep_down),
     .slv_far_reset_o(ini_fabric_reset),
     .slv_open_o     (ini_ep_open),
+    .slv_b_stray_o  (ini_b_stray),
+    .slv_r_stray_o  (ini_r_stray),
     .mst_clk_i      (clk_i),
     .mst_rst_ni     (rst_ni),
     .mst_req_o      (ini_fab_req),
@@ -195,6 +199,8 @@ module tmw_tile
   logic                     tgt_ep_down;
   logic                     tgt_fabric_open;
   logic                     tgt_ep_open;  // the crossing offers new requests to the slave
+  logic                     tgt_b_stray;  // the response matched no request at the slave
+  logic                     tgt_r_stray;
   flit_bus_t                tgt_inj;
   logic                     tgt_inj_ready;
   logic [1:0]               tgt_ej_credit;
@@ -208,6 +214,8 @@ module tmw_tile
     .instance_id_i(instance_id_i),
     .axi_req_o    (tgt_fab_req),
     .axi_rsp_i    (tgt_fab_rsp),
+    .b_stray_i    (tgt_b_stray),
+    .r_stray_i    (tgt_r_stray),
     .slave_reset_i(slave_reset),
     .inj_o        (tgt_inj),
     .inj_ready_i  (tgt_inj_ready),
@@ -235,6 +243,8 @@ module tmw_tile
     .slv_down_o     (tgt_fabric_down),
     .slv_far_reset_o(slave_reset),
     .slv_open_o     (tgt_fabric_open),
+    .slv_b_stray_o  (tgt_b_stray),
+    .slv_r_stray_o  (tgt_r_stray),
     .mst_clk_i      (ep_clk_i),
     .mst_rst_ni     (ep_rst_n),
     .mst_req_o      (tgt_ep_req),
@@ -390,7 +400,7 @@ module tmw_tile
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_down;
   assign unused_down = ini_ep_down ^ ini_fabric_reset ^ ini_ep_open ^ ini_fabric_open
-      ^ tgt_fabric_down ^ tgt_ep_down ^ tgt_fabric_open;
+      ^ tgt_fabric_down ^ tgt_ep_down ^ tgt_fabric_open ^ ini_b_stray ^ ini_r_stray;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS

@@ -139,6 +139,8 @@ module tb_axi_cdc;
     .slv_down_o     (),
     .slv_far_reset_o(),
     .slv_open_o     (),
+    .slv_b_stray_o  (),
+    .slv_r_stray_o  (),
     .mst_clk_i      (fab_clk),
     .mst_rst_ni     (fab_rst_n),
     .mst_req_o      (ini_fab_req),
@@ -247,6 +249,8 @@ module tb_axi_cdc;
     .slv_down_o     (),
     .slv_far_reset_o(),
     .slv_open_o     (wide_open),
+    .slv_b_stray_o  (),
+    .slv_r_stray_o  (),
     .mst_clk_i      (fab_clk),
     .mst_rst_ni     (fab_rst_n),
     .mst_req_o      (wide_fab_req),
@@ -290,6 +294,8 @@ module tb_axi_cdc;
   int          tgt_master_errors;
   int          tgt_slave_errors;
   int          tgt_slave_open;
+  logic        tgt_b_stray;
+  logic        tgt_r_stray;
 
   // The network interface model gives up its open requests while the slave is in reset
   tb_cdc_master #(
@@ -328,6 +334,8 @@ module tb_axi_cdc;
     .slv_down_o     (),
     .slv_far_reset_o(),
     .slv_open_o     (),
+    .slv_b_stray_o  (tgt_b_stray),
+    .slv_r_stray_o  (tgt_r_stray),
     .mst_clk_i      (ep_clk),
     .mst_rst_ni     (ep_rst_n),
     .mst_req_o      (tgt_ep_req),
@@ -353,6 +361,17 @@ module tb_axi_cdc;
     .rsp_o      (tgt_ep_rsp),
     .errors_o   (tgt_slave_errors)
   );
+
+  // Every response of this slave matches a request, so none reaches the target interface
+  // flagged as matching none
+  always @(posedge fab_clk) begin
+    if (fab_rst_n && tgt_fab_rsp.b_valid && tgt_fab_req.b_ready && tgt_b_stray) begin
+      fail($sformatf("B of ID %h flagged as matching no request", tgt_fab_rsp.b.id));
+    end
+    if (fab_rst_n && tgt_fab_rsp.r_valid && tgt_fab_req.r_ready && tgt_r_stray) begin
+      fail($sformatf("R beat of ID %h flagged as matching no request", tgt_fab_rsp.r.id));
+    end
+  end
 
   // After a fabric reset the slave sees no new request while any older one is open
   bit drain_check = 1'b0;

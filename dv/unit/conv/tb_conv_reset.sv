@@ -80,6 +80,8 @@ module tb_conv_reset;
   port_rsp_t   port_rsp;
   logic        fab_open;
   logic        ep_open;
+  logic        fab_b_stray;
+  logic        fab_r_stray;
 
   tmw_axi_cdc #(
     .Target(1'b1),
@@ -96,6 +98,8 @@ module tb_conv_reset;
     .slv_down_o     (),
     .slv_far_reset_o(),
     .slv_open_o     (fab_open),
+    .slv_b_stray_o  (fab_b_stray),
+    .slv_r_stray_o  (fab_r_stray),
     .mst_clk_i      (ep_clk),
     .mst_rst_ni     (ep_rst_n),
     .mst_req_o      (ep_req),
@@ -355,6 +359,8 @@ module tb_conv_reset;
   int answered_reads = 0;
   int stray_b_at_crossing = 0;
   int stray_r_at_crossing = 0;      // beats
+  int stray_b_of[logic [IdW-1:0]];  // the same per ID
+  int stray_r_of[logic [IdW-1:0]];
   int open_writes[logic [IdW-1:0]];
   int open_reads[logic [IdW-1:0]];
   bit stray_burst[logic [IdW-1:0]];  // an R burst of no open read is under way
@@ -371,6 +377,7 @@ module tb_conv_reset;
           answered_writes++;
         end else begin
           stray_b_at_crossing++;
+          stray_b_of[ep_rsp.b.id] = stray_b_of.exists(ep_rsp.b.id) ? stray_b_of[ep_rsp.b.id] + 1 : 1;
         end
       end
       if (ep_req.ar_valid && ep_rsp.ar_ready) begin
@@ -386,6 +393,7 @@ module tb_conv_reset;
           end
         end else begin
           stray_r_at_crossing++;
+          stray_r_of[ep_rsp.r.id] = stray_r_of.exists(ep_rsp.r.id) ? stray_r_of[ep_rsp.r.id] + 1 : 1;
           if (ep_rsp.r.last) stray_burst.delete(ep_rsp.r.id);
           else stray_burst[ep_rsp.r.id] = 1'b1;
         end
@@ -401,16 +409,27 @@ module tb_conv_reset;
 
   assign fab_req = fab_rst_n ? fab_drive : '0;
 
-  // Responses that reach the fabric side, per ID
+  // Responses that reach the fabric side, per ID, and those of them flagged as matching no
+  // request
   int fab_b_seen[logic [IdW-1:0]];
   int fab_r_seen[logic [IdW-1:0]];  // beats
+  int fab_b_flagged[logic [IdW-1:0]];
+  int fab_r_flagged[logic [IdW-1:0]];
 
   always @(posedge fab_clk) begin
     if (fab_rst_n && fab_rsp.b_valid && fab_req.b_ready) begin
       fab_b_seen[fab_rsp.b.id] = fab_b_seen.exists(fab_rsp.b.id) ? fab_b_seen[fab_rsp.b.id] + 1 : 1;
+      if (fab_b_stray) begin
+        fab_b_flagged[fab_rsp.b.id] = fab_b_flagged.exists(fab_rsp.b.id)
+            ? fab_b_flagged[fab_rsp.b.id] + 1 : 1;
+      end
     end
     if (fab_rst_n && fab_rsp.r_valid && fab_req.r_ready) begin
       fab_r_seen[fab_rsp.r.id] = fab_r_seen.exists(fab_rsp.r.id) ? fab_r_seen[fab_rsp.r.id] + 1 : 1;
+      if (fab_r_stray) begin
+        fab_r_flagged[fab_rsp.r.id] = fab_r_flagged.exists(fab_rsp.r.id)
+            ? fab_r_flagged[fab_rsp.r.id] + 1 : 1;
+      end
     end
   end
 
@@ -610,8 +629,8 @@ module tb_conv_reset;
 
   // RESPONSES THAT MATCH NO REQUEST
   // Requests of these runs use IDs below 0x30. Each response below matches no request, and
-  // must reach the fabric side once when the crossing is open and never while it drains,
-  // and leave the chain able to carry new requests, also after later fabric resets.
+  // must reach the fabric side once and flagged, also while the crossing drains, and leave
+  // the chain able to carry new requests, also after later fabric resets.
   localparam logic [IdW-1:0] StrayB = 8'h37;
   localparam logic [IdW-1:0] StrayR = 8'he7;
   localparam logic [IdW-1:0] StrayBurst = 8'he8;
@@ -661,6 +680,22 @@ module tb_conv_reset;
     end
   endtask
 
+  // Every response that reached the fabric side is flagged exactly when the reference at the
+  // crossing found no request of its ID and channel open
+  task automatic check_flags(string what);
+    for (int i = 0; i < (1 << IdW); i++) begin
+      logic [IdW-1:0] id = IdW'(i);
+      int b_want = stray_b_of.exists(id) ? stray_b_of[id] : 0;
+      int r_want = stray_r_of.exists(id) ? stray_r_of[id] : 0;
+      int b_got = fab_b_flagged.exists(id) ? fab_b_flagged[id] : 0;
+      int r_got = fab_r_flagged.exists(id) ? fab_r_flagged[id] : 0;
+      if (b_got != b_want || r_got != r_want) begin
+        fail($sformatf("%s: ID %h reached the fabric side flagged in %0d B and %0d R beats, expected %0d and %0d",
+                       what, id, b_got, r_got, b_want, r_want));
+      end
+    end
+  endtask
+
   // A write and its read back after the unexpected responses. A chain that no longer issues
   // ends the run here.
   task automatic ordinary_traffic(string what, longint unsigned addr);
@@ -687,7 +722,8 @@ module tb_conv_reset;
 
     // The B and R offered at power-up arrive while the crossing drains
     ordinary_traffic("after power-up", area);
-    expect_seen("after power-up", 0, 0, 0, 0);
+    expect_seen("after power-up", 1, 0, 1, 0);
+    check_flags("after power-up");
 
     // Idle chain, with one read open whose ID then gets a B
     hold_r = 1'b1;
@@ -698,7 +734,8 @@ module tb_conv_reset;
     offer_stray_r(StrayR, 1);
     offer_stray_r(StrayBurst, 3);
     wait_strays_taken("idle");
-    expect_seen("idle", 1, 1, 1, 3);
+    expect_seen("idle", 2, 1, 2, 3);
+    check_flags("idle");
     hold_r = 1'b0;
     repeat (100) @(posedge fab_clk);
     if (r_seen(ReadOnly) != 4) fail($sformatf("the open read gave %0d beats", r_seen(ReadOnly)));
@@ -729,7 +766,8 @@ module tb_conv_reset;
     if (slave_aw_taken != aw_before) begin
       fail("a new write reached the slave before the requests issued before the fabric reset were answered");
     end
-    expect_seen("drain", 1, 1, 1, 3);
+    expect_seen("drain", 3, 1, 3, 3);
+    check_flags("drain");
     hold_b = 1'b0;
     hold_r = 1'b0;
     wait fork;
@@ -751,7 +789,7 @@ module tb_conv_reset;
       repeat (100) @(posedge ep_clk);
       ordinary_traffic($sformatf("after fabric reset %0d", i + 2), area + 64'h600 + longint'(64 * i));
     end
-    expect_seen("end", 1, 1, 1, 3);
+    expect_seen("end", 3, 1, 3, 3);
 
     repeat (20) @(posedge ep_clk);
     if (issued_writes != answered_writes || issued_reads != answered_reads) begin
@@ -828,6 +866,7 @@ module tb_conv_reset;
       if (writes_cut == 0 || cases_cut == writes_cut) fail("no write or no read was cut");
       $display("tb_conv_reset: %0d-bit port, %0d writes and %0d reads cut behind an open request",
                PortW, writes_cut, cases_cut - writes_cut);
+      check_flags("end of the run");
       if (errors == 0) $display("PASS tb_conv_reset");
       else $fatal(1, "tb_conv_reset: %0d errors", errors);
       $finish;
@@ -841,6 +880,7 @@ module tb_conv_reset;
         for (int delay = 0; delay <= 4; delay++) run_case(TwoReads, delay, 30);
         if (cases_cut == 0) fail("no case cut a request");
       end
+      check_flags("end of the run");
       if (errors == 0) $display("PASS tb_conv_reset");
       else $fatal(1, "tb_conv_reset: %0d errors", errors);
       $finish;
@@ -855,6 +895,7 @@ module tb_conv_reset;
     $display("tb_conv_reset: %0d-bit port, %0d cases, %0d cut before the slave, %0d with an address stalled through the reset, %0d writes executed",
              PortW, cases_run, cases_cut, cases_stalled, executed_writes);
     if (cases_cut == 0 || cases_stalled == 0) fail("no case cut a request, or none stalled an address through the reset");
+    check_flags("end of the run");
     if (errors == 0) $display("PASS tb_conv_reset");
     else $fatal(1, "tb_conv_reset: %0d errors", errors);
     $finish;

@@ -29,6 +29,8 @@ module tb_tgt_ni #(
   tmw_axi_pkg::tgt128_req_t axi_req;
   tmw_axi_pkg::tgt128_rsp_t axi_rsp;
   logic                     slave_reset;
+  logic                     b_stray;  // flags of the crossing on the response on offer
+  logic                     r_stray;
   flit_bus_t                inj;
   logic                     inj_ready;
   logic [1:0]               inj_credit;
@@ -48,6 +50,8 @@ module tb_tgt_ni #(
     .instance_id_i(Instance),
     .axi_req_o    (axi_req),
     .axi_rsp_i    (axi_rsp),
+    .b_stray_i    (b_stray),
+    .r_stray_i    (r_stray),
     .slave_reset_i(slave_reset),
     .inj_o        (inj),
     .inj_ready_i  (inj_ready),
@@ -189,10 +193,12 @@ module tb_tgt_ni #(
   txn_t   wr_txns[$];
   txn_t   rd_txns[$];
   int     p_slave_ready;
-  // Responses that match no request, offered ahead of the real ones
+  // Responses that match no request, offered ahead of the real ones, with or without the
+  // flag that the crossing puts on them
   int                  rogue_b;
   int                  rogue_r;
   logic [SlaveIdW-1:0] rogue_id;
+  bit                  rogue_flagged;
   int     max_latency;
   int     p_long_latency;
   bit     b_busy;
@@ -922,9 +928,15 @@ module tb_tgt_ni #(
 
   always @(posedge clk) begin
     tmw_axi_pkg::tgt128_rsp_t next;
+    logic b_flag;
+    logic r_flag;
     next = axi_rsp;
+    b_flag = b_stray;
+    r_flag = r_stray;
     if (!rst_n) begin
       next = '0;
+      b_flag = 1'b0;
+      r_flag = 1'b0;
       wr_txns.delete();
       rd_txns.delete();
       b_busy = 1'b0;
@@ -999,6 +1011,7 @@ module tb_tgt_ni #(
         rogue_b--;
         b_busy = 1'b1;
         b_exec = -1;
+        b_flag = rogue_flagged;
         next.b_valid = 1'b1;
         next.b.id = rogue_id;
         next.b.resp = 2'($urandom_range(3));
@@ -1008,6 +1021,7 @@ module tb_tgt_ni #(
         if (i >= 0) begin
           b_busy = 1'b1;
           b_exec = wr_txns[i].exec;
+          b_flag = 1'b0;
           next.b_valid = 1'b1;
           next.b.id = wr_txns[i].id;
           next.b.resp = tb.draw_resp(b_exec);
@@ -1042,6 +1056,7 @@ module tb_tgt_ni #(
         rogue_r--;
         r_busy = 1'b1;
         r_exec = -1;
+        r_flag = rogue_flagged;
         next.r_valid = 1'b1;
         next.r.id = rogue_id;
         next.r.data = {$urandom(), $urandom(), $urandom(), $urandom()};
@@ -1054,6 +1069,7 @@ module tb_tgt_ni #(
           logic [1:0] resp;
           r_busy = 1'b1;
           r_exec = rd_txns[i].exec;
+          r_flag = 1'b0;
           resp = tb.draw_resp(r_exec);
           // Errors on single beats, EXOKAY on all of them
           if (resp != RespExOkay && resp != RespOkay && $urandom_range(1) == 0) resp = RespOkay;
@@ -1067,6 +1083,8 @@ module tb_tgt_ni #(
       end
     end
     axi_rsp <= next;
+    b_stray <= b_flag;
+    r_stray <= r_flag;
   end
 
   always @(posedge clk) begin
@@ -1231,6 +1249,7 @@ module tb_tgt_ni #(
     rogue_b = 0;
     rogue_r = 0;
     rogue_id = '0;
+    rogue_flagged = 1'b0;
     p_inject_idle = 10;
     p_slave_ready = 75;
     max_latency = 30;

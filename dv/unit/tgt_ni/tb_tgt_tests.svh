@@ -879,6 +879,66 @@ task automatic test_unexpected_rsp();
   end
 endtask
 
+// Responses that the crossing flags as matching no request, with the ID of a
+// write and a read of this NI that wait at the slave, and then of a write and
+// a read that wait in the NI's own queues. Each is counted and dropped, and
+// none completes the requests of its ID, which end later with their own
+// responses and data.
+task automatic test_flagged_rsp();
+  int s;
+  int x[4];
+  logic [IdW-1:0] id;
+  s = 9;
+  id = IdW'(6);
+  p_slave_ready = 100;
+  rogue_flagged = 1'b1;
+  rogue_id = {tile_t'(s), id};
+  for (int seq = 0; seq < 4; seq++) begin
+    tb.define_piece(s, seq, seq % 2 == 0, TbIncr, 3'd4, 3, 0, 1'b0);
+    pieces[tb.key_of(s, seq)].axi_id = id;
+  end
+
+  // At the slave
+  hold_next = 1'b1;
+  void'(tb.send(s, 0, 1'b0, 0, AlgXy));
+  x[0] = exec_of(s, 0);
+  void'(tb.send(s, 1, 1'b0, 0, AlgXy));
+  x[1] = exec_of(s, 1);
+  hold_next = 1'b0;
+  wait_issued(x[0]);
+  wait_issued(x[1]);
+  rogue_b = 15;
+  rogue_r = 15;
+  negedges(80);
+  if (execs[x[0]].state == ExecDone || execs[x[1]].state == ExecDone) begin
+    tb.fail("a request held at the slave ended before the slave answered it");
+  end
+  execs[x[0]].hold = 1'b0;
+  execs[x[1]].hold = 1'b0;
+  wait_done(x[0]);
+  wait_done(x[1]);
+
+  // In the NI's queues, while the slave takes no request
+  p_slave_ready = 0;
+  void'(tb.send(s, 2, 1'b0, 0, AlgYx));
+  x[2] = exec_of(s, 2);
+  void'(tb.send(s, 3, 1'b0, 0, AlgYx));
+  x[3] = exec_of(s, 3);
+  negedges(30);
+  rogue_b = 15;
+  rogue_r = 15;
+  negedges(80);
+  if (execs[x[2]].state != ExecQueued || execs[x[3]].state != ExecQueued) begin
+    tb.fail("a request left the NI while the slave took none");
+  end
+  p_slave_ready = 100;
+  wait_done(x[2]);
+  wait_done(x[3]);
+  drain(5000);
+  tb.check_count("unexpected responses", m_unexpected, 60);
+  tb.check_count("executions", execs.size(), 4);
+endtask
+
 // AGE WRAP: a read waits at the head of F for AR room while the slave takes
 // no AR for longer than a whole tick period. The slave comes back while the
 // copy's tick would look young again, so a copy still held then would be
@@ -1203,6 +1263,7 @@ task automatic run_test(string name);
     "late_drop":    test_late_drop();
     "crc_pairs":    test_crc_pairs();
     "unexpected_rsp": test_unexpected_rsp();
+    "flagged_rsp":  test_flagged_rsp();
     "random":       test_random();
     "allowance":    test_allowance();
     "flush_pair":   test_flush_pair();
