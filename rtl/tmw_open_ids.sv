@@ -153,7 +153,7 @@ module tmw_open_ids #(
 
   function automatic bit count_over(count_t [Lanes-1:0] counts);
     count_over = 1'b0;
-    for (int l = 0; l < Lanes; l++) if (int'(counts[l]) > MaxOpen) count_over = 1'b1;
+    for (int l = 0; l < Lanes; l++) count_over |= int'(counts[l]) > MaxOpen;
   endfunction
 
   /* verilator lint_off SYNCASYNCNET */
