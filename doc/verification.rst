@@ -1564,10 +1564,8 @@ Results on the RTL of commit ``e082aff``, before the fixes of this release
 release every line passes except
 ``top_release_restore_traffic_s1``, in which two of the six links take longer
 to drain than the test's 40 register reads, so ``BUSY`` is still set when the
-test gives up (expected failure ``restore-drain-outlasts-busy-wait``), and the six
-``top_release_stray_drain_*`` lines, whose response sent in the drain is
-still not counted (expected failure ``unexpected-rsp-in-drain-uncounted``).
-The README lists both.
+test gives up (expected failure ``restore-drain-outlasts-busy-wait``, listed in
+the README). Once ``BUSY`` falls, every check of that test passes.
 
 .. list-table::
    :header-rows: 1
