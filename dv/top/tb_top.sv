@@ -276,6 +276,7 @@ module tb_top;
   `include "tb_tests_perf.svh"
   `include "tb_tests_probe.svh"
   `include "tb_tests_release.svh"
+  `include "tb_tests_corner.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -330,6 +331,7 @@ module tb_top;
       "excl_reset": test_excl_reset();
       "pair_order": test_pair_order();
       "release": test_release();
+      "corner": test_corner();
       default: $error("tb_top: unknown test %s", test_name);
     endcase
     finish_test();
