@@ -232,7 +232,9 @@ task automatic corner_check_crossed(int sites[$], longint since, string what);
         if (targets[i] != sites[k] && sources[i] != sites[k]) continue;
         for (int dir = 0; dir < 4; dir++) begin
           int other = sources[i] == sites[k] ? targets[i] : sources[i];
-          if (neighbour(sites[k], ref_port_e'(dir)) == other) link = corner_link_site(sites[k], dir);
+          if (neighbour(sites[k], ref_port_e'(dir)) == other) begin
+            link = corner_link_site(sites[k], dir);
+          end
         end
       end
       heads = site_heads(link, sources[i], targets[i], OpWrite, -1, since)
@@ -335,7 +337,9 @@ task automatic corner_restore(string shape);
   wait_fabric(800 + $urandom_range(200));
 
   apb_read(RegIrqStatus, value);
-  if (value != 0) test_error($sformatf("IRQ_STATUS %h under traffic before any fault, expected 0", value));
+  if (value != 0) begin
+    test_error($sformatf("IRQ_STATUS %h under traffic before any fault, expected 0", value));
+  end
   apb_read(RegCntPortDied, died_base);
 
   // Kills
@@ -352,8 +356,8 @@ task automatic corner_restore(string shape);
     killed = add_fault(killed, revive[i]);
   end
   sb.fault_change(killed);
-  $display("corner: %s killed at cycle %0d, lowered %0d cycles later", map_name(ref_fault_map_t'(killed & ~still)),
-           fabric_cycle, delay);
+  $display("corner: %s killed at cycle %0d, lowered %0d cycles later",
+           map_name(ref_fault_map_t'(killed & ~still)), fabric_cycle, delay);
   wait_fabric(delay);
 
   // Lower and restore
@@ -381,7 +385,9 @@ task automatic corner_restore(string shape);
                          value - died_base, deaths));
   end
   apb_read(RegIrqStatus, value);
-  if ((value & IrqDead) == 0) test_error($sformatf("%s: IRQ_STATUS %h without DEAD after the kills", what, value));
+  if ((value & IrqDead) == 0) begin
+    test_error($sformatf("%s: IRQ_STATUS %h without DEAD after the kills", what, value));
+  end
   if (!irq_fault) test_error($sformatf("%s: irq_fault_o low with IRQ_STATUS %h", what, value));
   u_apb.write(RegIrqStatus, IrqDead, error);
   corner_watch_sites(revive);
@@ -485,7 +491,8 @@ task automatic corner_wait_open(int target, longint since, string what);
            what, fabric_cycle, corner_open_at_slave(target, 1'b1, since, 0),
            corner_open_at_slave(target, 1'b0, since, 0), target, open_to(target, 1'b1, 1'b0),
            open_to(target, 1'b0, 1'b0));
-  if (corner_open_at_slave(target, 1'b1, since, 0) < 1 || corner_open_at_slave(target, 1'b0, since, 0) < 1) begin
+  if (corner_open_at_slave(target, 1'b1, since, 0) < 1
+      || corner_open_at_slave(target, 1'b0, since, 0) < 1) begin
     test_error($sformatf("%s: no write and read open at the slave of tile %0d within 3000 cycles",
                          what, target));
   end
@@ -494,7 +501,9 @@ endtask
 function automatic bit corner_lived_across(axi_txn t, corner_window_t windows[$], int victim);
   foreach (windows[i]) begin
     if (victim >= 0 && t.tile != victim && target_of(t.addr) != victim) continue;
-    if (t.start_cycle <= windows[i].last && (!t.done || t.done_cycle >= windows[i].first)) return 1'b1;
+    if (t.start_cycle <= windows[i].last && (!t.done || t.done_cycle >= windows[i].first)) begin
+      return 1'b1;
+    end
   end
   return 1'b0;
 endfunction
@@ -645,9 +654,13 @@ task automatic corner_reset(int target, bit endpoint);
   corner_show_counters($sformatf("after the %ss", kind));
   if (!endpoint) begin
     apb_read(RegUncorrTotal, value);
-    if (value != 0) test_error($sformatf("UNCORR_TOTAL %0d after the last fabric reset, expected 0", value));
+    if (value != 0) begin
+      test_error($sformatf("UNCORR_TOTAL %0d after the last fabric reset, expected 0", value));
+    end
     apb_read(RegIrqStatus, value);
-    if (value != 0) test_error($sformatf("IRQ_STATUS %h after the last fabric reset, expected 0", value));
+    if (value != 0) begin
+      test_error($sformatf("IRQ_STATUS %h after the last fabric reset, expected 0", value));
+    end
   end
 endtask
 
@@ -655,9 +668,11 @@ endtask
 // Five masters send random bursts to the target while the others send elsewhere. One silent
 // master sends the target only requests of the other channel, on IDs 0 to 3, and never one
 // of the channel under test. Three times, once two requests of the channel are open at the
-// slave, the slave sends a B, or an R beat with RLAST, with ID {silent tile, n}. Each must be
-// counted once in CNT_TGT_UNEXPECTED_RSP and UNCORR_TOTAL, set IRQ_STATUS.SLAVE alone, and the
-// first one must be the first-error record. Every transaction must end OKAY.
+// slave, the slave sends a B, or an R beat with RLAST, with ID {silent tile, n}. The slave
+// holds its executions from just before until it has taken that response, so the requests it
+// holds are still open. Each response must be counted once in CNT_TGT_UNEXPECTED_RSP and
+// UNCORR_TOTAL and set IRQ_STATUS.SLAVE alone, and the first one must be the first-error
+// record. Every transaction must end OKAY.
 task automatic corner_stray(int target, bit read_beat);
   traffic_t all = corner_clean_traffic();
   traffic_t hot = corner_clean_traffic();
@@ -768,7 +783,8 @@ task automatic corner_stray(int target, bit read_beat);
     if (!irq_fault) test_error($sformatf("%s: irq_fault_o low", what));
     if (n == 0) begin
       apb_read(RegErrFirst, value);
-      if (!value[0] || value[9:8] != 2'd2 || int'(value[15:12]) != target || value[27:24] != 4'd10) begin
+      if (!value[0] || value[9:8] != 2'd2 || int'(value[15:12]) != target
+          || value[27:24] != 4'd10) begin
         test_error($sformatf("%s: ERR_FIRST %h, expected a record of the target NI of tile %0d with code 10",
                              what, value, target));
       end
