@@ -706,6 +706,9 @@ between different IDs.
 The downsizer tracks reads and writes per ID in 8 lanes. When all lanes are in
 use, a new address waits even when its ID has a lane, because the full flag
 does not look at the incoming ID and so no path runs from an AXI ID to a ready.
+A new address then reaches the slave only after the slave has answered every
+request of one ID, so a slave that waits for further requests before it
+answers can stall its port for good.
 
 Target port slices
 ~~~~~~~~~~~~~~~~~~

@@ -841,6 +841,108 @@ module tb_conv_reset;
     join
   endtask
 
+  // READS OPEN AT THE SLAVE
+  // The slave holds the answers of 12 reads on six IDs and of four writes while an R beat and
+  // a B of no request pass, and the chain must then still carry new requests of open and of
+  // new IDs to the slave before anything is answered. Together the IDs fill the 8 lanes of
+  // each channel of the downsizer.
+  task automatic run_stray_busy();
+    longint unsigned area = 64'h40_0000;
+    int want_r[logic [IdW-1:0]];  // beats each ID must bring to the fabric side
+    int want_b[logic [IdW-1:0]];
+    int reads_at_slave;
+    int writes_at_slave;
+    int cycles;
+
+    ordinary_traffic("before the busy case", area);
+    repeat (10) @(posedge fab_clk);
+    foreach (fab_r_seen[id]) want_r[id] = fab_r_seen[id];
+    foreach (fab_b_seen[id]) want_b[id] = fab_b_seen[id];
+
+    hold_b = 1'b1;
+    hold_r = 1'b1;
+    for (int i = 0; i < 12; i++) begin
+      logic [IdW-1:0] id = IdW'(8'h10 + i % 6);
+      fab_read(area + 64'h1000 + longint'(64 * i), 4, Device, id);
+      want_r[id] = (want_r.exists(id) ? want_r[id] : 0) + 4;
+    end
+    for (int i = 0; i < 4; i++) begin
+      logic [IdW-1:0] id = IdW'(8'h18 + i);
+      fab_write(area + 64'h2000 + longint'(64 * i), 4, Device, byte'(8'h40 + 16 * i), id);
+      note_write(area + 64'h2000 + longint'(64 * i), 4, byte'(8'h40 + 16 * i));
+      want_b[id] = (want_b.exists(id) ? want_b[id] : 0) + 1;
+    end
+    cycles = 0;
+    while (slave_reads.size() < 12 || b_queue.size() < 4) begin
+      @(posedge ep_clk);
+      if (++cycles == 2000) begin
+        $fatal(1, "tb_conv_reset: busy: the slave holds %0d reads and %0d writes, expected 12 and 4",
+               slave_reads.size(), b_queue.size());
+      end
+    end
+
+    offer_stray_r(StrayR, 1);
+    offer_stray_b(StrayB);
+    wait_strays_taken("busy");
+    if (r_seen(StrayR) != 1 || b_seen(StrayB) != 1) begin
+      fail($sformatf("busy: the fabric side saw the stray R beat %0d and the stray B %0d times, expected once",
+                     r_seen(StrayR), b_seen(StrayB)));
+    end
+    check_flags("busy, strays taken");
+
+    // New requests of an open and of new IDs, with the old ones still held
+    reads_at_slave = slave_reads.size();
+    writes_at_slave = b_queue.size() + slave_writes.size();
+    for (int i = 0; i < 3; i++) begin
+      logic [IdW-1:0] id = IdW'(i == 0 ? 8'h10 : 8'h1b + i);
+      fab_read(area + 64'h3000 + longint'(64 * i), 4, Device, id);
+      want_r[id] = (want_r.exists(id) ? want_r[id] : 0) + 4;
+    end
+    for (int i = 0; i < 2; i++) begin
+      logic [IdW-1:0] id = IdW'(i == 0 ? 8'h18 : 8'h1f);
+      fab_write(area + 64'h4000 + longint'(64 * i), 4, Device, byte'(8'h80 + 16 * i), id);
+      note_write(area + 64'h4000 + longint'(64 * i), 4, byte'(8'h80 + 16 * i));
+      want_b[id] = (want_b.exists(id) ? want_b[id] : 0) + 1;
+    end
+    cycles = 0;
+    while (slave_reads.size() < reads_at_slave + 3
+           || b_queue.size() + slave_writes.size() < writes_at_slave + 2) begin
+      @(posedge ep_clk);
+      if (++cycles == WaitCycles) break;
+    end
+    if (slave_reads.size() != reads_at_slave + 3
+        || b_queue.size() + slave_writes.size() != writes_at_slave + 2) begin
+      fail($sformatf("busy: after the strays %0d reads and %0d writes reached the held slave, expected 3 and 2",
+                     slave_reads.size() - reads_at_slave,
+                     b_queue.size() + slave_writes.size() - writes_at_slave));
+    end
+
+    // Everything is answered once released
+    hold_b = 1'b0;
+    hold_r = 1'b0;
+    cycles = 0;
+    while (issued_reads != answered_reads || issued_writes != answered_writes) begin
+      @(posedge ep_clk);
+      if (++cycles == WaitCycles) begin
+        $fatal(1, "tb_conv_reset: busy: %0d of %0d reads and %0d of %0d writes answered",
+               answered_reads, issued_reads, answered_writes, issued_writes);
+      end
+    end
+    repeat (100) @(posedge fab_clk);
+    foreach (want_r[id]) begin
+      if (r_seen(id) != want_r[id]) fail($sformatf("busy: ID %h brought %0d R beats, expected %0d", id, r_seen(id), want_r[id]));
+    end
+    foreach (want_b[id]) begin
+      if (b_seen(id) != want_b[id]) fail($sformatf("busy: ID %h brought %0d B, expected %0d", id, b_seen(id), want_b[id]));
+    end
+    check_read(area + 64'h2000, 16, "busy, writes held at the slave");
+    check_read(area + 64'h4000, 8, "busy, writes after the strays");
+    ordinary_traffic("after the busy case", area + 64'h100);
+    check_flags("busy, end");
+    $display("tb_conv_reset: %0d-bit port, a stray R beat and B with 12 reads and 4 writes held at the slave, %0d reads and %0d writes answered",
+             PortW, answered_reads, answered_writes);
+  endtask
+
   initial begin
     tb_axi_util_pkg::seed_process("cases");
     fab_drive = '0;
@@ -867,6 +969,12 @@ module tb_conv_reset;
       $display("tb_conv_reset: %0d-bit port, %0d writes and %0d reads cut behind an open request",
                PortW, writes_cut, cases_cut - writes_cut);
       check_flags("end of the run");
+      if (errors == 0) $display("PASS tb_conv_reset");
+      else $fatal(1, "tb_conv_reset: %0d errors", errors);
+      $finish;
+    end
+    if ($test$plusargs("busy")) begin
+      run_stray_busy();
       if (errors == 0) $display("PASS tb_conv_reset");
       else $fatal(1, "tb_conv_reset: %0d errors", errors);
       $finish;
