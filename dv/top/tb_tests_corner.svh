@@ -479,6 +479,16 @@ function automatic int corner_open_at_slave(int target, bit write, longint since
   return open;
 endfunction
 
+// Requests of one channel that the slave has taken and not yet executed
+function automatic int corner_slave_waiting(int target, bit write);
+  case (target)
+    0: return write ? g_tile[0].g_tgt.u_slave.aw_q.size() : g_tile[0].g_tgt.u_slave.ar_q.size();
+    4: return write ? g_tile[4].g_tgt.u_slave.aw_q.size() : g_tile[4].g_tgt.u_slave.ar_q.size();
+    5: return write ? g_tile[5].g_tgt.u_slave.aw_q.size() : g_tile[5].g_tgt.u_slave.ar_q.size();
+    default: return 0;
+  endcase
+endfunction
+
 task automatic corner_wait_open(int target, longint since, string what);
   longint deadline = fabric_cycle + 3000;
   while (fabric_cycle < deadline && (corner_open_at_slave(target, 1'b1, since, 0) < 1
@@ -722,17 +732,17 @@ task automatic corner_stray(int target, bit read_beat);
 
   for (int n = 0; n < 3; n++) begin
     int unsigned id = (silent << tmw_pkg::IdW) | n;
-    longint held;
     longint sent;
     longint taken;
     longint deadline = fabric_cycle + 3000;
     int open;
     string what = $sformatf("unexpected %s %0d with ID %h at tile %0d", channel, n, id, target);
     // The slave holds its executions until two requests of the channel wait at it, so that
-    // they are still open when it takes the unexpected response
+    // they are still open when it takes the unexpected response. The requests taken and not
+    // yet executed are counted, whenever they were taken, because the 8 ID lanes of a
+    // converter may let no new one through to a slave that executes nothing.
     slave_hold[target] = 1'b1;
-    held = fabric_cycle;
-    while (corner_open_at_slave(target, !read_beat, held, 0) < 2 && fabric_cycle < deadline) begin
+    while (corner_slave_waiting(target, !read_beat) < 2 && fabric_cycle < deadline) begin
       @(posedge clk);
     end
     u_apb.write(RegIrqStatus, IrqEvery, error);
