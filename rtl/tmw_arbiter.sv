@@ -13,7 +13,8 @@ module tmw_arbiter
   output logic                          valid_o,
   output logic [NumReq-1:0]             grant_o,        // one-hot
   output logic [IndexW-1:0]             grant_index_o,
-  output logic [NumQos-1:0]             grant_level_o   // one-hot, zero without a request
+  output logic [NumQos-1:0]             grant_level_o,  // one-hot, zero without a request
+  output logic [NumQos-1:0][NumReq-1:0] prio_o          // the pointers, as prio_q below
 );
 
   // REQUESTS BY LEVEL
@@ -119,6 +120,8 @@ module tmw_arbiter
       end
     end
   end
+
+  assign prio_o = prio_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -15,8 +15,10 @@ module tmw_input_unit
   output logic      [ NumVcs-1:0] local_credit_o,
   input  dr_set_t   [NumDirs-1:0] neighbor_dr_i,
   output vc_front_t [ NumVcs-1:0] front_o,
+  output logic      [ NumVcs-1:0][NumPorts-1:0][NumVcs/2-1:0] front_dest_o,  // port and message class
   input  logic                    grant_i,
   input  logic      [    VcW-1:0] grant_vc_i,
+  input  logic      [ NumVcs-1:0] vc_grant_i,   // grant_i and grant_vc_i as one bit a VC
   input  logic      [ NumVcs-1:0] out_class_i,  // class of the output VC each front takes
   output flit_bus_t               xbar_o,
   output cfg_msg_t                cfg_o,
@@ -41,6 +43,7 @@ module tmw_input_unit
   typedef logic [PtrW-1:0] ptr_t;
   typedef logic [CreditW-1:0] count_t;
   typedef logic [BufAddrW-1:0] buf_addr_t;
+  typedef logic [NumPorts-1:0][NumVcs/2-1:0] dest_t;
 
   typedef struct packed {
     logic            head;
@@ -76,6 +79,15 @@ module tmw_input_unit
 
   function automatic ptr_t ptr_next(ptr_t ptr);
     return (ptr == ptr_t'(VcDepth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  function automatic dest_t dest_of(port_e port, logic message_class);
+    dest_t dest;
+    dest = '0;
+    for (int o = 0; o < NumPorts; o++) begin
+      if (port == port_e'(o)) dest[o][message_class] = 1'b1;
+    end
+    return dest;
   endfunction
 
   function automatic logic is_data_type(flit_type_e ftype);
@@ -246,7 +258,9 @@ module tmw_input_unit
   port_e         [NumVcs-1:0]              packet_port_q;  // route of the packet being written
   logic          [NumVcs-1:0][   VcW-1:0]  packet_vc_q;
   logic          [NumVcs-1:0][  QosW-1:0]  packet_qos_q;
-  front_fields_t [NumVcs-1:0]              front_q;        // fields of the front entry
+  front_fields_t [NumVcs-1:0]              front;          // fields of the front entry
+  dest_t         [NumVcs-1:0]              front_dest;     // its port and message class, one-hot
+  logic          [NumVcs-1:0]              nonempty_q;     // count_q is not zero
   front_fields_t [NumVcs-1:0][VcDepth-1:0] entry_q;        // the same fields of every entry
 
   // ARRIVAL CHECKS
@@ -582,7 +596,7 @@ module tmw_input_unit
     for (int v = 0; v < NumVcs; v++) begin
       front_old[v] = 1'b0;
       for (int e = 0; e < VcDepth; e++) begin
-        if (read_ptr_q[v] == ptr_t'(e)) front_old[v] = front_q[v].head && age_q[v][e][1];
+        if (read_ptr_q[v] == ptr_t'(e)) front_old[v] = front[v].head && age_q[v][e][1];
       end
     end
   end
@@ -697,7 +711,9 @@ module tmw_input_unit
         local_credit_q <= '0;
       end else begin
         local_credit_q <= '0;
-        if (grant_i && !front_q[grant_vc_i].synth) local_credit_q[grant_vc_i] <= 1'b1;
+        for (int v = 0; v < NumVcs; v++) begin
+          if (vc_grant_i[v] && !front[v].synth) local_credit_q[v] <= 1'b1;
+        end
       end
     end
 
@@ -728,7 +744,7 @@ module tmw_input_unit
     for (int v = 0; v < NumVcs; v++) begin
       logic first_owed;
       push[v] = write_valid && write_vc == VcW'(v);
-      pop[v] = grant_i && grant_vc_i == VcW'(v);
+      pop[v] = vc_grant_i[v];
       swallowed[v] = in_swallow && in_vc == VcW'(v);
       count_push[v] = count_q[v] + count_t'(push[v]);
       owed_swallow[v] = owed_q[v] + count_t'(swallowed[v]);
@@ -743,6 +759,7 @@ module tmw_input_unit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q       <= '0;
+      nonempty_q    <= '0;
       owed_q        <= '0;
       read_ptr_q    <= '0;
       write_ptr_q   <= '0;
@@ -754,11 +771,12 @@ module tmw_input_unit
     end else begin
       for (int v = 0; v < NumVcs; v++) begin
         count_q[v] <= pop[v] ? count_push[v] - 1'b1 : count_push[v];
+        nonempty_q[v] <= pop[v] ? count_push[v] > count_t'(1) : count_push[v] != '0;
         if (dead_i) begin
           owed_q[v] <= '0;
         end else if (!grant_credit) begin
           owed_q[v] <= owed_no_grant[v];
-        end else if (grant_vc_i == VcW'(v)) begin
+        end else if (pop[v]) begin
           owed_q[v] <= owed_grant_here[v];
         end else begin
           owed_q[v] <= owed_grant_other[v];
@@ -784,12 +802,31 @@ module tmw_input_unit
   end
 
   // FRONTS
-  // The fields of each VC's front entry sit in their own register, so the
-  // allocators start from flops and not from a mux behind the read pointer.
-  // A pop loads the entry behind the front, or the flit written in the same
-  // cycle when the VC held one flit.
+  // The fields of each VC's front entry come from flops, so the allocators do
+  // not start from a mux behind the read pointer. The output port and message
+  // class are kept a second time, one-hot, which the allocators read in place
+  // of a decode with a wide fan-out.
+  //
+  // The next front is one of three words: the entry behind the front, the
+  // flit written in this cycle, or the front itself. All three are registered
+  // as they are, and the choice is registered beside them and made after the
+  // flops. The grant, which ends the stage 2 loop, and the accept decision of
+  // the local port then drive two select flops a VC instead of a select of
+  // every field.
   front_fields_t [NumVcs-1:0] behind;
   front_fields_t              written;
+  dest_t                      written_dest;
+  logic          [NumVcs-1:0] take_behind;   // popped with more flits behind
+  logic          [NumVcs-1:0] take_written;  // the written flit becomes the front
+
+  front_fields_t [NumVcs-1:0] behind_q;
+  front_fields_t              written_q;
+  front_fields_t [NumVcs-1:0] held_q;
+  dest_t         [NumVcs-1:0] behind_dest_q;
+  dest_t                      written_dest_q;
+  dest_t         [NumVcs-1:0] held_dest_q;
+  logic          [NumVcs-1:0] take_behind_q;
+  logic          [NumVcs-1:0] take_written_q;
 
   assign written = '{
           head: write_head,
@@ -800,6 +837,7 @@ module tmw_input_unit
           early: write_early,
           qos: write_qos
       };
+  assign written_dest = dest_of(write_port, write_out_vc[1]);
 
   // Entry fields are only read where count_q says an entry is valid
   always_ff @(posedge clk_i) begin
@@ -816,41 +854,58 @@ module tmw_input_unit
     end
   end
 
-  // Every outcome is settled before the grant, which arrives late in stage 2.
-  // The VC index of the grant comes from the input arbiter and is earlier, so
-  // it picks first and the grant flag alone drives the last select of each
-  // front field.
-  front_fields_t [NumVcs-1:0] front_after_pop;
-  front_fields_t [NumVcs-1:0] front_popped;   // next front when this VC is popped
-  front_fields_t [NumVcs-1:0] front_kept;     // next front without a pop
-  front_fields_t [NumVcs-1:0] front_granted;  // next front when some VC is popped
-
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      front_after_pop[v] = (count_q[v] > count_t'(1)) ? behind[v] : written;
-      front_popped[v] = (count_q[v] > count_t'(1) || push[v]) ? front_after_pop[v] : front_q[v];
-      front_kept[v] = (push[v] && count_q[v] == '0) ? written : front_q[v];
-      front_granted[v] = grant_vc_i == VcW'(v) ? front_popped[v] : front_kept[v];
+      take_behind[v] = pop[v] && count_q[v] > count_t'(1);
+      take_written[v] = push[v] && (pop[v] ? count_q[v] <= count_t'(1) : count_q[v] == '0);
     end
   end
 
   always_ff @(posedge clk_i) begin
+    written_q      <= written;
+    written_dest_q <= written_dest;
     for (int v = 0; v < NumVcs; v++) begin
-      front_q[v] <= grant_i ? front_granted[v] : front_kept[v];
+      behind_q[v]      <= behind[v];
+      behind_dest_q[v] <= dest_of(behind[v].out_port, behind[v].out_vc[1]);
+      held_q[v]        <= front[v];
+      held_dest_q[v]   <= front_dest[v];
+    end
+  end
+
+  // No reset, like the words they choose. They are known from the first
+  // clock edge of the reset on.
+  always_ff @(posedge clk_i) begin
+    take_behind_q  <= take_behind;
+    take_written_q <= take_written;
+  end
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      front[v] = held_q[v];
+      front_dest[v] = held_dest_q[v];
+      if (take_behind_q[v]) begin
+        front[v] = behind_q[v];
+        front_dest[v] = behind_dest_q[v];
+      end else if (take_written_q[v]) begin
+        front[v] = written_q;
+        front_dest[v] = written_dest_q;
+      end
     end
   end
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      front_o[v].valid = count_q[v] != '0;
-      front_o[v].head = front_q[v].head;
-      front_o[v].tail = front_q[v].tail;
-      front_o[v].out_port = front_q[v].out_port;
-      front_o[v].out_vc = front_q[v].out_vc;
-      front_o[v].early = front_q[v].head && front_q[v].early;
-      front_o[v].qos = front_q[v].qos;
+      front_o[v].valid = nonempty_q[v];
+      front_o[v].head = front[v].head;
+      front_o[v].tail = front[v].tail;
+      front_o[v].out_port = front[v].out_port;
+      front_o[v].out_vc = front[v].out_vc;
+      front_o[v].early = front[v].head && front[v].early;
+      front_o[v].qos = front[v].qos;
     end
   end
+
+  assign front_dest_o = front_dest;
 
   // FLAGS
   assign fatal_o = link_fatal || in_fatal;
@@ -874,6 +929,10 @@ module tmw_input_unit
   a_grant_reads :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i |-> read_enable);
 
+  a_vc_grant_agrees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    vc_grant_i == (grant_i ? NumVcs'(1) << grant_vc_i : '0));
+
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     write_valid |-> count_q[write_vc] + owed_q[write_vc] < count_t'(VcDepth));
@@ -893,7 +952,14 @@ module tmw_input_unit
   for (genvar v = 0; v < NumVcs; v++) begin : g_front_checks
     a_front_matches_entry :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      count_q[v] != '0 |-> front_q[v] == entry_q[v][read_ptr_q[v]]);
+      count_q[v] != '0 |-> front[v] == entry_q[v][read_ptr_q[v]]);
+
+    a_front_dest_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      count_q[v] != '0 |-> front_dest[v] == dest_of(front[v].out_port, front[v].out_vc[1]));
+
+    a_nonempty_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) nonempty_q[v] == (count_q[v] != '0));
   end
 
   // A slot that holds a flit changes its age only on a pulse, and a written

@@ -41,6 +41,7 @@ module tmw_router
   logic         [NumPorts-1:0] port_dead;  // a killed router silences every port, the local one too
   vc_front_t    [NumPorts-1:0][NumVcs-1:0] front;
   vc_front_t    [NumPorts-1:0][NumVcs-1:0] front_chosen;  // output VC class chosen
+  logic         [NumPorts-1:0][NumVcs-1:0][NumPorts-1:0][NumVcs/2-1:0] front_dest;
   logic         [NumPorts-1:0][NumVcs-1:0] out_class;
   flit_bus_t    [NumPorts-1:0] xbar_in;
   flit_bus_t    [NumPorts-1:0] xbar_out;
@@ -148,8 +149,10 @@ module tmw_router
       .local_credit_o  (local_credit),
       .neighbor_dr_i   (neighbor_dr),
       .front_o         (front[p]),
+      .front_dest_o    (front_dest[p]),
       .grant_i         (in_grant[p]),
       .grant_vc_i      (in_grant_vc[p]),
+      .vc_grant_i      (vc_grant[p]),
       .out_class_i     (out_class[p]),
       .xbar_o          (xbar_in[p]),
       .cfg_o           (cfg),
@@ -210,6 +213,7 @@ module tmw_router
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .front_i     (front),
+    .dest_i      (front_dest),
     .has_credit_i(has_credit),
     .front_o     (front_chosen),
     .out_class_o (out_class),
@@ -221,6 +225,7 @@ module tmw_router
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .front_i         (front_chosen),
+    .dest_i          (front_dest),
     .has_credit_i    (alloc_credit),
     .out_dead_i      (alloc_dead),
     .cfg_pending_i   (cfg_pending),

@@ -5,6 +5,8 @@ module tmw_sw_alloc
   input logic                                 clk_i,
   input logic                                 rst_ni,
   input vc_front_t [NumPorts-1:0][NumVcs-1:0] front_i,
+  // [input][vc][output][message class], the port and out_vc[1] of each front, one-hot
+  input logic      [NumPorts-1:0][NumVcs-1:0][NumPorts-1:0][NumVcs/2-1:0] dest_i,
   input logic      [NumPorts-1:0][NumVcs-1:0] has_credit_i,    // [output][out vc]
   input logic      [NumPorts-1:0]             out_dead_i,
   input logic      [NumPorts-1:0]             cfg_pending_i,
@@ -41,18 +43,28 @@ module tmw_sw_alloc
   logic [NumPorts-1:0][NumVcs-1:0][  NumQos-1:0] level_onehot;
   logic [NumPorts-1:0][NumVcs-1:0]               aged_q;
 
+  // The class bit of the output VC comes late from the VC allocator, so the
+  // credit is looked up for both classes and the bit picks last.
+  localparam int unsigned MsgClasses = NumVcs / 2;
+
+  logic [NumPorts-1:0][NumVcs-1:0][MsgClasses-1:0] credit_by_class;
+
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) begin
-        credit_ok[p][v] = 1'b0;
+        credit_by_class[p][v] = '0;
         bypass_block[p][v] = 1'b0;
         for (int o = 0; o < NumPorts; o++) begin
-          dest_port[p][v][o] = front_i[p][v].out_port == port_e'(o);
-          if (dest_port[p][v][o]) begin
-            credit_ok[p][v] |= out_dead_i[o] || has_credit_i[o][front_i[p][v].out_vc];
-            bypass_block[p][v] |= cfg_pending_i[o];
+          dest_port[p][v][o] = |dest_i[p][v][o];
+          bypass_block[p][v] |= dest_port[p][v][o] && cfg_pending_i[o];
+          for (int m = 0; m < MsgClasses; m++) begin
+            for (int c = 0; c < MsgClasses; c++) begin
+              credit_by_class[p][v][c] |= dest_i[p][v][o][m]
+                  && (out_dead_i[o] || has_credit_i[o][2*m+c]);
+            end
           end
         end
+        credit_ok[p][v] = credit_by_class[p][v][front_i[p][v].out_vc[0]];
         request[p][v] = front_i[p][v].valid && vc_ready_i[p][v] && credit_ok[p][v]
             && !bypass_block[p][v];
         level[p][v] = aged_q[p][v] ? TopLevel : front_i[p][v].qos;
@@ -69,9 +81,9 @@ module tmw_sw_alloc
   logic [NumPorts-1:0][     VcW-1:0] pick_index;
   logic [NumPorts-1:0][  NumQos-1:0] pick_level;  // one-hot
   logic [NumPorts-1:0][NumPorts-1:0] pick_port;
-  logic [NumPorts-1:0][     VcW-1:0] pick_out_vc;
-  logic [NumPorts-1:0]               pick_taken;  // in_grant_o, apart for the pointers
 
+  // The pointers of an input arbiter have no user outside it.
+  /* verilator lint_off PINCONNECTEMPTY */
   for (genvar p = 0; p < NumPorts; p++) begin : g_input
     tmw_arbiter #(
       .NumReq(NumVcs)
@@ -80,23 +92,21 @@ module tmw_sw_alloc
       .rst_ni       (rst_ni),
       .req_i        (request[p]),
       .level_i      (level_onehot[p]),
-      .taken_i      (pick_taken[p]),
+      .taken_i      (in_grant_o[p]),
       .valid_o      (pick_valid[p]),
       .grant_o      (pick[p]),
       .grant_index_o(pick_index[p]),
-      .grant_level_o(pick_level[p])
+      .grant_level_o(pick_level[p]),
+      .prio_o       ()
     );
   end
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      pick_port[p]   = '0;
-      pick_out_vc[p] = '0;
+      pick_port[p] = '0;
       for (int v = 0; v < NumVcs; v++) begin
-        if (pick[p][v]) begin
-          pick_port[p] |= dest_port[p][v];
-          pick_out_vc[p] |= front_i[p][v].out_vc;
-        end
+        if (pick[p][v]) pick_port[p] |= dest_port[p][v];
       end
     end
   end
@@ -114,6 +124,8 @@ module tmw_sw_alloc
     end
   end
 
+  logic [NumPorts-1:0][NumQos-1:0][NumPorts-1:0] out_prio;  // [output][level][input]
+
   // The level of an output winner has no user.
   /* verilator lint_off PINCONNECTEMPTY */
   for (genvar o = 0; o < NumPorts; o++) begin : g_output
@@ -128,34 +140,79 @@ module tmw_sw_alloc
       .valid_o      (out_grant_o[o]),
       .grant_o      (out_win[o]),
       .grant_index_o(out_win_index[o]),
-      .grant_level_o()
+      .grant_level_o(),
+      .prio_o       (out_prio[o])
     );
   end
   /* verilator lint_on PINCONNECTEMPTY */
 
   // GRANTS
-  // The VC grants equal in_grant_o masked by the pick, and pick_taken equals
-  // in_grant_o, but both are formed from the output winners on their own. The
-  // VC ownership, age and pointer flops then sit on other nets than the grant
-  // into the input unit. All of them end the stage 2 loop, and one shared net
-  // was its slowest part in synthesis.
+  // The grants do not wait for the output arbiters, whose own grant only
+  // moves their pointers and sets the crossbar select. A picked VC wins its
+  // output unless another input picked a VC for the same output that goes
+  // first there, at a higher level or ahead of it at the same level. Which
+  // VC would block which follows from ports, levels and pointers, all flops,
+  // so only one AND-OR term over the picks is left in the stage 2 loop,
+  // instead of the level of each pick and the output arbitration behind it.
+  logic [NumPorts-1:0][NumQos-1:0][NumPorts-1:0][NumPorts-1:0] first;    // [o][a][p][j]
+  logic [NumPorts-1:0][NumVcs-1:0][NumQos-1:0]                above;    // levels above the VC's
+  logic [NumPorts-1:0][NumVcs-1:0][NumPorts-1:0]              first_at; // [p][v][j]
+  logic [NumPorts-1:0][NumVcs-1:0][NumPorts-1:0][NumVcs-1:0]  blocks;   // [p][v][j][w]
+  logic [NumPorts-1:0][NumVcs-1:0]                            blocked;
+
+  // Input j goes before input p at level a of output o
   always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      in_grant_o[p] = 1'b0;
-      for (int o = 0; o < NumPorts; o++) begin
-        in_grant_o[p] |= out_win[o][p];
-      end
-      in_grant_vc_o[p] = pick_index[p];
-      pick_taken[p] = 1'b0;
-      for (int o = 0; o < NumPorts; o++) begin
-        pick_taken[p] |= pick_port[p][o] && out_win[o][p];
-      end
-      for (int v = 0; v < NumVcs; v++) begin
-        vc_grant_o[p][v] = 1'b0;
-        for (int o = 0; o < NumPorts; o++) begin
-          vc_grant_o[p][v] |= pick[p][v] && dest_port[p][v][o] && out_win[o][p];
+    for (int o = 0; o < NumPorts; o++) begin
+      for (int a = 0; a < NumQos; a++) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          for (int j = 0; j < NumPorts; j++) begin
+            first[o][a][p][j] = (out_prio[o][a][j] != out_prio[o][a][p]) ? out_prio[o][a][j] : j < p;
+          end
         end
       end
+    end
+  end
+
+  // The same for the output and level of each VC of input p
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        for (int a = 0; a < NumQos; a++) begin
+          above[p][v][a] = 1'b0;
+          for (int b = 0; b < a; b++) above[p][v][a] |= level_onehot[p][v][b];
+        end
+        first_at[p][v] = '0;
+        for (int o = 0; o < NumPorts; o++) begin
+          for (int a = 0; a < NumQos; a++) begin
+            if (dest_port[p][v][o] && level_onehot[p][v][a]) first_at[p][v] |= first[o][a][p];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        for (int j = 0; j < NumPorts; j++) begin
+          for (int w = 0; w < NumVcs; w++) begin
+            blocks[p][v][j][w] = j != p && (dest_port[p][v] & dest_port[j][w]) != '0
+                && ((above[p][v] & level_onehot[j][w]) != '0
+                    || ((level_onehot[p][v] & level_onehot[j][w]) != '0 && first_at[p][v][j]));
+          end
+        end
+        blocked[p][v] = (blocks[p][v] & pick) != '0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        vc_grant_o[p][v] = pick[p][v] && !blocked[p][v];
+      end
+      in_grant_o[p] = vc_grant_o[p] != '0;
+      in_grant_vc_o[p] = pick_index[p];
     end
   end
 
@@ -163,7 +220,9 @@ module tmw_sw_alloc
     for (int o = 0; o < NumPorts; o++) begin
       out_grant_vc_o[o] = '0;
       for (int p = 0; p < NumPorts; p++) begin
-        if (out_win[o][p]) out_grant_vc_o[o] |= pick_out_vc[p];
+        for (int v = 0; v < NumVcs; v++) begin
+          if (vc_grant_o[p][v] && dest_port[p][v][o]) out_grant_vc_o[o] |= front_i[p][v].out_vc;
+        end
       end
     end
   end
@@ -218,6 +277,8 @@ module tmw_sw_alloc
 
     a_one_output :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(granted_by));
+    a_grant_as_arbiters :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) in_grant_o[p] == (granted_by != '0));
     a_grant_front :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_grant_o[p] |-> front_i[p][in_grant_vc_o[p]].valid

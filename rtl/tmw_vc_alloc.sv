@@ -5,6 +5,8 @@ module tmw_vc_alloc
   input  logic                                 clk_i,
   input  logic                                 rst_ni,
   input  vc_front_t [NumPorts-1:0][NumVcs-1:0] front_i,      // as the input units give them
+  // [input][vc][output][message class], the port and out_vc[1] of each front, one-hot
+  input  logic      [NumPorts-1:0][NumVcs-1:0][NumPorts-1:0][NumVcs/2-1:0] dest_i,
   input  logic      [NumPorts-1:0][NumVcs-1:0] has_credit_i, // [output][out vc]
   output vc_front_t [NumPorts-1:0][NumVcs-1:0] front_o,      // with the output VC chosen
   output logic      [NumPorts-1:0][NumVcs-1:0] out_class_o,  // [input][vc] class of front_o
@@ -111,14 +113,23 @@ module tmw_vc_alloc
 
   // READY
   // A head needs a free output VC, a body or tail flit needs the one its packet holds.
+  // The answer is formed for both classes from flops, and the class, which
+  // passes two selects of its own, picks last.
+  logic [NumPorts-1:0][NumVcs-1:0][MsgClasses-1:0] ready_by_class;
+
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) begin
-        if (front_i[p][v].head) begin
-          vc_ready_o[p][v] = (dest[p][v] & busy_q) == '0;
-        end else begin
-          vc_ready_o[p][v] = held_q[p][v];
+        for (int c = 0; c < MsgClasses; c++) begin
+          ready_by_class[p][v][c] = 1'b1;
+          for (int o = 0; o < NumPorts; o++) begin
+            for (int m = 0; m < MsgClasses; m++) begin
+              if (dest_i[p][v][o][m] && busy_q[o][2*m+c]) ready_by_class[p][v][c] = 1'b0;
+            end
+          end
+          if (!front_i[p][v].head) ready_by_class[p][v][c] = held_q[p][v];
         end
+        vc_ready_o[p][v] = ready_by_class[p][v][out_class_o[p][v]];
       end
     end
   end

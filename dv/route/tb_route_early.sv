@@ -134,6 +134,7 @@ module tb_route_early;
           .front_o         (front[t][p]),
           .grant_i         (grant[t][p]),
           .grant_vc_i      (grant_vc[t][p]),
+          .vc_grant_i      (grant[t][p] ? NumVcs'(1) << grant_vc[t][p] : '0),
           .out_class_i     (out_class[t][p]),
           .xbar_o          (xbar[t][p]),
           .cfg_o           (cfg),

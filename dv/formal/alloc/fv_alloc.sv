@@ -34,10 +34,26 @@ module fv_alloc
   vc_front_t [NumPorts-1:0][NumVcs-1:0] front_chosen;
   logic      [NumPorts-1:0][NumVcs-1:0] out_class;
 
+  // The input units give the port and message class of each front a second
+  // time, one-hot
+  logic [NumPorts-1:0][NumVcs-1:0][NumPorts-1:0][NumVcs/2-1:0] front_dest;
+
+  always_comb begin
+    front_dest = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        for (int o = 0; o < NumPorts; o++) begin
+          if (front_i[p][v].out_port == port_e'(o)) front_dest[p][v][o][front_i[p][v].out_vc[1]] = 1'b1;
+        end
+      end
+    end
+  end
+
   tmw_vc_alloc u_vc_alloc (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .front_i     (front_i),
+    .dest_i      (front_dest),
     .has_credit_i(has_credit_i),
     .front_o     (front_chosen),
     .out_class_o (out_class),
@@ -49,6 +65,7 @@ module fv_alloc
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .front_i         (front_chosen),
+    .dest_i          (front_dest),
     .has_credit_i    (has_credit_i),
     .out_dead_i      (out_dead_i),
     .cfg_pending_i   (cfg_pending_i),
