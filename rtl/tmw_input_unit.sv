@@ -309,7 +309,6 @@ module tmw_input_unit
   } head_route_t;
 
   port_e                      here_port;
-  logic                       class_turn;  // the turn alone asks for class 1
   logic                       request;
   logic                       pair_parity;
   head_route_t [NumAlgs-1:0]  alg_route;
@@ -326,19 +325,13 @@ module tmw_input_unit
   assign pair_parity = ^{in_header.src, in_header.dst};
 
   assign here_port = in_ctrl.unreachable ? PortL : in_ctrl.out_port;
-  assign class_turn = class_after(in_vc[0], Port, here_port);
 
   for (genvar a = 0; a < NumAlgs; a++) begin : g_alg
     port_e        [NumDirs-1:0] ahead_port;
     route_state_t [NumDirs-1:0] ahead_state;
     logic         [NumDirs-1:0] ahead_unreachable;
     logic         [NumDirs-1:0] ahead_early;
-    port_e                      next_port;
-    route_state_t               next_state;
-    logic                       next_unreachable;
-    logic                       next_early;
-    logic                       head_class;
-    logic                       class_east;
+    head_route_t  [NumDirs-1:0] dir_route;  // a head that leaves in direction d
 
     for (genvar d = 0; d < NumDirs; d++) begin : g_ahead
       // No head leaves by its own input port or toward the mesh edge
@@ -379,38 +372,37 @@ module tmw_input_unit
       end
     end
 
+    // A packet that leaves in class 1 must never move east at the next router.
+    // No path of the routing function asks for it, so only a header outside
+    // every path gets here, and it is ejected there as unreachable. The class
+    // and this check are formed for every direction, so that the head's
+    // output port, which arrives late on the local port, picks last.
     always_comb begin
-      next_port = PortL;
-      next_state = '0;
-      next_unreachable = 1'b1;
-      next_early = 1'b0;
       for (int d = 0; d < NumDirs; d++) begin
-        if (here_port == port_e'(d)) begin
-          next_port = ahead_port[d];
-          next_state = ahead_state[d];
-          next_unreachable = ahead_unreachable[d];
-          next_early = ahead_early[d];
+        logic head_class;
+        head_class = class_after(in_vc[0], Port, port_e'(d))
+            || (request && ahead_early[d] && pair_parity);
+        dir_route[d] = '0;
+        dir_route[d].out_port = PortL;
+        dir_route[d].unreachable = 1'b1;
+        dir_route[d].out_class = head_class;
+        dir_route[d].early = ahead_early[d] && !head_class && !request;
+        if (!(head_class && ahead_port[d] == PortE)) begin
+          dir_route[d].out_port = ahead_port[d];
+          dir_route[d].unreachable = ahead_unreachable[d];
+          dir_route[d].route_state = ahead_state[d];
         end
       end
     end
 
-    // A packet that leaves in class 1 must never move east at the next router.
-    // No path of the routing function asks for it, so only a header outside
-    // every path gets here, and it is ejected there as unreachable.
-    assign head_class = class_turn || (request && next_early && pair_parity);
-    assign class_east = head_class && next_port == PortE;
-
+    // A head that leaves by the local port needs no lookahead
     always_comb begin
       alg_route[a] = '0;
       alg_route[a].out_port = PortL;
-      alg_route[a].out_class = head_class;
-      alg_route[a].early = next_early && !head_class && !request;
-      if (in_ctrl.unreachable || class_east) begin
-        alg_route[a].unreachable = 1'b1;
-      end else if (here_port != PortL) begin
-        alg_route[a].out_port = next_port;
-        alg_route[a].unreachable = next_unreachable;
-        alg_route[a].route_state = next_state;
+      alg_route[a].unreachable = here_port != PortL || in_ctrl.unreachable;
+      alg_route[a].out_class = in_vc[0];
+      for (int d = 0; d < NumDirs; d++) begin
+        if (here_port == port_e'(d)) alg_route[a] = dir_route[d];
       end
     end
   end
@@ -537,12 +529,23 @@ module tmw_input_unit
     end
   end
 
+  // Write ports of the control RAM and the entry fields, and the flit RAM's enable
+  logic          flit_write;
+  logic          ctrl_write;
+  buf_addr_t     ctrl_write_addr;
+  ctrl_t         ctrl_write_data;
+  ctrl_t         ram_ctrl;
+  logic          entry_write;
+  logic [VcW-1:0] entry_write_vc;
+  ptr_t          entry_write_ptr;
+  front_fields_t entry_write_fields;
+
   tmw_ram_1r1w #(
     .Depth(BufDepth),
     .Width(FlitW)
   ) u_flit_ram (
     .clk_i       (clk_i),
-    .write_i     (write_valid),
+    .write_i     (flit_write),
     .write_addr_i(write_addr),
     .write_data_i(write_flit),
     .read_i      (read_enable),
@@ -555,12 +558,12 @@ module tmw_input_unit
     .Width(CtrlBusW)
   ) u_ctrl_ram (
     .clk_i       (clk_i),
-    .write_i     (write_valid),
-    .write_addr_i(write_addr),
-    .write_data_i(write_ctrl),
+    .write_i     (ctrl_write),
+    .write_addr_i(ctrl_write_addr),
+    .write_data_i(ctrl_write_data),
     .read_i      (read_enable),
     .read_addr_i (read_addr),
-    .read_data_o (read_ctrl)
+    .read_data_o (ram_ctrl)
   );
 
   // SLOT AGES
@@ -839,9 +842,86 @@ module tmw_input_unit
       };
   assign written_dest = dest_of(write_port, write_out_vc[1]);
 
+  // LATE WRITE
+  // The tile's flit arrives late in the cycle. Its accept decision would
+  // drive the enables of all control and field entries, and the lookahead
+  // route of a head their data pins. The local port therefore writes both
+  // one cycle late, from registers, and until then a read of the entry takes
+  // the registered word. The entry behind a front is compared with the
+  // pending write, and the control word of a pop takes a flag that the
+  // grant's VC index picks from flops, like the old flag. The flit RAM is
+  // written at once whenever a flit is offered and its VC has room, so its
+  // enables wait for no check. A flit that is refused after all leaves its
+  // word in a free entry.
+  logic          [NumVcs-1:0] behind_pending;  // the pending entry is the one behind the front
+  logic          [NumVcs-1:0] front_pending;   // the pending entry is the front
+  front_fields_t              pend_fields;
+
+  if (LinkPort) begin : g_write_direct
+    assign flit_write = write_valid;
+    assign ctrl_write = write_valid;
+    assign ctrl_write_addr = write_addr;
+    assign ctrl_write_data = write_ctrl;
+    assign entry_write = write_valid;
+    assign entry_write_vc = write_vc;
+    assign entry_write_ptr = write_ptr_q[write_vc];
+    assign entry_write_fields = written;
+    assign behind_pending = '0;
+    assign front_pending = '0;
+    assign pend_fields = '0;
+    assign read_ctrl = ram_ctrl;
+  end else begin : g_write_late
+    logic              pend_valid_q;
+    logic [VcW-1:0]    pend_vc_q;
+    ptr_t              pend_ptr_q;
+    buf_addr_t         pend_addr_q;
+    ctrl_t             pend_ctrl_q;
+    front_fields_t     pend_fields_q;
+    logic              pop_pend_q;
+    ctrl_t             pop_pend_ctrl_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pend_valid_q <= 1'b0;
+        pop_pend_q   <= 1'b0;
+      end else begin
+        pend_valid_q <= write_valid;
+        pop_pend_q   <= front_pending[grant_vc_i];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      pend_vc_q       <= write_vc;
+      pend_ptr_q      <= write_ptr_q[write_vc];
+      pend_addr_q     <= write_addr;
+      pend_ctrl_q     <= write_ctrl;
+      pend_fields_q   <= written;
+      pop_pend_ctrl_q <= pend_ctrl_q;
+    end
+
+    always_comb begin
+      for (int v = 0; v < NumVcs; v++) begin
+        front_pending[v] = pend_valid_q && pend_vc_q == VcW'(v) && pend_ptr_q == read_ptr_q[v];
+        behind_pending[v] = pend_valid_q && pend_vc_q == VcW'(v)
+            && pend_ptr_q == ptr_next(read_ptr_q[v]);
+      end
+    end
+
+    assign flit_write = dead_i ? synth_valid : in_ctrl.valid && !in_full;
+    assign ctrl_write = pend_valid_q;
+    assign ctrl_write_addr = pend_addr_q;
+    assign ctrl_write_data = pend_ctrl_q;
+    assign entry_write = pend_valid_q;
+    assign entry_write_vc = pend_vc_q;
+    assign entry_write_ptr = pend_ptr_q;
+    assign entry_write_fields = pend_fields_q;
+    assign pend_fields = pend_fields_q;
+    assign read_ctrl = pop_pend_q ? pop_pend_ctrl_q : ram_ctrl;
+  end
+
   // Entry fields are only read where count_q says an entry is valid
   always_ff @(posedge clk_i) begin
-    if (write_valid) entry_q[write_vc][write_ptr_q[write_vc]] <= written;
+    if (entry_write) entry_q[entry_write_vc][entry_write_ptr] <= entry_write_fields;
   end
 
   // A compare per entry keeps the pointer from indexing past the VC
@@ -851,6 +931,7 @@ module tmw_input_unit
       for (int e = 1; e < VcDepth; e++) begin
         if (ptr_next(read_ptr_q[v]) == ptr_t'(e)) behind[v] = entry_q[v][e];
       end
+      if (behind_pending[v]) behind[v] = pend_fields;
     end
   end
 
@@ -952,7 +1033,7 @@ module tmw_input_unit
   for (genvar v = 0; v < NumVcs; v++) begin : g_front_checks
     a_front_matches_entry :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      count_q[v] != '0 |-> front[v] == entry_q[v][read_ptr_q[v]]);
+      count_q[v] != '0 |-> front[v] == (front_pending[v] ? pend_fields : entry_q[v][read_ptr_q[v]]));
 
     a_front_dest_matches :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
