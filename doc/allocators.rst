@@ -51,8 +51,9 @@ no requester ahead of it does. In the input stage the order comes from flops
 alone (pointers, age flags and the levels of the fronts), so the grant is one
 AND-OR term behind the requests. The output stage orders by the level of each
 input's pick, a one-hot vector that the input stage forms from its requests
-without waiting for its round robin. The round robin of one level is not
-disturbed by grants at other levels.
+without waiting for its round robin, and its grant is formed from flops and
+the picks (section Grants). The round robin of one level is not disturbed by
+grants at other levels.
 
 Ownership is two sets of flops: one bit per output VC (owned) and one bit per
 input VC (its packet owns an output VC). A granted head sets both and a
@@ -71,6 +72,35 @@ next cycle, and the output unit sends the config flit in that slot.
 
 ``xbar_sel_valid_o`` and ``xbar_sel_o`` are flops that hold ``out_grant_o``
 and the index of the winning input port, for the crossbar in stage 3.
+
+Grants
+------
+
+The switch allocator forms the grants back to the inputs without waiting
+for the output arbiters. A picked input VC wins its output unless another
+input picked a VC for the same output that goes first there, at a higher
+level or ahead of it at the same level in the order of the output's
+pointer. Whether one input VC would block another follows from flops alone:
+the output port of each front, which the input units give one-hot
+(``dest_i``), the levels (QoS field and age flag) and the pointers of the
+output arbiters. After the picks each VC grant is therefore one AND-OR
+term, and the level of each pick and the output arbitration are off the
+stage 2 loop. The output arbiters still run on the picks. Their grant moves
+their pointers and sets the crossbar select, and it equals the grant to the
+inputs (``a_grant_as_arbiters``).
+
+The VC allocator and the credit lookup read ``dest_i`` as well, which holds
+the message class beside the port. Both form their answer for the two
+classes of the message class, and the class of the front, which passes two
+selects of its own (section Class choice), picks last.
+
+On commit ``cd22a7b`` the pair of ``tmw_vc_alloc`` and ``tmw_sw_alloc`` was
+proved equal to the pair of commit ``97f7bb9`` by a SymbiYosys miter kept
+outside the repository. With both pairs on the same inputs from reset and
+``dest_i`` decoded from the fronts, k-induction of depth 4 proved the same
+outputs and the same ownership, class, age and pointer flops in every
+cycle. The miter failed at its second step on a copy whose credit lookup
+swapped the two classes.
 
 Class choice
 ------------

@@ -123,20 +123,41 @@ RAM (the 19-bit outgoing control word), both ``tmw_ram_1r1w`` and below the
   being swallowed,
 * the route of the packet being written (output port, output VC, QoS), which
   its body flits copy,
-* the front register: head, tail, synthesized-tail flag, output port, output
-  VC, early flag and QoS of the oldest entry.
+* the front: head, tail, synthesized-tail flag, output port, output VC,
+  early flag and QoS of the oldest entry, and its output port and message
+  class once more as one bit per pair (``front_dest_o``),
+* a flag that the count is not zero, which is the front's valid bit.
 
-The same fields are kept for every entry. The front register is loaded from
-the entry behind the front when a VC is popped, or from the flit being
-written when the VC held one flit or none. The allocators thus start from
-flops. The next front is prepared for a pop of the VC and for no pop, and the
-VC index of the grant, which leaves the input arbiter, picks between them
-before the grant flag, which leaves the output arbiters. The grant flag
-drives only the last select of every front field. The RAM read address in stage 2 is the read pointer of the VC that the
-input's switch arbiter picked, and the data is there in stage 3. The read
-registers load in every cycle in which the port holds a flit, so the late
-grant drives no read enable. Their word is used only in the cycle after a
-grant.
+The same fields are kept for every entry. The next front is one of three
+words: the entry behind the front (the VC is popped and holds more flits),
+the flit being written (the VC is empty, or holds one flit and is popped),
+or the front itself. The three words are registered as they are, and so is
+the choice between them, which is made after the flops. The allocators thus
+start from flops and one select. The grant and the accept decision only
+load the two choice flops of each VC, so neither drives a select of every
+front field. The allocators read the one-hot port and message class instead
+of decoding ``out_port`` and ``out_vc``.
+
+The switch allocator gives the grant both as a flag with the VC index
+(``grant_i``, ``grant_vc_i``) and as one bit per VC (``vc_grant_i``). The
+bits drive the per-VC state (front choice, count, pointers), the flag the
+credit word and the owed credits. The RAM read address in stage 2 is the
+read pointer of the VC that the input's switch arbiter picked, and the data
+is there in stage 3. The read registers load in every cycle in which the
+port holds a flit, so the late grant drives no read enable. Their word is
+used only in the cycle after a grant.
+
+The local port writes the control RAM and the entry fields one cycle late,
+from registers, because the tile's flit arrives late in the cycle. Until
+that write, a read of the entry takes the registered word. The entry behind
+a front is compared with the pending write directly. For the control word
+of a pop the same compare is registered for the granted VC, which the
+grant's VC index picks from flops, and in stage 3 the registered word
+replaces the RAM's. The flit RAM of the local port is written in the cycle
+of the flit, whenever a flit is offered and its VC has room, so its write
+enables wait for none of the arrival checks. A flit that the checks refuse
+leaves its word in a free entry, which no read uses. None of this adds a
+cycle. The link ports write all three in the cycle of the flit.
 
 The write side selects its word (received flit or synthesized tail) and VC
 with the dead flag, which is a register. A dead port takes no flit and a
@@ -188,13 +209,13 @@ may leave in class 1 never carries E as its lookahead
 Each input unit holds two route units per direction a head can leave by (not
 its own input port, not toward the mesh edge), one for each algorithm, each
 with that neighbour's coordinates and its algorithm as constants and the
-neighbour's mirrored domain registers. The early flag is formed the same way.
-For each algorithm the head's output port picks one result, and the class and
-routing fields follow from it. The algorithm bit of the head then picks one
-of the two sets. The route function is the longest logic of stage 1, and
-this keeps both the port selection and the algorithm off its inputs. On the
-local port the algorithm bit arrives late with the tile's flit, and it only
-steers the last select.
+neighbour's mirrored domain registers. The early flag is formed the same way,
+and so are the class of the head and the east check above, for every
+direction. For each algorithm the head's output port then picks one set of
+class and routing fields, and the algorithm bit of the head picks between
+the two. The route function is the longest logic of stage 1, and this keeps
+the port selection and the algorithm off its inputs. On the local port both
+arrive late with the tile's flit, and they only steer the last selects.
 
 Slot ages
 ~~~~~~~~~
@@ -472,82 +493,61 @@ carry no SECDED code.
 Timing
 ------
 
-``make synth TOP=tmw_router SYNTH_THREADS=2`` (ASAP7 RVT, slow corner,
-2604 ps clock, port delays of 40% of the period) reports a worst slack of
-+94.7 ps on commit ``e0c5a58`` for tile 0, on the stage 2 loop described
-below, from a VC front register of one input through both allocators into
-the front register of another. Built for each of the sixteen tiles, the
-router misses by 54.2 ps at tile 7 and meets at the others, and ``make synth
-TOP=tmw_mesh`` misses by 33.0 ps for the sixteen routers, both on loops of
-the same kind. The
-figures, the RTL variants tried and their results are in the Physical design
-note (Router synthesis, 4x4 mesh synthesis). They come from synthesis alone,
-before placement and routing.
+With the release constraints (``syn/tmw_noc.sdc``: 2604 ps clock, 50 ps
+setup uncertainty, port delays of 40% of the period, timed release of
+``rst_ni``) synthesis reports, on commit ``cd22a7b``:
 
-With the early switch the same run reports +72.4 ps for tile 0 on commit
-``490a732``, against +94.7 ps on ``d1af724`` just before it, again on the
-stage 2 loop, from a front register of one input into an ownership flop of
-the VC allocator. The class a front shows adds one select of flops in front
-of the allocators (allocator note, "Class choice").
+===========================================================  ===========  ==============================================
+Make target                                                  Worst slack  Worst path
+===========================================================  ===========  ==============================================
+``make synth TOP=tmw_mesh SYNTH_THREADS=2``                  +124.6 ps    router (2,2), west input, flit input register
+                                                                          through SECDED decode and lookahead route into
+                                                                          the control RAM (stage 1)
+``make synth TOP=tmw_router SYNTH_PARAMS="Tile=5"``          +230.1 ps    front choice of the local input through both
+                                                                          allocators to an empty flag of ``status_o``
+``make synth TOP=tmw_router SYNTH_PARAMS="Tile=0"``          +197.8 ps    front choice of the north input through both
+                                                                          allocators to an empty flag of ``status_o``
+===========================================================  ===========  ==============================================
 
-With the order-form arbiter and the separate grant nets of the allocators
-(commit ``7d8fb5a``, early switch included), tiles 2, 4 and 5 miss by 12.4,
-58.0 and 22.2 ps and the mesh by 127.0 ps, each on the local input path: the
-algorithm bit of the local flit drives the lookahead route and the early flag
-into the control buffer. Before the early switch the same allocator changes
-met at every tile and in the mesh (commit ``d7c6020``). The Physical design
-note gives each figure.
+The worst stage 2 path of the mesh run has +134.8 ps, from the front choice
+of the north input of router (1,2) through both allocators into a credit
+counter of an output unit. These figures come from synthesis alone, before placement
+and routing, and they move by 50 to 150 ps between runs of nearly equal RTL
+on paths that no change touched.
 
-The input unit now forms the lookahead route and the early flag for both
-algorithms and lets the algorithm bit select last (see Output VC and class),
-and the grant flag drives only the last select of each front field (see
-Buffers). On commit ``6218ea4``, which also holds the frozen class choice of
-the VC allocator, all sixteen tiles meet, the worst being tile 4 at
-+10.1 ps on the stage 2 loop, and the mesh meets by 25.6 ps on a local input
-path from a destination bit of the local flit. The Physical design note
-gives each figure and those of the commits between.
+Stage 2 is a loop. It runs from the VC fronts through both allocators to
+the grant, and from the grant into the input units (front choice, count,
+pointers, owed credits, credit word), the VC allocator's ownership flops,
+the age counters, the arbiter pointers and the output units' credit
+counters. Its parts are kept short as follows.
+
+* The fronts come from flops through one select, and their port and
+  message class come one-hot (see Buffers), so neither a read-pointer mux
+  nor a port decode with a wide fan-out starts the loop.
+* The VC allocator and the credit lookup of the switch allocator form their
+  answer for both classes of the output VC, and the class, which passes two
+  selects of its own, picks last.
+* The grants back to the inputs come from the input arbiters' picks and
+  blocking terms that follow from flops (allocator note, "Grants"), not
+  from the output arbiters.
+* The grant loads two choice flops for each VC of the input unit, not a
+  select of every front field.
+
+The local input has 40% of the period as input delay in the router and mesh
+runs, and its stage 1 path is kept short as follows.
+
+* One route unit per direction and algorithm runs in parallel. The class
+  rule and the east check of the early switch are formed for each
+  direction too (see Output VC and class), so the output port and the
+  algorithm bit of the flit select last.
+* The control word and the entry fields are written one cycle late, and the
+  flit RAM enables wait for no arrival check (see Buffers).
+* The word and VC selects of the buffer write take the dead flag instead of
+  the accept decision (see Buffers).
 
 The dead flags of the five ports come from one flop per port in the fault
 manager (see Dead ports). With one router-dead register driving all five
-ports, every one of the worst paths of the router started there, and the
-router missed by 15.5 ps.
-
-The mesh used to miss by 116.6 ps on a path from the local input, which the
-constraints give 40% of the period as input delay, into the write enables of
-the flit RAM. Two changes removed it. The word and VC selects of the buffer
-write take the dead flag instead of the accept decision (see Buffers), which
-took the accept decision off some 160 data multiplexers, and the RAM read
-registers no longer wait for the grant. With the first change alone the
-mesh missed by 97.6 ps in stage 2, where the grant drove the enables of the
-179 read data flops of every port. Neither change adds a cycle, so the
-source router still costs three cycles and the credit loop six.
-
-Stage 2 is the stage with the least margin. Its loop runs from the VC front
-registers (or the per-port dead flags) through the switch and VC allocators to the
-grant, and from the grant into the input unit's front, count and owed-credit
-registers and the enables of the RAM read registers. On an earlier commit,
-the same target run with a copy of the constraints whose port delays are zero (``SYNTH_SDC`` pointed
-at that copy, outside the repository) puts more weight on internal paths and
-misses by 16.6 ps, from the fault manager's router-dead flag through both
-allocators to a flit RAM read register. The synthesis results move by up to
-about 280 ps between small RTL changes, so we treat stage 2 as the stage to
-watch in layout. Within it the input unit keeps its own part short:
-
-* the fronts the allocators read are registers, so the read-pointer mux is
-  off the loop (before this change the loop started at the read pointers and
-  was the worst path of the standard run, at +96.5 ps);
-* the next front, count and owed-credit values are prepared for each grant
-  outcome, and the grant only picks one of them;
-* one route unit per direction takes the output-port mux off the front of
-  the lookahead route in stage 1 (before this change the local input path
-  through the route unit was the worst path, at +8.0 ps).
-* one route unit per direction and algorithm takes the algorithm bit off
-  the front of the lookahead route and the early flag, and leaves it one
-  select at the end of stage 1 (before this change the local input path from
-  that bit was the worst path of tiles 2, 4 and 5 and of the mesh, all
-  misses);
-* the VC index of the grant picks the next front first and the grant flag
-  last, so the grant flag meets one select in every front field.
+ports, every one of the worst paths of the router started there.
 
 Verification
 ------------
@@ -584,13 +584,25 @@ protocol error on the link, a restore and revival, a killed router, the
 local port's dead handling, and contention for a config bypass slot. The
 full router testbench and the mesh tests cover the specification as a whole.
 
+On commit ``cd22a7b``, ``tmw_input_unit`` was proved equal to that of commit
+``97f7bb9`` by a SymbiYosys miter kept outside the repository, for the north
+and local ports of tile 5, the east and local ports of tile 0, the west port
+of tile 15 and the south port of tile 10. With both copies on the same
+inputs from reset and only valid fronts granted, k-induction of depth 4
+proved the same outputs, VC state and fronts in every cycle, the same
+crossbar word in every cycle after a grant, and the same word in every
+valid entry of the flit RAM, the control RAM and the entry fields, where
+the pending word of the local port counts as written. A bounded run of the
+local port failed at step 4 on a copy that ignores the pending control
+word.
+
 Known limits
 ------------
 
 * While credits are owed after a swallowed packet, the credit of a granted
   flit can be deferred, which slows that port below one flit a cycle until
   the owed credits are paid.
-* Stage 2 has little timing margin (see Timing), and a shorter allocator
-  path would help.
+* The timing figures come from synthesis alone (see Timing). Layout has not
+  been run on this RTL.
 * The RAM read registers load in every cycle in which the port holds a
   flit, which costs switching power on a busy port.
