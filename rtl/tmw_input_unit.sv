@@ -15,8 +15,10 @@ module tmw_input_unit
   output logic      [ NumVcs-1:0] local_credit_o,
   input  dr_set_t   [NumDirs-1:0] neighbor_dr_i,
   output vc_front_t [ NumVcs-1:0] front_o,
+  output logic      [ NumVcs-1:0][NumPorts-1:0][NumVcs/2-1:0] front_dest_o,  // port and message class
   input  logic                    grant_i,
   input  logic      [    VcW-1:0] grant_vc_i,
+  input  logic      [ NumVcs-1:0] vc_grant_i,   // grant_i and grant_vc_i as one bit a VC
   input  logic      [ NumVcs-1:0] out_class_i,  // class of the output VC each front takes
   output flit_bus_t               xbar_o,
   output cfg_msg_t                cfg_o,
@@ -41,6 +43,7 @@ module tmw_input_unit
   typedef logic [PtrW-1:0] ptr_t;
   typedef logic [CreditW-1:0] count_t;
   typedef logic [BufAddrW-1:0] buf_addr_t;
+  typedef logic [NumPorts-1:0][NumVcs/2-1:0] dest_t;
 
   typedef struct packed {
     logic            head;
@@ -76,6 +79,15 @@ module tmw_input_unit
 
   function automatic ptr_t ptr_next(ptr_t ptr);
     return (ptr == ptr_t'(VcDepth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  function automatic dest_t dest_of(port_e port, logic message_class);
+    dest_t dest;
+    dest = '0;
+    for (int o = 0; o < NumPorts; o++) begin
+      if (port == port_e'(o)) dest[o][message_class] = 1'b1;
+    end
+    return dest;
   endfunction
 
   function automatic logic is_data_type(flit_type_e ftype);
@@ -246,7 +258,9 @@ module tmw_input_unit
   port_e         [NumVcs-1:0]              packet_port_q;  // route of the packet being written
   logic          [NumVcs-1:0][   VcW-1:0]  packet_vc_q;
   logic          [NumVcs-1:0][  QosW-1:0]  packet_qos_q;
-  front_fields_t [NumVcs-1:0]              front_q;        // fields of the front entry
+  front_fields_t [NumVcs-1:0]              front;          // fields of the front entry
+  dest_t         [NumVcs-1:0]              front_dest;     // its port and message class, one-hot
+  logic          [NumVcs-1:0]              nonempty_q;     // count_q is not zero
   front_fields_t [NumVcs-1:0][VcDepth-1:0] entry_q;        // the same fields of every entry
 
   // ARRIVAL CHECKS
@@ -295,7 +309,6 @@ module tmw_input_unit
   } head_route_t;
 
   port_e                      here_port;
-  logic                       class_turn;  // the turn alone asks for class 1
   logic                       request;
   logic                       pair_parity;
   head_route_t [NumAlgs-1:0]  alg_route;
@@ -312,19 +325,13 @@ module tmw_input_unit
   assign pair_parity = ^{in_header.src, in_header.dst};
 
   assign here_port = in_ctrl.unreachable ? PortL : in_ctrl.out_port;
-  assign class_turn = class_after(in_vc[0], Port, here_port);
 
   for (genvar a = 0; a < NumAlgs; a++) begin : g_alg
     port_e        [NumDirs-1:0] ahead_port;
     route_state_t [NumDirs-1:0] ahead_state;
     logic         [NumDirs-1:0] ahead_unreachable;
     logic         [NumDirs-1:0] ahead_early;
-    port_e                      next_port;
-    route_state_t               next_state;
-    logic                       next_unreachable;
-    logic                       next_early;
-    logic                       head_class;
-    logic                       class_east;
+    head_route_t  [NumDirs-1:0] dir_route;  // a head that leaves in direction d
 
     for (genvar d = 0; d < NumDirs; d++) begin : g_ahead
       // No head leaves by its own input port or toward the mesh edge
@@ -365,38 +372,37 @@ module tmw_input_unit
       end
     end
 
+    // A packet that leaves in class 1 must never move east at the next router.
+    // No path of the routing function asks for it, so only a header outside
+    // every path gets here, and it is ejected there as unreachable. The class
+    // and this check are formed for every direction, so that the head's
+    // output port, which arrives late on the local port, picks last.
     always_comb begin
-      next_port = PortL;
-      next_state = '0;
-      next_unreachable = 1'b1;
-      next_early = 1'b0;
       for (int d = 0; d < NumDirs; d++) begin
-        if (here_port == port_e'(d)) begin
-          next_port = ahead_port[d];
-          next_state = ahead_state[d];
-          next_unreachable = ahead_unreachable[d];
-          next_early = ahead_early[d];
+        logic head_class;
+        head_class = class_after(in_vc[0], Port, port_e'(d))
+            || (request && ahead_early[d] && pair_parity);
+        dir_route[d] = '0;
+        dir_route[d].out_port = PortL;
+        dir_route[d].unreachable = 1'b1;
+        dir_route[d].out_class = head_class;
+        dir_route[d].early = ahead_early[d] && !head_class && !request;
+        if (!(head_class && ahead_port[d] == PortE)) begin
+          dir_route[d].out_port = ahead_port[d];
+          dir_route[d].unreachable = ahead_unreachable[d];
+          dir_route[d].route_state = ahead_state[d];
         end
       end
     end
 
-    // A packet that leaves in class 1 must never move east at the next router.
-    // No path of the routing function asks for it, so only a header outside
-    // every path gets here, and it is ejected there as unreachable.
-    assign head_class = class_turn || (request && next_early && pair_parity);
-    assign class_east = head_class && next_port == PortE;
-
+    // A head that leaves by the local port needs no lookahead
     always_comb begin
       alg_route[a] = '0;
       alg_route[a].out_port = PortL;
-      alg_route[a].out_class = head_class;
-      alg_route[a].early = next_early && !head_class && !request;
-      if (in_ctrl.unreachable || class_east) begin
-        alg_route[a].unreachable = 1'b1;
-      end else if (here_port != PortL) begin
-        alg_route[a].out_port = next_port;
-        alg_route[a].unreachable = next_unreachable;
-        alg_route[a].route_state = next_state;
+      alg_route[a].unreachable = here_port != PortL || in_ctrl.unreachable;
+      alg_route[a].out_class = in_vc[0];
+      for (int d = 0; d < NumDirs; d++) begin
+        if (here_port == port_e'(d)) alg_route[a] = dir_route[d];
       end
     end
   end
@@ -523,12 +529,23 @@ module tmw_input_unit
     end
   end
 
+  // Write ports of the control RAM and the entry fields, and the flit RAM's enable
+  logic          flit_write;
+  logic          ctrl_write;
+  buf_addr_t     ctrl_write_addr;
+  ctrl_t         ctrl_write_data;
+  ctrl_t         ram_ctrl;
+  logic          entry_write;
+  logic [VcW-1:0] entry_write_vc;
+  ptr_t          entry_write_ptr;
+  front_fields_t entry_write_fields;
+
   tmw_ram_1r1w #(
     .Depth(BufDepth),
     .Width(FlitW)
   ) u_flit_ram (
     .clk_i       (clk_i),
-    .write_i     (write_valid),
+    .write_i     (flit_write),
     .write_addr_i(write_addr),
     .write_data_i(write_flit),
     .read_i      (read_enable),
@@ -541,12 +558,12 @@ module tmw_input_unit
     .Width(CtrlBusW)
   ) u_ctrl_ram (
     .clk_i       (clk_i),
-    .write_i     (write_valid),
-    .write_addr_i(write_addr),
-    .write_data_i(write_ctrl),
+    .write_i     (ctrl_write),
+    .write_addr_i(ctrl_write_addr),
+    .write_data_i(ctrl_write_data),
     .read_i      (read_enable),
     .read_addr_i (read_addr),
-    .read_data_o (read_ctrl)
+    .read_data_o (ram_ctrl)
   );
 
   // SLOT AGES
@@ -582,7 +599,7 @@ module tmw_input_unit
     for (int v = 0; v < NumVcs; v++) begin
       front_old[v] = 1'b0;
       for (int e = 0; e < VcDepth; e++) begin
-        if (read_ptr_q[v] == ptr_t'(e)) front_old[v] = front_q[v].head && age_q[v][e][1];
+        if (read_ptr_q[v] == ptr_t'(e)) front_old[v] = front[v].head && age_q[v][e][1];
       end
     end
   end
@@ -697,7 +714,9 @@ module tmw_input_unit
         local_credit_q <= '0;
       end else begin
         local_credit_q <= '0;
-        if (grant_i && !front_q[grant_vc_i].synth) local_credit_q[grant_vc_i] <= 1'b1;
+        for (int v = 0; v < NumVcs; v++) begin
+          if (vc_grant_i[v] && !front[v].synth) local_credit_q[v] <= 1'b1;
+        end
       end
     end
 
@@ -728,7 +747,7 @@ module tmw_input_unit
     for (int v = 0; v < NumVcs; v++) begin
       logic first_owed;
       push[v] = write_valid && write_vc == VcW'(v);
-      pop[v] = grant_i && grant_vc_i == VcW'(v);
+      pop[v] = vc_grant_i[v];
       swallowed[v] = in_swallow && in_vc == VcW'(v);
       count_push[v] = count_q[v] + count_t'(push[v]);
       owed_swallow[v] = owed_q[v] + count_t'(swallowed[v]);
@@ -743,6 +762,7 @@ module tmw_input_unit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q       <= '0;
+      nonempty_q    <= '0;
       owed_q        <= '0;
       read_ptr_q    <= '0;
       write_ptr_q   <= '0;
@@ -754,11 +774,12 @@ module tmw_input_unit
     end else begin
       for (int v = 0; v < NumVcs; v++) begin
         count_q[v] <= pop[v] ? count_push[v] - 1'b1 : count_push[v];
+        nonempty_q[v] <= pop[v] ? count_push[v] > count_t'(1) : count_push[v] != '0;
         if (dead_i) begin
           owed_q[v] <= '0;
         end else if (!grant_credit) begin
           owed_q[v] <= owed_no_grant[v];
-        end else if (grant_vc_i == VcW'(v)) begin
+        end else if (pop[v]) begin
           owed_q[v] <= owed_grant_here[v];
         end else begin
           owed_q[v] <= owed_grant_other[v];
@@ -784,12 +805,31 @@ module tmw_input_unit
   end
 
   // FRONTS
-  // The fields of each VC's front entry sit in their own register, so the
-  // allocators start from flops and not from a mux behind the read pointer.
-  // A pop loads the entry behind the front, or the flit written in the same
-  // cycle when the VC held one flit.
+  // The fields of each VC's front entry come from flops, so the allocators do
+  // not start from a mux behind the read pointer. The output port and message
+  // class are kept a second time, one-hot, which the allocators read in place
+  // of a decode with a wide fan-out.
+  //
+  // The next front is one of three words: the entry behind the front, the
+  // flit written in this cycle, or the front itself. All three are registered
+  // as they are, and the choice is registered beside them and made after the
+  // flops. The grant, which ends the stage 2 loop, and the accept decision of
+  // the local port then drive two select flops a VC instead of a select of
+  // every field.
   front_fields_t [NumVcs-1:0] behind;
   front_fields_t              written;
+  dest_t                      written_dest;
+  logic          [NumVcs-1:0] take_behind;   // popped with more flits behind
+  logic          [NumVcs-1:0] take_written;  // the written flit becomes the front
+
+  front_fields_t [NumVcs-1:0] behind_q;
+  front_fields_t              written_q;
+  front_fields_t [NumVcs-1:0] held_q;
+  dest_t         [NumVcs-1:0] behind_dest_q;
+  dest_t                      written_dest_q;
+  dest_t         [NumVcs-1:0] held_dest_q;
+  logic          [NumVcs-1:0] take_behind_q;
+  logic          [NumVcs-1:0] take_written_q;
 
   assign written = '{
           head: write_head,
@@ -800,10 +840,88 @@ module tmw_input_unit
           early: write_early,
           qos: write_qos
       };
+  assign written_dest = dest_of(write_port, write_out_vc[1]);
+
+  // LATE WRITE
+  // The tile's flit arrives late in the cycle. Its accept decision would
+  // drive the enables of all control and field entries, and the lookahead
+  // route of a head their data pins. The local port therefore writes both
+  // one cycle late, from registers, and until then a read of the entry takes
+  // the registered word. The entry behind a front is compared with the
+  // pending write, and the control word of a pop takes a flag that the
+  // grant's VC index picks from flops, like the old flag. The flit RAM is
+  // written at once whenever a flit is offered and its VC has room, so its
+  // enables wait for no check. A flit that is refused after all leaves its
+  // word in a free entry.
+  logic          [NumVcs-1:0] behind_pending;  // the pending entry is the one behind the front
+  logic          [NumVcs-1:0] front_pending;   // the pending entry is the front
+  front_fields_t              pend_fields;
+
+  if (LinkPort) begin : g_write_direct
+    assign flit_write = write_valid;
+    assign ctrl_write = write_valid;
+    assign ctrl_write_addr = write_addr;
+    assign ctrl_write_data = write_ctrl;
+    assign entry_write = write_valid;
+    assign entry_write_vc = write_vc;
+    assign entry_write_ptr = write_ptr_q[write_vc];
+    assign entry_write_fields = written;
+    assign behind_pending = '0;
+    assign front_pending = '0;
+    assign pend_fields = '0;
+    assign read_ctrl = ram_ctrl;
+  end else begin : g_write_late
+    logic              pend_valid_q;
+    logic [VcW-1:0]    pend_vc_q;
+    ptr_t              pend_ptr_q;
+    buf_addr_t         pend_addr_q;
+    ctrl_t             pend_ctrl_q;
+    front_fields_t     pend_fields_q;
+    logic              pop_pend_q;
+    ctrl_t             pop_pend_ctrl_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pend_valid_q <= 1'b0;
+        pop_pend_q   <= 1'b0;
+      end else begin
+        pend_valid_q <= write_valid;
+        pop_pend_q   <= front_pending[grant_vc_i];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      pend_vc_q       <= write_vc;
+      pend_ptr_q      <= write_ptr_q[write_vc];
+      pend_addr_q     <= write_addr;
+      pend_ctrl_q     <= write_ctrl;
+      pend_fields_q   <= written;
+      pop_pend_ctrl_q <= pend_ctrl_q;
+    end
+
+    always_comb begin
+      for (int v = 0; v < NumVcs; v++) begin
+        front_pending[v] = pend_valid_q && pend_vc_q == VcW'(v) && pend_ptr_q == read_ptr_q[v];
+        behind_pending[v] = pend_valid_q && pend_vc_q == VcW'(v)
+            && pend_ptr_q == ptr_next(read_ptr_q[v]);
+      end
+    end
+
+    assign flit_write = dead_i ? synth_valid : in_ctrl.valid && !in_full;
+    assign ctrl_write = pend_valid_q;
+    assign ctrl_write_addr = pend_addr_q;
+    assign ctrl_write_data = pend_ctrl_q;
+    assign entry_write = pend_valid_q;
+    assign entry_write_vc = pend_vc_q;
+    assign entry_write_ptr = pend_ptr_q;
+    assign entry_write_fields = pend_fields_q;
+    assign pend_fields = pend_fields_q;
+    assign read_ctrl = pop_pend_q ? pop_pend_ctrl_q : ram_ctrl;
+  end
 
   // Entry fields are only read where count_q says an entry is valid
   always_ff @(posedge clk_i) begin
-    if (write_valid) entry_q[write_vc][write_ptr_q[write_vc]] <= written;
+    if (entry_write) entry_q[entry_write_vc][entry_write_ptr] <= entry_write_fields;
   end
 
   // A compare per entry keeps the pointer from indexing past the VC
@@ -813,44 +931,62 @@ module tmw_input_unit
       for (int e = 1; e < VcDepth; e++) begin
         if (ptr_next(read_ptr_q[v]) == ptr_t'(e)) behind[v] = entry_q[v][e];
       end
+      if (behind_pending[v]) behind[v] = pend_fields;
     end
   end
 
-  // Every outcome is settled before the grant, which arrives late in stage 2.
-  // The VC index of the grant comes from the input arbiter and is earlier, so
-  // it picks first and the grant flag alone drives the last select of each
-  // front field.
-  front_fields_t [NumVcs-1:0] front_after_pop;
-  front_fields_t [NumVcs-1:0] front_popped;   // next front when this VC is popped
-  front_fields_t [NumVcs-1:0] front_kept;     // next front without a pop
-  front_fields_t [NumVcs-1:0] front_granted;  // next front when some VC is popped
-
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      front_after_pop[v] = (count_q[v] > count_t'(1)) ? behind[v] : written;
-      front_popped[v] = (count_q[v] > count_t'(1) || push[v]) ? front_after_pop[v] : front_q[v];
-      front_kept[v] = (push[v] && count_q[v] == '0) ? written : front_q[v];
-      front_granted[v] = grant_vc_i == VcW'(v) ? front_popped[v] : front_kept[v];
+      take_behind[v] = pop[v] && count_q[v] > count_t'(1);
+      take_written[v] = push[v] && (pop[v] ? count_q[v] <= count_t'(1) : count_q[v] == '0);
     end
   end
 
   always_ff @(posedge clk_i) begin
+    written_q      <= written;
+    written_dest_q <= written_dest;
     for (int v = 0; v < NumVcs; v++) begin
-      front_q[v] <= grant_i ? front_granted[v] : front_kept[v];
+      behind_q[v]      <= behind[v];
+      behind_dest_q[v] <= dest_of(behind[v].out_port, behind[v].out_vc[1]);
+      held_q[v]        <= front[v];
+      held_dest_q[v]   <= front_dest[v];
+    end
+  end
+
+  // No reset, like the words they choose. They are known from the first
+  // clock edge of the reset on.
+  always_ff @(posedge clk_i) begin
+    take_behind_q  <= take_behind;
+    take_written_q <= take_written;
+  end
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      front[v] = held_q[v];
+      front_dest[v] = held_dest_q[v];
+      if (take_behind_q[v]) begin
+        front[v] = behind_q[v];
+        front_dest[v] = behind_dest_q[v];
+      end else if (take_written_q[v]) begin
+        front[v] = written_q;
+        front_dest[v] = written_dest_q;
+      end
     end
   end
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      front_o[v].valid = count_q[v] != '0;
-      front_o[v].head = front_q[v].head;
-      front_o[v].tail = front_q[v].tail;
-      front_o[v].out_port = front_q[v].out_port;
-      front_o[v].out_vc = front_q[v].out_vc;
-      front_o[v].early = front_q[v].head && front_q[v].early;
-      front_o[v].qos = front_q[v].qos;
+      front_o[v].valid = nonempty_q[v];
+      front_o[v].head = front[v].head;
+      front_o[v].tail = front[v].tail;
+      front_o[v].out_port = front[v].out_port;
+      front_o[v].out_vc = front[v].out_vc;
+      front_o[v].early = front[v].head && front[v].early;
+      front_o[v].qos = front[v].qos;
     end
   end
+
+  assign front_dest_o = front_dest;
 
   // FLAGS
   assign fatal_o = link_fatal || in_fatal;
@@ -874,6 +1010,10 @@ module tmw_input_unit
   a_grant_reads :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i |-> read_enable);
 
+  a_vc_grant_agrees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    vc_grant_i == (grant_i ? NumVcs'(1) << grant_vc_i : '0));
+
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     write_valid |-> count_q[write_vc] + owed_q[write_vc] < count_t'(VcDepth));
@@ -893,7 +1033,14 @@ module tmw_input_unit
   for (genvar v = 0; v < NumVcs; v++) begin : g_front_checks
     a_front_matches_entry :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      count_q[v] != '0 |-> front_q[v] == entry_q[v][read_ptr_q[v]]);
+      count_q[v] != '0 |-> front[v] == (front_pending[v] ? pend_fields : entry_q[v][read_ptr_q[v]]));
+
+    a_front_dest_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      count_q[v] != '0 |-> front_dest[v] == dest_of(front[v].out_port, front[v].out_vc[1]));
+
+    a_nonempty_matches :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) nonempty_q[v] == (count_q[v] != '0));
   end
 
   // A slot that holds a flit changes its age only on a pulse, and a written
