@@ -123,10 +123,12 @@ other head       bit 0 of its ``out_vc``
 body, tail       ``held_class_q`` of its input VC, the class its head took
 ===============  ==============================================================
 
-``choice_q`` is one flop per input VC. In every cycle it is loaded from the
-output VCs of the front's port and message class: class 1 when that VC is
-free and has a credit, else class 0 when that one is, else it keeps its
-value. It resets to class 1. The class that a front shows therefore comes
+``choice_q`` is one flop per input VC. In every cycle in which the VC holds a
+flit it is loaded from the output VCs of the front's port and message class:
+class 1 when that VC is free and has a credit, else class 0 when that one
+is, else it keeps its value. It resets to class 1. An empty VC keeps its
+choice, because the front fields are not reset and would load an unknown
+class in the first cycles after reset. The class that a front shows therefore comes
 from flops through one select, and the switch allocator's request path is
 as long as without the choice. The cost is that the choice follows the VC
 state of the previous cycle. A head whose chosen VC was taken or ran out of

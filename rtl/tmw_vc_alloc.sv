@@ -35,6 +35,9 @@ module tmw_vc_alloc
   // A choice that kept following the VCs would stay one cycle behind them
   // when they swap state every cycle, and the head would wait without a
   // bound. Frozen, it waits for one VC like any other head.
+  //
+  // An empty VC keeps its choice, because its front fields are not reset and
+  // would load an unknown class in the first cycles after reset.
   logic [NumPorts-1:0][NumVcs-1:0] usable;  // [output][out vc] free with a credit
   logic [NumPorts-1:0][NumVcs-1:0] choice_next;
 
@@ -52,7 +55,7 @@ module tmw_vc_alloc
             class_usable[1] = usable[o][{front_i[p][v].out_vc[1], 1'b1}];
           end
         end
-        if (refused_q[p][v]) begin
+        if (refused_q[p][v] || !front_i[p][v].valid) begin
           choice_next[p][v] = choice_q[p][v];
         end else if (class_usable[1]) begin
           choice_next[p][v] = 1'b1;

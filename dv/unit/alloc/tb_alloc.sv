@@ -283,13 +283,12 @@ module tb_alloc;
   endfunction
 
   // The choice of the next cycle: class 1 when its VC is free with a credit
-  // in this cycle, else class 0 when that one is, else unchanged. It follows
-  // the front as driven, noise of an idle front included. An early head
-  // refused in the last cycle keeps the choice it has.
+  // in this cycle, else class 0 when that one is, else unchanged. An empty
+  // VC and an early head refused in the last cycle keep the choice they have.
   function automatic int model_choice(int p, int v);
     int o = int'(front[p][v].out_port);
     int base = int'(front[p][v].out_vc) / 2 * 2;
-    if (refused[p][v]) return choice[p][v];
+    if (!front[p][v].valid || refused[p][v]) return choice[p][v];
     if (o >= NumPorts) return choice[p][v];
     if (owner[o][base+1] < 0 && has_credit[o][base+1]) return 1;
     if (owner[o][base] < 0 && has_credit[o][base]) return 0;
