@@ -321,55 +321,70 @@ module tmw_ini_split
   end
 
   // WRITE CHANNEL
-  // AW is registered first: writes wait for their data anyway, and the split
-  // then starts from flops instead of the crossing's outputs. The progress
-  // registers are loaded with the burst's own address and length when AW is
-  // taken, so the split reads them alone and no first-piece select lies
-  // ahead of its arithmetic.
+  // AW is registered first, because writes wait for their data anyway. The
+  // piece on offer is split ahead into a register: from the crossing's AW
+  // while the register is empty, and from the piece before on every piece
+  // taken. The slot table then takes a piece from flops, and no split
+  // arithmetic lies in front of its 32 piece registers. The QoS level and the
+  // critical flag follow the control registers as they are when the piece is
+  // taken, so they are applied after the register.
   logic                    aw_full_q;   // aw_q holds a burst
   logic                    aw_first_q;  // no piece of it was taken yet
   tmw_axi_pkg::ini128_ax_t aw_q;
-  logic [PageW-1:0]        aw_addr_q;
+  logic [NumTiles-1:0]     aw_hit_q;
   logic [BeatsW-1:0]       aw_left_m1_q;  // beats still owed, minus one
+  logic [BeatsW-1:0]       aw_left_m1_next;
   // A write piece needs neither of the two lengths ahead of the comparison
   /* verilator lint_off UNUSEDSIGNAL */
-  split_t                  aw_split;
+  split_t                  aw_split_q;     // the piece on offer
+  split_t                  aw_split_port;  // the arriving AW's first piece
+  split_t                  aw_split_held;  // the piece after the one on offer
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumTiles-1:0]     aw_hit_port;
   logic                    aw_error;
   logic [BeatsW-1:0]       aw_owed;
   logic                    aw_take;
 
   assign aw_ready_o = !aw_full_q && !flush_i && accept_i;
   assign aw_take = aw_valid_i && aw_ready_o;
-  assign aw_split = split_piece(aw_q, !aw_first_q, aw_addr_q, aw_left_m1_q, decode(aw_q.addr), 1'b1,
-                                ctrl_i.force_critical, ctrl_i.qos_map);
-  assign aw_error = !aw_split.mapped || local_dead_i;
+  assign aw_hit_port = decode(aw_i.addr);
+  assign aw_left_m1_next = aw_split_q.left_next - 1'b1;
+  assign aw_split_port = split_piece(aw_i, 1'b0, aw_i.addr[PageW-1:0], BeatsW'(aw_i.len), aw_hit_port, 1'b1,
+                                     1'b0, '0);
+  assign aw_split_held = split_piece(aw_q, 1'b1, aw_split_q.next_addr, aw_left_m1_next, aw_hit_q, 1'b1,
+                                     1'b0, '0);
+  assign aw_error = !aw_split_q.mapped || local_dead_i;
   assign aw_owed = aw_left_m1_q + 1'b1;
   assign wr_alloc_o = aw_full_q && !flush_i && wr_pick_valid_i && wr_order_ready_i;
   assign wr_error_o = aw_error;
-  assign wr_error_resp_o = !aw_split.mapped ? RespDecErr : RespSlvErr;
-  assign wr_piece_o = aw_split.piece;
+  assign wr_error_resp_o = !aw_split_q.mapped ? RespDecErr : RespSlvErr;
 
   always_comb begin
-    wr_info_o = aw_split.info;
+    wr_piece_o = aw_split_q.piece;
+    wr_piece_o.qos = ctrl_i.qos_map[aw_q.qos];
+    wr_piece_o.critical = aw_q.user || ctrl_i.force_critical;
+  end
+
+  always_comb begin
+    wr_info_o = aw_split_q.info;
     wr_order_o.slot = wr_pick_i;
-    wr_order_o.offset = aw_split.piece.addr[OffsetW-1:0];
+    wr_order_o.offset = aw_split_q.piece.addr[OffsetW-1:0];
     wr_order_o.size = aw_q.size;
     wr_order_o.fixed = aw_q.burst == BurstFixed;
-    wr_order_o.mask = step_mask(aw_split.info.wrap, aw_q.len, aw_q.size);
-    wr_order_o.first_late = aw_split.info.wrap && wr_order_o.mask[OffsetW-RowW] && aw_q.addr[3:0] != '0;
+    wr_order_o.mask = step_mask(aw_split_q.info.wrap, aw_q.len, aw_q.size);
+    wr_order_o.first_late = aw_split_q.info.wrap && wr_order_o.mask[OffsetW-RowW] && aw_q.addr[3:0] != '0;
     wr_order_o.discard = aw_error;
     if (aw_error) begin
       wr_info_o.last = 1'b1;
       wr_order_o.beats = aw_owed;
       wr_order_o.burst_last = 1'b1;
     end else begin
-      wr_order_o.beats = aw_split.beats;
-      wr_order_o.burst_last = aw_split.last;
+      wr_order_o.beats = aw_split_q.beats;
+      wr_order_o.burst_last = aw_split_q.last;
     end
   end
 
-  assign decerr_o = (ar_error_take && !ar_mapped) || (wr_alloc_o && !aw_split.mapped);
+  assign decerr_o = (ar_error_take && !ar_mapped) || (wr_alloc_o && !aw_split_q.mapped);
   assign decerr_addr_o = ar_error_take ? ar.addr : aw_q.addr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -377,7 +392,7 @@ module tmw_ini_split
       aw_full_q <= 1'b0;
       aw_first_q <= 1'b0;
       aw_q <= '0;
-      aw_addr_q <= '0;
+      aw_hit_q <= '0;
       aw_left_m1_q <= '0;
     end else if (flush_i) begin
       aw_full_q <= 1'b0;
@@ -385,13 +400,24 @@ module tmw_ini_split
       aw_full_q <= 1'b1;
       aw_first_q <= 1'b1;
       aw_q <= aw_i;
-      aw_addr_q <= aw_i.addr[PageW-1:0];
+      aw_hit_q <= aw_hit_port;
       aw_left_m1_q <= BeatsW'(aw_i.len);
     end else if (wr_alloc_o) begin
-      if (aw_error || aw_split.last) aw_full_q <= 1'b0;
+      if (aw_error || aw_split_q.last) aw_full_q <= 1'b0;
       aw_first_q <= 1'b0;
-      aw_addr_q <= aw_split.next_addr;
-      aw_left_m1_q <= aw_split.left_next - 1'b1;
+      aw_left_m1_q <= aw_left_m1_next;
+    end
+  end
+
+  // The split register follows the port while the burst register is empty,
+  // so the handshake stays off its enables
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_split_q <= '0;
+    end else if (!aw_full_q) begin
+      aw_split_q <= aw_split_port;
+    end else if (wr_alloc_o) begin
+      aw_split_q <= aw_split_held;
     end
   end
 
@@ -436,7 +462,18 @@ module tmw_ini_split
     ar_full_q |-> ar_hit_q == decode(ar_q.addr) && ar_mapped_q == |ar_hit_q);
   a_aw_progress_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    aw_full_q && aw_first_q |-> aw_addr_q == aw_q.addr[PageW-1:0] && aw_left_m1_q == BeatsW'(aw_q.len));
+    aw_full_q && aw_first_q |-> aw_split_q.piece.addr[PageW-1:0] == aw_q.addr[PageW-1:0]
+                                && aw_left_m1_q == BeatsW'(aw_q.len));
+  a_aw_hit_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_full_q |-> aw_hit_q == decode(aw_q.addr));
+  a_aw_split_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_full_q |-> aw_split_q == split_piece(aw_q, !aw_first_q, aw_split_q.piece.addr[PageW-1:0], aw_left_m1_q,
+                                            aw_hit_q, 1'b1, 1'b0, '0));
+  a_aw_piece_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    wr_alloc_o && !aw_error && !aw_split_q.last
+    |=> aw_split_q.piece.addr[PageW-1:0] == $past(aw_split_q.next_addr));
   a_ar_split_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ar_active |-> ar_split == split_piece(ar, ar_busy, ar_busy ? ar_addr : ar.addr[PageW-1:0],
