@@ -46,20 +46,23 @@ module tmw_qos_reg
   logic [LevelW-1:0] refill;
   logic [LevelW-2:0] cap;
   logic [LevelW-2:0] capped;
-  logic [TokenW-1:0] spend;
+  logic [TokenW-1:0] tokens_kept;
+  logic [TokenW-1:0] tokens_spent;
 
   assign depth = (ctrl_i.bucket_depth < MaxPacketFlits) ? MaxPacketFlits : ctrl_i.bucket_depth;
   assign refill = {1'b0, tokens_q, frac_q} + LevelW'(ctrl_i.bucket_rate);
   assign cap = {depth, FracW'(0)};
   assign capped = (refill > {1'b0, cap}) ? cap : refill[LevelW-2:0];
-  assign spend = inject_i ? TokenW'(req_flits_i) : '0;
+  // The injection is decided late, so it only selects between the two sums
+  assign tokens_kept = capped[FracW+:TokenW];
+  assign tokens_spent = tokens_kept - TokenW'(req_flits_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tokens_q <= ResetTokens;
       frac_q   <= '0;
     end else begin
-      tokens_q <= capped[FracW+:TokenW] - spend;
+      tokens_q <= inject_i ? tokens_spent : tokens_kept;
       frac_q   <= capped[FracW-1:0];
     end
   end
@@ -71,21 +74,38 @@ module tmw_qos_reg
   logic              read_out;
   logic              write_in;
   logic              write_out;
+  logic [CountW-1:0] reads_up;
+  logic [CountW-1:0] reads_down;
+  logic [CountW-1:0] writes_up;
+  logic [CountW-1:0] writes_down;
 
   assign read_in   = inject_i && !req_write_i;
   assign write_in  = inject_i && req_write_i;
   assign read_out  = complete_i && !complete_write_i;
   assign write_out = complete_i && complete_write_i;
 
+  // The injection arrives late, so it only selects among counts formed from
+  // the registers
+  assign reads_up    = reads_q + 1'b1;
+  assign reads_down  = reads_q - 1'b1;
+  assign writes_up   = writes_q + 1'b1;
+  assign writes_down = writes_q - 1'b1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reads_q  <= '0;
       writes_q <= '0;
     end else begin
-      if (read_in && !read_out) reads_q <= reads_q + 1'b1;
-      else if (read_out && !read_in) reads_q <= reads_q - 1'b1;
-      if (write_in && !write_out) writes_q <= writes_q + 1'b1;
-      else if (write_out && !write_in) writes_q <= writes_q - 1'b1;
+      case ({read_in, read_out})
+        2'b10:   reads_q <= reads_up;
+        2'b01:   reads_q <= reads_down;
+        default: ;
+      endcase
+      case ({write_in, write_out})
+        2'b10:   writes_q <= writes_up;
+        2'b01:   writes_q <= writes_down;
+        default: ;
+      endcase
     end
   end
 
