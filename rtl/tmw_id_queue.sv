@@ -294,51 +294,65 @@ module tmw_id_queue #(
   // A pop frees exactly the head entry of its lane, so the search runs on the registered
   // free entries alone and the late pop only picks between its result and the freed entry.
   if (PushRegister) begin : g_entry_register
-    logic [Depth-1:0] entry_kept;     // free entries that stay free at this edge
-    logic             entry_kept_any;
-    entry_t           entry_kept_low;
-    entry_t           entry_freed;    // entry released by a pop
-    logic             freed_lower;
-    entry_t           entry_next;
-    entry_t           entry_q;
-
-    always_comb begin
-      entry_kept = entry_free_q;
-      if (push) begin
-        entry_kept[entry_new] = 1'b0;
-      end
-    end
-
-    // Search in groups of eight, so the search is two short priority chains instead of one
-    // over the whole pool
+    // The register always holds the lowest free entry. A staged push takes it, so the entry
+    // that stays lowest is the second lowest free one, which is searched for beside it.
+    // Neither search then waits for the register and the decode of its entry.
     localparam int unsigned Groups = (Depth + 7) / 8;
 
-    logic [Groups*8-1:0]    kept_padded;
+    logic [Groups*8-1:0]    free_padded;
     logic [Groups-1:0]      group_any;
+    logic [Groups-1:0]      group_two;     // the group holds two free entries or more
     logic [Groups-1:0][2:0] group_low;
+    logic [Groups-1:0][2:0] group_second;
+    logic                   second_any;
+    entry_t                 second_low;
+    logic                   entry_kept_any;  // an entry stays free at this edge
+    entry_t                 entry_kept_low;
+    entry_t                 entry_freed;     // entry released by a pop
+    logic                   freed_lower;
+    entry_t                 entry_next;
+    entry_t                 entry_q;
 
-    assign kept_padded = (Groups * 8)'(entry_kept);
+    assign free_padded = (Groups * 8)'(entry_free_q);
 
+    // Search in groups of eight, so each search is two short priority chains instead of
+    // one over the whole pool
     always_comb begin
       for (int g = 0; g < Groups; g++) begin
         group_any[g] = 1'b0;
+        group_two[g] = 1'b0;
         group_low[g] = '0;
+        group_second[g] = '0;
         for (int i = 7; i >= 0; i--) begin
-          if (kept_padded[g*8+i]) begin
+          if (free_padded[g*8+i]) begin
+            group_two[g] = group_any[g];
+            group_second[g] = group_low[g];
             group_any[g] = 1'b1;
             group_low[g] = 3'(i);
           end
         end
       end
-      entry_kept_any = |group_any;
-      entry_kept_low = '0;
+    end
+
+    always_comb begin
+      logic   above_any;
+      entry_t above_low;
+      above_any = 1'b0;
+      above_low = '0;
+      second_any = 1'b0;
+      second_low = '0;
       for (int g = Groups - 1; g >= 0; g--) begin
         if (group_any[g]) begin
-          entry_kept_low = entry_t'(g * 8 + int'(group_low[g]));
+          second_any = group_two[g] || above_any;
+          second_low = group_two[g] ? entry_t'(g * 8 + int'(group_second[g])) : above_low;
+          above_any = 1'b1;
+          above_low = entry_t'(g * 8 + int'(group_low[g]));
         end
       end
     end
 
+    assign entry_kept_any = push ? second_any : |group_any;
+    assign entry_kept_low = push ? second_low : entry_q;
     assign entry_freed = lane_head_q[pop_lane];
     assign freed_lower = !entry_kept_any || entry_freed < entry_kept_low;
     assign entry_next  = pop_i && freed_lower ? entry_freed : entry_kept_low;
