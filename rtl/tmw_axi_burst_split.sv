@@ -50,58 +50,59 @@ module tmw_axi_burst_split #(
   logic [1:0] burst_q;
   logic       lock_q;
 
-  logic [AddrW-1:0] start;
-  logic [7:0] len;
-  logic [2:0] size;
-  logic [1:0] burst;
-  logic       lock;
-
-  assign start = busy_q ? start_q : in_addr_i;
-  assign len   = busy_q ? len_q : in_len_i;
-  assign size  = busy_q ? size_q : in_size_i;
-  assign burst = busy_q ? burst_q : in_burst_i;
-  assign lock  = busy_q ? lock_q : in_lock_i;
-
   // PIECE
-  page_addr_t cur;
-  logic [RatioW-1:0] ratio_log;  // size minus the narrow size, at most the wide size's
-  logic       split;
-  page_addr_t container;
-  page_addr_t mask;
-  page_addr_t wide_step;
-  beats_t     first_m1;     // narrow beats in the first wide beat of the piece, minus one
-  beats_t     left_m1;
-  beats_t     step_m1;
-  beats_t     piece_m1;     // wide beats of the piece, minus one
-  beats_t     left_next;    // wide beats left after such a piece
-  logic [7:0] cur_beat;     // beat index of the piece's address in the burst's size
-  logic [7:0] wrap_below;   // beats of a wrapping burst below its start
-  logic [7:0] wrap_above;   // beats of a wrapping burst above its start
-  beats_t     narrow_beats;
-  logic       wrap_whole;
-  logic       incr_full;    // an INCR piece of the most narrow beats, more pieces follow
-  page_addr_t next;
-  logic [7:0] pieces_m1;
+  // The piece is worked out twice, from the port for the first piece of a burst and from the
+  // registers for the later ones, and busy_q picks the result. The fields of the port then
+  // reach the arithmetic without the select and its load, because the port has least time.
+  typedef struct packed {
+    logic              split;
+    logic [RatioW-1:0] ratio_log;   // size minus the narrow size, at most the wide size's
+    page_addr_t        mask;
+    beats_t            first_m1;    // narrow beats in the first wide beat of the piece, minus one
+    beats_t            left_m1;
+    beats_t            step_m1;
+    beats_t            piece_m1;    // wide beats of the piece, minus one
+    beats_t            left_next;   // wide beats left after such a piece
+    logic [7:0]        wrap_above;  // beats of a wrapping burst above its start
+    logic              wrap_whole;
+    logic              incr_full;   // an INCR piece of the most narrow beats, more pieces follow
+    page_addr_t        next;
+    logic [7:0]        pieces_m1;
+    beats_t            narrow_beats;
+    logic              cut_lock;
+    logic [7:0]        len;
+    logic [2:0]        size;
+    logic [1:0]        burst;
+    logic              lock;
+    logic              last;
+  } piece_t;
 
-  always_comb begin
-    cur = busy_q ? addr_q : start[PageW-1:0];
-    split = int'(size) > NarrowSize;
-    ratio_log = split ? RatioW'(size - 3'(NarrowSize)) : '0;
+  function automatic piece_t piece_of(page_addr_t cur, page_addr_t start, logic [7:0] len,
+                                      logic [2:0] size, logic [1:0] burst, logic lock, logic busy,
+                                      beats_t left);
+    piece_t     piece;
+    page_addr_t container;
+    page_addr_t wide_step;
+    logic [7:0] cur_beat;     // beat index of the piece's address in the burst's size
+    logic [7:0] wrap_below;   // beats of a wrapping burst below its start
+
+    piece.split = int'(size) > NarrowSize;
+    piece.ratio_log = piece.split ? RatioW'(size - 3'(NarrowSize)) : '0;
     wide_step = page_addr_t'(1) << size;
     container = wide_step - page_addr_t'(1);
-    mask = wrap_mask(len, size);
+    piece.mask = wrap_mask(len, size);
 
     // Narrow beats in the first wide beat of the piece, fewer when its address is unaligned.
     // Counts minus one are kept, so they come from masks instead of adders.
-    first_m1 = beats_t'((container >> NarrowSize) & ~(cur >> NarrowSize));
-    left_m1 = busy_q ? left_q - beats_t'(1) : beats_t'(len);
+    piece.first_m1 = beats_t'((container >> NarrowSize) & ~(cur >> NarrowSize));
+    piece.left_m1 = busy ? left - beats_t'(1) : beats_t'(len);
     // A wrapping burst has a power of two beats, so the wrap top lies len minus the start
     // beat away, and the beats below the start are len AND the start beat
     cur_beat = 8'(cur >> size);
     wrap_below = len & cur_beat;
-    wrap_above = len & ~cur_beat;
-    wrap_whole = int'(ratio_log) <= 4 && (len >> (3'd4 - 3'(ratio_log))) == '0;
-    incr_full = (left_m1 >> (4'd8 - 4'(ratio_log))) != '0;
+    piece.wrap_above = len & ~cur_beat;
+    piece.wrap_whole = int'(piece.ratio_log) <= 4 && (len >> (3'd4 - 3'(piece.ratio_log))) == '0;
+    piece.incr_full = (piece.left_m1 >> (4'd8 - 4'(piece.ratio_log))) != '0;
 
     // The next address and count matter only when more pieces follow, so they are taken for
     // a full piece and need no comparison with what is left. A full INCR piece ends on a
@@ -110,80 +111,95 @@ module tmw_axi_burst_split #(
     // or an adder: an INCR piece saturates at the most beats, the first piece of a split WRAP
     // ends at the wrap top and the second takes the rest, and the narrow beats of a partial
     // first wide beat fill the low bits that the shift leaves free.
-    step_m1 = left_m1;
-    piece_m1 = left_m1;
-    left_next = '0;
-    next = cur;
-    pieces_m1 = '0;
+    piece.step_m1 = piece.left_m1;
+    piece.piece_m1 = piece.left_m1;
+    piece.left_next = '0;
+    piece.next = cur;
+    piece.pieces_m1 = '0;
     case (burst)
       BurstFixed: begin
-        step_m1 = '0;
-        piece_m1 = '0;
-        left_next = left_m1;
-        next = start[PageW-1:0];
-        pieces_m1 = len;
+        piece.step_m1 = '0;
+        piece.piece_m1 = '0;
+        piece.left_next = piece.left_m1;
+        piece.next = start;
+        piece.pieces_m1 = len;
       end
       BurstWrap: begin
-        if (!wrap_whole) begin
-          step_m1 = beats_t'(wrap_above);
-          piece_m1 = busy_q ? left_m1 : beats_t'(wrap_above);
-          left_next = beats_t'(wrap_below);
-          next = cur & ~mask;
-          pieces_m1 = 8'((start[PageW-1:0] & mask) != '0);
+        if (!piece.wrap_whole) begin
+          piece.step_m1 = beats_t'(piece.wrap_above);
+          piece.piece_m1 = busy ? piece.left_m1 : beats_t'(piece.wrap_above);
+          piece.left_next = beats_t'(wrap_below);
+          piece.next = cur & ~piece.mask;
+          piece.pieces_m1 = 8'((start & piece.mask) != '0);
         end
       end
       default: begin
-        step_m1 = beats_t'(255) >> ratio_log;
-        piece_m1 = incr_full ? step_m1 : left_m1;
+        piece.step_m1 = beats_t'(255) >> piece.ratio_log;
+        piece.piece_m1 = piece.incr_full ? piece.step_m1 : piece.left_m1;
         // Beats left minus one piece, from the count minus one, so a first piece from the
         // port takes one subtraction
-        left_next = left_m1 - (beats_t'(255) >> ratio_log);
-        next = (cur & ~container) + page_addr_t'(IncrPieceBytes);
+        piece.left_next = piece.left_m1 - (beats_t'(255) >> piece.ratio_log);
+        piece.next = (cur & ~container) + page_addr_t'(IncrPieceBytes);
         // A piece holds 2**(8 - ratio_log) wide beats, so the count needs no adder from the port
-        pieces_m1 = len >> (4'd8 - 4'(ratio_log));
+        piece.pieces_m1 = len >> (4'd8 - 4'(piece.ratio_log));
       end
     endcase
-    narrow_beats = first_m1 + (piece_m1 << ratio_log) + beats_t'(1);
-  end
+    piece.narrow_beats = piece.first_m1 + (piece.piece_m1 << piece.ratio_log) + beats_t'(1);
+
+    // A locked burst that needs several pieces can no longer be exclusive. With DropCutLock
+    // set it leaves as its first piece alone, flagged, so the user can end it as a failed
+    // exclusive. The test is the same as pieces > 1, without the division of the INCR count.
+    case (burst)
+      BurstFixed: piece.cut_lock = len != '0;
+      BurstWrap:  piece.cut_lock = !piece.wrap_whole && (start & piece.mask) != '0;
+      default:    piece.cut_lock = (len >> (4'd8 - 4'(piece.ratio_log))) != '0;
+    endcase
+    piece.cut_lock = piece.cut_lock && piece.split && lock;
+
+    if (!piece.split) begin
+      piece.len       = len;
+      piece.size      = size;
+      piece.burst     = burst;
+      piece.lock      = lock;
+      piece.last      = 1'b1;
+      piece.pieces_m1 = '0;
+    end else begin
+      piece.len   = 8'((piece.piece_m1 << piece.ratio_log) | piece.first_m1);
+      piece.size  = 3'(NarrowSize);
+      piece.burst = (burst == BurstWrap && piece.wrap_whole) ? BurstWrap : BurstIncr;
+      piece.lock  = lock && !piece.cut_lock;
+      piece.last  = (burst == BurstWrap && (piece.wrap_whole || busy || piece.wrap_above == len))
+          || (burst == BurstFixed && piece.left_m1 == '0)
+          || (burst != BurstFixed && burst != BurstWrap && !piece.incr_full)
+          || (DropCutLock && piece.cut_lock);
+    end
+    return piece;
+  endfunction
+
+  // Fields of the piece that only the checks read
+  /* verilator lint_off UNUSEDSIGNAL */
+  piece_t piece_port;
+  piece_t piece_held;
+  piece_t piece;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign piece_port = piece_of(in_addr_i[PageW-1:0], in_addr_i[PageW-1:0], in_len_i, in_size_i, in_burst_i,
+                               in_lock_i, 1'b0, left_q);
+  assign piece_held = piece_of(addr_q, start_q[PageW-1:0], len_q, size_q, burst_q, lock_q, 1'b1, left_q);
+  assign piece = busy_q ? piece_held : piece_port;
 
   // OUTPUT
-  // A locked burst that needs several pieces can no longer be exclusive. With DropCutLock set
-  // it leaves as its first piece alone, flagged, so the user can end it as a failed exclusive.
-  logic cut_lock;
-
-  // The same test as pieces > 1, without the division of the INCR count
   always_comb begin
-    case (burst)
-      BurstFixed: cut_lock = len != '0;
-      BurstWrap:  cut_lock = !wrap_whole && (start[PageW-1:0] & mask) != '0;
-      default:    cut_lock = (len >> (4'd8 - 4'(ratio_log))) != '0;
-    endcase
-    cut_lock = cut_lock && split && lock;
-  end
-
-  always_comb begin
-    out_valid_o = busy_q || in_valid_i;
-    out_addr_o  = {start[AddrW-1:PageW], cur};
-    out_first_o = !busy_q;
-    out_cut_lock_o = cut_lock;
-    if (!split) begin
-      out_len_o       = len;
-      out_size_o      = size;
-      out_burst_o     = burst;
-      out_lock_o      = lock;
-      out_last_o      = 1'b1;
-      out_pieces_m1_o = '0;
-    end else begin
-      out_len_o       = 8'((piece_m1 << ratio_log) | first_m1);
-      out_size_o      = 3'(NarrowSize);
-      out_burst_o     = (burst == BurstWrap && wrap_whole) ? BurstWrap : BurstIncr;
-      out_lock_o      = lock && !cut_lock;
-      out_last_o      = (burst == BurstWrap && (wrap_whole || busy_q || wrap_above == len))
-          || (burst == BurstFixed && left_m1 == '0)
-          || (burst != BurstFixed && burst != BurstWrap && !incr_full)
-          || (DropCutLock && cut_lock);
-      out_pieces_m1_o = pieces_m1;
-    end
+    out_valid_o     = busy_q || in_valid_i;
+    out_addr_o      = busy_q ? {start_q[AddrW-1:PageW], addr_q} : in_addr_i;
+    out_first_o     = !busy_q;
+    out_cut_lock_o  = piece.cut_lock;
+    out_len_o       = piece.len;
+    out_size_o      = piece.size;
+    out_burst_o     = piece.burst;
+    out_lock_o      = piece.lock;
+    out_last_o      = piece.last;
+    out_pieces_m1_o = piece.pieces_m1;
   end
 
   assign in_ready_o = !busy_q && out_ready_i;
@@ -204,8 +220,8 @@ module tmw_axi_burst_split #(
       // which keeps the port's valid off their enables.
       if (out_valid_o && out_ready_i) busy_q <= !out_last_o;
       if (!busy_q || out_ready_i) begin
-        addr_q <= next;
-        left_q <= left_next;
+        addr_q <= piece.next;
+        left_q <= piece.left_next;
       end
       if (!busy_q) begin
         start_q <= in_addr_i;
@@ -223,21 +239,23 @@ module tmw_axi_burst_split #(
   /* verilator lint_off SYNCASYNCNET */
   // verilog_format: off
   a_size_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> int'(size) <= WideSize);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o |-> 32'(busy_q ? size_q : in_size_i) <= WideSize);
   a_piece_within_left :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && split |-> piece_m1 == ((left_m1 < step_m1) ? left_m1 : step_m1));
+      out_valid_o && piece.split |-> piece.piece_m1 == ((piece.left_m1 < piece.step_m1) ? piece.left_m1
+                                                                                       : piece.step_m1));
   a_cut_lock_is_pieces :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && split && lock |-> cut_lock == (pieces_m1 != '0));
+      out_valid_o && piece.split && (busy_q ? lock_q : in_lock_i) |-> piece.cut_lock == (piece.pieces_m1 != '0));
   a_pieces_cover_burst :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && split && !busy_q && burst != BurstFixed && burst != BurstWrap |->
-      (32'(pieces_m1) << (8 - ratio_log)) <= 32'(len)
-      && ((32'(pieces_m1) + 32'd1) << (8 - ratio_log)) > 32'(len));
+      out_valid_o && piece.split && !busy_q && in_burst_i != BurstFixed && in_burst_i != BurstWrap |->
+      (32'(piece.pieces_m1) << (8 - piece.ratio_log)) <= 32'(in_len_i)
+      && ((32'(piece.pieces_m1) + 32'd1) << (8 - piece.ratio_log)) > 32'(in_len_i));
   a_narrow_len_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && split |-> narrow_beats <= beats_t'(256) && narrow_beats != '0);
+      out_valid_o && piece.split |-> piece.narrow_beats <= beats_t'(256) && piece.narrow_beats != '0);
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o && !out_ready_i |=> out_valid_o && $stable({out_addr_o, out_len_o, out_size_o, out_burst_o}));
