@@ -60,11 +60,15 @@ module tmw_ini_dest
   logic [NumTiles-1:0][SeqW-1:0] next_q;
   logic [NumTiles-1:0][SeqW-1:0] next_plus_q;  // next_q + 1, ready before the late draw
   logic [NumTiles-1:0][SeqW-1:0] live_q;
+  logic [NumTiles-1:0][SeqW-1:0] live_plus_q;  // live_q + 1, ready before the late step
   logic [NumTiles-1:0][SeqW-1:0] open_q;
   logic [NumTiles-1:0][SeqW-1:0] next_d;
   logic [NumTiles-1:0][SeqW-1:0] next_plus_d;
   logic [NumTiles-1:0][SeqW-1:0] next_plus_two;
   logic [NumTiles-1:0][SeqW-1:0] live_d;
+  logic [NumTiles-1:0][SeqW-1:0] live_plus_d;
+  logic [NumTiles-1:0][SeqW-1:0] live_plus_two;
+  logic [NumTiles-1:0]           live_step;  // the oldest live pointer steps at this edge
   logic [NumTiles-1:0][SeqW-1:0] open_d;
   alg_e [NumTiles-1:0]           alg_q;
   logic [NumTiles-1:0][1:0]      health_q;
@@ -78,7 +82,10 @@ module tmw_ini_dest
   // next is counted from next_q, not next_plus_q, so that synthesis cannot
   // fold the select into an increment that carries the late draw.
   always_comb begin
-    for (int d = 0; d < NumTiles; d++) next_plus_two[d] = next_q[d] + SeqW'(2);
+    for (int d = 0; d < NumTiles; d++) begin
+      next_plus_two[d] = next_q[d] + SeqW'(2);
+      live_plus_two[d] = live_q[d] + SeqW'(2);
+    end
   end
 
   always_comb begin
@@ -87,10 +94,17 @@ module tmw_ini_dest
       next_d[d] = next_q[d];
       next_plus_d[d] = next_plus_q[d];
       live_d[d] = live_q[d];
+      live_plus_d[d] = live_plus_q[d];
       open_d[d] = open_q[d];
 
-      // Pointers step over sequence numbers that are no longer live or open
-      if (live_q[d] != next_q[d] && !live_at_i[d]) live_d[d] = live_q[d] + 1'b1;
+      // Pointers step over sequence numbers that are no longer live or open.
+      // The live view of the slot table comes late, so like a draw it only
+      // selects between values ready from flops.
+      live_step[d] = live_q[d] != next_q[d] && !live_at_i[d];
+      if (live_step[d]) begin
+        live_d[d] = live_plus_q[d];
+        live_plus_d[d] = live_plus_two[d];
+      end
 
       reopen_diff = reopen_seq_i - open_q[d];
       if (reopen_i && reopen_dst_i == tile_t'(d) && reopen_diff[SeqW-1]) begin
@@ -111,6 +125,7 @@ module tmw_ini_dest
       next_q <= '0;
       next_plus_q <= {NumTiles{SeqW'(1)}};
       live_q <= '0;
+      live_plus_q <= {NumTiles{SeqW'(1)}};
       open_q <= '0;
       alg_q <= {NumTiles{AlgXy}};
       health_q <= '0;
@@ -118,6 +133,7 @@ module tmw_ini_dest
       next_q <= next_d;
       next_plus_q <= next_plus_d;
       live_q <= live_d;
+      live_plus_q <= live_plus_d;
       open_q <= open_d;
       for (int d = 0; d < NumTiles; d++) begin
         if (idle_switch_i[d]) alg_q[d] <= (alg_q[d] == AlgXy) ? AlgYx : AlgXy;
@@ -216,11 +232,9 @@ module tmw_ini_dest
       for (int d = 0; d < NumTiles; d++) begin
         logic [SeqW-1:0] span;
         logic [SeqW-1:0] drawn;
-        logic            step;
         span = next_q[d] - live_q[d];
         drawn = next_q[d] - confirmed_q[d];
-        step = live_d[d] != live_q[d];
-        unique case ({draw[d], step})
+        unique case ({draw[d], live_step[d]})
           2'b10:   span_ok_q[d] <= span < SeqW'(WindowDepth - 1);
           2'b01:   span_ok_q[d] <= span < SeqW'(WindowDepth + 1);
           default: span_ok_q[d] <= span < SeqW'(WindowDepth);
@@ -310,6 +324,8 @@ module tmw_ini_dest
     assign drawn = next_q[d] - confirmed_q[d];
     a_next_plus :
     assert property (@(posedge clk_i) disable iff (!rst_ni) next_plus_q[d] == next_q[d] + 1'b1);
+    a_live_plus :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) live_plus_q[d] == live_q[d] + 1'b1);
     a_span_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni) span_live <= SeqW'(WindowDepth));
     a_open_not_before_live :
