@@ -418,10 +418,11 @@ module tmw_id_queue #(
   end
 
   // HEAD COPIES AND POOL
-  logic  pop_refill;  // popped lane keeps a head copy
+  // A pop loads the head copy of its lane also when it empties the lane, because an empty
+  // lane's copy is never read. The enable then waits for the pop alone, not for the lane's
+  // single flag behind the lane select.
   data_t pop_data;    // head copy that a pop leaves
 
-  assign pop_refill = !pop_last || push_same;
   assign pop_data   = pop_last ? push_data : pool_data[pop_next];
 
   always_ff @(posedge clk_i) begin
@@ -429,7 +430,7 @@ module tmw_id_queue #(
       if (lane_new_hot[l]) begin
         lane_data_q[l] <= push_data;
       end
-      if (pop_hot[l] && pop_refill) begin
+      if (pop_hot[l]) begin
         lane_data_q[l] <= pop_data;
       end
     end
