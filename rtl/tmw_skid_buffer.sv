@@ -42,7 +42,9 @@ module tmw_skid_buffer #(
     if (!main_valid_q || out_ready_i) begin
       main_data_q <= spare_valid_q ? spare_data_q : in_data_i;
     end
-    if (in_valid_i && in_ready_o && main_valid_q && !out_ready_i) begin
+    // The spare entry is read only once spare_valid_q is set, so it follows the input while
+    // it is empty, which keeps the late out_ready_i off its enables
+    if (!spare_valid_q) begin
       spare_data_q <= in_data_i;
     end
   end
