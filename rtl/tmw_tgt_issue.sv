@@ -33,6 +33,7 @@ module tmw_tgt_issue
   output logic       [           1:0] b_resp_o,
   output logic                        r_valid_o,
   output logic       [  SlaveIdW-1:0] r_id_o,
+  output logic       [  SlaveIdW-1:0] r_id_next_o,    // r_id_o of the next cycle
   output logic                        r_last_o,
   input  logic                        r_found_i,
   input  logic       [    EntryW-1:0] r_entry_i,
@@ -273,6 +274,7 @@ module tmw_tgt_issue
 
   assign r_valid_o = r0_valid_q && !slave_reset_i;
   assign r_id_o = r0_q.id;
+  assign r_id_next_o = axi_rsp_i.r_valid ? axi_rsp_i.r.id : r0_q.id;
   assign r_last_o = r0_q.last;
   assign r1_valid = r_valid_o && r_found_i;
 

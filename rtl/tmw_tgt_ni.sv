@@ -172,6 +172,7 @@ module tmw_tgt_ni
   logic       [           1:0] b_resp;
   logic                        r_valid;
   logic       [  SlaveIdW-1:0] r_id;
+  logic       [  SlaveIdW-1:0] r_id_next;
   logic                        r_last;
   logic                        b_found;
   logic                        r_found;
@@ -214,6 +215,7 @@ module tmw_tgt_ni
     .b_resp_i       (b_resp),
     .r_valid_i      (r_valid),
     .r_id_i         (r_id),
+    .r_id_next_i    (r_id_next),
     .r_last_i       (r_last),
     .b_found_o      (b_found),
     .r_found_o      (r_found),
@@ -251,6 +253,7 @@ module tmw_tgt_ni
     .b_resp_o      (b_resp),
     .r_valid_o     (r_valid),
     .r_id_o        (r_id),
+    .r_id_next_o   (r_id_next),
     .r_last_o      (r_last),
     .r_found_i     (r_found),
     .r_entry_i     (r_entry),

@@ -40,6 +40,7 @@ module tmw_tgt_table
   input  logic       [           1:0] b_resp_i,
   input  logic                        r_valid_i,
   input  logic       [  SlaveIdW-1:0] r_id_i,
+  input  logic       [  SlaveIdW-1:0] r_id_next_i,  // r_id_i of the next cycle
   input  logic                        r_last_i,
   output logic                        b_found_o,
   output logic                        r_found_o,
@@ -182,10 +183,25 @@ module tmw_tgt_table
 
   assign awaiting = busy_q & ~done_q & ~last_q;
 
+  // The ID of an R beat is compared a cycle ahead, against the IDs as the next
+  // edge leaves them, because the beat's match feeds the beat placement of the
+  // issue unit in the cycle it arrives. A beat then needs one flop per entry.
+  logic [NumEntries-1:0] r_id_same_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < NumEntries; i++) begin
+      if (apply_q && apply_entry_q == EntryW'(i)) begin
+        r_id_same_q[i] <= {apply_ctx_q.src, apply_ctx_q.axi_id} == r_id_next_i;
+      end else begin
+        r_id_same_q[i] <= id_q[i] == r_id_next_i;
+      end
+    end
+  end
+
   always_comb begin
     for (int i = 0; i < NumEntries; i++) begin
       b_match[i] = awaiting[i] && write_q[i] && id_q[i] == b_id_i;
-      r_match[i] = awaiting[i] && !write_q[i] && id_q[i] == r_id_i;
+      r_match[i] = awaiting[i] && !write_q[i] && r_id_same_q[i];
     end
     for (int i = 0; i < NumEntries; i++) begin
       b_oldest[i] = b_match[i] && (b_match & older_q[i]) == '0;
@@ -345,6 +361,10 @@ module tmw_tgt_table
   end
   a_read_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> r_oldest == r_oldest_ref);
+  for (genvar i = 0; i < NumEntries; i++) begin : g_r_id_ahead
+    a_r_id_same :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q[i] |-> r_id_same_q[i] == (id_q[i] == r_id_i));
+  end
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_i |-> !busy_q[alloc_entry_i] && !reserved[alloc_entry_i]);
