@@ -175,9 +175,21 @@ module tmw_ini_split
     result.piece.write = write;
     result.piece.first_row = (ax.burst == BurstFixed) ? '0 : current[OffsetW-1:OffsetW-RowW];
     // Read rows are worked out again when the answer comes, so the slot does
-    // not wait for them
-    result.piece.rows = write ? piece_rows(current[OffsetW-1:0], 8'(beats_m1), ax.size, result.piece.burst)
-        : '0;
+    // not wait for them. A write piece that is not the last of its burst runs
+    // to the window end, and a WRAP piece within a window is its whole burst,
+    // so the row count needs the beats owed but not their minimum with the
+    // room, and its adder runs beside the comparison.
+    if (!write) begin
+      result.piece.rows = '0;
+    end else if (ax.burst == BurstFixed) begin
+      result.piece.rows = result.last ? RowCountW'(left_m1) + 1'b1 : RowCountW'(MaxDataFlits);
+    end else if (wrap_small) begin
+      result.piece.rows = piece_rows(current[OffsetW-1:0], ax.len, ax.size, BurstWrap);
+    end else if (result.last) begin
+      result.piece.rows = piece_rows(current[OffsetW-1:0], 8'(left_m1), ax.size, BurstIncr);
+    end else begin
+      result.piece.rows = RowCountW'(MaxDataFlits) - RowCountW'(current[OffsetW-1:OffsetW-RowW]);
+    end
 
     result.info.axi_id = ax.id;
     result.info.beats_m1 = 8'(beats_m1);
@@ -470,6 +482,10 @@ module tmw_ini_split
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     aw_full_q |-> aw_split_q == split_piece(aw_q, !aw_first_q, aw_split_q.piece.addr[PageW-1:0], aw_left_m1_q,
                                             aw_hit_q, 1'b1, 1'b0, '0));
+  a_aw_rows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_alloc_o && !aw_error |-> wr_piece_o.rows == piece_rows(wr_piece_o.addr[OffsetW-1:0], wr_piece_o.len,
+                                                              wr_piece_o.size, wr_piece_o.burst));
   a_aw_piece_next :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     wr_alloc_o && !aw_error && !aw_split_q.last
