@@ -376,6 +376,8 @@ module tmw_reorder_release
   // One slot a cycle. A burst's response is the worst of its pieces, and B
   // leaves with its last piece.
   logic [NumIds-1:0]      wr_ready;
+  logic [NumIds-1:0]      wr_after_last;  // IDs above the last one picked
+  logic [NumIds-1:0]      wr_pick_one;    // one-hot pick
   logic [NumIds-1:0][1:0] wr_worst_q;
   logic [IdW-1:0]         wr_pick;
   logic                   wr_pick_valid;
@@ -397,20 +399,24 @@ module tmw_reorder_release
     return (ptr == BPtrW'(BFifoDepth - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  // The sender may still read a write's data, so its slot waits for it
+  // The sender may still read a write's data, so its slot waits for it. The
+  // round robin is the read's, and whether any write is due does not wait for
+  // the pick, because it holds back the read's free in the same cycle.
   always_comb begin
     for (int i = 0; i < NumIds; i++) begin
       wr_ready[i] = wr_busy_q[i] && done_i[wr_head_q[i]]
           && !(sender_busy_i && sender_slot_i == wr_head_q[i]);
+      wr_after_last[i] = IdW'(i) > wr_last_id_q;
     end
+    wr_pick_one = (|(wr_ready & wr_after_last)) ? lowest_one(wr_ready & wr_after_last)
+        : lowest_one(wr_ready);
+    wr_pick_valid = |wr_ready;
     wr_pick = '0;
-    wr_pick_valid = 1'b0;
-    for (int i = NumIds; i >= 1; i--) begin
-      logic [IdW-1:0] id;
-      id = wr_last_id_q + IdW'(i);
-      if (wr_ready[id]) begin
-        wr_pick = id;
-        wr_pick_valid = 1'b1;
+    wr_slot = '0;
+    for (int i = 0; i < NumIds; i++) begin
+      if (wr_pick_one[i]) begin
+        wr_pick |= IdW'(i);
+        wr_slot |= wr_head_q[i];
       end
     end
   end
@@ -419,7 +425,6 @@ module tmw_reorder_release
   assign wr_due = wr_pick_valid && wr_space;
   assign wr_pop = wr_due && !rd_piece_end;
   assign wr_pop_id = wr_pick;
-  assign wr_slot = wr_head_q[wr_pick];
   assign wr_resp = resp_i[wr_slot];
   assign wr_worst = (wr_resp > wr_worst_q[wr_pick]) ? wr_resp : wr_worst_q[wr_pick];
   assign b_push = wr_pop && info_q[wr_slot].last;
@@ -501,6 +506,21 @@ module tmw_reorder_release
   a_pick_round_robin :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_pick_valid |-> $onehot(rd_pick_one) && rd_pick == rd_pick_search);
+
+  logic [IdW-1:0] wr_pick_search;
+
+  always_comb begin
+    wr_pick_search = '0;
+    for (int i = NumIds; i >= 1; i--) begin
+      logic [IdW-1:0] id;
+      id = wr_last_id_q + IdW'(i);
+      if (wr_ready[id]) wr_pick_search = id;
+    end
+  end
+
+  a_wr_pick_round_robin :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_pick_valid |-> $onehot(wr_pick_one) && wr_pick == wr_pick_search && wr_slot == wr_head_q[wr_pick]);
   a_stream_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_state_q == RdStream |-> rd_busy_q[rd_id_q] && rd_head_q[rd_id_q] == rd_slot_q);
