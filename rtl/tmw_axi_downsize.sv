@@ -61,14 +61,13 @@ module tmw_axi_downsize #(
 
   typedef logic [GroupW-1:0] group_t;
 
-  // Wide beat ends when the next narrow address leaves its container
+  // Wide beat ends when the next narrow address leaves its container, which is when every
+  // address bit of the container above the narrow size is set. The test needs no adder, so
+  // it can follow the address arithmetic of the beat before.
   function automatic logic ends_container(page_addr_t addr, logic [2:0] wide_size);
-    page_addr_t narrow_step;
-    page_addr_t container;
-    narrow_step = page_addr_t'(NarrowBytes);
-    container = (page_addr_t'(1) << wide_size) - page_addr_t'(1);
-    return (int'(wide_size) <= NarrowSize)
-        || ((((addr & ~(narrow_step - page_addr_t'(1))) + narrow_step) & container) == '0);
+    page_addr_t groups;
+    groups = ((page_addr_t'(1) << wide_size) - page_addr_t'(1)) & ~page_addr_t'(NarrowBytes - 1);
+    return (int'(wide_size) <= NarrowSize) || ((addr & groups) == groups);
   endfunction
 
   // WIDE WRITE ADDRESS REGISTER
