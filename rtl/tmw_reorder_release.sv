@@ -223,11 +223,12 @@ module tmw_reorder_release
   // the lowest ready ID above the last one or else the lowest ready ID, and
   // it selects the head slot by an AND-OR, because the slot's release data
   // is loaded in the same cycle.
+  // Each bit looks at all lower bits at once, which gives a tree instead of a
+  // chain through the IDs.
   function automatic logic [NumIds-1:0] lowest_one(logic [NumIds-1:0] ids);
-    logic [NumIds-1:0] below;
-    below[0] = 1'b0;
-    for (int i = 1; i < NumIds; i++) below[i] = below[i-1] || ids[i-1];
-    return ids & ~below;
+    logic [NumIds-1:0] lowest;
+    for (int i = 0; i < NumIds; i++) lowest[i] = ids[i] && (ids & NumIds'((1 << i) - 1)) == '0;
+    return lowest;
   endfunction
 
   always_comb begin
