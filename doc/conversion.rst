@@ -648,7 +648,10 @@ Only the busy flag of the splitter waits for the valid of the port. Its other
 registers are read only while it is busy, so they load in every idle cycle and
 on every piece taken, and the copy of the wide AR follows the port while the
 splitter is idle. The port's valid then drives a few flops instead of the
-enables of the whole address.
+enables of the whole address. The piece is worked out twice, once from the
+port and once from the registers of a busy burst, and the busy flag picks the
+result, so the fields of the port reach the arithmetic without a select in
+front of it.
 
 A narrow beat fills the group of the wide beat that its address selects. The
 groups gathered earlier in the same wide beat come from the lane's buffer, and
@@ -880,7 +883,15 @@ compare of the pushed ID out of the path to the head copies. The pool entry of
 a staged push also comes from a register. The lowest free entry is chosen at
 the edge before, from the free entries as that edge leaves them, so it is the
 entry that a search in the cycle of the push would find, and the search over
-the pool does not drive the enables of the pool.
+the pool does not drive the enables of the pool. Because the register always
+holds the lowest free entry, the entry left lowest after a staged push is the
+second lowest one, which groups of eight entries search beside the lowest.
+Neither search waits for the register.
+
+A pop loads the head copy of its lane with the new head's data whenever the
+lane pops, also when the pop empties the lane, whose copy is then never read.
+The lane's single flag only selects that data and stays off the enables of
+the head copies.
 
 With ``HeadByLane`` set the user names the lane of the head it pops, found a
 cycle ahead on ``lookup_id_i``, and the lookup answers with the lane of a

@@ -208,10 +208,15 @@ kept away from wide loads:
 Write path
 ~~~~~~~~~~
 
-AW is registered first, then split into pieces, one slot each. The split's
-address and owed-beat registers are loaded from AW when it is taken, so the
-split of every piece, the first included, starts from them alone. Each piece
-gives the W path a work order. W beats are merged into flit rows with their
+AW is registered first, then split into pieces, one slot each. The piece on
+offer is split a cycle ahead into a register: from the crossing's AW while the
+AW register is empty, and from the piece before whenever a piece is taken. The
+slot table then loads a piece from flops, and the window decode is kept with
+the burst. The QoS level and the critical flag are applied as the piece is
+taken, from the control registers of that cycle. The row count of a write piece
+needs no minimum of the beats owed and the room, because a piece that is not
+the last of its burst runs to the window end. Each piece gives the W path a
+work order. W beats are merged into flit rows with their
 strobes (only lanes the beat may use count, and bytes without a strobe are
 zero), each complete row is written into the retention RAM at
 ``{slot, row}`` and fed to the data CRC, which runs from a zero register. A
@@ -319,14 +324,20 @@ boundary, which AXI4 allows: holding R would deadlock, because the missing
 piece may wait for a slot or for span room that only a finished read of
 another ID frees. The write release frees one done slot a cycle, keeps the
 worst response of the burst's pieces, and sends B with the last one. A read
-and a write slot are never freed in the same cycle.
+and a write slot are never freed in the same cycle. Both releases pick the
+next ID round robin from the one they picked last, by a lowest-one search
+over the ready IDs above it and then over all of them. Whether a write is
+due is the OR of the ready IDs, so the read's free does not wait for the
+write's pick.
 
 A read slot stops counting as live for the span rule in the cycle of its
 release, because nothing can undo a release. The oldest live pointer then
 steps while the slot turns free, so a read that waits for span room and a
 slot is sent in the first cycle the slot is free. A write slot counts for one
 more cycle, because the write release picks its slot too late in the cycle
-for the pointer step.
+for the pointer step. Each destination keeps its oldest live pointer plus one
+in a register, as it does for its next sequence number, so the step only
+selects between flops.
 
 Slot life of a read
 ~~~~~~~~~~~~~~~~~~~

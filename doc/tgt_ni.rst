@@ -547,6 +547,10 @@ The structure behind that figure:
   ahead of the assembly buffer's read port and its 128-bit hold enable,
 * the table gives the matched entry one-hot as well, and the beat state is
   selected and written with it,
+* the table compares the ID of an R beat with its entries a cycle ahead,
+  from the ID that the capture register will hold after the edge and the IDs
+  as that edge leaves them, so the match of a beat starts from one flop per
+  entry,
 * the request buffers select their front packet with a one-hot copy of the
   read pointer, so the header that F classifies passes no pointer decode,
 * W finds whether a base clear covers its own index from the distance to the
