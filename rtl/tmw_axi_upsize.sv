@@ -151,8 +151,11 @@ module tmw_axi_upsize #(
     end
   end
 
+  // The held address is read only while hold_valid_q is set, which it is from the edge that
+  // takes a packed write, so it follows the port until then. The packing test, which waits
+  // for the length arithmetic, then stays off the enables of the whole address.
   always_ff @(posedge clk_i) begin
-    if (wdesc_push && aw_pack) begin
+    if (!hold_valid_q) begin
       hold_aw_q     <= aw_packed.aw;
       hold_len_m1_q <= aw_wide_len_m1;
     end
