@@ -74,6 +74,19 @@ module tmw_axi_upsize #(
     return 8'(beats_m1 >> (3'(WideOffW) - size));
   endfunction
 
+  // The same test as packs() on packed_len(), for every narrow size at once with its shifts
+  // fixed, and the size picks the result. The valid of a burst that is not packed then
+  // waits for a short compare instead of a shift, an add and a second shift.
+  function automatic logic pack_fits(logic modifiable, logic [1:0] burst, logic lock,
+                                     logic [WideOffW-1:0] offset, logic [7:0] len, logic [2:0] size);
+    logic [NarrowOffW:0] fits;
+    for (int s = 0; s <= NarrowOffW; s++) begin
+      fits[s] = PackBeats != 0 && (32'(len) + 32'(offset >> s)) >> (WideOffW - s) <= PackBeats - 1;
+    end
+    return modifiable && burst == BurstIncr && !lock && int'(size) <= NarrowOffW
+        && fits[size[$clog2(NarrowOffW+1)-1:0]];
+  endfunction
+
   function automatic walk_t walk_of(logic [PageW-1:0] addr, logic [7:0] len, logic [2:0] size,
                                     logic [1:0] burst, logic pack);
     walk_t walk;
@@ -118,8 +131,8 @@ module tmw_axi_upsize #(
 
   assign aw_wide_len_m1 = packed_len(narrow_req_i.aw.addr[WideOffW-1:0], narrow_req_i.aw.len,
                                      narrow_req_i.aw.size);
-  assign aw_pack = packs(narrow_req_i.aw.cache[1], narrow_req_i.aw.burst, narrow_req_i.aw.lock,
-                         aw_wide_len_m1);
+  assign aw_pack = pack_fits(narrow_req_i.aw.cache[1], narrow_req_i.aw.burst, narrow_req_i.aw.lock,
+                             narrow_req_i.aw.addr[WideOffW-1:0], narrow_req_i.aw.len, narrow_req_i.aw.size);
 
   always_comb begin
     aw_packed         = '0;
@@ -284,8 +297,8 @@ module tmw_axi_upsize #(
 
   assign ar_wide_len_m1 = packed_len(narrow_req_i.ar.addr[WideOffW-1:0], narrow_req_i.ar.len,
                                      narrow_req_i.ar.size);
-  assign ar_pack = packs(narrow_req_i.ar.cache[1], narrow_req_i.ar.burst, narrow_req_i.ar.lock,
-                         ar_wide_len_m1);
+  assign ar_pack = pack_fits(narrow_req_i.ar.cache[1], narrow_req_i.ar.burst, narrow_req_i.ar.lock,
+                             narrow_req_i.ar.addr[WideOffW-1:0], narrow_req_i.ar.len, narrow_req_i.ar.size);
 
   always_comb begin
     wide_req_o.ar = narrow_req_i.ar;
@@ -483,6 +496,12 @@ module tmw_axi_upsize #(
   a_ar_size_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       narrow_req_i.ar_valid |-> int'(narrow_req_i.ar.size) <= NarrowOffW);
+  a_aw_pack_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) narrow_req_i.aw_valid |->
+      aw_pack == packs(narrow_req_i.aw.cache[1], narrow_req_i.aw.burst, narrow_req_i.aw.lock, aw_wide_len_m1));
+  a_ar_pack_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) narrow_req_i.ar_valid |->
+      ar_pack == packs(narrow_req_i.ar.cache[1], narrow_req_i.ar.burst, narrow_req_i.ar.lock, ar_wide_len_m1));
   a_r_known_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && r_slice.known |->
       rq_head_valid && rq_lane_id[r_slice.lane] == r_slice.id);
