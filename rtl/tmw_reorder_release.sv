@@ -204,6 +204,15 @@ module tmw_reorder_release
   logic [NumIds-1:0]  rd_pick_one;    // one-hot pick
   logic [IdW-1:0]     rd_pick;
   logic [SlotW-1:0]   rd_pick_slot;
+  release_info_t      rd_pick_info;
+  logic [1:0]         rd_pick_resp;
+  logic               rd_pick_data;
+  release_info_t [NumIds-1:0] rd_head_info_q;  // release data of each list's head slot
+  logic [NumIds-1:0][1:0]     rd_head_resp;
+  logic [NumIds-1:0]          rd_head_data;
+  release_info_t      rd_load_info;
+  logic [1:0]         rd_load_resp;
+  logic               rd_load_data;
   logic               rd_pick_valid;
   logic               rd_more;
   logic [SlotW-1:0]   rd_next_slot;
@@ -221,8 +230,10 @@ module tmw_reorder_release
 
   // Round robin from the ID after the last one picked. The pick is one-hot,
   // the lowest ready ID above the last one or else the lowest ready ID, and
-  // it selects the head slot by an AND-OR, because the slot's release data
-  // is loaded in the same cycle.
+  // it selects the head slot and its release data by an AND-OR, because they
+  // are loaded in the same cycle. Each list keeps its head's release data in
+  // a register, and the result and data flags of every head are selected
+  // beside the pick, so no select of the picked slot follows the pick.
   // Each bit looks at all lower bits at once, which gives a tree instead of a
   // chain through the IDs.
   function automatic logic [NumIds-1:0] lowest_one(logic [NumIds-1:0] ids);
@@ -242,10 +253,18 @@ module tmw_reorder_release
     rd_pick_valid = |rd_cand;
     rd_pick = '0;
     rd_pick_slot = '0;
+    rd_pick_info = '0;
+    rd_pick_resp = '0;
+    rd_pick_data = 1'b0;
     for (int i = 0; i < NumIds; i++) begin
+      rd_head_resp[i] = resp_i[rd_head_q[i]];
+      rd_head_data[i] = data_valid_i[rd_head_q[i]];
       if (rd_pick_one[i]) begin
         rd_pick |= IdW'(i);
         rd_pick_slot |= rd_head_q[i];
+        rd_pick_info |= rd_head_info_q[i];
+        rd_pick_resp |= rd_head_resp[i];
+        rd_pick_data |= rd_head_data[i];
       end
     end
   end
@@ -260,6 +279,20 @@ module tmw_reorder_release
   assign rd_load = rd_cont || rd_new;
   assign rd_load_id = rd_cont ? rd_id_q : rd_pick;
   assign rd_load_slot = rd_cont ? rd_next_slot : rd_pick_slot;
+  assign rd_load_info = rd_cont ? info_q[rd_next_slot] : rd_pick_info;
+  assign rd_load_resp = rd_cont ? resp_i[rd_next_slot] : rd_pick_resp;
+  assign rd_load_data = rd_cont ? data_valid_i[rd_next_slot] : rd_pick_data;
+
+  // A pop of a list of two or more makes the slot behind the stream's the head
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < NumIds; i++) begin
+      if (rd_pop && rd_pop_id == IdW'(i)) begin
+        rd_head_info_q[i] <= (rd_head_q[i] == rd_tail_q[i]) ? offer_info_q : info_q[rd_next_slot];
+      end else if (rd_append && rd_append_id == IdW'(i) && !rd_busy_q[i]) begin
+        rd_head_info_q[i] <= offer_info_q;
+      end
+    end
+  end
   assign rd_step_mask = step_mask(rd_info_q.wrap, rd_info_q.beats_m1, rd_info_q.size);
   assign rd_row = rd_info_q.fixed ? RowW'(rd_beat_q) : rd_offset_q[OffsetW-1:OffsetW-RowW];
   // A read and a write slot are never freed in the same cycle, so every free
@@ -292,11 +325,11 @@ module tmw_reorder_release
         rd_state_q <= RdStream;
         rd_id_q <= rd_load_id;
         rd_slot_q <= rd_load_slot;
-        rd_info_q <= info_q[rd_load_slot];
+        rd_info_q <= rd_load_info;
         rd_beat_q <= '0;
-        rd_offset_q <= info_q[rd_load_slot].offset;
-        rd_resp_q <= resp_i[rd_load_slot];
-        rd_data_q <= data_valid_i[rd_load_slot];
+        rd_offset_q <= rd_load_info.offset;
+        rd_resp_q <= rd_load_resp;
+        rd_data_q <= rd_load_data;
         if (rd_new) rd_last_id_q <= rd_pick;
       end else if (rd_piece_end) begin
         rd_state_q <= RdIdle;
@@ -525,6 +558,11 @@ module tmw_reorder_release
   a_stream_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_state_q == RdStream |-> rd_busy_q[rd_id_q] && rd_head_q[rd_id_q] == rd_slot_q);
+  for (genvar i = 0; i < NumIds; i++) begin : g_head_info
+    a_head_info :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_busy_q[i] |-> rd_head_info_q[i] == info_q[rd_head_q[i]]);
+  end
   a_one_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_release_o && wr_release_o));
   a_append_offered :
