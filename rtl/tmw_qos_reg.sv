@@ -74,36 +74,52 @@ module tmw_qos_reg
   logic              read_out;
   logic              write_in;
   logic              write_out;
-  logic [CountW-1:0] reads_up;
-  logic [CountW-1:0] reads_down;
-  logic [CountW-1:0] writes_up;
-  logic [CountW-1:0] writes_down;
+  logic [CountW-1:0] reads_up_q;    // reads_q + 1
+  logic [CountW-1:0] reads_down_q;  // reads_q - 1
+  logic [CountW-1:0] writes_up_q;
+  logic [CountW-1:0] writes_down_q;
 
   assign read_in   = inject_i && !req_write_i;
   assign write_in  = inject_i && req_write_i;
   assign read_out  = complete_i && !complete_write_i;
   assign write_out = complete_i && complete_write_i;
 
-  // The injection arrives late, so it only selects among counts formed from
-  // the registers
-  assign reads_up    = reads_q + 1'b1;
-  assign reads_down  = reads_q - 1'b1;
-  assign writes_up   = writes_q + 1'b1;
-  assign writes_down = writes_q - 1'b1;
-
+  // The injection arrives late, so the counts one up and one down are kept in
+  // registers and it only selects among them. Synthesis folds a select between
+  // two sums of one register into a single adder behind the select.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reads_q  <= '0;
-      writes_q <= '0;
+      reads_q       <= '0;
+      reads_up_q    <= CountW'(1);
+      reads_down_q  <= '1;
+      writes_q      <= '0;
+      writes_up_q   <= CountW'(1);
+      writes_down_q <= '1;
     end else begin
       case ({read_in, read_out})
-        2'b10:   reads_q <= reads_up;
-        2'b01:   reads_q <= reads_down;
+        2'b10: begin
+          reads_q      <= reads_up_q;
+          reads_up_q   <= reads_q + CountW'(2);
+          reads_down_q <= reads_q;
+        end
+        2'b01: begin
+          reads_q      <= reads_down_q;
+          reads_up_q   <= reads_q;
+          reads_down_q <= reads_q - CountW'(2);
+        end
         default: ;
       endcase
       case ({write_in, write_out})
-        2'b10:   writes_q <= writes_up;
-        2'b01:   writes_q <= writes_down;
+        2'b10: begin
+          writes_q      <= writes_up_q;
+          writes_up_q   <= writes_q + CountW'(2);
+          writes_down_q <= writes_q;
+        end
+        2'b01: begin
+          writes_q      <= writes_down_q;
+          writes_up_q   <= writes_q;
+          writes_down_q <= writes_q - CountW'(2);
+        end
         default: ;
       endcase
     end
@@ -137,6 +153,10 @@ module tmw_qos_reg
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_out |-> reads_q != '0);
   a_write_complete_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_out |-> writes_q != '0);
+  a_count_neighbours :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reads_up_q == reads_q + 1'b1 && reads_down_q == reads_q - 1'b1
+    && writes_up_q == writes_q + 1'b1 && writes_down_q == writes_q - 1'b1);
   a_reads_no_wrap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_in |-> reads_q != '1);
   a_writes_no_wrap :
