@@ -221,6 +221,13 @@ passes when it reaches its cover statement within its depth.
      - abc pdr
      - 124
      - PASS, full proof
+   * - ``id_queue_direct_staged``
+     - per-ID queues, a lane per ID, staged push
+     - 2 IDs, a lane per ID, 3 entries
+     - pdr
+     - abc pdr
+     - 18 (run alone)
+     - PASS, full proof
    * - ``reorder_order``
      - reorder release
      - 32 slots, 16 IDs, slots 0 to 3 and IDs 0 and 1 used
@@ -572,7 +579,9 @@ the IDs through a match on the ID (``id_queue_shared``, 4 IDs on 2 lanes)
 and one lane per ID (``id_queue_direct``, 2 IDs on 2 lanes), both with 3
 entries in the pool. ``id_queue_staged`` proves the shared form with the
 staged push (``PushRegister``), for which the harness counts an entry in its
-ID from the edge after ``push_i``. Each pushed entry carries its ID and its place in the
+ID from the edge after ``push_i``, and ``id_queue_direct_staged`` the form
+with a lane per ID and the staged push, whose lane comes decoded from a
+register. Each pushed entry carries its ID and its place in the
 push order of that ID. The environment pushes only when not full and pops
 only an ID whose head is valid, with the push and head IDs free.
 
@@ -834,6 +843,10 @@ a planted fault, in the build folder, and failed with a trace from reset.
    * - ``id_queue_direct``
      - ``tmw_id_queue``: a pop moves the lane head to its tail
      - FAIL, ``a_empty``, ``a_head_valid`` and ``a_lanes`` at step 8
+   * - ``id_queue_direct_staged``
+     - ``tmw_id_queue``: the staged lane is decoded from the staged ID of the
+       push before
+     - FAIL, ``a_head_valid`` and ``a_lanes`` at step 4
    * - ``reorder_order``
      - ``tmw_reorder_release``: a pop moves the read list head to its tail
      - FAIL, ``a_rd_release`` at step 8

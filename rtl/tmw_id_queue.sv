@@ -152,10 +152,26 @@ module tmw_id_queue #(
   end
 
   if (DirectMap) begin : g_direct
+    logic [NumLanes-1:0] push_lane_hot;
+
+    // A staged push takes its lane decoded from a register, so the decode of its ID stays
+    // out of every lane update
+    if (PushRegister) begin : g_lane_register
+      logic [NumLanes-1:0] push_lane_hot_q;
+
+      always_ff @(posedge clk_i) begin
+        push_lane_hot_q <= lane_hot(lane_t'(push_id_i));
+      end
+
+      assign push_lane_hot = push_lane_hot_q;
+    end else begin : g_lane_direct
+      assign push_lane_hot = lane_hot(push_lane);
+    end
+
     assign push_lane = lane_t'(push_id);
-    assign push_hit = lane_valid_q[push_lane];
-    assign match_hot = push_hit ? lane_hot(push_lane) : '0;
-    assign free_hot = push_hit ? '0 : lane_hot(push_lane);
+    assign push_hit = |(push_lane_hot & lane_valid_q);
+    assign match_hot = push_hit ? push_lane_hot : '0;
+    assign free_hot = push_hit ? '0 : push_lane_hot;
     assign head_lane_o = HeadByLane ? head_lane_i : lane_t'(head_id_i);
     assign head_valid_o = lane_valid_q[head_lane_o];
     assign lookup_lane_o = lane_t'(lookup_id_i);
@@ -454,6 +470,10 @@ module tmw_id_queue #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !full_o);
   a_no_pop_when_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> (PopByLane ? lane_valid_q[pop_lane] : head_valid_o));
+  if (DirectMap) begin : g_direct_lane
+    a_push_lane_hot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> g_direct.push_lane_hot == lane_hot(push_lane));
+  end
   a_new_lane_is_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push && !push_hit |-> !lane_valid_q[push_lane]);
   if (HeadByLane && !PopByLane) begin : g_head_lane

@@ -57,7 +57,7 @@ coverage_off -file "rtl/tmw_tgt_input.sv" -lines 263
 // HeadByLane is set only in the downsizers' queues, whose lane count is below the ID space,
 // so no instance of the direct-mapped branch selects the head by lane
 // match: assign head_lane_o = HeadByLane ? head_lane_i : lane_t'(head_id_i);
-coverage_off -file "rtl/tmw_id_queue.sv" -lines 159
+coverage_off -file "rtl/tmw_id_queue.sv" -lines 175
 
 // Assertion code. The guard skips the checks of the route unit while an input is unknown,
 // and Verilator simulates two states, so the guard is never false there.
