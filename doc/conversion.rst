@@ -495,6 +495,10 @@ wide row from the row of its first byte to the row of its last. The limit keeps
 every request of a target port within one piece, as the specification
 requires, and bounds the gather buffer.
 
+Whether a burst packs is tested for every narrow size at once, each with its
+shifts fixed, and the size picks the result, so the valid of a burst that is
+not packed waits for a short compare and not for the length arithmetic.
+
 The narrow beats of a packed write gather by row in a buffer of 64 bytes with
 their strobes. The write address waits in a register until the last narrow
 beat has arrived and then leaves, and the wide beats follow it without a gap,

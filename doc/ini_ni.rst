@@ -328,7 +328,10 @@ and a write slot are never freed in the same cycle. Both releases pick the
 next ID round robin from the one they picked last, by a lowest-one search
 over the ready IDs above it and then over all of them. Whether a write is
 due is the OR of the ready IDs, so the read's free does not wait for the
-write's pick.
+write's pick. Each read list keeps its head slot's release data in a
+register, and the result and data flag of every head are selected from the
+slot table beside the pick, so a new stream takes them through the one-hot
+pick.
 
 A read slot stops counting as live for the span rule in the cycle of its
 release, because nothing can undo a release. The oldest live pointer then

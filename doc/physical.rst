@@ -1666,6 +1666,53 @@ downsizer. Tile 0's fabric clock has 50 ps less than in the run of
 ``3734e40``, which lacked the slot table change, so its margin is small
 against the spread of these runs.
 
+With the release constraints (section Clock uncertainty) the tiles of
+commit ``7d86924`` missed: tile 0 had +7.8 ps on ``clk`` and -3.0 ps on
+``ep_clk``, tile 4 +178.5 and -69.3 ps, and tile 12 -3.6 and -152.4 ps.
+The endpoint misses lay in the lanes of open IDs at the target crossing,
+which ``tmw_open_ids`` now holds, and tile 12's fabric miss ran from the AW
+register of the initiator NI's burst split into the piece registers of the
+slot table. These structures keep those paths and the ones next to them
+short:
+
+* the write piece on offer is split a cycle ahead into a register
+  (Initiator NI note, Write path),
+* the oldest live pointer, the QoS counts and the release picks select
+  between flops or by one-hot masks, and each read list keeps its head's
+  release data (Initiator NI note, Release),
+* the target NI compares the ID of an R beat with its table a cycle ahead
+  (Target network interface note, Timing),
+* the downsizer's splitter works out the first piece from the port apart,
+  the container test needs no adder, the upsizer tests packing for every
+  size at once, and the ID queues take their entries, lanes and head copies
+  from registers (Clock and width conversion note).
+
+``make synth TOP=tmw_tile SYNTH_THREADS=2``, with ``SYNTH_PARAMS="Tile=4"``
+and ``"Tile=12"`` for the other two, gave the figures below on commit
+``9c4734d``, which holds these changes and the module of open IDs.
+
+=====================================  ============  ============  ============
+Figure                                 tile 0        tile 4        tile 12
+=====================================  ============  ============  ============
+cells                                  256,605       241,624       273,598
+registers                              49,619        46,595        53,845
+cell area                              40,781.4      38,779.1      43,337.1
+worst slack, ``clk`` (SS)              164.6         146.3         29.6
+worst slack, ``ep_clk`` (SS)           99.5          24.4          32.3
+total negative slack                   0             0             0
+slack by the layout estimate           21            5             4
+=====================================  ============  ============  ============
+
+Every clock meets. The worst ``clk`` path of tile 12 runs through the read
+release's continuation of a stream, from ``u_release.rd_slot_q`` through
+the slot behind it into ``rd_offset_q``. The worst ``ep_clk`` paths run in
+tile 4 from the lane of the upsizer's R slice through the read queue's pop
+into a head copy, and in tile 12 from the read pointer of the target
+crossing's W FIFO into the W slice of the port slices. Between runs of
+nearly equal RTL single figures move by more than 150 ps on paths that no
+change touches, so these margins are smaller than they look. None of these
+tiles was laid out.
+
 4x4 top synthesis
 ~~~~~~~~~~~~~~~~~
 
