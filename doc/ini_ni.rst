@@ -209,8 +209,8 @@ Write path
 ~~~~~~~~~~
 
 AW is registered first, then split into pieces, one slot each. The piece on
-offer is split a cycle ahead into a register: from the crossing's AW while the
-AW register is empty, and from the piece before whenever a piece is taken. The
+offer is split a cycle ahead into a register, from the crossing's AW while the
+AW register is empty and from the piece before whenever a piece is taken. The
 slot table then loads a piece from flops, and the window decode is kept with
 the burst. The QoS level and the critical flag are applied as the piece is
 taken, from the control registers of that cycle. The row count of a write piece

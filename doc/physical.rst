@@ -1667,7 +1667,7 @@ downsizer. Tile 0's fabric clock has 50 ps less than in the run of
 against the spread of these runs.
 
 With the release constraints (section Clock uncertainty) the tiles of
-commit ``7d86924`` missed: tile 0 had +7.8 ps on ``clk`` and -3.0 ps on
+commit ``7d86924`` missed. Tile 0 had +7.8 ps on ``clk`` and -3.0 ps on
 ``ep_clk``, tile 4 +178.5 and -69.3 ps, and tile 12 -3.6 and -152.4 ps.
 The endpoint misses lay in the lanes of open IDs at the target crossing,
 which ``tmw_open_ids`` now holds, and tile 12's fabric miss ran from the AW

@@ -334,8 +334,8 @@ module tmw_ini_split
 
   // WRITE CHANNEL
   // AW is registered first, because writes wait for their data anyway. The
-  // piece on offer is split ahead into a register: from the crossing's AW
-  // while the register is empty, and from the piece before on every piece
+  // piece on offer is split ahead into a register, from the crossing's AW
+  // while the register is empty and from the piece before on every piece
   // taken. The slot table then takes a piece from flops, and no split
   // arithmetic lies in front of its 32 piece registers. The QoS level and the
   // critical flag follow the control registers as they are when the piece is
