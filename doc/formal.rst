@@ -851,6 +851,10 @@ a planted fault, in the build folder, and failed with a trace from reset.
      - ``tmw_reorder_release``: a pop moves the read list head to its tail
      - FAIL, ``a_rd_release`` at step 8
    * - ``reorder_order``
+     - ``tmw_reorder_release``: a stream that continues takes the link of its
+       next slot without the append that links it at the same edge
+     - FAIL, ``a_beat`` and ``a_rd_release`` at step 7
+   * - ``reorder_order``
      - ``tmw_reorder_release``: popping the only write slot of an ID drops
        an append of that ID in the same cycle
      - FAIL, ``a_wr_release`` at step 5

@@ -216,6 +216,14 @@ module tmw_reorder_release
   logic               rd_pick_valid;
   logic               rd_more;
   logic [SlotW-1:0]   rd_next_slot;
+  logic [SlotW-1:0]   rd_next_q;       // the link of the stream's slot
+  logic [NumIds-1:0][SlotW-1:0] rd_head_next;  // the link of each list's head
+  logic [NumIds-1:0]  rd_head_linked;  // an append links the head of the list at this edge
+  logic [SlotW-1:0]   rd_pick_next;
+  logic               rd_pick_linked;
+  logic               rd_cont_linked;  // an append links the slot behind the stream's
+  logic               rd_slot_linked;  // an append links the stream's slot
+  logic [SlotW-1:0]   rd_load_next;
   logic               rd_next_ready;
   logic               rd_cont;
   logic               rd_new;
@@ -256,22 +264,37 @@ module tmw_reorder_release
     rd_pick_info = '0;
     rd_pick_resp = '0;
     rd_pick_data = 1'b0;
+    rd_pick_next = '0;
+    rd_pick_linked = 1'b0;
     for (int i = 0; i < NumIds; i++) begin
       rd_head_resp[i] = resp_i[rd_head_q[i]];
       rd_head_data[i] = data_valid_i[rd_head_q[i]];
+      rd_head_next[i] = next_q[rd_head_q[i]];
+      rd_head_linked[i] = rd_append && rd_append_id == IdW'(i) && rd_busy_q[i]
+          && rd_head_q[i] == rd_tail_q[i];
       if (rd_pick_one[i]) begin
         rd_pick |= IdW'(i);
         rd_pick_slot |= rd_head_q[i];
         rd_pick_info |= rd_head_info_q[i];
         rd_pick_resp |= rd_head_resp[i];
         rd_pick_data |= rd_head_data[i];
+        rd_pick_next |= rd_head_next[i];
+        rd_pick_linked |= rd_head_linked[i];
       end
     end
   end
 
-  // The next piece loads in the cycle the last beat of the current one leaves
+  // The next piece loads in the cycle the last beat of the current one leaves.
+  // The link of the stream's slot is kept in a register, loaded with the link
+  // of the slot that a stream takes, or with the append that links that slot
+  // at the same edge, so a continuing stream reads no link in its load.
   assign rd_more = rd_tail_q[rd_id_q] != rd_slot_q;
-  assign rd_next_slot = next_q[rd_slot_q];
+  assign rd_next_slot = rd_next_q;
+  assign rd_cont_linked = rd_append && rd_append_id == rd_id_q && rd_tail_q[rd_id_q] == rd_next_q;
+  assign rd_slot_linked = rd_append && rd_append_id == rd_id_q && rd_busy_q[rd_id_q]
+      && rd_tail_q[rd_id_q] == rd_slot_q;
+  assign rd_load_next = rd_cont ? (rd_cont_linked ? rd_append_slot : next_q[rd_next_q])
+      : (rd_pick_linked ? rd_append_slot : rd_pick_next);
   assign rd_next_ready = rd_more && done_i[rd_next_slot] && !filling_i[rd_next_slot]
       && !(offer_q && offer_slot_q == rd_next_slot);
   assign rd_cont = rd_piece_end && !rd_info_q.last && rd_next_ready;
@@ -314,6 +337,7 @@ module tmw_reorder_release
       rd_state_q <= RdIdle;
       rd_id_q <= '0;
       rd_slot_q <= '0;
+      rd_next_q <= '0;
       rd_info_q <= '0;
       rd_beat_q <= '0;
       rd_offset_q <= '0;
@@ -325,14 +349,16 @@ module tmw_reorder_release
         rd_state_q <= RdStream;
         rd_id_q <= rd_load_id;
         rd_slot_q <= rd_load_slot;
+        rd_next_q <= rd_load_next;
         rd_info_q <= rd_load_info;
         rd_beat_q <= '0;
         rd_offset_q <= rd_load_info.offset;
         rd_resp_q <= rd_load_resp;
         rd_data_q <= rd_load_data;
         if (rd_new) rd_last_id_q <= rd_pick;
-      end else if (rd_piece_end) begin
-        rd_state_q <= RdIdle;
+      end else begin
+        if (rd_piece_end) rd_state_q <= RdIdle;
+        if (rd_slot_linked) rd_next_q <= rd_append_slot;
       end
       if (rd_emit) begin
         if (!rd_load) rd_beat_q <= rd_beat_q + 1'b1;
@@ -558,6 +584,9 @@ module tmw_reorder_release
   a_stream_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_state_q == RdStream |-> rd_busy_q[rd_id_q] && rd_head_q[rd_id_q] == rd_slot_q);
+  a_stream_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_state_q == RdStream && rd_more |-> rd_next_q == next_q[rd_slot_q]);
   for (genvar i = 0; i < NumIds; i++) begin : g_head_info
     a_head_info :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
