@@ -331,7 +331,8 @@ due is the OR of the ready IDs, so the read's free does not wait for the
 write's pick. Each read list keeps its head slot's release data in a
 register, and the result and data flag of every head are selected from the
 slot table beside the pick, so a new stream takes them through the one-hot
-pick.
+pick. The link of the stream's slot is kept in a register, so a stream that
+continues with the next piece of its burst reads no link as it loads.
 
 A read slot stops counting as live for the span rule in the cycle of its
 release, because nothing can undo a release. The oldest live pointer then

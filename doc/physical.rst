@@ -1678,8 +1678,9 @@ short:
 * the write piece on offer is split a cycle ahead into a register
   (Initiator NI note, Write path),
 * the oldest live pointer, the QoS counts and the release picks select
-  between flops or by one-hot masks, and each read list keeps its head's
-  release data (Initiator NI note, Release),
+  between flops or by one-hot masks, each read list keeps its head's
+  release data, and the read release keeps the link of its stream's slot
+  (Initiator NI note, Release),
 * the target NI compares the ID of an R beat with its table a cycle ahead
   (Target network interface note, Timing),
 * the downsizer's splitter works out the first piece from the port apart,
@@ -1689,29 +1690,34 @@ short:
 
 ``make synth TOP=tmw_tile SYNTH_THREADS=2``, with ``SYNTH_PARAMS="Tile=4"``
 and ``"Tile=12"`` for the other two, gave the figures below on commit
-``9c4734d``, which holds these changes and the module of open IDs.
+``bae9de1``, which holds these changes and the module of open IDs.
 
 =====================================  ============  ============  ============
 Figure                                 tile 0        tile 4        tile 12
 =====================================  ============  ============  ============
-cells                                  256,605       241,624       273,598
-registers                              49,619        46,595        53,845
-cell area                              40,781.4      38,779.1      43,337.1
-worst slack, ``clk`` (SS)              164.6         146.3         29.6
-worst slack, ``ep_clk`` (SS)           99.5          24.4          32.3
+cells                                  257,729       242,074       273,416
+registers                              49,624        46,600        53,850
+cell area                              40,871.6      38,709.2      43,372.5
+worst slack, ``clk`` (SS)              104.6         103.4         190.9
+worst slack, ``ep_clk`` (SS)           104.6         110.9         133.3
 total negative slack                   0             0             0
-slack by the layout estimate           21            5             4
+slack by the layout estimate           24            17            6
 =====================================  ============  ============  ============
 
-Every clock meets. The worst ``clk`` path of tile 12 runs through the read
-release's continuation of a stream, from ``u_release.rd_slot_q`` through
-the slot behind it into ``rd_offset_q``. The worst ``ep_clk`` paths run in
-tile 4 from the lane of the upsizer's R slice through the read queue's pop
-into a head copy, and in tile 12 from the read pointer of the target
-crossing's W FIFO into the W slice of the port slices. Between runs of
-nearly equal RTL single figures move by more than 150 ps on paths that no
-change touches, so these margins are smaller than they look. None of these
-tiles was laid out.
+Every clock meets. The worst ``clk`` paths run from the write release into
+the span gate of a destination (tile 0), from a destination's oldest open
+pointer into the injector's output register (tile 4), and inside the slot
+table (tile 12). The worst ``ep_clk`` paths of tiles 0 and 4 run from the AW
+of the initiator port into the write counts of the initiator crossing, after
+the input budget of the port, and that of tile 12 from the lane of the
+target downsizer's R slice into its per-ID state. The layout estimate of
+tile 12 names the path from the initiator downsizer's R slice to
+``ini256_rsp_o``, which has no output slice (Clock and width conversion
+note, Verification). On commit ``9c4734d``, without the link register of
+the read release, the same runs gave 164.6, 146.3 and 29.6 ps on ``clk``
+and 99.5, 24.4 and 32.3 ps on ``ep_clk``. Between runs of nearly equal RTL
+single figures move by more than 150 ps on paths that no change touches, so
+these margins are smaller than they look. None of these tiles was laid out.
 
 4x4 top synthesis
 ~~~~~~~~~~~~~~~~~
