@@ -1707,9 +1707,10 @@ slack by the layout estimate           24            17            6
 Every clock meets. The worst ``clk`` paths run from the write release into
 the span gate of a destination (tile 0), from a destination's oldest open
 pointer into the injector's output register (tile 4), and inside the slot
-table (tile 12). The worst ``ep_clk`` paths of tiles 0 and 4 run from the AW
-of the initiator port into the write counts of the initiator crossing, after
-the input budget of the port, and that of tile 12 from the lane of the
+table (tile 12). The worst ``ep_clk`` paths of tiles 0 and 4 run from the
+initiator port (AWVALID in tile 0, BREADY in tile 4), after the input budget
+of the port, into the write counts of the initiator crossing, and that of
+tile 12 from the lane of the
 target downsizer's R slice into its per-ID state. The layout estimate of
 tile 12 names the path from the initiator downsizer's R slice to
 ``ini256_rsp_o``, which has no output slice (Clock and width conversion
