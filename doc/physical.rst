@@ -1683,6 +1683,60 @@ downsizer. Tile 0's fabric clock has 50 ps less than in the run of
 ``3734e40``, which lacked the slot table change, so its margin is small
 against the spread of these runs.
 
+With the release constraints (section Clock uncertainty) the tiles of
+commit ``7d86924`` missed. Tile 0 had +7.8 ps on ``clk`` and -3.0 ps on
+``ep_clk``, tile 4 +178.5 and -69.3 ps, and tile 12 -3.6 and -152.4 ps.
+The endpoint misses lay in the lanes of open IDs at the target crossing,
+which ``tmw_open_ids`` now holds, and tile 12's fabric miss ran from the AW
+register of the initiator NI's burst split into the piece registers of the
+slot table. These structures keep those paths and the ones next to them
+short:
+
+* the write piece on offer is split a cycle ahead into a register
+  (Initiator NI note, Write path),
+* the oldest live pointer, the QoS counts and the release picks select
+  between flops or by one-hot masks, each read list keeps its head's
+  release data, and the read release keeps the link of its stream's slot
+  (Initiator NI note, Release),
+* the target NI compares the ID of an R beat with its table a cycle ahead
+  (Target network interface note, Timing),
+* the downsizer's splitter works out the first piece from the port apart,
+  the container test needs no adder, the upsizer tests packing for every
+  size at once, and the ID queues take their entries, lanes and head copies
+  from registers (Clock and width conversion note).
+
+``make synth TOP=tmw_tile SYNTH_THREADS=2``, with ``SYNTH_PARAMS="Tile=4"``
+and ``"Tile=12"`` for the other two, gave the figures below on commit
+``bae9de1``, which holds these changes and the module of open IDs.
+
+=====================================  ============  ============  ============
+Figure                                 tile 0        tile 4        tile 12
+=====================================  ============  ============  ============
+cells                                  257,729       242,074       273,416
+registers                              49,624        46,600        53,850
+cell area                              40,871.6      38,709.2      43,372.5
+worst slack, ``clk`` (SS)              104.6         103.4         190.9
+worst slack, ``ep_clk`` (SS)           104.6         110.9         133.3
+total negative slack                   0             0             0
+slack by the layout estimate           24            17            6
+=====================================  ============  ============  ============
+
+Every clock meets. The worst ``clk`` paths run from the write release into
+the span gate of a destination (tile 0), from a destination's oldest open
+pointer into the injector's output register (tile 4), and inside the slot
+table (tile 12). The worst ``ep_clk`` paths of tiles 0 and 4 run from the
+initiator port (AWVALID in tile 0, BREADY in tile 4), after the input budget
+of the port, into the write counts of the initiator crossing, and that of
+tile 12 from the lane of the
+target downsizer's R slice into its per-ID state. The layout estimate of
+tile 12 names the path from the initiator downsizer's R slice to
+``ini256_rsp_o``, which has no output slice (Clock and width conversion
+note, Verification). On commit ``9c4734d``, without the link register of
+the read release, the same runs gave 164.6, 146.3 and 29.6 ps on ``clk``
+and 99.5, 24.4 and 32.3 ps on ``ep_clk``. Between runs of nearly equal RTL
+single figures move by more than 150 ps on paths that no change touches, so
+these margins are smaller than they look. None of these tiles was laid out.
+
 4x4 top synthesis
 ~~~~~~~~~~~~~~~~~
 

@@ -152,10 +152,26 @@ module tmw_id_queue #(
   end
 
   if (DirectMap) begin : g_direct
+    logic [NumLanes-1:0] push_lane_hot;
+
+    // A staged push takes its lane decoded from a register, so the decode of its ID stays
+    // out of every lane update
+    if (PushRegister) begin : g_lane_register
+      logic [NumLanes-1:0] push_lane_hot_q;
+
+      always_ff @(posedge clk_i) begin
+        push_lane_hot_q <= lane_hot(lane_t'(push_id_i));
+      end
+
+      assign push_lane_hot = push_lane_hot_q;
+    end else begin : g_lane_direct
+      assign push_lane_hot = lane_hot(push_lane);
+    end
+
     assign push_lane = lane_t'(push_id);
-    assign push_hit = lane_valid_q[push_lane];
-    assign match_hot = push_hit ? lane_hot(push_lane) : '0;
-    assign free_hot = push_hit ? '0 : lane_hot(push_lane);
+    assign push_hit = |(push_lane_hot & lane_valid_q);
+    assign match_hot = push_hit ? push_lane_hot : '0;
+    assign free_hot = push_hit ? '0 : push_lane_hot;
     assign head_lane_o = HeadByLane ? head_lane_i : lane_t'(head_id_i);
     assign head_valid_o = lane_valid_q[head_lane_o];
     assign lookup_lane_o = lane_t'(lookup_id_i);
@@ -294,51 +310,65 @@ module tmw_id_queue #(
   // A pop frees exactly the head entry of its lane, so the search runs on the registered
   // free entries alone and the late pop only picks between its result and the freed entry.
   if (PushRegister) begin : g_entry_register
-    logic [Depth-1:0] entry_kept;     // free entries that stay free at this edge
-    logic             entry_kept_any;
-    entry_t           entry_kept_low;
-    entry_t           entry_freed;    // entry released by a pop
-    logic             freed_lower;
-    entry_t           entry_next;
-    entry_t           entry_q;
-
-    always_comb begin
-      entry_kept = entry_free_q;
-      if (push) begin
-        entry_kept[entry_new] = 1'b0;
-      end
-    end
-
-    // Search in groups of eight, so the search is two short priority chains instead of one
-    // over the whole pool
+    // The register always holds the lowest free entry. A staged push takes it, so the entry
+    // that stays lowest is the second lowest free one, which is searched for beside it.
+    // Neither search then waits for the register and the decode of its entry.
     localparam int unsigned Groups = (Depth + 7) / 8;
 
-    logic [Groups*8-1:0]    kept_padded;
+    logic [Groups*8-1:0]    free_padded;
     logic [Groups-1:0]      group_any;
+    logic [Groups-1:0]      group_two;     // the group holds two free entries or more
     logic [Groups-1:0][2:0] group_low;
+    logic [Groups-1:0][2:0] group_second;
+    logic                   second_any;
+    entry_t                 second_low;
+    logic                   entry_kept_any;  // an entry stays free at this edge
+    entry_t                 entry_kept_low;
+    entry_t                 entry_freed;     // entry released by a pop
+    logic                   freed_lower;
+    entry_t                 entry_next;
+    entry_t                 entry_q;
 
-    assign kept_padded = (Groups * 8)'(entry_kept);
+    assign free_padded = (Groups * 8)'(entry_free_q);
 
+    // Search in groups of eight, so each search is two short priority chains instead of
+    // one over the whole pool
     always_comb begin
       for (int g = 0; g < Groups; g++) begin
         group_any[g] = 1'b0;
+        group_two[g] = 1'b0;
         group_low[g] = '0;
+        group_second[g] = '0;
         for (int i = 7; i >= 0; i--) begin
-          if (kept_padded[g*8+i]) begin
+          if (free_padded[g*8+i]) begin
+            group_two[g] = group_any[g];
+            group_second[g] = group_low[g];
             group_any[g] = 1'b1;
             group_low[g] = 3'(i);
           end
         end
       end
-      entry_kept_any = |group_any;
-      entry_kept_low = '0;
+    end
+
+    always_comb begin
+      logic   above_any;
+      entry_t above_low;
+      above_any = 1'b0;
+      above_low = '0;
+      second_any = 1'b0;
+      second_low = '0;
       for (int g = Groups - 1; g >= 0; g--) begin
         if (group_any[g]) begin
-          entry_kept_low = entry_t'(g * 8 + int'(group_low[g]));
+          second_any = group_two[g] || above_any;
+          second_low = group_two[g] ? entry_t'(g * 8 + int'(group_second[g])) : above_low;
+          above_any = 1'b1;
+          above_low = entry_t'(g * 8 + int'(group_low[g]));
         end
       end
     end
 
+    assign entry_kept_any = push ? second_any : |group_any;
+    assign entry_kept_low = push ? second_low : entry_q;
     assign entry_freed = lane_head_q[pop_lane];
     assign freed_lower = !entry_kept_any || entry_freed < entry_kept_low;
     assign entry_next  = pop_i && freed_lower ? entry_freed : entry_kept_low;
@@ -404,10 +434,11 @@ module tmw_id_queue #(
   end
 
   // HEAD COPIES AND POOL
-  logic  pop_refill;  // popped lane keeps a head copy
+  // A pop loads the head copy of its lane also when it empties the lane, because an empty
+  // lane's copy is never read. The enable then waits for the pop alone, not for the lane's
+  // single flag behind the lane select.
   data_t pop_data;    // head copy that a pop leaves
 
-  assign pop_refill = !pop_last || push_same;
   assign pop_data   = pop_last ? push_data : pool_data[pop_next];
 
   always_ff @(posedge clk_i) begin
@@ -415,7 +446,7 @@ module tmw_id_queue #(
       if (lane_new_hot[l]) begin
         lane_data_q[l] <= push_data;
       end
-      if (pop_hot[l] && pop_refill) begin
+      if (pop_hot[l]) begin
         lane_data_q[l] <= pop_data;
       end
     end
@@ -439,6 +470,10 @@ module tmw_id_queue #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !full_o);
   a_no_pop_when_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> (PopByLane ? lane_valid_q[pop_lane] : head_valid_o));
+  if (DirectMap) begin : g_direct_lane
+    a_push_lane_hot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> g_direct.push_lane_hot == lane_hot(push_lane));
+  end
   a_new_lane_is_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push && !push_hit |-> !lane_valid_q[push_lane]);
   if (HeadByLane && !PopByLane) begin : g_head_lane

@@ -46,20 +46,23 @@ module tmw_qos_reg
   logic [LevelW-1:0] refill;
   logic [LevelW-2:0] cap;
   logic [LevelW-2:0] capped;
-  logic [TokenW-1:0] spend;
+  logic [TokenW-1:0] tokens_kept;
+  logic [TokenW-1:0] tokens_spent;
 
   assign depth = (ctrl_i.bucket_depth < MaxPacketFlits) ? MaxPacketFlits : ctrl_i.bucket_depth;
   assign refill = {1'b0, tokens_q, frac_q} + LevelW'(ctrl_i.bucket_rate);
   assign cap = {depth, FracW'(0)};
   assign capped = (refill > {1'b0, cap}) ? cap : refill[LevelW-2:0];
-  assign spend = inject_i ? TokenW'(req_flits_i) : '0;
+  // The injection is decided late, so it only selects between the two sums
+  assign tokens_kept = capped[FracW+:TokenW];
+  assign tokens_spent = tokens_kept - TokenW'(req_flits_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tokens_q <= ResetTokens;
       frac_q   <= '0;
     end else begin
-      tokens_q <= capped[FracW+:TokenW] - spend;
+      tokens_q <= inject_i ? tokens_spent : tokens_kept;
       frac_q   <= capped[FracW-1:0];
     end
   end
@@ -71,21 +74,54 @@ module tmw_qos_reg
   logic              read_out;
   logic              write_in;
   logic              write_out;
+  logic [CountW-1:0] reads_up_q;    // reads_q + 1
+  logic [CountW-1:0] reads_down_q;  // reads_q - 1
+  logic [CountW-1:0] writes_up_q;
+  logic [CountW-1:0] writes_down_q;
 
   assign read_in   = inject_i && !req_write_i;
   assign write_in  = inject_i && req_write_i;
   assign read_out  = complete_i && !complete_write_i;
   assign write_out = complete_i && complete_write_i;
 
+  // The injection arrives late, so the counts one up and one down are kept in
+  // registers and it only selects among them. Synthesis folds a select between
+  // two sums of one register into a single adder behind the select.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reads_q  <= '0;
-      writes_q <= '0;
+      reads_q       <= '0;
+      reads_up_q    <= CountW'(1);
+      reads_down_q  <= '1;
+      writes_q      <= '0;
+      writes_up_q   <= CountW'(1);
+      writes_down_q <= '1;
     end else begin
-      if (read_in && !read_out) reads_q <= reads_q + 1'b1;
-      else if (read_out && !read_in) reads_q <= reads_q - 1'b1;
-      if (write_in && !write_out) writes_q <= writes_q + 1'b1;
-      else if (write_out && !write_in) writes_q <= writes_q - 1'b1;
+      case ({read_in, read_out})
+        2'b10: begin
+          reads_q      <= reads_up_q;
+          reads_up_q   <= reads_q + CountW'(2);
+          reads_down_q <= reads_q;
+        end
+        2'b01: begin
+          reads_q      <= reads_down_q;
+          reads_up_q   <= reads_q;
+          reads_down_q <= reads_q - CountW'(2);
+        end
+        default: ;
+      endcase
+      case ({write_in, write_out})
+        2'b10: begin
+          writes_q      <= writes_up_q;
+          writes_up_q   <= writes_q + CountW'(2);
+          writes_down_q <= writes_q;
+        end
+        2'b01: begin
+          writes_q      <= writes_down_q;
+          writes_up_q   <= writes_q;
+          writes_down_q <= writes_q - CountW'(2);
+        end
+        default: ;
+      endcase
     end
   end
 
@@ -117,6 +153,10 @@ module tmw_qos_reg
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_out |-> reads_q != '0);
   a_write_complete_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_out |-> writes_q != '0);
+  a_count_neighbours :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reads_up_q == reads_q + 1'b1 && reads_down_q == reads_q - 1'b1
+    && writes_up_q == writes_q + 1'b1 && writes_down_q == writes_q - 1'b1);
   a_reads_no_wrap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_in |-> reads_q != '1);
   a_writes_no_wrap :

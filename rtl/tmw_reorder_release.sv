@@ -204,9 +204,26 @@ module tmw_reorder_release
   logic [NumIds-1:0]  rd_pick_one;    // one-hot pick
   logic [IdW-1:0]     rd_pick;
   logic [SlotW-1:0]   rd_pick_slot;
+  release_info_t      rd_pick_info;
+  logic [1:0]         rd_pick_resp;
+  logic               rd_pick_data;
+  release_info_t [NumIds-1:0] rd_head_info_q;  // release data of each list's head slot
+  logic [NumIds-1:0][1:0]     rd_head_resp;
+  logic [NumIds-1:0]          rd_head_data;
+  release_info_t      rd_load_info;
+  logic [1:0]         rd_load_resp;
+  logic               rd_load_data;
   logic               rd_pick_valid;
   logic               rd_more;
   logic [SlotW-1:0]   rd_next_slot;
+  logic [SlotW-1:0]   rd_next_q;       // the link of the stream's slot
+  logic [NumIds-1:0][SlotW-1:0] rd_head_next;  // the link of each list's head
+  logic [NumIds-1:0]  rd_head_linked;  // an append links the head of the list at this edge
+  logic [SlotW-1:0]   rd_pick_next;
+  logic               rd_pick_linked;
+  logic               rd_cont_linked;  // an append links the slot behind the stream's
+  logic               rd_slot_linked;  // an append links the stream's slot
+  logic [SlotW-1:0]   rd_load_next;
   logic               rd_next_ready;
   logic               rd_cont;
   logic               rd_new;
@@ -221,13 +238,16 @@ module tmw_reorder_release
 
   // Round robin from the ID after the last one picked. The pick is one-hot,
   // the lowest ready ID above the last one or else the lowest ready ID, and
-  // it selects the head slot by an AND-OR, because the slot's release data
-  // is loaded in the same cycle.
+  // it selects the head slot and its release data by an AND-OR, because they
+  // are loaded in the same cycle. Each list keeps its head's release data in
+  // a register, and the result and data flags of every head are selected
+  // beside the pick, so no select of the picked slot follows the pick.
+  // Each bit looks at all lower bits at once, which gives a tree instead of a
+  // chain through the IDs.
   function automatic logic [NumIds-1:0] lowest_one(logic [NumIds-1:0] ids);
-    logic [NumIds-1:0] below;
-    below[0] = 1'b0;
-    for (int i = 1; i < NumIds; i++) below[i] = below[i-1] || ids[i-1];
-    return ids & ~below;
+    logic [NumIds-1:0] lowest;
+    for (int i = 0; i < NumIds; i++) lowest[i] = ids[i] && (ids & NumIds'((1 << i) - 1)) == '0;
+    return lowest;
   endfunction
 
   always_comb begin
@@ -241,17 +261,40 @@ module tmw_reorder_release
     rd_pick_valid = |rd_cand;
     rd_pick = '0;
     rd_pick_slot = '0;
+    rd_pick_info = '0;
+    rd_pick_resp = '0;
+    rd_pick_data = 1'b0;
+    rd_pick_next = '0;
+    rd_pick_linked = 1'b0;
     for (int i = 0; i < NumIds; i++) begin
+      rd_head_resp[i] = resp_i[rd_head_q[i]];
+      rd_head_data[i] = data_valid_i[rd_head_q[i]];
+      rd_head_next[i] = next_q[rd_head_q[i]];
+      rd_head_linked[i] = rd_append && rd_append_id == IdW'(i) && rd_busy_q[i]
+          && rd_head_q[i] == rd_tail_q[i];
       if (rd_pick_one[i]) begin
         rd_pick |= IdW'(i);
         rd_pick_slot |= rd_head_q[i];
+        rd_pick_info |= rd_head_info_q[i];
+        rd_pick_resp |= rd_head_resp[i];
+        rd_pick_data |= rd_head_data[i];
+        rd_pick_next |= rd_head_next[i];
+        rd_pick_linked |= rd_head_linked[i];
       end
     end
   end
 
-  // The next piece loads in the cycle the last beat of the current one leaves
+  // The next piece loads in the cycle the last beat of the current one leaves.
+  // The link of the stream's slot is kept in a register, loaded with the link
+  // of the slot that a stream takes, or with the append that links that slot
+  // at the same edge, so a continuing stream reads no link in its load.
   assign rd_more = rd_tail_q[rd_id_q] != rd_slot_q;
-  assign rd_next_slot = next_q[rd_slot_q];
+  assign rd_next_slot = rd_next_q;
+  assign rd_cont_linked = rd_append && rd_append_id == rd_id_q && rd_tail_q[rd_id_q] == rd_next_q;
+  assign rd_slot_linked = rd_append && rd_append_id == rd_id_q && rd_busy_q[rd_id_q]
+      && rd_tail_q[rd_id_q] == rd_slot_q;
+  assign rd_load_next = rd_cont ? (rd_cont_linked ? rd_append_slot : next_q[rd_next_q])
+      : (rd_pick_linked ? rd_append_slot : rd_pick_next);
   assign rd_next_ready = rd_more && done_i[rd_next_slot] && !filling_i[rd_next_slot]
       && !(offer_q && offer_slot_q == rd_next_slot);
   assign rd_cont = rd_piece_end && !rd_info_q.last && rd_next_ready;
@@ -259,6 +302,20 @@ module tmw_reorder_release
   assign rd_load = rd_cont || rd_new;
   assign rd_load_id = rd_cont ? rd_id_q : rd_pick;
   assign rd_load_slot = rd_cont ? rd_next_slot : rd_pick_slot;
+  assign rd_load_info = rd_cont ? info_q[rd_next_slot] : rd_pick_info;
+  assign rd_load_resp = rd_cont ? resp_i[rd_next_slot] : rd_pick_resp;
+  assign rd_load_data = rd_cont ? data_valid_i[rd_next_slot] : rd_pick_data;
+
+  // A pop of a list of two or more makes the slot behind the stream's the head
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < NumIds; i++) begin
+      if (rd_pop && rd_pop_id == IdW'(i)) begin
+        rd_head_info_q[i] <= (rd_head_q[i] == rd_tail_q[i]) ? offer_info_q : info_q[rd_next_slot];
+      end else if (rd_append && rd_append_id == IdW'(i) && !rd_busy_q[i]) begin
+        rd_head_info_q[i] <= offer_info_q;
+      end
+    end
+  end
   assign rd_step_mask = step_mask(rd_info_q.wrap, rd_info_q.beats_m1, rd_info_q.size);
   assign rd_row = rd_info_q.fixed ? RowW'(rd_beat_q) : rd_offset_q[OffsetW-1:OffsetW-RowW];
   // A read and a write slot are never freed in the same cycle, so every free
@@ -280,6 +337,7 @@ module tmw_reorder_release
       rd_state_q <= RdIdle;
       rd_id_q <= '0;
       rd_slot_q <= '0;
+      rd_next_q <= '0;
       rd_info_q <= '0;
       rd_beat_q <= '0;
       rd_offset_q <= '0;
@@ -291,14 +349,16 @@ module tmw_reorder_release
         rd_state_q <= RdStream;
         rd_id_q <= rd_load_id;
         rd_slot_q <= rd_load_slot;
-        rd_info_q <= info_q[rd_load_slot];
+        rd_next_q <= rd_load_next;
+        rd_info_q <= rd_load_info;
         rd_beat_q <= '0;
-        rd_offset_q <= info_q[rd_load_slot].offset;
-        rd_resp_q <= resp_i[rd_load_slot];
-        rd_data_q <= data_valid_i[rd_load_slot];
+        rd_offset_q <= rd_load_info.offset;
+        rd_resp_q <= rd_load_resp;
+        rd_data_q <= rd_load_data;
         if (rd_new) rd_last_id_q <= rd_pick;
-      end else if (rd_piece_end) begin
-        rd_state_q <= RdIdle;
+      end else begin
+        if (rd_piece_end) rd_state_q <= RdIdle;
+        if (rd_slot_linked) rd_next_q <= rd_append_slot;
       end
       if (rd_emit) begin
         if (!rd_load) rd_beat_q <= rd_beat_q + 1'b1;
@@ -376,6 +436,8 @@ module tmw_reorder_release
   // One slot a cycle. A burst's response is the worst of its pieces, and B
   // leaves with its last piece.
   logic [NumIds-1:0]      wr_ready;
+  logic [NumIds-1:0]      wr_after_last;  // IDs above the last one picked
+  logic [NumIds-1:0]      wr_pick_one;    // one-hot pick
   logic [NumIds-1:0][1:0] wr_worst_q;
   logic [IdW-1:0]         wr_pick;
   logic                   wr_pick_valid;
@@ -397,20 +459,24 @@ module tmw_reorder_release
     return (ptr == BPtrW'(BFifoDepth - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  // The sender may still read a write's data, so its slot waits for it
+  // The sender may still read a write's data, so its slot waits for it. The
+  // round robin is the read's, and whether any write is due does not wait for
+  // the pick, because it holds back the read's free in the same cycle.
   always_comb begin
     for (int i = 0; i < NumIds; i++) begin
       wr_ready[i] = wr_busy_q[i] && done_i[wr_head_q[i]]
           && !(sender_busy_i && sender_slot_i == wr_head_q[i]);
+      wr_after_last[i] = IdW'(i) > wr_last_id_q;
     end
+    wr_pick_one = (|(wr_ready & wr_after_last)) ? lowest_one(wr_ready & wr_after_last)
+        : lowest_one(wr_ready);
+    wr_pick_valid = |wr_ready;
     wr_pick = '0;
-    wr_pick_valid = 1'b0;
-    for (int i = NumIds; i >= 1; i--) begin
-      logic [IdW-1:0] id;
-      id = wr_last_id_q + IdW'(i);
-      if (wr_ready[id]) begin
-        wr_pick = id;
-        wr_pick_valid = 1'b1;
+    wr_slot = '0;
+    for (int i = 0; i < NumIds; i++) begin
+      if (wr_pick_one[i]) begin
+        wr_pick |= IdW'(i);
+        wr_slot |= wr_head_q[i];
       end
     end
   end
@@ -419,7 +485,6 @@ module tmw_reorder_release
   assign wr_due = wr_pick_valid && wr_space;
   assign wr_pop = wr_due && !rd_piece_end;
   assign wr_pop_id = wr_pick;
-  assign wr_slot = wr_head_q[wr_pick];
   assign wr_resp = resp_i[wr_slot];
   assign wr_worst = (wr_resp > wr_worst_q[wr_pick]) ? wr_resp : wr_worst_q[wr_pick];
   assign b_push = wr_pop && info_q[wr_slot].last;
@@ -501,9 +566,32 @@ module tmw_reorder_release
   a_pick_round_robin :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_pick_valid |-> $onehot(rd_pick_one) && rd_pick == rd_pick_search);
+
+  logic [IdW-1:0] wr_pick_search;
+
+  always_comb begin
+    wr_pick_search = '0;
+    for (int i = NumIds; i >= 1; i--) begin
+      logic [IdW-1:0] id;
+      id = wr_last_id_q + IdW'(i);
+      if (wr_ready[id]) wr_pick_search = id;
+    end
+  end
+
+  a_wr_pick_round_robin :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_pick_valid |-> $onehot(wr_pick_one) && wr_pick == wr_pick_search && wr_slot == wr_head_q[wr_pick]);
   a_stream_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_state_q == RdStream |-> rd_busy_q[rd_id_q] && rd_head_q[rd_id_q] == rd_slot_q);
+  a_stream_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_state_q == RdStream && rd_more |-> rd_next_q == next_q[rd_slot_q]);
+  for (genvar i = 0; i < NumIds; i++) begin : g_head_info
+    a_head_info :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_busy_q[i] |-> rd_head_info_q[i] == info_q[rd_head_q[i]]);
+  end
   a_one_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_release_o && wr_release_o));
   a_append_offered :
