@@ -411,14 +411,17 @@ module tmw_err_mgr
   always_comb begin
     cause_set = '0;
     for (int k = 0; k < NumCounters; k++) begin
-      counter_t              base;
-      logic     [CounterW:0] sum;
-      base = counter_q[k];
+      counter_t              written;
+      logic     [CounterW:0] kept_sum;
+      logic     [CounterW:0] written_sum;
+      written = CounterW'(apply_strobe(word_t'(counter_q[k]), wr_data_i, wr_strb_i));
+      kept_sum = {1'b0, counter_q[k]} + (CounterW + 1)'(count_q[k]);
+      written_sum = {1'b0, written} + (CounterW + 1)'(count_q[k]);
       if (write_counter[k]) begin
-        base = CounterW'(apply_strobe(word_t'(counter_q[k]), wr_data_i, wr_strb_i));
+        counter_d[k] = written_sum[CounterW] ? '1 : written_sum[CounterW-1:0];
+      end else begin
+        counter_d[k] = kept_sum[CounterW] ? '1 : kept_sum[CounterW-1:0];
       end
-      sum = {1'b0, base} + (CounterW + 1)'(count_q[k]);
-      counter_d[k] = sum[CounterW] ? '1 : sum[CounterW-1:0];
       cause_set = cause_set | counter_causes[k];
     end
   end
@@ -439,14 +442,21 @@ module tmw_err_mgr
     return sum[TotalW] ? '1 : sum[TotalW-1:0];
   endfunction
 
+  // The sums with and without a write are both formed, so the address decode
+  // only selects between them and stays off the adder.
   always_comb begin
-    total_t corr_base;
-    total_t uncorr_base;
-    corr_base = write_corr_total ? apply_strobe(corr_total_q, wr_data_i, wr_strb_i) : corr_total_q;
-    uncorr_base = write_uncorr_total ? apply_strobe(uncorr_total_q, wr_data_i, wr_strb_i) :
-        uncorr_total_q;
-    corr_total_d = add_saturating(corr_base, UncorrIncW'(corr_inc_q));
-    uncorr_total_d = add_saturating(uncorr_base, uncorr_inc_q);
+    total_t corr_kept;
+    total_t corr_written;
+    total_t uncorr_kept;
+    total_t uncorr_written;
+    corr_kept = add_saturating(corr_total_q, UncorrIncW'(corr_inc_q));
+    corr_written = add_saturating(apply_strobe(corr_total_q, wr_data_i, wr_strb_i),
+        UncorrIncW'(corr_inc_q));
+    uncorr_kept = add_saturating(uncorr_total_q, uncorr_inc_q);
+    uncorr_written = add_saturating(apply_strobe(uncorr_total_q, wr_data_i, wr_strb_i),
+        uncorr_inc_q);
+    corr_total_d = write_corr_total ? corr_written : corr_kept;
+    uncorr_total_d = write_uncorr_total ? uncorr_written : uncorr_kept;
   end
 
   // FIRST-ERROR CAPTURE
