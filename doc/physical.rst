@@ -105,7 +105,7 @@ Variable                      Value               Reason
 ``BC_LIB_FILES``              BC cells, macros
 ``CORE_UTILIZATION``          45                  room for clock tree and repair buffers
 ``CORE_ASPECT_RATIO``         1                   square die
-``CORE_MARGIN``               2 um                ring of the power grid
+``CORE_MARGIN``               2 um                space between the core and the die edge
 ``PLACE_DENSITY``             0.60                platform default
 ``TNS_END_PERCENT``           100                 repair every failing end point
 ``HOLD_SLACK_MARGIN``         10 ps               margin between estimated and extracted
@@ -623,8 +623,8 @@ through one inverter into the east input of router (0,1). The release of
 at BC.
 
 Tile. The worst setup path at WC runs from the wait flag of the W FIFO of
-the initiator crossing (``u_ini_cdc.u_w_fifo.src_wait_q``) through eight
-gates to AWREADY of the 64-bit initiator port (``ini64_rsp_o[81]``), against
+the initiator crossing (``u_ini_cdc.u_w_fifo.src_wait_q``) through nine
+cells to AWREADY of the 64-bit initiator port (``ini64_rsp_o[81]``), against
 the output budget of 40%. The worst ``clk`` setup path at WC has 368.2 ps,
 from the local port of the router (``local_out_i[136]``) into the VC state of
 the target NI's input unit (``u_tgt_ni.u_input.g_vc[0].meta_q[46]``). The
@@ -736,8 +736,22 @@ Run                        Result    Time (s)    Seen in the log
 4x4 top synthesis
 ~~~~~~~~~~~~~~~~~
 
-``make synth TOP=tmw_noc SYNTH_THREADS=2`` had not finished when the layouts
-and the gate-level runs were in.
+``make synth TOP=tmw_noc`` gave no figure on the release. It was started
+twice, and both times the kernel killed the synthesis for want of memory
+while it was still in word-level optimisation:
+
+* The first run was killed after about 11 minutes, at 16.6 GB of resident
+  memory, while the tile layout and other jobs shared the machine. Its log
+  was replaced by that of the second run.
+* The second run, with ``SYNTH_THREADS=4`` on its command line, was killed
+  after 346 s at 24.0 GB, nearly all of the machine's 24 GB. Its log ends
+  with the progress note at 180 s, still in word-level optimisation, and
+  the make target failed with status 2.
+
+The full top therefore has no synthesis figure on the release RTL. With
+four threads it needs more than the 24 GB of this machine, and a run with
+two threads on an otherwise idle machine was not made. Its parts have their
+own figures above: the 4x4 mesh of routers and tiles 0, 4 and 12.
 
 Not run
 -------
@@ -750,3 +764,5 @@ Not run
   netlists of the three layouts were checked.
 * Gate-level simulation with delays from the layout, of the tile netlists
   of tiles 1 to 15, and of the full 4x4 top as one netlist.
+* Synthesis of the full 4x4 top, which ran out of memory (4x4 top
+  synthesis), and of the tiles other than 0, 4 and 12.
