@@ -740,9 +740,10 @@ Run                        Result    Time (s)    Seen in the log
 twice, and both times the kernel killed the synthesis for want of memory
 while it was still in word-level optimisation:
 
-* The first run was killed after about 11 minutes, at 16.6 GB of resident
-  memory, while the tile layout and other jobs shared the machine. Its log
-  was replaced by that of the second run.
+* The first run, with ``SYNTH_THREADS=2``, was killed after 678 s at
+  16.6 GB of resident memory, while the tile layout and other jobs shared
+  the machine. Its log ends with the progress note at 541 s, still in
+  word-level optimisation.
 * The second run, with ``SYNTH_THREADS=4`` on its command line, was killed
   after 346 s at 24.0 GB, nearly all of the machine's 24 GB. Its log ends
   with the progress note at 180 s, still in word-level optimisation, and
