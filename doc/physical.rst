@@ -749,10 +749,10 @@ while it was still in word-level optimisation:
   with the progress note at 180 s, still in word-level optimisation, and
   the make target failed with status 2.
 
-The full top therefore has no synthesis figure on the release RTL. With
-four threads it needs more than the 24 GB of this machine, and a run with
-two threads on an otherwise idle machine was not made. Its parts have their
-own figures above: the 4x4 mesh of routers and tiles 0, 4 and 12.
+The full top therefore has no synthesis figure from this target on the
+release RTL. With four threads it needs more than the 24 GB of this
+machine. Its parts have their own figures above: the 4x4 mesh of routers
+and tiles 0, 4 and 12.
 
 Not run
 -------
