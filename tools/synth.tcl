@@ -68,6 +68,10 @@ if {[info exists env(SYNTH_PARAMS)]} {
   }
 }
 read_rtl -top $top -blackbox $env(SYNTH_CLOCK_GATE) {*}[read_filelist $filelist]
+# SYNTH_KEEP, when set, names modules that are built apart with their ports
+if {[info exists env(SYNTH_KEEP)] && $env(SYNTH_KEEP) ne ""} {
+  set_keep_hierarchy -ports {*}$env(SYNTH_KEEP)
+}
 set_reset_inputs $env(SYNTH_RESETS)
 read_sdc $env(SYNTH_SDC)
 
