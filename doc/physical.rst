@@ -749,10 +749,45 @@ while it was still in word-level optimisation:
   with the progress note at 180 s, still in word-level optimisation, and
   the make target failed with status 2.
 
-The full top therefore has no synthesis figure from this target on the
-release RTL. With four threads it needs more than the 24 GB of this
-machine. Its parts have their own figures above: the 4x4 mesh of routers
-and tiles 0, 4 and 12.
+Built flat, the full top needs more than the 24 GB of this machine. With
+every tile and router built apart, ``SYNTH_KEEP="tmw_tile tmw_router" make
+synth TOP=tmw_noc SYNTH_THREADS=2`` on commit ``dfa8799`` (the RTL of
+``e0374dd``) finished in 2,653 s at about 10 GB. In this mode synthesis
+gives no slack for paths that cross a kept border, and the false path of
+each tile's ``ep_rst_ni`` into its reset synchronizer finds no cell, so the
+report fails on that constraint line. The figures below are those the run
+printed.
+
+=============  ===========  ==================================================
+Clock          Slack (ps)   Worst path
+=============  ===========  ==================================================
+``clk``        -196.2       ``u_regs.addr_q[0]`` through the error manager's
+                            write decode and adder into ``uncorr_total_q``
+``ep_clk_0``   -41.5        initiator crossing ``write_count_q``
+``ep_clk_1``   +21.3        initiator upsizer read queue
+``ep_clk_2``   -40.1        W slice of the 128-bit target port
+``ep_clk_3``   -123.6       initiator upsizer read queue
+``ep_clk_4``   +52.7        target upsizer read queue
+``ep_clk_5``   +108.8       W slice of the 128-bit target port
+``ep_clk_6``   +93.0        initiator crossing ``write_count_q``
+``ep_clk_7``   -16.2        target upsizer read queue
+``ep_clk_8``   -81.1        target upsizer read queue
+``ep_clk_9``   +131.5       initiator crossing ``write_count_q``
+``ep_clk_10``  +84.6        output ``ini128_rsp_o``
+``ep_clk_11``  +31.4        target upsizer read queue
+``ep_clk_12``  +21.9        W slice of the 64-bit target port
+``ep_clk_13``  +80.4        initiator crossing read table
+``ep_clk_14``  +71.5        output ``ini256_rsp_o``
+``ep_clk_15``  +127.7       output ``ini256_rsp_o``
+=============  ===========  ==================================================
+
+The total negative slack is -111.9 ns. Commit ``a196284`` forms the error
+manager's sums with and without a write, so the address decode only
+selects between them. ``make synth TOP=tmw_regs`` went from +75.5 ps to
++154.4 ps with it, and the top was not run again. The endpoint misses lie
+in tiles whose configuration was not synthesized alone (tiles 2, 3, 7 and
+8) and in tile 0, which meets alone, so the border estimates of this mode
+differ from the port budgets of a lone tile.
 
 Not run
 -------
