@@ -32,7 +32,7 @@ Tamaraw-NoC is a fault-tolerant 4x4 mesh network-on-chip in SystemVerilog. Each 
 - End-to-end protocol with per-destination sequence numbers, a 32-deep window per source at the target, a response cache, a per-slot timeout with one resend on the other path, and critical transactions on both paths. One lifetime holds for the whole fabric, and a target drops a copy unexecuted when too little of its lifetime is left to answer it (the answer allowance).
 - Clock crossing to a per-tile endpoint clock with FIFOs reset as a whole, width conversion for 64-, 128- and 256-bit ports, and target ports whose AW, W and AR leave from register slices.
 - QoS levels from AxQOS, token buckets and outstanding limits per initiator, and age escalation in the allocators.
-- APB4 registers for kill and restore of links and routers (a restore waits until both ends of every link it revives are empty, and both ends revive together), fault status, domain registers, NI settings, first-error capture, counters and two interrupts. The C header is `sw/tmw_regs.h`.
+- APB4 registers for kill and restore of links and routers (a restore waits until the input VCs at both ends of every link it revives are empty, both ends revive together, and the rest of a packet that the death cut is discarded), fault status, domain registers, NI settings, first-error capture, counters and two interrupts. The C header is `sw/tmw_regs.h`.
 
 ## Layout
 
@@ -65,41 +65,40 @@ Every figure below was printed by the named make target on this repository. A co
 | zero-load, local input to link (source router) | 3 cycles | 3 | `make test TESTS=router_perf` |
 | one VC, accepted flits per cycle | 1.000 | 1.0 (credit loop) | `make test TESTS=router_perf` |
 | domain registers after a link kill, worst cycles per hop | 4.00 | 4 | `make test TESTS="mesh_kill_link_s1 mesh_kill_link_s2 mesh_kill_link_s3"` |
-| zero-load AR-to-AR latency, worst pair, 0 to 6 hops, every pair in up to 64 clock phase cells | 10, 14, 18, 22, 26, 30, 34 cycles counted in fabric clock edges, every pair at its limit; longest in elapsed time 10.88, 14.87, 18.88, 22.89, 26.88, 30.88, 34.87 fabric periods (commit c9d6c19) | 10 + 4 per hop | `make test TESTS="top_latency_y0 top_latency_y1 top_latency_y2 top_latency_y3"` |
-| accepted throughput, uniform random 64-byte reads and writes, 16 masters, seeds 1 to 16 | 0.523, 0.546, 0.549, 0.527, 0.518, 0.502, 0.521, 0.540 flits per node per cycle (seeds 1 to 8, commit c9d6c19, and the same on 9be5065 and 8ae9848); 0.519, 0.531, 0.540, 0.525, 0.547, 0.546, 0.532, 0.538 (seeds 9 to 16, commit c75aa78, RTL of c9d6c19) | at least 0.5 | `make test TESTS="top_throughput top_throughput_s2 ... top_throughput_s16"` |
-| accepted throughput of the 4x4 mesh, 64-byte packets, every source backlogged, seeds 1 to 8 | 0.541, 0.536, 0.528, 0.525, 0.535, 0.528, 0.523, 0.533 flits per node per cycle (commit c9d6c19); seeds 9 to 16 0.528, 0.527, 0.546, 0.544, 0.519, 0.522, 0.551, 0.531 (commit c75aa78) | at least 0.5 | `make test TESTS="mesh_throughput mesh_throughput_s2 ... mesh_throughput_s16"` |
-| accepted throughput of the 4x4 mesh, 64-byte reads and writes, every source backlogged, seeds 1 to 8 | 0.565, 0.570, 0.567, 0.557, 0.571, 0.551, 0.568, 0.564 flits per node per cycle (commit c9d6c19); seeds 9 to 16 0.566, 0.558, 0.566, 0.570, 0.557, 0.556, 0.570, 0.567 (commit b02778d) | at least 0.5 | `make test TESTS="mesh_throughput_rw mesh_throughput_rw_s2 ... mesh_throughput_rw_s16"` |
-| one initiator's read stream through the fabric, one hop | missed: one read per 5.0000 cycles (reads 101 to 4,100 in 20,000 cycles, commit c9d6c19), the limit of the local output | one per 4 cycles | `make test TESTS=top_read_stream` |
-| one initiator's 64-byte read stream through the fabric, tile 5 to tile 6, slave latency 101 endpoint cycles (a lone read 131 fabric cycles from AR to RLAST) | missed: one read per 5.0000 cycles (reads 100 to 4,100 in 20,000 cycles, commit 3dac542), the limit of the local output, expected failure | one per 4 cycles, 32 reads over a round trip of about 130 cycles | `make test TESTS="top_read_stream_rt130 top_read_stream_rt130_five"` |
-| one initiator's 64-byte read stream (NI with a modelled fabric, a lone read 131 cycles from AR to the last R beat) | missed: one read per 5.000 cycles (400 reads in 2,000 cycles, commit 338d6eb), expected failure | one per 4 cycles, 32 reads over a round trip of about 130 cycles | `make test TESTS=ini_throughput` |
+| zero-load AR-to-AR latency, worst pair, 0 to 6 hops, every pair in up to 64 clock phase cells | 10, 14, 18, 22, 26, 30, 34 cycles counted in fabric clock edges, every pair at its limit; longest in elapsed time 10.89, 14.86, 18.87, 22.87, 26.87, 30.86, 34.87 fabric periods (commit dfa8799, CI run) | 10 + 4 per hop | `make test TESTS="top_latency_y0 top_latency_y1 top_latency_y2 top_latency_y3"` |
+| accepted throughput, uniform random 64-byte reads and writes, 16 masters, seeds 1 to 16 | 0.543, 0.547, 0.527, 0.536, 0.522, 0.529, 0.524, 0.552, 0.544, 0.539, 0.538, 0.544, 0.547, 0.545, 0.527, 0.547 flits per node per cycle (commit dfa8799, CI run) | at least 0.5 | `make test TESTS="top_throughput top_throughput_s2 ... top_throughput_s16"` |
+| accepted throughput of the 4x4 mesh, 64-byte packets, every source backlogged, seeds 1 to 16 | 0.530, 0.537, 0.528, 0.531, 0.535, 0.533, 0.528, 0.520, 0.521, 0.535, 0.550, 0.545, 0.536, 0.529, 0.528, 0.520 flits per node per cycle (commit dfa8799, CI run) | at least 0.5 | `make test TESTS="mesh_throughput mesh_throughput_s2 ... mesh_throughput_s16"` |
+| accepted throughput of the 4x4 mesh, 64-byte reads and writes, every source backlogged, seeds 1 to 16 | 0.562, 0.562, 0.571, 0.561, 0.568, 0.557, 0.564, 0.560, 0.574, 0.564, 0.560, 0.569, 0.559, 0.557, 0.568, 0.570 flits per node per cycle (commit dfa8799, CI run) | at least 0.5 | `make test TESTS="mesh_throughput_rw mesh_throughput_rw_s2 ... mesh_throughput_rw_s16"` |
+| one initiator's read stream through the fabric, one hop | missed: one read per 5.0000 cycles (reads 100 to 4,100 in 20,000 cycles, commit e0374dd), the limit of the local output | one per 4 cycles | `make test TESTS=top_read_stream` |
+| one initiator's 64-byte read stream through the fabric, tile 5 to tile 6, slave latency 101 endpoint cycles (a lone read 133 fabric cycles from AR to RLAST) | missed: one read per 5.0000 cycles (reads 100 to 4,100 in 20,000 cycles, commit e0374dd), the limit of the local output, expected failure | one per 4 cycles, 32 reads over a round trip of about 130 cycles | `make test TESTS="top_read_stream_rt130 top_read_stream_rt130_five"` |
+| one initiator's 64-byte read stream (NI with a modelled fabric, a lone read 131 cycles from AR to the last R beat) | missed: one read per 5.000 cycles (400 reads in 2,000 cycles, commit e0374dd), expected failure | one per 4 cycles, 32 reads over a round trip of about 130 cycles | `make test TESTS=ini_throughput` |
 | live pairs delivered by either algorithm, single faults (routing model) | 1.0000 | printed against the model | `make test TESTS=tb_route_cdg` |
 | live pairs delivered by either algorithm, double faults (routing model) | 0.9727 | printed against the model | `make test TESTS=tb_route_cdg` |
 | live pairs delivered by the protocol over the sweep's 240 maps (routing model) | 1.0000 single, 0.9632 double | printed against the model | `make test TESTS=tb_route_sweep` |
 | live pairs delivered by either algorithm over the sweep's maps, with and without the early switch (routing model) | 9,120 of 9,120 single and 42,344 of 43,464 double, equal with and without | equal | `make test TESTS=tb_route_sweep` |
-| router synthesis, worst slack at the slow corner, release constraints (50 ps setup uncertainty, timed release of `rst_ni`) | tiles 4 and 14 +133.5 ps and +117.1 ps (commit c79cd94, whose router RTL is that of this release); the other fourteen tiles not run with these constraints. Before them all sixteen met, worst +10.1 ps (tile 4, commit 6218ea4) | no negative slack | `make synth TOP=tmw_router SYNTH_PARAMS="Tile=N"` |
-| 4x4 mesh of routers, synthesis worst slack, release constraints | missed: -49.5 ps at 2604 ps, on the stage 2 loop of router (0,1), from the front register of input 1 to that of input 2 (commit c79cd94); +25.6 ps before the constraints and the restore change (commit 8650ce3) | no negative slack | `make synth TOP=tmw_mesh` |
-| initiator NI with macros, synthesis worst slack | +48.5 ps at 2604 ps (commit 0fdad1c, with the WRAP pieces, before the release constraints) | no negative slack | `make synth TOP=tmw_ini_ni` |
-| target NI with macros, synthesis worst slack | +85.6 ps at 2604 ps (commit 6b3e8ab, with the oldest-first completion, before the release constraints) | no negative slack | `make synth TOP=tmw_tgt_ni` |
-| tile 0 (64-bit initiator and target), synthesis worst slack, fabric / endpoint clock, release constraints | missed: +7.8 ps / -3.0 ps (commit 7d86924); +160.3 ps / +61.2 ps on commit c79cd94, before the lanes of open IDs in the port slices | no negative slack | `make synth TOP=tmw_tile` |
-| tile 12 (256-bit initiator, 64-bit target), synthesis worst slack, fabric / endpoint clock, release constraints | missed: -3.6 ps / -152.4 ps (commit 7d86924); -4.5 ps / -6.1 ps on commit c79cd94 | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"` |
-| tile 4 (128-bit initiator, 256-bit target), synthesis worst slack, fabric / endpoint clock, release constraints | missed: +178.5 ps / -69.3 ps (commit 7d86924); +68.7 ps / -69.5 ps on commit c79cd94 | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=4"` |
-| full 4x4 top, synthesis worst slack, fabric clock / worst endpoint clock | -198.8 ps / -472.4 ps (commit 11dadb7, not run on this release's RTL) | no negative slack | `make synth TOP=tmw_noc` |
-| router layout, setup slack WC / BC | +169.8 ps / +863.4 ps (commit f899591) | no negative slack | `make pnr PNR_TOPS=tmw_router` |
-| router layout, hold slack WC / BC | +49.7 ps / +31.2 ps | no negative slack | `make pnr PNR_TOPS=tmw_router` |
+| router synthesis, worst slack at the slow corner, release constraints, all sixteen tiles | +120.1, +143.6, +151.3, +217.3, +81.0, +102.3, +87.5, +109.0, +181.8, +241.5, +257.1, +186.3, +151.1, +166.7, +240.4, +241.0 ps for tiles 0 to 15 (the netlists of `make gate`, commit e0374dd) | no negative slack | `make synth TOP=tmw_router SYNTH_PARAMS="Tile=N"` |
+| 4x4 mesh of routers, synthesis worst slack, release constraints | +91.0 ps at 2604 ps (the netlist of `make gate`, commit e0374dd) | no negative slack | `make synth TOP=tmw_mesh` |
+| initiator NI with macros, synthesis worst slack, release constraints | +168.5 ps at 2604 ps (commit e0374dd) | no negative slack | `make synth TOP=tmw_ini_ni` |
+| target NI with macros, synthesis worst slack, release constraints | +162.6 ps at 2604 ps (commit e0374dd) | no negative slack | `make synth TOP=tmw_tgt_ni` |
+| tile 0 (64-bit initiator and target), synthesis worst slack, fabric / endpoint clock, release constraints | +104.6 ps / +104.6 ps (commit e0374dd) | no negative slack | `make synth TOP=tmw_tile` |
+| tile 12 (256-bit initiator, 64-bit target), synthesis worst slack, fabric / endpoint clock, release constraints | +190.9 ps / +133.3 ps (commit e0374dd) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"` |
+| tile 4 (128-bit initiator, 256-bit target), synthesis worst slack, fabric / endpoint clock, release constraints | +103.4 ps / +110.9 ps (commit e0374dd) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=4"` |
+| full 4x4 top, synthesis worst slack, fabric clock / worst endpoint clock, release constraints | missed: -196.2 ps / -123.6 ps, total negative slack -111.9 ns, endpoint clocks of tiles 0, 2, 3, 7 and 8 at -41.5, -40.1, -123.6, -16.2 and -81.1 ps, the other eleven met (commit dfa8799, with tiles and routers built apart, so paths across their borders are not timed; 2,653 s). Built flat, the run was killed for memory twice | no negative slack | `SYNTH_KEEP="tmw_tile tmw_router" make synth TOP=tmw_noc` |
+| router layout, setup slack WC / BC | +169.8 ps / +834.3 ps (commit 19d2807, whose router RTL is that of e0374dd) | no negative slack | `make pnr PNR_TOPS=tmw_router` |
+| router layout, hold slack WC / BC | +46.3 ps / +10.7 ps | no negative slack | `make pnr PNR_TOPS=tmw_router` |
 | router layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr PNR_TOPS=tmw_router` |
-| router layout with the release constraints, setup / hold slack WC and BC | setup +212.7 ps / +861.7 ps, hold +42.3 ps / +10.6 ps, 0 unrouted nets, 0 DRC violations, equal (constraints of commit 2c343a7 on the router RTL of e082aff, a trial of the constraints, not the release layout) | no negative slack; 0, 0, equal | `make pnr PNR_TOPS=tmw_router` |
-| 2x2 mesh layout, setup slack WC / BC | +183.3 ps / +855.5 ps (commit f899591) | no negative slack | `make pnr PNR_TOPS=tmw_mesh_2x2` |
-| 2x2 mesh layout, hold slack WC / BC | +45.9 ps / +16.1 ps | no negative slack | `make pnr PNR_TOPS=tmw_mesh_2x2` |
+| 2x2 mesh layout, setup slack WC / BC | +100.7 ps / +839.6 ps (commit 19d2807, whose router RTL is that of e0374dd) | no negative slack | `make pnr PNR_TOPS=tmw_mesh_2x2` |
+| 2x2 mesh layout, hold slack WC / BC | +41.5 ps / +7.6 ps | no negative slack | `make pnr PNR_TOPS=tmw_mesh_2x2` |
 | 2x2 mesh layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr PNR_TOPS=tmw_mesh_2x2` |
-| tile layout, setup slack WC / BC | +73.5 ps / +586.2 ps (commit f899591) | no negative slack | `make pnr PNR_TOPS=tmw_tile` |
-| tile layout, hold slack WC / BC | +58.5 ps / +8.0 ps | no negative slack | `make pnr PNR_TOPS=tmw_tile` |
+| tile layout, setup slack WC / BC | +188.6 ps / +540.5 ps (commit e0374dd) | no negative slack | `make pnr PNR_TOPS=tmw_tile` |
+| tile layout, hold slack WC / BC | +44.2 ps / +5.4 ps | no negative slack | `make pnr PNR_TOPS=tmw_tile` |
 | tile layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr PNR_TOPS=tmw_tile` |
-| gate-level runs: tile netlist reset from unknown values, top smoke test with tile 0 at gate level | pass, pass (tile netlist of commit f899591) | pass | `make gate` |
-| gate-level runs: router and mesh netlists, top smoke test with every router at gate level | 16 of 16 pass (netlists of commit e0c5a58) | pass | `make gate` |
+| gate-level runs: tile 0 netlist reset from unknown values, top smoke test with tile 0 at gate level | pass, pass (netlist of commit e0374dd) | pass | `make gate` |
+| gate-level runs: router netlist of tile 0 (13 router tests), mesh netlist reset from unknown values, top smoke test with every router at gate level | 16 of 16 pass (netlists of commit e0374dd; `make -j3 gate`, 242 s of netlists and 108 s of runs) | pass | `make gate` |
 | formal proofs | 19 CI proofs, all pass in the CI run at commit 7d86924 (stage 1,731 s), among them the crossing FIFO proofs of both publish shapes | every proof passes | `make formal` |
-| line / branch coverage of every test outside the whole fabric, merged per unit / per instance | 99.8% / 99.5% merged, 81.1% / 72.6% per instance, every unit under 90% listed with its reason, no cover point (each sits in the whole fabric), 36 expected misses and none unexpected, 192 passed and 3 expected failures (CI run at commit 8650ce3) | 90% / 90% of every unit, every cover point | `make coverage-ci` |
+| line / branch coverage of every test outside the whole fabric, merged per unit / per instance | 99.8% / 99.6% merged, 82.1% / 72.8% per instance, every unit under 90% listed with its reason, no cover point (each sits in the whole fabric), 36 expected misses and none unexpected, 224 passed and 2 expected failures (CI run at commit dfa8799) | 90% / 90% of every unit, every cover point | `make coverage-ci` |
 | line / branch coverage with the whole-fabric tests, merged per unit / per instance (the images and unit tests of one `make coverage` run, its whole-fabric tests run by hand, see the Coverage note) | 100.0% / 99.7% merged, every unit at 90% or more; 80.6% / 76.7% per instance; 23 of 23 cover points; the 18 whole-fabric tests of the selection pass on Verilator; whole-fabric builds 2,753 s and 2,709 s side by side (commit 9d8871c, before the SECDED position table) | 90% / 90% of every unit, every cover point | `make coverage` (its whole-fabric tests by hand), `make coverage-check` |
-| mutants | 28 killed, 2 waived (CI run at commit 7d86924) | every row killed or waived (at most two waivers) | `make mutants` |
+| mutants | 28 killed, 2 waived (CI run at commit dfa8799) | every row killed or waived (at most two waivers) | `make mutants` |
 | CI wall time from a fresh clone, 8 cores | 1,910 s at commit 7d86924 (lint 179 s, elab 10 s, test 1,498 s with 417 passed, 11 expected failures and `regs_header` failed because its build left no image, mutants 51 s, coverage-ci 872 s with 36 expected misses and none unexpected, formal 1,731 s). The build of `regs_header` ended at time 0 in its own check, which left no image in one of three trials, and the check now runs after time 0 (commit 258a28d, six of six builds leave an image, the test passes); `.ci/run` was not run again after it | about half an hour, well inside two hours | `.ci/run` (`make ci`) |
 | fault sweep under traffic, all 240 maps (40 single, 200 two-fault) in one run, commit fe905c5 | 239 maps pass; no corrupted or duplicated completion, no missing response; map 179 ended one read in SLVERR where the model predicts OKAY (fixed since, next row); live pairs 9,120 of 9,120 single (1.0000) and 41,866 of 43,464 two-fault (0.9632), equal to the model; 10,747 s wall time on four jobs | zero corrupted or duplicated, pairs as the model | `make sweep JOBS=4` |
 | fault sweep on this release's RTL, the lines of every map that failed in an earlier run (maps 4, 5, 32, 33, 42, 43, 48 to 51, 86, 87, 136, 137, 144, 145, 150, 151, 178, 179) | pass: `sweep_072` and `sweep_089` on commit 7a425d6, the others on commit 9f1d3e5, whose scoreboard gave late executions to failed reads before other reads | as above | `make sweep TESTS="sweep_002 sweep_016 sweep_021 sweep_024 sweep_025 sweep_043 sweep_068 sweep_072 sweep_075 sweep_089"` |
@@ -110,25 +109,22 @@ The top-level tests and their results are listed in `doc/verification.rst`, the 
 
 ## Known issues
 
-Each line is a test that fails, a target that is missed, a feature that is not built, or a weakness found by a test or by reading. Nine top-level tests, one initiator NI test and one allocator test of `dv/tests.txt` are expected failures, each named below with its tag.
+Each line is a test that fails, a target that is missed, a feature that is not built, or a weakness found by a test or by reading. Three top-level tests, one initiator NI test and one allocator test of `dv/tests.txt` are expected failures, each named below with its tag.
 
 - `top_fault_apart` failed on the merged RTL of commit a3e4ec8: with links (1,0)-(2,0) and (2,0)-(2,1) dead, router (2,0) keeps only its east port, so requests from tile 13 still reach tile 2 but no response gets back. The pieces from tile 13 to tile 2 then left one at a time, about 1,090 cycles apart: each first copy on Extended-YX was refused as unreachable, and the resend on Extended-XY executed but its response was lost. Five writes had no response after the scoreboard's limit of 6,000 cycles, which the test treats as a hang. It passed on the RTL before the target port slices (commit 9077579), failed after them (d8fce20 and a3e4ec8), and passes again on commit 3bf410c after the router's class and allocator changes, where all 2,462 transactions complete (CI run of that commit). The one-at-a-time sending is very likely the case of `pieces-wait-two-timeouts-each` below, and whether other timings bring it back is not known.
 - A fabric reset cuts every request that a target port's converter or slices still hold when it arrives. The port slices never offer such a request and answer it with SLVERR once the slave has answered everything it took, so a packable write held by the 256-bit upsizer, or an address in the spare entry of a slice at any width, is no longer presented after the reset (Conversion note, Target port slices; commit 9be5065). `tb_conv_reset_*` checks this at all three widths, and `top_reset_fabric` (three seeds), `top_reset_first` and `top_stress_reset_dead_link_s5`, which saw such writes seven and eight cycles after the reset, pass. One flop of each address slice samples the asynchronous open flag of the crossing and drives the port's valid and the slice's moves from the next edge on, so it has one cycle to resolve where the synchronizers of the crossing have two. This is argued, not tested, and the data of a burst enters the W slice only once its address is in the main entry.
 - Behind a target that cannot keep up with its load, requests fill the request VCs around it, and a copy to another target can wait there until it is late or expired, so its attempt fails with nothing executed. In `top_stress_ep_reset_critical` reads from tiles 10 and 11 to tile 0 waited 726 to 800 cycles at routers (2,2) and (1,2), were dropped or refused at tile 0, and their resends on Extended-YX met the dead link (1,0)-(2,0), so they ended in SLVERR. Neither the allowance nor the endpoint reset is the cause: with the allowance at zero the reads expired, and they fail without the reset too. The scoreboard lets one attempt of each piece fail this way once a transaction has been open for the lifetime less the allowance, in tests that overload a target (only this one), and allows SLVERR only where a fault takes the other path (Protocol note, Copies held by congestion). `top_stress_ep_reset_alive` keeps the link alive and checks that the rule adds no SLVERR (commit 3a01782). Nothing bounds the wait of a request in the routers below the lifetime.
 - `repeat-waits-for-resend` (`top_protocol_repeat_then_give_up`, expected failure): the top-level form of this protocol counterexample runs in the model's order inside one lifetime of 400 cycles and checks every event on the links, at the slave and at the master. R1's resend is held on (1,1)-(2,1) while R0's re-executed data marks R1 for a repeat, links (0,1)-(1,1) and (0,2)-(1,2) are killed so that the repeat is refused as unreachable, and the hold ends once the critical read R2 has run at tile 6. The resend should then be one late drop with no error record. On commit 9a48cc7 the repeat left only after the resend's timeout, because the initiator NI holds a repeat until the copy it replaces is answered, refused or timed out (Initiator NI note, Recovery), and the released resend ran at tile 6 as the next sequence number. Each read still ended with one response (R0 and R2 OKAY, R1 SLVERR) and nothing hung. With one lifetime this state is not reached in the fabric. `top_protocol_repeat_then_router_give_up` reaches the same target rule inside the lifetime by ending R1 with a dead local router while its repeat waits, and passes. The model-order form has not been run against a design that sends the repeat at once.
-- `pieces-wait-two-timeouts-each` (`top_fault_sweep_176` and sweep line `sweep_088`): with routers (2,2) and (3,2) dead, requests of tile 15 reach tile 6 and execute, but every response is dropped as unreachable on its first hop east from router (2,1). The copies behind the one cut by the first fault were answered NACK early, and the initiator NI sends an early copy again only once its sequence number is the oldest open one to its destination (Initiator NI note, Sending and failures), so the pieces to tile 6 leave one at a time, about 1,055 cycles apart, each ending after two timeouts. Three transactions of tile 15 had no response after the scoreboard's limit of 6,000 cycles (commit 65a0f96). With the limit at 60,000 cycles on a copy of the testbench, every transaction ended by cycle 15,314 and the map matched the model, so nothing hangs for good, but the wait grows by two timeouts for every queued piece and no rule of the protocol bounds it. On this release's RTL `top_fault_sweep_176` passes within the limit of 6,000 cycles (commit 5caf927 and later), after the target NI's completion changes, so its expected-failure tag is gone. The mechanism is unchanged and no rule bounds the wait, and `sweep_088` was not run.
+- `pieces-wait-two-timeouts-each` (`top_fault_sweep_176` and sweep line `sweep_088`): with routers (2,2) and (3,2) dead, requests of tile 15 reach tile 6 and execute, but every response is dropped as unreachable on its first hop east from router (2,1). The copies behind the one cut by the first fault were answered NACK early, and the initiator NI sends an early copy again only once its sequence number is the oldest open one to its destination (Initiator NI note, Sending and failures), so the pieces to tile 6 leave one at a time, about 1,055 cycles apart, each ending after two timeouts. Three transactions of tile 15 had no response after the scoreboard's limit of 6,000 cycles (commit 65a0f96). With the limit at 60,000 cycles on a copy of the testbench, every transaction ended by cycle 15,314 and the map matched the model, so nothing hangs for good, but the wait grows by two timeouts for every queued piece and no rule of the protocol bounds it. `top_fault_sweep_176` passed within the limit of 6,000 cycles on commit 5caf927, after the target NI's completion changes, and fails again on commit dfa8799 (write #276 of tile 15 had no response after 6,000 cycles, CI run), so it is an expected failure again. The mechanism is unchanged, no rule bounds the wait, and `sweep_088` was not run.
 - A resend that is also held past the allowance is dropped as well, so a slot can end in SLVERR after two timeouts with nothing executed. We count this as one true error caused by load beyond a slave's rate, and the architecture's target NI table rules out executing late writes and idempotent reads instead. The scoreboard does not allow it outside `top_stress_hot_target`'s own check. `top_pair_order_row3_hot_s3` showed it on a fabric without faults on the RTL of commit 5c4ddda: with up to 24 open 64-byte writes from each of twelve masters to tiles 13 and 14, a write from tile 2 to tile 14 ended in SLVERR after about 2,900 cycles with nothing executed. The same test passes on this release's RTL, whose timing differs. Whether that slot timed out twice was not traced. Changing `LIFETIME` while transactions are open is not tested, and the register note asks for it only on an idle fabric.
-- Synthesis with the release constraints (50 ps setup and 20 ps hold uncertainty on every clock, a data-path bound on every path between two clocks, the release of `rst_ni` timed in the router, mesh and tile, output minimum delays of -5%) misses on this release's RTL. The 4x4 mesh misses by 49.5 ps on the stage 2 loop (`make synth TOP=tmw_mesh`, commit c79cd94), while router tiles 4 and 14 alone meet by 133.5 and 117.1 ps with the same router RTL. On commit 7d86924 tile 0 misses its endpoint clock by 3.0 ps, tile 12 its fabric clock by 3.6 ps and its endpoint clock by 152.4 ps, and tile 4 its endpoint clock by 69.3 ps. On commit c79cd94, before the lanes of open IDs in the port slices and the ID queue's timing change, tile 4 missed on the upsizer's read queue (-69.5 ps), which the ID queue change (commit f759dc9) took to +86.0 ps in a run of its own, and the worst endpoint paths of tiles 0 and 12 on the next merge ran from the slices' staged issue ID through the lane update into their idle flag (-100.9 and -94.7 ps), which commit cfb7553 takes from the lanes of the cycle before. On commit 7d86924 tile 12 misses its fabric clock from the split's AW register into the slot table's piece register, and its endpoint clock from the lane valid bits of the target crossing through the count of free lanes, which a loop adds one lane at a time over the 32 lanes, into the registered room flag. A count by `$countones`, or a saturating count of three in groups, is the mend to try. The paths of tiles 0 and 4 on that commit were not recorded. Between runs of nearly equal RTL the figures move by 50 to 150 ps on paths that no change touched, so each miss needs its own mend in the RTL. The other fourteen router tiles, the NIs and the full top were not synthesized with these constraints.
-- The 2x2 mesh and the tile were not laid out with the release constraints, so the crossing bounds have not been met in a layout. The router was laid out with them on the RTL of commit e082aff as a trial of the constraints: setup +212.7 / +861.7 ps and hold +42.3 / +10.6 ps at the slow and fast corner, every net routed, no DRC violation, and the routed netlist equal to the RTL (`make pnr PNR_TOPS=tmw_router`, constraints of commit 2c343a7).
 - The target ports send AW, W and AR from register slices at every width, and the cycle that the AR slice adds is not taken back (the attempt is the next item). `top_latency_y0` to `_y3` measure all 256 pairs, each at up to 64 phase cells of the fabric and endpoint clocks, counted in fabric clock edges between the two AR handshakes, and every pair takes exactly its limit, with no cycle to spare. Counted in elapsed time, the longest read of each hop count is up to 0.89 fabric periods longer. A synchronizer that resolves one cycle late in silicon, which zero-delay simulation never shows, would exceed the limit. A slave that stalls AW can see W before AW, which AXI4 allows.
 - Offering a read to the target crossing in the cycle of its issue, which took the AR slice's cycle back (commit a263744, taken out again on commit f84d0f2), made two stress tests fail on writes, which that change does not touch. In `top_stress_reset_dead_link_s1` a write from tile 4 was first presented at target 12 five fabric cycles after a fabric reset, where the scoreboard allows four, and in `top_stress_ep_reset_critical` a critical write from tile 3 executed at target 6, just after its endpoint reset, ahead of an older write of the same ID that had not yet ended. The first case is the port slice case above: with commit 9be5065 and the AR change applied again on a copy, `top_stress_reset_dead_link_s1` passes (target 12 is a 64-bit port, where an address waiting in the spare entry of a slice could be offered after the reset). The second matches a scoreboard rule that was stricter than the notes. A write answered SLVERR during its target's endpoint reset never runs, and a younger write of its ID may run before that SLVERR reaches the master. `top_stress_ep_reset_same_id_s1` to `_s3` show this on this release's RTL, and the scoreboard now allows it only where the older write may end in SLVERR, which it then must (commit 4cc962d). With that AR change on a copy of commit 9be5065 `top_stress_ep_reset_critical` still failed on this check, which was not run again with the new rule.
 - Requests take a fixed class on an early hop, by the parity of their source and destination tiles, because a free choice let requests of one pair overtake each other and the target answered them with NACK (early), which took `top_throughput` below 0.5. Responses take either class, so the responses of one pair can overtake each other. The initiator matches them by slot. The `top_pair_order` tests make responses of one pair overtake in the mesh (5 to 16 of about 410 a run, one ID and four, rows 0 and 3) and check the order of B and R per ID at the master port. Overtaking stays rare, because most responses take class 0 on the first hop and class 1 on the last. An early response waits, from its second cycle at the front, for the output VC of the class it was offered then, and does not move to the other class when that VC is taken or loses its credit. A head whose VC has a credit only in every second cycle can be passed over for good by two streams at its output although its other class is usable (`alloc_flicker_frozen`, expected failure `early-frozen-on-flicker`). The rule before the freeze starved the same head, and a head without the early flag on such a VC is in the same position.
 - The credit hold of the testbench works only where the held hop is never early, so every hold is now on an eastbound bundle. The eastbound form of `top_resp_skip` kills mutant m36, which turns the response skip off, but only through the target unreachable count. The copy that is not skipped leaves after the restore and ends the read OKAY without a resend.
-- `read-stream-four-cycles` (`top_read_stream_rt130` and `ini_throughput`, expected failures): the requirement of one 64-byte read every four cycles, with 32 reads over a round trip of about 130 fabric cycles, is missed. The best measured figure is one read every 5.0000 cycles from tile 5 to tile 6, where a lone read takes 131 fabric cycles (`make test TESTS=top_read_stream_rt130`, commit 3dac542), and `ini_throughput` measures one every 5.000 cycles. The local output of a router carries the requests to its target NI and the responses to its initiator NI at one flit a cycle, and a 64-byte read response is five flits, so one tile's stream cannot pass one read every five cycles (DR-14). `top_read_stream_rt130_five` holds the stream to that limit and passes. Apart from the local output, a slot of the initiator NI lives about 130 cycles at that round trip (Initiator NI note, Slot life of a read), so the 32 slots alone would allow one read about every 4.06 cycles, short of four. This is worked out, not measured. A round trip made long by hops and load in the mesh is not measured.
+- `read-stream-four-cycles` (`top_read_stream_rt130` and `ini_throughput`, expected failures): the requirement of one 64-byte read every four cycles, with 32 reads over a round trip of about 130 fabric cycles, is missed. The best measured figure is one read every 5.0000 cycles from tile 5 to tile 6, where a lone read takes 133 fabric cycles (`make test TESTS=top_read_stream_rt130`, commit e0374dd), and `ini_throughput` measures one every 5.000 cycles. The local output of a router carries the requests to its target NI and the responses to its initiator NI at one flit a cycle, and a 64-byte read response is five flits, so one tile's stream cannot pass one read every five cycles (DR-14). `top_read_stream_rt130_five` holds the stream to that limit and passes. Apart from the local output, a slot of the initiator NI lives about 130 cycles at that round trip (Initiator NI note, Slot life of a read), so the 32 slots alone would allow one read about every 4.06 cycles, short of four. This is worked out, not measured. A round trip made long by hops and load in the mesh is not measured.
 - The reorder release still picks the lowest ID by a chain, and its paths were the worst of the fabric clock in the tile builds of commit a263744.
-- The full 4x4 top was not synthesized on this release's RTL. Its last figures (`make synth TOP=tmw_noc`, commit 11dadb7) are -198.8 ps on the fabric clock and -472.4 ps on the worst endpoint clock. The run needs about 15 GB.
-- The tile layout (`make pnr PNR_TOPS=tmw_tile`) met at both corners on commit f899591, before this release's NI, router and converter changes, and the router and 2x2 mesh layouts on the same commit, before the early switch. None was laid out on this release's RTL, and none was checked for equivalence or run at gate level on it. The gate-level netlists of `make gate` predate the changes of the NI control and event types and must be synthesized again. The router and mesh gate-level runs simulate without delays.
-- Coverage: `make coverage` has not finished as one run, after two attempts. At commit f1f5515 its whole-fabric build stopped at the 3,600 s limit of that commit after a verilation of 2,713 s on the loaded machine, so the whole-fabric images now build side by side beside the unit images, with a limit of 7,200 s. At commit 9d8871c the run built both whole-fabric images (2,753 s and 2,709 s) and ran the unit tests, but its runner was stopped after the builds, so the eighteen whole-fabric tests of the selection were run by hand on its images and `make coverage-check` merged the data (Coverage note, The run of the merged commit). All eighteen pass on Verilator, `top_reset_first`, `top_restore` and the two confirmation cap tests among them, all 23 cover points are hit, and every unit meets 90% of its lines and branches merged. A complete run takes about 45 minutes of whole-fabric build, the unit part beside it and about 25 minutes of whole-fabric tests on three jobs, and we have not made one. Verilation takes about two thirds of the whole-fabric build and produces 489 MB of C++. The SECDED units took 55% of the whole-fabric run time, because they searched their codeword positions in every evaluation. They now read them from a table set at elaboration (commit 8650ce3), which ran the router tests 9 to 18 times faster on a copy, and router synthesis of five tiles and of the mesh gave the same figures. No coverage run was made with it. Four `return` arms of `tmw_ini_inject` and `tmw_input_unit` are taken but not counted by Verilator, and `tmw_reorder` line 233 needs a packet that is neither a single flit nor holds a data flit, which the interface rules exclude. A test that stops on an error writes no coverage data. `tb_route_early` and 77 whole-fabric tests are left out of the run.
+- The full 4x4 top misses timing. Built flat, `make synth TOP=tmw_noc` was killed by the kernel for memory twice on commit e0374dd, after 678 s at 16.6 GB beside other jobs and after 346 s at 24.0 GB, the whole machine. With every tile and router built apart (`SYNTH_KEEP="tmw_tile tmw_router" make synth TOP=tmw_noc`, commit dfa8799, about 10 GB) it gave -196.2 ps on the fabric clock, from the APB address register through the error manager's write decode and 32-bit adder into `UNCORR_TOTAL`, and misses on the endpoint clocks of tiles 0, 2, 3, 7 and 8 (-41.5, -40.1, -123.6, -16.2 and -81.1 ps, in the initiator crossing's write count, the W slice of a 128-bit target, and the read queues of the initiator and target upsizers), with a total negative slack of -111.9 ns. Commit a196284 takes the write decode off the error manager's adders (the register block alone went from +75.5 to +154.4 ps, `make synth TOP=tmw_regs`), and the top was not run again. Tiles 0, 4 and 12 meet alone (`make synth TOP=tmw_tile`), so the endpoint misses come from the tiles that were not synthesized alone and from the estimates at the kept borders, which differ from the port budgets of a lone tile. In this mode the synthesis gives no slack for paths across the kept borders, and the reset false path of each tile's `ep_rst_ni` finds no cell, so the report fails on that constraint line as it must.
+- Coverage: `make coverage` has not finished as one run, after two attempts. At commit f1f5515 its whole-fabric build stopped at the 3,600 s limit of that commit after a verilation of 2,713 s on the loaded machine, so the whole-fabric images now build side by side beside the unit images, with a limit of 7,200 s. At commit 9d8871c the run built both whole-fabric images (2,753 s and 2,709 s) and ran the unit tests, but its runner was stopped after the builds, so the eighteen whole-fabric tests of the selection were run by hand on its images and `make coverage-check` merged the data (Coverage note, The run of the merged commit). All eighteen pass on Verilator, `top_reset_first`, `top_restore` and the two confirmation cap tests among them, all 23 cover points are hit, and every unit meets 90% of its lines and branches merged. A complete run takes about 45 minutes of whole-fabric build, the unit part beside it and about 25 minutes of whole-fabric tests on three jobs, and we have not made one. Verilation takes about two thirds of the whole-fabric build and produces 489 MB of C++. The SECDED units took 55% of the whole-fabric run time, because they searched their codeword positions in every evaluation. They now read them from a table set at elaboration (commit 8650ce3), which ran the router tests 9 to 18 times faster on a copy, and router synthesis of five tiles and of the mesh gave the same figures. No coverage run was made with it. Four `return` arms of `tmw_ini_inject` and `tmw_input_unit` are taken but not counted by Verilator, and `tmw_reorder` line 246 needs a packet that is neither a single flit nor holds a data flit, which the interface rules exclude. A test that stops on an error writes no coverage data. `tb_route_early` and 77 whole-fabric tests are left out of the run.
 - The fault sweep under traffic (`make sweep`, outside CI) ran all 240 maps in one run on commit fe905c5, before this release's router, protocol and converter changes. On this release's RTL every second line was run (maps 0, 1, 4, 5 and so on to 236, 237; commits 65a0f96 and af4ee54, before the port slice, slot table and ID queue changes), and only map 176 fails (above), which stopped its line, so map 177 did not run. The long random seeds 2 and 3 last ran on commit 65a0f96.
 - The scoreboard now judges a transaction over every fault map it lived under, but it has no notion of time within them, apart from the hold limit of tests that overload a target, so it allows SLVERR more often than the fabric can give it, and it treats a copy rerouted in flight as if it followed its first route. Only `top_resend_cut` produces a response that needs this judgement. It does not model a failed exclusive write that the 256-bit initiator downsizer cuts, so `top_excl_reset` keeps those writes out of the scoreboard and checks them itself.
 - The protocol model's variants with reads and path faults leave out the read-order check and run without an allowance, to stay within the five-minute limit. `msg_writes`, `msg_critical`, `msg_reads`, `msg_reads_nonidem` and `msg_narrow` were not run again after the allowance and the early re-send rule were added, because neither rule can act in them.
@@ -143,12 +139,12 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - `make lint` also runs slang on both builds of the whole-fabric testbench (commit 1f4e10f). The forces of the link faults on elements and members of the mesh's link arrays are waived at their lines, because IEEE 1800 allows a force only on a net or a whole variable. Verilator lints the shipped builds only and elaborates the testbench only in the coverage build.
 - In `tmw_tgt_input` the store condition of an arriving head is always true, so one branch is redundant and excluded from coverage rather than removed.
 - The channel dependency test covers the mesh links only. Injection and ejection channels, and dependencies between requests and responses, are outside it. The protocol model routes without the early switch, which holds only because the switch never changes which pairs are delivered (`tb_route_cdg`, `tb_route_sweep`).
-- `unexpected-rsp-in-drain-uncounted` (`top_release_stray_drain_{b,r}_t0`, `_t4` and `_t5`, expected failures): a B or R beat that matches no request and arrives while a target crossing drains after a fabric reset is taken and dropped without a count in `CNT_TGT_UNEXPECTED_RSP`, so it neither sets `IRQ_STATUS.SLAVE` nor adds to `UNCORR_TOTAL`, which the Interface note (Responses that match no request) requires. Passing it to the target NI as it is could complete a new request of the same ID that already waits in the crossing. A mend would mark each response that the crossing's lanes do not match, push marked responses during the drain too, and let the target NI count a marked one without a table match. Outside a drain every width counts such a response once and nothing else changes, also across later resets (`top_release_stray_*`, `tb_conv_unexpected_*`).
 - The crossing and the port slices of a target port match responses against 32 lanes of open IDs per channel, and a request with an ID that has no lane waits until three lanes are free, so at most 30 IDs per channel are open at a slave at once, against the 32 requests that a target NI holds. Requests of an ID that is already open need no lane. A response whose ID matches a request that has left the converter but not yet reached the slave still counts as a match. The ID queue proofs do not cover the queue's lookup output that the converters use to find such a response.
+- A B or R beat of no request is flagged by the target crossing and counted by the target NI, in a drain after a fabric reset too. One that is still in the crossing's B or R FIFO when a fabric reset clears it is lost without a count, like any response there, and no test sends one in that window. A beat whose ID has a request open at the slave is taken as that request's answer, because the two cannot be told apart. While a FIFO is down in a drain, the crossing takes a response every second cycle, and every target response waits one endpoint cycle for its ID lookup, so a lone read of `top_read_stream_rt130` takes 133 fabric cycles. Once all eight ID lanes of a 64- or 256-bit target's converter are in use, a slave that waits for more requests before it answers stops its port (Conversion note, Downsizer). The corner tests `top_corner_stray_*` send beats with RLAST only, with IDs of a tile whose requests to that target use the other channel.
+- Critical transactions on a fabric without faults make an initiator NI drop some answer copies as stale once a target is overloaded: a corner run with a hot target counted two in `CNT_INI_STALE_DROP` by cycle 767, which also raise `UNCORR_TOTAL`, `IRQ_STATUS.DROP` and `irq_fault_o`. The reset and unexpected-response corner tests therefore send non-critical traffic, so that their register checks are exact. Whether the copies were late second copies of a critical pair, or answers of a resend, was not traced.
 - The target NI completes the oldest finished entry first, and offers a completion only while the response queue has two free places or four finished entries wait (Target NI note, Stage F). Under the overload of the `top_pair_order` tests, whose hot targets fill the local outputs of row 0, a version without the four-entry rule let tile 3 execute far ahead of its completions, and reads from tile 0 ended in SLVERR or had no response after the scoreboard's limit of 6,000 cycles (`top_pair_order_s1`, `_ids_s1`, `_row3_hot_s3` and seed 5, now `top_pair_order_s5`). All eight lines pass with the rule, and `top_read_stream_rt130_five` keeps one read every 5.0000 cycles, but the outcome of these lines turns on the target NI's timing under that load, and nothing bounds the wait of a response in a congested row below the timeout.
-- A restore waits with `BUSY` set until both ends of every link that it revives are empty. The drain was measured at 213 cycles at most in `mesh_restore_load_s1` to `_s3`, which is not a proof of a bound. If a detector kills one end of a link while the far end stays alive with `HB_TIMEOUT` at zero, the restore waits until software writes that link's kill bit. A port that dies in the cycle just before the restore takes effect is not tested.
-- `restore-link-refilled-before-pulse` (`top_release_restore_traffic_s1`, expected failure): under 64-byte traffic from every master, with six links killed in turn and each kill lowered 5 to 30 cycles later, the two ends of a link now revive together or not at all, and no link revives at one end and dies again with a heartbeat timeout. But on commit 5caf927 link (2,1)-(3,1) had both ends still dead with reason 4 and the domain registers of row 1 still held the fault when `BUSY` fell, and two restores kept `BUSY` set for more than the test's 40 register reads. The Interface and Registers notes ask for both ends alive once `BUSY` falls. By reading the RTL, a head routed toward the dead port before its domain register fell can wait in a congested buffer and reach the port's output VCs after the register block saw both ends empty, so the fault manager finds the port busy at the pulse and keeps it dead. A second restore brings the link back. Repeating the restore at the end of its busy time while such a port is left was tried on a copy and was not enough for this link, and it changes the register behaviour that `regs_restore` checks. `mesh_restore_load_s1` to `_s3` pass on this RTL and fail before the change with every seed, and this test also passed on one earlier merge of the change, so its outcome turns on the traffic timing. `top_release_local_cut` does not hit its case either: it passes on the RTL before the cut response packets were closed, and `ini_local_cut` and `reorder_local_cut` show that change.
+- A restore waits with `BUSY` set until the input VCs at both ends of every link that it revives are empty. The drain was measured at 97 cycles at most in `mesh_restore_load_s1` to `_s3`, which is not a proof of a bound. If a detector kills one end of a link while the far end stays alive with `HB_TIMEOUT` at zero, the restore waits until software writes that link's kill bit.
+- Nothing bounds a restore under load. Under 64-byte traffic from every master, with six links killed in turn, each kill lowered 5 to 30 cycles later and `RESTORE.START` written next (`top_release_restore_traffic_s1` to `_s4`), both ends of each link revive together once their input VCs have drained, and the test allows 40 register reads (about 120 cycles) for `BUSY` to fall. On commit 5cb80ee one link took 132 cycles and failed that limit, and on the release RTL every link was back within 40 cycles, so the outcome turns on the traffic timing. The output VCs of a dead port need not drain, because the output unit discards the rest of every packet that the death cut. A local port does not cut its packets this way, so after a router restore the rest of a packet cut at the local output still reaches the NI, which drops flits that arrive without their head (read in the RTL, not tested).
 - The B and R crossing FIFOs publish an entry one source edge after its write, so an entry that a reset of the pushing side cuts is never delivered. The AW, W and AR FIFOs publish at the write edge, because the AR path has no cycle to spare, and the far side keeps a cut request back. In the initiator crossing this rests on the fabric side's down flag rising at the same edge as the synchronized write pointer. If the two resolve one edge apart, a cut request is on offer to the initiator NI for one fabric cycle. This is argued, not tested. The FIFO proofs run at depth 2, without metastability and without a write pointer whose bits settle partly old and partly new, and `cdc_fifo_visible` took 2,690 s of its 3,600 s limit on a loaded machine.
 - Neither synthesis nor the layout tool takes a bus skew constraint, so the skew between the bits of a gray pointer is bounded only through an equal maximum delay of half the shorter period on every bit, and no check measures the spread of their arrivals. The output hold check of a block counts the block's own clock tree in the arrival, so at a block boundary it stands for the receiver only while the clock trees of the two blocks are as balanced as the 5% minimum share assumes. Naming the storage of the crossing FIFOs in the constraints keeps synthesis from joining equal storage bits (512 more registers in tile 0).
-- The gate-level stand-in of the router in `dv/gate` lacks the router's two ports of empty flags, so `make gate` needs new netlists and an updated stand-in before it runs again.
-- The line numbers that the Coverage note cites for `tmw_reorder` and `tmw_reorder_stage` predate this release's changes to those files.
+- Hold slack at the fast corner is the smallest margin of every layout: +5.4 ps in the tile (into a register-file macro, whose hold time comes from a library with a typical corner only), +7.6 ps in the 2x2 mesh and +10.7 ps in the router. Only the router of tile 0, the 2x2 mesh and tile 0 are laid out. The gate-level runs simulate without delays, and their netlists are not checked for equivalence.
