@@ -2607,8 +2607,10 @@ which is now its list setting and passes. The cases below remain.
    because an early copy is re-sent only as the oldest open sequence
    number, which also explains the one-at-a-time sending of case 6. With
    the target NI's completion rules of this release (Target NI note, Stage
-   F) the test passes within the limit, and its tag was removed. No rule
-   bounds the wait.
+   F) the test passed within the limit on commit ``5caf927``, and it fails
+   again on the release RTL (commit ``dfa8799``, write #276 of tile 15 with
+   no response after 6,000 cycles), so it keeps its tag. No rule bounds the
+   wait.
 
 Limits of the testbench
 -----------------------
