@@ -99,7 +99,7 @@ Every figure below was printed by the named make target on this repository. A co
 | line / branch coverage of every test outside the whole fabric, merged per unit / per instance | 99.8% / 99.5% merged, 82.1% / 72.8% per instance, every unit under 90% listed with its reason, no cover point (each sits in the whole fabric), 36 expected misses and none unexpected, 224 passed and 2 expected failures (CI run at commit c4bfd2d) | 90% / 90% of every unit, every cover point | `make coverage-ci` |
 | line / branch coverage with the whole-fabric tests, merged per unit / per instance (the images and unit tests of one `make coverage` run, its whole-fabric tests run by hand, see the Coverage note) | 100.0% / 99.7% merged, every unit at 90% or more; 80.6% / 76.7% per instance; 23 of 23 cover points; the 18 whole-fabric tests of the selection pass on Verilator; whole-fabric builds 2,753 s and 2,709 s side by side (commit 9d8871c, before the SECDED position table) | 90% / 90% of every unit, every cover point | `make coverage` (its whole-fabric tests by hand), `make coverage-check` |
 | mutants | 28 killed, 2 waived (CI run at commit c4bfd2d) | every row killed or waived (at most two waivers) | `make mutants` |
-| CI wall time from a fresh clone, 8 cores | 2,335 s at commit c4bfd2d (lint 242 s, elab 20 s, test 2,029 s with 451 passed and 5 expected failures, mutants 64 s, coverage-ci 953 s, formal 2,091 s), while a second CI run of the commit before shared the machine for its first half hour | about half an hour, well inside two hours | `.ci/run` (`make ci`) |
+| CI wall time from a fresh clone, 8 cores | 2,335 s at commit c4bfd2d (lint 242 s, elab 20 s, test 2,029 s with 451 passed and 5 expected failures, mutants 64 s, coverage-ci 953 s, formal 2,091 s), while the CI run of commit dfa8799 shared the machine for its first 17 minutes | about half an hour, well inside two hours | `.ci/run` (`make ci`) |
 | fault sweep under traffic, all 240 maps (40 single, 200 two-fault) in one run, commit fe905c5 | 239 maps pass; no corrupted or duplicated completion, no missing response; map 179 ended one read in SLVERR where the model predicts OKAY (fixed since, next row); live pairs 9,120 of 9,120 single (1.0000) and 41,866 of 43,464 two-fault (0.9632), equal to the model; 10,747 s wall time on four jobs | zero corrupted or duplicated, pairs as the model | `make sweep JOBS=4` |
 | fault sweep on this release's RTL, the lines of every map that failed in an earlier run (maps 4, 5, 32, 33, 42, 43, 48 to 51, 86, 87, 136, 137, 144, 145, 150, 151, 178, 179) | pass: `sweep_072` and `sweep_089` on commit 7a425d6, the others on commit 9f1d3e5, whose scoreboard gave late executions to failed reads before other reads | as above | `make sweep TESTS="sweep_002 sweep_016 sweep_021 sweep_024 sweep_025 sweep_043 sweep_068 sweep_072 sweep_075 sweep_089"` |
 | fault sweep on this release's RTL, every second line (maps 0, 1, 4, 5 ... 236, 237: 20 single, 100 two-fault), commits 65a0f96 and af4ee54 | 118 maps pass; no corrupted or duplicated completion, no missing response; live pairs 4,560 of 4,560 single and 20,464 of 21,266 two-fault, equal to the model; map 176 stopped with three transactions of tile 15 unanswered after 6,000 cycles (`pieces-wait-two-timeouts-each`), map 177 not run | zero corrupted or duplicated, pairs as the model | `make sweep JOBS=2 TESTS="sweep_000 sweep_002 ... sweep_118"` |
