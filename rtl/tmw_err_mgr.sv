@@ -408,20 +408,22 @@ module tmw_err_mgr
   causes_t                    cause_set;
   logic     [ UncorrIncW-1:0] uncorr_inc_d;
 
+  function automatic counter_t add_counter(counter_t value, inc_t inc);
+    logic [CounterW:0] sum;
+    sum = {1'b0, value} + (CounterW + 1)'(inc);
+    return sum[CounterW] ? '1 : sum[CounterW-1:0];
+  endfunction
+
+  // Both sums are formed, so the address decode only selects between them
   always_comb begin
     cause_set = '0;
     for (int k = 0; k < NumCounters; k++) begin
-      counter_t              written;
-      logic     [CounterW:0] kept_sum;
-      logic     [CounterW:0] written_sum;
-      written = CounterW'(apply_strobe(word_t'(counter_q[k]), wr_data_i, wr_strb_i));
-      kept_sum = {1'b0, counter_q[k]} + (CounterW + 1)'(count_q[k]);
-      written_sum = {1'b0, written} + (CounterW + 1)'(count_q[k]);
-      if (write_counter[k]) begin
-        counter_d[k] = written_sum[CounterW] ? '1 : written_sum[CounterW-1:0];
-      end else begin
-        counter_d[k] = kept_sum[CounterW] ? '1 : kept_sum[CounterW-1:0];
-      end
+      counter_t kept;
+      counter_t written;
+      kept = add_counter(counter_q[k], count_q[k]);
+      written = add_counter(CounterW'(apply_strobe(word_t'(counter_q[k]), wr_data_i, wr_strb_i)),
+          count_q[k]);
+      counter_d[k] = write_counter[k] ? written : kept;
       cause_set = cause_set | counter_causes[k];
     end
   end
