@@ -23,6 +23,7 @@ Target                       What it does                                       
 ``make model``               the protocol models in ``dv/model``                  no
 ``make mutants``             the mutant table against its catching tests          yes
 ``make pnr``                 layout of the router, the 2x2 mesh and the tile      no
+``make pnr-block``           the layout of the one block named by ``PNR_TOP``     no
 ``make gate``                gate-level runs of the router, mesh and tile         no
 ``make formal``              the proofs of ``dv/formal`` with SymbiYosys          yes
 ===========================  ===================================================  ===
