@@ -127,6 +127,7 @@ module tb_router;
     bit           dropped;
     bit           cut;  // input died with the packet open
     bit           settled;  // toward an output that died, accounted for
+    bit           may_drain;  // in the router when it was killed, so it may have been discarded whole
     bit           poison_at[MaxFlits];
   endclass
 
@@ -233,6 +234,7 @@ module tb_router;
   int              ev_unreachable;
   bit              check_mirror_out = 1'b1;
   bit              local_credit_parallel = 1'b0;
+  bit              local_kill_on = 1'b0;  // the router is killed and revived under local traffic
   dr_set_t         dr_prev;
   int              dead_local_cycle;
   int              drained_base[5];
@@ -545,6 +547,10 @@ module tb_router;
                        p.may_switch ? " or the next one" : ""));
       end
       if (p.may_switch) early_class[vc%2]++;
+      while (order_q[p.in_port][p.in_vc][port].size() > 0 && order_q[p.in_port][p.in_vc][port][0] != id
+             && pkts[order_q[p.in_port][p.in_vc][port][0]].may_drain) begin
+        void'(order_q[p.in_port][p.in_vc][port].pop_front());
+      end
       if (order_q[p.in_port][p.in_vc][port].size() == 0 || order_q[p.in_port][p.in_vc][port][0] != id) begin
         fail($sformatf("%s left out of order (next expected %0d)", pkt_name(p),
                        (order_q[p.in_port][p.in_vc][port].size() > 0) ? order_q[p.in_port][p.in_vc][port][0] : -1));
@@ -821,12 +827,17 @@ module tb_router;
     end
     if (status.dr != dr) fail("status DR differs from dr_o");
     dr_prev = dr;
+    if (local_kill_on) local_kill_observe();
   endfunction
 
-  // Both ends come back at a restore with full credit counters and a fresh heartbeat
+  // Both ends come back at a restore with full credit counters and a fresh heartbeat. When the
+  // whole router was killed, flits toward d can still wait in the local input, so that test
+  // closes the books at its end instead.
   function automatic void revive_link(int d);
-    if (dead_seen[d]) settle_dead_output(d);
-    for (int q = 0; q < 5; q++) for (int v = 0; v < NumVcs; v++) order_q[q][v][d].delete();
+    if (!local_kill_on) begin
+      if (dead_seen[d]) settle_dead_output(d);
+      for (int q = 0; q < 5; q++) for (int v = 0; v < NumVcs; v++) order_q[q][v][d].delete();
+    end
     dead_seen[d] = 1'b0;
     dead_expect[d] = 1'b0;
     recv_dead[d] = 1'b0;
@@ -1198,6 +1209,10 @@ module tb_router;
     end
 
     // Local network interfaces
+    if (local_kill_on) begin
+      local_kill_drive();
+      return;
+    end
     for (int v = 0; v < NumVcs; v++) begin
       send_credit[Local][v] += local_credit_due[v];
       if (send_credit[Local][v] > VcDepth) fail($sformatf("local input credit beyond the depth on VC %0d", v));
@@ -1466,6 +1481,7 @@ module tb_router;
   endfunction
 
   `include "tb_router_tests.svh"
+  `include "tb_router_local_kill.svh"
 
   // MAIN
   initial begin
