@@ -140,6 +140,24 @@ Test                      What it checks
                           streams of class-1 packets from E, N and S, and
                           every packet must end delivered or accounted for
                           at the dead port.
+``local_kill_exact``      Ten kills of the whole router, each 2 to 16 cycles
+                          long, while the tile fills local VCs 0, 2 and 3
+                          with one-flit and five-flit packets and, in most
+                          rounds, the links carry packets too. Every third
+                          kill lasts two cycles, comes once a local VC is
+                          full and leaves the links idle, so the restore
+                          follows at once. The tile keeps counting its
+                          credits across the kill.
+``local_kill_restart``    The same with a tile that holds its counts at six
+                          while ``local_dead_o`` is high and ignores the
+                          credits of that time.
+``local_kill_offer``      As ``local_kill_exact``, with the tile offering
+                          flits while ``local_dead_o`` is high.
+``local_kill_hold``       The tile keeps the flits of its local output VCs
+                          from before the kill until 20 to 60 cycles after
+                          the revival, and the links send bursts toward it
+                          once the router is back. The local input is empty
+                          at every kill.
 ========================  ===================================================
 
 Every fatal fault must kill the port within three cycles with the right
@@ -148,6 +166,30 @@ forward, credit and mirror words, its register must read 0, a config flit
 with count 1 must leave by the opposite port within four cycles of the
 fault, and open packets of the dead input must end in a poisoned tail. The
 other ports then carry a second round of traffic.
+
+In the ``local_kill`` tests the testbench also plays the register block. It
+clears the kill, writes ``START`` 1 to 4 cycles later and gives the restore
+pulse once every link port shows its VCs empty. The tile takes a flit as
+sent in every cycle in which ``local_dead_o`` is low and it holds a credit
+of that VC. A credit pulse in cycle c stands for a grant in cycle c - 1, so
+the flit must leave by an output in cycle c + 1, or a ``drained`` event must
+come in that cycle. A tail that the router makes for a cut packet returns no
+credit. From this the testbench knows in every cycle how many of the tile's
+flits each local input VC holds, and checks that
+
+- in the cycle of the revival the tile's count of every VC is six less that
+  number, and no credit takes it above six later,
+- a tail made while the router was dead has left its VC by then (out or
+  drained by the cycle after the revival), because the tile counts its slot
+  as free,
+- no flit offered while ``local_dead_o`` is high is taken, and no local
+  output VC of the tile ever holds more than six flits,
+- at the end every flit taken from the tile returned one credit and left by
+  an output or was drained, and every flit taken toward an output left by it
+  or was drained there.
+
+The scoreboard's framing checks apply as in the other tests, so a cut
+packet must end in a poisoned tail and no packet may run into another.
 
 Mesh testbench
 --------------
@@ -353,6 +395,28 @@ Known issues
 ``local_credits`` failed until the output unit took local credits on several
 VCs in the same cycle.
 
+The ``local_kill`` tests fail on the RTL of commit ``921465e`` and are expected
+failures with the tag ``local-kill-credits``. The router revives with the
+tile's flits and the tails it made still in the local input VCs, and with its
+local output counters full whatever the tile still holds:
+
+- a made tail still holds a slot after the revival, which the tile counts
+  as free (``router_local_kill_exact_s1``, revival in cycle 59, tail drained
+  in cycle 63). When the tile uses that slot its flit is refused
+  (``a_local_accepted``), and the packet is lost or leaves without that flit
+  (``router_local_kill_exact_s2``, revival in cycle 123, a one-flit packet
+  lost),
+- a VC that is full with an open packet at the kill and frees no slot before
+  the revival gets no tail, and the tile's next packet runs into the cut one
+  (``router_corner_local_kill_exact_s1``, revival in cycle 295, and
+  ``router_local_kill_offer_s6``, revival in cycle 1,100),
+- a tile that restarts at six counts the credits of flits still buffered on
+  top of six (``router_local_kill_restart_s1`` and
+  ``router_corner_local_kill_restart_s1``),
+- local output flits that the tile keeps across the revival are overrun, and
+  their credits take the router's counters out of range
+  (``a_local_credit_in_range``, ``router_local_kill_hold_s1``).
+
 Limits of these tests
 ---------------------
 
@@ -367,3 +431,7 @@ Limits of these tests
   ``drained`` events only as a total.
 - QoS levels are mixed, but only completion is checked, not the share each
   level gets.
+- In the ``local_kill`` tests the neighbours hold nothing at a restore, so
+  the pulse waits only for the router's own link ports. A local VC that is
+  full with an open packet at the kill and frees no slot before the revival
+  came up in one of the ten rounds of four of the seven lines.
