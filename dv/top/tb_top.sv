@@ -277,6 +277,7 @@ module tb_top;
   `include "tb_tests_probe.svh"
   `include "tb_tests_release.svh"
   `include "tb_tests_corner.svh"
+  `include "tb_tests_local_kill.svh"
 
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -332,6 +333,7 @@ module tb_top;
       "pair_order": test_pair_order();
       "release": test_release();
       "corner": test_corner();
+      "local_kill": test_local_kill();
       default: $error("tb_top: unknown test %s", test_name);
     endcase
     finish_test();
