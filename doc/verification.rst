@@ -1627,6 +1627,72 @@ than the test's 40 reads, and every later check of that run passed.
      - the slave sees two INCR requests of one beat each, at 0x792 and 0x790,
        on both channels
 
+Local router kill under injection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``top_local_kill_`` tests kill the router of a tile while that tile's
+initiator NI injects, and restore it at once. A monitor on the local ports of
+the mesh counts the flits of each tile that its router's local input VCs
+hold. A flit counts as taken when it is valid while ``local_dead_o`` is low,
+and every pulse of ``local_in_credit_o`` frees one place (Router note, Local
+port). More than six held is a flit sent into a full VC, and a credit with
+none held is a credit for no flit.
+
+Each test runs one sequence on tile T (``+tile``):
+
+#. Fill. The slave of T takes no request while T writes 32 lines of 64
+   bytes to its own target, and local input VC 0 must fill to exactly six
+   flits and no more. This runs once before the kill as a check of the
+   probe.
+#. Stream. T reads six 256-byte bursts (INCR, AxSIZE 3, AxLEN 31) from its
+   own target and then six from a neighbour drawn from the seed, and the
+   neighbour writes six of the same shape to T. Slaves answer after 0 to 3
+   endpoint cycles with every ready high, and the lifetime is the reset
+   value.
+#. Kill and restore. 25 to 140 cycles after the hand-over ``ROUTER_KILL``
+   bit T is written to one, 11 cycles later to zero, and ``RESTORE.START``
+   follows in the next transfer, back to back. The test drives these three
+   writes itself, because the APB model leaves an idle cycle after each
+   transfer.
+#. Once ``BUSY`` falls, every router must be alive with reason 0 and
+   ``CNT_ROUTER_PORT_DIED`` must have risen by the ports of router T and the
+   facing ports of its neighbours alone. The fill is repeated, and then T
+   and the neighbour write and read back 64-byte lines of T, and T of the
+   neighbour. All of these must end OKAY with correct data.
+
+Every transaction of the stream must end once, with correct data or SLVERR
+as the scoreboard allows. A piece fails at most twice (Interface,
+Responses) and a timeout is taken up to 33 cycles after the lifetime
+(Initiator NI note, Recovery), so each transaction must end within
+2 x (1024 + 33) + 400 = 2,514 cycles of its request. The 400 cycles are the
+testbench's allowance for the wait of a read piece for a free slot and for
+the port crossings. At the end no transaction may be open, no tile flit may
+be held without its credit, every router must be alive and
+``IRQ_STATUS.DEAD`` must not have been set again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - case
+   * - ``top_local_kill_t5_s1``, ``_s5``, ``_s10``
+     - tile 5 (128-bit initiator and target), three timings
+   * - ``top_local_kill_t5_crit_s1``
+     - tile 5 with every transaction of the tile critical
+   * - ``top_local_kill_t15_s1``, ``_s4``
+     - tile 15 (256-bit initiator, 64-bit target). In ``_s1`` local input
+       VC 0 holds no flit of the tile when the router dies
+   * - ``top_local_kill_t2_s5``
+     - tile 2 (64-bit initiator)
+   * - ``top_local_kill_t8_s6``
+     - tile 8 (256-bit target)
+
+The seeds were chosen from a run of 42 timings on the RTL of commit
+``921465e`` so that the list holds each way the case failed there. Tile 5
+failed in 6 of 16 timings, tile 15 in 2 of 8, tile 2 in 1 of 6, tile 8 in 2
+of 6 and the critical case in 6 of 6. The failures are open case 8.
+
 Results
 -------
 
@@ -2611,6 +2677,26 @@ which is now its list setting and passes. The cases below remain.
    again on the release RTL (commit ``dfa8799``, write #276 of tile 15 with
    no response after 6,000 cycles), so it keeps its tag. No rule bounds the
    wait.
+
+8. Tagged ``local-kill-credits`` (every ``top_local_kill_`` line except
+   ``top_local_kill_t15_s1``): a tile's router is killed while the tile's
+   initiator NI has six flits in local input VC 0, and restored at once.
+   Stimulus: ``top_local_kill_t5_s5``, kill of router (1,1) written at cycle
+   569, lowered at 580, ``START`` at 582, router dead from cycle 573 to 587
+   with one flit of the tile still held when it revived. Expected: the NI's
+   injection credits equal the free places of that VC after the revival,
+   and every later transaction ends OKAY. Seen: ``a_no_credit_overflow`` of
+   the initiator NI's injector fails at the revival (cycle 587), and in the
+   fill that follows the NI sends a seventh flit into the VC (cycle 770).
+   In ``_s10`` the NI sends no flit in that fill and its 32 writes have no
+   response 2,514 cycles after their requests, and in
+   ``_t8_s6`` it stops at three flits. In ``_t5_s1`` the last credit
+   reaches the local port in the last dead cycle, the assertion fails, and
+   every check at the ports passes. Several lines also fail assertions of
+   the target NI's input and of the router's local output credit counters
+   after the revival. With critical traffic and seed 4, which is not in the
+   list, ``a_no_credit_overflow`` of the target NI's response injector
+   failed first.
 
 Limits of the testbench
 -----------------------
