@@ -277,6 +277,7 @@ module tb_top;
   `include "tb_tests_probe.svh"
   `include "tb_tests_release.svh"
   `include "tb_tests_corner.svh"
+  `include "tb_tests_local_kill.svh"
   `include "tb_tests_local_kill_rsp.svh"
 
   initial begin
@@ -333,6 +334,7 @@ module tb_top;
       "pair_order": test_pair_order();
       "release": test_release();
       "corner": test_corner();
+      "local_kill": test_local_kill();
       "local_kill_rsp": test_local_kill_rsp();
       default: $error("tb_top: unknown test %s", test_name);
     endcase
