@@ -13,6 +13,10 @@ module tmw_id_queue #(
   // Take the lane of a pop from pop_lane_i, for a user that registers its pop and applies it
   // a cycle later. The user must not read the head of that lane until the pop has been taken.
   parameter bit PopByLane = 1'b0,
+  // Take the lanes of a pop one-hot from pop_hot_i, for a user that forms the pop of each lane
+  // apart, so that a late term of the pop reaches no lane select. pop_i must still give the
+  // pop and pop_hot_i its lane.
+  parameter bit PopByHot = 1'b0,
   localparam int unsigned LaneW = (NumLanes > 1) ? $clog2(NumLanes) : 1,
   localparam int unsigned EntryW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
@@ -34,6 +38,9 @@ module tmw_id_queue #(
   output data_t                         head_data_o,
   input  logic                          pop_i,
   input  logic [LaneW-1:0]              pop_lane_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic [NumLanes-1:0]           pop_hot_i = '0,  // read under PopByHot alone
+  /* verilator lint_on UNUSEDSIGNAL */
   // LANES
   output logic [NumLanes-1:0]           lane_valid_o,
   output logic [NumLanes-1:0][IdW-1:0]  lane_id_o,
@@ -131,11 +138,11 @@ module tmw_id_queue #(
   logic   [NumLanes-1:0] push_hot;      // lane of the push
   logic   [NumLanes-1:0] pop_hot;       // lane of the pop
   logic   [NumLanes-1:0] lane_new_hot;  // lane taken by a new ID at this edge
-  logic   pop_last;                     // popped entry was the only one of its lane
-  logic   pop_pair;                     // popped lane held two entries
-  logic   push_same;                    // push goes to the lane of the pop, pop_i aside
+  logic   [NumLanes-1:0] lane_pair;     // lane holds two entries, if it holds more than one
+  logic   [NumLanes-1:0] lane_same;     // push goes to the lane
   entry_t pop_next;
-  entry_t pop_after;
+  entry_t pop_read;                     // entry linked behind pop_next
+  data_t  pop_data;                     // pool copy of pop_next
   logic   entry_free_any;
   entry_t entry_low;      // lowest free entry
   entry_t entry_new;      // entry that a push takes
@@ -213,7 +220,7 @@ module tmw_id_queue #(
       logic [NumLanes-1:0] match_next;
       logic [NumLanes-1:0] lane_gone_hot;  // lane emptied at this edge
 
-      assign lane_gone_hot = pop_last && !push_same ? pop_hot : '0;
+      assign lane_gone_hot = pop_hot & lane_single_q & ~lane_same;
 
       always_comb begin
         for (int l = 0; l < NumLanes; l++) begin
@@ -290,18 +297,28 @@ module tmw_id_queue #(
   // Each lane keeps the entry behind its head and a flag for a lane of one entry, so a pop
   // compares no pointers to find its last entry and reads the pool once for the new head copy
   // and once for the entry after it.
-  assign pop_hot     = pop_i ? lane_hot(pop_lane) : '0;
+  if (PopByHot) begin : g_pop_hot
+    assign pop_hot = pop_hot_i;
+  end else begin : g_pop_lane
+    assign pop_hot = pop_i ? lane_hot(pop_lane) : '0;
+  end
+
   assign push_hot    = !push ? '0 : push_hit ? match_hot : free_hot;
-  assign pop_last    = lane_single_q[pop_lane];
   assign pop_next    = lane_second_q[pop_lane];
-  assign pop_pair    = pop_next == lane_tail_q[pop_lane];
-  // Every use of push_same is already qualified by the pop, so pop_i, which arrives late
-  // from the port handshake, is kept out of it
-  assign push_same   = push && push_hit && match_hot[pop_lane];
-  // A lane of two that takes a push in the same cycle links the new entry only at this edge
-  assign pop_after   = pop_pair && push_same ? entry_new : pool_next[pop_next];
+  assign pop_read    = pool_next[pop_next];
+  assign pop_data    = pool_data[pop_next];
 
   assign lane_new_hot = push_hit ? '0 : push_hot;
+
+  // Each lane forms its pop update from its own state under its bit of pop_hot, so the pop
+  // is the last term of every lane update and no lane waits for the pop lane's state to be
+  // selected
+  always_comb begin
+    for (int l = 0; l < NumLanes; l++) begin
+      lane_pair[l] = lane_second_q[l] == lane_tail_q[l];
+      lane_same[l] = push && push_hit && match_hot[l];
+    end
+  end
 
   // ENTRY CHOICE
   // A staged push takes the lowest free entry from a register, chosen at the edge before
@@ -418,15 +435,17 @@ module tmw_id_queue #(
           end
         end
         if (pop_hot[l]) begin
-          if (pop_last && push_same) begin
+          if (lane_single_q[l] && lane_same[l]) begin
             lane_head_q[l]   <= entry_new;
             lane_single_q[l] <= 1'b1;
-          end else if (pop_last) begin
+          end else if (lane_single_q[l]) begin
             lane_valid_q[l] <= 1'b0;
           end else begin
-            lane_head_q[l]   <= pop_next;
-            lane_second_q[l] <= pop_after;
-            lane_single_q[l] <= pop_pair && !push_same;
+            lane_head_q[l]   <= lane_second_q[l];
+            // A lane of two that takes a push in the same cycle links the new entry only at
+            // this edge
+            lane_second_q[l] <= lane_pair[l] && lane_same[l] ? entry_new : pop_read;
+            lane_single_q[l] <= lane_pair[l] && !lane_same[l];
           end
         end
       end
@@ -436,18 +455,13 @@ module tmw_id_queue #(
   // HEAD COPIES AND POOL
   // A pop loads the head copy of its lane also when it empties the lane, because an empty
   // lane's copy is never read. The enable then waits for the pop alone, not for the lane's
-  // single flag behind the lane select.
-  data_t pop_data;    // head copy that a pop leaves
-
-  assign pop_data   = pop_last ? push_data : pool_data[pop_next];
-
+  // single flag.
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < NumLanes; l++) begin
-      if (lane_new_hot[l]) begin
-        lane_data_q[l] <= push_data;
-      end
       if (pop_hot[l]) begin
-        lane_data_q[l] <= pop_data;
+        lane_data_q[l] <= lane_single_q[l] ? push_data : pop_data;
+      end else if (lane_new_hot[l]) begin
+        lane_data_q[l] <= push_data;
       end
     end
   end
@@ -470,6 +484,8 @@ module tmw_id_queue #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !full_o);
   a_no_pop_when_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> (PopByLane ? lane_valid_q[pop_lane] : head_valid_o));
+  a_pop_hot_of_lane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_hot == (pop_i ? lane_hot(pop_lane) : '0));
   if (DirectMap) begin : g_direct_lane
     a_push_lane_hot :
     assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> g_direct.push_lane_hot == lane_hot(push_lane));
