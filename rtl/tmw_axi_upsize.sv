@@ -358,12 +358,16 @@ module tmw_axi_upsize #(
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NumIdLanes-1:0] rq_lane_valid;
   logic [NumIdLanes-1:0][IdW-1:0] rq_lane_id;
-  walk_t [NumIdLanes-1:0] rq_lane_data;
+  walk_t [NumIdLanes-1:0] rq_lane_data;  // only the flags of the first beat are used
   logic rq_empty;
+  walk_t      rq_head;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumIdLanes-1:0] r_lane_hot;   // lane of the slice's beat
+  logic [NumIdLanes-1:0] r_lane_end;   // the lane's next narrow beat ends its wide beat
+  logic [NumIdLanes-1:0] r_lane_last;  // and its burst
+  logic [NumIdLanes-1:0] rq_pop_hot;
   logic       rq_head_valid;
   logic [LaneW-1:0] rq_lane;
-  walk_t      rq_head;
   logic       r_fire;
   page_addr_t r_addr;
   page_addr_t r_next;
@@ -387,7 +391,8 @@ module tmw_axi_upsize #(
     .Depth       (MaxReads),
     .data_t      (walk_t),
     .PushRegister(1'b1),
-    .HeadByLane  (1'b1)
+    .HeadByLane  (1'b1),
+    .PopByHot    (1'b1)
   ) u_read_queue (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -406,6 +411,7 @@ module tmw_axi_upsize #(
     .head_data_o  (rq_head),
     .pop_i        (r_fire && r_last && r_slice.known),
     .pop_lane_i   ('0),
+    .pop_hot_i    (rq_pop_hot),
     .lane_valid_o (rq_lane_valid),
     .lane_id_o    (rq_lane_id),
     .lane_data_o  (rq_lane_data),
@@ -416,11 +422,23 @@ module tmw_axi_upsize #(
   // ends its wide beat is worked out a beat ahead, at the push for the first beat and on each
   // beat for the next, so the pop of the read queue does not wait for address arithmetic.
   // The last beat of a packed burst is counted here, and comes with the last wide beat.
+  // Both flags are formed in every lane from its own head copy and registers, and the lane of
+  // the beat picks one bit. The pop of each lane then takes its own flag and not the selected
+  // one, so the lane select is off its path.
+  always_comb begin
+    for (int l = 0; l < NumIdLanes; l++) begin
+      r_lane_hot[l]  = r_slice.lane == LaneW'(l);
+      r_lane_end[l]  = r_first_q[l] ? rq_lane_data[l].first_end : r_end_q[l];
+      r_lane_last[l] = !rq_lane_data[l].pack ? r_slice.last
+          : r_first_q[l] ? rq_lane_data[l].first_last : r_last_q[l];
+    end
+  end
+
   assign r_addr = r_first_q[rq_lane] ? rq_head.addr : r_addr_q[rq_lane];
-  assign r_end  = r_first_q[rq_lane] ? rq_head.first_end : r_end_q[rq_lane];
-  assign r_last = !rq_head.pack ? r_slice.last
-      : r_first_q[rq_lane] ? rq_head.first_last : r_last_q[rq_lane];
+  assign r_end  = |(r_lane_hot & r_lane_end);
+  assign r_last = |(r_lane_hot & r_lane_last);
   assign r_next = next_addr(r_addr, rq_head.size, rq_head.burst, rq_head.mask);
+  assign rq_pop_hot = r_fire && r_slice.known ? r_lane_hot & r_lane_last : '0;
   assign r_next_beat = r_beat_q[rq_lane] + 8'd1;
   assign r_next_last = r_next_beat == rq_head.len;
   assign r_next_end = !rq_head.pack || r_next_last || ends_wide(r_next, rq_head.size);
@@ -505,6 +523,11 @@ module tmw_axi_upsize #(
   a_r_known_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && r_slice.known |->
       rq_head_valid && rq_lane_id[r_slice.lane] == r_slice.id);
+  a_r_flags_of_lane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && r_slice.known |->
+      r_end == (r_first_q[rq_lane] ? rq_head.first_end : r_end_q[rq_lane])
+      && r_last == (!rq_head.pack ? r_slice.last
+                    : r_first_q[rq_lane] ? rq_head.first_last : r_last_q[rq_lane]));
   a_r_end_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_slice_valid && r_slice.known |->
       r_end == (!rq_head.pack || r_last || ends_wide(r_addr, rq_head.size)));
