@@ -6,7 +6,7 @@
 // last of the older bursts of its master to the same target, whichever is later. The margin
 // covers the crossing, the wait of a 256-byte burst behind five others of its master and the
 // release of its beats. It is below one lifetime, so a third timeout never fits inside it.
-localparam int LocalKillMargin = 400;
+localparam int LocalKillRspMargin = 400;
 localparam int LocalKillBursts = 6;    // 256-byte bursts per master, reads and writes of the tile
 localparam int LocalKillCrossing = 4;  // 256-byte writes per master across the router
 localparam addr_t LocalKillStream = addr_t'(32'h0004_0000);
@@ -443,7 +443,7 @@ endfunction
 
 // Every burst of the kills ends once, with OKAY and correct data or with SLVERR, by its deadline
 task automatic local_kill_wait_window();
-  longint bound = 2 * longint'(Cfg.limits.ni_timeout) + LocalKillMargin;
+  longint bound = 2 * longint'(Cfg.limits.ni_timeout) + LocalKillRspMargin;
   longint deadline[$];
   int failed = 0;
   int okay[LocalKillRoles] = '{default: 0};
