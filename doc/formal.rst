@@ -60,9 +60,11 @@ The simulation side runs in a short random test per harness, listed in
      - a link and the local port side by side, grants on credit, a receiver
        that drains at a rate that changes every 1,000 cycles, single-bit
        errors on 10% of the credit words of the link, a death of each port
-       in every 3,000 cycles with credits out and its revival once the
-       receiver is empty, some with packets still open on the output VCs
-       (at least 11 revivals each), a reset in mid-run, 40,000 cycles
+       in every 3,000 cycles with credits out, the link's revival once the
+       receiver is empty, some with packets still open on the output VCs,
+       and the local port's revival after 1 to 20 cycles, at least half of
+       them with flits in the receiver (at least 11 revivals each), a reset
+       in mid-run, 40,000 cycles
    * - ``fv_sync_fifo_s1``, ``fv_sync_fifo_s2``
      - depths 3 and 4 side by side, push and pop rates that change every
        1,000 cycles, a clear in 0.2% of the cycles, a reset in mid-run,
@@ -304,8 +306,10 @@ in that many cycles.
   by the environment. The simulation tests cover these up to sequence
   number 255.
 * ``credit_link_revive`` and ``credit_local_revive`` (cover, 12 cycles)
-  reach a death with credits out, the revival and new traffic in 9 cycles,
-  and on the link a cut packet dropped after the revival in 6. A second
+  reach a death with credits out, the revival and new traffic in 9 cycles on
+  the link and 7 on the local port, on the link a cut packet dropped after
+  the revival in 6, and on the local port a revival with a flit still in
+  the receiver in 6. A second
   death of the same port needs more and occurs in the simulation tests.
 * ``alloc_progress_reach`` (cover, 23 cycles) needs 21 cycles to reach a
   wait of 20 cycles after reset, so it shows the bound exact only for a wait
@@ -521,12 +525,15 @@ The port may die (``dead_i``) in any cycle, also with flits in the receiver,
 credits on their way back and packets open on its VCs. A dead port sends
 nothing, so a granted flit reaches the receiver only while the port is
 alive. The receiver goes on freeing slots while the port is dead, as the far
-end drains its buffers, and the output unit drops those credits. The port
-revives in the cycle after one in which the receiver holds no flit and
-nothing is granted, which is the rule of the fault manager and the router at
-a restore (input VCs empty at both ends, no grant to a link output in the
-restore cycle). Output VCs may still hold open packets. A credit still on
-its way back in that cycle reaches the port while it is dead and is dropped.
+end drains its buffers. A link port drops those credits and revives in the
+cycle after one in which the receiver holds no flit and nothing is granted,
+which is the rule of the fault manager and the router at a restore (input
+VCs empty at both ends, no grant to a link output in the restore cycle).
+Output VCs may still hold open packets. A credit still on its way back in
+that cycle reaches the port while it is dead and is dropped. The local port
+counts those credits, takes a credit for every grant also while it is dead,
+and revives in any cycle, whatever the receiver holds (Router note, "Local
+port").
 
 The harness keeps its own model of cut packets. A packet open on a VC while
 the port is dead is cut, and on a link the rest of it up to its tail is not
@@ -539,14 +546,15 @@ Property                 Statement
 ``a_count_range``        a credit counter never exceeds 6 and never goes below 0
                          (it would wrap to 7)
 ``a_rx_no_overflow``     the receiver never holds more than 6 flits of a VC
-``a_conserved``          while the port is alive, for every VC, counter + flit
-                         between grant and send + flits in the receiver + credits
-                         on the way back = 6: no credit is lost or made up, also
-                         after a revival
-``a_dead_full``          the counters of a port that was dead in the cycle before
-                         are full
-``a_dead_credit``        a dead port offers a credit on every VC, so the switch
-                         allocator drains flits toward it
+``a_conserved``          for every VC, counter + flit between grant and send +
+                         flits in the receiver + credits on the way back = 6,
+                         on a link while it is alive and on the local port in
+                         every cycle: no credit is lost or made up, also after
+                         a revival
+``a_dead_full``          the counters of a link port that was dead in the cycle
+                         before are full
+``a_dead_credit``        a dead link port offers a credit on every VC, so the
+                         switch allocator drains flits toward it
 ``a_dead_silent``        a port that was dead in the cycle before sends nothing:
                          the link words are zero, and the local port has no
                          valid flit
@@ -563,10 +571,12 @@ Four more assertions tie the output unit's open and cut flags, the packet
 state of the grants and the receiver's open packets to the model. They hold
 in every reachable state and make the induction close.
 
-The cover proofs ``credit_link_revive`` and ``credit_local_revive`` reach, in 9
-cycles, a port that died with a credit out and a flit in the receiver,
-revived, and then holds a new flit in the receiver. ``credit_link_revive``
-also reaches, in 6 cycles, a flit of a cut packet dropped after the revival.
+The cover proofs ``credit_link_revive`` and ``credit_local_revive`` reach a
+port that died with a credit out and a flit in the receiver, revived, and
+then holds a new flit in the receiver, the link in 9 cycles and the local
+port in 7. ``credit_link_revive`` also reaches, in 6 cycles, a flit of a cut
+packet dropped after the revival, and ``credit_local_revive``, in 6 cycles,
+a revival with a flit still in the receiver.
 The full proofs therefore do not pass only because a revival never happens.
 With the rest of a cut packet sent after the revival instead of dropped, on a
 copy of the output unit, ``credit_link`` fails ``a_sent_as_modelled`` and

@@ -112,20 +112,23 @@ carry one flit every cycle. The smoke test checks this on two routers.
 Buffers
 -------
 
-Each input port has one 24-entry flit RAM (160 bits) and one 24-entry control
+Each link port has one 24-entry flit RAM (160 bits) and one 24-entry control
 RAM (the 19-bit outgoing control word), both ``tmw_ram_1r1w`` and below the
 4,096-bit limit, so they map to flops. VC ``v`` owns entries ``6v`` to
-``6v+5``. Per VC the input unit keeps in flops:
+``6v+5``. The local port has seven entries per VC, one more than the
+credits it gives, for the tail that a kill adds (see Local port). It keeps
+the payload and the check field of its flits in two RAMs of 28 entries, so
+that both stay below the limit. Per VC the input unit keeps in flops:
 
-* read and write pointers (modulo 6) and a flit count,
+* read and write pointers (modulo the entries of a VC) and a flit count,
 * a count of credits owed upstream (see below),
 * whether the last flit written left a packet open, and whether a packet is
   being swallowed,
 * the route of the packet being written (output port, output VC, QoS), which
   its body flits copy,
-* the front: head, tail, synthesized-tail flag, output port, output VC,
-  early flag and QoS of the oldest entry, and its output port and message
-  class once more as one bit per pair (``front_dest_o``),
+* the front: head, tail, output port, output VC, early flag and QoS of the
+  oldest entry, and its output port and message class once more as one bit
+  per pair (``front_dest_o``),
 * a flag that the count is not zero, which is the front's valid bit.
 
 The same fields are kept for every entry. The next front is one of three
@@ -348,17 +351,18 @@ port:
 * flits granted toward the port are discarded in stage 3 and counted
   (``drained``), whatever the packet: heads routed there before the domain
   registers changed and the rest of a packet whose head already left;
-* every output VC that holds an open packet while the port is dead is marked
-  cut. The rest of a cut packet is discarded up to its tail, also after a
-  revival. Such a flit takes a credit at its grant and gets it back when it
-  is discarded, and it is counted as ``drained``;
-* to the allocators the port has a credit on every VC, and its counters are
-  held at 6, so they restart full at a revival;
+* every output VC of a link port that holds an open packet while the port is
+  dead is marked cut. The rest of a cut packet is discarded up to its tail,
+  also after a revival. Such a flit takes a credit at its grant and gets it
+  back when it is discarded, and it is counted as ``drained``;
+* to the allocators a dead link port has a credit on every VC, and its
+  counters are held at 6, so they restart full at a revival. The local
+  output counts on (see Local port);
 * the input unit takes nothing more from the link. Every VC whose last
   written flit left a packet open gets a tail flit (``FlitTail``, poison set,
-  zero payload) as soon as it has a free slot, one VC a cycle. A synthesized
-  tail returns no credit, also on the local port, so the tile's counters stay
-  true across a kill and revival;
+  zero payload) as soon as it has a free slot, one VC a cycle. On a link a
+  synthesized tail returns no credit, because the port revives with empty
+  VCs. On the local port it returns its credit (see Local port);
 * the heartbeat references are dropped, and after a revival the first good
   word is taken as the new reference.
 
@@ -425,7 +429,30 @@ link word.
 
 When the router is killed, ``local_dead_o`` is high, the local output drives
 no flit and drops what is granted to it, and the local input takes nothing.
-Flits of the tile already buffered still return their credits.
+The restore waits only for the link ports, so the router can revive while
+its local VCs still hold flits of the tile, and the NIs can still hold flits
+of the local output. Both directions of the local port therefore count
+credits through a kill and a revival. In every cycle a sender's counter
+equals the free places of the receiving VC, less the flits and credits on
+their way:
+
+* The local input returns a credit for every flit it pops, also while the
+  router is dead. A kill closes an open packet of the tile with a
+  synthesized tail in its first cycles, long before a revival, because every
+  local VC has a spare entry that only such a tail takes. The tail returns
+  its credit like every other flit. At the kill the NI gives up the place of
+  that tail, and takes back the credit of the flit it had on offer. An NI
+  that has no credit left then owes the place and keeps the next credit
+  that comes back.
+* The local output takes a credit for every grant, also while the router is
+  dead, and a flit that it drops gives its credit back. The allocators are
+  not told that the local output is dead, so no flit is granted to it
+  without a credit. The NIs return a credit for every flit that reaches
+  them, also for one that they throw away.
+
+After the revival the router sends what it still holds: whole packets routed
+before the kill, and the rest of a packet cut at the local output, whose
+flits arrive outside a packet and are dropped by the NI.
 
 Status and events
 -----------------

@@ -24,7 +24,9 @@ per VC. A receiver checks every word of the router (clean code, toggling
 heartbeats, mirror equal to ``dr_o``), never lets a VC hold more than six
 flits and returns credits either at once (three cycles after the flit) or
 after random delays and stalls. The local sink returns at most one credit a
-cycle, except in ``local_credits``.
+cycle, except in ``local_credits``. At a kill of the router the local
+sender gives up one credit of every VC whose packet the kill cuts, as the
+NIs do (Router note, "Local port").
 
 Packets are made by walking the model's path from a random source to a
 random destination until it enters the router on the wanted port, so every
@@ -97,6 +99,18 @@ Test                      What it checks
                           the revived port. ``neighbor_kill`` does the same
                           with ``neighbor_killed``.
 ``kill_router``           Every output silent, ``local_dead_o`` high.
+``kill_router_restore``   Four kills and restores of the router while the
+                          tile sends packets to itself. Each kill finds a
+                          packet of the tile half sent, in two of them with
+                          its VC full, and the tile holds its local output
+                          credits from the kill to up to 30 cycles past it.
+                          The restore follows as soon as the link inputs are
+                          empty, so the router revives with tile flits
+                          buffered. The local output is checked by its flit
+                          count (flits left plus ``drained`` equal the flits
+                          taken toward it), the tile's counters never pass 6
+                          and are full at the end, and the router never
+                          overruns the tile.
 ``config``                Config flits with equal, higher and old-epoch
                           counts, or a lower count with a double error in
                           its flit code, change nothing. Lower counts update

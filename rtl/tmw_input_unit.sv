@@ -34,9 +34,12 @@ module tmw_input_unit
   output logic                    vcs_empty_o
 );
 
-  localparam int unsigned BufDepth = NumVcs * VcDepth;
+  // The local port holds one slot per VC beyond the places it gives credits
+  // for, which only a synthesized tail takes
+  localparam int unsigned Slots = LinkPort ? VcDepth : VcDepth + 1;
+  localparam int unsigned BufDepth = NumVcs * Slots;
   localparam int unsigned BufAddrW = $clog2(BufDepth);
-  localparam int unsigned PtrW = $clog2(VcDepth);
+  localparam int unsigned PtrW = $clog2(Slots);
   localparam int unsigned CtrlBusW = $bits(ctrl_t);
   localparam link_bwd_t IdleCredit = {{(CreditCodeW - CreditWordW) {1'b1}}, {CreditWordW{1'b0}}};
 
@@ -48,7 +51,6 @@ module tmw_input_unit
   typedef struct packed {
     logic            head;
     logic            tail;
-    logic            synth;
     port_e           out_port;
     logic [VcW-1:0]  out_vc;
     logic            early;
@@ -78,7 +80,7 @@ module tmw_input_unit
   endfunction
 
   function automatic ptr_t ptr_next(ptr_t ptr);
-    return (ptr == ptr_t'(VcDepth - 1)) ? '0 : ptr + 1'b1;
+    return (ptr == ptr_t'(Slots - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
   function automatic dest_t dest_of(port_e port, logic message_class);
@@ -261,7 +263,7 @@ module tmw_input_unit
   front_fields_t [NumVcs-1:0]              front;          // fields of the front entry
   dest_t         [NumVcs-1:0]              front_dest;     // its port and message class, one-hot
   logic          [NumVcs-1:0]              nonempty_q;     // count_q is not zero
-  front_fields_t [NumVcs-1:0][VcDepth-1:0] entry_q;        // the same fields of every entry
+  front_fields_t [NumVcs-1:0][Slots-1:0]   entry_q;        // the same fields of every entry
 
   // ARRIVAL CHECKS
   // A flit into a full VC, out of packet order or with an impossible port is
@@ -431,7 +433,9 @@ module tmw_input_unit
 
   // TAIL SYNTHESIS
   // On a dead port the write side is free, so one VC a cycle whose packet is
-  // still open gets a poisoned tail as soon as it has a free slot.
+  // still open gets a poisoned tail as soon as it has a free slot. On the
+  // local port the spare slot of each VC is free for it, so the tail is
+  // written in the first cycles of a kill, long before a revival.
   logic [NumVcs-1:0] synth_want;
   logic              synth_valid;
   logic [VcW-1:0]    synth_vc;
@@ -439,7 +443,7 @@ module tmw_input_unit
   always_comb begin
     synth_want = '0;
     for (int v = 0; v < NumVcs; v++) begin
-      synth_want[v] = dead_i && open_q[v] && count_q[v] < count_t'(VcDepth);
+      synth_want[v] = dead_i && open_q[v] && count_q[v] < count_t'(Slots);
     end
     synth_valid = |synth_want;
     synth_vc = '0;
@@ -453,7 +457,6 @@ module tmw_input_unit
   logic [VcW-1:0] write_vc;
   logic           write_head;
   logic           write_tail;
-  logic           write_synth;
   port_e          write_port;
   logic [VcW-1:0] write_out_vc;
   logic           write_early;
@@ -468,8 +471,8 @@ module tmw_input_unit
   buf_addr_t [NumVcs-1:0] vc_read_addr;
 
   for (genvar v = 0; v < NumVcs; v++) begin : g_vc_addr
-    assign vc_write_addr[v] = buf_addr_t'(v * VcDepth) + buf_addr_t'(write_ptr_q[v]);
-    assign vc_read_addr[v]  = buf_addr_t'(v * VcDepth) + buf_addr_t'(read_ptr_q[v]);
+    assign vc_write_addr[v] = buf_addr_t'(v * Slots) + buf_addr_t'(write_ptr_q[v]);
+    assign vc_read_addr[v]  = buf_addr_t'(v * Slots) + buf_addr_t'(read_ptr_q[v]);
   end
 
   // The word and VC selects use the dead flag, a flop, and not in_accept. A dead port takes
@@ -478,7 +481,6 @@ module tmw_input_unit
   always_comb begin
     write_valid = in_accept || synth_valid;
     write_vc = dead_i ? synth_vc : in_vc;
-    write_synth = dead_i;
     if (!dead_i) begin
       write_head = in_head;
       write_tail = in_tail;
@@ -540,18 +542,37 @@ module tmw_input_unit
   ptr_t          entry_write_ptr;
   front_fields_t entry_write_fields;
 
+  // On the local port the check field has a RAM of its own, so that the spare
+  // slots leave both RAMs in flops
+  localparam int unsigned FlitRamW = LinkPort ? FlitW : PayloadW;
+
   tmw_ram_1r1w #(
     .Depth(BufDepth),
-    .Width(FlitW)
+    .Width(FlitRamW)
   ) u_flit_ram (
     .clk_i       (clk_i),
     .write_i     (flit_write),
     .write_addr_i(write_addr),
-    .write_data_i(write_flit),
+    .write_data_i(write_flit[FlitRamW-1:0]),
     .read_i      (read_enable),
     .read_addr_i (read_addr),
-    .read_data_o (read_flit)
+    .read_data_o (read_flit[FlitRamW-1:0])
   );
+
+  if (!LinkPort) begin : g_check_ram
+    tmw_ram_1r1w #(
+      .Depth(BufDepth),
+      .Width(CheckW)
+    ) u_check_ram (
+      .clk_i       (clk_i),
+      .write_i     (flit_write),
+      .write_addr_i(write_addr),
+      .write_data_i(write_flit.check),
+      .read_i      (read_enable),
+      .read_addr_i (read_addr),
+      .read_data_o (read_flit.check)
+    );
+  end
 
   tmw_ram_1r1w #(
     .Depth(BufDepth),
@@ -573,7 +594,7 @@ module tmw_input_unit
   // pointer is free unless the VC is full.
   typedef logic [1:0] age_t;
 
-  age_t [NumVcs-1:0][VcDepth-1:0] age_q;
+  age_t [NumVcs-1:0][Slots-1:0]   age_q;
   logic [NumVcs-1:0]              front_old;
   logic                           pop_old_q;  // the popped head stayed two age periods or more
 
@@ -582,8 +603,8 @@ module tmw_input_unit
       age_q <= '0;
     end else begin
       for (int v = 0; v < NumVcs; v++) begin
-        for (int e = 0; e < VcDepth; e++) begin
-          if (write_ptr_q[v] == ptr_t'(e) && count_q[v] != count_t'(VcDepth)) begin
+        for (int e = 0; e < Slots; e++) begin
+          if (write_ptr_q[v] == ptr_t'(e) && count_q[v] != count_t'(Slots)) begin
             age_q[v][e] <= '0;
           end else if (age_pulse_i && age_q[v][e] != '1) begin
             age_q[v][e] <= age_q[v][e] + 1'b1;
@@ -598,7 +619,7 @@ module tmw_input_unit
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
       front_old[v] = 1'b0;
-      for (int e = 0; e < VcDepth; e++) begin
+      for (int e = 0; e < Slots; e++) begin
         if (read_ptr_q[v] == ptr_t'(e)) front_old[v] = front[v].head && age_q[v][e][1];
       end
     end
@@ -636,9 +657,9 @@ module tmw_input_unit
   end
 
   // CREDIT RETURN
-  // A popped flit returns its credit at once. A synthesized tail is popped
-  // only while the port is dead, because a link port revives with empty VCs,
-  // so the dead flag alone keeps its credit off the link. Credits of swallowed
+  // A popped flit returns its credit at once. On a link a synthesized tail is
+  // popped only while the port is dead, because a link port revives with
+  // empty VCs, so the dead flag alone keeps its credit off the link. Credits of swallowed
   // flits wait in owed_q for a free credit slot. When a grant and an owed
   // credit compete, the turn alternates and the loser is owed, so neither
   // can starve.
@@ -707,16 +728,13 @@ module tmw_input_unit
   end else begin : g_local_tx
     logic [NumVcs-1:0] local_credit_q;
 
-    // Credits go back to the tile even on a dead port, so its counters
-    // stay true across a kill and revival of the router.
+    // Every popped flit returns its credit to the tile, also on a dead port
+    // and also a synthesized tail, whose place the NI gave up at the kill.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         local_credit_q <= '0;
       end else begin
-        local_credit_q <= '0;
-        for (int v = 0; v < NumVcs; v++) begin
-          if (vc_grant_i[v] && !front[v].synth) local_credit_q[v] <= 1'b1;
-        end
+        local_credit_q <= vc_grant_i;
       end
     end
 
@@ -834,7 +852,6 @@ module tmw_input_unit
   assign written = '{
           head: write_head,
           tail: write_tail,
-          synth: write_synth,
           out_port: write_port,
           out_vc: write_out_vc,
           early: write_early,
@@ -928,7 +945,7 @@ module tmw_input_unit
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
       behind[v] = entry_q[v][0];
-      for (int e = 1; e < VcDepth; e++) begin
+      for (int e = 1; e < Slots; e++) begin
         if (ptr_next(read_ptr_q[v]) == ptr_t'(e)) behind[v] = entry_q[v][e];
       end
       if (behind_pending[v]) behind[v] = pend_fields;
@@ -1016,12 +1033,12 @@ module tmw_input_unit
 
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    write_valid |-> count_q[write_vc] + owed_q[write_vc] < count_t'(VcDepth));
+    write_valid |-> int'(count_q[write_vc]) + int'(owed_q[write_vc]) < Slots);
 
   for (genvar v = 0; v < NumVcs; v++) begin : g_slot_checks
     a_slots_bounded :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      count_q[v] + owed_q[v] <= count_t'(VcDepth));
+      int'(count_q[v]) + int'(owed_q[v]) <= Slots);
   end
 
   a_write_source :
@@ -1047,11 +1064,11 @@ module tmw_input_unit
   // slot starts from zero. The held test is written out in the property, so
   // that every operand is sampled at the same edge.
   for (genvar v = 0; v < NumVcs; v++) begin : g_age_checks
-    for (genvar e = 0; e < VcDepth; e++) begin : g_slot
+    for (genvar e = 0; e < Slots; e++) begin : g_slot
       a_age_moves_on_pulse :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         (e >= int'(read_ptr_q[v]) ? e - int'(read_ptr_q[v])
-                                  : e + int'(VcDepth) - int'(read_ptr_q[v])) < int'(count_q[v])
+                                  : e + int'(Slots) - int'(read_ptr_q[v])) < int'(count_q[v])
         && !age_pulse_i |=> $stable(age_q[v][e]));
 
       a_age_starts_at_zero :
@@ -1110,6 +1127,9 @@ module tmw_input_unit
 
     a_local_accepted :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !in_refused);
+
+    a_local_closed_at_revival :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(dead_i) |-> open_q == '0);
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

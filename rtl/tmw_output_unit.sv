@@ -248,7 +248,7 @@ module tmw_output_unit
     flit_t          local_flit_q;
 
     // Both NIs of the tile can free a slot in the same cycle
-    assign returned = dead_i ? '0 : local_credit_i;
+    assign returned = local_credit_i;
     assign credit_ok_o = 1'b0;
     assign credit_fatal_o = 1'b0;
     assign hb_missed_o = 1'b0;
@@ -283,16 +283,21 @@ module tmw_output_unit
   end
 
   // CREDIT COUNTERS
-  // Counters of a dead port are held full, so they restart full on revival.
-  // A flit of a cut packet took a credit at its grant and gives it back when
-  // it is discarded.
+  // Counters of a dead link port are held full, so they restart full on
+  // revival. The local port counts through a kill and revival, because the
+  // NIs keep their flits and return a credit for every one of them, and a
+  // flit granted to it while the router is dead needs a credit too. A
+  // discarded flit took a credit at its grant and gives it back.
+  logic              hold_full;
   logic [NumVcs-1:0] taken;
   logic [NumVcs-1:0] refund;
+
+  assign hold_full = LinkPort && dead_i;
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
       taken[v] = grant_i && grant_vc_i == VcW'(v);
-      refund[v] = discard && !dead_i && xbar_i.ctrl.vc == VcW'(v);
+      refund[v] = discard && !hold_full && xbar_i.ctrl.vc == VcW'(v);
     end
   end
 
@@ -301,7 +306,7 @@ module tmw_output_unit
       count_q <= {NumVcs{count_t'(VcDepth)}};
     end else begin
       for (int v = 0; v < NumVcs; v++) begin
-        if (dead_i) begin
+        if (hold_full) begin
           count_q[v] <= count_t'(VcDepth);
         end else begin
           count_q[v] <= count_q[v] - count_t'(taken[v]) + count_t'(returned[v])
@@ -313,7 +318,7 @@ module tmw_output_unit
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      has_credit_o[v] = dead_i || count_q[v] != '0;
+      has_credit_o[v] = hold_full || count_q[v] != '0;
     end
   end
 
@@ -398,7 +403,7 @@ module tmw_output_unit
     for (genvar v = 0; v < NumVcs; v++) begin : g_vc
       a_local_credit_in_range :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        local_credit_i[v] && !dead_i |-> count_q[v] != count_t'(VcDepth));
+        local_credit_i[v] |-> count_q[v] != count_t'(VcDepth));
     end
 
     a_no_config_local :

@@ -174,7 +174,9 @@ module tmw_router
   // flit is granted to a link output. A dead port that was empty in the cycle
   // before stays empty, so both ends of a link see the same registered flags.
   // A flit granted to a dead output in the restore cycle would otherwise
-  // leave on the revived link without taking a credit.
+  // leave on the revived link without taking a credit. The local output
+  // needs no hold, because it takes a credit for every grant, also while
+  // the router is dead, so the allocator is not told that it is dead.
   logic                            restore_q;
   router_ctrl_t                    fault_ctrl;
   logic [NumPorts-1:0][NumVcs-1:0] alloc_credit;
@@ -193,6 +195,7 @@ module tmw_router
     fault_ctrl.restore = restore_q;
     alloc_credit = has_credit;
     alloc_dead = port_dead;
+    alloc_dead[PortL] = 1'b0;
     for (int d = 0; d < NumDirs; d++) begin
       if (restore_q) begin
         alloc_credit[d] = '0;

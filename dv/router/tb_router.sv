@@ -193,6 +193,8 @@ module tb_router;
   int              mirror_double_until[NumDirs];
   bit              router_killed;
   bit              dead_local_seen;
+  bit              local_loose;         // local output flits are counted, not matched to packets
+  int              loose_received;      // flits the local output delivered in that mode
   int              fault_cycle[NumDirs];
   int              injected_cycle[NumDirs];
   int              multi_corrected_cycles = 0;  // cycles with two or more corrected words on one port
@@ -785,7 +787,16 @@ module tb_router;
       dead_local_seen = 1'b1;
       dead_local_cycle = cycle;
       if (!router_killed) fail("local_dead_o raised while the router is not killed");
+      // The tile gives up the place of the tail that closes a cut packet, and
+      // owes it when it has no credit left
+      for (int v = 0; v < NumVcs; v++) begin
+        if (active_packet(Local, v)) send_credit[Local][v]--;
+      end
       input_died(Local);
+    end
+    if (!local_dead && dead_local_seen) begin
+      if (router_killed || cycle - restore_cycle > 2) fail("local_dead_o fell without a restore");
+      dead_local_seen = 1'b0;
     end
     // A flit already in the output register when the kill lands may still leave
     if (dead_local_seen && cycle > dead_local_cycle && local_out.ctrl.valid) fail("killed router delivers on its local output");
@@ -795,7 +806,8 @@ module tb_router;
       recv_occ[Local][v]++;
       if (recv_occ[Local][v] > VcDepth) fail($sformatf("router overran local output VC %0d", v));
       schedule_return(Local, v);
-      receive_flit(Local, local_out);
+      if (local_loose) loose_received++;
+      else receive_flit(Local, local_out);
     end
     for (int v = 0; v < NumVcs; v++) begin
       if (local_in_credit[v]) begin
@@ -928,6 +940,12 @@ module tb_router;
     cfg_exp_count.push_back(count);
     cfg_exp_epoch.push_back(epoch);
     cfg_exp_from.push_back(from);
+  endfunction
+
+  // The packet of an input VC that is half sent
+  function automatic bit active_packet(int port, int v);
+    if (send_q[port][v].size() == 0) return 1'b0;
+    return pkts[send_q[port][v][0]].sent > 0;
   endfunction
 
   // A VC of an input may start a packet when it holds one, has a credit and no other packet
@@ -1200,7 +1218,7 @@ module tb_router;
     // Local network interfaces
     for (int v = 0; v < NumVcs; v++) begin
       send_credit[Local][v] += local_credit_due[v];
-      if (send_credit[Local][v] > VcDepth) fail($sformatf("local input credit beyond the depth on VC %0d", v));
+      if (send_credit[Local][v] > int'(VcDepth)) fail($sformatf("local input credit beyond the depth on VC %0d", v));
       local_credit_due[v] = 0;
     end
     bus = next_flit(Local, p, index);
@@ -1358,15 +1376,44 @@ module tb_router;
       foreach (pkts[id]) begin
         packet p;
         p = pkts[id];
+        if (local_loose && p.out_port == Local) continue;
         if (!p.done && !p.swallowed && !p.dropped && !p.settled && !(p.out_port < NumDirs && dead_seen[p.out_port])
             && !(p.out_port == Local && dead_local_seen)) busy++;
       end
+      if (local_loose && loose_taken() != loose_received + ev_drained[Local] - drained_base[Local]) busy++;
       // Credits still held by the downstream models keep the router's output units busy
       for (int q = 0; q < NumDirs; q++) if (!nbr_silent[q]) busy += ret_due_cycle[q].size();
       for (int v = 0; v < NumVcs; v++) busy += local_ret_due[v].size();
     end while (busy > 0 && waited < limit);
     wait_cycles(40);
   endtask
+
+  // Flits the router took toward the local output in the loose mode, a
+  // poisoned tail included for a packet whose input was cut
+  function automatic int loose_taken();
+    int taken = 0;
+    foreach (pkts[id]) begin
+      packet p;
+      p = pkts[id];
+      if (p.out_port != Local || p.settled || p.swallowed || p.dropped) continue;
+      taken += p.cut ? p.sent + 1 : p.sent;
+    end
+    return taken;
+  endfunction
+
+  // In the loose mode every flit toward the local output either left or was drained
+  function automatic void settle_loose_local();
+    int taken = loose_taken();
+    int drained = ev_drained[Local] - drained_base[Local];
+    if (loose_received + drained != taken) begin
+      fail($sformatf("local output: %0d flits taken toward it, %0d left and %0d drained", taken, loose_received,
+                     drained));
+    end
+    $display("local output: %0d flits taken toward it, %0d left, %0d drained", taken, loose_received, drained);
+    foreach (pkts[id]) if (pkts[id].out_port == Local) pkts[id].settled = 1'b1;
+    loose_received = 0;
+    drained_base[Local] = ev_drained[Local];
+  endfunction
 
   // Every flit toward a dead output either left before the death or was drained
   function automatic void settle_dead_output(int q);
@@ -1391,7 +1438,8 @@ module tb_router;
 
   function automatic void final_checks();
     for (int q = 0; q < NumDirs; q++) if (link_exists[q] && dead_seen[q]) settle_dead_output(q);
-    if (dead_local_seen) settle_dead_output(Local);
+    if (local_loose) settle_loose_local();
+    else if (dead_local_seen) settle_dead_output(Local);
     foreach (pkts[id]) begin
       packet p;
       p = pkts[id];

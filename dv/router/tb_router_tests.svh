@@ -498,6 +498,119 @@
     for (int k = 0; k < NumDirs; k++) if (link_exists[k] && !dead_seen[k]) fail($sformatf("port %s alive in a killed router", dir_name(k)));
   endtask
 
+  // Kill and restore of the router while its local VCs hold packets of the
+  // tile, one of them cut, and while the tile still holds flits of the local
+  // output. Every packet goes from the tile to the tile, and the tile holds
+  // its credits of the local output from the kill on for a while, so the
+  // router revives with tile flits still buffered. The restore comes as soon
+  // as the link inputs are empty, as the register block gives it. The local
+  // output is checked by its flit count, the credits of both directions by
+  // the tile's counters.
+  task automatic test_kill_router_restore();
+    ref_dr_table_t world;
+    int            id;
+    int            held = 0;
+    int            tile_owed = 0;
+    int            full = 0;  // kills with a full VC of the tile whose packet is open
+    local_loose = 1'b1;
+    backpressure(1'b1);
+    recv_delay_max[Local] = 24;
+    for (int round = 0; round < 4; round++) begin
+      int n;
+      int dead_for;
+      world = current_world();
+      for (int k = 0; k < 60; k++) begin
+        make_packet(Local, world, Local, 0, 1'b1, id, -1, Tile);
+        if (id > 0) queue_packet(id);
+      end
+      // A packet of the tile half sent, with flits of the tile in the router.
+      // In odd rounds the tile holds its local output credits until the VC
+      // of that packet is full.
+      wait_cycles($urandom_range(200, 50));
+      if (round % 2 == 1) begin
+        recv_stall_until[Local] = cycle + 3000;
+        for (int v = 0; v < NumVcs; v++) begin
+          foreach (local_ret_due[v][i]) local_ret_due[v][i] = recv_stall_until[Local];
+        end
+      end
+      n = 0;
+      while (n < 3000 && !(active_vc[Local] >= 0
+                           && send_credit[Local][active_vc[Local]] < (round % 2 == 1 && n < 1500 ? 1
+                                                                      : int'(VcDepth) - 1))) begin
+        wait_cycles(1);
+        n++;
+        if (n == 1500 && round % 2 == 1) begin
+          // No open packet filled its VC: the tile takes its flits again
+          recv_stall_until[Local] = cycle;
+          for (int v = 0; v < NumVcs; v++) begin
+            foreach (local_ret_due[v][i]) local_ret_due[v][i] = cycle + 1 + i;
+          end
+        end
+      end
+      if (n == 3000) fail("no packet of the tile half sent");
+      if (send_credit[Local][active_vc[Local]] == 0) full++;
+      for (int k = 0; k < NumDirs; k++) begin
+        if (!link_exists[k]) continue;
+        reason_expect[k] = DeadKill;
+        fault_cycle[k] = cycle + 1;
+        dead_expect[k] = 1'b1;
+        send_hold[k] = 1'b1;
+      end
+      send_hold[Local] = 1'b1;
+      router_killed = 1'b1;
+      @(negedge clk);
+      #1;
+      ctrl.kill_router = 1'b1;
+      dead_for = $urandom_range(30, DeadBound + 3);
+      recv_stall_until[Local] = cycle + dead_for + $urandom_range(30);
+      for (int v = 0; v < NumVcs; v++) begin
+        if (local_ret_due[v].size() > 0) tile_owed++;
+        foreach (local_ret_due[v][i]) begin
+          if (local_ret_due[v][i] < recv_stall_until[Local]) local_ret_due[v][i] = recv_stall_until[Local];
+        end
+      end
+      wait_cycles(dead_for);
+      if (!local_dead) fail("local_dead_o low after the router was killed");
+      n = 0;
+      while (n < 3000 && !link_inputs_empty()) begin
+        wait_cycles(1);
+        n++;
+      end
+      if (n == 3000) fail("link inputs of the killed router never empty");
+      @(negedge clk);
+      #1;
+      ctrl.kill_router = 1'b0;
+      router_killed = 1'b0;
+      for (int k = 0; k < NumDirs; k++) send_hold[k] = 1'b0;
+      pulse_restore();
+      epoch_expect = ~epoch_expect;
+      dr_expect = edge_set(Tile);
+      dr_change_cycle = cycle + 1;
+      wait_cycles(2);
+      if (local_dead) fail("local_dead_o high after the restore");
+      if (!status.vcs_empty[Local]) held++;
+      send_hold[Local] = 1'b0;
+      $display("round %0d: router dead %0d cycles, revived %s tile flits", round, dead_for,
+               status.vcs_empty[Local] ? "without" : "with");
+    end
+    world = current_world();
+    for (int k = 0; k < 30; k++) begin
+      make_packet(Local, world, Local, 0, 1'b1, id, -1, Tile);
+      if (id > 0) queue_packet(id);
+    end
+    drain(30000);
+    if (held < 2) fail($sformatf("only %0d of 4 revivals with flits of the tile in the router", held));
+    if (tile_owed < 2) fail($sformatf("only %0d kills with local output credits out", tile_owed));
+    if (full < 2) fail($sformatf("only %0d kills with a full VC of the tile", full));
+    $display("kill_router_restore: %0d revivals with tile flits in the router, %0d kills with a full VC",
+             held, full);
+  endtask
+
+  function automatic bit link_inputs_empty();
+    for (int d = 0; d < NumDirs; d++) if (link_exists[d] && !status.vcs_empty[d]) return 1'b0;
+    return 1'b1;
+  endfunction
+
   // Config flits: lower, equal, higher and old-epoch counts on every link
   task automatic test_config();
     int count;
@@ -705,6 +818,7 @@
       "kill":             test_kill(1'b0);
       "neighbor_kill":    test_kill(1'b1);
       "kill_router":      test_kill_router();
+      "kill_router_restore": test_kill_router_restore();
       "config":           test_config();
       "timeout":          test_timeout();
       "mirror_double":    test_mirror_double();

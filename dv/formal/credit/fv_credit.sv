@@ -102,8 +102,9 @@ module fv_credit
   // credit word a cycle with a heartbeat that toggles in every cycle, on the
   // local port as one pulse per VC. The receiver goes on freeing slots while
   // the port is dead, as the far end drains its buffers. A flit at the port
-  // while it is alive is counted between grant and send, sent or dropped,
-  // because a dropped flit gives its credit back one cycle later.
+  // is counted between grant and send, sent or dropped, because a dropped
+  // flit gives its credit back one cycle later. A dead link holds its
+  // counters full, so there only a flit at a live port is counted.
   count_t [NumVcs-1:0]    occ_q;
   logic   [NumVcs-1:0]    at_port;
   logic   [NumVcs-1:0]    arrive;
@@ -115,7 +116,7 @@ module fv_credit
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
-      at_port[v] = xbar.ctrl.valid && !dead_i && xbar.ctrl.vc == VcW'(v);
+      at_port[v] = xbar.ctrl.valid && !(LinkPort && dead_i) && xbar.ctrl.vc == VcW'(v);
       arrive[v] = at_port[v] && !dropped;
       occupied_o[v] = occ_q[v] != '0;
     end
@@ -270,17 +271,18 @@ module fv_credit
   assign words_ok = !LinkPort || dead_i || (credit_ok && !credit_fatal);
 
   // DEATH AND REVIVAL
-  // The fault manager revives a port in the cycle after a restore that found
-  // the receiver empty, and the router grants nothing to the port in that
-  // restore cycle. Open packets on the output VCs are allowed. A credit
+  // The fault manager revives a link port in the cycle after a restore that
+  // found the receiver empty, and the router grants nothing to the port in
+  // that restore cycle. Open packets on the output VCs are allowed. A credit
   // still on its way back in that cycle reaches the port while it is dead
-  // and is dropped.
+  // and is dropped. The local port revives with the router, whatever the
+  // NIs hold and in whatever cycle.
   logic dead_q;
   logic revive_ok;
   logic revive_ok_q;
   logic silent;
 
-  assign revive_ok = occ_q == '0 && !grant_i;
+  assign revive_ok = !LinkPort || (occ_q == '0 && !grant_i);
   assign silent = LinkPort ? fwd == '0 : !local_flit.ctrl.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -347,13 +349,14 @@ module fv_credit
     a_rx_no_overflow :
     assert property (@(posedge clk_i) !rst_ni || occ_q[v] <= count_t'(VcDepth));
     a_conserved :
-    assert property (@(posedge clk_i) !rst_ni || dead_i || total[v] == sum_t'(VcDepth));
+    assert property (@(posedge clk_i) !rst_ni || (LinkPort && dead_i) || total[v] == sum_t'(VcDepth));
     a_dead_full :
-    assert property (@(posedge clk_i) !rst_ni || !dead_q || u_out.count_q[v] == count_t'(VcDepth));
+    assert property (@(posedge clk_i)
+      !rst_ni || !LinkPort || !dead_q || u_out.count_q[v] == count_t'(VcDepth));
   end
 
   a_dead_credit :
-  assert property (@(posedge clk_i) !rst_ni || !dead_i || has_credit_o == '1);
+  assert property (@(posedge clk_i) !rst_ni || !LinkPort || !dead_i || has_credit_o == '1);
   a_dead_silent :
   assert property (@(posedge clk_i) !rst_ni || !dead_q || silent);
   a_words_taken :
@@ -376,6 +379,9 @@ module fv_credit
   if (LinkPort) begin : g_cut_cover
     c_cut_after_revival :
     cover property (@(posedge clk_i) rst_ni && revived_q && (at_port & ~arrive) != '0);
+  end else begin : g_local_cover
+    c_revive_holding :
+    cover property (@(posedge clk_i) rst_ni && dead_q && !dead_i && occ_q != '0);
   end
 `else
   // ENVIRONMENT
@@ -405,14 +411,15 @@ module fv_credit
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       arrive[v] |-> occ_q[v] < count_t'(VcDepth) || ret_i[v]);
     a_conserved :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !dead_i |-> total[v] == sum_t'(VcDepth));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(LinkPort && dead_i) |-> total[v] == sum_t'(VcDepth));
     a_dead_full :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dead_i |=> u_out.count_q[v] == count_t'(VcDepth));
+      LinkPort && dead_i |=> u_out.count_q[v] == count_t'(VcDepth));
   end
 
   a_dead_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dead_i |-> has_credit_o == '1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) LinkPort && dead_i |-> has_credit_o == '1);
   a_dead_silent :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dead_i |=> silent);
 

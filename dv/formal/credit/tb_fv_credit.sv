@@ -13,6 +13,7 @@ module tb_fv_credit;
   int unsigned grants[2];
   int unsigned starved[2];  // cycles with a VC out of credit
   int unsigned revivals[2];
+  int unsigned holding = 0;  // revivals of the local port with flits in the receiver
 
   always #5 clk = ~clk;
 
@@ -49,11 +50,13 @@ module tb_fv_credit;
 
     // DEATH AND REVIVAL
     // The port dies once in every DeadEvery cycles, with credits out. After
-    // MinDeadCycles it stops the grants except tails of open packets, and it
-    // revives in the cycle after one in which the harness finds both ends
-    // empty.
+    // MinDeadCycles a link stops the grants except tails of open packets, and
+    // it revives in the cycle after one in which the harness finds both ends
+    // empty. The local port revives after 1 to MinDeadCycles cycles, mostly
+    // with flits still in the receiver, and takes grants all the while.
     int unsigned death_at;
     int unsigned dead_for;
+    int unsigned local_dead_for;
     logic        closing;
     logic        revive;
 
@@ -81,15 +84,16 @@ module tb_fv_credit;
         end else if (!dead && c == death_at) begin
           dead = 1'b1;
           dead_for = 0;
+          local_dead_for = 1 + $urandom_range(MinDeadCycles - 1);
         end else if (dead) begin
           dead_for++;
         end
-        closing = dead && dead_for >= MinDeadCycles;
+        closing = dead && dead_for >= (i == 0 ? MinDeadCycles : local_dead_for);
         grant_vc = VcW'($urandom_range(NumVcs - 1));
         grant = has_credit[grant_vc] && $urandom_range(99) < 70;
         if (u_fv.grant_open_q[grant_vc]) ftype = $urandom_range(1) ? FlitBody : FlitTail;
         else ftype = $urandom_range(1) ? FlitHead : FlitHeadTail;
-        if (closing) begin
+        if (closing && i == 0) begin
           grant = u_fv.grant_open_q[grant_vc] && $urandom_range(99) < 50;
           ftype = FlitTail;
         end
@@ -106,10 +110,13 @@ module tb_fv_credit;
         if (i == 0 && $urandom_range(99) < 10) flip[$urandom_range(CreditCodeW - 1)] = 1'b1;
         if (grant) grants[i]++;
         if (has_credit != '1) starved[i]++;
-        if (closing && !grant && $urandom_range(99) < 50) begin
+        if (closing && i == 0 && !grant && $urandom_range(99) < 50) begin
           ret = '0;
           #1;
           revive = u_fv.revive_ok;
+        end else if (closing && i == 1) begin
+          revive = 1'b1;
+          if (occupied != '0) holding++;
         end
       end
       @(negedge clk);
@@ -128,10 +135,11 @@ module tb_fv_credit;
     repeat (Cycles - ResetAt + 2) @(negedge clk);
     $display("tb_fv_credit: link %0d grants, %0d cycles short of credit", grants[0], starved[0]);
     $display("tb_fv_credit: local %0d grants, %0d cycles short of credit", grants[1], starved[1]);
-    $display("tb_fv_credit: %0d revivals of the link, %0d of the local port", revivals[0],
-             revivals[1]);
+    $display("tb_fv_credit: %0d revivals of the link, %0d of the local port, %0d of them with flits in the receiver",
+             revivals[0], revivals[1], holding);
     if (grants[0] >= MinGrants && grants[1] >= MinGrants && starved[0] > 0 && starved[1] > 0
-        && revivals[0] >= Cycles / DeadEvery - 2 && revivals[1] >= Cycles / DeadEvery - 2) begin
+        && revivals[0] >= Cycles / DeadEvery - 2 && revivals[1] >= Cycles / DeadEvery - 2
+        && holding >= revivals[1] / 2) begin
       $display("PASS tb_fv_credit");
     end else begin
       $error("tb_fv_credit: too little traffic");
