@@ -284,7 +284,12 @@ Sender
 
 The sender owns ``inj_o``. It keeps a credit counter of ``VcReq0`` (6 at
 reset) and loads one flit a cycle: the head, then the data rows read from the
-retention RAM one cycle ahead, then the second copy of a critical piece.
+retention RAM one cycle ahead, then the second copy of a critical piece. The
+counter keeps counting while the router is dead, as the Router note ("Local
+port") describes. The flit on offer when the router dies gets its credit
+back, and if a packet was open in the router, the place of the tail that
+closes it is given up. With no credit left the place is owed
+(``debt_q``), and the next credit that comes back pays it.
 
 Response path
 ~~~~~~~~~~~~~
@@ -310,7 +315,10 @@ open closes that packet at the flit last stored, in the first cycle without
 an arriving flit, with a bad verdict. A head that arrives while its VC's
 packet is open closes that packet in the same way and then starts its own.
 Either way the closed packet is dropped and counted as a CRC drop, and the
-packets after it are taken whole and on their own.
+packets after it are taken whole and on their own. The rest of a cut packet
+that the router still holds arrives after the revival, outside a packet. The
+staging buffer drops such flits as they arrive, without an event, and
+returns their credits.
 
 Release
 ~~~~~~~
@@ -470,7 +478,8 @@ Recovery
    * - local router dead
      - every held or waiting slot is done with SLVERR, and every new request
        ends with SLVERR. A slot that holds its response already is released
-       with it. The sender is stopped and its credits restart at six. A
+       with it. The sender is stopped and counts its credits on (see
+       "Sender"). A
        response packet cut at the local output is closed and dropped (see
        "Response path").
    * - endpoint reset
@@ -711,6 +720,12 @@ watchdog.
        its tail, several times under reads, writes and critical writes, and is
        restored each time: every cut packet counts one CRC drop, and the
        responses after the restore keep their own rows
+   * - ``ini_local_revive``
+     - the local router dies while its VC holds requests of the NI, mostly
+       with a write packet open and in every other kill with the VC full,
+       keeps them 3 to 30 cycles and up to 20 cycles past its revival: the NI
+       never sends beyond the free places, also while it owes the place of a
+       tail, and all six credits are back at the end
    * - ``ini_path``
      - the source's own registers rule XY out, then every path
    * - ``ini_confirm_cap``
@@ -776,8 +791,11 @@ both copies of an answer on the two VCs, one of them corrupted
 (``reorder_copies``), bursts over more pieces than slots
 (``reorder_long``), a copy whose tail is lost ahead of a good copy on its VC
 (``reorder_lost_tail``), and local router deaths that cut a copy after its
-head (``reorder_local_cut``). In the last two every such copy must count one
-CRC drop.
+head (``reorder_local_cut``), also with the rest of most cut copies arriving
+after the revival (``reorder_local_rest``). In the last three every such copy
+must count one CRC drop, and every credit must come back. The router model
+of ``tb_reorder`` and ``tb_ini_ni`` counts its credits through a kill, as the
+Router note ("Local port") describes.
 
 Not built, and known issues
 ---------------------------

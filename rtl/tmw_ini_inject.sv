@@ -406,6 +406,9 @@ module tmw_ini_inject
   logic                   ram_valid_q;    // RAM output holds the next data flit
   logic                   out_free;
   logic                   credit_ok;
+  logic                   debt_q;         // a place given up with no credit left, paid by the next credit
+  logic                   credit_in;      // a returned credit that is not a payment
+  logic                   in_packet_q;    // the router's VC holds our packet open
   logic                   load;
   logic                   start_ok;
   logic                   start_free;     // start_ok without the dead router, which holds the sender anyway
@@ -413,6 +416,7 @@ module tmw_ini_inject
 
   assign out_free = !out_valid_q || inj_ready_i;
   assign credit_ok = credit_q != '0;
+  assign credit_in = inj_credit_i[0] && !debt_q;
   assign continuing = data_left_q != '0 || second_q;
   assign start_free = out_free && credit_ok && !continuing;
   assign start_ok = start_free && !local_dead_i;
@@ -916,6 +920,7 @@ module tmw_ini_inject
       out_q <= '0;
       out_valid_q <= 1'b0;
       credit_q <= CreditCountW'(VcDepth);
+      debt_q <= 1'b0;
       head_q <= '0;
       go_q <= 1'b0;
       copy_ctrl_q <= '0;
@@ -931,9 +936,18 @@ module tmw_ini_inject
       ram_valid_q <= 1'b0;
       fresh_pref_write_q <= 1'b0;
     end else if (local_dead_i) begin
-      // A dead router takes nothing, and it comes back with empty buffers
+      // A dead router takes nothing, so the flit on offer gets its credit
+      // back. It closes our open packet with a tail of its own, whose place
+      // is given up here, and it returns a credit for every flit, that tail
+      // included. A place given up without a credit left is owed.
       out_valid_q <= 1'b0;
-      credit_q <= CreditCountW'(VcDepth);
+      if (in_packet_q && credit_q == '0 && !out_valid_q && !credit_in) begin
+        debt_q <= 1'b1;
+      end else begin
+        debt_q <= debt_q && !inj_credit_i[0];
+        credit_q <= credit_q + CreditCountW'(out_valid_q) + CreditCountW'(credit_in)
+            - CreditCountW'(in_packet_q);
+      end
       go_q <= 1'b0;
       second_q <= 1'b0;
       data_left_q <= '0;
@@ -944,7 +958,8 @@ module tmw_ini_inject
       go_q <= go;
       if (go_q) head_q <= out_q.flit;
 
-      credit_q <= credit_q - CreditCountW'(load) + CreditCountW'(inj_credit_i[0]);
+      credit_q <= credit_q - CreditCountW'(load) + CreditCountW'(credit_in);
+      debt_q <= debt_q && !inj_credit_i[0];
       if (load) out_valid_q <= 1'b1;
       else if (inj_ready_i) out_valid_q <= 1'b0;
       ram_valid_q <= ram_read_o || (ram_valid_q && !data_load);
@@ -991,6 +1006,17 @@ module tmw_ini_inject
   assign sender_busy_o = out_valid_q || continuing;
   assign sender_slot_o = slot_q;
 
+  // A flit on offer in a live cycle is taken by the router
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_packet_q <= 1'b0;
+    end else if (local_dead_i) begin
+      in_packet_q <= 1'b0;
+    end else if (inj_o.ctrl.valid && inj_ready_i) begin
+      in_packet_q <= !is_tail(inj_o.ctrl.ftype);
+    end
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   /* verilator lint_off UNUSEDSIGNAL */
@@ -1016,8 +1042,10 @@ module tmw_ini_inject
   a_credit_used :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> credit_q != '0);
   a_no_credit_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || local_dead_i)
-    inj_credit_i[0] |-> credit_q != CreditCountW'(VcDepth) || load);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    inj_credit_i[0] |-> int'(credit_q) + int'(out_valid_q) < VcDepth);
+  a_debt_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) debt_q |-> credit_q == '0 && !out_valid_q);
   a_request_vc_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !inj_credit_i[1]);
   a_hold_until_taken :
@@ -1050,14 +1078,6 @@ module tmw_ini_inject
     go && pkt_piece.write |-> ram_read_o && ram_addr_o == ram_row(pkt_slot, pkt_piece.first_row));
   // A packet leaves whole: a head only outside a packet, a body or tail only
   // inside one, on the request VC
-  logic in_packet_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) in_packet_q <= 1'b0;
-    else if (local_dead_i) in_packet_q <= 1'b0;
-    else if (inj_o.ctrl.valid && inj_ready_i) in_packet_q <= !is_tail(inj_o.ctrl.ftype);
-  end
-
   a_packet_framing :
   assert property (@(posedge clk_i) disable iff (!rst_ni || local_dead_i)
     inj_o.ctrl.valid |-> inj_o.ctrl.vc == VcReq0 && is_head(inj_o.ctrl.ftype) == !in_packet_q);

@@ -136,7 +136,6 @@ module tmw_reorder
   logic [RowW-1:0]      data_mask_q;
   logic [RowCountW-1:0] data_left_q;
   logic                 last_vc_q;
-  logic [NumRspVcs-1:0] orphan;
   logic                 pick;
   logic                 pick_vc;
   head_t                head;
@@ -151,15 +150,6 @@ module tmw_reorder
   logic [PayloadW-1:0]  ram_write_data;
   logic [NumSlots-1:0]  filling_q;
   logic [NumSlots-1:0]  data_valid_q;
-
-  // A data flit at the front of a VC with no packet in the engine has lost
-  // its head, which a working router never does. It is dropped.
-  always_comb begin
-    for (int v = 0; v < NumRspVcs; v++) begin
-      orphan[v] = front_valid[v] && !front_head[v] && !(data_active_q && data_vc_q == 1'(v))
-          && !(offer_valid_q && !offer_q.tail && offer_q.vc == 1'(v));
-    end
-  end
 
   // Decide: the offer goes to the slot table, the first data flit is taken
   assign rsp_valid_o = offer_valid_q && offer_q.good;
@@ -187,7 +177,7 @@ module tmw_reorder
           || head.opcode == OpSyncAck);
 
   always_comb begin
-    stage_pop = orphan;
+    stage_pop = '0;
     packet_pop = '0;
     if (pick) begin
       stage_pop[pick_vc] = 1'b1;
@@ -340,6 +330,17 @@ module tmw_reorder
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The staging buffers drop every flit outside a packet, so a data flit at
+  // the front of a VC always belongs to the packet in the engine
+  logic [NumRspVcs-1:0] orphan;
+
+  always_comb begin
+    for (int v = 0; v < NumRspVcs; v++) begin
+      orphan[v] = front_valid[v] && !front_head[v] && !(data_active_q && data_vc_q == 1'(v))
+          && !(offer_valid_q && !offer_q.tail && offer_q.vc == 1'(v));
+    end
+  end
+
   a_no_orphan :
   assert property (@(posedge clk_i) disable iff (!rst_ni) orphan == '0);
   a_accept_offered :

@@ -56,6 +56,10 @@ module tmw_reorder_stage
   endfunction
 
   logic close_old;  // the open packet ends at the flit last stored
+  logic orphan;     // a flit outside a packet, dropped as it arrives
+  logic store;
+
+  assign store = push_i && !orphan;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -63,14 +67,14 @@ module tmw_reorder_stage
       wr_ptr_q <= '0;
       count_q <= '0;
     end else begin
-      if (push_i) wr_ptr_q <= advance(wr_ptr_q);
+      if (store) wr_ptr_q <= advance(wr_ptr_q);
       if (pop_i) rd_ptr_q <= advance(rd_ptr_q);
-      count_q <= count_q + (PtrW + 1)'(push_i) - (PtrW + 1)'(pop_i);
+      count_q <= count_q + (PtrW + 1)'(store) - (PtrW + 1)'(pop_i);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (push_i) begin
+    if (store) begin
       data_q[wr_ptr_q] <= push_flit_i.payload;
       head_q[wr_ptr_q] <= is_head(push_ctrl_i.ftype);
       tail_q[wr_ptr_q] <= is_tail(push_ctrl_i.ftype);
@@ -104,7 +108,7 @@ module tmw_reorder_stage
   logic [CreditCountW-1:0] owed_now;
   logic                    credit;
 
-  assign count_next = count_q + (PtrW + 1)'(push_i) - (PtrW + 1)'(pop_i);
+  assign count_next = count_q + (PtrW + 1)'(store) - (PtrW + 1)'(pop_i);
   assign owed_now = owed_q + CreditCountW'(push_i);
   assign credit = owed_now != '0
       && 32'(count_next) + VcDepth + 1 <= Depth + 32'(owed_now);
@@ -134,7 +138,6 @@ module tmw_reorder_stage
   logic [31:0]          crc_next;
   logic                 arrive_head;
   logic                 arrive_tail;
-  logic                 orphan;
   logic                 overlong;
   logic [CheckW-1:0]    check_now;
   logic                 poison_now;
@@ -156,7 +159,9 @@ module tmw_reorder_stage
   // the flit last stored. The first cycle of the dead flag can still bring a
   // flit, so the close waits for a cycle without a push. A head that finds
   // its VC's packet open closes that packet the same way, so two copies can
-  // never share one verdict.
+  // never share one verdict. The rest of a cut packet that the router still
+  // holds arrives after the revival outside a packet, and it is dropped as it
+  // arrives.
   assign close_cut = cut_i && in_packet_q && !push_i;
   assign close_old = close_cut || (arrive_head && in_packet_q);
 
@@ -265,7 +270,7 @@ module tmw_reorder_stage
   a_owed_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) owed_q <= CreditCountW'(VcDepth));
   a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> count_q != (PtrW + 1)'(Depth) || pop_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) store |-> count_q != (PtrW + 1)'(Depth) || pop_i);
   a_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> front_valid_o);
   a_packet_pop_head :
@@ -274,8 +279,17 @@ module tmw_reorder_stage
   assert property (@(posedge clk_i) disable iff (!rst_ni) verdict_wr_next_q == advance(verdict_wr_q));
   a_verdicts_fit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) verdict_count_q <= count_q);
-  a_no_orphan_flit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !orphan);
+  // Flits outside a packet come only between a kill and the next head
+  logic after_cut_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) after_cut_q <= 1'b0;
+    else if (cut_i) after_cut_q <= 1'b1;
+    else if (arrive_head) after_cut_q <= 1'b0;
+  end
+
+  a_orphan_after_cut :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) orphan |-> after_cut_q || cut_i);
   a_cut_closed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cut_i && !push_i |=> !in_packet_q);
 `endif

@@ -579,34 +579,44 @@ module tb_ini_ni;
   longint  req_last_due[NumTiles][2];
   longint  credit_due[$];
   int      req_vc_used = 0;
+  longint  req_hold_until = 0;  // the router's VC keeps its flits until then
+  bit      req_dead_q = 1'b0;
+  int      req_tails = 0;       // cut packets closed by the router
   bit      faulted[logic [SeqW+TileW-1:0]];  // pieces that met their one fault already
 
   function automatic int latency();
     return $urandom_range(lat_max, lat_min);
   endfunction
 
+  // The router's local VC takes a flit only while the router is alive. It
+  // keeps its flits through a kill and returns a credit for each, and a kill
+  // closes an open packet with a poisoned tail in the spare slot of the VC.
   always @(posedge clk) begin
     if (!rst_n) begin
       inj_ready <= 1'b0;
       inj_credit <= '0;
       req_vc_used = 0;
+      req_dead_q = 1'b0;
       credit_due.delete();
     end else begin
       logic [1:0] credit;
       credit = '0;
-      if (inj.ctrl.valid && inj_ready) take_flit(inj);
-      if (credit_due.size() != 0 && credit_due[0] <= cycle && !local_dead) begin
+      if (inj.ctrl.valid && inj_ready && !local_dead) take_flit(inj);
+      if (credit_due.size() != 0 && credit_due[0] <= cycle && cycle >= req_hold_until) begin
         void'(credit_due.pop_front());
         credit[0] = 1'b1;
         req_vc_used--;
       end
-      if (local_dead) begin
-        credit_due.delete();
-        req_vc_used = 0;
-        req_pkt = null;
+      if (local_dead && !req_dead_q && req_pkt != null) begin
+        req_vc_used++;
+        req_tails++;
+        if (req_vc_used > VcDepth + 1) fail("no slot left for the tail of a cut request packet");
+        credit_due.push_back(cycle + longint'($urandom_range(4, 1)));
       end
+      if (local_dead) req_pkt = null;
+      req_dead_q = local_dead;
       inj_credit <= credit;
-      inj_ready <= !local_dead && $urandom_range(99) < p_ready;
+      inj_ready <= $urandom_range(99) < p_ready;
     end
   end
 
@@ -1321,7 +1331,7 @@ module tb_ini_ni;
 
   // Ejection: responses of one path stay on one VC, the two VCs interleave flit by flit.
   // A dead router sends nothing and drops the rest of a packet it was sending,
-  // and it holds its credit counters full.
+  // and it counts the credits that come back meanwhile.
   packet_c lane_pkt[2];
   int      lane_pos[2];
   int      ej_credits[2];
@@ -1340,15 +1350,11 @@ module tb_ini_ni;
     end else begin
       ready.delete();
       for (int v = 0; v < 2; v++) begin
-        if (local_dead) begin
-          ej_credits[v] = VcDepth;
-          if (lane_pkt[v] != null && lane_pos[v] > 0) begin
-            rsp_cut++;
-            lane_pkt[v] = null;
-          end
-        end else if (ej_credit[v]) begin
-          ej_credits[v]++;
+        if (local_dead && lane_pkt[v] != null && lane_pos[v] > 0) begin
+          rsp_cut++;
+          lane_pkt[v] = null;
         end
+        if (ej_credit[v]) ej_credits[v]++;
         if (ej_credits[v] > VcDepth) fail("NI returned more response credits than it had");
       end
       for (int v = 0; v < 2; v++) begin

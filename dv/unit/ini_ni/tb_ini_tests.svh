@@ -1417,6 +1417,75 @@ task automatic test_local_cut();
   if (ev_crc != rsp_cut) fail($sformatf("%0d response packets cut, %0d CRC drops", rsp_cut, ev_crc));
 endtask
 
+// The local router dies while its VC still holds requests of the NI and comes
+// back before it has sent them all, as a router that drains slowly does. The
+// NI sends only into places the router has free, also after giving up the
+// place of the tail that closes a cut packet, and every credit comes back.
+task automatic test_local_revive();
+  bit traffic_done;
+  int kills;
+  int held;  // revivals with requests of the NI still in the router's VC
+  int full;  // kills with the router's VC full and a request packet open in it
+  ctrl.timeout = TimeoutW'(400);
+  mix.p_write = 60;
+  full = 0;
+  p_noise = 0;
+  traffic_done = 1'b0;
+  kills = 0;
+  held = 0;
+  fork
+    begin
+      for (int round = 0; round < 6; round++) random_traffic(60, 32);
+      traffic_done = 1'b1;
+    end
+    while (!traffic_done) begin
+      int n;
+      int dead_for;
+      repeat ($urandom_range(300, 100)) @(negedge clk);
+      // Every other kill waits, with the router's VC held, until it is full
+      // inside a packet, so the NI has no credit left to give up
+      if (kills % 2 == 1) req_hold_until = cycle + 600;
+      n = 0;
+      while (!traffic_done && n < 2000
+             && !(kills % 2 == 1 && n < 600 ? req_vc_used == VcDepth && req_pkt != null
+                  : req_vc_used > 0 && (req_pkt != null || $urandom_range(3) == 0))) begin
+        @(negedge clk);
+        n++;
+      end
+      if (traffic_done || n == 2000) continue;
+      if (req_vc_used == VcDepth && req_pkt != null) full++;
+      foreach (all_txns[i]) all_txns[i].slverr_ok = 1'b1;
+      dead_for = $urandom_range(30, 3);
+      req_hold_until = cycle + dead_for + $urandom_range(20);
+      local_dead = 1'b1;
+      kills++;
+      repeat (dead_for) begin
+        @(negedge clk);
+        foreach (all_txns[i]) all_txns[i].slverr_ok = 1'b1;
+      end
+      local_dead = 1'b0;
+      if (req_vc_used > 0) held++;
+      @(negedge clk);
+      restore = 1'b1;
+      @(negedge clk);
+      restore = 1'b0;
+    end
+  join
+  drain();
+  random_traffic(100, 32);
+  drain();
+  read_back();
+  $display("%s: %0d local router deaths, %0d of them with the VC full, %0d revivals with requests still in the router, %0d cut packets closed",
+           test_name, kills, full, held, req_tails);
+  if (full < 2) fail($sformatf("only %0d kills with the router's VC full inside a packet", full));
+  if (held < 3) fail($sformatf("only %0d of %0d revivals found requests in the router", held, kills));
+  if (req_tails < 2) fail($sformatf("only %0d request packets cut in %0d deaths", req_tails, kills));
+  if (req_vc_used != 0) fail($sformatf("%0d requests left in the router at the end", req_vc_used));
+  if (dut.u_inject.credit_q != VcDepth) begin
+    fail($sformatf("the NI holds %0d of %0d credits at the end", dut.u_inject.credit_q, VcDepth));
+  end
+endtask
+
 task automatic run_test();
   case (test_name)
     "ini_smoke": test_smoke();
@@ -1438,6 +1507,7 @@ task automatic run_test();
     "ini_reexec": test_reexec();
     "ini_local_dead": test_local_dead();
     "ini_local_cut": test_local_cut();
+    "ini_local_revive": test_local_revive();
     "ini_ep_reset": test_ep_reset();
     "ini_path": test_path();
     "ini_confirm_cap": test_confirm_cap();

@@ -144,6 +144,8 @@ module tb_reorder;
   int     lost_sent = 0;
   int     kills = 0;
   int     cuts = 0;
+  int     p_rest = 0;     // percent of cut copies whose rest arrives after the revival
+  int     rest_sent = 0;  // flits of such rests
   bit     traffic_done = 1'b0;
   int     bad_sent[3] = '{default: 0};
   bit     good_sent[NumSlots];  // the head of the slot's good copy has been driven
@@ -312,9 +314,13 @@ module tb_reorder;
   // Waiting slots are answered in random order, on a random VC. A copy may be
   // doubled on the other VC, and one of the two copies corrupted. A malformed
   // copy may go ahead of the good one on the same VC. While the local router
-  // is dead nothing arrives, credits are held full as the router holds them,
+  // is dead nothing arrives, the router counts the credits that come back,
   // and a copy cut after its head is sent again behind the others of its VC.
+  // The router may still hold the rest of the cut copy when it revives. It
+  // then sends what it did not discard while dead before anything else on
+  // that VC, ended by the real tail or by a poisoned tail of its own.
   packet_c lane[2][$];
+  flit_bus_t rest[2][$];
   packet_c current[2];
   copy_e   current_kind[2];
   copy_e   lane_kind[2][$];
@@ -387,6 +393,35 @@ module tb_reorder;
     return q;
   endfunction
 
+  // The flits of the cut copy that the router still holds at the revival: a
+  // random number of them is discarded while it is dead, and the rest may end
+  // early in a poisoned tail when an input upstream was cut as well
+  function automatic void cut_rest(int v);
+    packet_c p = current[v];
+    int      first;
+    int      last;
+    flit_bus_t r;
+    first = pos[v] - 1 + $urandom_range(p.data.size() - pos[v] + 1);
+    last = p.data.size() - 1;
+    if ($urandom_range(1) == 0) last = $urandom_range(last, first) - 1;
+    for (int k = first; k <= last; k++) begin
+      r = '0;
+      r.ctrl.valid = 1'b1;
+      r.ctrl.vc = (v == 0) ? VcRsp0 : VcRsp1;
+      r.ctrl.ftype = (k == p.data.size() - 1) ? FlitTail : FlitBody;
+      r.flit.payload = p.data[k];
+      rest[v].push_back(r);
+    end
+    if (last < p.data.size() - 1 && first <= p.data.size() - 1) begin
+      r = '0;
+      r.ctrl.valid = 1'b1;
+      r.ctrl.vc = (v == 0) ? VcRsp0 : VcRsp1;
+      r.ctrl.ftype = FlitTail;
+      r.ctrl.poison = 1'b1;
+      rest[v].push_back(r);
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ej <= '0;
@@ -399,10 +434,11 @@ module tb_reorder;
     end else begin
       ready.delete();
       for (int v = 0; v < 2; v++) begin
+        if (ej_credit[v]) credits[v]++;
         if (local_dead) begin
-          credits[v] = VcDepth;
           if (current[v] != null && pos[v] > 0) begin
             cuts++;
+            if (pos[v] <= current[v].data.size() && $urandom_range(99) < p_rest) cut_rest(v);
             if (current_kind[v] == CopyGood) begin
               lane[v].push_back(current[v]);
               lane_kind[v].push_back(CopyGood);
@@ -410,8 +446,6 @@ module tb_reorder;
             end
             current[v] = null;
           end
-        end else if (ej_credit[v]) begin
-          credits[v]++;
         end
         if (credits[v] > VcDepth) fail("more credits returned than flits sent");
       end
@@ -466,6 +500,10 @@ module tb_reorder;
 
       // Drive one flit of either VC, interleaving them
       for (int v = 0; v < 2; v++) begin
+        if (rest[v].size() != 0) begin
+          if (credits[v] > 0 && !local_dead) ready.push_back(v);
+          continue;
+        end
         if (current[v] == null && lane[v].size() != 0) begin
           current[v] = lane[v].pop_front();
           current_kind[v] = lane_kind[v].pop_front();
@@ -481,7 +519,11 @@ module tb_reorder;
         p = current[v];
         f.ctrl.valid = 1'b1;
         f.ctrl.vc = (v == 0) ? VcRsp0 : VcRsp1;
-        if (pos[v] == 0) begin
+        if (rest[v].size() != 0) begin
+          f = rest[v].pop_front();
+          rest_sent++;
+          p = null;
+        end else if (pos[v] == 0) begin
           f.flit.payload = p.head;
           f.flit.check = p.check;
           f.ctrl.ftype = (p.data.size() == 0 && current_kind[v] != CopyNoTail) ? FlitHeadTail : FlitHead;
@@ -492,8 +534,10 @@ module tb_reorder;
           f.ctrl.poison = pos[v] <= p.poison.size() && p.poison[pos[v]-1];
         end
         credits[v]--;
-        pos[v]++;
-        if (pos[v] > p.data.size() || current_kind[v] == CopyNoTail) current[v] = null;
+        if (p != null) begin
+          pos[v]++;
+          if (pos[v] > p.data.size() || current_kind[v] == CopyNoTail) current[v] = null;
+        end
       end
       ej <= f;
     end
@@ -688,6 +732,22 @@ module tb_reorder;
         if (cuts < 5) fail($sformatf("only %0d copies cut in %0d kills", cuts, kills));
         if (crc_drops != cuts) fail($sformatf("%0d copies cut, %0d dropped as bad", cuts, crc_drops));
       end
+      // The same, with the rest of most cut copies arriving after the revival:
+      // those flits are dropped and their credits come back
+      "reorder_local_rest": begin
+        p_ready = 90;
+        p_rest = 80;
+        fork
+          begin
+            run(300, 3);
+            traffic_done = 1'b1;
+          end
+          kill_loop();
+        join
+        if (cuts < 5) fail($sformatf("only %0d copies cut in %0d kills", cuts, kills));
+        if (rest_sent < 5) fail($sformatf("only %0d flits sent after a revival", rest_sent));
+        if (crc_drops != cuts) fail($sformatf("%0d copies cut, %0d dropped as bad", cuts, crc_drops));
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (released != accepted) fail($sformatf("%0d slots accepted, %0d released", accepted, released));
@@ -697,7 +757,8 @@ module tb_reorder;
     $display("%s: %0d bursts, %0d copies sent, %0d accepted, %0d CRC drops", test_name, serial, copies_sent, accepted,
              crc_drops);
     if (p_lost != 0) $display("%s: %0d copies without a tail", test_name, lost_sent);
-    if (kills != 0) $display("%s: %0d local router deaths, %0d copies cut", test_name, kills, cuts);
+    if (kills != 0) $display("%s: %0d local router deaths, %0d copies cut, %0d flits of their rests sent after the revival",
+                             test_name, kills, cuts, rest_sent);
     if (p_bad != 0) begin
       $display("%s: malformed copies cut %0d, overlong %0d, poisoned %0d", test_name, bad_sent[BadCut],
                bad_sent[BadLong], bad_sent[BadPoison]);
