@@ -368,8 +368,13 @@ Resets
   crossing are taken and dropped. Issue starts again in the first cycle after
   the reset.
 * Local router dead (``local_dead_i``): the request buffers are emptied and
-  take nothing, the credit counters restart full, and the injector drops every
-  response it would send (``unreachable``). The filter and the AXI side run
+  take nothing. The slots they free and a flit that arrives meanwhile are
+  returned as credits, one a cycle per VC, because the router counts its
+  credits through a kill (Router note, "Local port"). The injector drops
+  every response it would send (``unreachable``). Its counter keeps counting
+  as well: the flit on offer when the router dies gets its credit back, and
+  the place of the tail that closes an open packet is given up, or owed
+  when no credit is left. The filter and the AXI side run
   on, so the results are recorded in the window and a resend after the restore
   is answered from it.
 
@@ -440,7 +445,10 @@ valid: the slave model offers no answer while a copy of the same sequence
 number waits in the NI, and no copy of a sequence number is queued between
 the slave's answer and the response it causes. The slave model adds random latency,
 backpressure and read interleaving between IDs. Routes are checked against
-the routing reference model.
+the routing reference model. The router model takes no flit while the
+router is dead, keeps its flits through a kill and returns their credits,
+closes a cut response packet with a tail of its own, and counts the credits
+of the local output through a kill (Router note, "Local port").
 
 ============================  ====================================================
 Test                          Checks
@@ -476,6 +484,14 @@ Test                          Checks
                               cycle the table takes a new entry
 ``tgt_local_dead``            a cut packet dropped, a response dropped, the resend
                               answered from the cache after
+``tgt_local_revive``          twelve kills while the router's VC holds responses,
+                              every other one inside a response packet and
+                              every fourth with the VC full, kept 3 to 30
+                              cycles and up to 20 cycles past the revival: no
+                              flit beyond the free places, all six credits
+                              back at the end, one ``unreachable`` for each
+                              response dropped, less those whose tail was on
+                              offer at the kill
 ``tgt_route``                 response paths with dead links and an isolated
                               router
 ``tgt_random*``               several sources, every kind of copy, random slave
@@ -599,6 +615,9 @@ Open items
   held longer than the allowance (a slave slower than the budget of the
   protocol note) still reaches its initiator expired.
 * Events leave one or two cycles late.
+* A response whose last flit is on offer to the router when the router dies
+  is lost without an ``unreachable`` event, because its staging buffer was
+  freed when that flit was loaded (``tgt_local_revive`` allows for it).
 * No test reaches the second copy of a response that loses its path after
   the first copy left, nor a write whose last data flit is poisoned into a
   shorter packet than its header describes.

@@ -51,6 +51,7 @@ module tmw_tgt_input
   endfunction
 
   // ARRIVING FLIT
+  logic                  request;
   logic                  arrive;
   logic                  arrive_vc;
   logic                  arrive_head;
@@ -65,7 +66,8 @@ module tmw_tgt_input
   logic  [RowCountW-1:0] head_rows;
   logic                  single_good;
 
-  assign arrive = ej_i.ctrl.valid && !flush_i && (ej_i.ctrl.vc == VcReq0 || ej_i.ctrl.vc == VcReq1);
+  assign request = ej_i.ctrl.valid && (ej_i.ctrl.vc == VcReq0 || ej_i.ctrl.vc == VcReq1);
+  assign arrive = request && !flush_i;
   assign arrive_vc = ej_i.ctrl.vc == VcReq1;
   assign arrive_head = ej_i.ctrl.ftype == FlitHead || ej_i.ctrl.ftype == FlitHeadTail;
   assign arrive_tail = ej_i.ctrl.ftype == FlitTail || ej_i.ctrl.ftype == FlitHeadTail;
@@ -299,7 +301,12 @@ module tmw_tgt_input
 
     // CREDITS
     // Freed slots are returned one a cycle from a register, so a packet taken
-    // in one piece pays its credits back over the following cycles.
+    // in one piece pays its credits back over the following cycles. The
+    // router counts its credits through a kill, so the slots that a flush
+    // empties and a flit that arrives during it are owed as well.
+    logic lost;  // a flit of this VC that arrives while the buffer is flushed
+
+    assign lost = flush_i && request && arrive_vc == 1'(v);
     assign credit = owed_q != '0;
     assign ej_credit_o[v] = credit;
     assign owed_kept = owed_q + CountW'(drop) - CountW'(credit);
@@ -308,7 +315,7 @@ module tmw_tgt_input
       if (!rst_ni) begin
         owed_q <= '0;
       end else if (flush_i) begin
-        owed_q <= '0;
+        owed_q <= owed_q - CountW'(credit) + count_q + CountW'(lost);
       end else begin
         if (!take_i[v]) owed_q <= owed_kept;
         else if (bypass) owed_q <= owed_kept + 1'b1;
@@ -333,8 +340,8 @@ module tmw_tgt_input
     a_read_one_hot :
     assert property (@(posedge clk_i) disable iff (!rst_ni) rd_hot_q == Depth'(1) << rd_ptr_q);
     a_credit_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-      int'(owed_q) + int'(count_q) <= Depth);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(owed_q) + int'(count_q) + int'(lost) <= Depth);
     // verilog_format: on
 `endif
   end

@@ -145,6 +145,9 @@ module tmw_tgt_resp
   flit_bus_t                    out_q;
   logic                         out_valid_q;
   logic      [CreditCountW-1:0] credit_q;
+  logic                         in_packet_q;  // the router's VC holds our packet open
+  logic                         debt_q;       // a place given up with no credit left
+  logic                         credit_in;    // a returned credit that is not a payment
   logic                         out_free;
   logic                         start;
   logic                         skip;
@@ -199,6 +202,7 @@ module tmw_tgt_resp
   assign load_second = active_q ? second_q : plan == 2'b11;
   assign load_flit = active_q ? flit_q : '0;
   assign load = (start || (active_q && !skip)) && out_free && credit_q != '0 && !local_dead_i;
+  assign credit_in = inj_credit_i[0] && !debt_q;
   assign copy_end = load && load_flit == sending.rows;
   assign stage_done = (copy_end && !load_second) || skip || drop_now;
 
@@ -242,6 +246,7 @@ module tmw_tgt_resp
       out_q <= '0;
       out_valid_q <= 1'b0;
       credit_q <= CreditCountW'(VcDepth);
+      debt_q <= 1'b0;
     end else begin
       // Fill
       fill_pending_q <= fill_read_o && fill_grant_i;
@@ -271,13 +276,23 @@ module tmw_tgt_resp
         send_stage_q <= !send_stage_q;
       end
       if (local_dead_i) begin
-        // A dead router takes nothing, and it comes back with empty buffers
+        // A dead router takes nothing, so the flit on offer gets its credit
+        // back. It closes our open packet with a tail of its own, whose place
+        // is given up here, and it returns a credit for every flit, that tail
+        // included. A place given up without a credit left is owed.
         active_q <= 1'b0;
         flit_q <= '0;
         out_valid_q <= 1'b0;
-        credit_q <= CreditCountW'(VcDepth);
+        if (in_packet_q && credit_q == '0 && !out_valid_q && !credit_in) begin
+          debt_q <= 1'b1;
+        end else begin
+          debt_q <= debt_q && !inj_credit_i[0];
+          credit_q <= credit_q + CreditCountW'(out_valid_q) + CreditCountW'(credit_in)
+              - CreditCountW'(in_packet_q);
+        end
       end else begin
-        credit_q <= credit_q - CreditCountW'(load) + CreditCountW'(inj_credit_i[0]);
+        credit_q <= credit_q - CreditCountW'(load) + CreditCountW'(credit_in);
+        debt_q <= debt_q && !inj_credit_i[0];
         if (load) begin
           out_q.ctrl  <= next_ctrl;
           out_q.flit  <= next_flit;
@@ -322,6 +337,17 @@ module tmw_tgt_resp
     inj_o.ctrl.valid = out_valid_q;
   end
 
+  // A flit on offer in a live cycle is taken by the router
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_packet_q <= 1'b0;
+    end else if (local_dead_i) begin
+      in_packet_q <= 1'b0;
+    end else if (out_valid_q && inj_ready_i) begin
+      in_packet_q <= !is_tail(out_q.ctrl.ftype);
+    end
+  end
+
   assign drop_o = drop_now || skip;
   assign drop_seq_o = sending.head.seq;
   assign drop_addr_o = sending.head.addr;
@@ -336,8 +362,10 @@ module tmw_tgt_resp
   a_credit_used :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> credit_q != '0);
   a_no_credit_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || local_dead_i)
-    inj_credit_i[0] |-> credit_q != CreditCountW'(VcDepth) || load);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    inj_credit_i[0] |-> int'(credit_q) + int'(out_valid_q) < VcDepth);
+  a_debt_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) debt_q |-> credit_q == '0 && !out_valid_q);
   a_response_vc_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !inj_credit_i[1]);
   a_hold_until_taken :

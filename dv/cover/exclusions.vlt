@@ -50,7 +50,7 @@ coverage_off -file "rtl/tmw_regs.sv" -lines 395
 
 // Only data flits are dropped, so store is always set with a head
 // match: if (store) begin
-coverage_off -file "rtl/tmw_tgt_input.sv" -lines 263
+coverage_off -file "rtl/tmw_tgt_input.sv" -lines 265
 
 // Parameters fixed in every instance. No input can change them.
 

@@ -125,6 +125,7 @@ module tb_tgt_ni #(
     logic [1:0]   seen;
     int           exec;
     logic [127:0] data[4];
+    bit           may_drop;  // due when the local router died, the NI may drop it
   } exp_rsp_t;
 
   int        expected_seq[NumTiles];
@@ -213,6 +214,9 @@ module tb_tgt_ni #(
   int        rsp_order[$];  // key of every response packet, in the order it left
   longint    credit_due[$];
   int        sink_held;
+  longint    sink_hold_until = 0;  // the router's VC keeps its flits until then
+  bit        sink_dead_q;
+  int        sink_tails = 0;       // cut packets closed by the router
 
   // AR LATENCY
   // Cycles from a read request on the link to its AR on the port
@@ -341,6 +345,7 @@ module tb_tgt_ni #(
       r.rows = rows;
       r.plan = plan_of(int'(h.dst), dual, h.copy_alg);
       r.seen = '0;
+      r.may_drop = 1'b0;
       r.exec = exec;
       r.data = data;
       exp_rsps.push_back(r);
@@ -832,7 +837,7 @@ module tb_tgt_ni #(
     function bit quiet();
       int out;
       out = 0;
-      foreach (exp_rsps[i]) if (exp_rsps[i].seen != exp_rsps[i].plan) out++;
+      foreach (exp_rsps[i]) if (exp_rsps[i].seen != exp_rsps[i].plan && !exp_rsps[i].may_drop) out++;
       for (int s = 0; s < NumTiles; s++) out += exp_ar[s].size() + exp_aw[s].size();
       return out == 0 && ej_queue[0].size() == 0 && ej_queue[1].size() == 0
           && pending_copies.size() == 0 && wr_txns.size() == 0 && rd_txns.size() == 0;
@@ -893,12 +898,13 @@ module tb_tgt_ni #(
     idle = '0;
     choice.delete();
     ej <= idle;
-    if (!rst_n || local_dead) begin
+    if (!rst_n) begin
       for (int i = 0; i < 2; i++) begin
         ej_credits[i] = VcDepth;
         ej_returned[i] = ej_sent[i];
       end
     end else begin
+      // The router counts its credits through a kill, and a dead router sends nothing
       for (int i = 0; i < 2; i++) begin
         if (ej_credit[i]) begin
           ej_credits[i]++;
@@ -906,7 +912,9 @@ module tb_tgt_ni #(
           if (ej_credits[i] > VcDepth) tb.fail($sformatf("VC %0d: credit beyond the buffer", i));
         end
       end
-      for (int i = 0; i < 2; i++) if (ej_queue[i].size() != 0 && ej_credits[i] > 0) choice.push_back(i);
+      for (int i = 0; i < 2; i++) begin
+        if (ej_queue[i].size() != 0 && ej_credits[i] > 0 && !local_dead) choice.push_back(i);
+      end
       if (choice.size() != 0 && $urandom_range(99) >= p_inject_idle) begin
         v = choice[$urandom_range(choice.size() - 1)];
         ej <= ej_queue[v].pop_front();
@@ -1087,15 +1095,27 @@ module tb_tgt_ni #(
     r_stray <= r_flag;
   end
 
+  // The router's local VC takes a flit only while the router is alive. It
+  // keeps its flits through a kill and returns a credit for each, and a kill
+  // closes an open packet with a poisoned tail in the spare slot of the VC.
   always @(posedge clk) begin
     inj_credit <= 2'b00;
-    if (!rst_n || local_dead) begin
+    if (!rst_n) begin
       rsp_flits.delete();
       credit_due.delete();
       sink_held = 0;
+      sink_dead_q = 1'b0;
       inj_ready <= 1'b0;
     end else begin
-      if (inj.ctrl.valid && inj_ready) begin
+      if (local_dead && !sink_dead_q && rsp_flits.size() != 0) begin
+        credit_due.push_back(cycle + 1 + longint'($urandom_range(5)));
+        sink_held++;
+        sink_tails++;
+        if (sink_held > VcDepth + 1) tb.fail("no slot left for the tail of a cut response packet");
+      end
+      if (local_dead) rsp_flits.delete();
+      sink_dead_q = local_dead;
+      if (inj.ctrl.valid && inj_ready && !local_dead) begin
         rsp_flits.push_back(inj);
         credit_due.push_back(cycle + 1 + longint'($urandom_range(5)));
         sink_held++;
@@ -1108,7 +1128,7 @@ module tb_tgt_ni #(
           rsp_flits.delete();
         end
       end
-      if (credit_due.size() != 0 && credit_due[0] <= cycle) begin
+      if (credit_due.size() != 0 && credit_due[0] <= cycle && cycle >= sink_hold_until) begin
         void'(credit_due.pop_front());
         inj_credit <= 2'b01;
         sink_held--;
@@ -1179,7 +1199,7 @@ module tb_tgt_ni #(
     end
     if (!tb.quiet()) begin
       foreach (exp_rsps[i]) begin
-        if (exp_rsps[i].seen != exp_rsps[i].plan) begin
+        if (exp_rsps[i].seen != exp_rsps[i].plan && !exp_rsps[i].may_drop) begin
           tb.fail($sformatf("missing response to %0d seq %0d opcode %0d status %0d tick %0d (seen %b of %b)",
                          exp_rsps[i].head.dst, exp_rsps[i].head.seq, exp_rsps[i].head.opcode,
                          exp_rsps[i].head.status, exp_rsps[i].head.send_tick, exp_rsps[i].seen,

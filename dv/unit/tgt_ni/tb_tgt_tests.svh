@@ -1244,6 +1244,87 @@ task automatic test_cpl_order();
   tb.check_count("younger responses between those of source 1", young_between, 0);
 endtask
 
+function automatic bit answered(int last);
+  for (int i = execs.size() - last; i < execs.size(); i++) begin
+    if (execs[i].state != ExecReleased && execs[i].state != ExecDone) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+// The local router dies while its VC still holds responses of the NI and
+// comes back before it has sent them all, as a router that drains slowly
+// does. Every other kill lands inside a response packet. The NI sends only
+// into places the router has free, also after giving up the place of the
+// tail that closes a cut packet, and every credit comes back. Responses that were
+// due at a kill may be dropped, each with one unreachable event.
+task automatic test_local_revive();
+  int seq[2];
+  int kills;
+  int held;      // revivals with responses of the NI still in the router's VC
+  int dropped;
+  int full;      // kills with the router's VC full and a response packet open in it
+  seq = '{0, 0};
+  full = 0;
+  kills = 0;
+  held = 0;
+  dropped = 0;
+  p_inject_idle = 0;
+  max_latency = 8;
+  for (int round = 0; round < 12; round++) begin
+    int src;
+    int n;
+    int dead_for;
+    bit in_packet;
+    src = round % 2;
+    in_packet = round % 2 == 1;
+    // Every fourth round holds the router's VC until it is full inside a packet
+    if (round % 4 == 3) sink_hold_until = cycle + 2000;
+    for (int k = 0; k < 3; k++) begin
+      tb.define_piece(src, seq[src], 1'b0, TbIncr, 3'd4, 3, 0, 1'b0);
+      void'(tb.send(src, seq[src], 1'b0, seq[src], AlgXy));
+      seq[src]++;
+    end
+    wait_processed();
+    // Every answer of the round is due before the kill
+    n = 0;
+    while (n < 2000 && !(sink_held > (round % 4 == 3 ? int'(VcDepth) - 1 : 0)
+                         && (rsp_flits.size() != 0) == in_packet && answered(3))) begin
+      @(negedge clk);
+      n++;
+    end
+    if (n == 2000) begin
+      drain(5000);
+      continue;
+    end
+    if (sink_held == VcDepth && rsp_flits.size() != 0) full++;
+    foreach (exp_rsps[i]) if (exp_rsps[i].seen != exp_rsps[i].plan) exp_rsps[i].may_drop = 1'b1;
+    dead_for = $urandom_range(30, 3);
+    sink_hold_until = cycle + dead_for + $urandom_range(20);
+    local_dead = 1'b1;
+    kills++;
+    negedges(dead_for);
+    local_dead = 1'b0;
+    if (sink_held > 0) held++;
+    drain(5000);
+  end
+  // A response whose tail was on offer at the kill is lost without an event
+  foreach (exp_rsps[i]) if (exp_rsps[i].may_drop && exp_rsps[i].seen != exp_rsps[i].plan) dropped++;
+  if (d_unreach > dropped || d_unreach < dropped - sink_tails) begin
+    tb.fail($sformatf("%0d unreachable events for %0d responses dropped, %0d of them cut", d_unreach, dropped,
+                      sink_tails));
+  end
+  m_unreach = d_unreach;
+  $display("local_revive: %0d kills, %0d of them with the VC full, %0d revivals with responses still in the router, %0d cut packets closed, %0d responses dropped",
+           kills, full, held, sink_tails, dropped);
+  if (full < 2) tb.fail($sformatf("only %0d kills with the router's VC full inside a packet", full));
+  if (held < 8) tb.fail($sformatf("only %0d of %0d revivals found responses in the router", held, kills));
+  if (sink_tails < 3) tb.fail($sformatf("only %0d response packets cut in %0d kills", sink_tails, kills));
+  if (sink_held != 0) tb.fail($sformatf("%0d response flits left in the router at the end", sink_held));
+  if (u_dut.u_resp.credit_q != VcDepth) begin
+    tb.fail($sformatf("the NI holds %0d of %0d credits at the end", u_dut.u_resp.credit_q, VcDepth));
+  end
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic":        test_basic();
@@ -1253,6 +1334,7 @@ task automatic run_test(string name);
     "age_wrap":     test_age_wrap();
     "slave_reset":  test_slave_reset();
     "local_dead":   test_local_dead();
+    "local_revive": test_local_revive();
     "route":        test_route();
     "narrow":       test_narrow();
     "completion_after_lap": test_completion_after_lap();
