@@ -46,6 +46,12 @@ Testbench
      - register offsets and reset values of the register note, and APB helpers
    * - ``dv/top/tb_top.sv`` and ``tb_*.svh``
      - clocks, resets, the fabric, the models and the tests
+   * - ``dv/top/tb_local_credit.sv``
+     - bound into ``tmw_noc``: in every cycle and every tile, the count of
+       each NI less a place it owes, its flit on offer, the credit on its way
+       back and the router's local VC hold six places together (Router note,
+       "Local port"). It is built with the top-level testbench only, since
+       it reads the state of the routers and NIs by name.
 
 The fabric clock runs at 2604 ps. Endpoint clock ``t`` runs at
 ``1860 + 2t`` ps with its own phase, so no two domains share edges. The
