@@ -98,9 +98,12 @@ The unit test measures this rate in both shapes.
 Head register
 ~~~~~~~~~~~~~
 
-The AW and AR FIFOs of the target flavour offer their head entry from a
-register, which leaves the endpoint cycle to the converter and the port. The
-register loads the entry at the next read pointer on every edge. An entry is
+The AW, W and AR FIFOs of the target flavour offer their head entry from a
+register, which leaves the endpoint cycle to the converter and the port. On W
+the strobes of each beat are still cut from the run at the head (section
+Target flavour), and with the register that sum and lane mask start from flops
+rather than from the read multiplexer of the storage. The register loads the
+entry at the next read pointer on every edge. An entry is
 offered only from the edge at which its synchronized write pointer arrives, and
 its storage was written at least one destination cycle before that edge, so the
 register already holds it and the crossing takes no extra cycle.
@@ -346,12 +349,21 @@ is chosen a cycle ahead, so these completions leave one burst every second
 cycle at most, and a read leaves the table a cycle after its last beat. Both
 keep the search over open IDs and the table lookup out of the response path.
 
+The handshakes of the port arrive after the input budget of the port (and
+after the upsizer of a 64-bit port), so they only select among values formed
+from registers. Each count of open writes, the total and the count of owed
+data take their value plus one, minus one or unchanged, and each ID lane
+updates by the ID of the response on offer, which comes from the FIFO or the
+completion register, gated by the ready of the port.
+
 The read table takes its push into a register and enters it in the next
 cycle, because the read address comes straight from the port (or through the
 upsizer) and would otherwise reach the lanes in the cycle it arrives. A
 response needs the fabric round trip, so it never meets a staged entry. A
 completion made here is armed only from an entry already in its lane, and the
-flush still waits for a staged one.
+flush still waits for a staged one. The pop of a read that has ended takes its
+lane from a register of its own, beside the register that selects the head,
+so the pop logic of the table and the head select load different flops.
 
 A 256-bit initiator port has its downsizer in front of the crossing, and a
 fabric reset may fall between the pieces of one of its bursts. The downsizer
@@ -427,6 +439,11 @@ crossing, as every new request does during a drain.
   The port ready looks only at the register and the FIFO, so while a FIFO is
   down in a drain the register takes a response every second cycle, and a
   flagged one waits there until the FIFO is up again.
+* The register loads the port on every edge with its ready high, because
+  BVALID and RVALID arrive late from the port. An edge with the ready high
+  and no response leaves it empty. The payload that the crossing then shows
+  toward the target interface while its valid is low is that of the last
+  edge, and no rule of the interface reads it.
 * A request with an ID that has no lane is offered only while three lanes of
   its channel are free, because up to three issues are not yet in the lanes
   that the free count sees. The 32 lanes let 30 IDs per channel be open at
@@ -721,11 +738,19 @@ Target port slices
 ~~~~~~~~~~~~~~~~~~
 
 ``tmw_axi_req_slice`` puts a register slice of two entries on each of AW, W
-and AR of every target port (``tmw_skid_buffer`` for W), behind the downsizer
-of a 64-bit port, the upsizer of a 256-bit port, or the crossing of a 128-bit
-port. The slave sees these channels from flops, and their ready signals end
-at the slices. B and R pass through, apart from the answers to cut requests
+and AR of every target port, behind the downsizer of a 64-bit port, the
+upsizer of a 256-bit port, or the crossing of a 128-bit port. AW, AR and
+WVALID reach the slave from flops, and the ready signals of the three channels
+end at the slices. B and R pass through, apart from the answers to cut requests
 described below.
+
+The W slice offers its two entries in turn, and WDATA, WSTRB and WLAST leave
+through a select of the two. WREADY then moves only the read side and a few
+flags, and never reaches the enables of the data, which would load a net of
+one sink per bit (73 to 289) from a port input. An empty entry follows the
+input, and while both are empty the read side returns to entry 0, so the
+port shows the same W payload in every cycle, reset included, as a slice
+with one output register.
 
 Each slice takes a beat in every cycle, so a burst leaves without bubbles. W
 has a slice of its own and is not held behind an address the slave has not

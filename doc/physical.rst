@@ -245,9 +245,10 @@ slave beyond them is not part of the design. An output budget of 40%
 multiplexer before its input registers, which is what an AXI slave that
 registers its inputs needs. The tile spends the other 60% on its own logic:
 
-* AW, W and AR of every target port leave the register slices of the port
-  (Clock and width conversion note, Target port slices), so the tile's side
-  of these paths is a clock to output delay.
+* AW and AR of every target port and WVALID leave the register slices of the
+  port (Clock and width conversion note, Target port slices), so the tile's
+  side of these paths is a clock to output delay. The W payload adds a select
+  of the two entries of its slice.
 * B and R pass the slices, so ``b_ready`` and ``r_ready`` towards the slave
   come from the downsizer, upsizer or crossing behind the slice, through
   the gate of the slice's cut answers.

@@ -127,8 +127,9 @@ module tmw_axi_cdc #(
   );
 
   // FIFOS
-  // The target flavour offers its addresses to the slave from registers, because the
-  // converter behind it and the port leave little of the endpoint cycle.
+  // The target flavour offers its addresses and write runs to the slave from registers,
+  // because the converter behind it and the port leave little of the endpoint cycle, and
+  // the strobes of a run are still worked out from the head entry.
   // The request FIFOs publish an entry at the edge of its write, because the AR path has
   // no cycle to spare. An entry that a reset of the pushing side cuts is never offered,
   // since the far side gates its requests by that reset and drops them in its round.
@@ -155,8 +156,9 @@ module tmw_axi_cdc #(
   );
 
   tmw_cdc_fifo #(
-    .data_t(w_entry_t),
-    .Depth (WDepth),
+    .data_t       (w_entry_t),
+    .Depth        (WDepth),
+    .HeadRegister (Target),
     .StagedPublish(1'b0)
   ) u_w_fifo (
     .src_clk_i  (slv_clk_i),
@@ -390,8 +392,9 @@ module tmw_axi_cdc #(
     // A read leaves the table a cycle after its last beat, which keeps the table lookup out of
     // the R path. Its head is then read for the pop, and otherwise for the completion made
     // here, which waits for the pop. IDs map straight to lanes.
-    // The looked-up ID is registered from the next values of both, so the pop inside the
-    // table starts from a flop.
+    // The looked-up ID is registered from the next values of both. The pop takes its lane
+    // from a register of its own, which equals the looked-up ID in a pop cycle, so the pop
+    // logic inside the table and the head select do not load the same flops.
     assign r_gen_arm = !(r_gen_valid && slv_req_i.r_ready && slv_rsp_o.r.last) && !r_gen_armed_q
         && r_flush_q && (|rq_lane_valid) && !rq_pop_q;
     assign r_gen_id_next = r_gen_arm ? r_gen_id : r_gen_id_q;
@@ -421,7 +424,8 @@ module tmw_axi_cdc #(
       .NumLanes    (NumIds),
       .Depth       (MaxReads),
       .data_t      (logic [7:0]),
-      .PushRegister(1'b1)
+      .PushRegister(1'b1),
+      .PopByLane   (1'b1)
     ) u_read_table (
       .clk_i        (slv_clk_i),
       .rst_ni       (slv_rst_ni),
@@ -438,12 +442,49 @@ module tmw_axi_cdc #(
       .head_lane_o  (rq_head_lane),
       .head_data_o  (rq_head),
       .pop_i        (rq_pop_q),
-      .pop_lane_i   ('0),
+      .pop_lane_i   (rq_pop_id_q),
       .lane_valid_o (rq_lane_valid),
       .lane_id_o    (rq_lane_id),
       .lane_data_o  (rq_lane_data),
       .empty_o      (rq_empty)
     );
+
+    // Counts
+    // The handshakes of the port arrive late, so they only pick among values formed from
+    // the registers: each count plus one, minus one, or kept. The lane of a B or R beat
+    // comes from the FIFO or the completion register, and only its ready is late.
+    logic              w_last_fire;
+    logic [NumIds-1:0] b_lane;       // B on offer, by its ID
+    logic [NumIds-1:0] r_lane;
+    logic [NumIds-1:0] count_up;
+    logic [NumIds-1:0] count_down;
+    logic [NumIds-1:0] beat_step;
+    write_count_t      write_total_next;
+    write_count_t      w_owed_next;
+
+    assign w_last_fire = w_fire && slv_req_i.w.last;
+
+    always_comb begin
+      for (int i = 0; i < NumIds; i++) begin
+        b_lane[i]     = slv_rsp_o.b_valid && slv_rsp_o.b.id == IdW'(i);
+        r_lane[i]     = slv_rsp_o.r_valid && slv_rsp_o.r.id == IdW'(i);
+        count_up[i]   = aw_fire && slv_req_i.aw.id == IdW'(i);
+        count_down[i] = slv_req_i.b_ready && b_lane[i];
+        beat_step[i]  = slv_req_i.r_ready && r_lane[i];
+      end
+
+      case ({aw_fire, b_fire})
+        2'b10:   write_total_next = write_total_q + 1'b1;
+        2'b01:   write_total_next = write_total_q - 1'b1;
+        default: write_total_next = write_total_q;
+      endcase
+
+      case ({aw_fire, w_last_fire})
+        2'b10:   w_owed_next = w_owed_q + 1'b1;
+        2'b01:   w_owed_next = w_owed_q - 1'b1;
+        default: w_owed_next = w_owed_q;
+      endcase
+    end
 
     always_ff @(posedge slv_clk_i or negedge slv_rst_ni) begin
       if (!slv_rst_ni) begin
@@ -465,21 +506,16 @@ module tmw_axi_cdc #(
         b_flush_q <= flush_q && (b_flush_q || !slv_up[3]);
         r_flush_q <= flush_q && (r_flush_q || !slv_up[4]);
 
-        if (aw_fire) begin
-          write_count_q[slv_req_i.aw.id] <= write_count_q[slv_req_i.aw.id] + 1'b1;
+        for (int i = 0; i < NumIds; i++) begin
+          if (count_up[i] != count_down[i]) begin
+            write_count_q[i] <= count_up[i] ? write_count_q[i] + 1'b1 : write_count_q[i] - 1'b1;
+          end
+          if (beat_step[i]) begin
+            r_beat_q[i] <= slv_rsp_o.r.last ? '0 : r_beat_q[i] + 1'b1;
+          end
         end
-        if (b_fire) begin
-          write_count_q[slv_rsp_o.b.id] <= write_count_q[slv_rsp_o.b.id] - 1'b1;
-        end
-        if (aw_fire && slv_req_i.aw.id == slv_rsp_o.b.id && b_fire) begin
-          write_count_q[slv_req_i.aw.id] <= write_count_q[slv_req_i.aw.id];
-        end
-        write_total_q <= write_total_q + write_count_t'(aw_fire) - write_count_t'(b_fire);
-        w_owed_q <= w_owed_q + write_count_t'(aw_fire) - write_count_t'(w_fire && slv_req_i.w.last);
-
-        if (r_fire) begin
-          r_beat_q[slv_rsp_o.r.id] <= slv_rsp_o.r.last ? '0 : r_beat_q[slv_rsp_o.r.id] + 1'b1;
-        end
+        write_total_q <= write_total_next;
+        w_owed_q      <= w_owed_next;
       end
     end
 
@@ -838,9 +874,11 @@ module tmw_axi_cdc #(
       end
     end
 
+    // The hold registers load on every edge with the ready high, because the valid comes late
+    // from the port. An edge with the ready high and no response leaves the register empty.
     always_ff @(posedge mst_clk_i) begin
-      if (b_take) b_hold_q <= mst_rsp_i.b;
-      if (r_take) r_hold_q <= mst_rsp_i.r;
+      if (mst_req_o.b_ready) b_hold_q <= mst_rsp_i.b;
+      if (mst_req_o.r_ready) r_hold_q <= mst_rsp_i.r;
     end
 
     always_ff @(posedge mst_clk_i or negedge mst_rst_ni) begin

@@ -78,9 +78,11 @@ module tmw_axi_req_slice #(
     end
   end
 
+  // The spare register is read only while aw_spare_q is set, so it follows the input while
+  // it is empty. The late ready of the port then stays off its enables.
   always_ff @(posedge clk_i) begin
     if (aw_free) aw_main_q <= aw_spare_q ? aw_spare_data_q : slv_req_i.aw;
-    if (aw_take && !aw_free) aw_spare_data_q <= slv_req_i.aw;
+    if (!aw_spare_q) aw_spare_data_q <= slv_req_i.aw;
   end
 
   logic     ar_valid_q;
@@ -118,7 +120,7 @@ module tmw_axi_req_slice #(
 
   always_ff @(posedge clk_i) begin
     if (ar_free) ar_main_q <= ar_spare_q ? ar_spare_data_q : slv_req_i.ar;
-    if (ar_take && !ar_free) ar_spare_data_q <= slv_req_i.ar;
+    if (!ar_spare_q) ar_spare_data_q <= slv_req_i.ar;
   end
 
   // WRITE DATA
@@ -156,18 +158,57 @@ module tmw_axi_req_slice #(
     end
   end
 
-  tmw_skid_buffer #(
-    .data_t(w_bits_t)
-  ) u_w_slice (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (w_in_valid),
-    .in_ready_o (w_in_ready),
-    .in_data_i  (slv_req_i.w),
-    .out_valid_o(w_valid),
-    .out_ready_i(mst_rsp_i.w_ready),
-    .out_data_o (w_bits)
-  );
+  // W SLICE
+  // Two entries are offered in turn, so WREADY moves only the read side and never reaches
+  // the enables of the data. An empty entry follows the input, and the port takes its data
+  // through a select of the two. While both are empty both hold the last input, so the
+  // read side returns to entry 0 then, and the select needs no reset. WDATA then matches
+  // that of a slice with one output register in every cycle, in reset too.
+  logic          w_push;
+  logic          w_pop;
+  logic    [1:0] w_full_q;   // entry holds a beat
+  logic          w_read_q;   // entry on offer
+  logic          w_valid_q;  // copy of |w_full_q, so WVALID leaves from a flop
+  logic    [1:0] w_full_next;
+  w_bits_t [1:0] w_entry_q;
+
+  assign w_in_ready = live_q && !(&w_full_q);
+  assign w_push     = w_in_valid && w_in_ready;
+  assign w_pop      = w_valid_q && mst_rsp_i.w_ready;
+  assign w_valid    = w_valid_q;
+  assign w_bits     = w_entry_q[w_read_q];
+
+  // A beat into an empty slice enters entry 0, any other the entry not on offer
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      if (!(|w_full_q)) begin
+        w_full_next[e] = w_push && e == 0;
+      end else begin
+        w_full_next[e] = (w_full_q[e] && !(w_pop && w_read_q == e)) || (w_push && w_read_q != e);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_full_q  <= '0;
+      w_valid_q <= 1'b0;
+    end else begin
+      w_full_q  <= w_full_next;
+      w_valid_q <= |w_full_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!(|w_full_q)) begin
+      w_read_q <= 1'b0;
+    end else if (w_pop) begin
+      w_read_q <= !w_read_q;
+    end
+    for (int e = 0; e < 2; e++) begin
+      if (!w_full_q[e]) w_entry_q[e] <= slv_req_i.w;
+    end
+  end
 
   // OPEN IDS AT THE SLAVE
   // A B, or an R beat with RLAST, closes a request only when a lane of its channel holds
@@ -330,6 +371,10 @@ module tmw_axi_req_slice #(
   a_error_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (b_error_q |-> idle[0]) and (r_error_q |-> idle[1]));
+  a_w_valid_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid_q == |w_full_q);
+  a_w_read_side_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |w_full_q |-> w_full_q[w_read_q]);
   a_counts_fit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_owed_q != open_t'(MaxOpen));
   // verilog_format: on
