@@ -184,7 +184,8 @@ module tmw_axi_req_slice #(
       if (!(|w_full_q)) begin
         w_full_next[e] = w_push && e == 0;
       end else begin
-        w_full_next[e] = (w_full_q[e] && !(w_pop && w_read_q == e)) || (w_push && w_read_q != e);
+        w_full_next[e] = (w_full_q[e] && !(w_pop && w_read_q == 1'(e)))
+            || (w_push && w_read_q != 1'(e));
       end
     end
   end
