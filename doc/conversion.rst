@@ -434,8 +434,9 @@ crossing, as every new request does during a drain.
 * The handshake and ID of each request and response are registered, and the
   lanes are matched and updated a cycle later, which keeps the ID compare off
   the port. The counts therefore fall a cycle after the response.
-* A B or R beat waits in a register for that cycle, so its flag is known when
-  it enters its FIFO. This register costs every response one endpoint cycle.
+* A B or R beat waits in a register for that cycle (``tmw_cdc_rsp_hold``, one
+  for each channel), so its flag is known when it enters its FIFO. This
+  register costs every response one endpoint cycle.
   The port ready looks only at the register and the FIFO, so while a FIFO is
   down in a drain the register takes a response every second cycle, and a
   flagged one waits there until the FIFO is up again.

@@ -828,58 +828,54 @@ module tmw_axi_cdc #(
     // ready looks only at the register and the FIFO, never at the lookup, so while the
     // FIFO is down in a drain the register takes a response every second cycle.
     logic    b_take;
-    logic    b_held_q;
-    logic    b_fresh_q;   // taken at the last edge, so looked up in this cycle
-    logic    b_stray_q;
-    b_bits_t b_hold_q;
+    logic    b_ready;
     logic    b_stray;
-    logic    b_leave;
+    b_bits_t b_hold;
     logic    r_take;
-    logic    r_held_q;
-    logic    r_fresh_q;
-    logic    r_stray_q;
-    r_bits_t r_hold_q;
+    logic    r_ready;
     logic    r_stray;
-    logic    r_leave;
+    r_bits_t r_hold;
 
-    assign mst_req_o.b_ready = live_q && (!b_held_q || b_src_ready);
-    assign mst_req_o.r_ready = live_q && (!r_held_q || r_src_ready);
-    assign b_take = mst_rsp_i.b_valid && mst_req_o.b_ready;
-    assign r_take = mst_rsp_i.r_valid && mst_req_o.r_ready;
+    tmw_cdc_rsp_hold #(
+      .data_t(b_bits_t)
+    ) u_b_hold (
+      .clk_i       (mst_clk_i),
+      .rst_ni      (mst_rst_ni),
+      .live_i      (live_q),
+      .drain_i     (drain_q),
+      .valid_i     (mst_rsp_i.b_valid),
+      .data_i      (mst_rsp_i.b),
+      .ready_o     (b_ready),
+      .take_o      (b_take),
+      .known_i     (known[0]),
+      .push_valid_o(b_src_valid),
+      .push_stray_o(b_stray),
+      .push_data_o (b_hold),
+      .push_ready_i(b_src_ready)
+    );
 
-    assign b_stray = b_fresh_q ? !known[0] : b_stray_q;
-    assign r_stray = r_fresh_q ? !known[1] : r_stray_q;
-    assign b_src_valid = b_held_q && (!drain_q || b_stray);
-    assign r_src_valid = r_held_q && (!drain_q || r_stray);
-    assign b_src_data  = {b_stray, b_hold_q};
-    assign r_src_data  = {r_stray, r_hold_q};
-    assign b_leave = b_src_ready || (drain_q && !b_stray);
-    assign r_leave = r_src_ready || (drain_q && !r_stray);
+    tmw_cdc_rsp_hold #(
+      .data_t(r_bits_t)
+    ) u_r_hold (
+      .clk_i       (mst_clk_i),
+      .rst_ni      (mst_rst_ni),
+      .live_i      (live_q),
+      .drain_i     (drain_q),
+      .valid_i     (mst_rsp_i.r_valid),
+      .data_i      (mst_rsp_i.r),
+      .ready_o     (r_ready),
+      .take_o      (r_take),
+      .known_i     (known[1]),
+      .push_valid_o(r_src_valid),
+      .push_stray_o(r_stray),
+      .push_data_o (r_hold),
+      .push_ready_i(r_src_ready)
+    );
 
-    always_ff @(posedge mst_clk_i or negedge mst_rst_ni) begin
-      if (!mst_rst_ni) begin
-        b_held_q  <= 1'b0;
-        b_fresh_q <= 1'b0;
-        b_stray_q <= 1'b0;
-        r_held_q  <= 1'b0;
-        r_fresh_q <= 1'b0;
-        r_stray_q <= 1'b0;
-      end else begin
-        b_held_q  <= b_take || (b_held_q && !b_leave);
-        b_fresh_q <= b_take;
-        b_stray_q <= b_stray;
-        r_held_q  <= r_take || (r_held_q && !r_leave);
-        r_fresh_q <= r_take;
-        r_stray_q <= r_stray;
-      end
-    end
-
-    // The hold registers load on every edge with the ready high, because the valid comes late
-    // from the port. An edge with the ready high and no response leaves the register empty.
-    always_ff @(posedge mst_clk_i) begin
-      if (mst_req_o.b_ready) b_hold_q <= mst_rsp_i.b;
-      if (mst_req_o.r_ready) r_hold_q <= mst_rsp_i.r;
-    end
+    assign mst_req_o.b_ready = b_ready;
+    assign mst_req_o.r_ready = r_ready;
+    assign b_src_data = {b_stray, b_hold};
+    assign r_src_data = {r_stray, r_hold};
 
     always_ff @(posedge mst_clk_i or negedge mst_rst_ni) begin
       if (!mst_rst_ni) begin

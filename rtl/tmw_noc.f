@@ -37,6 +37,7 @@ rtl/tmw_axi_upsize.sv
 rtl/tmw_axi_downsize.sv
 rtl/tmw_cdc_side_down.sv
 rtl/tmw_open_ids.sv
+rtl/tmw_cdc_rsp_hold.sv
 rtl/tmw_axi_cdc.sv
 rtl/tmw_secded_pkg.sv
 rtl/tmw_secded_enc.sv

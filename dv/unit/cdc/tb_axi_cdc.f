@@ -12,6 +12,7 @@ rtl/tmw_axi_burst_split.sv
 rtl/tmw_axi_downsize.sv
 rtl/tmw_cdc_side_down.sv
 rtl/tmw_open_ids.sv
+rtl/tmw_cdc_rsp_hold.sv
 rtl/tmw_axi_cdc.sv
 dv/unit/width/tb_axi_util_pkg.sv
 dv/unit/cdc/tb_cdc_master.sv

@@ -10,6 +10,7 @@ rtl/tmw_id_queue.sv
 rtl/tmw_skid_buffer.sv
 rtl/tmw_cdc_side_down.sv
 rtl/tmw_open_ids.sv
+rtl/tmw_cdc_rsp_hold.sv
 rtl/tmw_axi_cdc.sv
 rtl/tmw_axi_burst_split.sv
 rtl/tmw_axi_upsize.sv
