@@ -650,38 +650,45 @@ corner.
 Tile synthesis
 ~~~~~~~~~~~~~~
 
-``make synth TOP=tmw_tile``, with ``SYNTH_PARAMS="Tile=4"`` and
-``"Tile=12"`` for the other two, gave the figures below. Tile 0 has 64-bit
-initiator and target ports, tile 4 a 128-bit initiator and a 256-bit target
-port, and tile 12 a 256-bit initiator and a 64-bit target port. The figures
-of tile 0 come from ``make gate-netlists`` (85 s) and the synthesis step of
-the tile layout, which agree.
+``make synth TOP=tmw_tile SYNTH_PARAMS="Tile=N" SYNTH_THREADS=2`` on commit
+``fbd7756`` gave the figures below. Tile 0 has 64-bit initiator and target
+ports, tile 2 a 64-bit initiator and a 128-bit target port, tile 12 a 256-bit
+initiator and a 64-bit target port, and tile 13 a 256-bit initiator and a
+128-bit target port.
 
-=====================================  ============  ============  ============
-Figure                                 tile 0        tile 4        tile 12
-=====================================  ============  ============  ============
-cells, of them 11 macros               257,729       242,074       273,416
-registers                              49,624        46,600        53,850
-cell area, of it 3,027.1 in macros     40,871.6      38,709.2      43,372.5
-worst slack, ``clk`` (SS)              +104.6        +103.4        +190.9
-worst slack, ``ep_clk`` (SS)           +104.6        +110.9        +133.3
-total negative slack                   0             0             0
-slack by the layout estimate           24            17            6
-=====================================  ============  ============  ============
+=====================================  ============  ============  ============  ============
+Figure                                 tile 0        tile 2        tile 12       tile 13
+=====================================  ============  ============  ============  ============
+cells, of them 11 macros               256,808       235,671       271,790       254,851
+registers                              49,786        44,764        54,011        48,978
+cell area                              40,964.6      37,747.5      43,265.2      40,306.3
+worst slack, ``clk`` (SS)              +107.7        +122.7        +92.4         +159.6
+worst slack, ``ep_clk`` (SS)           +158.6        +185.3        +135.7        +203.2
+total negative slack                   0             0             0             0
+slack by the layout estimate           18            11            9             13
+=====================================  ============  ============  ============  ============
 
-Every clock meets. The worst ``clk`` paths run from the write head of the
-reorder release (``u_ini_ni.u_reorder.u_release.wr_head_q``) into the span
-gate of a destination (``u_ini_ni.u_dest.span_ok_q``, tile 0), from the open
-state of a destination (``u_ini_ni.u_dest.open_q``) into the injector's
-output register (``u_ini_ni.u_inject.out_q``, tile 4), and inside the slot
-table (tile 12). The worst ``ep_clk`` paths of tiles 0 and 4 run from the
-initiator port (AWVALID, ``ini64_req_i[147]``, in tile 0 and BREADY,
-``ini128_req_i[72]``, in tile 4, after the input budget of the port) into
-the write counts of the initiator crossing, and that of tile 12 from the R
-slice of the target downsizer into its ``r_final_q``. The layout estimate
-of tile 12 (6 ps) names the path from the initiator downsizer's R slice
-(``g_ini_down.u_downsize.u_r_slice.main_data_q[132]``) to ``ini256_rsp_o[240]``,
-which has no output slice. Tiles 4 and 12 were not laid out.
+Every clock meets. The worst ``ep_clk`` paths lie in the converters: from the
+R slice of the target downsizer into ``r_final_q`` (tile 0) and
+``r_buffer_q`` (tile 12), from the R slice of the initiator upsizer into its
+read queue (tile 2), and from the R slice of the initiator downsizer to
+``ini256_rsp_o[104]``, which has no output slice (tile 13). The worst ``clk``
+paths lie in the slot table and the injector of the initiator NI (tiles 0, 2
+and 13) and in the issue stage of the target NI (tile 12).
+
+A tile inside the top is timed with heavier nets than alone. Synthesis
+estimates the wire of every net from the cell area of the whole design, 885,562
+for the top against about 41,000 for a tile, while it builds each kept tile
+from the estimate of its own. A path through nets of many sinks loses most.
+The worst ``ep_clk_0`` path of the top (4x4 top synthesis) runs from BREADY
+(``ini64_req_i[72]``) into ``write_count_q`` of the initiator crossing through
+nets of 17 to 20 sinks that carry 18 to 27 fF each, and misses by 41.5 ps,
+where a net of 21 sinks on the worst path of tile 0 alone carries 18.2 fF.
+That tile met by +104.6 ps alone on the same RTL. We therefore keep the paths
+of the crossing and the port slices that start at a port or at a FIFO read
+pointer off nets of many sinks and off adders, so that they keep several
+hundred ps alone (Clock and width conversion note, Initiator flavour, Target
+flavour and Target port slices).
 
 NI synthesis
 ~~~~~~~~~~~~
@@ -785,10 +792,14 @@ Clock          Slack (ps)   Worst path
 The total negative slack is -111.9 ns. Commit ``a196284`` forms the error
 manager's sums with and without a write, so the address decode only
 selects between them. ``make synth TOP=tmw_regs`` went from +75.5 ps to
-+154.4 ps with it, and the top was not run again. The endpoint misses lie
-in tiles whose configuration was not synthesized alone (tiles 2, 3, 7 and
-8) and in tile 0, which meets alone, so the border estimates of this mode
-differ from the port budgets of a lone tile.
++154.4 ps with it. The endpoint misses lie in tiles whose configuration was
+not synthesized alone at the time (tiles 2, 3, 7 and 8) and in tile 0, which
+meets alone. The top times every net with a wire estimated from its whole
+area, which is why a lone tile that meets is not enough (Tile synthesis).
+Commit ``fdc529f`` takes the misses of tiles 0 and 2 and the thin paths of
+tiles 12 and 13 in the crossing and the port slices off their nets of many
+sinks. The top was not run again on it, and the upsizer read queues of
+tiles 3, 7 and 8 are unchanged.
 
 Not run
 -------
@@ -801,5 +812,5 @@ Not run
   netlists of the three layouts were checked.
 * Gate-level simulation with delays from the layout, of the tile netlists
   of tiles 1 to 15, and of the full 4x4 top as one netlist.
-* Synthesis of the full 4x4 top, which ran out of memory (4x4 top
-  synthesis), and of the tiles other than 0, 4 and 12.
+* Synthesis of the full 4x4 top after commit ``fdc529f``, and of the tiles
+  other than 0, 2, 12 and 13 on the current RTL.

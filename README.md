@@ -80,8 +80,10 @@ Every figure below was printed by the named make target on this repository. A co
 | 4x4 mesh of routers, synthesis worst slack, release constraints | +91.0 ps at 2604 ps (the netlist of `make gate`, commit e0374dd) | no negative slack | `make synth TOP=tmw_mesh` |
 | initiator NI with macros, synthesis worst slack, release constraints | +168.5 ps at 2604 ps (commit e0374dd) | no negative slack | `make synth TOP=tmw_ini_ni` |
 | target NI with macros, synthesis worst slack, release constraints | +162.6 ps at 2604 ps (commit e0374dd) | no negative slack | `make synth TOP=tmw_tgt_ni` |
-| tile 0 (64-bit initiator and target), synthesis worst slack, fabric / endpoint clock, release constraints | +104.6 ps / +104.6 ps (commit e0374dd) | no negative slack | `make synth TOP=tmw_tile` |
-| tile 12 (256-bit initiator, 64-bit target), synthesis worst slack, fabric / endpoint clock, release constraints | +190.9 ps / +133.3 ps (commit e0374dd) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"` |
+| tile 0 (64-bit initiator and target), synthesis worst slack, fabric / endpoint clock, release constraints | +107.7 ps / +158.6 ps (commit fbd7756) | no negative slack | `make synth TOP=tmw_tile` |
+| tile 2 (64-bit initiator, 128-bit target), synthesis worst slack, fabric / endpoint clock, release constraints | +122.7 ps / +185.3 ps (commit fbd7756) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=2"` |
+| tile 12 (256-bit initiator, 64-bit target), synthesis worst slack, fabric / endpoint clock, release constraints | +92.4 ps / +135.7 ps (commit fbd7756) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"` |
+| tile 13 (256-bit initiator, 128-bit target), synthesis worst slack, fabric / endpoint clock, release constraints | +159.6 ps / +203.2 ps (commit fbd7756) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=13"` |
 | tile 4 (128-bit initiator, 256-bit target), synthesis worst slack, fabric / endpoint clock, release constraints | +103.4 ps / +110.9 ps (commit e0374dd) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=4"` |
 | full 4x4 top, synthesis worst slack, fabric clock / worst endpoint clock, release constraints | missed: -196.2 ps / -123.6 ps, total negative slack -111.9 ns, endpoint clocks of tiles 0, 2, 3, 7 and 8 at -41.5, -40.1, -123.6, -16.2 and -81.1 ps, the other eleven met (commit dfa8799, with tiles and routers built apart, so paths across their borders are not timed; 2,653 s). Built flat, the run was killed for memory twice | no negative slack | `SYNTH_KEEP="tmw_tile tmw_router" make synth TOP=tmw_noc` |
 | router layout, setup slack WC / BC | +169.8 ps / +834.3 ps (commit 19d2807, whose router RTL is that of e0374dd) | no negative slack | `make pnr PNR_TOPS=tmw_router` |
@@ -123,7 +125,7 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - The credit hold of the testbench works only where the held hop is never early, so every hold is now on an eastbound bundle. The eastbound form of `top_resp_skip` kills mutant m36, which turns the response skip off, but only through the target unreachable count. The copy that is not skipped leaves after the restore and ends the read OKAY without a resend.
 - `read-stream-four-cycles` (`top_read_stream_rt130` and `ini_throughput`, expected failures): the requirement of one 64-byte read every four cycles, with 32 reads over a round trip of about 130 fabric cycles, is missed. The best measured figure is one read every 5.0000 cycles from tile 5 to tile 6, where a lone read takes 133 fabric cycles (`make test TESTS=top_read_stream_rt130`, commit e0374dd), and `ini_throughput` measures one every 5.000 cycles. The local output of a router carries the requests to its target NI and the responses to its initiator NI at one flit a cycle, and a 64-byte read response is five flits, so one tile's stream cannot pass one read every five cycles (DR-14). `top_read_stream_rt130_five` holds the stream to that limit and passes. Apart from the local output, a slot of the initiator NI lives about 130 cycles at that round trip (Initiator NI note, Slot life of a read), so the 32 slots alone would allow one read about every 4.06 cycles, short of four. This is worked out, not measured. A round trip made long by hops and load in the mesh is not measured.
 - The reorder release still picks the lowest ID by a chain, and its paths were the worst of the fabric clock in the tile builds of commit a263744.
-- The full 4x4 top misses timing. Built flat, `make synth TOP=tmw_noc` was killed by the kernel for memory twice on commit e0374dd, after 678 s at 16.6 GB beside other jobs and after 346 s at 24.0 GB, the whole machine. With every tile and router built apart (`SYNTH_KEEP="tmw_tile tmw_router" make synth TOP=tmw_noc`, commit dfa8799, about 10 GB) it gave -196.2 ps on the fabric clock, from the APB address register through the error manager's write decode and 32-bit adder into `UNCORR_TOTAL`, and misses on the endpoint clocks of tiles 0, 2, 3, 7 and 8 (-41.5, -40.1, -123.6, -16.2 and -81.1 ps, in the initiator crossing's write count, the W slice of a 128-bit target, and the read queues of the initiator and target upsizers), with a total negative slack of -111.9 ns. Commit a196284 takes the write decode off the error manager's adders (the register block alone went from +75.5 to +154.4 ps, `make synth TOP=tmw_regs`), and the top was not run again. Tiles 0, 4 and 12 meet alone (`make synth TOP=tmw_tile`), so the endpoint misses come from the tiles that were not synthesized alone and from the estimates at the kept borders, which differ from the port budgets of a lone tile. In this mode the synthesis gives no slack for paths across the kept borders, and the reset false path of each tile's `ep_rst_ni` finds no cell, so the report fails on that constraint line as it must.
+- The full 4x4 top misses timing. Built flat, `make synth TOP=tmw_noc` was killed by the kernel for memory twice on commit e0374dd, after 678 s at 16.6 GB beside other jobs and after 346 s at 24.0 GB, the whole machine. With every tile and router built apart (`SYNTH_KEEP="tmw_tile tmw_router" make synth TOP=tmw_noc`, commit dfa8799, about 10 GB) it gave -196.2 ps on the fabric clock, from the APB address register through the error manager's write decode and 32-bit adder into `UNCORR_TOTAL`, and misses on the endpoint clocks of tiles 0, 2, 3, 7 and 8 (-41.5, -40.1, -123.6, -16.2 and -81.1 ps, in the initiator crossing's write count, the W slice of a 128-bit target, and the read queues of the initiator and target upsizers), with a total negative slack of -111.9 ns. Commit a196284 takes the write decode off the error manager's adders (the register block alone went from +75.5 to +154.4 ps, `make synth TOP=tmw_regs`), and the top was not run again. Tile 0 met alone on that RTL (`make synth TOP=tmw_tile`). Inside the top every net is timed with a wire estimated from the area of the whole top, so paths through nets of many sinks lose up to a few hundred ps against a lone tile (Physical design note, Tile synthesis). Commit fdc529f takes the crossing and port slice paths of tiles 0 and 2 off such nets, and the top was not run again on it; the upsizer read queues of tiles 3, 7 and 8 are unchanged. In this mode the synthesis gives no slack for paths across the kept borders, and the reset false path of each tile's `ep_rst_ni` finds no cell, so the report fails on that constraint line as it must.
 - Coverage: `make coverage` has not finished as one run, after two attempts. At commit f1f5515 its whole-fabric build stopped at the 3,600 s limit of that commit after a verilation of 2,713 s on the loaded machine, so the whole-fabric images now build side by side beside the unit images, with a limit of 7,200 s. At commit 9d8871c the run built both whole-fabric images (2,753 s and 2,709 s) and ran the unit tests, but its runner was stopped after the builds, so the eighteen whole-fabric tests of the selection were run by hand on its images and `make coverage-check` merged the data (Coverage note, The run of the merged commit). All eighteen pass on Verilator, `top_reset_first`, `top_restore` and the two confirmation cap tests among them, all 23 cover points are hit, and every unit meets 90% of its lines and branches merged. A complete run takes about 45 minutes of whole-fabric build, the unit part beside it and about 25 minutes of whole-fabric tests on three jobs, and we have not made one. Verilation takes about two thirds of the whole-fabric build and produces 489 MB of C++. The SECDED units took 55% of the whole-fabric run time, because they searched their codeword positions in every evaluation. They now read them from a table set at elaboration (commit 8650ce3), which ran the router tests 9 to 18 times faster on a copy, and router synthesis of five tiles and of the mesh gave the same figures. No coverage run was made with it. Four `return` arms of `tmw_ini_inject` and `tmw_input_unit` are taken but not counted by Verilator, and `tmw_reorder` line 246 needs a packet that is neither a single flit nor holds a data flit, which the interface rules exclude. A test that stops on an error writes no coverage data. `tb_route_early` and 77 whole-fabric tests are left out of the run.
 - The fault sweep under traffic (`make sweep`, outside CI) ran all 240 maps in one run on commit fe905c5, before this release's router, protocol and converter changes. On this release's RTL every second line was run (maps 0, 1, 4, 5 and so on to 236, 237; commits 65a0f96 and af4ee54, before the port slice, slot table and ID queue changes), and only map 176 fails (above), which stopped its line, so map 177 did not run. The long random seeds 2 and 3 last ran on commit 65a0f96.
 - The scoreboard now judges a transaction over every fault map it lived under, but it has no notion of time within them, apart from the hold limit of tests that overload a target, so it allows SLVERR more often than the fabric can give it, and it treats a copy rerouted in flight as if it followed its first route. Only `top_resend_cut` produces a response that needs this judgement. It does not model a failed exclusive write that the 256-bit initiator downsizer cuts, so `top_excl_reset` keeps those writes out of the scoreboard and checks them itself.
