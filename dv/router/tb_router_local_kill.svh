@@ -1,21 +1,24 @@
   // TILE SIDE OF THE LOCAL PORT ACROSS A KILL
-  // The tile counts one credit a flit on every VC. Under TileExact it keeps counting while the
-  // router is dead (Router note, Dead ports). Under TileRestart it holds six while local_dead_o
-  // is high and ignores the credits of that time, as the NI notes have it.
-  typedef enum int {TileExact, TileRestart} tile_rule_e;
+  // The tile counts one credit a flit on every VC and keeps counting while the router is dead.
+  // At the kill it gives up the place of the tail that closes its open packet (observe). Under
+  // TileLate it sees local_dead_o one cycle late, as the NIs do behind their offer register, so
+  // it offers a flit in the first dead cycle and sends nothing in the cycle of the revival. The
+  // router refuses that flit, and the tile gets its credit back at once.
+  typedef enum int {TileExact, TileLate} tile_rule_e;
 
   tile_rule_e      tile_rule = TileExact;
   bit              offer_while_dead = 1'b0;  // the tile offers flits while local_dead_o is high
   bit              hold_across = 1'b0;  // local output flits stay in the tile across the revival
   bit              tile_dead = 1'b0;
-  int              kill_cycle;
-  int              revive_cycle;
+  int              kill_cycle = -1;
+  int              revive_cycle = -1;
   int              hold_until = 0;  // no local output credit goes back before this cycle
   int              tile_taken[NumVcs];  // flits the router took
   int              tile_credits[NumVcs];  // credit pulses of the router
-  int              tile_ignored[NumVcs];  // credits a restarting tile dropped while dead
   int              tile_excess[NumVcs];  // credits that would have taken the count above six
   int              tile_refused[NumVcs];  // flits offered while dead
+  int              tails_made[NumVcs];  // tails the router made for cut packets of the tile
+  flit_bus_t       late_offer;  // flit a late tile has on offer when the router dies
   int              flits_left[NumVcs];  // seen at an output
   int              flits_drained[NumVcs];  // credit with no flit out, met by a drained event
   bit [NumVcs-1:0] credit_before;  // credit pulses of the previous cycle
@@ -24,12 +27,14 @@
   bit              seen_made_tail[int];
   int              revivals = 0;
   int              revivals_buffered = 0;  // revivals with tile flits still in the router
-  int              revivals_open_full = 0;  // of these, with a full VC ending in an open packet
+  int              kills_open_full = 0;  // kills with a full local VC ending in an open packet
   int              revivals_holding = 0;  // revivals with local output flits still in the tile
   int              kills_full = 0;  // kills with a local input VC full or nearly so
+  int              kills_open = 0;  // kills that cut a packet of the tile
   int              last_open[NumVcs];  // id of the local packet whose tail the tile has not sent, or -1
 
   localparam int LocalVcs[3] = '{0, 2, 3};  // VcReq0 of the initiator NI, VcRsp0 and VcRsp1 of the target NI
+  localparam int HoldMost = VcDepth - 1;  // local output flits a holding tile keeps while the router is dead
 
   // TILE MODEL, EVERY CYCLE
   function automatic flit_bus_t offer_dead();
@@ -53,10 +58,7 @@
 
     // Credits of the local input
     for (int v = 0; v < NumVcs; v++) begin
-      if (tile_rule == TileRestart && local_dead) begin
-        tile_ignored[v] += local_credit_due[v];
-        send_credit[Local][v] = VcDepth;
-      end else if (send_credit[Local][v] + local_credit_due[v] > VcDepth) begin
+      if (send_credit[Local][v] + local_credit_due[v] > int'(VcDepth)) begin
         fail($sformatf("credit beyond the depth on local VC %0d: the tile holds %0d, %0d more arrive (revival at cycle %0d)",
                        v, send_credit[Local][v], local_credit_due[v], revive_cycle));
         tile_excess[v] += send_credit[Local][v] + local_credit_due[v] - VcDepth;
@@ -68,8 +70,13 @@
     end
 
     // Flit of the local input
-    if (local_dead) begin
+    if (tile_rule == TileLate && local_dead && cycle == kill_cycle) begin
+      local_in = late_offer;
+      if (late_offer.ctrl.valid) tile_refused[late_offer.ctrl.vc]++;
+    end else if (local_dead) begin
       local_in = offer_while_dead ? offer_dead() : '0;
+    end else if (tile_rule == TileLate && cycle == revive_cycle) begin
+      local_in = '0;
     end else begin
       bus = next_flit(Local, p, index);
       if (p != null) begin
@@ -84,12 +91,17 @@
       end
       local_in = bus;
     end
+    if (tile_rule == TileLate) late_offer = next_offer();
 
-    // Credits of the local output, several VCs in one cycle
+    // Credits of the local output, several VCs in one cycle. While the router is dead a holding
+    // tile frees its VCs down to HoldMost flits. The router grants nothing to its local output
+    // without a credit, also while it is dead, so with every credit held the link ports could
+    // not empty for the restore.
     local_out_credit = '0;
-    if (cycle < hold_until) return;
     for (int v = 0; v < NumVcs; v++) begin
-      if (local_ret_due[v].size() > 0 && local_ret_due[v][0] <= cycle) begin
+      if (local_ret_due[v].size() > 0
+          && (local_ret_due[v][0] <= cycle && cycle >= hold_until
+              || hold_across && tile_dead && local_ret_due[v].size() > HoldMost)) begin
         void'(local_ret_due[v].pop_front());
         local_out_credit[v] = 1'b1;
         recv_occ[Local][v]--;
@@ -97,8 +109,18 @@
     end
   endfunction
 
+  // Next flit of the tile, as it would be offered in the following cycle
+  function automatic flit_bus_t next_offer();
+    int v = pick_vc(Local);
+    packet p;
+    if (v < 0) return '0;
+    p = pkts[send_q[Local][v][0]];
+    return p.flits[p.sent];
+  endfunction
+
   // A credit pulse in cycle c marks a grant in c - 1, so its flit shows on an output in c + 1,
-  // or a drained event does. A tail that the router made returns no credit.
+  // or a drained event does. A tail that the router made for a cut packet of the tile returns
+  // its credit like the tile's own flits.
   function automatic void local_kill_observe();
     int seen_now[NumVcs];
     int tails_now[NumVcs];
@@ -125,40 +147,20 @@
     end
     for (int q = 0; q < NumPorts; q++) drained_now += int'(events.drained[q]);
     for (int v = 0; v < NumVcs; v++) begin
+      seen_now[v] += tails_now[v];
       flits_left[v] += seen_now[v];
       if (seen_now[v] > 1) fail($sformatf("%0d flits of local VC %0d out in one cycle", seen_now[v], v));
       if (seen_now[v] > 0 && !credit_before[v]) begin
         fail($sformatf("a flit of local VC %0d is out with no credit in the cycle before", v));
       end
       if (credit_before[v] && seen_now[v] == 0) begin
-        if (tails_now[v] > 0) begin
-          fail($sformatf("the tail made for a cut packet of local VC %0d returned a credit", v));
-        end else begin
-          unmatched++;
-          flits_drained[v]++;
-        end
+        unmatched++;
+        flits_drained[v]++;
       end
     end
     if (unmatched > drained_now) begin
       fail($sformatf("%0d local credits in the cycle before with no flit out, %0d drained events", unmatched,
                      drained_now));
-    end
-
-    // A tail made while the router was dead holds a slot that the tile counts as free, so it
-    // must have left by the revival: granted in the cycle before at the latest, out or drained
-    // one cycle after the revival at the latest. Drained events that no local credit explains
-    // come from such tails once the link ports have emptied for the restore.
-    if (revivals > 0 && !tile_dead && cycle >= revive_cycle + 2) begin
-      for (int v = 0; v < NumVcs; v++) begin
-        if (tails_now[v] > 0) begin
-          fail($sformatf("the tail made for a cut packet of local VC %0d left by an output only now, so it held a slot after the revival in cycle %0d",
-                         v, revive_cycle));
-        end
-      end
-      if (drained_now > unmatched) begin
-        fail($sformatf("%0d flits drained with no local credit, so a tail made for a cut local packet held a slot after the revival in cycle %0d",
-                       drained_now - unmatched, revive_cycle));
-      end
     end
     for (int v = 0; v < NumVcs; v++) begin
       credit_before[v] = local_in_credit[v];
@@ -167,24 +169,33 @@
 
     // Kill and revival
     if (local_dead && !tile_dead) begin
+      bit full = 1'b0;
+      bit open_full = 1'b0;
+      bit open = 1'b0;
       tile_dead = 1'b1;
       kill_cycle = cycle;
-      $display("cycle %0d: router dead, local input VC 0: %0d in, VC 2: %0d in, VC 3: %0d in", cycle,
-               tile_taken[0] - flits_left[0] - flits_drained[0], tile_taken[2] - flits_left[2] - flits_drained[2],
-               tile_taken[3] - flits_left[3] - flits_drained[3]);
+      $display("cycle %0d: router dead, local input VC 0: %0d in, VC 2: %0d in, VC 3: %0d in, open packets %0d %0d %0d",
+               cycle, local_buffered(0), local_buffered(2), local_buffered(3), last_open[0] >= 0,
+               last_open[2] >= 0, last_open[3] >= 0);
       foreach (LocalVcs[k]) begin
-        if (tile_taken[LocalVcs[k]] - flits_left[LocalVcs[k]] - flits_drained[LocalVcs[k]] >= VcDepth - 1) begin
-          kills_full++;
-          break;
-        end
+        if (local_buffered(LocalVcs[k]) >= VcDepth - 1) full = 1'b1;
+        if (local_buffered(LocalVcs[k]) == VcDepth && last_open[LocalVcs[k]] >= 0) open_full = 1'b1;
       end
+      // Every open packet of the tile gets one tail, which takes a place of its own
+      for (int v = 0; v < NumVcs; v++) begin
+        if (last_open[v] < 0) continue;
+        open = 1'b1;
+        tails_made[v]++;
+        last_open[v] = -1;
+      end
+      kills_full += full;
+      kills_open_full += open_full;
+      kills_open += open;
       foreach (pkts[id]) if (pkts[id].sent > 0 && !pkts[id].done) pkts[id].may_drain = 1'b1;
     end
     if (!local_dead && tile_dead) begin
       tile_dead = 1'b0;
       revive_cycle = cycle;
-      dead_local_seen = 1'b0;
-      router_killed = 1'b0;
       // The NI closes and drops a packet cut at the local output
       for (int v = 0; v < NumVcs; v++) open_id[Local][v] = -1;
       // Nothing is taken in this cycle yet, and the credits of the cycle before are matched
@@ -192,13 +203,19 @@
     end
   endfunction
 
-  // The tile's count must equal the free places of each local input VC: six less the flits the
-  // router took and neither sent out nor discarded
+  // Flits of the tile and tails made for it that a local input VC holds
+  function automatic int local_buffered(int v);
+    return tile_taken[v] + tails_made[v] - flits_left[v] - flits_drained[v];
+  endfunction
+
+  // The tile's count must equal the free places of each local input VC: six less the flits and
+  // tails the router took and neither sent out nor discarded. A tail in a full VC takes the
+  // spare entry, and the tile then owes that place (a count of -1).
   function automatic void check_local_credits(string when);
     int buffered;
     for (int v = 0; v < NumVcs; v++) begin
-      buffered = tile_taken[v] - flits_left[v] - flits_drained[v];
-      if (buffered < 0 || buffered > VcDepth) fail($sformatf("%0d flits of local VC %0d in the router %s", buffered, v, when));
+      buffered = local_buffered(v);
+      if (buffered < 0 || buffered > VcDepth + 1) fail($sformatf("%0d flits of local VC %0d in the router %s", buffered, v, when));
       if (send_credit[Local][v] != VcDepth - buffered) begin
         fail($sformatf("%s: the tile holds %0d credits of local VC %0d with %0d flits still in the router, expected %0d",
                        when, send_credit[Local][v], v, buffered, VcDepth - buffered));
@@ -209,19 +226,16 @@
   function automatic void revival_check();
     int    buffered;
     int    any = 0;
-    int    full_open = 0;
     int    held = 0;
     string text = "";
     revivals++;
     for (int v = 0; v < NumVcs; v++) begin
-      buffered = tile_taken[v] - flits_left[v] - flits_drained[v];
+      buffered = local_buffered(v);
       any += buffered;
-      if (buffered == VcDepth && last_open[v] >= 0) full_open++;
       held += recv_occ[Local][v];
       text = {text, $sformatf(" VC %0d: %0d in, %0d credits;", v, buffered, send_credit[Local][v])};
     end
     if (any > 0) revivals_buffered++;
-    if (full_open > 0) revivals_open_full++;
     if (held > 0) revivals_holding++;
     $display("cycle %0d: revival %0d, killed at %0d, local input%s %0d local output flits held by the tile", cycle,
              revivals, kill_cycle, text, held);
@@ -288,6 +302,7 @@
     foreach (LocalVcs[k]) if (send_q[Local][LocalVcs[k]].size() < 4) queue_local(LocalVcs[k], hold_across ? 2 : 6);
     wait_cycles(kill_cycles - 1);
     ctrl.kill_router = 1'b0;
+    router_killed = 1'b0;
     wait_cycles(start_delay);
     // Without a hold the tile has freed its local output before the revival
     while (!hold_across && local_returns_due() > 0 && waited < 200) begin
@@ -322,7 +337,7 @@
     int id;
 
     case (name)
-      "local_kill_restart": tile_rule = TileRestart;
+      "local_kill_late":    tile_rule = TileLate;
       "local_kill_offer":   offer_while_dead = 1'b1;
       "local_kill_hold":    hold_across = 1'b1;
       default:              tile_rule = TileExact;
@@ -404,16 +419,16 @@
     check_local_credits("at the end");
     close_books();
 
-    $display("local kill: %0d revivals, %0d kills with a local VC full or nearly, %0d revivals with tile flits still in the router, %0d of them with a full VC ending in an open packet, %0d with local output flits held by the tile",
-             revivals, kills_full, revivals_buffered, revivals_open_full, revivals_holding);
+    $display("local kill: %0d revivals, %0d kills with a local VC full or nearly, %0d kills that cut a packet of the tile, %0d of them in a full VC, %0d revivals with tile flits still in the router, %0d with local output flits held by the tile",
+             revivals, kills_full, kills_open, kills_open_full, revivals_buffered, revivals_holding);
     for (int v = 0; v < NumVcs; v++) begin
-      $display("local VC %0d: %0d flits taken, %0d out, %0d drained, %0d credits, %0d ignored while dead, %0d beyond six, %0d offered while dead",
-               v, tile_taken[v], flits_left[v], flits_drained[v], tile_credits[v], tile_ignored[v], tile_excess[v],
+      $display("local VC %0d: %0d flits taken, %0d tails made, %0d out, %0d drained, %0d credits, %0d beyond six, %0d offered while dead",
+               v, tile_taken[v], tails_made[v], flits_left[v], flits_drained[v], tile_credits[v], tile_excess[v],
                tile_refused[v]);
     end
     if (revivals != rounds) fail($sformatf("%0d revivals in %0d rounds", revivals, rounds));
     if (!hold_across && kills_full < 3) fail($sformatf("only %0d kills found a local VC full", kills_full));
-    if (offer_while_dead && tile_refused[0] + tile_refused[2] + tile_refused[3] == 0) fail("no flit offered while dead");
+    if ((offer_while_dead || tile_rule == TileLate) && tile_refused[0] + tile_refused[2] + tile_refused[3] == 0) fail("no flit offered while dead");
     if (hold_across && revivals_holding == 0) fail("the tile held no local output flit at a revival");
   endtask
 
@@ -482,12 +497,13 @@
     end
     foreach (pkts[id]) if (pkts[id].may_drain && !pkts[id].done) pkts[id].settled = 1'b1;
     for (int v = 0; v < NumVcs; v++) begin
-      if (tile_credits[v] != tile_taken[v]) begin
-        fail($sformatf("local VC %0d: %0d flits taken, %0d credits returned", v, tile_taken[v], tile_credits[v]));
+      if (tile_credits[v] != tile_taken[v] + tails_made[v]) begin
+        fail($sformatf("local VC %0d: %0d flits taken, %0d tails made, %0d credits returned", v, tile_taken[v],
+                       tails_made[v], tile_credits[v]));
       end
-      if (flits_left[v] + flits_drained[v] != tile_taken[v]) begin
-        fail($sformatf("local VC %0d: %0d flits taken, %0d out and %0d drained", v, tile_taken[v], flits_left[v],
-                       flits_drained[v]));
+      if (flits_left[v] + flits_drained[v] != tile_taken[v] + tails_made[v]) begin
+        fail($sformatf("local VC %0d: %0d flits taken, %0d tails made, %0d out and %0d drained", v, tile_taken[v],
+                       tails_made[v], flits_left[v], flits_drained[v]));
       end
     end
   endfunction

@@ -826,7 +826,7 @@
       "corrected_storm":  test_corrected_storm();
       "age":              test_age();
       "early":            test_early();
-      "local_kill_exact", "local_kill_restart", "local_kill_offer", "local_kill_hold":
+      "local_kill_exact", "local_kill_late", "local_kill_offer", "local_kill_hold":
                           test_local_kill(name);
       default:            fail($sformatf("unknown test %s", name));
     endcase
