@@ -1,12 +1,18 @@
 // LOCAL PORT
-// Flits of each tile that its router's local input VCs hold, counted at the mesh ports from the
-// Router note (Local port): a flit is taken while the router is not dead, and every credit
-// pulse frees one place. A count above the depth is a flit sent into a full VC, and a count
-// below zero a credit for no flit.
+// Places of each router's local input VCs taken by its tile, counted at the mesh ports from the
+// Router note (Local port). A flit is taken while the router is not dead, and every credit
+// pulse frees one place. A kill closes every packet of the tile that is open in a VC with a tail
+// of the router, which takes a place of its own and returns a credit like a flit. The tile owes
+// that place when the VC was full, and keeps the next credit. A count above the depth plus the
+// place owed is a flit sent into a full VC, and a count below zero a credit for no flit.
 localparam int LocalKillDepth = 6;  // credits of each local input VC at reset
 
 bit     local_watch = 1'b0;
 int     local_held[NumTiles][NumVcs];
+bit     local_open[NumTiles][NumVcs];   // the last flit taken left a packet open
+int     local_owed[NumTiles][NumVcs];   // place given up for a tail in a full VC
+int     local_tails[NumTiles][NumVcs];  // tails of the router for cut packets of the tile
+bit     local_was_dead[NumTiles];
 int     local_port_errors = 0;
 int     local_victim = -1;
 longint local_kill_seen = -1;      // first cycle with the kill at the router
@@ -35,15 +41,34 @@ always @(posedge clk) begin
       control = u_dut.u_mesh.local_in_i[t].ctrl;
       dead = u_dut.u_mesh.local_dead_o[t];
       for (int v = 0; v < NumVcs; v++) begin
-        if (u_dut.u_mesh.local_in_credit_o[t][v]) local_held[t][v]--;
+        if (u_dut.u_mesh.local_in_credit_o[t][v]) begin
+          local_held[t][v]--;
+          if (local_owed[t][v] > 0) local_owed[t][v]--;
+        end
       end
-      if (control.valid && !dead) local_held[t][control.vc]++;
+      if (control.valid && !dead) begin
+        local_held[t][control.vc]++;
+        local_open[t][control.vc] = !is_tail(control.ftype);
+      end
+
+      // Tails of the kill
+      if (dead && !local_was_dead[t]) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          if (!local_open[t][v]) continue;
+          local_held[t][v]++;
+          local_tails[t][v]++;
+          if (local_held[t][v] > LocalKillDepth) local_owed[t][v] = local_held[t][v] - LocalKillDepth;
+          local_open[t][v] = 1'b0;
+        end
+      end
+      local_was_dead[t] = dead;
+
       for (int v = 0; v < NumVcs; v++) begin
-        if (local_held[t][v] > LocalKillDepth) begin
-          local_port_error($sformatf("cycle %0d: tile %0d has %0d flits in local input VC %0d of its router, which holds %0d",
-                                     fabric_cycle, t, local_held[t][v], v, LocalKillDepth));
+        if (local_held[t][v] > LocalKillDepth + local_owed[t][v]) begin
+          local_port_error($sformatf("cycle %0d: tile %0d has %0d flits and tails in local input VC %0d of its router, which gives %0d places and %0d owed",
+                                     fabric_cycle, t, local_held[t][v], v, LocalKillDepth, local_owed[t][v]));
         end else if (local_held[t][v] < 0) begin
-          local_port_error($sformatf("cycle %0d: router %0d returned a credit of local input VC %0d with no flit of the tile held",
+          local_port_error($sformatf("cycle %0d: router %0d returned a credit of local input VC %0d with no flit or tail of the tile held",
                                      fabric_cycle, t, v));
           local_held[t][v] = 0;
         end
@@ -265,7 +290,13 @@ task automatic local_kill(int victim, bit critical);
   bound = 2 * (longint'(lifetime[10:0]) + LocalKillLate) + LocalKillMargin;
   corner_site_ports(victim, ports);
   apb_read(RegCntPortDied, died_base);
-  foreach (local_held[t, v]) local_held[t][v] = 0;
+  foreach (local_held[t, v]) begin
+    local_held[t][v] = 0;
+    local_open[t][v] = 1'b0;
+    local_owed[t][v] = 0;
+    local_tails[t][v] = 0;
+  end
+  foreach (local_was_dead[t]) local_was_dead[t] = 1'b0;
   local_victim = victim;
   local_watch = 1'b1;
   $display("local_kill: tile %0d (%0d-bit initiator), neighbour %0d, kill %0d cycles into the stream, critical %0d, bound %0d cycles",
@@ -297,8 +328,8 @@ task automatic local_kill(int victim, bit critical);
            handed, kill_at, open_at_kill, stream.size(), local_kill_seen, kill_at + 11, start_at);
   $display("local_kill: router %0d dead from cycle %0d to %0d, restore pulse %0d, BUSY clear at %0d",
            victim, local_dead_rose, local_dead_fell, local_pulse, fell);
-  $display("local_kill: tile flits in local input VCs 0 to 3 when it died %p, at the revival %p, %0d flits taken in the 20 cycles after",
-           local_held_at_kill, local_held_at_revival, local_sent_after_revival);
+  $display("local_kill: places of local input VCs 0 to 3 taken when it died %p (tails of the router %p), at the revival %p, %0d flits taken in the 20 cycles after",
+           local_held_at_kill, local_tails[victim], local_held_at_revival, local_sent_after_revival);
   foreach (local_trace[i]) $display("local_kill: local port, %s", local_trace[i]);
   if (open_at_kill == 0) test_error("local_kill: the stream had ended before the kill");
   if (local_dead_rose < 0 || local_dead_fell < 0) begin
@@ -362,7 +393,7 @@ task automatic local_kill(int victim, bit critical);
   wait_fabric(50);
   foreach (local_held[t, v]) begin
     if (local_held[t][v] != 0) begin
-      test_error($sformatf("local_kill: at the end tile %0d still has %0d flits without credit in local input VC %0d",
+      test_error($sformatf("local_kill: at the end tile %0d still has %0d flits or tails without credit in local input VC %0d",
                            t, local_held[t][v], v));
     end
   end

@@ -14,12 +14,18 @@ localparam addr_t LocalKillLines = addr_t'(32'h0006_0000);
 
 // LOCAL PORT CREDITS
 // Flits held on each side of the local port of every router, per VC, counted from the flits and
-// credits that cross it. The local input takes a flit only while the router is alive, and the
-// credit of a buffered flit comes back when it leaves, also while the router is dead. The
-// counters of the local output are held full while the router is dead, so that side counts from
-// zero again at each revival. A flit granted to a dead local output is dropped without a credit.
+// credits that cross it. Both sides count through a kill and a revival. The local input takes a
+// flit only while the router is alive, and the credit of a buffered flit comes back when it
+// leaves, also while the router is dead. A kill closes a packet of the tile that is open in a
+// local input VC with a tail of the router, which takes a place and returns a credit like a
+// flit. When the VC was full, the tile owes that place and keeps the next credit. The local
+// output drives no flit while the router is dead, and a flit that it drops never reaches the
+// NIs, which return a credit for every flit that does.
 bit     local_kill_watch = 1'b0;
-int     local_kill_in_held[NumTiles][NumVcs];   // in the router's local input VCs
+int     local_kill_in_held[NumTiles][NumVcs];   // in the router's local input VCs, tails included
+bit     local_kill_in_open[NumTiles][NumVcs];   // the last flit taken left a packet open
+int     local_kill_in_owed[NumTiles][NumVcs];   // place given up for a tail in a full VC
+int     local_kill_tails[NumTiles][NumVcs];     // tails of the router for cut packets of the tile
 int     local_kill_out_held[NumTiles][NumVcs];  // delivered to the NIs, not yet credited
 bit     local_kill_dead[NumTiles];
 longint local_kill_died_at[NumTiles];
@@ -55,7 +61,6 @@ always @(posedge clk) begin
       // Death and revival
       if (dead && !was_dead) begin
         local_kill_died_at[tile] = fabric_cycle;
-        local_kill_in_at_death[tile] = local_kill_in_held[tile];
         local_kill_out_at_death[tile] = local_kill_out_held[tile];
       end
       if (!dead && was_dead) begin
@@ -66,34 +71,54 @@ always @(posedge clk) begin
 
       // Credits
       for (int vc = 0; vc < NumVcs; vc++) begin
-        if (u_dut.u_mesh.local_in_credit_o[tile][vc]) local_kill_in_held[tile][vc]--;
-        if (dead) local_kill_out_held[tile][vc] = 0;
-        else if (u_dut.u_mesh.local_out_credit_i[tile][vc]) local_kill_out_held[tile][vc]--;
+        if (u_dut.u_mesh.local_in_credit_o[tile][vc]) begin
+          local_kill_in_held[tile][vc]--;
+          if (local_kill_in_owed[tile][vc] > 0) local_kill_in_owed[tile][vc]--;
+        end
+        if (u_dut.u_mesh.local_out_credit_i[tile][vc]) local_kill_out_held[tile][vc]--;
       end
 
       // Flits
-      if (into.valid && !dead) local_kill_in_held[tile][into.vc]++;
+      if (into.valid && !dead) begin
+        local_kill_in_held[tile][into.vc]++;
+        local_kill_in_open[tile][into.vc] = !is_tail(into.ftype);
+      end
       // The output register may still hold the flit granted before the kill in the first dead
-      // cycle, as a link output does (Router note, Dead ports).
+      // cycle, as a link output does (Router note, Dead ports). It reaches the NIs and is
+      // credited like any other.
       if (out.valid && out.ftype != FlitConfig) begin
         if (dead && was_dead) begin
           local_kill_credit_error($sformatf("router %0d drives a flit of VC %0d on its local output while killed",
                                             tile, out.vc));
-        end else if (!dead) begin
-          local_kill_out_held[tile][out.vc]++;
         end
+        local_kill_out_held[tile][out.vc]++;
+      end
+
+      // Tails of the kill
+      if (dead && !was_dead) begin
+        for (int vc = 0; vc < NumVcs; vc++) begin
+          if (!local_kill_in_open[tile][vc]) continue;
+          local_kill_in_held[tile][vc]++;
+          local_kill_tails[tile][vc]++;
+          if (local_kill_in_held[tile][vc] > int'(VcDepth)) begin
+            local_kill_in_owed[tile][vc] = local_kill_in_held[tile][vc] - int'(VcDepth);
+          end
+          local_kill_in_open[tile][vc] = 1'b0;
+        end
+        local_kill_in_at_death[tile] = local_kill_in_held[tile];
       end
 
       for (int vc = 0; vc < NumVcs; vc++) begin
         if (local_kill_in_held[tile][vc] > local_kill_fullest[tile][vc]) begin
           local_kill_fullest[tile][vc] = local_kill_in_held[tile][vc];
         end
-        if (local_kill_in_held[tile][vc] > int'(VcDepth)) begin
-          local_kill_credit_error($sformatf("tile %0d has %0d flits in local input VC %0d of its router, which has %0d places",
-                                            tile, local_kill_in_held[tile][vc], vc, VcDepth));
+        if (local_kill_in_held[tile][vc] > int'(VcDepth) + local_kill_in_owed[tile][vc]) begin
+          local_kill_credit_error($sformatf("tile %0d has %0d flits and tails in local input VC %0d of its router, which gives %0d places and %0d owed",
+                                            tile, local_kill_in_held[tile][vc], vc, VcDepth,
+                                            local_kill_in_owed[tile][vc]));
         end
         if (local_kill_in_held[tile][vc] < 0) begin
-          local_kill_credit_error($sformatf("router %0d returned a credit of local input VC %0d for no flit",
+          local_kill_credit_error($sformatf("router %0d returned a credit of local input VC %0d for no flit or tail",
                                             tile, vc));
         end
         if (local_kill_out_held[tile][vc] > int'(VcDepth)) begin
@@ -101,7 +126,7 @@ always @(posedge clk) begin
                                             tile, local_kill_out_held[tile][vc], vc, VcDepth));
         end
         if (local_kill_out_held[tile][vc] < 0) begin
-          local_kill_credit_error($sformatf("the NIs of tile %0d returned a credit of local output VC %0d for no flit sent since the router last revived",
+          local_kill_credit_error($sformatf("the NIs of tile %0d returned a credit of local output VC %0d for no flit",
                                             tile, vc));
         end
         // Keep the counts in range, so that one fault is reported once
@@ -402,9 +427,9 @@ task automatic local_kill_restore(int victim, int kill, longint handed, int deat
            what, handed, killed, killed - handed, delay, start);
   corner_wait_busy(what, start, fell, stuck);
   sb.restore_allow = 1'b0;
-  $display("%s: local port dead from cycle %0d, input held %s (at most %s so far), the NIs held %s uncredited",
+  $display("%s: local port dead from cycle %0d, input held %s with tails (tails so far %s, at most %s held), the NIs held %s uncredited",
            what, local_kill_died_at[victim], local_kill_vcs(local_kill_in_at_death[victim]),
-           local_kill_vcs(local_kill_fullest[victim]),
+           local_kill_vcs(local_kill_tails[victim]), local_kill_vcs(local_kill_fullest[victim]),
            local_kill_vcs(local_kill_out_at_death[victim]));
   if (local_kill_revived_at[victim] > local_kill_died_at[victim]) begin
     $display("%s: local port alive again at cycle %0d with %s in the local input", what,
