@@ -162,16 +162,21 @@ Test                      What it checks
                           full and leaves the links idle, so the restore
                           follows at once. The tile keeps counting its
                           credits across the kill.
-``local_kill_restart``    The same with a tile that holds its counts at six
-                          while ``local_dead_o`` is high and ignores the
-                          credits of that time.
+``local_kill_late``       As ``local_kill_exact``, with a tile that sees
+                          ``local_dead_o`` one cycle late, as the NIs do
+                          behind their offer register. It offers a flit in
+                          the first dead cycle, gets that credit back and
+                          sends nothing in the cycle of the revival.
 ``local_kill_offer``      As ``local_kill_exact``, with the tile offering
                           flits while ``local_dead_o`` is high.
 ``local_kill_hold``       The tile keeps the flits of its local output VCs
                           from before the kill until 20 to 60 cycles after
                           the revival, and the links send bursts toward it
-                          once the router is back. The local input is empty
-                          at every kill.
+                          once the router is back. While the router is dead
+                          it frees each VC down to five flits, as the
+                          initiator NI's staging buffer does, because the
+                          local output needs a credit for every grant then
+                          too. The local input is empty at every kill.
 ========================  ===================================================
 
 Every fatal fault must kill the port within three cycles with the right
@@ -185,22 +190,22 @@ In the ``local_kill`` tests the testbench also plays the register block. It
 clears the kill, writes ``START`` 1 to 4 cycles later and gives the restore
 pulse once every link port shows its VCs empty. The tile takes a flit as
 sent in every cycle in which ``local_dead_o`` is low and it holds a credit
-of that VC. A credit pulse in cycle c stands for a grant in cycle c - 1, so
-the flit must leave by an output in cycle c + 1, or a ``drained`` event must
-come in that cycle. A tail that the router makes for a cut packet returns no
-credit. From this the testbench knows in every cycle how many of the tile's
-flits each local input VC holds, and checks that
+of that VC. At the kill it gives up one place of every VC whose packet is
+open, for the tail that the router makes, and owes it when the VC is full.
+That tail returns a credit like a flit of the tile. A credit pulse in cycle c
+stands for a grant in cycle c - 1, so the flit or tail must leave by an
+output in cycle c + 1, or a ``drained`` event must come in that cycle. From
+this the testbench knows in every cycle how many places of each local input
+VC the tile's flits and the router's tails take, and checks that
 
 - in the cycle of the revival the tile's count of every VC is six less that
-  number, and no credit takes it above six later,
-- a tail made while the router was dead has left its VC by then (out or
-  drained by the cycle after the revival), because the tile counts its slot
-  as free,
+  number (-1 when a tail took the spare entry of a full VC), and no credit
+  takes it above six later,
 - no flit offered while ``local_dead_o`` is high is taken, and no local
   output VC of the tile ever holds more than six flits,
-- at the end every flit taken from the tile returned one credit and left by
-  an output or was drained, and every flit taken toward an output left by it
-  or was drained there.
+- at the end every flit taken from the tile and every tail made for it
+  returned one credit and left by an output or was drained, and every flit
+  taken toward an output left by it or was drained there.
 
 The scoreboard's framing checks apply as in the other tests, so a cut
 packet must end in a poisoned tail and no packet may run into another.
@@ -409,28 +414,6 @@ Known issues
 ``local_credits`` failed until the output unit took local credits on several
 VCs in the same cycle.
 
-The ``local_kill`` tests fail on the RTL of commit ``921465e`` and are expected
-failures with the tag ``local-kill-credits``. The router revives with the
-tile's flits and the tails it made still in the local input VCs, and with its
-local output counters full whatever the tile still holds:
-
-- a made tail still holds a slot after the revival, which the tile counts
-  as free (``router_local_kill_exact_s1``, revival in cycle 59, tail drained
-  in cycle 63). When the tile uses that slot its flit is refused
-  (``a_local_accepted``), and the packet is lost or leaves without that flit
-  (``router_local_kill_exact_s2``, revival in cycle 123, a one-flit packet
-  lost),
-- a VC that is full with an open packet at the kill and frees no slot before
-  the revival gets no tail, and the tile's next packet runs into the cut one
-  (``router_corner_local_kill_exact_s1``, revival in cycle 295, and
-  ``router_local_kill_offer_s6``, revival in cycle 1,100),
-- a tile that restarts at six counts the credits of flits still buffered on
-  top of six (``router_local_kill_restart_s1`` and
-  ``router_corner_local_kill_restart_s1``),
-- local output flits that the tile keeps across the revival are overrun, and
-  their credits take the router's counters out of range
-  (``a_local_credit_in_range``, ``router_local_kill_hold_s1``).
-
 Limits of these tests
 ---------------------
 
@@ -446,6 +429,8 @@ Limits of these tests
 - QoS levels are mixed, but only completion is checked, not the share each
   level gets.
 - In the ``local_kill`` tests the neighbours hold nothing at a restore, so
-  the pulse waits only for the router's own link ports. A local VC that is
-  full with an open packet at the kill and frees no slot before the revival
-  came up in one of the ten rounds of four of the seven lines.
+  the pulse waits only for the router's own link ports.
+- In ``local_kill_hold`` the tile holds at most five flits of a local output
+  VC while the router is dead, so a router that grants one flit too many to
+  a dead local output is not caught there. The tile holds all its flits from
+  the revival on, where an extra credit overruns it.

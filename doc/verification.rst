@@ -1638,11 +1638,22 @@ Local router kill under injection
 
 The ``top_local_kill_`` tests kill the router of a tile while that tile's
 initiator NI injects, and restore it at once. A monitor on the local ports of
-the mesh counts the flits of each tile that its router's local input VCs
-hold. A flit counts as taken when it is valid while ``local_dead_o`` is low,
+the mesh counts the places of each router's local input VCs that its tile
+takes. A flit counts as taken when it is valid while ``local_dead_o`` is low,
 and every pulse of ``local_in_credit_o`` frees one place (Router note, Local
-port). More than six held is a flit sent into a full VC, and a credit with
-none held is a credit for no flit.
+port). When the router dies, every VC whose last flit from the tile left a
+packet open takes one more place, for the tail that the router makes, and
+that tail's credit frees it like a flit's. When the VC was full, the tile
+owes that place until the next credit. More than six held, plus a place
+owed, is a flit sent into a full VC, and a credit with none held is a credit
+for no flit.
+
+The ``top_local_kill_rsp_`` tests kill the router while its target NI
+answers reads of other tiles, its initiator NI receives data, and writes
+between other tiles cross the router. Their monitor counts the local input
+in the same way and the local output from the flits it delivers and the
+credits the NIs return, through the kill and the revival. Every local
+output VC must hold between zero and six uncredited flits in every cycle.
 
 Each test runs one sequence on tile T (``+tile``):
 
@@ -1695,9 +1706,13 @@ be held without its credit, every router must be alive and
      - tile 8 (256-bit target)
 
 The seeds were chosen from a run of 42 timings on the RTL of commit
-``921465e`` so that the list holds each way the case failed there. Tile 5
-failed in 6 of 16 timings, tile 15 in 2 of 8, tile 2 in 1 of 6, tile 8 in 2
-of 6 and the critical case in 6 of 6. The failures are open case 8.
+``921465e`` so that the list holds each way the case failed there. All eight
+lines pass on the design that counts the local port's credits through a
+kill. Of the seven ``top_local_kill_rsp_`` lines, six pass, and
+``top_local_kill_rsp_crit_t15_s4`` keeps its expected failure
+``critical-repeat-bound``: a critical read of tile 7 from tile 15 ends 3,309
+cycles after its request, past its deadline of 2,511 cycles. Its local port
+checks pass.
 
 Results
 -------
@@ -2469,9 +2484,10 @@ between ports of one width, single-beat reads of a 64-bit port ending in
 SLVERR, a new read after a fabric reset ending in SLVERR, router assertions
 under short packets, overflow of the target W FIFO by long writes, the
 throughput target, a write outstanding limit that let one write fewer into
-the fabric, a FIXED read that reached its slave after a fabric reset, and an
-APB write lost in the first cycle after a fabric reset) have no failing test
-left. The FIXED read was found with ``top_reset_fabric`` at ``+gap=150``,
+the fabric, a FIXED read that reached its slave after a fabric reset, an
+APB write lost in the first cycle after a fabric reset, and injection
+credits that overflowed when a tile's own router was killed and restored
+under its traffic) have no failing test left. The FIXED read was found with ``top_reset_fabric`` at ``+gap=150``,
 which is now its list setting and passes. The cases below remain.
 
 1. Not tagged, a weakness of two tests that is only partly mended: with
@@ -2683,26 +2699,6 @@ which is now its list setting and passes. The cases below remain.
    again on the release RTL (commit ``dfa8799``, write #276 of tile 15 with
    no response after 6,000 cycles), so it keeps its tag. No rule bounds the
    wait.
-
-8. Tagged ``local-kill-credits`` (every ``top_local_kill_`` line except
-   ``top_local_kill_t15_s1``): a tile's router is killed while the tile's
-   initiator NI has six flits in local input VC 0, and restored at once.
-   Stimulus: ``top_local_kill_t5_s5``, kill of router (1,1) written at cycle
-   569, lowered at 580, ``START`` at 582, router dead from cycle 573 to 587
-   with one flit of the tile still held when it revived. Expected: the NI's
-   injection credits equal the free places of that VC after the revival,
-   and every later transaction ends OKAY. Seen: ``a_no_credit_overflow`` of
-   the initiator NI's injector fails at the revival (cycle 587), and in the
-   fill that follows the NI sends a seventh flit into the VC (cycle 770).
-   In ``_s10`` the NI sends no flit in that fill and its 32 writes have no
-   response 2,514 cycles after their requests, and in
-   ``_t8_s6`` it stops at three flits. In ``_t5_s1`` the last credit
-   reaches the local port in the last dead cycle, the assertion fails, and
-   every check at the ports passes. Several lines also fail assertions of
-   the target NI's input and of the router's local output credit counters
-   after the revival. With critical traffic and seed 4, which is not in the
-   list, ``a_no_credit_overflow`` of the target NI's response injector
-   failed first.
 
 Limits of the testbench
 -----------------------
