@@ -414,6 +414,22 @@ module tmw_err_mgr
     return sum[CounterW] ? '1 : sum[CounterW-1:0];
   endfunction
 
+  // The strobe merge is formed once, on the counter that the offset names, so
+  // the strobe drives one merge here and the totals' merges, not one a counter.
+  counter_t addressed;
+  counter_t addressed_merged;
+
+  always_comb begin
+    logic [NumCounters-1:0] named;
+    named = counter_select(wr_offset_i);
+    addressed = '0;
+    for (int k = 0; k < NumCounters; k++) begin
+      if (named[k]) addressed = addressed | counter_q[k];
+    end
+  end
+
+  assign addressed_merged = CounterW'(apply_strobe(word_t'(addressed), wr_data_i, wr_strb_i));
+
   // Both sums are formed, so the address decode only selects between them
   always_comb begin
     cause_set = '0;
@@ -421,8 +437,7 @@ module tmw_err_mgr
       counter_t kept;
       counter_t written;
       kept = add_counter(counter_q[k], count_q[k]);
-      written = add_counter(CounterW'(apply_strobe(word_t'(counter_q[k]), wr_data_i, wr_strb_i)),
-          count_q[k]);
+      written = add_counter(addressed_merged, count_q[k]);
       counter_d[k] = write_counter[k] ? written : kept;
       cause_set = cause_set | counter_causes[k];
     end

@@ -104,6 +104,10 @@ module tmw_regs
   logic                           restore_req_q;
   logic                           lifetime_bad_q;
   logic                           err_write_q;
+  // The error manager takes its strobe from a copy of strb_q, so that the
+  // sums of its totals do not wait for the buffer tree of every strobe merge
+  // of the block. Without dont_touch synthesis joins the two equal registers.
+  (* dont_touch = "true" *) strb_t err_strb_q;
 
   assign setup = psel_i && (!penable_i || !access_q);
 
@@ -231,6 +235,7 @@ module tmw_regs
       addr_q <= '0;
       wdata_q <= '0;
       strb_q <= '0;
+      err_strb_q <= '0;
       rdata_q <= '0;
       restore_req_q <= 1'b0;
       lifetime_bad_q <= 1'b0;
@@ -243,6 +248,7 @@ module tmw_regs
         addr_q <= paddr_i[ApbAddrW-1:2];
         wdata_q <= pwdata_i;
         strb_q <= pstrb_i;
+        err_strb_q <= pstrb_i;
         rdata_q <= pwrite_i ? '0 : read_word;
         restore_req_q <= pwrite_i && hit && block == BlockGlobal && offset == OffRestore
             && pstrb_i[0] && pwdata_i[0];
@@ -495,7 +501,7 @@ module tmw_regs
     .wr_valid_i     (access_q && err_write_q),
     .wr_offset_i    (write_offset),
     .wr_data_i      (wdata_q),
-    .wr_strb_i      (strb_q),
+    .wr_strb_i      (err_strb_q),
     .irq_fault_o    (irq_fault_o),
     .irq_corr_o     (irq_corr_o)
   );
@@ -533,6 +539,9 @@ module tmw_regs
   a_err_write_decoded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     access_q && err_write_q |-> write && write_block == BlockErr);
+
+  a_err_strobe_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) err_strb_q == strb_q);
 
   a_error_only_with_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> pready_o);
