@@ -483,10 +483,19 @@ Every path starts at a register or at an APB input, and the error manager
 is pipelined in four stages: input registers, event counts and the first
 error candidate, counters and capture, totals. The counts are balanced adder
 trees over the per-source counts. ``make synth TOP=tmw_regs`` meets the fabric
-clock (2604 ps) at the ASAP7 slow corner with a worst slack of 104.6 ps, in
-23,463 cells of which 5,888 are registers. Synthesis spends spare time on area, so this
+clock (2604 ps) at the ASAP7 slow corner with a worst slack of 187.5 ps, in
+24,959 cells of which 5,913 are registers. Synthesis spends spare time on area, so this
 slack is not the margin of a build for speed. The worst path is the 32-bit
 saturating add of a total after a write.
+
+The write strobe reaches every strobe merge of the block, so we keep it off
+the totals' adders:
+
+* The error manager takes its strobe from ``err_strb_q``, a copy of
+  ``strb_q`` that carries ``dont_touch``, because synthesis joins equal
+  registers otherwise. ``a_err_strobe_copy`` checks that the two are equal.
+* The per-source counters merge the strobe once, into the counter that the
+  write offset names, and each counter's written sum takes that word.
 
 Verification
 ------------
