@@ -104,7 +104,8 @@ ci-test:
 # Rows whose catching tests pass and kill them, plus the waived rows. Rows that
 # survive their tests are listed in the README's known issues.
 CI_MUTANTS ?= m01 m02 m03 m04 m05 m06 m08 m09 m11 m12 m14 m15 m16 m17 m19 \
-  m20 m21 m23 m24 m25 m26 m27 m28 m29 m32 m33 m34 m35 m36 m37
+  m20 m21 m23 m24 m25 m26 m27 m28 m29 m32 m33 m34 m35 m36 m37 m38 m39 m40 \
+  m41 m42
 
 ci-mutants:
 	@$(MAKE) --no-print-directory mutants MUTANT_IDS="$(CI_MUTANTS)"

@@ -111,7 +111,7 @@ The top-level tests and their results are listed in `doc/verification.rst`, the 
 
 ## Known issues
 
-Each line is a test that fails, a target that is missed, a feature that is not built, or a weakness found by a test or by reading. Three top-level tests, one initiator NI test, one allocator test and seven router tests of `dv/tests.txt` are expected failures, each named below with its tag.
+Each line is a test that fails, a target that is missed, a feature that is not built, or a weakness found by a test or by reading. Four top-level tests, one initiator NI test and one allocator test of `dv/tests.txt` are expected failures, each named below with its tag.
 
 - `top_fault_apart` failed on the merged RTL of commit a3e4ec8: with links (1,0)-(2,0) and (2,0)-(2,1) dead, router (2,0) keeps only its east port, so requests from tile 13 still reach tile 2 but no response gets back. The pieces from tile 13 to tile 2 then left one at a time, about 1,090 cycles apart: each first copy on Extended-YX was refused as unreachable, and the resend on Extended-XY executed but its response was lost. Five writes had no response after the scoreboard's limit of 6,000 cycles, which the test treats as a hang. It passed on the RTL before the target port slices (commit 9077579), failed after them (d8fce20 and a3e4ec8), and passes again on commit 3bf410c after the router's class and allocator changes, where all 2,462 transactions complete (CI run of that commit). The one-at-a-time sending is very likely the case of `pieces-wait-two-timeouts-each` below, and whether other timings bring it back is not known.
 - A fabric reset cuts every request that a target port's converter or slices still hold when it arrives. The port slices never offer such a request and answer it with SLVERR once the slave has answered everything it took, so a packable write held by the 256-bit upsizer, or an address in the spare entry of a slice at any width, is no longer presented after the reset (Conversion note, Target port slices; commit 9be5065). `tb_conv_reset_*` checks this at all three widths, and `top_reset_fabric` (three seeds), `top_reset_first` and `top_stress_reset_dead_link_s5`, which saw such writes seven and eight cycles after the reset, pass. One flop of each address slice samples the asynchronous open flag of the crossing and drives the port's valid and the slice's moves from the next edge on, so it has one cycle to resolve where the synchronizers of the crossing have two. This is argued, not tested, and the data of a burst enters the W slice only once its address is in the main entry.
@@ -123,7 +123,9 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - Offering a read to the target crossing in the cycle of its issue, which took the AR slice's cycle back (commit a263744, taken out again on commit f84d0f2), made two stress tests fail on writes, which that change does not touch. In `top_stress_reset_dead_link_s1` a write from tile 4 was first presented at target 12 five fabric cycles after a fabric reset, where the scoreboard allows four, and in `top_stress_ep_reset_critical` a critical write from tile 3 executed at target 6, just after its endpoint reset, ahead of an older write of the same ID that had not yet ended. The first case is the port slice case above: with commit 9be5065 and the AR change applied again on a copy, `top_stress_reset_dead_link_s1` passes (target 12 is a 64-bit port, where an address waiting in the spare entry of a slice could be offered after the reset). The second matches a scoreboard rule that was stricter than the notes. A write answered SLVERR during its target's endpoint reset never runs, and a younger write of its ID may run before that SLVERR reaches the master. `top_stress_ep_reset_same_id_s1` to `_s3` show this on this release's RTL, and the scoreboard now allows it only where the older write may end in SLVERR, which it then must (commit 4cc962d). With that AR change on a copy of commit 9be5065 `top_stress_ep_reset_critical` still failed on this check, which was not run again with the new rule.
 - Requests take a fixed class on an early hop, by the parity of their source and destination tiles, because a free choice let requests of one pair overtake each other and the target answered them with NACK (early), which took `top_throughput` below 0.5. Responses take either class, so the responses of one pair can overtake each other. The initiator matches them by slot. The `top_pair_order` tests make responses of one pair overtake in the mesh (5 to 16 of about 410 a run, one ID and four, rows 0 and 3) and check the order of B and R per ID at the master port. Overtaking stays rare, because most responses take class 0 on the first hop and class 1 on the last. An early response waits, from its second cycle at the front, for the output VC of the class it was offered then, and does not move to the other class when that VC is taken or loses its credit. A head whose VC has a credit only in every second cycle can be passed over for good by two streams at its output although its other class is usable (`alloc_flicker_frozen`, expected failure `early-frozen-on-flicker`). The rule before the freeze starved the same head, and a head without the early flag on such a VC is in the same position.
 - The credit hold of the testbench works only where the held hop is never early, so every hold is now on an eastbound bundle. The eastbound form of `top_resp_skip` kills mutant m36, which turns the response skip off, but only through the target unreachable count. The copy that is not skipped leaves after the restore and ends the read OKAY without a resend.
-- `local-kill-credits` (the seven `router_local_kill_*` and `router_corner_local_kill_*` tests, expected failures): a router killed and restored while its tile injects revives with the tile's flits, and the tails it made for cut packets, still in its local input VCs, and with its local output counters full whatever the tile still holds. A made tail then holds a slot that a tile counting as the Router note says takes for free, and the tile's next flit can be refused. A VC that was full with an open packet at the kill got no tail, and the tile's next packet ran into the cut one. A tile that restarts at six, as the NI notes say, counts the credits of buffered flits on top of six. Local output flits that the tile keeps across the revival are overrun. These runs are on commit 921465e, and the Router tests note lists each case under Known issues.
+- `critical-repeat-bound` (`top_local_kill_rsp_crit_t15_s4`, expected failure): tile 15's router is killed and restored while other tiles read critical 256-byte bursts from tile 15. Every local-port check of the test passes, but read #1 of tile 7 ends OKAY 3,309 cycles after its request, past the test's bound of two lifetimes and 400 cycles (2,511 cycles), and a trace of the links shows its pieces repeated about one lifetime apart although both response copies of each earlier send came back. The Initiator NI note lets a repeat wait until the earlier copy is answered, refused or timed out, and whether a copy refused at the acceptance floor counts as answered is not settled. Not traced further.
+- A killed router still needs the tile's credits to drain the flits it holds toward its local output. Both NIs keep freeing their staging buffers and return those credits while the router is dead, so by reading a restore cannot stall on them, but no proof covers it, and `router_local_kill_hold_s1` models a tile that frees its places down to five flits while the router is dead (Router tests note).
+- A response whose last flit is on offer at the target NI when its router dies is lost without an `unreachable` event, because its staging buffer was freed when that flit was loaded (Target NI note). The initiator's timeout ends the transaction.
 - `read-stream-four-cycles` (`top_read_stream_rt130` and `ini_throughput`, expected failures): the requirement of one 64-byte read every four cycles, with 32 reads over a round trip of about 130 fabric cycles, is missed. The best measured figure is one read every 5.0000 cycles from tile 5 to tile 6, where a lone read takes 133 fabric cycles (`make test TESTS=top_read_stream_rt130`, commit e0374dd), and `ini_throughput` measures one every 5.000 cycles. The local output of a router carries the requests to its target NI and the responses to its initiator NI at one flit a cycle, and a 64-byte read response is five flits, so one tile's stream cannot pass one read every five cycles (DR-14). `top_read_stream_rt130_five` holds the stream to that limit and passes. Apart from the local output, a slot of the initiator NI lives about 130 cycles at that round trip (Initiator NI note, Slot life of a read), so the 32 slots alone would allow one read about every 4.06 cycles, short of four. This is worked out, not measured. A round trip made long by hops and load in the mesh is not measured.
 - The reorder release still picks the lowest ID by a chain, and its paths were the worst of the fabric clock in the tile builds of commit a263744.
 - The full 4x4 top misses timing. Built flat, `make synth TOP=tmw_noc` was killed by the kernel for memory twice on commit e0374dd, after 678 s at 16.6 GB beside other jobs and after 346 s at 24.0 GB, the whole machine. With every tile and router built apart (`SYNTH_KEEP="tmw_tile tmw_router" make synth TOP=tmw_noc`, commit dfa8799, about 10 GB) it gave -196.2 ps on the fabric clock, from the APB address register through the error manager's write decode and 32-bit adder into `UNCORR_TOTAL`, and misses on the endpoint clocks of tiles 0, 2, 3, 7 and 8 (-41.5, -40.1, -123.6, -16.2 and -81.1 ps, in the initiator crossing's write count, the W slice of a 128-bit target, and the read queues of the initiator and target upsizers), with a total negative slack of -111.9 ns. Commit a196284 takes the write decode off the error manager's adders (the register block alone went from +75.5 to +154.4 ps, `make synth TOP=tmw_regs`), and the top was not run again. Tile 0 met alone on that RTL (`make synth TOP=tmw_tile`). Inside the top every net is timed with a wire estimated from the area of the whole top, so paths through nets of many sinks lose up to a few hundred ps against a lone tile (Physical design note, Tile synthesis). Commit fdc529f takes the crossing and port slice paths of tiles 0 and 2 off such nets, and the top was not run again on it; the upsizer read queues of tiles 3, 7 and 8 are unchanged. In this mode the synthesis gives no slack for paths across the kept borders, and the reset false path of each tile's `ep_rst_ni` finds no cell, so the report fails on that constraint line as it must.
