@@ -42,9 +42,9 @@ coverage_off -file "rtl/tmw_secded_dec.sv" -lines 23-27
 // The NI register index is two bits wide and each of its four values is an NI register, so
 // the default arms of the NI read and write decode are never taken
 // match: default: word = '0;
-coverage_off -file "rtl/tmw_regs.sv" -lines 183
+coverage_off -file "rtl/tmw_regs.sv" -lines 187
 // match: default: ;
-coverage_off -file "rtl/tmw_regs.sv" -lines 395
+coverage_off -file "rtl/tmw_regs.sv" -lines 401
 
 // Conditions that the logic above them decides. No input can reach the other arm.
 
@@ -57,7 +57,7 @@ coverage_off -file "rtl/tmw_tgt_input.sv" -lines 265
 // HeadByLane is set only in the downsizers' queues, whose lane count is below the ID space,
 // so no instance of the direct-mapped branch selects the head by lane
 // match: assign head_lane_o = HeadByLane ? head_lane_i : lane_t'(head_id_i);
-coverage_off -file "rtl/tmw_id_queue.sv" -lines 175
+coverage_off -file "rtl/tmw_id_queue.sv" -lines 182
 
 // Assertion code. The guard skips the checks of the route unit while an input is unknown,
 // and Verilator simulates two states, so the guard is never false there.

@@ -1435,7 +1435,9 @@ task automatic test_local_revive();
   held = 0;
   fork
     begin
-      for (int round = 0; round < 6; round++) random_traffic(60, 32);
+      // Until the VC was found full inside a packet at two kills, as the
+      // random timing decides how often
+      for (int round = 0; round < 6 || (full < 2 && round < 20); round++) random_traffic(60, 32);
       traffic_done = 1'b1;
     end
     while (!traffic_done) begin

@@ -740,6 +740,9 @@ module tb_reorder;
         fork
           begin
             run(300, 3);
+            // Until enough packets were cut and their rests sent, as the
+            // random timing of the kills decides how many
+            for (int extra = 0; extra < 10 && (cuts < 5 || rest_sent < 5); extra++) run(100, 3);
             traffic_done = 1'b1;
           end
           kill_loop();

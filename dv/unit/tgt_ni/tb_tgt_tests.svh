@@ -1307,6 +1307,9 @@ task automatic test_local_revive();
     if (sink_held > 0) held++;
     drain(5000);
   end
+  // The last hold of the router's VC can outlast the drain
+  for (int n = 0; n < 3000 && sink_held != 0; n++) @(negedge clk);
+  negedges(4);
   // A response whose tail was on offer at the kill is lost without an event
   foreach (exp_rsps[i]) if (exp_rsps[i].may_drop && exp_rsps[i].seen != exp_rsps[i].plan) dropped++;
   if (d_unreach > dropped || d_unreach < dropped - sink_tails) begin
