@@ -471,13 +471,16 @@ the clock either.
 Results
 -------
 
-Every figure below was measured on commit ``e0374dd``, the release, except
-the router and 2x2 mesh layouts, which ran on commit ``19d2807``. The router
-and mesh RTL of the two commits is identical (``git diff --stat 19d2807
-e0374dd`` over every file of ``rtl/tmw_router.f``, ``rtl/tmw_mesh.f`` and
-``rtl/macros/models.f`` lists no change), and so are the SDC, the layout
-settings in ``syn/``, the ``Makefile`` and ``tools/``. Times are in
-picoseconds and areas in square micrometres.
+The layouts, the router and 4x4 mesh syntheses, the current tile 0 synthesis
+and the gate-level runs ran on commit ``e40ed6e``. Its router, mesh and tile
+RTL is that of ``be3112a`` (``git diff --stat e40ed6e be3112a -- rtl/``
+lists only ``tmw_err_mgr.sv`` and ``tmw_regs.sv``, which belong to none of
+these blocks), and so are the SDC, the layout settings in ``syn/``,
+``tools/`` and the synthesis and layout targets of the ``Makefile``. The NI
+syntheses ran on ``be3112a``, and the 4x4 top on ``654f8ec``, whose RTL is
+that of ``be3112a``. The figures of tiles 2, 12 and 13 (Tile synthesis) are
+older, from commit ``fbd7756``. Times are in picoseconds and areas in square
+micrometres.
 
 Router synthesis
 ~~~~~~~~~~~~~~~~
@@ -485,7 +488,7 @@ Router synthesis
 The router differs by tile in its edge ports and route units. The netlists
 of ``make gate-netlists``, run as part of ``make -j3 gate SYNTH_THREADS=2
 JOBS=3``, are ``make synth TOP=tmw_router SYNTH_PARAMS="Tile=<t>"`` for each
-tile, and their reports give the figures below. Each took 17 to 27 s. The
+tile, and their reports give the figures below. Each took 24 to 63 s. The
 synthesis step of ``make pnr-block PNR_TOP=tmw_router`` gave the figures of
 tile 0 again.
 
@@ -493,155 +496,160 @@ tile 0 again.
 Tile  Cells      Registers  Cell area  Worst slack  Layout    Worst path
                                        (``clk``)    estimate
 ====  =========  =========  =========  ===========  ========  ========================================
-0     109,044    27,101     16,005.6   +120.1       9         input 2 take register to ``status_o[5]``
-1     111,340    27,149     16,163.4   +143.6       3         input 2 flit code to its control buffer
-2     109,842    27,149     16,090.8   +151.3       12        input 4 take register to its flit buffer
-                                                              read register
-3     110,375    27,098     16,061.5   +217.3       3         input 0 take register to ``status_o[5]``
-4     110,110    27,191     16,131.4   +81.0        7         input 2 take register to ``status_o[5]``
-5     111,313    27,241     16,268.4   +102.3       3         input 3 take register to ``status_o[5]``
-6     111,227    27,240     16,240.6   +87.5        22        input 1 take register to ``status_o[5]``
-7     110,257    27,187     16,138.3   +109.0       1         input 4 take register to ``status_o[5]``
-8     110,510    27,190     16,153.9   +181.8       9         ``bwd_i[25]`` to the credit count of
-                                                              output 3
-9     111,396    27,240     16,271.4   +241.5       5         input 0 take register to ``status_o[5]``
-10    111,231    27,240     16,237.8   +257.1       23        input 2 take register to the credit
+0     112,057    27,812     16,426.5   +234.6       1         input 0 take register to ``status_o[5]``
+1     112,480    27,861     16,484.2   +196.4       0         input 0 take register to the credit
+                                                              count of output 2
+2     112,625    27,861     16,498.6   +188.9       26        input 1 take register to the credit
                                                               count of output 1
-11    110,086    27,187     16,120.3   +186.3       15        input 2 take register to its flit buffer
+3     112,072    27,810     16,414.2   +260.7       10        input 4 take register to ``status_o[5]``
+4     113,185    27,902     16,523.6   +235.4       6         input 3 take register to ``status_o[5]``
+5     113,841    27,952     16,615.0   +189.3       7         input 2 take register to the credit
+                                                              count of output 0
+6     113,930    27,952     16,637.1   +194.6       4         input 1 take register to ``status_o[5]``
+7     113,148    27,899     16,517.3   +235.9       11        input 1 take register to ``status_o[5]``
+8     113,339    27,902     16,551.2   +245.5       8         input 2 take register to its flit buffer
                                                               read register
-12    108,929    27,099     16,008.8   +151.1       4         input 3 flit code to its control buffer
-13    109,837    27,145     16,091.2   +166.7       15        input 0 take register to ``status_o[5]``
-14    109,953    27,146     16,109.4   +240.4       12        input 1 take register to ``status_o[5]``
-15    108,946    27,096     15,999.8   +241.0       9         ``bwd_i[11]`` to the credit count of
-                                                              output 1
+9     113,746    27,952     16,607.7   +223.6       3         input 1 take register to the credit
+                                                              count of output 0
+10    113,824    27,952     16,634.2   +194.9       2         input 4 take register to ``status_o[5]``
+11    113,061    27,899     16,496.9   +205.7       26        input 3 take register to the credit
+                                                              count of output 2
+12    113,903    27,810     16,522.1   +136.4       5         input 0 flit code to its control buffer
+13    112,420    27,857     16,476.1   +208.2       11        input 2 take register to the credit
+                                                              count of output 1
+14    113,180    27,858     16,512.4   +196.3       5         input 1 take register to its flit buffer
+                                                              read register
+15    113,704    27,808     16,471.5   +161.2       5         input 0 flit code to its control buffer
 ====  =========  =========  =========  ===========  ========  ========================================
 
 Every tile meets the clock, and the total negative slack is zero in each.
 A take register is ``take_behind_q`` or ``take_written_q`` of the input
-unit, and ``status_o[5]`` is the empty flag of the local port's VCs
-(``vcs_empty[4]``), which has the output budget of 40%. The least margin,
-tile 4, runs through 13 gates after the take register, the first five of
-which drive 16 to 48 loads. In fifteen tiles the latest path of the layout
-estimate also ends in ``status_o[5]``, from a take register or (tile 8) a
-dead flop of the fault manager, and in tile 1 it runs from the flit code of
-input 2 into its control buffer. The estimate meets by 1 to 23 ps, by 1 ps
-in tile 7 (from ``g_input[1].u_input.take_written_q[1]``). In the router
-layout ``status_o[5]`` is again the worst setup path and meets by 169.8 ps
-(Layouts).
+unit, the credit count of an output is its ``count_q``, and ``status_o[5]``
+is the empty flag of the local port's VCs (``vcs_empty[4]``), which has the
+output budget of 40%. The least margin, tile 12, runs from the received flit
+code of the north input (``g_input[0].u_input.g_link_rx.flit_code_q[69]``)
+through 33 cells into the control buffer of that input. In fifteen tiles the latest path of the layout
+estimate ends in ``status_o[5]``, from a take register or (tiles 4, 7, 12
+and 15) a dead flop of the fault manager, and in tile 14 it runs from a dead
+flop into the flit code register of output 3. The estimate meets by 0 to
+26 ps, by 0 ps in tile 1 (from ``g_input[4].u_input.take_written_q[1]``).
+In the router layout ``status_o[5]`` is again the worst setup path and
+meets by 228.4 ps (Layouts).
 
 4x4 mesh synthesis
 ~~~~~~~~~~~~~~~~~~
 
 The same ``make gate-netlists`` run synthesized the 4x4 mesh, the full
 fabric of sixteen routers and their links without the tiles, as ``make synth
-TOP=tmw_mesh``, in 242 s.
+TOP=tmw_mesh``, in 415 s.
 
 =====================================  =========================================
 Figure                                 Value
 =====================================  =========================================
-cells                                  1,405,269
-registers                              349,343
-cell area                              205,946.7
-worst slack, ``clk`` (SS)              +91.0
+cells                                  1,445,831
+registers                              360,232
+cell area                              212,305.3
+worst slack, ``clk`` (SS)              +136.0
 total negative slack                   0
-slack by the layout estimate           14
+slack by the layout estimate           8
 =====================================  =========================================
 
-The worst path runs in router (2,1) from the received flit code of the north
-input (``g_input[0].u_input.g_link_rx.flit_code_q[130]``) into the control
-buffer of that input (``g_input[0].u_input.u_ctrl_ram``), in 36 cells. The estimate's latest path
-runs from a dead flop of the fault manager of the same router
-(``u_fault_mgr.port_dead_q[4]``) into ``status_o[191]``. The 4x4 mesh has not
-been laid out.
+The worst path runs in router (2,3) from a take register of the local input
+(``g_input[4].u_input.take_behind_q[3]``) through 16 cells to
+``status_o[439]``, the empty flag of that router's local VCs. The
+estimate's latest path runs in router (1,1) from a take register of input 2
+(``g_input[2].u_input.take_written_q[2]``) into ``status_o[160]``, the same
+flag of that router. The 4x4 mesh has not been laid out.
 
 Layouts
 ~~~~~~~
 
-``make pnr-block PNR_TOP=<block>`` gave the figures below, for the router
-and the 2x2 mesh on commit ``19d2807`` and for the tile on ``e0374dd``. Each
-block passed. The synthesis figures are those of the block's first step.
+``make pnr-block PNR_TOP=<block>`` gave the figures below on commit
+``e40ed6e``. Each block passed. The synthesis figures are those of the
+block's first step.
 
 =======================================  ==================  ==================  ====================
 Figure                                   ``tmw_router``      ``tmw_mesh_2x2``    ``tmw_tile``
 =======================================  ==================  ==================  ====================
-synthesis cells                          109,044             256,264             257,729, of them
+synthesis cells                          112,057             266,347             256,857, of them
                                                                                  11 macros
-synthesis registers                      27,101              65,786              49,624
-synthesis worst slack (SS)               +120.1              +192.8              +104.6 at ``clk``,
-                                                                                 +104.6 at
+synthesis registers                      27,812              68,378              49,790
+synthesis worst slack (SS)               +234.6              +145.7              +68.3 at ``clk``,
+                                                                                 +165.2 at
                                                                                  ``ep_clk``
-synthesis slack by the layout estimate   9                   2                   24
-die (um)                                 192.6 x 192.6       292.6 x 292.6       305.6 x 305.6
-cells after layout (no fill or taps)     131,653             310,199             296,655
-cell area after layout                   17,988.9            42,305.8            44,209.1
-hold buffers added                       13,506              37,070              13,468
+synthesis slack by the layout estimate   1                   7                   21
+die (um)                                 195.058 x 195.058   298.594 x 298.594   305.769 x 305.769
+cells after layout (no fill or taps)     132,883             324,222             293,913
+cell area after layout                   18,238.9            44,064.1            44,118.2
+hold buffers added                       11,585              40,768              13,368
 unrouted nets                            0                   0                   0
 design routed                            yes                 yes                 yes
 detailed router DRC violations           0                   0                   0
 final layout DRC violations              0                   0                   0
-setup slack, WC                          +169.8              +100.7              +188.6
-hold slack, WC                           +46.3               +41.5               +44.2
-setup slack, BC                          +834.3              +839.6              +540.5
-hold slack, BC                           +10.7               +7.6                +5.4
+setup slack, WC                          +228.4              +161.7              +176.2
+hold slack, WC                           +43.4               +34.9               +44.6
+setup slack, BC                          +857.7              +845.9              +546.3
+hold slack, BC                           +10.9               +7.5                +7.0
 equivalence with the RTL                 equal (exit 0)      equal (exit 0)      equal (exit 0),
                                                                                  11 macros compared
                                                                                  at their pins
-run time, synthesis (s)                  16                  30                  87
-run time, layout (s)                     151                 254                 514
-run time, equivalence (s)                65                  560                 129
+run time, synthesis (s)                  25                  58                  116
+run time, layout (s)                     506                 1,072               1,156
+run time, equivalence (s)                270                 910                 364
 =======================================  ==================  ==================  ====================
 
 The router and the 2x2 mesh were laid out whole. The tile was laid out whole
 with its 11 macros, the 6 of the target NI in the left column and the 5 of
 the initiator NI in the right one. Hold repair added its buffers after the
-clock tree and again after global routing (12,248 and 1,258 in the router,
-33,845 and 3,225 in the mesh, 9,463 and 3,970 in the tile, which also took
+clock tree and again after global routing (10,077 and 1,508 in the router,
+36,801 and 3,967 in the mesh, 8,739 and 4,594 in the tile, which also took
 35 in the floorplan step).
 
 Router. The worst setup path at both corners runs from a take register of
-the local input (``g_input[4].u_input.take_behind_q[3]``) to the empty flag
-of the local port's VCs (``status_o[5]``), against the output budget of 40%.
-The worst hold path at WC runs from the local input (``local_in_i[25]``)
-into the flit buffer of the local input unit. At BC it is 10.7 ps, from a
-word of the flit buffer of the north input
-(``g_input[0].u_input.u_flit_ram.g_flops.mem[7][101]``) through one gate
-into its read register (``read_data_o[101]``). The release of ``rst_ni``
-has 992.7 ps of recovery slack at WC (into ``g_input[1].u_input.write_ptr_q``)
-and 85.4 ps of removal slack at BC (into the credit code register of the
-north link, ``g_input[0].u_input.g_link_tx.credit_code_q[2]``).
+input 1 (``g_input[1].u_input.take_behind_q[3]``) to ``status_o[5]``,
+against the output budget of 40%. The worst hold path at WC runs from a
+word of the flit buffer of input 3 (``g_input[3].u_input.u_flit_ram.g_flops.mem[7][108]``)
+into its read register. At BC it is 10.9 ps, from a word of the flit buffer
+of the north input (``g_input[0].u_input.u_flit_ram.g_flops.mem[7][126]``)
+through one gate into its read register (``read_data_o[126]``). The release
+of ``rst_ni`` has 931.9 ps of recovery slack at WC (into the owed credit
+count of input 3, ``g_input[3].u_input.owed_q[5]``) and 86.1 ps of removal
+slack at BC (into ``u_fault_mgr.word_miss_q[7]``).
 
 2x2 mesh. The worst setup path at WC runs from the local input of router
-(1,0) (``local_in_i[352]``, with the input delay of 40%) into the open flag
-of its local input unit (``g_input[4].u_input.open_q[1]``). Of its
-1,746.5 ps after the input delay, 1,351.7 ps are 39 hold buffers. At BC the
-worst setup path runs from a take register of the local input of router
-(0,0) to ``status_o[5]``. The worst hold paths at both corners are links
-between two routers, from the flit code register of an output unit into the
-received flit code of the neighbour's input unit. At BC it is 7.6 ps, from
-the west output of router (1,1) (``g_output[3].u_output.g_link.flit_code_q[106]``)
-through one inverter into the east input of router (0,1). The release of
-``rst_ni`` has 415.6 ps of recovery slack at WC and 92.3 ps of removal slack
-at BC.
+(1,0) (``local_in_i[356]``, with the input delay of 40%) into the VC
+register of its local input unit (``g_input[4].u_input.packet_vc_q[0]``).
+Of its 1,640.4 ps after the input delay, 1,157.7 ps are 34 hold buffers. At
+BC the worst setup path runs from a take register of input 2 of router
+(1,1) to ``status_o[98]``, the empty flag of that router's local VCs. The
+worst hold paths at both corners run in router (0,0) from a word of the
+flit buffer of the north input into its read register, at BC 7.5 ps through
+one gate (``g_input[0].u_input.u_flit_ram.g_flops.mem[7][114]``). The
+release of ``rst_ni`` has 506.6 ps of recovery slack at WC and 104.4 ps of
+removal slack at BC.
 
-Tile. The worst setup path at WC runs from the wait flag of the W FIFO of
-the initiator crossing (``u_ini_cdc.u_w_fifo.src_wait_q``) through nine
-cells to AWREADY of the 64-bit initiator port (``ini64_rsp_o[81]``), against
-the output budget of 40%. The worst ``clk`` setup path at WC has 368.2 ps,
-from the local port of the router (``local_out_i[136]``) into the VC state of
-the target NI's input unit (``u_tgt_ni.u_input.g_vc[0].meta_q[46]``). The
-setup figure at BC is a crossing path, the release of ``rst_ni`` into the
-far reset synchronizer of the initiator crossing
-(``u_ini_cdc.u_slv_down.u_far_rst_sync``) on ``ep_clk``, which has 540.5 ps
+Tile. The worst setup path at WC is an endpoint path, from the response
+input of the 64-bit target port (``tgt64_rsp_i[85]``, with the input delay
+of 40%) into the spare entry of the B slice of the target downsizer
+(``g_tgt_down.u_downsize.u_b_slice.spare_data_q[3]``). Of its 1,134.1 ps
+after the input delay, 603.5 ps are 19 hold buffers. The worst ``clk``
+setup path at WC has 451.0 ps, from the local port of the router
+(``local_out_i[41]``, input delay of 10%) into the owed credit count of the
+target NI's input unit (``u_tgt_ni.u_input.g_vc[1].owed_q[2]``). The setup
+figure at BC is a crossing path, the release of ``rst_ni`` into the far
+reset synchronizer of the initiator crossing
+(``u_ini_cdc.u_slv_down.u_far_rst_sync``) on ``ep_clk``, which has 546.3 ps
 against its bound of one endpoint period after the input delay of 1,041.6 ps
-(268.5 ps at WC). The crossing paths under a data bound meet it by
-755.7 ps or more at WC, the worst being gray pointer bits into their first
-synchronizer flop against 938 ps. The worst hold path at BC is 5.4 ps, from
-the write buffer of the window RAM (``u_tgt_ni.u_filter.u_window.g_macros.pend_data_q[7]``)
-through one inverter into a macro's data pin, against the macro's hold time
-of 50 ps. At BC the worst ``ep_clk`` hold path is 9.7 ps, between the two
-flops of a pointer synchronizer of the initiator crossing's B FIFO.
+(276.9 ps at WC). The crossing paths under a data bound meet it by
+736.5 ps or more at WC, the worst being a gray pointer bit of the initiator
+crossing's AR FIFO into its first synchronizer flop against 938 ps. The
+worst hold path at BC is 7.0 ps, from the write buffer of the retention RAM
+(``u_ini_ni.u_retain_ram.g_macros.pend_valid_q``) through one inverter into
+the write enable of a macro, against the macro's hold time of 50 ps. At BC
+the worst ``ep_clk`` hold path is 9.3 ps, between the two flops of the
+request synchronizer of the target crossing's AW FIFO.
 
-The hold slack at BC is the smallest margin of every layout, 5.4 to 10.7 ps
+The hold slack at BC is the smallest margin of every layout, 7.0 to 10.9 ps
 on paths of one gate, with the 20 ps of hold uncertainty counted. In the
 mesh and the tile it lies below the 10 ps that hold repair aims for on
 estimated wires. The macro's hold time comes from a library of one typical
@@ -650,95 +658,102 @@ corner.
 Tile synthesis
 ~~~~~~~~~~~~~~
 
-``make synth TOP=tmw_tile SYNTH_PARAMS="Tile=N" SYNTH_THREADS=2`` on commit
-``fbd7756`` gave the figures below. Tile 0 has 64-bit initiator and target
-ports, tile 2 a 64-bit initiator and a 128-bit target port, tile 12 a 256-bit
-initiator and a 64-bit target port, and tile 13 a 256-bit initiator and a
-128-bit target port.
+Tile 0 was synthesized on commit ``e40ed6e`` as part of ``make -j3 gate
+SYNTH_THREADS=2 JOBS=3`` (``make synth TOP=tmw_tile``, 135 s), and the
+synthesis step of ``make pnr-block PNR_TOP=tmw_tile`` gave the same
+figures. The other columns come from ``make synth TOP=tmw_tile
+SYNTH_PARAMS="Tile=N" SYNTH_THREADS=2`` on commit ``fbd7756``. That commit
+predates the local port's credit rule across a router kill in the router
+and both NIs, and the per-lane pop of the upsizer read queue, so these
+columns are not the figures of the current RTL. Tile 0 has 64-bit initiator and target ports, tile 2 a
+64-bit initiator and a 128-bit target port, tile 12 a 256-bit initiator and
+a 64-bit target port, and tile 13 a 256-bit initiator and a 128-bit target
+port.
 
-=====================================  ============  ============  ============  ============
-Figure                                 tile 0        tile 2        tile 12       tile 13
-=====================================  ============  ============  ============  ============
-cells, of them 11 macros               256,808       235,671       271,790       254,851
-registers                              49,786        44,764        54,011        48,978
-cell area                              40,964.6      37,747.5      43,265.2      40,306.3
-worst slack, ``clk`` (SS)              +107.7        +122.7        +92.4         +159.6
-worst slack, ``ep_clk`` (SS)           +158.6        +185.3        +135.7        +203.2
-total negative slack                   0             0             0             0
-slack by the layout estimate           18            11            9             13
-=====================================  ============  ============  ============  ============
+=====================================  ============  ============  ============  ============  ============
+Figure                                 tile 0,       tile 0,       tile 2,       tile 12,      tile 13,
+                                       ``e40ed6e``   ``fbd7756``   ``fbd7756``   ``fbd7756``   ``fbd7756``
+=====================================  ============  ============  ============  ============  ============
+cells, of them 11 macros               256,857       256,808       235,671       271,790       254,851
+registers                              49,790        49,786        44,764        54,011        48,978
+cell area                              40,917.3      40,964.6      37,747.5      43,265.2      40,306.3
+worst slack, ``clk`` (SS)              +68.3         +107.7        +122.7        +92.4         +159.6
+worst slack, ``ep_clk`` (SS)           +165.2        +158.6        +185.3        +135.7        +203.2
+total negative slack                   0             0             0             0             0
+slack by the layout estimate           21            18            11            9             13
+=====================================  ============  ============  ============  ============  ============
 
-Every clock meets. The worst ``ep_clk`` paths lie in the converters: from the
-R slice of the target downsizer into ``r_final_q`` (tile 0) and
-``r_buffer_q`` (tile 12), from the R slice of the initiator upsizer into its
-read queue (tile 2), and from the R slice of the initiator downsizer to
-``ini256_rsp_o[104]``, which has no output slice (tile 13). The worst ``clk``
-paths lie in the slot table and the injector of the initiator NI (tiles 0, 2
-and 13) and in the issue stage of the target NI (tile 12).
+Every clock meets. In tile 0 on ``e40ed6e`` the worst ``clk`` path lies in
+the initiator NI, from a write head of the reorder release
+(``u_ini_ni.u_reorder.u_release.wr_head_q[5]``) into a span flag of the
+destination table (``u_ini_ni.u_dest.span_ok_q[8]``), the same path as in
+the lone NI, where it has 159.1 ps (NI synthesis). The worst ``ep_clk``
+path runs from the R slice of the target downsizer into ``r_final_q``, and
+the latest path of the layout estimate lies in the owed credit count of the
+target NI's input unit. On ``fbd7756`` the worst ``ep_clk`` paths lie in the
+converters: from the R slice of the target downsizer into ``r_final_q``
+(tile 0) and ``r_buffer_q`` (tile 12), from the R slice of the initiator
+upsizer into its read queue (tile 2), and from the R slice of the initiator
+downsizer to ``ini256_rsp_o[104]``, which has no output slice (tile 13). The
+worst ``clk`` paths lie in the slot table and the injector of the initiator
+NI (tiles 0, 2 and 13) and in the issue stage of the target NI (tile 12).
 
 A tile inside the top is timed with heavier nets than alone. Synthesis
-estimates the wire of every net from the cell area of the whole design, 885,562
-for the top against about 41,000 for a tile, while it builds each kept tile
-from the estimate of its own. A path through nets of many sinks loses most.
-The worst ``ep_clk_0`` path of the top (4x4 top synthesis) runs from BREADY
-(``ini64_req_i[72]``) into ``write_count_q`` of the initiator crossing through
-nets of 17 to 20 sinks that carry 18 to 27 fF each, and misses by 41.5 ps,
-where a net of 21 sinks on the worst path of tile 0 alone carries 18.2 fF.
-That tile met by +104.6 ps alone on the same RTL. We therefore keep the paths
-of the crossing and the port slices that start at a port or at a FIFO read
-pointer off nets of many sinks and off adders, so that they keep several
-hundred ps alone (Clock and width conversion note, Initiator flavour, Target
-flavour and Target port slices).
+estimates the wire of every net from the cell area of the whole design, and
+it builds each kept block again inside the top (4x4 top synthesis).
 
 NI synthesis
 ~~~~~~~~~~~~
 
-``make synth TOP=tmw_ini_ni`` and ``make synth TOP=tmw_tgt_ni`` gave the
-figures below. Alone, each NI times its AXI side on the fabric clock with
-the budgets of Port budgets.
+``make synth TOP=tmw_ini_ni SYNTH_THREADS=2`` and ``make synth
+TOP=tmw_tgt_ni SYNTH_THREADS=2`` gave the figures below on commit
+``be3112a``. Alone, each NI times its AXI side on the fabric clock with the
+budgets of Port budgets.
 
 =====================================  ====================  ====================
 Figure                                 initiator NI          target NI
 =====================================  ====================  ====================
-cells                                  112,215, of them 5    66,021, of them 6
+cells                                  111,545, of them 5    65,714, of them 6
                                        macros                macros
-registers                              15,454                14,655
-cell area                              17,123.5, of it       11,756.0, of it
+registers                              15,456                14,657
+cell area                              17,043.5, of it       11,734.1, of it
                                        1,375.9 in macros     1,651.1 in macros
-worst slack, ``clk`` (SS)              +168.5                +162.6
+worst slack, ``clk`` (SS)              +159.1                +58.0
 total negative slack                   0                     0
-slack by the layout estimate           2                     9
+slack by the layout estimate           8                     1
 =====================================  ====================  ====================
 
-The worst path of the initiator NI runs from ``ep_reset_i`` (input delay of
-40%) into a piece register of the slot table (``u_slots.piece_q[1254]``),
-and that of the target NI from ``slave_reset_i`` into the read table
-(``u_table.read_head_q[28]``). The layout estimate of the initiator NI meets
-by 2 ps on the path from ``ep_reset_i`` to ``axi_rsp_o[137]``. Inside the
-tile these ports are timed from register to register (Tile synthesis).
-Neither NI was laid out alone.
+The worst path of the initiator NI runs from a write head of the reorder
+release (``u_reorder.u_release.wr_head_q[0]``) through 35 cells into a span
+flag of the destination table (``u_dest.span_ok_q[3]``). The worst path of
+the target NI runs from the work register of the filter
+(``u_filter.w_q[125]``) through 34 cells into the owed credit count of a VC
+of the input unit (``u_input.g_vc[1].owed_q[1]``), and its layout estimate
+meets by 1 ps on a path into the same count. Neither worst path starts at a
+port. Neither NI was laid out alone.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-``make -j3 gate SYNTH_THREADS=2 JOBS=3`` built the 18 netlists in 242 s of
-wall time (the mesh 242 s, the tile 85 s and each router 17 to 27 s) and
-ran the 18 runs of ``dv/gate/tests.txt`` in 108 s. All 18 passed.
+``make -j3 gate SYNTH_THREADS=2 JOBS=3`` on commit ``e40ed6e`` built the 18
+netlists in 416 s of wall time (the mesh 415 s, the tile 135 s and each
+router 24 to 63 s) and ran the 18 runs of ``dv/gate/tests.txt`` in 79 s.
+All 18 passed.
 
 =========================  ========  ==========  ============================================
 Run                        Result    Time (s)    Seen in the log
 =========================  ========  ==========  ============================================
-``gate_router_*``          13 of 13  0.8 to 3.5  ``gate_router_perf``: 4 cycles a hop, 3 from
+``gate_router_*``          13 of 13  0.5 to 4.2  ``gate_router_perf``: 4 cycles a hop, 3 from
 (13 tests)                 pass                  the local input to the link, 4 from the link
                                                  to the local output, 1.000 flit per cycle
                                                  on one VC, as the testbench expects
-``gate_router_reset``      pass      0.5         400 cycles checked
-``gate_mesh_reset``        pass      4.6         300 cycles checked on the 4x4 mesh
+``gate_router_reset``      pass      1.0         400 cycles checked
+``gate_mesh_reset``        pass      2.9         300 cycles checked on the 4x4 mesh
 ``gate_tile_reset``        pass      1.1         500 fabric cycles checked
-``gate_top_smoke``         pass      70.8        544 of 544 transactions completed (512
+``gate_top_smoke``         pass      42.2        544 of 544 transactions completed (512
                                                  OKAY, 32 DECERR), 256 reads and 16,384
                                                  bytes compared, none unknown
-``gate_top_tile_smoke``    pass      41.7        the same counts as ``gate_top_smoke``
+``gate_top_tile_smoke``    pass      27.4        the same counts as ``gate_top_smoke``
 =========================  ========  ==========  ============================================
 
 4x4 top synthesis
@@ -812,5 +827,5 @@ Not run
   netlists of the three layouts were checked.
 * Gate-level simulation with delays from the layout, of the tile netlists
   of tiles 1 to 15, and of the full 4x4 top as one netlist.
-* Synthesis of the full 4x4 top after commit ``fdc529f``, and of the tiles
-  other than 0, 2, 12 and 13 on the current RTL.
+* Synthesis of any tile but tile 0 on the current RTL. Tiles 2, 12 and 13
+  ran on commit ``fbd7756``, before the local port's credit rule.
