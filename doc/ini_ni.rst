@@ -589,53 +589,34 @@ CRC carried past the rows that follow it.
 Timing
 ------
 
-``make synth TOP=tmw_ini_ni`` synthesizes the NI at the ASAP7 slow corner
-against the team's constraints, which put 40 % of the period on every input.
-Every path meets them, with 47.6 ps of slack at the worst one on the RTL of
-commit a263744 (from ``inj_ready_i`` into the count of the write queue).
-That commit takes the round robin of the re-send scheduler from a mask of the
-tiles after the last one served, keeps the done flags for the reorder release
-in registers, and checks the write and re-send candidates through one-hot
-copies of their slots. On commit c85a819 the worst path had 39.0 ps (from
-the state of a slot into the count of the write queue). The run before, at
-34.7 ps, had its worst path from the answer
-offered by the reorder unit into the state of a slot. Two changes took the
-earlier worst paths out of the way: the write split starts from its own
-progress registers (see "Write path"), and each slot checks an answer that
-names it against its own state, so its accept, NACK and answered events
-pass neither the tag's select of the slot nor the fanout of a shared
-result.
+The NI runs on the fabric clock of 2604 ps. Alone it is synthesized with
+the port budgets of the Physical design note (Port budgets): ``ej_i``,
+``inj_credit_i``, ``dr_i`` and ``local_dead_i`` arrive 10% into the cycle,
+``axi_req_i`` 15%, and every other input, ``inj_ready_i`` and
+``ep_reset_i`` among them, 40%. Every output has 40%.
 
-In ``make synth TOP=tmw_tile`` on commit a263744 the fabric clock had 88.2
-ps of slack in tile 0 and 85.8 ps in tile 12, and both worst paths ran inside
-this NI, between the reorder unit and the slot table (Physical design note).
-On commit f84d0f2, which differs from it only in the target NI, tile 12
-misses the fabric clock by 54.0 ps on a path inside the slot table and tile
-0 has 96.2 ps. That path ran from the state of the slot that an answer's tag
-selects, through the acceptance and the re-executed read's repeat marks, into
-the acceptance floor of another slot. On commit 8ae9848, where the repeat
-marks no longer pass the tag's select (see "Read path"), tile 12 has 86.4
-ps of slack on the fabric clock (``make synth TOP=tmw_tile
-SYNTH_PARAMS="Tile=12"``). Its worst path runs from a slot's done flag
-through the release logic of the reorder unit into the acceptance floor of a
-slot, and no path of the fabric clock has less than 20 ps. These figures are
-short of the margin of about 150 ps that the full top needs on the NI paths.
+==========================================  ===========  ==========================================
+Run                                         Worst slack  Worst path
+==========================================  ===========  ==========================================
+``make synth TOP=tmw_ini_ni``,              +159.1       ``u_reorder.u_release.wr_head_q[0]`` to
+commit ``be3112a``                                       ``u_dest.span_ok_q[3]``
+``make synth TOP=tmw_tile`` (tile 0),       +68.3        ``u_ini_ni.u_reorder.u_release.wr_head_q[5]``
+commit ``e40ed6e``                                       to ``u_ini_ni.u_dest.span_ok_q[8]``
+==========================================  ===========  ==========================================
 
-The read decision, the header and the state the decision loads follow the
-fabric-side AR, which these constraints let arrive 1041.6 ps into the cycle.
-The structure of "Read path" keeps the decision a few gates behind the
-address compare, and much of the rest of the cycle goes to the buffers of
-the decision's fanout. The worst slack moved by up to about 100 ps between
-runs of nearly equal designs while this was reworked, as each change moves
-that buffering, so the figure has little margin.
+The worst path runs from a write head of the reorder release, through nets
+of up to 42 sinks, into the span flag that the destination table keeps for
+each tile. It is the worst ``clk`` path of tile 0 as well, so the NI sets
+the fabric clock margin of the tile. The estimate of the
+layout meets by 8 ps alone, on a path from the re-send candidate of the
+slot table (``u_slots.rs_cand_q``) into the injector's output register.
 
-The block budget is pessimistic for the NI's inputs from inside the tile.
-The AR payload comes from the crossing FIFO's read select and ARVALID from
-its pointer compare, and ``inj_ready_i`` from the tile's local-port arbiter,
-which works on flops. In ``make synth TOP=tmw_tile``, which has no budget
-at this boundary, a report of the paths into the NI gives 296.9 ps of slack
-on the worst one from the crossing's AR read pointer, and every path into
-the NI meets (worst 155.5 ps, inside the slot table).
+No worst path starts at a port, so the budgets at the NI's inputs do not
+set its figure. The lone run is the optimistic one. Inside the tile the
+same path, between other bits of the same registers, has 90.8 ps less, and
+there synthesis estimates every wire from the area of the whole tile. A
+change of the release logic or of the destination table must therefore be
+judged by ``make synth TOP=tmw_tile``, and not by the lone NI.
 
 Results
 -------
