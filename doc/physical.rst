@@ -478,8 +478,9 @@ lists only ``tmw_err_mgr.sv`` and ``tmw_regs.sv``, which belong to none of
 these blocks), and so are the SDC, the layout settings in ``syn/``,
 ``tools/`` and the synthesis and layout targets of the ``Makefile``. The NI
 syntheses ran on ``be3112a``, and the 4x4 top on ``654f8ec``, whose RTL is
-that of ``be3112a``. The figures of tiles 2, 12 and 13 (Tile synthesis) are
-older, from commit ``fbd7756``. Times are in picoseconds and areas in square
+that of ``be3112a``. The figures of tiles 2, 12 and 13 (Tile synthesis) and
+the endpoint clocks of the 4x4 top are older, from commits ``fbd7756`` and
+``3300c6a``. Times are in picoseconds and areas in square
 micrometres.
 
 Router synthesis
@@ -522,19 +523,20 @@ Tile  Cells      Registers  Cell area  Worst slack  Layout    Worst path
 15    113,704    27,808     16,471.5   +161.2       5         input 0 flit code to its control buffer
 ====  =========  =========  =========  ===========  ========  ========================================
 
-Every tile meets the clock, and the total negative slack is zero in each.
-A take register is ``take_behind_q`` or ``take_written_q`` of the input
-unit, the credit count of an output is its ``count_q``, and ``status_o[5]``
-is the empty flag of the local port's VCs (``vcs_empty[4]``), which has the
-output budget of 40%. The least margin, tile 12, runs from the received flit
-code of the north input (``g_input[0].u_input.g_link_rx.flit_code_q[69]``)
-through 33 cells into the control buffer of that input. In fifteen tiles the latest path of the layout
-estimate ends in ``status_o[5]``, from a take register or (tiles 4, 7, 12
-and 15) a dead flop of the fault manager, and in tile 14 it runs from a dead
-flop into the flit code register of output 3. The estimate meets by 0 to
-26 ps, by 0 ps in tile 1 (from ``g_input[4].u_input.take_written_q[1]``).
-In the router layout ``status_o[5]`` is again the worst setup path and
-meets by 228.4 ps (Layouts).
+Every tile meets the clock, and the total negative slack is zero in each. A
+take register is ``take_behind_q`` or ``take_written_q`` of the input unit,
+the credit count of an output is its ``count_q``, and ``status_o[5]`` is the
+empty flag of the local port's VCs (``vcs_empty[4]``), which has the output
+budget of 40%. The least margin, tile 12, runs from the received flit code
+of the north input (``g_input[0].u_input.g_link_rx.flit_code_q[69]``)
+through 33 cells into the control buffer of that input. In fifteen tiles the
+latest path of the layout estimate ends in ``status_o[5]``, from a take
+register or (tiles 4, 7, 12 and 15) a dead flop of the fault manager, and in
+tile 14 it runs from a dead flop into the flit code register of output 3.
+The estimate meets by 0 to 26 ps, by 0 ps in tile 1 (from
+``g_input[4].u_input.take_written_q[1]``). In the router layout
+``status_o[5]`` is again the worst setup path and meets by 228.4 ps
+(Layouts).
 
 4x4 mesh synthesis
 ~~~~~~~~~~~~~~~~~~
@@ -759,62 +761,114 @@ Run                        Result    Time (s)    Seen in the log
 4x4 top synthesis
 ~~~~~~~~~~~~~~~~~
 
-``make synth TOP=tmw_noc`` gave no figure on the release. It was started
-twice, and both times the kernel killed the synthesis for want of memory
-while it was still in word-level optimisation:
+Built flat, the full top needs more than the 24 GB of this machine. Two runs
+of ``make synth TOP=tmw_noc`` on commit ``e0374dd`` were killed by the
+kernel for want of memory while still in word-level optimisation, after
+678 s at 16.6 GB (``SYNTH_THREADS=2``, beside other jobs) and after 346 s at
+24.0 GB (``SYNTH_THREADS=4``).
 
-* The first run, with ``SYNTH_THREADS=2``, was killed after 678 s at
-  16.6 GB of resident memory, while the tile layout and other jobs shared
-  the machine. Its log ends with the progress note at 541 s, still in
-  word-level optimisation.
-* The second run, with ``SYNTH_THREADS=4`` on its command line, was killed
-  after 346 s at 24.0 GB, nearly all of the machine's 24 GB. Its log ends
-  with the progress note at 180 s, still in word-level optimisation, and
-  the make target failed with status 2.
+We therefore synthesize the top with every tile and router built apart, as
+``SYNTH_KEEP="tmw_tile tmw_router" make synth TOP=tmw_noc SYNTH_THREADS=2``.
+In this mode synthesis gives no slack for paths that cross a kept border,
+and the false path of each tile's ``ep_rst_ni`` into its reset synchronizer
+finds no cell, so the report fails on that constraint line.
 
-Built flat, the full top needs more than the 24 GB of this machine. With
-every tile and router built apart, ``SYNTH_KEEP="tmw_tile tmw_router" make
-synth TOP=tmw_noc SYNTH_THREADS=2`` on commit ``dfa8799`` (the RTL of
-``e0374dd``) finished in 2,653 s at about 10 GB. In this mode synthesis
-gives no slack for paths that cross a kept border, and the false path of
-each tile's ``ep_rst_ni`` into its reset synchronizer finds no cell, so the
-report fails on that constraint line. The figures below are those the run
-printed.
+On commit ``654f8ec`` the synthesis finished and wrote its netlist. The
+kernel then killed it for want of memory (9.5 GB resident, on a machine
+shared with other jobs) while it printed its per-clock reports, after that
+of ``clk``. The run gave no figure for the endpoint clocks and no total
+negative slack, and wrote no ``timing.rpt``.
+
+=====================================  =========================================
+Figure                                 Value
+=====================================  =========================================
+cells                                  5,636,529
+registers                              1,204,795
+cell area                              893,038.5
+worst slack, ``clk`` (SS)              -230.6
+worst slack, endpoint clocks           not printed
+slack by the layout estimate           -111
+=====================================  =========================================
+
+The worst ``clk`` path runs in router (3,3) from a take register of the
+local input (``g_input[4].u_input.take_behind_q[0]``) through 28 cells into
+the credit count of output 1 (``g_output[1].u_output.count_q[5]``). The
+lone router of that tile meets by 161.2 ps (Router synthesis).
+
+The last complete run, on commit ``3300c6a``, predates the restructured
+crossing and target port slices, the local port's credit rule and the
+change of the error manager, so its figures are not those of the current
+RTL. It gave -204.7 ps on ``clk`` (router (1,0), from a take register of
+input 3 into the read register of its flit buffer) and a total negative
+slack of -134,755.2 ps, with these endpoint clocks:
 
 =============  ===========  ==================================================
 Clock          Slack (ps)   Worst path
 =============  ===========  ==================================================
-``clk``        -196.2       ``u_regs.addr_q[0]`` through the error manager's
-                            write decode and adder into ``uncorr_total_q``
-``ep_clk_0``   -41.5        initiator crossing ``write_count_q``
-``ep_clk_1``   +21.3        initiator upsizer read queue
-``ep_clk_2``   -40.1        W slice of the 128-bit target port
-``ep_clk_3``   -123.6       initiator upsizer read queue
-``ep_clk_4``   +52.7        target upsizer read queue
-``ep_clk_5``   +108.8       W slice of the 128-bit target port
-``ep_clk_6``   +93.0        initiator crossing ``write_count_q``
-``ep_clk_7``   -16.2        target upsizer read queue
-``ep_clk_8``   -81.1        target upsizer read queue
-``ep_clk_9``   +131.5       initiator crossing ``write_count_q``
-``ep_clk_10``  +84.6        output ``ini128_rsp_o``
-``ep_clk_11``  +31.4        target upsizer read queue
-``ep_clk_12``  +21.9        W slice of the 64-bit target port
-``ep_clk_13``  +80.4        initiator crossing read table
-``ep_clk_14``  +71.5        output ``ini256_rsp_o``
-``ep_clk_15``  +127.7       output ``ini256_rsp_o``
+``ep_clk_0``   +7.4         initiator crossing ``write_count_q``
+``ep_clk_1``   +22.2        W slice of the target port
+``ep_clk_2``   +59.1        initiator crossing ``r_beat_q``
+``ep_clk_3``   -26.9        initiator crossing ``write_count_q``
+``ep_clk_4``   -142.9       target upsizer ``buffer_strb_q``
+``ep_clk_5``   +15.2        W slice of the target port
+``ep_clk_6``   +96.1        open IDs of the target crossing
+``ep_clk_7``   +63.6        AW slice of the target port
+``ep_clk_8``   -9.4         AW slice of the target port
+``ep_clk_9``   +116.7       initiator crossing ``write_count_q``
+``ep_clk_10``  +122.3       W slice of the target port
+``ep_clk_11``  +63.4        target upsizer ``r_end_q``
+``ep_clk_12``  +84.0        target downsizer ``r_final_q``
+``ep_clk_13``  +16.4        W slice of the target port
+``ep_clk_14``  -12.9        output ``ini256_rsp_o``
+``ep_clk_15``  -3.6         output ``ini256_rsp_o``
 =============  ===========  ==================================================
 
-The total negative slack is -111.9 ns. Commit ``a196284`` forms the error
-manager's sums with and without a write, so the address decode only
-selects between them. ``make synth TOP=tmw_regs`` went from +75.5 ps to
-+154.4 ps with it. The endpoint misses lie in tiles whose configuration was
-not synthesized alone at the time (tiles 2, 3, 7 and 8) and in tile 0, which
-meets alone. The top times every net with a wire estimated from its whole
-area, which is why a lone tile that meets is not enough (Tile synthesis).
-Commit ``fdc529f`` takes the misses of tiles 0 and 2 and the thin paths of
-tiles 12 and 13 in the crossing and the port slices off their nets of many
-sinks. The top was not run again on it, and the upsizer read queues of
-tiles 3, 7 and 8 are unchanged.
+Why the kept blocks time slower in the top than alone was found by static
+timing of the netlist of commit ``921465e``, run apart from the make targets
+(its netlist and scripts are not in the repository). Its ``clk`` path had
+-172.7 ps in router (2,1) (tile 6), from a take register of the north input
+(``g_input[0].u_input.take_behind_q[1]``) into ``u_vc_alloc.busy_q[16]``.
+
+* The top's report estimates the fan-out wire load from the area of the
+  whole design, 885,561.6 um2 against 16,241 um2 for a router, so every net
+  inside a kept block is charged about 30% more load than in the block's
+  own synthesis. With 0.34 fF per sink the lone netlist of the tile 6
+  router reproduces its own report within 0.6 ps, and with 0.444 fF the
+  top's path in router (2,1) within 3.5 ps.
+* On that path the lone netlist has +497.1 ps at 0.34 fF. The top's own
+  build of the same router has +34.9 ps at 0.34 fF and -176.2 ps at
+  0.444 fF.
+
+The top's report thus loses about 210 ps on its wire figure alone, and the
+rest of the difference to the lone netlist, 462.2 ps at 0.34 fF, comes from
+the build of the kept module inside the top. With modules built apart,
+synthesis works to one slack figure for them all and trades the spare time
+of a module for area.
+
+Static timing of the top module with timing models of the 32 kept blocks
+(ideal clocks, fan-out wires and no long wires between the blocks, so an
+optimistic figure) gave every path across the kept borders a positive
+slack:
+
+=========================================  ==========================
+Paths                                      Worst slack (ps)
+=========================================  ==========================
+router to register block                   +537.4
+router events to error manager             +2406
+register block to router ``ctrl``          +1364
+tile to router ``local_in``                +717.9
+router to tile ``local_out``               +537
+router ``local_dead`` and ``dr`` to tile   +427.8 (tile 9)
+router to router ``fwd``, ``bwd``,         +2405, +1082, +1316, +2066
+``mirror``, ``vcs_empty``
+register block to tile                     +1346
+tile events to register block              +1736
+=========================================  ==========================
+
+The lone router of tile 0 laid out with real wires meets (Layouts), and so
+do the syntheses of the sixteen lone routers (Router synthesis). None of
+this shows that the top meets. The 4x4 top misses timing, and the README
+lists it among the known issues.
 
 Not run
 -------
@@ -829,3 +883,5 @@ Not run
   of tiles 1 to 15, and of the full 4x4 top as one netlist.
 * Synthesis of any tile but tile 0 on the current RTL. Tiles 2, 12 and 13
   ran on commit ``fbd7756``, before the local port's credit rule.
+* A figure for the endpoint clocks of the 4x4 top on the current RTL. The
+  run was killed for memory after its ``clk`` report.
