@@ -10,8 +10,6 @@ module tb_local_credit
   // on its way and the router's VC hold VcDepth places together in every
   // cycle. While the router is dead, a packet of the NI that it has not closed
   // yet already owns the place that the NI gave up at the kill.
-  // Lint takes the reset in disable iff for a synchronous use of it
-  /* verilator lint_off SYNCASYNCNET */
   for (genvar t = 0; t < NumTiles; t++) begin : g_check
     localparam int X = t % MeshX;
     localparam int Y = t / MeshX;
@@ -39,15 +37,19 @@ module tb_local_credit
         + int'(router_count[VcRsp0]) + int'(router_dead && router_open[VcRsp0])
         - int'(router_dead && g_tile[t].u_tile.u_tgt_ni.u_resp.in_packet_q);
 
-    a_ini_credits :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) ini_sum == VcDepth)
-    else $error("tile %0d: initiator NI and router hold %0d places of VC %0d", t, ini_sum, VcReq0);
-
-    a_tgt_credits :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) tgt_sum == VcDepth)
-    else $error("tile %0d: target NI and router hold %0d places of VC %0d", t, tgt_sum, VcRsp0);
+    // Immediate checks, because the simulator grows in memory and time with
+    // concurrent assertions over these hierarchical sums
+    always @(posedge clk_i) begin
+      if (rst_ni) begin
+        a_ini_credits :
+        assert (ini_sum == VcDepth)
+        else $error("tile %0d: initiator NI and router hold %0d places of VC %0d", t, ini_sum, VcReq0);
+        a_tgt_credits :
+        assert (tgt_sum == VcDepth)
+        else $error("tile %0d: target NI and router hold %0d places of VC %0d", t, tgt_sum, VcRsp0);
+      end
+    end
   end
-  /* verilator lint_on SYNCASYNCNET */
 
 endmodule
 
