@@ -477,10 +477,9 @@ RTL is that of ``be3112a`` (``git diff --stat e40ed6e be3112a -- rtl/``
 lists only ``tmw_err_mgr.sv`` and ``tmw_regs.sv``, which belong to none of
 these blocks), and so are the SDC, the layout settings in ``syn/``,
 ``tools/`` and the synthesis and layout targets of the ``Makefile``. The NI
-syntheses ran on ``be3112a``, and the 4x4 top on ``654f8ec``, whose RTL is
-that of ``be3112a``. The figures of tiles 2, 12 and 13 (Tile synthesis) and
-the endpoint clocks of the 4x4 top are older, from commits ``fbd7756`` and
-``3300c6a``. Times are in picoseconds and areas in square
+syntheses ran on ``be3112a``, and the 4x4 top on ``9fc6239``, whose RTL is
+that of ``be3112a``. The figures of tiles 2, 12 and 13 (Tile synthesis) are
+older, from commit ``fbd7756``. Times are in picoseconds and areas in square
 micrometres.
 
 Router synthesis
@@ -773,11 +772,10 @@ In this mode synthesis gives no slack for paths that cross a kept border,
 and the false path of each tile's ``ep_rst_ni`` into its reset synchronizer
 finds no cell, so the report fails on that constraint line.
 
-On commit ``654f8ec`` the synthesis finished and wrote its netlist. The
-kernel then killed it for want of memory (9.5 GB resident, on a machine
-shared with other jobs) while it printed its per-clock reports, after that
-of ``clk``. The run gave no figure for the endpoint clocks and no total
-negative slack, and wrote no ``timing.rpt``.
+On commit ``9fc6239`` (its RTL is that of ``be3112a``, whose tiles and
+routers were laid out) the run finished in about 50 minutes beside the CI
+run of that commit. It misses the fabric clock and the endpoint clocks of
+tiles 4, 7 and 8.
 
 =====================================  =========================================
 Figure                                 Value
@@ -786,42 +784,43 @@ cells                                  5,636,529
 registers                              1,204,795
 cell area                              893,038.5
 worst slack, ``clk`` (SS)              -230.6
-worst slack, endpoint clocks           not printed
+total negative slack                   -110,642.5
 slack by the layout estimate           -111
 =====================================  =========================================
 
 The worst ``clk`` path runs in router (3,3) from a take register of the
 local input (``g_input[4].u_input.take_behind_q[0]``) through 28 cells into
 the credit count of output 1 (``g_output[1].u_output.count_q[5]``). The
-lone router of that tile meets by 161.2 ps (Router synthesis).
-
-The last complete run, on commit ``3300c6a``, predates the restructured
-crossing and target port slices, the local port's credit rule and the
-change of the error manager, so its figures are not those of the current
-RTL. It gave -204.7 ps on ``clk`` (router (1,0), from a take register of
-input 3 into the read register of its flit buffer) and a total negative
-slack of -134,755.2 ps, with these endpoint clocks:
+lone router of that tile meets by 161.2 ps (Router synthesis). The endpoint
+clocks:
 
 =============  ===========  ==================================================
 Clock          Slack (ps)   Worst path
 =============  ===========  ==================================================
-``ep_clk_0``   +7.4         initiator crossing ``write_count_q``
-``ep_clk_1``   +22.2        W slice of the target port
-``ep_clk_2``   +59.1        initiator crossing ``r_beat_q``
-``ep_clk_3``   -26.9        initiator crossing ``write_count_q``
-``ep_clk_4``   -142.9       target upsizer ``buffer_strb_q``
-``ep_clk_5``   +15.2        W slice of the target port
-``ep_clk_6``   +96.1        open IDs of the target crossing
-``ep_clk_7``   +63.6        AW slice of the target port
-``ep_clk_8``   -9.4         AW slice of the target port
-``ep_clk_9``   +116.7       initiator crossing ``write_count_q``
-``ep_clk_10``  +122.3       W slice of the target port
-``ep_clk_11``  +63.4        target upsizer ``r_end_q``
-``ep_clk_12``  +84.0        target downsizer ``r_final_q``
-``ep_clk_13``  +16.4        W slice of the target port
-``ep_clk_14``  -12.9        output ``ini256_rsp_o``
-``ep_clk_15``  -3.6         output ``ini256_rsp_o``
+``ep_clk_0``   +104.8       target downsizer ``r_final_q``
+``ep_clk_1``   +208.7       open IDs of the target crossing
+``ep_clk_2``   +157.0       open IDs of the target crossing
+``ep_clk_3``   +87.1        target downsizer ``r_buffer_q``
+``ep_clk_4``   -58.8        target upsizer ``r_end_q``
+``ep_clk_5``   +156.8       output ``ini128_rsp_o``
+``ep_clk_6``   +150.4       output ``ini128_rsp_o``
+``ep_clk_7``   -35.8        target upsizer read queue ``lane_data_q``
+``ep_clk_8``   -60.8        target upsizer ``r_end_q``
+``ep_clk_9``   +190.6       output ``ini128_rsp_o``
+``ep_clk_10``  +193.8       output ``ini128_rsp_o``
+``ep_clk_11``  +43.1        target upsizer read queue ``lane_second_q``
+``ep_clk_12``  +84.4        output ``ini256_rsp_o``
+``ep_clk_13``  +45.7        output ``ini256_rsp_o``
+``ep_clk_14``  +88.0        output ``ini256_rsp_o``
+``ep_clk_15``  +85.6        target downsizer ``r_final_q``
 =============  ===========  ==================================================
+
+The three endpoint misses start at the R slice of the 256-bit target's
+upsizer (``u_r_slice.main_data_q[260]``). The address bit that picks the
+narrow half of a wide beat drives about 130 loads there and is shared with
+the next-address adder, which meets alone (+187 ps in tile 8 alone, commit
+``691198a``). The crossing, port slice and initiator paths of the earlier
+runs now meet.
 
 Why the kept blocks time slower in the top than alone was found by static
 timing of the netlist of commit ``921465e``, run apart from the make targets

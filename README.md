@@ -65,10 +65,10 @@ Every figure below was printed by the named make target on this repository. A co
 | zero-load, local input to link (source router) | 3 cycles | 3 | `make test TESTS=router_perf` |
 | one VC, accepted flits per cycle | 1.000 | 1.0 (credit loop) | `make test TESTS=router_perf` |
 | domain registers after a link kill, worst cycles per hop | 4.00 | 4 | `make test TESTS="mesh_kill_link_s1 mesh_kill_link_s2 mesh_kill_link_s3"` |
-| zero-load AR-to-AR latency, worst pair, 0 to 6 hops, every pair in up to 64 clock phase cells | 10, 14, 18, 22, 26, 30, 34 cycles counted in fabric clock edges, every pair at its limit; longest in elapsed time 10.89, 14.86, 18.87, 22.87, 26.87, 30.86, 34.87 fabric periods (commit dfa8799, CI run) | 10 + 4 per hop | `make test TESTS="top_latency_y0 top_latency_y1 top_latency_y2 top_latency_y3"` |
-| accepted throughput, uniform random 64-byte reads and writes, 16 masters, seeds 1 to 16 | 0.543, 0.547, 0.527, 0.536, 0.522, 0.529, 0.524, 0.552, 0.544, 0.539, 0.538, 0.544, 0.547, 0.545, 0.527, 0.547 flits per node per cycle (commit dfa8799, CI run) | at least 0.5 | `make test TESTS="top_throughput top_throughput_s2 ... top_throughput_s16"` |
-| accepted throughput of the 4x4 mesh, 64-byte packets, every source backlogged, seeds 1 to 16 | 0.530, 0.537, 0.528, 0.531, 0.535, 0.533, 0.528, 0.520, 0.521, 0.535, 0.550, 0.545, 0.536, 0.529, 0.528, 0.520 flits per node per cycle (commit dfa8799, CI run) | at least 0.5 | `make test TESTS="mesh_throughput mesh_throughput_s2 ... mesh_throughput_s16"` |
-| accepted throughput of the 4x4 mesh, 64-byte reads and writes, every source backlogged, seeds 1 to 16 | 0.562, 0.562, 0.571, 0.561, 0.568, 0.557, 0.564, 0.560, 0.574, 0.564, 0.560, 0.569, 0.559, 0.557, 0.568, 0.570 flits per node per cycle (commit dfa8799, CI run) | at least 0.5 | `make test TESTS="mesh_throughput_rw mesh_throughput_rw_s2 ... mesh_throughput_rw_s16"` |
+| zero-load AR-to-AR latency, worst pair, 0 to 6 hops, every pair in up to 64 clock phase cells | 10, 14, 18, 22, 26, 30, 34 cycles counted in fabric clock edges, every pair at its limit; longest in elapsed time 10.89, 14.86, 18.87, 22.87, 26.87, 30.86, 34.87 fabric periods (commit 9fc6239, CI run) | 10 + 4 per hop | `make test TESTS="top_latency_y0 top_latency_y1 top_latency_y2 top_latency_y3"` |
+| accepted throughput, uniform random 64-byte reads and writes, 16 masters, seeds 1 to 16 | 0.543, 0.547, 0.527, 0.536, 0.522, 0.529, 0.524, 0.552, 0.544, 0.539, 0.538, 0.544, 0.547, 0.545, 0.527, 0.547 flits per node per cycle (commit 9fc6239, CI run) | at least 0.5 | `make test TESTS="top_throughput top_throughput_s2 ... top_throughput_s16"` |
+| accepted throughput of the 4x4 mesh, 64-byte packets, every source backlogged, seeds 1 to 16 | 0.530, 0.537, 0.528, 0.531, 0.535, 0.533, 0.528, 0.520, 0.521, 0.535, 0.550, 0.545, 0.536, 0.529, 0.528, 0.520 flits per node per cycle (commit 9fc6239, CI run) | at least 0.5 | `make test TESTS="mesh_throughput mesh_throughput_s2 ... mesh_throughput_s16"` |
+| accepted throughput of the 4x4 mesh, 64-byte reads and writes, every source backlogged, seeds 1 to 16 | 0.562, 0.562, 0.571, 0.561, 0.568, 0.557, 0.564, 0.560, 0.574, 0.564, 0.560, 0.569, 0.559, 0.557, 0.568, 0.570 flits per node per cycle (commit 9fc6239, CI run) | at least 0.5 | `make test TESTS="mesh_throughput_rw mesh_throughput_rw_s2 ... mesh_throughput_rw_s16"` |
 | one initiator's read stream through the fabric, one hop | missed: one read per 5.0000 cycles (reads 100 to 4,100 in 20,000 cycles, commit e0374dd), the limit of the local output | one per 4 cycles | `make test TESTS=top_read_stream` |
 | one initiator's 64-byte read stream through the fabric, tile 5 to tile 6, slave latency 101 endpoint cycles (a lone read 133 fabric cycles from AR to RLAST) | missed: one read per 5.0000 cycles (reads 100 to 4,100 in 20,000 cycles, commit e0374dd), the limit of the local output, expected failure | one per 4 cycles, 32 reads over a round trip of about 130 cycles | `make test TESTS="top_read_stream_rt130 top_read_stream_rt130_five"` |
 | one initiator's 64-byte read stream (NI with a modelled fabric, a lone read 131 cycles from AR to the last R beat) | missed: one read per 5.000 cycles (400 reads in 2,000 cycles, commit e0374dd), expected failure | one per 4 cycles, 32 reads over a round trip of about 130 cycles | `make test TESTS=ini_throughput` |
@@ -85,7 +85,7 @@ Every figure below was printed by the named make target on this repository. A co
 | tile 12 (256-bit initiator, 64-bit target), synthesis worst slack, fabric / endpoint clock, release constraints | +92.4 ps / +135.7 ps (commit fbd7756, before the local port's credit rule) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"` |
 | tile 13 (256-bit initiator, 128-bit target), synthesis worst slack, fabric / endpoint clock, release constraints | +159.6 ps / +203.2 ps (commit fbd7756, before the local port's credit rule) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=13"` |
 | tile 4 (128-bit initiator, 256-bit target), synthesis worst slack, fabric / endpoint clock, release constraints | +103.4 ps / +110.9 ps (commit e0374dd, before the local port's credit rule) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=4"` |
-| full 4x4 top, synthesis worst slack, fabric clock / worst endpoint clock, release constraints | missed: -230.6 ps on the fabric clock, endpoint clocks not reported (commit 654f8ec, whose RTL is that of be3112a; tiles and routers built apart, so paths across their borders are not timed; killed for memory after the fabric clock report). The last complete run, commit 3300c6a, before the crossing, port slice and local credit changes: -204.7 ps / -142.9 ps, total negative slack -134,755.2 ps, endpoint clocks of tiles 3, 4, 8, 14 and 15 missed. Built flat, the run was killed for memory twice | no negative slack | `SYNTH_KEEP="tmw_tile tmw_router" make synth TOP=tmw_noc SYNTH_THREADS=2` |
+| full 4x4 top, synthesis worst slack, fabric clock / worst endpoint clock, release constraints | missed: -230.6 ps / -60.8 ps, total negative slack -110,642.5 ps, endpoint clocks of tiles 4, 7 and 8 at -58.8, -35.8 and -60.8 ps (target upsizer), the other thirteen met (commit 9fc6239, whose RTL is that of be3112a; tiles and routers built apart, so paths across their borders are not timed). Built flat, the run was killed for memory twice | no negative slack | `SYNTH_KEEP="tmw_tile tmw_router" make synth TOP=tmw_noc SYNTH_THREADS=2` |
 | router layout, setup slack WC / BC | +228.4 ps / +857.7 ps (commit e40ed6e, whose router RTL is that of be3112a) | no negative slack | `make pnr-block PNR_TOP=tmw_router` |
 | router layout, hold slack WC / BC | +43.4 ps / +10.9 ps | no negative slack | `make pnr-block PNR_TOP=tmw_router` |
 | router layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr-block PNR_TOP=tmw_router` |
@@ -97,11 +97,11 @@ Every figure below was printed by the named make target on this repository. A co
 | tile layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr-block PNR_TOP=tmw_tile` |
 | gate-level runs: tile 0 netlist reset from unknown values, top smoke test with tile 0 at gate level | pass, pass (netlist of commit e40ed6e) | pass | `make gate` |
 | gate-level runs: router netlist of tile 0 (13 router tests), mesh netlist reset from unknown values, top smoke test with every router at gate level | 16 of 16 pass (netlists of commit e40ed6e; `make -j3 gate`, 416 s of netlists and 79 s of runs) | pass | `make gate` |
-| formal proofs | 20 CI proofs, all pass in the CI run at commit c4bfd2d (stage 2,091 s), among them the crossing FIFO proofs of both publish shapes | every proof passes | `make formal` |
-| line / branch coverage of every test outside the whole fabric, merged per unit / per instance | 99.8% / 99.5% merged, 82.1% / 72.8% per instance, every unit under 90% listed with its reason, no cover point (each sits in the whole fabric), 36 expected misses and none unexpected, 224 passed and 2 expected failures (CI run at commit c4bfd2d) | 90% / 90% of every unit, every cover point | `make coverage-ci` |
+| formal proofs | 20 CI proofs, all pass in the CI run at commit 9fc6239 (stage 2,997 s), among them the crossing FIFO proofs of both publish shapes and the local port credit proofs | every proof passes | `make formal` |
+| line / branch coverage of every test outside the whole fabric, merged per unit / per instance | 99.8% / 99.6% merged, 82.2% / 72.7% per instance, every unit under 90% listed with its reason, no cover point (each sits in the whole fabric), 36 expected misses and none unexpected, 240 passed and 2 expected failures (CI run at commit 9fc6239) | 90% / 90% of every unit, every cover point | `make coverage-ci` |
 | line / branch coverage with the whole-fabric tests, merged per unit / per instance (the images and unit tests of one `make coverage` run, its whole-fabric tests run by hand, see the Coverage note) | 100.0% / 99.7% merged, every unit at 90% or more; 80.6% / 76.7% per instance; 23 of 23 cover points; the 18 whole-fabric tests of the selection pass on Verilator; whole-fabric builds 2,753 s and 2,709 s side by side (commit 9d8871c, before the SECDED position table) | 90% / 90% of every unit, every cover point | `make coverage` (its whole-fabric tests by hand), `make coverage-check` |
-| mutants | 28 killed, 2 waived (CI run at commit c4bfd2d) | every row killed or waived (at most two waivers) | `make mutants` |
-| CI wall time from a fresh clone, 8 cores | 2,335 s at commit c4bfd2d (lint 242 s, elab 20 s, test 2,029 s with 451 passed and 5 expected failures, mutants 64 s, coverage-ci 953 s, formal 2,091 s), while the CI run of commit dfa8799 shared the machine for its first 17 minutes | about half an hour, well inside two hours | `.ci/run` (`make ci`) |
+| mutants | 33 killed, 2 waived (CI run at commit 9fc6239) | every row killed or waived (at most two waivers) | `make mutants` |
+| CI wall time from a fresh clone, 8 cores | about 3,300 s at commit 9fc6239 (lint 295 s, elab 21 s, test 2,506 s with 481 passed and 6 expected failures, mutants 81 s, coverage-ci 1,116 s, formal 2,997 s), while the synthesis of the 4x4 top shared the machine for the whole run | about half an hour, well inside two hours | `.ci/run` (`make ci`) |
 | fault sweep under traffic, all 240 maps (40 single, 200 two-fault) in one run, commit fe905c5 | 239 maps pass; no corrupted or duplicated completion, no missing response; map 179 ended one read in SLVERR where the model predicts OKAY (fixed since, next row); live pairs 9,120 of 9,120 single (1.0000) and 41,866 of 43,464 two-fault (0.9632), equal to the model; 10,747 s wall time on four jobs | zero corrupted or duplicated, pairs as the model | `make sweep JOBS=4` |
 | fault sweep on this release's RTL, the lines of every map that failed in an earlier run (maps 4, 5, 32, 33, 42, 43, 48 to 51, 86, 87, 136, 137, 144, 145, 150, 151, 178, 179) | pass: `sweep_072` and `sweep_089` on commit 7a425d6, the others on commit 9f1d3e5, whose scoreboard gave late executions to failed reads before other reads | as above | `make sweep TESTS="sweep_002 sweep_016 sweep_021 sweep_024 sweep_025 sweep_043 sweep_068 sweep_072 sweep_075 sweep_089"` |
 | fault sweep on this release's RTL, every second line (maps 0, 1, 4, 5 ... 236, 237: 20 single, 100 two-fault), commits 65a0f96 and af4ee54 | 118 maps pass; no corrupted or duplicated completion, no missing response; live pairs 4,560 of 4,560 single and 20,464 of 21,266 two-fault, equal to the model; map 176 stopped with three transactions of tile 15 unanswered after 6,000 cycles (`pieces-wait-two-timeouts-each`), map 177 not run | zero corrupted or duplicated, pairs as the model | `make sweep JOBS=2 TESTS="sweep_000 sweep_002 ... sweep_118"` |
@@ -128,7 +128,7 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - A response whose last flit is on offer at the target NI when its router dies is lost without an `unreachable` event, because its staging buffer was freed when that flit was loaded (Target NI note). The initiator's timeout ends the transaction.
 - `read-stream-four-cycles` (`top_read_stream_rt130` and `ini_throughput`, expected failures): the requirement of one 64-byte read every four cycles, with 32 reads over a round trip of about 130 fabric cycles, is missed. The best measured figure is one read every 5.0000 cycles from tile 5 to tile 6, where a lone read takes 133 fabric cycles (`make test TESTS=top_read_stream_rt130`, commit e0374dd), and `ini_throughput` measures one every 5.000 cycles. The local output of a router carries the requests to its target NI and the responses to its initiator NI at one flit a cycle, and a 64-byte read response is five flits, so one tile's stream cannot pass one read every five cycles (DR-14). `top_read_stream_rt130_five` holds the stream to that limit and passes. Apart from the local output, a slot of the initiator NI lives about 130 cycles at that round trip (Initiator NI note, Slot life of a read), so the 32 slots alone would allow one read about every 4.06 cycles, short of four. This is worked out, not measured. A round trip made long by hops and load in the mesh is not measured.
 - The reorder release still picks the lowest ID by a chain, and its paths were the worst of the fabric clock in the tile builds of commit a263744.
-- The full 4x4 top misses timing. Built flat, `make synth TOP=tmw_noc` does not fit the machine's 24 GB and was killed for memory twice on commit e0374dd. With every tile and router built apart (`SYNTH_KEEP="tmw_tile tmw_router" make synth TOP=tmw_noc SYNTH_THREADS=2`), the current RTL (commit 654f8ec) gives -230.6 ps on the fabric clock, in router (3,3) from a take register of the local input into the credit count of output 1, where the lone router of that tile meets by 161.2 ps. That run was killed for memory after its fabric clock report, so the endpoint clocks have no figure on the current RTL. The last complete run (commit 3300c6a, before the restructured crossing and port slices, the local port's credit rule and the error manager change) missed the endpoint clocks of tiles 3, 4, 8, 14 and 15, by up to 142.9 ps, and the fabric clock by 204.7 ps. The best fabric clock figure, -172.7 ps, came from commit 921465e. Static timing of that netlist outside the make targets shows that the top's report charges every net inside a kept block about 30% more wire load than the block's own synthesis, because it estimates wires from the area of the whole top. That accounts for about 210 ps of the router miss, and the rest comes from building the kept router inside the top, while the lone router netlist has +497.1 ps on the same path. With timing models of the kept blocks (ideal clocks, no long wires, so optimistic) every path across their borders had positive slack, +427.8 ps at least (Physical design note, 4x4 top synthesis). In this mode synthesis gives no slack for paths across the kept borders, and the reset false path of each tile's `ep_rst_ni` finds no cell, so the report fails on that constraint line as it must.
+- The full 4x4 top misses timing. Built flat, `make synth TOP=tmw_noc` does not fit the machine's 24 GB and was killed for memory twice on commit e0374dd. With every tile and router built apart (`SYNTH_KEEP="tmw_tile tmw_router" make synth TOP=tmw_noc SYNTH_THREADS=2`), the current RTL (commit 9fc6239, whose RTL is that of be3112a) gives -230.6 ps on the fabric clock, in router (3,3) from a take register of the local input into the credit count of output 1, where the lone router of that tile meets by 161.2 ps, and misses the endpoint clocks of tiles 4, 7 and 8 by up to 60.8 ps, from the R slice of the 256-bit target's upsizer into its `r_end_q` and read queue. Thirteen endpoint clocks meet, among them every crossing, port slice and initiator path that missed in earlier runs. The top was synthesized four times with these misses after two rounds of RTL changes, so the miss stands for this release. The best fabric clock figure, -172.7 ps, came from commit 921465e. Static timing of that netlist outside the make targets shows that the top's report charges every net inside a kept block about 30% more wire load than the block's own synthesis, because it estimates wires from the area of the whole top. That accounts for about 210 ps of the router miss, and the rest comes from building the kept router inside the top, while the lone router netlist has +497.1 ps on the same path. With timing models of the kept blocks (ideal clocks, no long wires, so optimistic) every path across their borders had positive slack, +427.8 ps at least (Physical design note, 4x4 top synthesis). In this mode synthesis gives no slack for paths across the kept borders, and the reset false path of each tile's `ep_rst_ni` finds no cell, so the report fails on that constraint line as it must.
 - Coverage: `make coverage` has not finished as one run, after two attempts. At commit f1f5515 its whole-fabric build stopped at the 3,600 s limit of that commit after a verilation of 2,713 s on the loaded machine, so the whole-fabric images now build side by side beside the unit images, with a limit of 7,200 s. At commit 9d8871c the run built both whole-fabric images (2,753 s and 2,709 s) and ran the unit tests, but its runner was stopped after the builds, so the eighteen whole-fabric tests of the selection were run by hand on its images and `make coverage-check` merged the data (Coverage note, The run of the merged commit). All eighteen pass on Verilator, `top_reset_first`, `top_restore` and the two confirmation cap tests among them, all 23 cover points are hit, and every unit meets 90% of its lines and branches merged. A complete run takes about 45 minutes of whole-fabric build, the unit part beside it and about 25 minutes of whole-fabric tests on three jobs, and we have not made one. Verilation takes about two thirds of the whole-fabric build and produces 489 MB of C++. The SECDED units took 55% of the whole-fabric run time, because they searched their codeword positions in every evaluation. They now read them from a table set at elaboration (commit 8650ce3), which ran the router tests 9 to 18 times faster on a copy, and router synthesis of five tiles and of the mesh gave the same figures. No coverage run was made with it. Four `return` arms of `tmw_ini_inject` and `tmw_input_unit` are taken but not counted by Verilator, and `tmw_reorder` line 246 needs a packet that is neither a single flit nor holds a data flit, which the interface rules exclude. A test that stops on an error writes no coverage data. `tb_route_early` and 77 whole-fabric tests are left out of the run.
 - The fault sweep under traffic (`make sweep`, outside CI) ran all 240 maps in one run on commit fe905c5, before this release's router, protocol and converter changes. On this release's RTL every second line was run (maps 0, 1, 4, 5 and so on to 236, 237; commits 65a0f96 and af4ee54, before the port slice, slot table and ID queue changes), and only map 176 fails (above), which stopped its line, so map 177 did not run. The long random seeds 2 and 3 last ran on commit 65a0f96.
 - The scoreboard now judges a transaction over every fault map it lived under, but it has no notion of time within them, apart from the hold limit of tests that overload a target, so it allows SLVERR more often than the fabric can give it, and it treats a copy rerouted in flight as if it followed its first route. Only `top_resend_cut` produces a response that needs this judgement. It does not model a failed exclusive write that the 256-bit initiator downsizer cuts, so `top_excl_reset` keeps those writes out of the scoreboard and checks them itself.
