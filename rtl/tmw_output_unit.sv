@@ -287,10 +287,14 @@ module tmw_output_unit
   // revival. The local port counts through a kill and revival, because the
   // NIs keep their flits and return a credit for every one of them, and a
   // flit granted to it while the router is dead needs a credit too. A
-  // discarded flit took a credit at its grant and gives it back.
-  logic              hold_full;
-  logic [NumVcs-1:0] taken;
-  logic [NumVcs-1:0] refund;
+  // discarded flit took a credit at its grant and gives it back. The grant
+  // comes last in the cycle, so the sums with and without the credit it takes
+  // are formed before it, and it only picks one of them.
+  logic                hold_full;
+  logic   [NumVcs-1:0] taken;
+  logic   [NumVcs-1:0] refund;
+  count_t [NumVcs-1:0] count_kept;  // next count if no credit is taken
+  count_t [NumVcs-1:0] count_less;  // next count if one is taken
 
   assign hold_full = LinkPort && dead_i;
 
@@ -298,6 +302,8 @@ module tmw_output_unit
     for (int v = 0; v < NumVcs; v++) begin
       taken[v] = grant_i && grant_vc_i == VcW'(v);
       refund[v] = discard && !hold_full && xbar_i.ctrl.vc == VcW'(v);
+      count_kept[v] = count_q[v] + count_t'(returned[v]) + count_t'(refund[v]);
+      count_less[v] = count_kept[v] - 1'b1;
     end
   end
 
@@ -309,8 +315,7 @@ module tmw_output_unit
         if (hold_full) begin
           count_q[v] <= count_t'(VcDepth);
         end else begin
-          count_q[v] <= count_q[v] - count_t'(taken[v]) + count_t'(returned[v])
-              + count_t'(refund[v]);
+          count_q[v] <= taken[v] ? count_less[v] : count_kept[v];
         end
       end
     end
