@@ -118,19 +118,23 @@ module tmw_vc_alloc
   // A head needs a free output VC, a body or tail flit needs the one its packet holds.
   // The answer is formed for both classes from flops, and the class, which
   // passes two selects of its own, picks last.
+  // The owned output VCs that a head would take are gathered in a vector and
+  // reduced, so synthesis builds a tree and not a chain of one gate per VC.
+  localparam int unsigned NumDests = NumPorts * MsgClasses;
+
   logic [NumPorts-1:0][NumVcs-1:0][MsgClasses-1:0] ready_by_class;
+  logic [NumPorts-1:0][NumVcs-1:0][MsgClasses-1:0][NumDests-1:0] owned;  // [..][class][dest]
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) begin
         for (int c = 0; c < MsgClasses; c++) begin
-          ready_by_class[p][v][c] = 1'b1;
           for (int o = 0; o < NumPorts; o++) begin
             for (int m = 0; m < MsgClasses; m++) begin
-              if (dest_i[p][v][o][m] && busy_q[o][2*m+c]) ready_by_class[p][v][c] = 1'b0;
+              owned[p][v][c][o*MsgClasses+m] = dest_i[p][v][o][m] && busy_q[o][2*m+c];
             end
           end
-          if (!front_i[p][v].head) ready_by_class[p][v][c] = held_q[p][v];
+          ready_by_class[p][v][c] = front_i[p][v].head ? owned[p][v][c] == '0 : held_q[p][v];
         end
         vc_ready_o[p][v] = ready_by_class[p][v][out_class_o[p][v]];
       end
@@ -144,15 +148,32 @@ module tmw_vc_alloc
   logic [NumPorts-1:0][NumVcs-1:0] busy_set;
   logic [NumPorts-1:0][NumVcs-1:0] busy_clear;
 
+  // The grants come last in the cycle. Each output VC is set and cleared by
+  // one OR over the input VCs, a reduction of a vector, which synthesis
+  // builds as a tree; an OR accumulated in the loop became a chain of one
+  // gate per input VC behind the grants.
+  localparam int unsigned NumInVcs = NumPorts * NumVcs;
+
+  logic [NumPorts-1:0][NumVcs-1:0][NumInVcs-1:0] set_by;    // [output][out vc][input VC]
+  logic [NumPorts-1:0][NumVcs-1:0][NumInVcs-1:0] clear_by;
+
   always_comb begin
-    busy_set   = '0;
-    busy_clear = '0;
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) begin
         opens[p][v]  = vc_grant_i[p][v] && front_i[p][v].head && !front_i[p][v].tail;
         closes[p][v] = vc_grant_i[p][v] && front_i[p][v].tail && !front_i[p][v].head;
-        if (opens[p][v]) busy_set |= dest[p][v];
-        if (closes[p][v]) busy_clear |= dest[p][v];
+        for (int o = 0; o < NumPorts; o++) begin
+          for (int w = 0; w < NumVcs; w++) begin
+            set_by[o][w][p*NumVcs+v]   = opens[p][v] && dest[p][v][o][w];
+            clear_by[o][w][p*NumVcs+v] = closes[p][v] && dest[p][v][o][w];
+          end
+        end
+      end
+    end
+    for (int o = 0; o < NumPorts; o++) begin
+      for (int w = 0; w < NumVcs; w++) begin
+        busy_set[o][w]   = |set_by[o][w];
+        busy_clear[o][w] = |clear_by[o][w];
       end
     end
   end
