@@ -47,23 +47,30 @@ module tmw_sw_alloc
   // credit is looked up for both classes and the bit picks last.
   localparam int unsigned MsgClasses = NumVcs / 2;
 
+  // Every OR over ports, VCs or levels in this module is a reduction of a
+  // vector, which synthesis builds as a tree; an OR accumulated in a loop
+  // became a chain of one gate per term.
+  localparam int unsigned NumDests = NumPorts * MsgClasses;
+
   logic [NumPorts-1:0][NumVcs-1:0][MsgClasses-1:0] credit_by_class;
+  logic [NumPorts-1:0][NumVcs-1:0][MsgClasses-1:0][NumDests-1:0] credit_at;  // [..][class][dest]
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) begin
-        credit_by_class[p][v] = '0;
-        bypass_block[p][v] = 1'b0;
         for (int o = 0; o < NumPorts; o++) begin
           dest_port[p][v][o] = |dest_i[p][v][o];
-          bypass_block[p][v] |= dest_port[p][v][o] && cfg_pending_i[o];
           for (int m = 0; m < MsgClasses; m++) begin
             for (int c = 0; c < MsgClasses; c++) begin
-              credit_by_class[p][v][c] |= dest_i[p][v][o][m]
+              credit_at[p][v][c][o*MsgClasses+m] = dest_i[p][v][o][m]
                   && (out_dead_i[o] || has_credit_i[o][2*m+c]);
             end
           end
         end
+        for (int c = 0; c < MsgClasses; c++) begin
+          credit_by_class[p][v][c] = |credit_at[p][v][c];
+        end
+        bypass_block[p][v] = (dest_port[p][v] & cfg_pending_i) != '0;
         credit_ok[p][v] = credit_by_class[p][v][front_i[p][v].out_vc[0]];
         request[p][v] = front_i[p][v].valid && vc_ready_i[p][v] && credit_ok[p][v]
             && !bypass_block[p][v];
@@ -102,11 +109,15 @@ module tmw_sw_alloc
   end
   /* verilator lint_on PINCONNECTEMPTY */
 
+  logic [NumPorts-1:0][NumPorts-1:0][NumVcs-1:0] picked_to;  // [input][output][vc]
+
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      pick_port[p] = '0;
-      for (int v = 0; v < NumVcs; v++) begin
-        if (pick[p][v]) pick_port[p] |= dest_port[p][v];
+      for (int o = 0; o < NumPorts; o++) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          picked_to[p][o][v] = pick[p][v] && dest_port[p][v][o];
+        end
+        pick_port[p][o] = |picked_to[p][o];
       end
     end
   end
@@ -174,18 +185,22 @@ module tmw_sw_alloc
   end
 
   // The same for the output and level of each VC of input p
+  logic [NumPorts-1:0][NumVcs-1:0][NumPorts-1:0][NumPorts*NumQos-1:0] first_by;  // [p][v][j][o, a]
+
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       for (int v = 0; v < NumVcs; v++) begin
         for (int a = 0; a < NumQos; a++) begin
-          above[p][v][a] = 1'b0;
-          for (int b = 0; b < a; b++) above[p][v][a] |= level_onehot[p][v][b];
+          above[p][v][a] = (level_onehot[p][v] & NumQos'((1 << a) - 1)) != '0;
         end
-        first_at[p][v] = '0;
-        for (int o = 0; o < NumPorts; o++) begin
-          for (int a = 0; a < NumQos; a++) begin
-            if (dest_port[p][v][o] && level_onehot[p][v][a]) first_at[p][v] |= first[o][a][p];
+        for (int j = 0; j < NumPorts; j++) begin
+          for (int o = 0; o < NumPorts; o++) begin
+            for (int a = 0; a < NumQos; a++) begin
+              first_by[p][v][j][o*NumQos+a] = dest_port[p][v][o] && level_onehot[p][v][a]
+                  && first[o][a][p][j];
+            end
           end
+          first_at[p][v][j] = |first_by[p][v][j];
         end
       end
     end
@@ -216,13 +231,20 @@ module tmw_sw_alloc
     end
   end
 
+  localparam int unsigned NumInVcs = NumPorts * NumVcs;
+
+  logic [NumPorts-1:0][VcW-1:0][NumInVcs-1:0] grant_vc_by;  // [output][bit][input VC]
+
   always_comb begin
     for (int o = 0; o < NumPorts; o++) begin
-      out_grant_vc_o[o] = '0;
-      for (int p = 0; p < NumPorts; p++) begin
-        for (int v = 0; v < NumVcs; v++) begin
-          if (vc_grant_o[p][v] && dest_port[p][v][o]) out_grant_vc_o[o] |= front_i[p][v].out_vc;
+      for (int b = 0; b < VcW; b++) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          for (int v = 0; v < NumVcs; v++) begin
+            grant_vc_by[o][b][p*NumVcs+v] = vc_grant_o[p][v] && dest_port[p][v][o]
+                && front_i[p][v].out_vc[b];
+          end
         end
+        out_grant_vc_o[o][b] = |grant_vc_by[o][b];
       end
     end
   end
