@@ -50,24 +50,21 @@ module tmw_arbiter
   logic [NumQos-1:0][NumReq-1:0] prio_q;
   logic [NumReq-1:0][NumReq-1:0] ahead;
 
+  // Each OR over levels or requesters is a reduction of a vector, which
+  // synthesis builds as a tree; an OR accumulated in a loop became a chain.
+  logic [NumReq-1:0][NumReq-1:0][NumQos-1:0] above_at;  // [i][j][a]: i at a, j above it
+  logic [NumReq-1:0][NumReq-1:0][NumQos-1:0] first_at;  // [i][j][a]: both at a, j first
+
   always_comb begin
     for (int i = 0; i < NumReq; i++) begin
       for (int j = 0; j < NumReq; j++) begin
-        logic higher;
-        logic earlier;
-        higher  = 1'b0;
-        earlier = 1'b0;
         for (int a = 0; a < NumQos; a++) begin
-          for (int b = a + 1; b < NumQos; b++) begin
-            higher |= level_i[i][a] && level_i[j][b];
-          end
-          if (prio_q[a][j] != prio_q[a][i]) begin
-            earlier |= level_i[i][a] && level_i[j][a] && prio_q[a][j];
-          end else begin
-            earlier |= level_i[i][a] && level_i[j][a] && (j < i);
-          end
+          above_at[i][j][a] = level_i[i][a]
+              && (level_i[j] & ~NumQos'((2 << a) - 1)) != '0;
+          first_at[i][j][a] = level_i[i][a] && level_i[j][a]
+              && ((prio_q[a][j] != prio_q[a][i]) ? prio_q[a][j] : (j < i));
         end
-        ahead[i][j] = (j != i) && (higher || earlier);
+        ahead[i][j] = (j != i) && (above_at[i][j] != '0 || first_at[i][j] != '0);
       end
     end
   end
@@ -81,10 +78,14 @@ module tmw_arbiter
   assign valid_o = |req_i;
 
   // GRANT INDEX AND LEVEL
+  logic [IndexW-1:0][NumReq-1:0] index_by;  // [bit][requester]
+
   always_comb begin
-    grant_index_o = '0;
-    for (int i = 0; i < NumReq; i++) begin
-      if (grant_o[i]) grant_index_o |= IndexW'(i);
+    for (int b = 0; b < IndexW; b++) begin
+      for (int i = 0; i < NumReq; i++) begin
+        index_by[b][i] = grant_o[i] && ((i >> b) & 1) != 0;
+      end
+      grant_index_o[b] = |index_by[b];
     end
   end
 
@@ -101,12 +102,9 @@ module tmw_arbiter
   logic [NumReq-1:0] from_grant;
 
   always_comb begin
-    logic seen;
-    seen = 1'b0;
     for (int i = 0; i < NumReq; i++) begin
-      after_grant[i] = seen;
-      seen = seen || grant_o[i];
-      from_grant[i] = seen;
+      after_grant[i] = (grant_o & NumReq'((1 << i) - 1)) != '0;
+      from_grant[i] = (grant_o & NumReq'((2 << i) - 1)) != '0;
     end
   end
 
