@@ -570,6 +570,15 @@ counters. Its parts are kept short as follows.
   from the output arbiters.
 * The grant loads two choice flops for each VC of the input unit, not a
   select of every front field.
+* Every OR over input VCs, ports or levels in the allocators and the
+  arbiter (ownership set, clear and ready, the credit lookup, the ports of
+  the picks, the output VC of a grant, the arbiter's order, grant index and
+  pointer masks) is a reduction of a vector, which synthesis builds as a
+  tree. An OR accumulated in a loop came out as a chain of one gate per
+  term, ten cells behind the grant into an ownership flop.
+* The output unit forms the next credit count with and without the credit
+  of a grant before the grant comes, and the grant only picks one of them,
+  so no adder follows it.
 
 The local input has 40% of the period as input delay in the router and mesh
 runs, and its stage 1 path is kept short as follows.
