@@ -471,24 +471,25 @@ the clock either.
 Results
 -------
 
-The layouts, the router and 4x4 mesh syntheses, the current tile 0 synthesis
-and the gate-level runs ran on commit ``e40ed6e``. Its router, mesh and tile
-RTL is that of ``be3112a`` (``git diff --stat e40ed6e be3112a -- rtl/``
-lists only ``tmw_err_mgr.sv`` and ``tmw_regs.sv``, which belong to none of
-these blocks), and so are the SDC, the layout settings in ``syn/``,
-``tools/`` and the synthesis and layout targets of the ``Makefile``. The NI
-syntheses ran on ``be3112a``, and the 4x4 top on ``9fc6239``, whose RTL is
-that of ``be3112a``. The figures of tiles 2, 12 and 13 (Tile synthesis) are
-older, from commit ``fbd7756``. Times are in picoseconds and areas in square
-micrometres.
+The layouts of the router and the 2x2 mesh, the syntheses of the routers,
+the 4x4 mesh and the tiles, and the gate-level runs ran on commit
+``2355b5e``. The tile layout ran on commit ``e40ed6e`` and the NI syntheses
+on ``be3112a``, and the tile and both NIs have the same RTL on all three
+commits: ``git diff --stat e40ed6e 2355b5e -- rtl/`` lists only
+``tmw_arbiter.sv``, ``tmw_err_mgr.sv``, ``tmw_output_unit.sv``,
+``tmw_regs.sv``, ``tmw_sw_alloc.sv`` and ``tmw_vc_alloc.sv``, none of which
+``rtl/tmw_tile.f`` names. The SDC, the layout settings in ``syn/``,
+``tools/`` and the synthesis and layout targets of the ``Makefile`` are the
+same on these commits. The 4x4 top ran on ``9fc6239``, whose RTL is that of
+``be3112a``. Times are in picoseconds and areas in square micrometres.
 
 Router synthesis
 ~~~~~~~~~~~~~~~~
 
 The router differs by tile in its edge ports and route units. The netlists
-of ``make gate-netlists``, run as part of ``make -j3 gate SYNTH_THREADS=2
-JOBS=3``, are ``make synth TOP=tmw_router SYNTH_PARAMS="Tile=<t>"`` for each
-tile, and their reports give the figures below. Each took 24 to 63 s. The
+of ``make gate-netlists``, run as part of ``make -j2 gate SYNTH_THREADS=2
+JOBS=2``, are ``make synth TOP=tmw_router SYNTH_PARAMS="Tile=<t>"`` for each
+tile, and their reports give the figures below. Each took 10 to 15 s. The
 synthesis step of ``make pnr-block PNR_TOP=tmw_router`` gave the figures of
 tile 0 again.
 
@@ -496,138 +497,147 @@ tile 0 again.
 Tile  Cells      Registers  Cell area  Worst slack  Layout    Worst path
                                        (``clk``)    estimate
 ====  =========  =========  =========  ===========  ========  ========================================
-0     112,057    27,812     16,426.5   +234.6       1         input 0 take register to ``status_o[5]``
-1     112,480    27,861     16,484.2   +196.4       0         input 0 take register to the credit
-                                                              count of output 2
-2     112,625    27,861     16,498.6   +188.9       26        input 1 take register to the credit
-                                                              count of output 1
-3     112,072    27,810     16,414.2   +260.7       10        input 4 take register to ``status_o[5]``
-4     113,185    27,902     16,523.6   +235.4       6         input 3 take register to ``status_o[5]``
-5     113,841    27,952     16,615.0   +189.3       7         input 2 take register to the credit
-                                                              count of output 0
-6     113,930    27,952     16,637.1   +194.6       4         input 1 take register to ``status_o[5]``
-7     113,148    27,899     16,517.3   +235.9       11        input 1 take register to ``status_o[5]``
-8     113,339    27,902     16,551.2   +245.5       8         input 2 take register to its flit buffer
-                                                              read register
-9     113,746    27,952     16,607.7   +223.6       3         input 1 take register to the credit
-                                                              count of output 0
-10    113,824    27,952     16,634.2   +194.9       2         input 4 take register to ``status_o[5]``
-11    113,061    27,899     16,496.9   +205.7       26        input 3 take register to the credit
-                                                              count of output 2
-12    113,903    27,810     16,522.1   +136.4       5         input 0 flit code to its control buffer
-13    112,420    27,857     16,476.1   +208.2       11        input 2 take register to the credit
-                                                              count of output 1
-14    113,180    27,858     16,512.4   +196.3       5         input 1 take register to its flit buffer
-                                                              read register
-15    113,704    27,808     16,471.5   +161.2       5         input 0 flit code to its control buffer
+0     111,771    27,812     16,324.7   +208.5       17        input 3 control code to its flit buffer
+1     112,404    27,861     16,440.0   +67.8        13        input 3 take register to ``status_o[5]``
+2     112,467    27,861     16,427.0   +183.8       25        input 1 take register to ``status_o[5]``
+3     111,584    27,810     16,348.9   +57.7        2         input 1 control code to its flit buffer
+4     113,011    27,902     16,486.8   +181.5       13        input 4 take register to ``status_o[5]``
+5     113,707    27,952     16,573.8   +117.8       7         input 2 take register to ``status_o[5]``
+6     113,605    27,952     16,575.6   +247.1       6         input 4 take register to ``status_o[5]``
+7     112,932    27,899     16,490.0   +116.7       10        input 0 take register to ``status_o[5]``
+8     113,093    27,902     16,491.8   +86.5        15        input 1 take register to ``status_o[5]``
+9     113,496    27,952     16,552.7   +213.5       9         local input flit to the write stage of
+                                                              its control buffer
+10    113,492    27,952     16,554.9   +161.2       3         input 4 take register to ``status_o[5]``
+11    114,825    27,899     16,569.8   +153.6       1         input 2 flit code to its control buffer
+12    113,538    27,810     16,420.3   +118.3       2         input 0 flit code to its control buffer
+13    112,394    27,857     16,440.6   +51.7        7         input 3 take register to ``status_o[5]``
+14    112,637    27,858     16,461.2   +151.9       6         input 0 take register to ``status_o[5]``
+15    111,546    27,809     16,328.2   +172.9       7         input 1 flit code to its control buffer
 ====  =========  =========  =========  ===========  ========  ========================================
 
 Every tile meets the clock, and the total negative slack is zero in each. A
 take register is ``take_behind_q`` or ``take_written_q`` of the input unit,
-the credit count of an output is its ``count_q``, and ``status_o[5]`` is the
-empty flag of the local port's VCs (``vcs_empty[4]``), which has the output
-budget of 40%. The least margin, tile 12, runs from the received flit code
-of the north input (``g_input[0].u_input.g_link_rx.flit_code_q[69]``)
-through 33 cells into the control buffer of that input. In fifteen tiles the
-latest path of the layout estimate ends in ``status_o[5]``, from a take
-register or (tiles 4, 7, 12 and 15) a dead flop of the fault manager, and in
-tile 14 it runs from a dead flop into the flit code register of output 3.
-The estimate meets by 0 to 26 ps, by 0 ps in tile 1 (from
-``g_input[4].u_input.take_written_q[1]``). In the router layout
-``status_o[5]`` is again the worst setup path and meets by 228.4 ps
-(Layouts).
+and ``status_o[5]`` is the empty flag of the local port's VCs
+(``vcs_empty[4]``), which has the output budget of 40%. The control and
+flit codes are the received link words of an input
+(``g_link_rx.ctrl_code_q`` and ``flit_code_q``), and in tile 9 the path
+starts at the local input (``local_in_i[120]``, with the input delay of
+40%) and ends in the write stage of the control buffer
+(``g_input[4].u_input.g_write_late.pend_ctrl_q[2]``). The least margin,
+tile 13, runs from a take register of the west input
+(``g_input[3].u_input.take_behind_q[1]``) through 16 cells to
+``status_o[5]``. In every tile the latest path of the layout estimate ends
+in ``status_o[5]``, from a take register or (tile 6) the restore register
+of the router (``restore_q``). The estimate meets by 1 to 25 ps, by 1 ps in
+tile 11 (from ``g_input[1].u_input.take_behind_q[2]``). In the router
+layout the worst setup path at WC runs from the credit input of the south
+link into the credit count of output 2 and meets by 144.4 ps, and
+``status_o[5]`` is the worst at BC (Layouts).
 
 4x4 mesh synthesis
 ~~~~~~~~~~~~~~~~~~
 
 The same ``make gate-netlists`` run synthesized the 4x4 mesh, the full
 fabric of sixteen routers and their links without the tiles, as ``make synth
-TOP=tmw_mesh``, in 415 s.
+TOP=tmw_mesh``, in 155 s.
 
 =====================================  =========================================
 Figure                                 Value
 =====================================  =========================================
-cells                                  1,445,831
-registers                              360,232
-cell area                              212,305.3
-worst slack, ``clk`` (SS)              +136.0
+cells                                  1,451,254
+registers                              360,226
+cell area                              212,313.3
+worst slack, ``clk`` (SS)              +70.3
 total negative slack                   0
-slack by the layout estimate           8
+slack by the layout estimate           30
 =====================================  =========================================
 
-The worst path runs in router (2,3) from a take register of the local input
-(``g_input[4].u_input.take_behind_q[3]``) through 16 cells to
-``status_o[439]``, the empty flag of that router's local VCs. The
-estimate's latest path runs in router (1,1) from a take register of input 2
-(``g_input[2].u_input.take_written_q[2]``) into ``status_o[160]``, the same
-flag of that router. The 4x4 mesh has not been laid out.
+The worst path runs in router (2,2) from the received flit code of the west
+input (``g_input[3].u_input.g_link_rx.flit_code_q[148]``) through 32 cells
+into the control buffer of that input. The estimate's latest path runs in
+router (1,2) from a dead flop of the fault manager
+(``u_fault_mgr.port_dead_q[3]``) into ``status_o[284]``, the empty flag of
+that router's local VCs. The 4x4 mesh has not been laid out.
 
 Layouts
 ~~~~~~~
 
-``make pnr-block PNR_TOP=<block>`` gave the figures below on commit
-``e40ed6e``. Each block passed. The synthesis figures are those of the
-block's first step.
+``make pnr-block PNR_TOP=<block>`` gave the figures below, on commit
+``2355b5e`` for the router and the 2x2 mesh and on commit ``e40ed6e`` for
+the tile, whose RTL is the same on both (Results). Each block passed. The
+synthesis figures are those of the block's first step.
 
 =======================================  ==================  ==================  ====================
 Figure                                   ``tmw_router``      ``tmw_mesh_2x2``    ``tmw_tile``
 =======================================  ==================  ==================  ====================
-synthesis cells                          112,057             266,347             256,857, of them
+commit                                   ``2355b5e``         ``2355b5e``         ``e40ed6e``
+synthesis cells                          111,771             267,189             256,857, of them
                                                                                  11 macros
 synthesis registers                      27,812              68,378              49,790
-synthesis worst slack (SS)               +234.6              +145.7              +68.3 at ``clk``,
+synthesis worst slack (SS)               +208.5              +139.7              +68.3 at ``clk``,
                                                                                  +165.2 at
                                                                                  ``ep_clk``
-synthesis slack by the layout estimate   1                   7                   21
-die (um)                                 195.058 x 195.058   298.594 x 298.594   305.769 x 305.769
-cells after layout (no fill or taps)     132,883             324,222             293,913
-cell area after layout                   18,238.9            44,064.1            44,118.2
-hold buffers added                       11,585              40,768              13,368
+synthesis slack by the layout estimate   17                  2                   21
+die (um)                                 194.465 x 194.465   298.990 x 298.990   305.769 x 305.769
+cells after layout (no fill or taps)     135,864             324,010             293,913
+cell area after layout                   18,511.9            43,939.7            44,118.2
+hold buffers added                       15,111              40,241              13,368
 unrouted nets                            0                   0                   0
 design routed                            yes                 yes                 yes
 detailed router DRC violations           0                   0                   0
 final layout DRC violations              0                   0                   0
-setup slack, WC                          +228.4              +161.7              +176.2
-hold slack, WC                           +43.4               +34.9               +44.6
-setup slack, BC                          +857.7              +845.9              +546.3
-hold slack, BC                           +10.9               +7.5                +7.0
+setup slack, WC                          +144.4              +217.5              +176.2
+hold slack, WC                           +55.7               +34.6               +44.6
+setup slack, BC                          +832.0              +866.5              +546.3
+hold slack, BC                           +12.1               +8.6                +7.0
 equivalence with the RTL                 equal (exit 0)      equal (exit 0)      equal (exit 0),
                                                                                  11 macros compared
                                                                                  at their pins
-run time, synthesis (s)                  25                  58                  116
-run time, layout (s)                     506                 1,072               1,156
-run time, equivalence (s)                270                 910                 364
+run time, synthesis (s)                  22                  76                  116
+run time, layout (s)                     263                 387                 1,156
+run time, equivalence (s)                122                 162                 364
 =======================================  ==================  ==================  ====================
 
 The router and the 2x2 mesh were laid out whole. The tile was laid out whole
 with its 11 macros, the 6 of the target NI in the left column and the 5 of
 the initiator NI in the right one. Hold repair added its buffers after the
-clock tree and again after global routing (10,077 and 1,508 in the router,
-36,801 and 3,967 in the mesh, 8,739 and 4,594 in the tile, which also took
+clock tree and again after global routing (13,736 and 1,375 in the router,
+36,925 and 3,316 in the mesh, 8,739 and 4,594 in the tile, which also took
 35 in the floorplan step).
 
-Router. The worst setup path at both corners runs from a take register of
-input 1 (``g_input[1].u_input.take_behind_q[3]``) to ``status_o[5]``,
-against the output budget of 40%. The worst hold path at WC runs from a
-word of the flit buffer of input 3 (``g_input[3].u_input.u_flit_ram.g_flops.mem[7][108]``)
-into its read register. At BC it is 10.9 ps, from a word of the flit buffer
-of the north input (``g_input[0].u_input.u_flit_ram.g_flops.mem[7][126]``)
-through one gate into its read register (``read_data_o[126]``). The release
-of ``rst_ni`` has 931.9 ps of recovery slack at WC (into the owed credit
-count of input 3, ``g_input[3].u_input.owed_q[5]``) and 86.1 ps of removal
-slack at BC (into ``u_fault_mgr.word_miss_q[7]``).
+Router. The worst setup path at WC runs from the credit input of the south
+link (``bwd_i[17]``, with the input delay of 40%) into the credit count of
+output 2 (``g_output[2].u_output.count_q[8]``). Of its 1,626.6 ps after the
+input delay, 801.1 ps are 25 hold buffers. At BC the worst setup path runs
+from a take register of the west input
+(``g_input[3].u_input.take_behind_q[3]``) to ``status_o[5]``, against the
+output budget of 40%. The worst hold path at both corners runs in the south
+input from a bit of its stored entry fields
+(``g_input[2].u_input.entry_q[149]``) through two gates into the fields of
+the entry behind the front (``behind_q[29]``), with 55.7 ps at WC and
+12.1 ps at BC. The release of ``rst_ni`` has 837.2 ps of recovery slack at
+WC (into the mirror code register of output 1,
+``g_output[1].u_output.g_link.mirror_code_q[3]``) and 85.0 ps of removal
+slack at BC (into an age counter of the switch allocator,
+``u_sw_alloc.age_q[118]``).
 
 2x2 mesh. The worst setup path at WC runs from the local input of router
-(1,0) (``local_in_i[356]``, with the input delay of 40%) into the VC
+(1,1) (``local_in_i[710]``, with the input delay of 40%) into the VC
 register of its local input unit (``g_input[4].u_input.packet_vc_q[0]``).
-Of its 1,640.4 ps after the input delay, 1,157.7 ps are 34 hold buffers. At
-BC the worst setup path runs from a take register of input 2 of router
-(1,1) to ``status_o[98]``, the empty flag of that router's local VCs. The
-worst hold paths at both corners run in router (0,0) from a word of the
-flit buffer of the north input into its read register, at BC 7.5 ps through
-one gate (``g_input[0].u_input.u_flit_ram.g_flops.mem[7][114]``). The
-release of ``rst_ni`` has 506.6 ps of recovery slack at WC and 104.4 ps of
-removal slack at BC.
+Of its 1,593.1 ps after the input delay, 1,061.3 ps are 33 hold buffers. At
+BC the worst setup path runs from a take register of the local input of
+router (0,1) to ``status_o[67]``, the empty flag of that router's local
+VCs. The worst hold paths at both corners are links between routers (0,0)
+and (0,1), from the flit code register of an output through one inverter
+into the received flit code of the facing input: at WC from the south
+output of router (0,1) into the north input of router (0,0), at BC 8.6 ps
+from the north output of router (0,0)
+(``g_output[0].u_output.g_link.flit_code_q[133]``) into the south input of
+router (0,1). The release of ``rst_ni`` has 626.3 ps of recovery slack at
+WC (into the credit code register of the west input of router (1,0)) and
+81.4 ps of removal slack at BC (into an ownership flop of the VC allocator
+of router (0,0), ``u_vc_alloc.busy_q[5]``).
 
 Tile. The worst setup path at WC is an endpoint path, from the response
 input of the 64-bit target port (``tgt64_rsp_i[85]``, with the input delay
@@ -650,54 +660,66 @@ the write enable of a macro, against the macro's hold time of 50 ps. At BC
 the worst ``ep_clk`` hold path is 9.3 ps, between the two flops of the
 request synchronizer of the target crossing's AW FIFO.
 
-The hold slack at BC is the smallest margin of every layout, 7.0 to 10.9 ps
-on paths of one gate, with the 20 ps of hold uncertainty counted. In the
-mesh and the tile it lies below the 10 ps that hold repair aims for on
-estimated wires. The macro's hold time comes from a library of one typical
-corner.
+The hold slack at BC is the smallest margin of every layout, 7.0 to
+12.1 ps on paths of one or two gates, with the 20 ps of hold uncertainty
+counted. In the mesh and the tile it lies below the 10 ps that hold repair
+aims for on estimated wires. The macro's hold time comes from a library of
+one typical corner.
 
 Tile synthesis
 ~~~~~~~~~~~~~~
 
-Tile 0 was synthesized on commit ``e40ed6e`` as part of ``make -j3 gate
-SYNTH_THREADS=2 JOBS=3`` (``make synth TOP=tmw_tile``, 135 s), and the
-synthesis step of ``make pnr-block PNR_TOP=tmw_tile`` gave the same
-figures. The other columns come from ``make synth TOP=tmw_tile
-SYNTH_PARAMS="Tile=N" SYNTH_THREADS=2`` on commit ``fbd7756``. That commit
-predates the local port's credit rule across a router kill in the router
-and both NIs, and the per-lane pop of the upsizer read queue, so these
-columns are not the figures of the current RTL. Tile 0 has 64-bit initiator and target ports, tile 2 a
-64-bit initiator and a 128-bit target port, tile 12 a 256-bit initiator and
-a 64-bit target port, and tile 13 a 256-bit initiator and a 128-bit target
-port.
+Tile 0 was synthesized on commit ``2355b5e`` as part of ``make -j2 gate
+SYNTH_THREADS=2 JOBS=2`` (``make synth TOP=tmw_tile``, 62 s). Its seven
+figures below equal those of the same synthesis on commit ``e40ed6e`` and
+of the synthesis step of ``make pnr-block PNR_TOP=tmw_tile`` on that commit
+(Layouts). The other columns come from ``make synth TOP=tmw_tile
+SYNTH_PARAMS="Tile=N" SYNTH_THREADS=2`` on commit ``2355b5e``. Tile 0 has
+64-bit initiator and target ports, tile 2 a 64-bit initiator and a 128-bit
+target port, tile 4 a 128-bit initiator and a 256-bit target port, tile 12
+a 256-bit initiator and a 64-bit target port, and tile 13 a 256-bit
+initiator and a 128-bit target port.
 
 =====================================  ============  ============  ============  ============  ============
-Figure                                 tile 0,       tile 0,       tile 2,       tile 12,      tile 13,
-                                       ``e40ed6e``   ``fbd7756``   ``fbd7756``   ``fbd7756``   ``fbd7756``
+Figure                                 tile 0        tile 2        tile 4        tile 12       tile 13
 =====================================  ============  ============  ============  ============  ============
-cells, of them 11 macros               256,857       256,808       235,671       271,790       254,851
-registers                              49,790        49,786        44,764        54,011        48,978
-cell area                              40,917.3      40,964.6      37,747.5      43,265.2      40,306.3
-worst slack, ``clk`` (SS)              +68.3         +107.7        +122.7        +92.4         +159.6
-worst slack, ``ep_clk`` (SS)           +165.2        +158.6        +185.3        +135.7        +203.2
+cells, of them 11 macros               256,857       237,129       242,549       273,099       252,912
+registers                              49,790        44,767        46,766        54,015        48,981
+cell area                              40,917.3      37,829.8      38,906.6      43,310.6      40,266.7
+worst slack, ``clk`` (SS)              +68.3         +91.6         +103.4        +166.4        +163.3
+worst slack, ``ep_clk`` (SS)           +165.2        +242.1        +214.4        +140.1        +247.3
 total negative slack                   0             0             0             0             0
-slack by the layout estimate           21            18            11            9             13
+slack by the layout estimate           21            3             2             4             47
 =====================================  ============  ============  ============  ============  ============
 
-Every clock meets. In tile 0 on ``e40ed6e`` the worst ``clk`` path lies in
-the initiator NI, from a write head of the reorder release
-(``u_ini_ni.u_reorder.u_release.wr_head_q[5]``) into a span flag of the
-destination table (``u_ini_ni.u_dest.span_ok_q[8]``), the same path as in
-the lone NI, where it has 159.1 ps (NI synthesis). The worst ``ep_clk``
-path runs from the R slice of the target downsizer into ``r_final_q``, and
-the latest path of the layout estimate lies in the owed credit count of the
-target NI's input unit. On ``fbd7756`` the worst ``ep_clk`` paths lie in the
-converters: from the R slice of the target downsizer into ``r_final_q``
-(tile 0) and ``r_buffer_q`` (tile 12), from the R slice of the initiator
-upsizer into its read queue (tile 2), and from the R slice of the initiator
-downsizer to ``ini256_rsp_o[104]``, which has no output slice (tile 13). The
-worst ``clk`` paths lie in the slot table and the injector of the initiator
-NI (tiles 0, 2 and 13) and in the issue stage of the target NI (tile 12).
+Every clock meets. The worst ``clk`` path lies in the initiator NI in tiles
+0, 2, 4 and 13 and in the target NI in tile 12:
+
+* from a write head of the reorder release
+  (``u_ini_ni.u_reorder.u_release.wr_head_q``) into a span flag of the
+  destination table (``u_ini_ni.u_dest.span_ok_q``) in tiles 0 and 4, the
+  same path as in the lone NI, where it has 159.1 ps (NI synthesis), and
+  into the slot table (``u_ini_ni.u_slots.slot_q[2037]``) in tile 13,
+* from the slot table into the outstanding read count of the QoS unit
+  (``u_ini_ni.u_qos.reads_down_q[2]``) in tile 2,
+* from the read pointer of a VC of the target NI's input unit
+  (``u_tgt_ni.u_input.g_vc[1].rd_hot_q[1]``) into the owed credit count of
+  another (``g_vc[0].owed_q[1]``) in tile 12.
+
+The worst ``ep_clk`` paths run from the R slice of the target downsizer
+into ``r_final_q`` (tile 0), within the open IDs of the 256-bit target
+port's slice (``g_tgt_up.u_port_slice.g_open[0].u_open_ids``, from
+``issue_id_q[6]`` into ``lane_valid_q[26]``, tile 4), from
+the write pointer synchronizer of the target crossing's W FIFO into that
+FIFO's head register (tile 2) and into the W piece queue of the target
+downsizer (tile 12), and from the request input of the 256-bit initiator
+port (``ini256_req_i[18]``, with the input delay of 40%) into the AR FIFO
+of the initiator crossing (tile 13). The latest path of the layout
+estimate ends in the owed credit count of the target NI's input unit
+(tiles 0 and 2), in the injector of the initiator NI (tile 12) and in the
+response output of the initiator port, from the initiator crossing
+(``ini128_rsp_o``, tile 4) and from the R slice of the initiator downsizer
+(``ini256_rsp_o``, tile 13).
 
 A tile inside the top is timed with heavier nets than alone. Synthesis
 estimates the wire of every net from the cell area of the whole design, and
@@ -736,25 +758,25 @@ port. Neither NI was laid out alone.
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-``make -j3 gate SYNTH_THREADS=2 JOBS=3`` on commit ``e40ed6e`` built the 18
-netlists in 416 s of wall time (the mesh 415 s, the tile 135 s and each
-router 24 to 63 s) and ran the 18 runs of ``dv/gate/tests.txt`` in 79 s.
+``make -j2 gate SYNTH_THREADS=2 JOBS=2`` on commit ``2355b5e`` built the 18
+netlists in 216 s of wall time (the mesh 155 s, the tile 62 s and each
+router 10 to 15 s) and ran the 18 runs of ``dv/gate/tests.txt`` in 90 s.
 All 18 passed.
 
 =========================  ========  ==========  ============================================
 Run                        Result    Time (s)    Seen in the log
 =========================  ========  ==========  ============================================
-``gate_router_*``          13 of 13  0.5 to 4.2  ``gate_router_perf``: 4 cycles a hop, 3 from
+``gate_router_*``          13 of 13  0.4 to 2.1  ``gate_router_perf``: 4 cycles a hop, 3 from
 (13 tests)                 pass                  the local input to the link, 4 from the link
                                                  to the local output, 1.000 flit per cycle
                                                  on one VC, as the testbench expects
-``gate_router_reset``      pass      1.0         400 cycles checked
-``gate_mesh_reset``        pass      2.9         300 cycles checked on the 4x4 mesh
-``gate_tile_reset``        pass      1.1         500 fabric cycles checked
-``gate_top_smoke``         pass      42.2        544 of 544 transactions completed (512
+``gate_router_reset``      pass      1.1         400 cycles checked
+``gate_mesh_reset``        pass      3.9         300 cycles checked on the 4x4 mesh
+``gate_tile_reset``        pass      1.4         500 fabric cycles checked
+``gate_top_smoke``         pass      49.9        544 of 544 transactions completed (512
                                                  OKAY, 32 DECERR), 256 reads and 16,384
                                                  bytes compared, none unknown
-``gate_top_tile_smoke``    pass      27.4        the same counts as ``gate_top_smoke``
+``gate_top_tile_smoke``    pass      29.9        the same counts as ``gate_top_smoke``
 =========================  ========  ==========  ============================================
 
 4x4 top synthesis
@@ -875,12 +897,11 @@ Not run
 * Layout of the 4x4 mesh and of the full 4x4 top. The mesh is laid out at
   the reduced size of 2x2 and the tile whole.
 * Layout of the router of any tile but tile 0, and of the tile of any tile
-  but tile 0. Tiles 4 and 12 were synthesized only.
+  but tile 0. Tiles 2, 4, 12 and 13 were synthesized only.
 * An equivalence check of the netlists of ``make gate``. Only the routed
   netlists of the three layouts were checked.
 * Gate-level simulation with delays from the layout, of the tile netlists
   of tiles 1 to 15, and of the full 4x4 top as one netlist.
-* Synthesis of any tile but tile 0 on the current RTL. Tiles 2, 12 and 13
-  ran on commit ``fbd7756``, before the local port's credit rule.
+* Synthesis alone of tiles 1, 3, 5 to 11, 14 and 15.
 * A figure for the endpoint clocks of the 4x4 top on the current RTL. The
   run was killed for memory after its ``clk`` report.
