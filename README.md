@@ -76,27 +76,27 @@ Every figure below was printed by the named make target on this repository. A co
 | live pairs delivered by either algorithm, double faults (routing model) | 0.9727 | printed against the model | `make test TESTS=tb_route_cdg` |
 | live pairs delivered by the protocol over the sweep's 240 maps (routing model) | 1.0000 single, 0.9632 double | printed against the model | `make test TESTS=tb_route_sweep` |
 | live pairs delivered by either algorithm over the sweep's maps, with and without the early switch (routing model) | 9,120 of 9,120 single and 42,344 of 43,464 double, equal with and without | equal | `make test TESTS=tb_route_sweep` |
-| router synthesis, worst slack at the slow corner, release constraints, all sixteen tiles | +234.6, +196.4, +188.9, +260.7, +235.4, +189.3, +194.6, +235.9, +245.5, +223.6, +194.9, +205.7, +136.4, +208.2, +196.3, +161.2 ps for tiles 0 to 15 (the netlists of `make gate`, commit e40ed6e) | no negative slack | `make synth TOP=tmw_router SYNTH_PARAMS="Tile=N"` |
-| 4x4 mesh of routers, synthesis worst slack, release constraints | +136.0 ps at 2604 ps (the netlist of `make gate`, commit e40ed6e) | no negative slack | `make synth TOP=tmw_mesh` |
+| router synthesis, worst slack at the slow corner, release constraints, all sixteen tiles | +208.5, +67.8, +183.8, +57.7, +181.5, +117.8, +247.1, +116.7, +86.5, +213.5, +161.2, +153.6, +118.3, +51.7, +151.9, +172.9 ps for tiles 0 to 15 (the netlists of `make gate`, commit 2355b5e) | no negative slack | `make synth TOP=tmw_router SYNTH_PARAMS="Tile=N"` |
+| 4x4 mesh of routers, synthesis worst slack, release constraints | +70.3 ps at 2604 ps (the netlist of `make gate`, commit 2355b5e) | no negative slack | `make synth TOP=tmw_mesh` |
 | initiator NI with macros, synthesis worst slack, release constraints | +159.1 ps at 2604 ps (commit be3112a) | no negative slack | `make synth TOP=tmw_ini_ni` |
 | target NI with macros, synthesis worst slack, release constraints | +58.0 ps at 2604 ps (commit be3112a) | no negative slack | `make synth TOP=tmw_tgt_ni` |
-| tile 0 (64-bit initiator and target), synthesis worst slack, fabric / endpoint clock, release constraints | +68.3 ps / +165.2 ps (the netlist of `make gate`, commit e40ed6e) | no negative slack | `make synth TOP=tmw_tile` |
-| tile 2 (64-bit initiator, 128-bit target), synthesis worst slack, fabric / endpoint clock, release constraints | +122.7 ps / +185.3 ps (commit fbd7756, before the local port's credit rule) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=2"` |
-| tile 12 (256-bit initiator, 64-bit target), synthesis worst slack, fabric / endpoint clock, release constraints | +92.4 ps / +135.7 ps (commit fbd7756, before the local port's credit rule) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"` |
-| tile 13 (256-bit initiator, 128-bit target), synthesis worst slack, fabric / endpoint clock, release constraints | +159.6 ps / +203.2 ps (commit fbd7756, before the local port's credit rule) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=13"` |
-| tile 4 (128-bit initiator, 256-bit target), synthesis worst slack, fabric / endpoint clock, release constraints | +103.4 ps / +110.9 ps (commit e0374dd, before the local port's credit rule) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=4"` |
+| tile 0 (64-bit initiator and target), synthesis worst slack, fabric / endpoint clock, release constraints | +68.3 ps / +165.2 ps (the netlist of `make gate`, commit 2355b5e) | no negative slack | `make synth TOP=tmw_tile` |
+| tile 2 (64-bit initiator, 128-bit target), synthesis worst slack, fabric / endpoint clock, release constraints | +91.6 ps / +242.1 ps (commit 2355b5e) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=2"` |
+| tile 4 (128-bit initiator, 256-bit target), synthesis worst slack, fabric / endpoint clock, release constraints | +103.4 ps / +214.4 ps (commit 2355b5e) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=4"` |
+| tile 12 (256-bit initiator, 64-bit target), synthesis worst slack, fabric / endpoint clock, release constraints | +166.4 ps / +140.1 ps (commit 2355b5e) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"` |
+| tile 13 (256-bit initiator, 128-bit target), synthesis worst slack, fabric / endpoint clock, release constraints | +163.3 ps / +247.3 ps (commit 2355b5e) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=13"` |
 | full 4x4 top, synthesis worst slack, fabric clock / worst endpoint clock, release constraints | missed: -230.6 ps / -60.8 ps, total negative slack -110,642.5 ps, endpoint clocks of tiles 4, 7 and 8 at -58.8, -35.8 and -60.8 ps (target upsizer), the other thirteen met (commit 9fc6239, whose RTL is that of be3112a; tiles and routers built apart, so paths across their borders are not timed). Built flat, the run was killed for memory twice | no negative slack | `SYNTH_KEEP="tmw_tile tmw_router" make synth TOP=tmw_noc SYNTH_THREADS=2` |
-| router layout, setup slack WC / BC | +228.4 ps / +857.7 ps (commit e40ed6e, whose router RTL is that of be3112a) | no negative slack | `make pnr-block PNR_TOP=tmw_router` |
-| router layout, hold slack WC / BC | +43.4 ps / +10.9 ps | no negative slack | `make pnr-block PNR_TOP=tmw_router` |
+| router layout, setup slack WC / BC | +144.4 ps / +832.0 ps (commit 2355b5e) | no negative slack | `make pnr-block PNR_TOP=tmw_router` |
+| router layout, hold slack WC / BC | +55.7 ps / +12.1 ps | no negative slack | `make pnr-block PNR_TOP=tmw_router` |
 | router layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr-block PNR_TOP=tmw_router` |
-| 2x2 mesh layout, setup slack WC / BC | +161.7 ps / +845.9 ps (commit e40ed6e, whose mesh RTL is that of be3112a) | no negative slack | `make pnr-block PNR_TOP=tmw_mesh_2x2` |
-| 2x2 mesh layout, hold slack WC / BC | +34.9 ps / +7.5 ps | no negative slack | `make pnr-block PNR_TOP=tmw_mesh_2x2` |
+| 2x2 mesh layout, setup slack WC / BC | +217.5 ps / +866.5 ps (commit 2355b5e) | no negative slack | `make pnr-block PNR_TOP=tmw_mesh_2x2` |
+| 2x2 mesh layout, hold slack WC / BC | +34.6 ps / +8.6 ps | no negative slack | `make pnr-block PNR_TOP=tmw_mesh_2x2` |
 | 2x2 mesh layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr-block PNR_TOP=tmw_mesh_2x2` |
-| tile layout, setup slack WC / BC | +176.2 ps / +546.3 ps (commit e40ed6e, whose tile RTL is that of be3112a) | no negative slack | `make pnr-block PNR_TOP=tmw_tile` |
+| tile layout, setup slack WC / BC | +176.2 ps / +546.3 ps (commit e40ed6e, whose tile RTL is that of 2355b5e) | no negative slack | `make pnr-block PNR_TOP=tmw_tile` |
 | tile layout, hold slack WC / BC | +44.6 ps / +7.0 ps | no negative slack | `make pnr-block PNR_TOP=tmw_tile` |
 | tile layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr-block PNR_TOP=tmw_tile` |
-| gate-level runs: tile 0 netlist reset from unknown values, top smoke test with tile 0 at gate level | pass, pass (netlist of commit e40ed6e) | pass | `make gate` |
-| gate-level runs: router netlist of tile 0 (13 router tests), mesh netlist reset from unknown values, top smoke test with every router at gate level | 16 of 16 pass (netlists of commit e40ed6e; `make -j3 gate`, 416 s of netlists and 79 s of runs) | pass | `make gate` |
+| gate-level runs: tile 0 netlist reset from unknown values, top smoke test with tile 0 at gate level | pass, pass (netlist of commit 2355b5e) | pass | `make gate` |
+| gate-level runs: router netlist of tile 0 (13 router tests), mesh netlist reset from unknown values, top smoke test with every router at gate level | 16 of 16 pass (netlists of commit 2355b5e; `make -j2 gate`, 216 s of netlists and 90 s of runs) | pass | `make gate` |
 | formal proofs | 20 CI proofs, all pass in the CI run at commit 9fc6239 (stage 2,997 s), among them the crossing FIFO proofs of both publish shapes and the local port credit proofs | every proof passes | `make formal` |
 | line / branch coverage of every test outside the whole fabric, merged per unit / per instance | 99.8% / 99.6% merged, 82.2% / 72.7% per instance, every unit under 90% listed with its reason, no cover point (each sits in the whole fabric), 36 expected misses and none unexpected, 240 passed and 2 expected failures (CI run at commit 9fc6239) | 90% / 90% of every unit, every cover point | `make coverage-ci` |
 | line / branch coverage with the whole-fabric tests, merged per unit / per instance (the images and unit tests of one `make coverage` run, its whole-fabric tests run by hand, see the Coverage note) | 100.0% / 99.7% merged, every unit at 90% or more; 80.6% / 76.7% per instance; 23 of 23 cover points; the 18 whole-fabric tests of the selection pass on Verilator; whole-fabric builds 2,753 s and 2,709 s side by side (commit 9d8871c, before the SECDED position table) | 90% / 90% of every unit, every cover point | `make coverage` (its whole-fabric tests by hand), `make coverage-check` |
@@ -152,4 +152,4 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - Nothing bounds a restore under load. Under 64-byte traffic from every master, with six links killed in turn, each kill lowered 5 to 30 cycles later and `RESTORE.START` written next (`top_release_restore_traffic_s1` to `_s4`), both ends of each link revive together once their input VCs have drained, and the test allows 40 register reads (about 120 cycles) for `BUSY` to fall. On commit 5cb80ee one link took 132 cycles and failed that limit, and on the release RTL every link was back within 40 cycles, so the outcome turns on the traffic timing. The output VCs of a dead port need not drain, because the output unit discards the rest of every packet that the death cut. A local port does not cut its packets this way, so after a router restore the rest of a packet cut at the local output still reaches the NI, which drops flits that arrive without their head (read in the RTL, not tested).
 - The B and R crossing FIFOs publish an entry one source edge after its write, so an entry that a reset of the pushing side cuts is never delivered. The AW, W and AR FIFOs publish at the write edge, because the AR path has no cycle to spare, and the far side keeps a cut request back. In the initiator crossing this rests on the fabric side's down flag rising at the same edge as the synchronized write pointer. If the two resolve one edge apart, a cut request is on offer to the initiator NI for one fabric cycle. This is argued, not tested. The FIFO proofs run at depth 2, without metastability and without a write pointer whose bits settle partly old and partly new, and `cdc_fifo_visible` took 2,690 s of its 3,600 s limit on a loaded machine.
 - Neither synthesis nor the layout tool takes a bus skew constraint, so the skew between the bits of a gray pointer is bounded only through an equal maximum delay of half the shorter period on every bit, and no check measures the spread of their arrivals. The output hold check of a block counts the block's own clock tree in the arrival, so at a block boundary it stands for the receiver only while the clock trees of the two blocks are as balanced as the 5% minimum share assumes. Naming the storage of the crossing FIFOs in the constraints keeps synthesis from joining equal storage bits (512 more registers in tile 0).
-- Hold slack at the fast corner is the smallest margin of every layout: +7.0 ps in the tile (into a register-file macro, whose hold time comes from a library with a typical corner only), +7.5 ps in the 2x2 mesh and +10.9 ps in the router (`make pnr-block`, commit e40ed6e). Only the router of tile 0, the 2x2 mesh and tile 0 are laid out. The gate-level runs simulate without delays, and their netlists are not checked for equivalence.
+- Hold slack at the fast corner is the smallest margin of every layout: +7.0 ps in the tile (into a register-file macro, whose hold time comes from a library with a typical corner only, commit e40ed6e), +8.6 ps in the 2x2 mesh and +12.1 ps in the router (commit 2355b5e), all from `make pnr-block`. Only the router of tile 0, the 2x2 mesh and tile 0 are laid out. The gate-level runs simulate without delays, and their netlists are not checked for equivalence.
