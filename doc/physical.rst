@@ -480,8 +480,8 @@ commits: ``git diff --stat e40ed6e 2355b5e -- rtl/`` lists only
 ``tmw_regs.sv``, ``tmw_sw_alloc.sv`` and ``tmw_vc_alloc.sv``, none of which
 ``rtl/tmw_tile.f`` names. The SDC, the layout settings in ``syn/``,
 ``tools/`` and the synthesis and layout targets of the ``Makefile`` are the
-same on these commits. The 4x4 top ran on ``9fc6239``, whose RTL is that of
-``be3112a``. Times are in picoseconds and areas in square micrometres.
+same on these commits. The 4x4 top ran on ``2355b5e`` too. Times are in
+picoseconds and areas in square micrometres.
 
 Router synthesis
 ~~~~~~~~~~~~~~~~
@@ -794,61 +794,71 @@ In this mode synthesis gives no slack for paths that cross a kept border,
 and the false path of each tile's ``ep_rst_ni`` into its reset synchronizer
 finds no cell, so the report fails on that constraint line.
 
-On commit ``9fc6239`` (its RTL is that of ``be3112a``, whose tiles and
-routers were laid out) the run finished in about 50 minutes beside the CI
-run of that commit. It misses the fabric clock and the endpoint clocks of
-tiles 4, 7 and 8.
+On commit ``2355b5e`` the run took 1,033 s of wall time and 9.6 GB of
+memory beside other jobs. It misses the fabric clock and the endpoint
+clocks of tiles 4, 7 and 11.
 
 =====================================  =========================================
 Figure                                 Value
 =====================================  =========================================
-cells                                  5,636,529
-registers                              1,204,795
-cell area                              893,038.5
-worst slack, ``clk`` (SS)              -230.6
-total negative slack                   -110,642.5
-slack by the layout estimate           -111
+cells                                  5,661,053
+registers                              1,204,806
+cell area                              893,590.4
+worst slack, ``clk`` (SS)              -140.5
+total negative slack                   -88,681.1
+slack by the layout estimate           -62
 =====================================  =========================================
 
-The worst ``clk`` path runs in router (3,3) from a take register of the
-local input (``g_input[4].u_input.take_behind_q[0]``) through 28 cells into
-the credit count of output 1 (``g_output[1].u_output.count_q[5]``). The
-lone router of that tile meets by 161.2 ps (Router synthesis). The endpoint
-clocks:
+The worst ``clk`` path lies in the initiator NI of tile 8, from the slot
+table (``u_ini_ni.u_slots.slot_q[128]``) through 35 cells into a span flag
+of the destination table (``u_ini_ni.u_dest.span_ok_q[6]``), the endpoint
+of the worst path of tile 0 alone (Tile synthesis). The next, -125.4 ps,
+runs in the initiator NI of tile 9 from the reorder unit's offer register
+into the slot table. In the routers the worst path has -80.7 ps, in router
+(2,1) from a take register of the west input into the credit word that
+input sends back on its link (``g_input[3].u_input.g_link_tx.credit_code_q``),
+and every path into a credit count of an output unit or an ownership flop
+of the VC allocator has more than -75.4 ps. The router figures come from a
+run of the same synthesis with a longer report (the 400 worst endpoints),
+made outside the make targets; its timing section equals that of the make
+run line for line. The endpoint clocks:
 
 =============  ===========  ==================================================
 Clock          Slack (ps)   Worst path
 =============  ===========  ==================================================
-``ep_clk_0``   +104.8       target downsizer ``r_final_q``
+``ep_clk_0``   +83.7        target downsizer ``r_final_q``
 ``ep_clk_1``   +208.7       open IDs of the target crossing
 ``ep_clk_2``   +157.0       open IDs of the target crossing
-``ep_clk_3``   +87.1        target downsizer ``r_buffer_q``
+``ep_clk_3``   +137.2       target downsizer ``r_buffer_q``
 ``ep_clk_4``   -58.8        target upsizer ``r_end_q``
 ``ep_clk_5``   +156.8       output ``ini128_rsp_o``
 ``ep_clk_6``   +150.4       output ``ini128_rsp_o``
-``ep_clk_7``   -35.8        target upsizer read queue ``lane_data_q``
-``ep_clk_8``   -60.8        target upsizer ``r_end_q``
+``ep_clk_7``   -2.6         target upsizer read queue ``lane_second_q``
+``ep_clk_8``   +132.9       output ``ini128_rsp_o``
 ``ep_clk_9``   +190.6       output ``ini128_rsp_o``
 ``ep_clk_10``  +193.8       output ``ini128_rsp_o``
-``ep_clk_11``  +43.1        target upsizer read queue ``lane_second_q``
+``ep_clk_11``  -42.3        target upsizer read queue ``lane_data_q``
 ``ep_clk_12``  +84.4        output ``ini256_rsp_o``
 ``ep_clk_13``  +45.7        output ``ini256_rsp_o``
-``ep_clk_14``  +88.0        output ``ini256_rsp_o``
+``ep_clk_14``  +22.2        output ``ini256_rsp_o``
 ``ep_clk_15``  +85.6        target downsizer ``r_final_q``
 =============  ===========  ==================================================
 
 The three endpoint misses start at the R slice of the 256-bit target's
-upsizer (``u_r_slice.main_data_q[260]``). The address bit that picks the
-narrow half of a wide beat drives about 130 loads there and is shared with
-the next-address adder, which meets alone (+187 ps in tile 8 alone, commit
-``691198a``). The crossing, port slice and initiator paths of the earlier
-runs now meet.
+upsizer (``u_r_slice.main_data_q[260]``), in 15 to 18 cells. The address
+bit that picks the narrow half of a wide beat drives about 130 loads there
+and is shared with the next-address adder, which meets alone (+187 ps in
+tile 8 alone, commit ``691198a``). Tiles 4, 7, 8 and 11 have such a port,
+and which of them misses changes from run to run: each top run builds every
+kept block again, and a tile's figures there move with the rest of the top
+although its RTL is the same (the run records in ``tools/``).
 
 Why the kept blocks time slower in the top than alone was found by static
-timing of the netlist of commit ``921465e``, run apart from the make targets
-(its netlist and scripts are not in the repository). Its ``clk`` path had
--172.7 ps in router (2,1) (tile 6), from a take register of the north input
-(``g_input[0].u_input.take_behind_q[1]``) into ``u_vc_alloc.busy_q[16]``.
+timing of the netlist of commit ``921465e``, run apart from the make
+targets (its netlist and scripts are not in the repository). Its ``clk``
+path had -172.7 ps in router (2,1) (tile 6), from a take register of the
+north input (``g_input[0].u_input.take_behind_q[1]``) into
+``u_vc_alloc.busy_q[16]``.
 
 * The top's report estimates the fan-out wire load from the area of the
   whole design, 885,561.6 um2 against 16,241 um2 for a router, so every net
@@ -903,5 +913,3 @@ Not run
 * Gate-level simulation with delays from the layout, of the tile netlists
   of tiles 1 to 15, and of the full 4x4 top as one netlist.
 * Synthesis alone of tiles 1, 3, 5 to 11, 14 and 15.
-* A figure for the endpoint clocks of the 4x4 top on the current RTL. The
-  run was killed for memory after its ``clk`` report.

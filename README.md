@@ -57,7 +57,7 @@ which runs `lint` (Verilator `-Wall` and slang on every shipped build) and `elab
 
 ## Measured results
 
-Every figure below was printed by the named make target on this repository. A commit in a row names the RTL it ran on; `doc/physical.rst` gives the details of each synthesis and layout run, and some of those runs predate the last RTL change of their block.
+Every figure below was printed by the named make target on this repository. A commit in a row names the RTL it ran on; the Physical design note gives the details of each synthesis and layout run.
 
 | figure | measured | requirement | make target |
 | --- | --- | --- | --- |
@@ -85,7 +85,7 @@ Every figure below was printed by the named make target on this repository. A co
 | tile 4 (128-bit initiator, 256-bit target), synthesis worst slack, fabric / endpoint clock, release constraints | +103.4 ps / +214.4 ps (commit 2355b5e) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=4"` |
 | tile 12 (256-bit initiator, 64-bit target), synthesis worst slack, fabric / endpoint clock, release constraints | +166.4 ps / +140.1 ps (commit 2355b5e) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=12"` |
 | tile 13 (256-bit initiator, 128-bit target), synthesis worst slack, fabric / endpoint clock, release constraints | +163.3 ps / +247.3 ps (commit 2355b5e) | no negative slack | `make synth TOP=tmw_tile SYNTH_PARAMS="Tile=13"` |
-| full 4x4 top, synthesis worst slack, fabric clock / worst endpoint clock, release constraints | missed: -230.6 ps / -60.8 ps, total negative slack -110,642.5 ps, endpoint clocks of tiles 4, 7 and 8 at -58.8, -35.8 and -60.8 ps (target upsizer), the other thirteen met (commit 9fc6239, whose RTL is that of be3112a; tiles and routers built apart, so paths across their borders are not timed). Built flat, the run was killed for memory twice | no negative slack | `SYNTH_KEEP="tmw_tile tmw_router" make synth TOP=tmw_noc SYNTH_THREADS=2` |
+| full 4x4 top, synthesis worst slack, fabric clock / worst endpoint clock, release constraints | missed: -140.5 ps / -58.8 ps, total negative slack -88,681.1 ps, fabric clock in the initiator NI of tile 8, routers -80.7 ps at worst, endpoint clocks of tiles 4, 7 and 11 at -58.8, -2.6 and -42.3 ps (target upsizer), the other thirteen met (commit 2355b5e; tiles and routers built apart, so paths across their borders are not timed). Built flat, the run was killed for memory twice | no negative slack | `SYNTH_KEEP="tmw_tile tmw_router" make synth TOP=tmw_noc SYNTH_THREADS=2` |
 | router layout, setup slack WC / BC | +144.4 ps / +832.0 ps (commit 2355b5e) | no negative slack | `make pnr-block PNR_TOP=tmw_router` |
 | router layout, hold slack WC / BC | +55.7 ps / +12.1 ps | no negative slack | `make pnr-block PNR_TOP=tmw_router` |
 | router layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr-block PNR_TOP=tmw_router` |
@@ -128,7 +128,7 @@ Each line is a test that fails, a target that is missed, a feature that is not b
 - A response whose last flit is on offer at the target NI when its router dies is lost without an `unreachable` event, because its staging buffer was freed when that flit was loaded (Target NI note). The initiator's timeout ends the transaction.
 - `read-stream-four-cycles` (`top_read_stream_rt130` and `ini_throughput`, expected failures): the requirement of one 64-byte read every four cycles, with 32 reads over a round trip of about 130 fabric cycles, is missed. The best measured figure is one read every 5.0000 cycles from tile 5 to tile 6, where a lone read takes 133 fabric cycles (`make test TESTS=top_read_stream_rt130`, commit e0374dd), and `ini_throughput` measures one every 5.000 cycles. The local output of a router carries the requests to its target NI and the responses to its initiator NI at one flit a cycle, and a 64-byte read response is five flits, so one tile's stream cannot pass one read every five cycles (DR-14). `top_read_stream_rt130_five` holds the stream to that limit and passes. Apart from the local output, a slot of the initiator NI lives about 130 cycles at that round trip (Initiator NI note, Slot life of a read), so the 32 slots alone would allow one read about every 4.06 cycles, short of four. This is worked out, not measured. A round trip made long by hops and load in the mesh is not measured.
 - The reorder release still picks the lowest ID by a chain, and its paths were the worst of the fabric clock in the tile builds of commit a263744.
-- The full 4x4 top misses timing. Built flat, `make synth TOP=tmw_noc` does not fit the machine's 24 GB and was killed for memory twice on commit e0374dd. With every tile and router built apart (`SYNTH_KEEP="tmw_tile tmw_router" make synth TOP=tmw_noc SYNTH_THREADS=2`), the current RTL (commit 9fc6239, whose RTL is that of be3112a) gives -230.6 ps on the fabric clock, in router (3,3) from a take register of the local input into the credit count of output 1, where the lone router of that tile meets by 161.2 ps, and misses the endpoint clocks of tiles 4, 7 and 8 by up to 60.8 ps, from the R slice of the 256-bit target's upsizer into its `r_end_q` and read queue. Thirteen endpoint clocks meet, among them every crossing, port slice and initiator path that missed in earlier runs. The top was synthesized four times with these misses after two rounds of RTL changes, so the miss stands for this release. The best fabric clock figure, -172.7 ps, came from commit 921465e. Static timing of that netlist outside the make targets shows that the top's report charges every net inside a kept block about 30% more wire load than the block's own synthesis, because it estimates wires from the area of the whole top. That accounts for about 210 ps of the router miss, and the rest comes from building the kept router inside the top, while the lone router netlist has +497.1 ps on the same path. With timing models of the kept blocks (ideal clocks, no long wires, so optimistic) every path across their borders had positive slack, +427.8 ps at least (Physical design note, 4x4 top synthesis). In this mode synthesis gives no slack for paths across the kept borders, and the reset false path of each tile's `ep_rst_ni` finds no cell, so the report fails on that constraint line as it must.
+- The full 4x4 top misses timing. Built flat, `make synth TOP=tmw_noc` does not fit the machine's 24 GB and was killed for memory twice on commit e0374dd. With every tile and router built apart (`SYNTH_KEEP="tmw_tile tmw_router" make synth TOP=tmw_noc SYNTH_THREADS=2`), the current RTL (commit 2355b5e) gives -140.5 ps on the fabric clock, in the initiator NI of tile 8 from its slot table into a span flag of the destination table, where tile 0 alone meets by 68.3 ps; the worst router path has -80.7 ps. It misses the endpoint clocks of tiles 4, 7 and 11 by up to 58.8 ps, from the R slice of the 256-bit target's upsizer into its `r_end_q` and read queue, and thirteen endpoint clocks meet. Tiles 4, 7, 8 and 11 have such a port, and which of them misses moves between top runs although the tile RTL is the same, because each run builds every kept block again (Physical design note, 4x4 top synthesis; run records in `tools/`). The top's report charges every net inside a kept block about 30% more wire load than the block's own synthesis, because it estimates wires from the area of the whole top; on the netlist of commit 921465e that accounted for about 210 ps of a router path. With timing models of the kept blocks (ideal clocks, no long wires, so optimistic) every path across their borders had positive slack, +427.8 ps at least (Physical design note, 4x4 top synthesis). In this mode synthesis gives no slack for paths across the kept borders, and the reset false path of each tile's `ep_rst_ni` finds no cell, so the report fails on that constraint line as it must.
 - Coverage: `make coverage` has not finished as one run, after two attempts. At commit f1f5515 its whole-fabric build stopped at the 3,600 s limit of that commit after a verilation of 2,713 s on the loaded machine, so the whole-fabric images now build side by side beside the unit images, with a limit of 7,200 s. At commit 9d8871c the run built both whole-fabric images (2,753 s and 2,709 s) and ran the unit tests, but its runner was stopped after the builds, so the eighteen whole-fabric tests of the selection were run by hand on its images and `make coverage-check` merged the data (Coverage note, The run of the merged commit). All eighteen pass on Verilator, `top_reset_first`, `top_restore` and the two confirmation cap tests among them, all 23 cover points are hit, and every unit meets 90% of its lines and branches merged. A complete run takes about 45 minutes of whole-fabric build, the unit part beside it and about 25 minutes of whole-fabric tests on three jobs, and we have not made one. Verilation takes about two thirds of the whole-fabric build and produces 489 MB of C++. The SECDED units took 55% of the whole-fabric run time, because they searched their codeword positions in every evaluation. They now read them from a table set at elaboration (commit 8650ce3), which ran the router tests 9 to 18 times faster on a copy, and router synthesis of five tiles and of the mesh gave the same figures. No coverage run was made with it. Four `return` arms of `tmw_ini_inject` and `tmw_input_unit` are taken but not counted by Verilator, and `tmw_reorder` line 246 needs a packet that is neither a single flit nor holds a data flit, which the interface rules exclude. A test that stops on an error writes no coverage data. `tb_route_early` and 77 whole-fabric tests are left out of the run.
 - The fault sweep under traffic (`make sweep`, outside CI) ran all 240 maps in one run on commit fe905c5, before this release's router, protocol and converter changes. On this release's RTL every second line was run (maps 0, 1, 4, 5 and so on to 236, 237; commits 65a0f96 and af4ee54, before the port slice, slot table and ID queue changes), and only map 176 fails (above), which stopped its line, so map 177 did not run. The long random seeds 2 and 3 last ran on commit 65a0f96.
 - The scoreboard now judges a transaction over every fault map it lived under, but it has no notion of time within them, apart from the hold limit of tests that overload a target, so it allows SLVERR more often than the fabric can give it, and it treats a copy rerouted in flight as if it followed its first route. Only `top_resend_cut` produces a response that needs this judgement. It does not model a failed exclusive write that the 256-bit initiator downsizer cuts, so `top_excl_reset` keeps those writes out of the scoreboard and checks them itself.
