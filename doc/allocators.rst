@@ -102,6 +102,19 @@ outputs and the same ownership, class, age and pointer flops in every
 cycle. The miter failed at its second step on a copy whose credit lookup
 swapped the two classes.
 
+Every OR over input VCs, ports or levels in both allocators and the arbiter
+is written as a reduction of a vector, and the output unit picks its next
+credit count by the grant between two sums formed before it (Router note,
+Timing). The router of commit ``2355b5e``, which has these forms, was proved
+equal to netlists of the router of commit ``07f7c99``, which accumulated
+those ORs in loops, by the equivalence checker of the layout flow, run
+outside the make targets: for tiles 0, 5 and 15 and for the 2x2 mesh the new
+RTL against the old netlist, and for the three routers the old RTL against
+the new netlist, each with exit 0. The registers of both RTL versions are
+the same, by a comparison of their register lists. A copy with one line of
+the VC allocator's ready term inverted, and one whose arbiter counted a
+requester's own level as above it, failed the check with exit 1.
+
 Class choice
 ------------
 
