@@ -97,11 +97,11 @@ Every figure below was printed by the named make target on this repository. A co
 | tile layout, unrouted nets, DRC violations, equivalence | 0, 0, equal | 0, 0, equal | `make pnr-block PNR_TOP=tmw_tile` |
 | gate-level runs: tile 0 netlist reset from unknown values, top smoke test with tile 0 at gate level | pass, pass (netlist of commit 2355b5e) | pass | `make gate` |
 | gate-level runs: router netlist of tile 0 (13 router tests), mesh netlist reset from unknown values, top smoke test with every router at gate level | 16 of 16 pass (netlists of commit 2355b5e; `make -j2 gate`, 216 s of netlists and 90 s of runs) | pass | `make gate` |
-| formal proofs | 20 CI proofs, all pass in the CI run at commit 9fc6239 (stage 2,997 s), among them the crossing FIFO proofs of both publish shapes and the local port credit proofs | every proof passes | `make formal` |
-| line / branch coverage of every test outside the whole fabric, merged per unit / per instance | 99.8% / 99.6% merged, 82.2% / 72.7% per instance, every unit under 90% listed with its reason, no cover point (each sits in the whole fabric), 36 expected misses and none unexpected, 240 passed and 2 expected failures (CI run at commit 9fc6239) | 90% / 90% of every unit, every cover point | `make coverage-ci` |
+| formal proofs | 20 CI proofs, all pass in the CI run at commit d84c345 (stage 2,868 s), among them the crossing FIFO proofs of both publish shapes, the local port credit proofs and the allocator proofs | every proof passes | `make formal` |
+| line / branch coverage of every test outside the whole fabric, merged per unit / per instance | 99.8% / 99.6% merged, 82.3% / 72.4% per instance, every unit under 90% listed with its reason, no cover point (each sits in the whole fabric), 36 expected misses and none unexpected, 240 passed and 2 expected failures (CI run at commit d84c345) | 90% / 90% of every unit, every cover point | `make coverage-ci` |
 | line / branch coverage with the whole-fabric tests, merged per unit / per instance (the images and unit tests of one `make coverage` run, its whole-fabric tests run by hand, see the Coverage note) | 100.0% / 99.7% merged, every unit at 90% or more; 80.6% / 76.7% per instance; 23 of 23 cover points; the 18 whole-fabric tests of the selection pass on Verilator; whole-fabric builds 2,753 s and 2,709 s side by side (commit 9d8871c, before the SECDED position table) | 90% / 90% of every unit, every cover point | `make coverage` (its whole-fabric tests by hand), `make coverage-check` |
-| mutants | 33 killed, 2 waived (CI run at commit 9fc6239) | every row killed or waived (at most two waivers) | `make mutants` |
-| CI wall time from a fresh clone, 8 cores | about 3,300 s at commit 9fc6239 (lint 295 s, elab 21 s, test 2,506 s with 481 passed and 6 expected failures, mutants 81 s, coverage-ci 1,116 s, formal 2,997 s), while the synthesis of the 4x4 top shared the machine for the whole run | about half an hour, well inside two hours | `.ci/run` (`make ci`) |
+| mutants | 33 killed, 2 waived (CI run at commit d84c345) | every row killed or waived (at most two waivers) | `make mutants` |
+| CI wall time from a fresh clone, 8 cores | about 3,200 s at commit d84c345 (lint 284 s, elab 21 s, test 2,674 s with 481 passed and 6 expected failures, mutants 82 s, coverage-ci 1,174 s, formal 2,868 s). A first run of the same commit failed in `test`: the image of `regs_header` did not build, and the simulator printed nothing; that test passes alone and passed in the second run | about half an hour, well inside two hours | `.ci/run` (`make ci`) |
 | fault sweep under traffic, all 240 maps (40 single, 200 two-fault) in one run, commit fe905c5 | 239 maps pass; no corrupted or duplicated completion, no missing response; map 179 ended one read in SLVERR where the model predicts OKAY (fixed since, next row); live pairs 9,120 of 9,120 single (1.0000) and 41,866 of 43,464 two-fault (0.9632), equal to the model; 10,747 s wall time on four jobs | zero corrupted or duplicated, pairs as the model | `make sweep JOBS=4` |
 | fault sweep on this release's RTL, the lines of every map that failed in an earlier run (maps 4, 5, 32, 33, 42, 43, 48 to 51, 86, 87, 136, 137, 144, 145, 150, 151, 178, 179) | pass: `sweep_072` and `sweep_089` on commit 7a425d6, the others on commit 9f1d3e5, whose scoreboard gave late executions to failed reads before other reads | as above | `make sweep TESTS="sweep_002 sweep_016 sweep_021 sweep_024 sweep_025 sweep_043 sweep_068 sweep_072 sweep_075 sweep_089"` |
 | fault sweep on this release's RTL, every second line (maps 0, 1, 4, 5 ... 236, 237: 20 single, 100 two-fault), commits 65a0f96 and af4ee54 | 118 maps pass; no corrupted or duplicated completion, no missing response; live pairs 4,560 of 4,560 single and 20,464 of 21,266 two-fault, equal to the model; map 176 stopped with three transactions of tile 15 unanswered after 6,000 cycles (`pieces-wait-two-timeouts-each`), map 177 not run | zero corrupted or duplicated, pairs as the model | `make sweep JOBS=2 TESTS="sweep_000 sweep_002 ... sweep_118"` |
