@@ -50,10 +50,9 @@ module tmw_sw_alloc
   // Every OR over ports, VCs or levels in this module is a reduction of a
   // vector, which synthesis builds as a tree; an OR accumulated in a loop
   // became a chain of one gate per term.
-  localparam int unsigned NumDests = NumPorts * MsgClasses;
-
   logic [NumPorts-1:0][NumVcs-1:0][MsgClasses-1:0] credit_by_class;
-  logic [NumPorts-1:0][NumVcs-1:0][MsgClasses-1:0][NumDests-1:0] credit_at;  // [..][class][dest]
+  // [input][vc][class][output][message class]
+  logic [NumPorts-1:0][NumVcs-1:0][MsgClasses-1:0][NumPorts-1:0][MsgClasses-1:0] credit_at;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
@@ -62,7 +61,7 @@ module tmw_sw_alloc
           dest_port[p][v][o] = |dest_i[p][v][o];
           for (int m = 0; m < MsgClasses; m++) begin
             for (int c = 0; c < MsgClasses; c++) begin
-              credit_at[p][v][c][o*MsgClasses+m] = dest_i[p][v][o][m]
+              credit_at[p][v][c][o][m] = dest_i[p][v][o][m]
                   && (out_dead_i[o] || has_credit_i[o][2*m+c]);
             end
           end
@@ -185,7 +184,8 @@ module tmw_sw_alloc
   end
 
   // The same for the output and level of each VC of input p
-  logic [NumPorts-1:0][NumVcs-1:0][NumPorts-1:0][NumPorts*NumQos-1:0] first_by;  // [p][v][j][o, a]
+  // [input p][vc][input j][output][level]
+  logic [NumPorts-1:0][NumVcs-1:0][NumPorts-1:0][NumPorts-1:0][NumQos-1:0] first_by;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
@@ -196,7 +196,7 @@ module tmw_sw_alloc
         for (int j = 0; j < NumPorts; j++) begin
           for (int o = 0; o < NumPorts; o++) begin
             for (int a = 0; a < NumQos; a++) begin
-              first_by[p][v][j][o*NumQos+a] = dest_port[p][v][o] && level_onehot[p][v][a]
+              first_by[p][v][j][o][a] = dest_port[p][v][o] && level_onehot[p][v][a]
                   && first[o][a][p][j];
             end
           end
@@ -231,16 +231,14 @@ module tmw_sw_alloc
     end
   end
 
-  localparam int unsigned NumInVcs = NumPorts * NumVcs;
-
-  logic [NumPorts-1:0][VcW-1:0][NumInVcs-1:0] grant_vc_by;  // [output][bit][input VC]
+  logic [NumPorts-1:0][VcW-1:0][NumPorts-1:0][NumVcs-1:0] grant_vc_by;  // [output][bit][input][vc]
 
   always_comb begin
     for (int o = 0; o < NumPorts; o++) begin
       for (int b = 0; b < VcW; b++) begin
         for (int p = 0; p < NumPorts; p++) begin
           for (int v = 0; v < NumVcs; v++) begin
-            grant_vc_by[o][b][p*NumVcs+v] = vc_grant_o[p][v] && dest_port[p][v][o]
+            grant_vc_by[o][b][p][v] = vc_grant_o[p][v] && dest_port[p][v][o]
                 && front_i[p][v].out_vc[b];
           end
         end

@@ -118,12 +118,12 @@ module tmw_vc_alloc
   // A head needs a free output VC, a body or tail flit needs the one its packet holds.
   // The answer is formed for both classes from flops, and the class, which
   // passes two selects of its own, picks last.
-  // The owned output VCs that a head would take are gathered in a vector and
-  // reduced, so synthesis builds a tree and not a chain of one gate per VC.
-  localparam int unsigned NumDests = NumPorts * MsgClasses;
-
+  // Every OR over ports or input VCs in this module is a reduction of a
+  // vector, which synthesis builds as a tree; an OR accumulated in a loop
+  // became a chain of one gate per term.
   logic [NumPorts-1:0][NumVcs-1:0][MsgClasses-1:0] ready_by_class;
-  logic [NumPorts-1:0][NumVcs-1:0][MsgClasses-1:0][NumDests-1:0] owned;  // [..][class][dest]
+  // [input][vc][class][output][message class]: an output VC the head would take is owned
+  logic [NumPorts-1:0][NumVcs-1:0][MsgClasses-1:0][NumPorts-1:0][MsgClasses-1:0] owned;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
@@ -131,7 +131,7 @@ module tmw_vc_alloc
         for (int c = 0; c < MsgClasses; c++) begin
           for (int o = 0; o < NumPorts; o++) begin
             for (int m = 0; m < MsgClasses; m++) begin
-              owned[p][v][c][o*MsgClasses+m] = dest_i[p][v][o][m] && busy_q[o][2*m+c];
+              owned[p][v][c][o][m] = dest_i[p][v][o][m] && busy_q[o][2*m+c];
             end
           end
           ready_by_class[p][v][c] = front_i[p][v].head ? owned[p][v][c] == '0 : held_q[p][v];
@@ -148,14 +148,10 @@ module tmw_vc_alloc
   logic [NumPorts-1:0][NumVcs-1:0] busy_set;
   logic [NumPorts-1:0][NumVcs-1:0] busy_clear;
 
-  // The grants come last in the cycle. Each output VC is set and cleared by
-  // one OR over the input VCs, a reduction of a vector, which synthesis
-  // builds as a tree; an OR accumulated in the loop became a chain of one
-  // gate per input VC behind the grants.
-  localparam int unsigned NumInVcs = NumPorts * NumVcs;
-
-  logic [NumPorts-1:0][NumVcs-1:0][NumInVcs-1:0] set_by;    // [output][out vc][input VC]
-  logic [NumPorts-1:0][NumVcs-1:0][NumInVcs-1:0] clear_by;
+  // The grants come last in the cycle, so each output VC is set and cleared
+  // by one reduction over the input VCs.
+  logic [NumPorts-1:0][NumVcs-1:0][NumPorts-1:0][NumVcs-1:0] set_by;  // [output][out vc][input][vc]
+  logic [NumPorts-1:0][NumVcs-1:0][NumPorts-1:0][NumVcs-1:0] clear_by;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
@@ -164,8 +160,8 @@ module tmw_vc_alloc
         closes[p][v] = vc_grant_i[p][v] && front_i[p][v].tail && !front_i[p][v].head;
         for (int o = 0; o < NumPorts; o++) begin
           for (int w = 0; w < NumVcs; w++) begin
-            set_by[o][w][p*NumVcs+v]   = opens[p][v] && dest[p][v][o][w];
-            clear_by[o][w][p*NumVcs+v] = closes[p][v] && dest[p][v][o][w];
+            set_by[o][w][p][v]   = opens[p][v] && dest[p][v][o][w];
+            clear_by[o][w][p][v] = closes[p][v] && dest[p][v][o][w];
           end
         end
       end
