@@ -480,8 +480,11 @@ commits: ``git diff --stat e40ed6e 2355b5e -- rtl/`` lists only
 ``tmw_regs.sv``, ``tmw_sw_alloc.sv`` and ``tmw_vc_alloc.sv``, none of which
 ``rtl/tmw_tile.f`` names. The SDC, the layout settings in ``syn/``,
 ``tools/`` and the synthesis and layout targets of the ``Makefile`` are the
-same on these commits. The 4x4 top ran on ``2355b5e`` too. Times are in
-picoseconds and areas in square micrometres.
+same on these commits. The 4x4 top ran on ``2355b5e`` too. Commit ``a98db65``
+changes only how the allocators write their vectors, and ``make synth`` of
+the sixteen routers and of ``tmw_mesh`` gives netlists byte-identical to
+those of ``2355b5e``. Times are in picoseconds and areas in square
+micrometres.
 
 Router synthesis
 ~~~~~~~~~~~~~~~~
